@@ -1,0 +1,202 @@
+Common cells
+============
+
+The common cells in ``rtl/common`` are the only place where the design holds
+storage arrays, clock gates, clock-domain crossings and reset synchronization.
+Every unit uses them through the ports below. All cells use the project's reset
+convention: ``rst_n`` is active low and synchronous to ``clk``, except the reset
+synchronizer, whose input is the asynchronous reset from the SoC.
+
+Parameters are checked at elaboration with ``$fatal`` in a generate block; a
+cell never silently accepts a size it does not support.
+
+Conventions
+-----------
+
+* A *valid/ready* handshake transfers a beat in a cycle where both are high.
+  A sender does not withdraw ``valid`` or change its payload until the beat is
+  taken. ``ready`` may depend on ``valid`` only where a cell says so.
+* Outputs called ``*_onehot`` carry at most one set bit.
+* All RAM read data is registered: it is valid in the cycle after the read
+  request and holds its value until the next read request.
+
+Synchronous FIFO: ``wh_fifo_sync``
+----------------------------------
+
+Parameters: ``WIDTH`` (at least 1), ``DEPTH`` (at least 1, any value; not
+restricted to powers of two).
+
+Ports: ``clk``, ``rst_n``, ``flush`` (clears the FIFO in one cycle; a push in
+the same cycle is dropped), ``push_valid``, ``push_ready``, ``push_data``,
+``pop_valid``, ``pop_ready``, ``pop_data``, ``count`` (entries held,
+``$clog2(DEPTH+1)`` bits).
+
+Timing: first-word-fall-through with a registered storage array. A beat pushed
+in cycle t is visible at the pop side in t+1. ``push_ready`` is high when the
+FIFO is not full; it does not depend on ``pop_ready`` (a full FIFO does not
+accept a push in the cycle it is popped). ``pop_valid`` is high when not empty.
+
+Asynchronous FIFO: ``wh_fifo_async``
+------------------------------------
+
+Parameters: ``WIDTH``, ``ADDR_BITS`` (depth is ``2**ADDR_BITS``, at least 2
+entries), ``SYNC_STAGES`` (at least 2).
+
+Ports: write side ``wr_clk``, ``wr_rst_n``, ``wr_valid``, ``wr_ready``,
+``wr_data``; read side ``rd_clk``, ``rd_rst_n``, ``rd_valid``, ``rd_ready``,
+``rd_data``.
+
+Pointers are binary inside each domain and cross as Gray code through
+``wh_sync_2ff``. The storage is a flop array written in the write domain and
+read combinationally in the read domain by the read pointer, which changes only
+when the entry it points at was written at least ``SYNC_STAGES`` read cycles
+earlier. Latency from a write to ``rd_valid`` is ``SYNC_STAGES`` to
+``SYNC_STAGES+1`` read clocks. Throughput: one beat a cycle of the slower clock
+when the depth covers the round trip (depth of 8 or more for two-stage
+synchronizers). Both resets are asserted together by the integration (see the
+integration chapter's reset sequence); each side comes out of reset empty.
+
+Bit synchronizer: ``wh_sync_2ff``
+---------------------------------
+
+Parameters: ``WIDTH``, ``STAGES`` (at least 2), ``RESET_VALUE``.
+
+Ports: ``clk``, ``rst_n``, ``d`` (asynchronous input), ``q``. Each bit is
+synchronized independently; use it only for levels, or for Gray-coded values
+in which one bit changes at a time. Latency ``STAGES`` cycles.
+
+Reset synchronizer: ``wh_reset_sync``
+-------------------------------------
+
+Parameters: ``STAGES`` (at least 2).
+
+Ports: ``clk``, ``rst_async_n`` (asynchronous assertion from the SoC),
+``test_en`` (scan mode: the output follows ``rst_async_n`` directly),
+``rst_sync_n`` (output). Assertion is asynchronous, release is synchronous
+after ``STAGES`` rising edges of ``clk``. This is the only cell with
+asynchronously reset flops.
+
+Handshake synchronizer: ``wh_sync_handshake``
+---------------------------------------------
+
+Moves a multi-bit value between unrelated clocks (used for the ``mtime``
+value).
+
+Parameters: ``WIDTH``, ``SYNC_STAGES`` (at least 2).
+
+Ports: source side ``src_clk``, ``src_rst_n``, ``src_valid``, ``src_ready``,
+``src_data``; destination side ``dst_clk``, ``dst_rst_n``, ``dst_valid``
+(one-cycle pulse), ``dst_data`` (holds the last value delivered).
+
+Four-phase request/acknowledge: the source captures ``src_data`` when
+``src_valid && src_ready``, toggles a request that crosses through
+``wh_sync_2ff``; the destination captures the held data on the synchronized
+request edge and returns an acknowledge. ``src_ready`` is high when no
+transfer is in flight. The captured data register is stable while the request
+crosses, so its bits need no synchronizer.
+
+Clock gate: ``wh_clock_gate``
+-----------------------------
+
+Ports: ``clk``, ``en``, ``test_en``, ``gclk``. Glitch-free: the enable
+``en || test_en`` is latched while ``clk`` is low and ANDed with ``clk``. With
+the macro define ``WH_ASAP7`` the wrapper instantiates the library's
+integrated clock gate cell; otherwise it uses the behavioural latch model. The
+latch in this cell is the only intended latch in the design.
+
+One-port RAM: ``wh_ram_1p``
+---------------------------
+
+Parameters: ``WIDTH``, ``DEPTH`` (at least 2).
+
+Ports: ``clk``, ``req`` (access this cycle), ``we`` (write when ``req``),
+``addr`` (``$clog2(DEPTH)`` bits), ``wdata``, ``rdata``.
+
+One access a cycle: a read or a write of a whole word. **There is no write
+mask**: a partial write is done by the user as a read-modify-write. Read data
+is registered (valid the cycle after a read, held until the next read); a
+write leaves ``rdata`` unchanged. The content after reset is undefined; users
+that need valid bits keep them in flops. With ``WH_ASAP7`` defined, an array of
+more than 4,096 bits is built from the platform's one-port RAM macros (tiled in
+width and depth); smaller arrays and the simulation model are flops.
+
+Two-port RAM: ``wh_ram_1r1w``
+-----------------------------
+
+Parameters: ``WIDTH``, ``DEPTH`` (at least 2).
+
+Ports: ``clk``, ``rd_en``, ``rd_addr``, ``rd_data``, ``wr_en``, ``wr_addr``,
+``wr_data``. One read and one write a cycle. Read data is registered; a read
+of the address written in the same cycle returns the old content. No write
+mask. ASAP7 mapping to the platform's register-file macros as for
+``wh_ram_1p``.
+
+Round-robin arbiter: ``wh_arb_rr``
+----------------------------------
+
+Parameters: ``N`` (at least 1).
+
+Ports: ``clk``, ``rst_n``, ``req`` (N bits), ``grant_onehot`` (N bits,
+combinational from ``req`` and the priority state), ``advance`` (the granted
+requester was served this cycle: the requester after it gets top priority from
+the next cycle). A grant is given whenever any request is present; a requester
+that keeps requesting is granted within N grants.
+
+Fixed-priority arbiter: ``wh_arb_fixed``
+----------------------------------------
+
+Parameters: ``N``. Ports: ``req``, ``grant_onehot``. Index 0 has the highest
+priority. Combinational.
+
+Age-matrix selector: ``wh_age_matrix``
+--------------------------------------
+
+Tracks the relative age of ``N`` entries and selects the oldest requesting
+entry for each of ``NUM_SEL`` independent selectors.
+
+Parameters: ``N`` (at least 2), ``ALLOC_W`` (entries allocated per cycle, at
+least 1), ``NUM_SEL`` (at least 1).
+
+Ports: ``clk``, ``rst_n``, ``alloc_valid[ALLOC_W]``, ``alloc_index[ALLOC_W]``
+(allocation slot 0 is the oldest of the cycle; indices of one cycle are
+distinct), ``req[NUM_SEL]`` (N bits each), ``grant_onehot[NUM_SEL]`` (N bits
+each, combinational: the oldest entry among the requesters of that selector).
+
+An allocated entry is younger than every entry allocated before it and than
+lower allocation slots of the same cycle. Storage is the N x N older-than
+matrix (a row per entry; the diagonal is not stored). Entries that are freed
+need no action: a freed entry does not request, and its row is rewritten when
+it is allocated again.
+
+Priority encoders: ``wh_prio_enc`` and ``wh_prio_enc_multi``
+------------------------------------------------------------
+
+``wh_prio_enc``: parameter ``N``; ports ``in`` (N bits), ``valid``,
+``index`` (``$clog2(N)`` bits, lowest set bit), ``onehot``. Combinational.
+
+``wh_prio_enc_multi``: parameters ``N``, ``K``; ports ``in`` (N bits),
+``valid[K]``, ``index[K]``, ``onehot[K]``: the K lowest set bits of ``in``, in
+increasing order. Combinational, built as a prefix count, not as K chained
+encoders.
+
+Credit counter: ``wh_credit_counter``
+-------------------------------------
+
+Parameters: ``MAX_CREDITS`` (at least 1), ``MAX_TAKE``, ``MAX_GIVE`` (credits
+taken and returned in one cycle, at least 1 each).
+
+Ports: ``clk``, ``rst_n``, ``take`` (credits consumed this cycle, up to
+``MAX_TAKE``), ``give`` (credits returned, up to ``MAX_GIVE``), ``credits``
+(available now), ``full`` (all credits home). Resets to ``MAX_CREDITS``. Taking
+more than available or returning more than outstanding is an error flagged by
+its checker.
+
+Checkers
+--------
+
+Each cell has a bound checker module ``wh_<cell>_chk`` in ``dv/assert`` with
+concurrent assertions: payload stability while a handshake waits, no push when
+full and no pop when empty, one-hot grants, a grant only to a requester,
+round-robin fairness bound, credit underflow and overflow, Gray code changing
+one bit at a time across the asynchronous FIFO, and the RAM address range.
+Each unit test binds its checker.

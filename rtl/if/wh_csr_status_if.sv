@@ -1,0 +1,20 @@
+// wh_csr_status_if: architectural state that other units read every cycle.
+//
+// Driven from registers of the CSR unit. A change takes effect for instructions after
+// the serializing instruction that made it (CSR writes and xRET flush after retiring),
+// so no unit sees a value change under an instruction in flight.
+interface wh_csr_status_if;
+  import wh_isa_pkg::*;
+  import wh_core_pkg::*;
+
+  priv_e priv;                // current privilege (fetch translation)
+  priv_e ld_st_priv;          // effective privilege of loads and stores (MPRV)
+  logic sum;
+  logic mxr;
+  satp_t satp;
+  mwhctl_t mwhctl;            // feature enables
+  logic debug_mode;
+
+  modport csr(output priv, ld_st_priv, sum, mxr, satp, mwhctl, debug_mode);
+  modport sink(input priv, ld_st_priv, sum, mxr, satp, mwhctl, debug_mode);
+endinterface

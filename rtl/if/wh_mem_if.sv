@@ -1,0 +1,68 @@
+// wh_mem_if: a cache's request port to the bus interface unit (core clock).
+//
+// Read: a request (rd_req_*) is taken on rd_req_valid && rd_req_ready. A line request
+// (rd_req_line = 1) returns LINE_BEATS beats of BUS_DATA_BITS, critical beat first is NOT
+// used: beats return in address order; a single request returns one beat holding the
+// aligned 16 bytes that contain the address. Beats return on rd_resp_valid with the
+// requester's rd_resp_id; the requester always accepts them (no ready: it reserved a line
+// buffer before asking). Responses of different ids may interleave and come out of order.
+// rd_resp_err is set on every beat of a request that got SLVERR or DECERR.
+//
+// Write: the request (wr_req_*) carries the whole line or one beat: wr_req_line = 1 sends
+// LINE_BEATS beats on wr_data_* in order, wr_req_line = 0 one beat with byte strobes.
+// wr_req and its data are independent handshakes; data never leads its request. The
+// response (wr_resp_valid, id, err) comes when the bus returned its write response.
+// ID_BITS bounds the requester's outstanding transactions; the BIU maps ids to AXI ids.
+interface wh_mem_if #(
+  parameter int unsigned ID_BITS = 3
+);
+  import wh_core_pkg::*;
+
+  // Read request and response
+  logic rd_req_valid;
+  logic rd_req_ready;
+  paddr_t rd_req_addr;
+  logic rd_req_line;
+  logic [ID_BITS-1:0] rd_req_id;
+  logic rd_resp_valid;
+  logic [ID_BITS-1:0] rd_resp_id;
+  bus_data_t rd_resp_data;
+  logic rd_resp_last;
+  logic rd_resp_err;
+  // Write request, data and response
+  logic wr_req_valid;
+  logic wr_req_ready;
+  paddr_t wr_req_addr;
+  logic wr_req_line;
+  logic [ID_BITS-1:0] wr_req_id;
+  logic wr_data_valid;
+  logic wr_data_ready;
+  bus_data_t wr_data;
+  bus_strb_t wr_strb;
+  logic wr_data_last;
+  logic wr_resp_valid;
+  logic [ID_BITS-1:0] wr_resp_id;
+  logic wr_resp_err;
+
+  modport requester(
+      output rd_req_valid, rd_req_addr, rd_req_line, rd_req_id,
+      input rd_req_ready,
+      input rd_resp_valid, rd_resp_id, rd_resp_data, rd_resp_last, rd_resp_err,
+      output wr_req_valid, wr_req_addr, wr_req_line, wr_req_id,
+      input wr_req_ready,
+      output wr_data_valid, wr_data, wr_strb, wr_data_last,
+      input wr_data_ready,
+      input wr_resp_valid, wr_resp_id, wr_resp_err
+  );
+
+  modport biu(
+      input rd_req_valid, rd_req_addr, rd_req_line, rd_req_id,
+      output rd_req_ready,
+      output rd_resp_valid, rd_resp_id, rd_resp_data, rd_resp_last, rd_resp_err,
+      input wr_req_valid, wr_req_addr, wr_req_line, wr_req_id,
+      output wr_req_ready,
+      input wr_data_valid, wr_data, wr_strb, wr_data_last,
+      output wr_data_ready,
+      output wr_resp_valid, wr_resp_id, wr_resp_err
+  );
+endinterface
