@@ -1,0 +1,170 @@
+#!/usr/bin/env bash
+# Builds and runs the tests of dv/tests.list (make test). Arguments: test names to run
+# (default: every test of the list).
+#
+# dv/tests.list: one test a line, `<name> <file list> [extra verilator arguments]`; `#`
+# starts a comment; arguments are split at blanks (no quoting). The top module is
+# tb_<name> unless the extra arguments give --top-module.
+# dv/known_failures.list: `<name> <reason>` a line for tests that are known to fail.
+#
+# Each test is built with verilator --binary into build/tests/<name> and run from the
+# repository root with a fixed seed and random initial values. It passes only when the
+# run exits 0 and the last line the test prints is `TEST PASSED` (the lines the Verilator
+# runtime adds after $finish are not the test's). A build error, a crash, another last
+# line or a time-out is a failure. A known failure is run and reported but does not fail
+# the target; a known failure that passes is reported. Up to JOBS tests build at once.
+# CHECK_RESULTS names result files (pass or fail) of checks made before the tests, such
+# as make test's program build; they count in the closing line.
+set -uo pipefail
+
+list=dv/tests.list
+known_list=dv/known_failures.list
+out=build/tests
+jobs=${JOBS:-2}
+build_timeout=${BUILD_TIMEOUT:-1200}
+run_timeout=${RUN_TIMEOUT:-600}
+verilator=${VERILATOR:-verilator}
+vflags=(--binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
+  --build-jobs 1)
+plusargs=(+verilator+seed+1 +verilator+rand+reset+2)
+# Lines of the Verilator runtime, not of the test.
+runtime_lines='^- (S i m u l a t i o n   R e p o r t: |Verilator: |[^ ]+:[0-9]+: Verilog \$finish$)'
+
+# The C++ runtime library is the same for every test: ccache builds it once.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+fi
+
+errors=()
+names=()
+declare -A flist extra known
+for f in "$list" "$known_list"; do
+  [ -f "$f" ] || errors+=("$f: missing")
+done
+
+n=0
+while IFS= read -r line || [ -n "$line" ]; do
+  n=$((n + 1))
+  read -r -a w <<< "${line%%#*}"
+  [ ${#w[@]} -eq 0 ] && continue
+  if [ ${#w[@]} -lt 2 ]; then
+    errors+=("$list:$n: no file list")
+  elif ! [[ ${w[0]} =~ ^[A-Za-z0-9_]+$ ]]; then
+    errors+=("$list:$n: test name ${w[0]} is not a word of letters, digits and _")
+  elif [ -n "${flist[${w[0]}]+x}" ]; then
+    errors+=("$list:$n: test ${w[0]} listed twice")
+  else
+    names+=("${w[0]}")
+    flist[${w[0]}]=${w[1]}
+    extra[${w[0]}]=${w[*]:2}
+  fi
+done < <(cat "$list" 2> /dev/null)
+
+n=0
+while IFS= read -r line || [ -n "$line" ]; do
+  n=$((n + 1))
+  read -r name reason <<< "${line%%#*}"
+  [ -z "$name" ] && continue
+  if [ -z "$reason" ]; then
+    errors+=("$known_list:$n: $name has no reason")
+  elif [ -z "${flist[$name]+x}" ]; then
+    errors+=("$known_list:$n: $name is not in $list")
+  else
+    known[$name]=$reason
+  fi
+done < <(cat "$known_list" 2> /dev/null)
+
+selected=("$@")
+[ $# -eq 0 ] && selected=("${names[@]}")
+for name in "${selected[@]}"; do
+  [ -n "${flist[$name]+x}" ] || errors+=("$name: not in $list")
+done
+[ ${#names[@]} -eq 0 ] && errors+=("$list: no test listed")
+
+# run_one NAME: builds and runs one test; writes build/tests/NAME/result (PASS or FAIL and
+# the reason) and prints its line.
+run_one() {
+  local name=$1 dir=$out/$1 rc last result
+  local -a args top=(--top-module "tb_$1")
+  read -r -a args <<< "${extra[$name]}"
+  [[ " ${args[*]} " == *" --top-module "* || " ${args[*]} " == *" --top "* ]] && top=()
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if [ ! -f "${flist[$name]}" ]; then
+    result="FAIL file list ${flist[$name]} not found"
+  else
+    timeout -k 10 "$build_timeout" "$verilator" "${vflags[@]}" "${top[@]}" --Mdir "$dir" -o sim \
+      -f "${flist[$name]}" "${args[@]}" > "$dir/build.log" 2>&1
+    rc=$?
+    if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+      result="FAIL build timed out after ${build_timeout} s ($dir/build.log)"
+    elif [ $rc -ne 0 ] || [ ! -x "$dir/sim" ]; then
+      last=$(grep -m 1 -E '^%Error' "$dir/build.log")
+      result="FAIL build error: ${last:0:120} ($dir/build.log)"
+    else
+      timeout -k 10 "$run_timeout" "$dir/sim" "${plusargs[@]}" > "$dir/run.log" 2>&1
+      rc=$?
+      last=$(grep -v -E "$runtime_lines" "$dir/run.log" | tail -n 1)
+      if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+        result="FAIL timed out after ${run_timeout} s ($dir/run.log)"
+      elif [ $rc -ne 0 ]; then
+        last=$(grep -m 1 -E '%(Error|Fatal)|TEST FAILED' "$dir/run.log" || echo "$last")
+        result="FAIL exit status $rc: ${last:0:120} ($dir/run.log)"
+      elif [ "$last" != "TEST PASSED" ]; then
+        result="FAIL last line: ${last:0:120} ($dir/run.log)"
+      else
+        result=PASS
+      fi
+    fi
+  fi
+  echo "$result" > "$dir/result"
+  if [ -n "${known[$name]+x}" ]; then
+    if [ "$result" = PASS ]; then
+      echo "PASS  $name  (listed in $known_list, now passes: remove it from the list)"
+    else
+      echo "KNOWN $name  ${result#FAIL } (known failure: ${known[$name]})"
+    fi
+  elif [ "$result" = PASS ]; then
+    echo "PASS  $name"
+  else
+    echo "FAIL  $name: ${result#FAIL }"
+  fi
+}
+
+for err in "${errors[@]}"; do
+  echo "FAIL  $err"
+done
+for name in "${selected[@]}"; do
+  [ -n "${flist[$name]+x}" ] || continue
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_one "$name" &
+done
+wait
+
+passed=0
+failed=${#errors[@]}
+known_failed=0
+for f in ${CHECK_RESULTS:-}; do
+  if [ "$(cat "$f" 2> /dev/null)" = pass ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+  fi
+done
+for name in "${selected[@]}"; do
+  [ -n "${flist[$name]+x}" ] || continue
+  result=$(cat "$out/$name/result" 2> /dev/null || echo "FAIL no result")
+  if [ "$result" = PASS ]; then
+    passed=$((passed + 1))
+  elif [ -n "${known[$name]+x}" ]; then
+    known_failed=$((known_failed + 1))
+  else
+    [ -f "$out/$name/result" ] || echo "FAIL  $name: no result"
+    failed=$((failed + 1))
+  fi
+done
+echo "$known_failed known failures"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
