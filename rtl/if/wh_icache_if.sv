@@ -8,6 +8,8 @@
 // block's instructions raise it). req_kill in IF1 (redirect) discards the response of the
 // request issued in IF0 of the previous cycle; a refill in progress still completes.
 // req_ready is low while the cache is invalidating (fence.i) or the refill path blocks.
+// perf_miss and perf_prefetch are one-cycle event pulses for the front end's performance
+// record (a line miss is being served; a prefetch request is issued).
 interface wh_icache_if;
   import wh_isa_pkg::*;
   import wh_core_pkg::*;
@@ -24,16 +26,21 @@ interface wh_icache_if;
   logic resp_exc_valid;
   exc_code_e resp_exc_code;
   logic retry;
+  // Performance events
+  logic perf_miss;
+  logic perf_prefetch;
 
   modport fetch(
       output req_valid, req_vaddr, req_kill,
       input req_ready,
-      input resp_valid, resp_data, resp_miss, resp_exc_valid, resp_exc_code, retry
+      input resp_valid, resp_data, resp_miss, resp_exc_valid, resp_exc_code, retry,
+      input perf_miss, perf_prefetch
   );
 
   modport icache(
       input req_valid, req_vaddr, req_kill,
       output req_ready,
-      output resp_valid, resp_data, resp_miss, resp_exc_valid, resp_exc_code, retry
+      output resp_valid, resp_data, resp_miss, resp_exc_valid, resp_exc_code, retry,
+      output perf_miss, perf_prefetch
   );
 endinterface

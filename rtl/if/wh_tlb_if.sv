@@ -13,11 +13,6 @@ interface wh_tlb_if;
   import wh_isa_pkg::*;
   import wh_core_pkg::*;
 
-  typedef enum logic [1:0] {
-    TLB_FETCH,
-    TLB_LOAD,
-    TLB_STORE      // stores and AMOs (write permission, D bit)
-  } tlb_access_e;
 
   // Request (cycle c)
   logic req_valid;

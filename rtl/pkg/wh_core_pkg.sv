@@ -38,6 +38,13 @@ package wh_core_pkg;
   localparam paddr_t IO_REGION_LIMIT = 40'h00_7FFF_FFFF;  // inclusive
   localparam paddr_t MEM_REGION_BASE = 40'h00_8000_0000;
 
+  // Access type of a translation request
+  typedef enum logic [1:0] {
+    TLB_FETCH,
+    TLB_LOAD,
+    TLB_STORE  // stores and AMOs (write permission, D bit)
+  } tlb_access_e;
+
   // ---------------------------------------------------------------------------
   // Index types (sized for the largest configuration)
   // ---------------------------------------------------------------------------
