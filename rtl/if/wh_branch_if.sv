@@ -1,7 +1,8 @@
 // wh_branch_if: branch resolution from execute to every unit that holds speculative state.
 //
-// resolve[0] is the branch unit, resolve[1] lane 0's branch tail; both may resolve in one
-// cycle (EX stage, cycle r). A correctly predicted branch frees its checkpoint: every
+// resolve[0] is the branch unit, resolve[1] lane 0's branch tail (EX stage, cycle r). The
+// scheduler keeps the branch unit idle in the cycle a branch tail resolves, so at most one
+// is valid in a cycle; receivers nevertheless accept both. A correctly predicted branch frees its checkpoint: every
 // queue clears bit br_tag of its branch masks. When any resolution mispredicts, kill is
 // valid in cycle r+1 for the oldest mispredict of the cycle (kill_resolve is its record):
 // every queue removes the instructions whose br_mask has kill.br_tag set, rename restores

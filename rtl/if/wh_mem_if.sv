@@ -12,6 +12,9 @@
 // LINE_BEATS beats on wr_data_* in order, wr_req_line = 0 one beat with byte strobes.
 // wr_req and its data are independent handshakes; data never leads its request. The
 // response (wr_resp_valid, id, err) comes when the bus returned its write response.
+// rd_req_size / wr_req_size give the AXI size of a single-beat request (log2 of the bytes;
+// an uncached access uses its exact size so that devices see the access as issued); a line
+// request uses the full bus width.
 // ID_BITS bounds the requester's outstanding transactions; the BIU maps ids to AXI ids.
 interface wh_mem_if #(
   parameter int unsigned ID_BITS = 3
@@ -23,6 +26,7 @@ interface wh_mem_if #(
   logic rd_req_ready;
   paddr_t rd_req_addr;
   logic rd_req_line;
+  logic [2:0] rd_req_size;
   logic [ID_BITS-1:0] rd_req_id;
   logic rd_resp_valid;
   logic [ID_BITS-1:0] rd_resp_id;
@@ -34,6 +38,7 @@ interface wh_mem_if #(
   logic wr_req_ready;
   paddr_t wr_req_addr;
   logic wr_req_line;
+  logic [2:0] wr_req_size;
   logic [ID_BITS-1:0] wr_req_id;
   logic wr_data_valid;
   logic wr_data_ready;
@@ -45,10 +50,10 @@ interface wh_mem_if #(
   logic wr_resp_err;
 
   modport requester(
-      output rd_req_valid, rd_req_addr, rd_req_line, rd_req_id,
+      output rd_req_valid, rd_req_addr, rd_req_line, rd_req_size, rd_req_id,
       input rd_req_ready,
       input rd_resp_valid, rd_resp_id, rd_resp_data, rd_resp_last, rd_resp_err,
-      output wr_req_valid, wr_req_addr, wr_req_line, wr_req_id,
+      output wr_req_valid, wr_req_addr, wr_req_line, wr_req_size, wr_req_id,
       input wr_req_ready,
       output wr_data_valid, wr_data, wr_strb, wr_data_last,
       input wr_data_ready,
@@ -56,10 +61,10 @@ interface wh_mem_if #(
   );
 
   modport biu(
-      input rd_req_valid, rd_req_addr, rd_req_line, rd_req_id,
+      input rd_req_valid, rd_req_addr, rd_req_line, rd_req_size, rd_req_id,
       output rd_req_ready,
       output rd_resp_valid, rd_resp_id, rd_resp_data, rd_resp_last, rd_resp_err,
-      input wr_req_valid, wr_req_addr, wr_req_line, wr_req_id,
+      input wr_req_valid, wr_req_addr, wr_req_line, wr_req_size, wr_req_id,
       output wr_req_ready,
       input wr_data_valid, wr_data, wr_strb, wr_data_last,
       output wr_data_ready,

@@ -140,6 +140,7 @@ package wh_isa_pkg;
   localparam csr_addr_t CSR_SIE = 12'h104;
   localparam csr_addr_t CSR_STVEC = 12'h105;
   localparam csr_addr_t CSR_SCOUNTEREN = 12'h106;
+  localparam csr_addr_t CSR_SENVCFG = 12'h10A;
   localparam csr_addr_t CSR_SSCRATCH = 12'h140;
   localparam csr_addr_t CSR_SEPC = 12'h141;
   localparam csr_addr_t CSR_SCAUSE = 12'h142;
