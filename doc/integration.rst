@@ -1,0 +1,738 @@
+Integration
+===========
+
+This chapter is what an SoC integrator needs: the top-level ports of
+``wh_core``, its parameters and configuration records, the memory map, the
+reset sequence, the clock-domain crossings, the interrupt, debug and trace
+ports, and the way the core uses AXI4. The top level is
+``rtl/top/wh_core.sv``; the file lists in ``rtl/`` name every source file.
+
+Status: written before the RTL; the port list matches ``rtl/top/wh_core.sv``.
+No timing figure in this chapter has been measured.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``CONFIG``
+     - 0
+     - Configuration record: ``wh_cfg_pkg::CFG_VISION_HOST`` (0) or
+       ``wh_cfg_pkg::CFG_BRINGUP_MIN`` (1). Any other value stops
+       elaboration.
+   * - ``DM_HALT_ADDR``
+     - 0x800
+     - Address the core jumps to on debug-mode entry and on ``ebreak`` in
+       debug mode (the debug module's ROM). 4-byte aligned (checked at
+       elaboration).
+   * - ``DM_EXCEPTION_ADDR``
+     - 0x808
+     - Address the core jumps to on an exception in debug mode. 4-byte
+       aligned.
+
+Derived: ``COMMIT_W`` = ``decode_width`` of the record (4 or 2), the number of
+trace slots.
+
+Configuration records
+~~~~~~~~~~~~~~~~~~~~~
+
+The two records are defined in ``rtl/pkg/wh_cfg_pkg.sv``; the architecture
+chapter lists every field. The sizes that matter to integration:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Quantity
+     - vision-host (0)
+     - bringup-min (1)
+   * - Width (decode, dispatch, commit, trace slots)
+     - 4
+     - 2
+   * - ROB entries / physical registers
+     - 128 / 128
+     - 24 / 48
+   * - Issue-queue entries / LQ / SQ
+     - 48 / 32 / 24
+     - 8 / 4 / 4
+   * - L1 I-cache
+     - 32 KiB, 4-way
+     - 4 KiB, 2-way
+   * - L1 D-cache, MSHRs, write-back buffer
+     - 32 KiB, 8-way, 8, 4
+     - 4 KiB, 2-way, 2, 2
+   * - ITLB / DTLB / L2 TLB / page walkers
+     - 32 / 32 / 1024 / 2
+     - 8 / 8 / 32 / 1
+   * - AXI reads / writes outstanding, at most
+     - 8 / 5
+     - 5 / 3
+   * - Line, fetch block, physical address, AXI data, AXI ID
+     - 64 B, 16 B, 40 bits, 128 bits, 4 bits
+     - same
+
+Top-level ports
+---------------
+
+Widths use ``W`` = ``COMMIT_W``. Domain: ``core`` = ``core_clk``, ``sys`` =
+``sys_clk``, ``async`` = no clock relation (synchronized inside), ``static`` =
+held constant while the core is out of reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 10 9 49
+
+   * - Port
+     - Dir
+     - Width
+     - Domain
+     - Meaning
+   * - ``core_clk``
+     - in
+     - 1
+     - core
+     - Core clock, 400 MHz.
+   * - ``core_rst_n``
+     - in
+     - 1
+     - async
+     - Core reset, active low; asserted asynchronously, released through
+       ``wh_reset_sync`` in ``core_clk``.
+   * - ``sys_clk``
+     - in
+     - 1
+     - sys
+     - System (AXI) clock, 250 MHz.
+   * - ``sys_rst_n``
+     - in
+     - 1
+     - async
+     - System-side reset, active low; released through ``wh_reset_sync`` in
+       ``sys_clk``.
+   * - ``m_axi_awid``
+     - out
+     - 4
+     - sys
+     - Write address ID (0 to 7; bit 3 is 0).
+   * - ``m_axi_awaddr``
+     - out
+     - 40
+     - sys
+     - Write address (physical).
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - sys
+     - Burst length - 1: 3 for a line, 0 for an uncached store.
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - sys
+     - 4 (16 bytes) for a line; the access size (0 to 3) for an uncached
+       store.
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - sys
+     - Always INCR (01).
+   * - ``m_axi_awlock``
+     - out
+     - 1
+     - sys
+     - Always 0 (no exclusive accesses).
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - sys
+     - 1111 for write-backs; 0000 for uncached stores.
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - sys
+     - See `Attributes`_.
+   * - ``m_axi_awqos``
+     - out
+     - 4
+     - sys
+     - Always 0.
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1, 1
+     - sys
+     - Write address handshake.
+   * - ``m_axi_wdata``
+     - out
+     - 128
+     - sys
+     - Write data.
+   * - ``m_axi_wstrb``
+     - out
+     - 16
+     - sys
+     - Byte strobes: all ones for a line; the accessed bytes for an uncached
+       store.
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - sys
+     - Last beat of a burst.
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1, 1
+     - sys
+     - Write data handshake.
+   * - ``m_axi_bid``
+     - in
+     - 4
+     - sys
+     - Write response ID.
+   * - ``m_axi_bresp``
+     - in
+     - 2
+     - sys
+     - OKAY, EXOKAY (treated as OKAY), SLVERR, DECERR.
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1, 1
+     - sys
+     - Write response handshake.
+   * - ``m_axi_arid``
+     - out
+     - 4
+     - sys
+     - Read address ID (0 to 7; bit 3 is 0).
+   * - ``m_axi_araddr``
+     - out
+     - 40
+     - sys
+     - Read address (physical).
+   * - ``m_axi_arlen``
+     - out
+     - 8
+     - sys
+     - 3 for a line refill, 0 for an uncached access.
+   * - ``m_axi_arsize``
+     - out
+     - 3
+     - sys
+     - 4 for a line and for an uncached instruction fetch; the access size (0
+       to 3) for an uncached load.
+   * - ``m_axi_arburst``
+     - out
+     - 2
+     - sys
+     - Always INCR (01).
+   * - ``m_axi_arlock``
+     - out
+     - 1
+     - sys
+     - Always 0.
+   * - ``m_axi_arcache``
+     - out
+     - 4
+     - sys
+     - 1111 for line refills; 0000 for uncached accesses.
+   * - ``m_axi_arprot``
+     - out
+     - 3
+     - sys
+     - See `Attributes`_.
+   * - ``m_axi_arqos``
+     - out
+     - 4
+     - sys
+     - Always 0.
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1, 1
+     - sys
+     - Read address handshake.
+   * - ``m_axi_rid``
+     - in
+     - 4
+     - sys
+     - Read data ID.
+   * - ``m_axi_rdata``
+     - in
+     - 128
+     - sys
+     - Read data.
+   * - ``m_axi_rresp``
+     - in
+     - 2
+     - sys
+     - Read response per beat.
+   * - ``m_axi_rlast``
+     - in
+     - 1
+     - sys
+     - Last beat of a burst.
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1, 1
+     - sys
+     - Read data handshake.
+   * - ``irq_m_ext``
+     - in
+     - 1
+     - async
+     - Machine external interrupt, level, active high (``mip.MEIP``).
+   * - ``irq_s_ext``
+     - in
+     - 1
+     - async
+     - Supervisor external interrupt, level (ORed into ``mip.SEIP``).
+   * - ``irq_m_timer``
+     - in
+     - 1
+     - async
+     - Machine timer interrupt, level (``mip.MTIP``).
+   * - ``irq_m_soft``
+     - in
+     - 1
+     - async
+     - Machine software interrupt, level (``mip.MSIP``).
+   * - ``mtime``
+     - in
+     - 64
+     - sys
+     - Platform timer value, read by the ``time`` CSR.
+   * - ``boot_addr``
+     - in
+     - 64
+     - static
+     - PC of the first instruction after reset (bit 0 ignored).
+   * - ``hart_id``
+     - in
+     - 64
+     - static
+     - Value of ``mhartid``.
+   * - ``debug_req``
+     - in
+     - 1
+     - async
+     - Halt request from the debug module, level.
+   * - ``debug_mode``
+     - out
+     - 1
+     - core
+     - The core is in debug mode.
+   * - ``debug_halted``
+     - out
+     - 1
+     - core
+     - Debug entry is complete (see `Debug`_).
+   * - ``trace_valid``
+     - out
+     - W
+     - core
+     - Slot i retired (slots 0 to count-1, in program order).
+   * - ``trace_retire_count``
+     - out
+     - 3
+     - core
+     - Number of retired slots in the record.
+   * - ``trace_pc``
+     - out
+     - W x 64
+     - core
+     - PC of each retired slot.
+   * - ``trace_insn``
+     - out
+     - W x 32
+     - core
+     - Instruction bits; a 16-bit RVC parcel in 15:0 with 31:16 zero.
+   * - ``trace_rd_valid``
+     - out
+     - W
+     - core
+     - The slot wrote an integer register (rd is not ``x0``).
+   * - ``trace_rd``
+     - out
+     - W x 5
+     - core
+     - Destination register number.
+   * - ``trace_rd_data``
+     - out
+     - W x 64
+     - core
+     - Value written.
+   * - ``trace_priv``
+     - out
+     - 2
+     - core
+     - Privilege of the retired slots (of the trapping context when no slot
+       retired).
+   * - ``trace_trap_valid``
+     - out
+     - 1
+     - core
+     - A trap is taken after the retired slots.
+   * - ``trace_trap_interrupt``
+     - out
+     - 1
+     - core
+     - The trap is an interrupt.
+   * - ``trace_trap_debug``
+     - out
+     - 1
+     - core
+     - The trap goes to debug-module code (debug entry, or an exception or
+       ``ebreak`` in debug mode).
+   * - ``trace_trap_cause``
+     - out
+     - 64
+     - core
+     - ``mcause``/``scause`` value (bit 63 = interrupt); for debug entry the
+       ``dcsr.cause`` value.
+   * - ``trace_trap_tval``
+     - out
+     - 64
+     - core
+     - Trap value (0 for interrupts and debug entry).
+   * - ``trace_trap_epc``
+     - out
+     - 64
+     - core
+     - PC of the trapping instruction, or of the next instruction for an
+       interrupt or a halt/step debug entry (the value of ``xepc``/``dpc``).
+   * - ``trace_trap_priv``
+     - out
+     - 2
+     - core
+     - Privilege the trap enters (3 for debug-module code).
+   * - ``test_en``
+     - in
+     - 1
+     - static
+     - Scan mode: clock gates open, reset synchronizers bypassed. 0 in
+       functional operation.
+
+Memory map
+----------
+
+Physical, 40-bit. The same map is used by the core, the test bench and the ISA
+simulator that the commit logs are compared with (QEMU's ``virt`` machine), so
+one ELF runs on all three.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Range
+     - Use
+   * - 0x00_0000_0000 to 0x00_7FFF_FFFF
+     - I/O region. Uncached; loads and stores are performed one at a time
+       when they are the oldest instruction, as single AXI beats; instruction
+       fetch is uncached (one 16-byte beat per fetch block) and may be
+       speculative, so code must only be placed where reads have no side
+       effect. AMOs, LR and SC raise access faults here.
+   * - 0x00_8000_0000 to 0xFF_FFFF_FFFF
+     - Cacheable main memory. Programs link at 0x8000_0000; the bench sets
+       ``boot_addr`` = 0x8000_0000.
+
+Devices of the test bench (not part of ``wh_core``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Address
+     - Device
+   * - 0x0000_0800
+     - Debug module ROM (``DM_HALT_ADDR``, ``DM_EXCEPTION_ADDR`` = 0x808),
+       modelled by the debug agent.
+   * - 0x0010_0000
+     - Test finisher (QEMU ``virt`` "sifive_test"): a 32-bit write of 0x5555
+       passes; (code << 16) | 0x3333 fails with code.
+   * - 0x0200_0000
+     - Timer and software interrupt block at QEMU ``virt``'s CLINT addresses
+       (``msip`` at +0x0, ``mtimecmp`` at +0x4000, ``mtime`` at +0xBFF8); it
+       drives ``irq_m_soft``, ``irq_m_timer`` and ``mtime``.
+   * - 0x1000_0000
+     - UART, 16550-compatible transmit register at offset 0.
+
+Addresses that a program produces above the physical address width (bits 63:40
+not zero in Bare mode or in M-mode without translation, or a page-table PPN
+beyond 40 bits) raise access faults inside the core and never reach the bus.
+
+Reset sequence
+--------------
+
+1. Assert ``core_rst_n`` and ``sys_rst_n`` together, with both clocks running,
+   for at least 8 ``sys_clk`` cycles. Asserting one reset without the other is
+   not supported. Every control output takes its reset value at the first
+   rising edge of its clock after assertion: AXI valids low, ``rready`` and
+   ``bready`` low, ``trace_valid`` and ``trace_trap_valid`` low,
+   ``debug_mode`` and ``debug_halted`` low.
+2. Release the resets in either order; releasing ``sys_rst_n`` no later than
+   ``core_rst_n`` avoids a wait. Each is released synchronously after 2 cycles
+   of its clock. The core side of the bus interface sends no request into the
+   bridge until it has seen the system side out of reset (the synchronized
+   system reset status, through ``wh_sync_2ff``), so a core released first
+   waits.
+3. ``boot_addr`` and ``hart_id`` must be stable before ``core_rst_n`` is
+   released and while the core runs.
+4. After release the core is in M-mode with the reset values of the registers
+   chapter (``mstatus.MIE`` = 0, ``mwhctl`` = 0x1F, ``satp`` Bare), every
+   cache, TLB, predictor and the MOP pointer table empty (their valid bits are
+   reset flops), and fetches its first instruction from ``boot_addr``. With
+   the bench's ``boot_addr`` the first bus transaction is a 4-beat line refill
+   of the line that holds 0x8000_0000 (``ARID`` 0, ``ARCACHE`` 1111,
+   ``ARPROT`` instruction).
+5. If ``debug_req`` is high when the core leaves reset, the core enters debug
+   mode before the first instruction (``dpc`` = ``boot_addr``, cause halt
+   request).
+
+Integer registers other than ``x0`` are undefined after reset; the start-up
+code writes every register it reads.
+
+Clocks and crossings
+--------------------
+
+``core_clk`` and ``sys_clk`` are unrelated; the SDC declares them as
+asynchronous clock groups. Every crossing goes through a common cell:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 24 36
+
+   * - What
+     - From, to
+     - Cell
+     - Notes
+   * - AXI AW, W, AR channels
+     - core to sys
+     - ``wh_fifo_async``
+     - 8 entries, 2-stage synchronizers; one beat a ``sys_clk`` cycle.
+   * - AXI B, R channels
+     - sys to core
+     - ``wh_fifo_async``
+     - 8 entries; the R FIFO accepts one beat every ``sys_clk`` cycle
+       (``rready`` is low only if it is full).
+   * - ``mtime``
+     - sys to core
+     - ``wh_sync_handshake``
+     - 64 bits, sampled whenever the handshake is idle; the core's copy is
+       never torn and lags by the handshake round trip.
+   * - System reset status
+     - sys to core
+     - ``wh_sync_2ff``
+     - Holds bus requests until the system side is out of reset.
+   * - ``irq_*``, ``debug_req``
+     - async to core
+     - ``wh_sync_2ff``
+     - 2 stages; a level must stay stable for at least 3 ``core_clk`` cycles
+       to be seen.
+   * - ``boot_addr``, ``hart_id``, ``test_en``
+     - static
+     - none
+     - Declared false paths in the SDC.
+
+The AXI outputs come from the read side of the bridge FIFOs (flop storage and
+flop pointers, through at most one multiplexer); the AXI inputs go into the
+FIFOs' handshake logic. The trace and debug outputs are flop outputs in
+``core_clk``.
+
+Timing constraints the integration needs (the SDC in ``syn/`` holds them):
+``core_clk`` period 2.5 ns, ``sys_clk`` period 4.0 ns, asynchronous groups;
+input and output delays on the AXI ports relative to ``sys_clk`` and on the
+trace and debug outputs relative to ``core_clk``; false paths from the static
+inputs and into the first synchronizer stage of the asynchronous inputs.
+
+Interrupts
+----------
+
+The four interrupt inputs are levels, active high. The interrupt source holds
+its level until software clears the cause in the source; the core samples the
+level through ``wh_sync_2ff`` and reflects it in ``mip`` two core cycles later.
+``irq_s_ext`` is ORed with the software-writable SEIP bit. The timer comparison
+is outside the core: ``irq_m_timer`` is the SoC's ``mtime >= mtimecmp``
+signal, and ``mtime`` only feeds the ``time`` CSR. The bus-error interrupt
+(local interrupt 16) is internal, raised by ``mwhbuserr``. An interrupt that
+becomes takeable is taken at the next instruction boundary at commit, except
+while the oldest instruction is performing an access with side effects
+(uncached access, AMO, SC, CSR write), which finishes and retires first.
+
+Debug
+-----
+
+The core implements the execution-based scheme of the RISC-V debug
+specification; the debug module (outside the core) provides code and data at
+``DM_HALT_ADDR`` and ``DM_EXCEPTION_ADDR`` in the I/O region, readable with
+16-byte single-beat reads.
+
+* ``debug_req`` is a level: the core enters debug mode at the next instruction
+  boundary after seeing it (cause halt request); the debug module holds it
+  until it sees the core halted and releases it before resuming. It is
+  ignored in debug mode.
+* ``debug_mode`` is 1 from the cycle in which debug entry is taken to the
+  cycle after ``dret`` retires.
+* ``debug_halted`` is 1 from the cycle in which debug entry is complete (every
+  instruction in flight dropped, every committed store written into the
+  D-cache, no uncached access outstanding) to the cycle after ``dret``
+  retires. It follows ``debug_mode`` by a few cycles.
+* Resume is ``dret`` executed from debug-module code; single step and
+  ``ebreak`` entry follow ``dcsr`` (registers chapter).
+
+Commit trace port
+-----------------
+
+Every ``core_clk`` cycle the port carries one record: the instructions
+retired in one commit cycle and the trap taken after them, if any. The
+outputs are registered; the record of commit cycle c is on the port in cycle
+c+2, all fields together. A cycle with nothing retired and no trap has
+``trace_valid`` = 0, ``trace_retire_count`` = 0 and ``trace_trap_valid`` = 0.
+
+* Retired slots are 0 to ``trace_retire_count`` - 1, in program order;
+  ``trace_valid`` has exactly those bits set.
+* An instruction that traps (exception, ``ecall``, ``ebreak``) does not
+  retire: it appears only as the trap record, with ``trace_trap_epc`` = its
+  PC. An interrupt taken between two instructions is a trap record with
+  ``trace_trap_interrupt`` = 1 after the last retired slot; it may be the only
+  content of its record. Each instruction of a pair is its own slot.
+* All slots of a record share one privilege (``trace_priv``): a change of
+  privilege happens only through a trap or an xRET, which end a commit cycle.
+* ``trace_rd_data`` is the value written: the loaded value for loads and LR,
+  0 or 1 for SC, the old memory value for AMOs, the old CSR value for CSR
+  instructions.
+
+The scoreboard checks the core from this port alone. The commit log text
+format, used by the reference-model harness, the trace printer and the
+converter of the ISA simulator's log, is one line per retired instruction::
+
+    core   0: <priv> 0x<pc, 16 hex> (0x<insn, 8 hex>)[ x<rd, 2 wide> 0x<data, 16 hex>]
+
+for example ``core   0: 3 0x0000000080000000 (0x00000297) x 5
+0x0000000080000000``, and one line per trap::
+
+    core   0: trap cause 0x<16 hex> epc 0x<16 hex> tval 0x<16 hex>
+
+RVC instructions print their 16-bit parcel as ``0x0000xxxx``.
+
+AXI4 usage
+----------
+
+IDs
+~~~
+
+The bus interface keeps two pools of AXI IDs, 0 to 7 for reads and 0 to 7 for
+writes (bit 3 of every ID is 0). A transaction takes the lowest free ID of its
+pool when its address is sent and returns it with the last read beat
+(``RLAST``) or with the write response. No two outstanding transactions share
+an ID, so the slave may complete them in any order and may interleave read
+beats of different IDs. The bus interface records, per ID, the requester and
+its transaction number and routes the responses by ID. When an ID frees,
+waiting requesters are served round-robin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Requester
+     - Pool, at most
+     - Transactions
+   * - I-cache demand refill or uncached fetch
+     - read, 1
+     - Line refill (4 beats) or one 16-byte beat from the I/O region.
+   * - I-cache next-line prefetch
+     - read, 1
+     - Line refill into the prefetch buffer.
+   * - D-cache MSHRs
+     - read, ``dcache_mshrs``
+     - Line refills for load misses, committed-store misses (write-allocate),
+       page-walker PTE reads and LR/SC/AMO lines.
+   * - D-cache head access
+     - read, 1
+     - Uncached load (one beat of the access size).
+   * - D-cache write-back buffer
+     - write, ``dcache_wb_entries``
+     - Dirty-line write-backs (4 beats), also those of ``fence.i``.
+   * - D-cache head access
+     - write, 1
+     - Uncached store (one beat, byte strobes).
+
+The requesters can ask for ``dcache_mshrs`` + 3 reads at once (11 in
+vision-host, 5 in bringup-min); the read pool limits the reads outstanding to
+8. Writes outstanding are at most ``dcache_wb_entries`` + 1 (5 and 3). No ID is
+reserved for a requester, so all 8 read IDs can serve the D-cache while the
+I-cache is idle, which the streaming target needs.
+
+Bursts and sizes
+~~~~~~~~~~~~~~~~
+
+* Line transfers: INCR, 4 beats of 16 bytes (``AxLEN`` 3, ``AxSIZE`` 4),
+  line-aligned address, beats in address order (no critical-word-first);
+  write-backs with all strobes set. A line never crosses a 4 KiB boundary.
+* Uncached load and store: one beat (``AxLEN`` 0) of the access size (1, 2, 4
+  or 8 bytes, naturally aligned since misaligned accesses trap), at the
+  access address; store data and strobes in the byte lanes of address bits
+  3:0.
+* Uncached fetch: one beat of 16 bytes at the 16-byte-aligned block address.
+* Write data follows its address: the bus interface does not present W beats
+  of a transaction before its AW handshake, and W beats are in AW order
+  without interleaving.
+
+Attributes
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Transaction
+     - ``AxCACHE``
+     - ``AxPROT`` (bit 2 instruction, bit 1 non-secure, bit 0 privileged)
+   * - Line refill, write-back, prefetch, PTE read
+     - 1111
+     - bit 2 = 1 for I-cache refills and prefetches, else 0; bit 1 = 0;
+       bit 0 = 1.
+   * - Uncached load, store
+     - 0000
+     - bit 2 = 0; bit 1 = 0; bit 0 = 1 if the effective privilege (with
+       MPRV) is S or M, 0 for U.
+   * - Uncached fetch
+     - 0000
+     - bit 2 = 1; bit 1 = 0; bit 0 = 1 if fetching in S, M or debug mode,
+       0 for U.
+
+The core has no security state and issues every access as secure
+(``AxPROT`` bit 1 = 0); an SoC that needs non-secure accesses sets the bit in
+its interconnect. ``AxLOCK`` and ``AxQOS`` are always 0: LR/SC and AMOs are
+performed inside the D-cache, and AMOs to the I/O region are refused.
+
+Ordering the core relies on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+None between IDs. The core orders its own transactions: a refill of a line
+that is in the write-back buffer is requested only after that line's write
+response; uncached accesses are performed one at a time, in program order,
+and an uncached store waits for its write response before it retires. The
+core is coherent with no other master: memory shared with DMA engines belongs
+in the I/O region.
+
+Back-pressure
+~~~~~~~~~~~~~
+
+The slave may hold ``AWREADY``, ``WREADY`` and ``ARREADY`` low for any time.
+The core holds ``RREADY`` and ``BREADY`` high except while the bridge FIFO on
+that channel is full; every requester reserves its buffer before it asks, so
+responses never wait on the core's pipeline.
+
+Errors
+~~~~~~
+
+SLVERR and DECERR on any beat of a read mark the whole transaction failed; a
+failed line is not allocated. The core reports them as listed in the
+architecture chapter's section on errors: as the matching access fault on the
+instruction that needed the access (fetch, load, page walk, uncached load or
+store, LR/SC/AMO), or, for a write-back or a refill needed only by committed
+stores, in ``mwhbuserr`` with local interrupt 16. EXOKAY is treated as OKAY.
+A response with an ID that has no outstanding transaction is a protocol
+violation; the bench's AXI checker flags it and the core's behaviour is
+undefined.

@@ -1,0 +1,1283 @@
+Registers
+=========
+
+This chapter lists every control and status register (CSR) that ``wh_core``
+implements, with its address, access, reset value, fields and the legal-value
+behaviour chosen where the RISC-V specifications leave it to the
+implementation. It follows *The RISC-V Instruction Set Manual, Volume II:
+Privileged Architecture*, version 1.12 (chapters "Machine-Level ISA",
+"Supervisor-Level ISA" and "Control and Status Registers (CSRs)"), and *RISC-V
+External Debug Support*, version 1.0 (chapter "Core Debug"). Encodings and
+field layouts are named in ``wh_isa_pkg``.
+
+Status: written before the RTL. The register header in ``sw/`` is generated
+from or checked against this chapter.
+
+Conventions
+-----------
+
+Access:
+
+* ``MRW``, ``MRO``: read/write, read-only, accessible in M-mode.
+* ``SRW``: read/write, accessible in S-mode and M-mode.
+* ``URO``: read-only, accessible in every mode, subject to the counter-enable
+  registers.
+* ``DRW``: read/write, accessible only in debug mode.
+
+Field access: ``RW`` (written as given), ``WARL`` (any value may be written; the
+field holds the legalized value stated), ``RO`` (writes ignored), ``0`` (reads
+zero, writes ignored).
+
+Reset: the value after ``core_rst_n`` is released. "Not reset" marks a data
+register whose content is undefined until software writes it; software and the
+reference model must not read it earlier.
+
+Access rules
+------------
+
+A CSR instruction raises an illegal-instruction exception, and changes no
+state, when:
+
+* the address is not implemented (see `Registers not implemented`_);
+* the current privilege is below the one encoded in address bits 9:8;
+* it writes a register whose address bits 11:10 are ``11`` (read-only); a
+  ``csrrs`` or ``csrrc`` with ``rs1`` = ``x0`` and the immediate forms with a
+  zero immediate do not write and are legal on read-only registers;
+* it accesses a debug CSR (0x7B0 to 0x7B3) outside debug mode;
+* it accesses ``satp`` in S-mode while ``mstatus.TVM`` = 1;
+* it accesses a counter (``cycle``, ``time``, ``instret``,
+  ``hpmcounterN``) from S-mode while the ``mcounteren`` bit is 0, or from
+  U-mode while the ``mcounteren`` or the ``scounteren`` bit is 0.
+
+CSR instructions execute when they are the oldest instruction in the ROB
+(issue port P0) and are serializing: the pipeline is flushed after they
+retire, so a written value applies to every later instruction. ``csrrw`` with
+``rd`` = ``x0`` does not read; no CSR has a read side effect.
+
+Summary
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 8 22 36
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x100
+     - ``sstatus``
+     - SRW
+     - 0x0000_0002_0000_0000
+     - Restricted view of ``mstatus``
+   * - 0x104
+     - ``sie``
+     - SRW
+     - 0
+     - Restricted view of ``mie``
+   * - 0x105
+     - ``stvec``
+     - SRW
+     - 0
+     - S trap vector
+   * - 0x106
+     - ``scounteren``
+     - SRW
+     - 0
+     - U-mode counter access enables
+   * - 0x10A
+     - ``senvcfg``
+     - SRW
+     - 0
+     - S environment configuration, all fields 0
+   * - 0x140
+     - ``sscratch``
+     - SRW
+     - not reset
+     - S scratch
+   * - 0x141
+     - ``sepc``
+     - SRW
+     - not reset
+     - S exception PC
+   * - 0x142
+     - ``scause``
+     - SRW
+     - 0
+     - S trap cause
+   * - 0x143
+     - ``stval``
+     - SRW
+     - not reset
+     - S trap value
+   * - 0x144
+     - ``sip``
+     - SRW
+     - 0
+     - Restricted view of ``mip``
+   * - 0x180
+     - ``satp``
+     - SRW
+     - 0 (Bare)
+     - Translation mode, ASID, root page table
+   * - 0x300
+     - ``mstatus``
+     - MRW
+     - 0x0000_000A_0000_0000
+     - Machine status
+   * - 0x301
+     - ``misa``
+     - MRW
+     - 0x8000_0000_0014_1105
+     - ISA: RV64 I M A C S U; writes ignored
+   * - 0x302
+     - ``medeleg``
+     - MRW
+     - 0
+     - Exception delegation to S
+   * - 0x303
+     - ``mideleg``
+     - MRW
+     - 0
+     - Interrupt delegation to S
+   * - 0x304
+     - ``mie``
+     - MRW
+     - 0
+     - Interrupt enables
+   * - 0x305
+     - ``mtvec``
+     - MRW
+     - 0
+     - M trap vector
+   * - 0x306
+     - ``mcounteren``
+     - MRW
+     - 0
+     - S/U-mode counter access enables
+   * - 0x30A
+     - ``menvcfg``
+     - MRW
+     - 0
+     - M environment configuration, all fields 0
+   * - 0x320
+     - ``mcountinhibit``
+     - MRW
+     - 0
+     - Counter inhibit
+   * - 0x323 to 0x32A
+     - ``mhpmevent3`` to ``mhpmevent10``
+     - MRW
+     - 0
+     - Event selectors
+   * - 0x32B to 0x33F
+     - ``mhpmevent11`` to ``mhpmevent31``
+     - MRW
+     - 0
+     - Read-only zero
+   * - 0x340
+     - ``mscratch``
+     - MRW
+     - not reset
+     - M scratch
+   * - 0x341
+     - ``mepc``
+     - MRW
+     - not reset
+     - M exception PC
+   * - 0x342
+     - ``mcause``
+     - MRW
+     - 0
+     - M trap cause
+   * - 0x343
+     - ``mtval``
+     - MRW
+     - not reset
+     - M trap value
+   * - 0x344
+     - ``mip``
+     - MRW
+     - 0 (software bits)
+     - Interrupt pending
+   * - 0x3A0, 0x3A2 ... 0x3AE
+     - ``pmpcfg0``, ``pmpcfg2`` ... ``pmpcfg14``
+     - MRW
+     - 0
+     - Read-only zero (no PMP entries)
+   * - 0x3B0 to 0x3EF
+     - ``pmpaddr0`` to ``pmpaddr63``
+     - MRW
+     - 0
+     - Read-only zero (no PMP entries)
+   * - 0x7B0
+     - ``dcsr``
+     - DRW
+     - 0x4000_0413
+     - Debug control and status
+   * - 0x7B1
+     - ``dpc``
+     - DRW
+     - not reset
+     - Debug PC
+   * - 0x7B2
+     - ``dscratch0``
+     - DRW
+     - not reset
+     - Debug scratch 0
+   * - 0x7B3
+     - ``dscratch1``
+     - DRW
+     - not reset
+     - Debug scratch 1
+   * - 0x7C0
+     - ``mwhctl``
+     - MRW
+     - 0x1F
+     - Feature enables (custom)
+   * - 0x7C1
+     - ``mwhbuserr``
+     - MRW
+     - 0
+     - Imprecise bus-error status (custom)
+   * - 0xB00
+     - ``mcycle``
+     - MRW
+     - 0
+     - Cycle counter
+   * - 0xB02
+     - ``minstret``
+     - MRW
+     - 0
+     - Retired-instruction counter
+   * - 0xB03 to 0xB0A
+     - ``mhpmcounter3`` to ``mhpmcounter10``
+     - MRW
+     - 0
+     - Programmable counters
+   * - 0xB0B to 0xB1F
+     - ``mhpmcounter11`` to ``mhpmcounter31``
+     - MRW
+     - 0
+     - Read-only zero
+   * - 0xC00
+     - ``cycle``
+     - URO
+     - 0
+     - Alias of ``mcycle``
+   * - 0xC01
+     - ``time``
+     - URO
+     - (input)
+     - Core's copy of the ``mtime`` input
+   * - 0xC02
+     - ``instret``
+     - URO
+     - 0
+     - Alias of ``minstret``
+   * - 0xC03 to 0xC0A
+     - ``hpmcounter3`` to ``hpmcounter10``
+     - URO
+     - 0
+     - Aliases of ``mhpmcounter3`` to ``mhpmcounter10``
+   * - 0xC0B to 0xC1F
+     - ``hpmcounter11`` to ``hpmcounter31``
+     - URO
+     - 0
+     - Read zero in M-mode; illegal in S/U (enable bits are 0)
+   * - 0xF11
+     - ``mvendorid``
+     - MRO
+     - 0
+     - No JEDEC vendor ID
+   * - 0xF12
+     - ``marchid``
+     - MRO
+     - 0
+     - Architecture ID not allocated
+   * - 0xF13
+     - ``mimpid``
+     - MRO
+     - 0
+     - Implementation version not given
+   * - 0xF14
+     - ``mhartid``
+     - MRO
+     - ``hart_id`` input
+     - Hart ID
+   * - 0xF15
+     - ``mconfigptr``
+     - MRO
+     - 0
+     - No configuration structure
+
+Machine information registers
+-----------------------------
+
+``mvendorid``, ``marchid``, ``mimpid`` and ``mconfigptr`` read 0. ``mhartid``
+reads the ``hart_id`` input, which is static while the core is out of reset.
+
+``misa`` (0x301)
+----------------
+
+Reads 0x8000_0000_0014_1105: MXL (bits 63:62) = 2 (64-bit), and the extension
+bits A (0), C (2), I (8), M (12), S (18) and U (20). Writes are ignored: no
+extension can be disabled, and MXL is fixed.
+
+``mstatus`` (0x300) and ``sstatus`` (0x100)
+-------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 8 62
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning and chosen behaviour
+   * - 0
+     - WPRI
+     - 0
+     - 0
+     -
+   * - 1
+     - SIE
+     - RW
+     - 0
+     - S-mode interrupt enable. Also in ``sstatus``.
+   * - 2
+     - WPRI
+     - 0
+     - 0
+     -
+   * - 3
+     - MIE
+     - RW
+     - 0
+     - M-mode interrupt enable.
+   * - 4
+     - WPRI
+     - 0
+     - 0
+     -
+   * - 5
+     - SPIE
+     - RW
+     - 0
+     - SIE before the last trap into S. Also in ``sstatus``.
+   * - 6
+     - UBE
+     - 0
+     - 0
+     - U-mode data accesses are little-endian. Also in ``sstatus``.
+   * - 7
+     - MPIE
+     - RW
+     - 0
+     - MIE before the last trap into M.
+   * - 8
+     - SPP
+     - RW
+     - 0
+     - Privilege before the last trap into S (0 U, 1 S). Also in
+       ``sstatus``.
+   * - 10:9
+     - VS
+     - 0
+     - 0
+     - No vector unit. Also in ``sstatus``.
+   * - 12:11
+     - MPP
+     - WARL
+     - 0
+     - Privilege before the last trap into M: 0 (U), 1 (S), 3 (M). A write of
+       2 leaves the field unchanged.
+   * - 14:13
+     - FS
+     - 0
+     - 0
+     - No floating-point unit (no F/D): hardwired 0. Also in ``sstatus``.
+   * - 16:15
+     - XS
+     - 0
+     - 0
+     - No other extension state. Also in ``sstatus``.
+   * - 17
+     - MPRV
+     - RW
+     - 0
+     - Loads and stores use the privilege in MPP. Cleared by ``mret``,
+       ``sret`` and ``dret`` when they return to a mode below M.
+   * - 18
+     - SUM
+     - RW
+     - 0
+     - S-mode may access U pages. Also in ``sstatus``.
+   * - 19
+     - MXR
+     - RW
+     - 0
+     - Loads from executable-only pages allowed. Also in ``sstatus``.
+   * - 20
+     - TVM
+     - RW
+     - 0
+     - ``satp`` access and ``sfence.vma`` in S-mode are illegal.
+   * - 21
+     - TW
+     - RW
+     - 0
+     - ``wfi`` in S-mode is illegal (the time limit is 0). ``wfi`` in U-mode is
+       always illegal.
+   * - 22
+     - TSR
+     - RW
+     - 0
+     - ``sret`` in S-mode is illegal.
+   * - 31:23
+     - WPRI
+     - 0
+     - 0
+     -
+   * - 33:32
+     - UXL
+     - RO
+     - 2
+     - U-mode XLEN = 64. Also in ``sstatus``.
+   * - 35:34
+     - SXL
+     - RO
+     - 2
+     - S-mode XLEN = 64.
+   * - 36
+     - SBE
+     - 0
+     - 0
+     - S-mode data accesses are little-endian.
+   * - 37
+     - MBE
+     - 0
+     - 0
+     - M-mode data accesses are little-endian.
+   * - 62:38
+     - WPRI
+     - 0
+     - 0
+     -
+   * - 63
+     - SD
+     - 0
+     - 0
+     - No dirty FS, VS or XS state: hardwired 0. Also in ``sstatus``.
+
+Writable bits of ``mstatus``: SIE, MIE, SPIE, MPIE, SPP, MPP, MPRV, SUM, MXR,
+TVM, TW, TSR (write mask 0x0000_0000_007E_19AA, MPP legalized). ``sstatus``
+reads SIE, SPIE, UBE, SPP, VS, FS, XS, SUM, MXR, UXL and SD of ``mstatus`` and
+writes SIE, SPIE, SPP, SUM and MXR (write mask 0x0000_0000_000C_0122); its
+other bits read 0. ``ustatus`` does not exist.
+
+Trap vectors: ``mtvec`` (0x305) and ``stvec`` (0x105)
+-----------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 70
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning and chosen behaviour
+   * - 1:0
+     - MODE
+     - WARL
+     - 0 direct (every trap to BASE), 1 vectored (interrupts to BASE + 4 x
+       cause, exceptions to BASE). Bit 1 is hardwired 0, so a write of 2 gives
+       0 and a write of 3 gives 1.
+   * - 63:2
+     - BASE
+     - RW
+     - Vector base, 4-byte aligned. No further alignment is required in
+       vectored mode.
+
+Reset value 0 (direct, base 0).
+
+Delegation: ``medeleg`` (0x302) and ``mideleg`` (0x303)
+-------------------------------------------------------
+
+``medeleg`` writable bits (write mask 0xB3FF): 0 instruction address
+misaligned (never raised, since IALIGN is 16), 1 instruction access fault, 2
+illegal instruction, 3 breakpoint, 4 load address misaligned, 5 load access
+fault, 6 store/AMO address misaligned, 7 store/AMO access fault, 8 ecall from
+U, 9 ecall from S, 12 instruction page fault, 13 load page fault, 15
+store/AMO page fault. Bits 10, 11 (ecall from M), 14 and 16 to 63 read 0.
+
+``mideleg`` writable bits (write mask 0x222): 1 SSI, 5 STI, 9 SEI. Bits 3
+(MSI), 7 (MTI), 11 (MEI), 16 (MBEI) and all others read 0: machine-level
+interrupts and the bus-error interrupt are always taken in M-mode.
+
+An exception is delegated when its ``medeleg`` bit is set and it occurs in
+S-mode or U-mode; a trap is never taken from M-mode into S-mode. An interrupt
+whose ``mideleg`` bit is set is handled in S-mode.
+
+Interrupts: ``mip`` (0x344), ``mie`` (0x304), ``sip`` (0x144), ``sie`` (0x104)
+------------------------------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 38 46
+
+   * - Bit
+     - Name
+     - ``mip`` source and access
+     - ``mie`` / ``sip`` / ``sie``
+   * - 1
+     - SSI
+     - Software bit, RW from M (and from S through ``sip`` when delegated).
+     - ``mie`` RW. ``sip``/``sie`` alias the ``mip``/``mie`` bit when
+       ``mideleg`` bit 1 is set, else read 0.
+   * - 3
+     - MSI
+     - ``irq_m_soft`` input (synchronized), RO.
+     - ``mie`` RW.
+   * - 5
+     - STI
+     - Software bit, RW from M only (no Sstc extension).
+     - ``mie`` RW. ``sip`` RO alias / ``sie`` RW alias when ``mideleg`` bit 5
+       is set, else 0.
+   * - 7
+     - MTI
+     - ``irq_m_timer`` input (synchronized), RO.
+     - ``mie`` RW.
+   * - 9
+     - SEI
+     - Read value: software bit OR ``irq_s_ext`` input (synchronized). A write
+       sets the software bit; ``csrrs`` and ``csrrc`` modify the software bit
+       only.
+     - ``mie`` RW. ``sip`` RO alias / ``sie`` RW alias when ``mideleg`` bit 9
+       is set, else 0.
+   * - 11
+     - MEI
+     - ``irq_m_ext`` input (synchronized), RO.
+     - ``mie`` RW.
+   * - 16
+     - MBEI
+     - ``mwhbuserr.VALID``, RO (cleared by clearing ``mwhbuserr``).
+     - ``mie`` RW (local interrupt 16 enable).
+
+All other bits read 0. ``mie`` write mask 0x1_0AAA; ``mip`` write mask 0x222.
+
+An interrupt is pending-and-enabled when its ``mip`` and ``mie`` bits are both
+set. A non-delegated interrupt is taken when the hart runs below M, or in M
+with ``mstatus.MIE`` = 1. A delegated interrupt is taken when the hart runs in
+U, or in S with ``mstatus.SIE`` = 1; never in M. No interrupt is taken in
+debug mode or while single-stepping (``dcsr.stepie`` = 0). Among the
+interrupts that can be taken, the priority is MBEI, MEI, MSI, MTI, SEI, SSI,
+STI (highest first); an interrupt to M precedes one to S. The interrupt
+inputs reach ``mip`` two core cycles after they change (``wh_sync_2ff``).
+
+Trap handling registers
+-----------------------
+
+``mscratch``, ``sscratch`` (not reset): 64 bits, RW, no effect on the
+hardware.
+
+``mepc``, ``sepc`` (not reset): bits 63:1 RW; bit 0 reads 0 (instructions are
+2-byte aligned). Written with the PC of the trapping instruction, or for an
+interrupt with the PC of the next instruction to retire.
+
+``mcause``, ``scause`` (reset 0): bit 63 interrupt, bits 4:0 exception or
+interrupt code; bits 62:5 read 0. Software writes are stored in the same bits
+(WLRL: software writes only legal codes).
+
+``mtval``, ``stval`` (not reset): 64 bits, RW. Written at trap entry as in the
+table below.
+
+Exception codes and trap values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 36 56
+
+   * - Code
+     - Exception
+     - ``xtval`` written with
+   * - 1
+     - Instruction access fault
+     - Virtual address of the parcel that faulted (PC + 2 for the second
+       half of an instruction that straddles a page or an error boundary)
+   * - 2
+     - Illegal instruction
+     - The instruction bits; an RVC parcel zero-extended from 16 bits
+   * - 3
+     - Breakpoint (``ebreak``, ``c.ebreak``)
+     - PC of the ``ebreak``
+   * - 4
+     - Load address misaligned
+     - Effective virtual address
+   * - 5
+     - Load access fault
+     - Effective virtual address
+   * - 6
+     - Store/AMO address misaligned
+     - Effective virtual address
+   * - 7
+     - Store/AMO access fault
+     - Effective virtual address
+   * - 8, 9, 11
+     - Environment call from U, S, M
+     - 0
+   * - 12
+     - Instruction page fault
+     - Virtual address of the parcel that faulted (as for code 1)
+   * - 13
+     - Load page fault
+     - Effective virtual address
+   * - 15
+     - Store/AMO page fault
+     - Effective virtual address
+
+Interrupt codes: 1 SSI, 3 MSI, 5 STI, 7 MTI, 9 SEI, 11 MEI, 16 MBEI; the trap
+value is 0. Code 0 (instruction address misaligned) is never raised.
+Synchronous exceptions of one instruction follow the priority of the
+privileged architecture's table of synchronous exception priorities
+(instruction page fault, instruction access fault, illegal instruction /
+ecall / ebreak, address misaligned, page fault, access fault).
+
+Illegal-instruction sources: undefined or reserved encodings (including the
+all-zero parcel and every F/D instruction, also in RVC form), the CSR access
+rules above, ``mret`` below M, ``sret`` in U or in S with TSR, ``sfence.vma``
+in U or in S with TVM, ``wfi`` in U or in S with TW, ``dret`` outside debug
+mode.
+
+Trap entry into M: ``mepc``, ``mcause``, ``mtval`` written; MPIE = MIE, MIE =
+0, MPP = previous privilege; privilege = M; PC = ``mtvec``. Trap entry into S:
+``sepc``, ``scause``, ``stval``; SPIE = SIE, SIE = 0, SPP = previous privilege;
+privilege = S; PC = ``stvec``. ``mret``: privilege = MPP, MIE = MPIE, MPIE =
+1, MPP = 0 (U), MPRV = 0 if MPP was not M, PC = ``mepc``. ``sret``: privilege
+= SPP, SIE = SPIE, SPIE = 1, SPP = 0, MPRV = 0, PC = ``sepc``. Trap entry
+(exception, interrupt, debug entry) clears the LR reservation.
+
+WFI: ``wfi`` waits at the ROB head until an interrupt is pending-and-enabled
+in ``mip``/``mie`` (whatever the global enables and delegation) or a debug
+request arrives; it then retires, and a takeable interrupt is taken before the
+next instruction. In debug mode, and when single-stepping, ``wfi`` retires at
+once.
+
+Environment configuration: ``menvcfg`` (0x30A), ``senvcfg`` (0x10A)
+-------------------------------------------------------------------
+
+All fields read 0 and ignore writes: FIOM = 0 (the fences need no extra I/O
+ordering, since I/O accesses are performed in order at the ROB head), CBIE,
+CBCFE, CBZE = 0 (no cache-block instructions), PBMTE = 0, STCE = 0.
+
+Address translation: ``satp`` (0x180)
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 70
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning and chosen behaviour
+   * - 63:60
+     - MODE
+     - WARL
+     - 0 Bare, 8 Sv39. A write with any other MODE has no effect on the whole
+       register.
+   * - 59:44
+     - ASID
+     - RW
+     - 16 bits, all implemented (ASIDLEN = 16).
+   * - 43:28
+     - PPN (upper)
+     - 0
+     - Beyond the 40-bit physical address: hardwired 0.
+   * - 27:0
+     - PPN
+     - RW
+     - Root page-table page number.
+
+Reset value 0 (Bare). A write to ``satp`` does not flush the TLBs; software
+uses ``sfence.vma`` as the privileged architecture requires.
+
+Physical memory protection
+--------------------------
+
+No PMP entries are implemented. ``pmpcfg0``, ``pmpcfg2`` ... ``pmpcfg14`` and
+``pmpaddr0`` to ``pmpaddr63`` read 0 and ignore writes; the odd-numbered
+``pmpcfg1`` ... ``pmpcfg15`` do not exist in RV64 and are illegal. With no
+entry, every access of every mode passes the PMP check.
+
+Counters
+--------
+
+``mcycle`` (0xB00) counts core-clock cycles. ``minstret`` (0xB02) counts
+retired instructions (a trapping instruction does not retire; each instruction
+of a pair counts). ``mhpmcounter3`` to ``mhpmcounter10`` (0xB03 to 0xB0A)
+count the event selected by ``mhpmevent3`` to ``mhpmevent10`` (0x323 to
+0x32A). All are 64 bits and reset to 0. ``mhpmcounter11`` to ``mhpmcounter31``
+and ``mhpmevent11`` to ``mhpmevent31`` read 0 and ignore writes.
+
+Counting rules:
+
+* Each counter adds the count of its event in a cycle (0 to 12) one cycle
+  later: the performance monitor registers the event inputs.
+* A counter does not count while its ``mcountinhibit`` bit is set, nor in
+  debug mode (``dcsr.stopcount`` = 1).
+* A CSR write to a counter sets its value; the write has priority over the
+  increment of that cycle. The instruction that writes ``minstret`` is not
+  counted by it.
+* A counter read returns a value that includes the events of every
+  instruction retired before the reading instruction.
+
+``mhpmeventN``: bits 7:0 EVENT (RW: the event number; a number not in the
+table below is held but counts nothing), bits 63:8 read 0 (no Sscofpmf
+overflow or mode filtering).
+
+``mcountinhibit`` (0x320): bit 0 CY (``mcycle``), bit 2 IR (``minstret``), bits
+3 to 10 HPM3 to HPM10; bit 1 (TM) and bits 11 to 31 read 0. Write mask
+0x7FD.
+
+``mcounteren`` (0x306), ``scounteren`` (0x106): 32 bits; bit 0 CY, bit 1 TM,
+bit 2 IR, bits 3 to 10 HPM3 to HPM10 RW; bits 11 to 31 read 0 (so
+``hpmcounter11`` to ``hpmcounter31`` are illegal in S and U). Write mask
+0x7FF. Reset 0.
+
+``cycle``, ``instret``, ``hpmcounter3`` to ``hpmcounter10`` (0xC00, 0xC02,
+0xC03 to 0xC0A) read the machine counters. ``time`` (0xC01) reads the core's
+copy of the ``mtime`` input, which lags the SoC's value by the handshake
+synchronizer's round trip (a few cycles of each clock) and never goes
+backwards; ``time`` is not stopped in debug mode (``dcsr.stoptime`` = 0).
+
+Event numbers
+~~~~~~~~~~~~~
+
+"Per cycle" gives the largest count of one cycle. Unit is the unit that
+produces the event on ``wh_perf_if``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 47 10 12 24
+
+   * - Event
+     - Counts
+     - Per cycle
+     - Unit
+     - Note
+   * - 0
+     - Nothing (the counter holds its value)
+     - 0
+     -
+     -
+   * - 1
+     - Core-clock cycles
+     - 1
+     - pmu
+     -
+   * - 2
+     - Instructions retired
+     - 4
+     - rob
+     - As ``minstret``
+   * - 3
+     - Issue grants (all ports; a pair counts once)
+     - 6
+     - issue
+     - Includes grants later squashed
+   * - 4
+     - Fetch bubbles: cycles in which decode is ready and the instruction
+       buffer delivers nothing
+     - 1
+     - frontend
+     -
+   * - 8
+     - Pairs formed (dispatched as one IQ entry; a pending pair counts when
+       completed)
+     - 2
+     - rename
+     - Grouping A/B
+   * - 9
+     - Pairs retired (tails of pairs that retire)
+     - 2
+     - rob
+     -
+   * - 10
+     - Pairs refused: cycle heuristic
+     - 1
+     - decode
+     - Detector rule 1
+   * - 11
+     - Pairs refused: a store and a later load between
+     - 1
+     - decode
+     - Detector rule 2
+   * - 12
+     - Pairs refused: serializing instruction between
+     - 1
+     - decode
+     - Detector rule 3
+   * - 13
+     - Pairs refused: indirect jump between
+     - 1
+     - decode
+     - Detector rule 4
+   * - 14
+     - Pairs refused: more than one taken transfer between
+     - 1
+     - decode
+     - Detector rule 5
+   * - 15
+     - Pairs refused: pointer marked harmful
+     - 1
+     - decode
+     - Detector rule 6
+   * - 16
+     - MOP pointers not confirmed at formation (stale, aliased or out of
+       reach)
+     - 4
+     - rename
+     -
+   * - 17
+     - Pairs split by the deadlock breaker
+     - 1
+     - issue
+     -
+   * - 18
+     - Last-arriving-operand reports (pointers marked harmful)
+     - 1
+     - issue
+     -
+   * - 20
+     - Scheduler replays: L1 miss (including MSHR full and I/O loads)
+     - 1
+     - issue
+     - One per replaying load
+   * - 21
+     - Scheduler replays: bank conflict (including loss of the load-pipeline
+       slot)
+     - 1
+     - issue
+     -
+   * - 22
+     - Scheduler replays: DTLB miss
+     - 1
+     - issue
+     -
+   * - 23
+     - Scheduler replays: store-to-load forwarding failure
+     - 1
+     - issue
+     -
+   * - 24
+     - Issued instructions squashed by load replays
+     - 12
+     - issue
+     -
+   * - 25
+     - Loads held by the store-set predictor
+     - 4
+     - lsu
+     -
+   * - 28
+     - I-cache demand misses
+     - 1
+     - icache
+     -
+   * - 29
+     - I-cache next-line prefetches issued
+     - 1
+     - icache
+     -
+   * - 30
+     - D-cache primary misses (MSHR allocated: load, store drain, page walk,
+       AMO)
+     - 1
+     - dcache
+     -
+   * - 31
+     - D-cache secondary misses merged into an MSHR
+     - 2
+     - dcache
+     -
+   * - 32
+     - D-cache write-backs of dirty lines
+     - 1
+     - dcache
+     -
+   * - 33
+     - MSHR-full cycles: a miss needed an MSHR and none was free
+     - 1
+     - dcache
+     -
+   * - 34
+     - D-cache bank conflicts
+     - 1
+     - dcache
+     -
+   * - 35
+     - Store-to-load forwards
+     - 1
+     - lsu
+     -
+   * - 36
+     - Uncached (I/O region) accesses performed
+     - 1
+     - lsu
+     -
+   * - 40
+     - ITLB misses
+     - 1
+     - mmu
+     -
+   * - 41
+     - DTLB misses
+     - 1
+     - mmu
+     -
+   * - 42
+     - Page walks for instruction fetch (ITLB and L2 TLB miss)
+     - 1
+     - mmu
+     -
+   * - 43
+     - Page walks for loads and stores (DTLB and L2 TLB miss)
+     - 1
+     - mmu
+     -
+   * - 48
+     - Branches resolved in EX (conditional branches, JAL, JALR)
+     - 1
+     - execute
+     -
+   * - 49
+     - Branch mispredicts (kills applied by a resolution)
+     - 1
+     - execute
+     -
+   * - 50
+     - Front-end redirects from IF2
+     - 1
+     - frontend
+     -
+   * - 56
+     - Dispatch stall cycles: ROB full
+     - 1
+     - rename
+     - First short resource
+   * - 57
+     - Dispatch stall cycles: IQ full
+     - 1
+     - rename
+     - First short resource
+   * - 58
+     - Dispatch stall cycles: LQ full
+     - 1
+     - rename
+     - First short resource
+   * - 59
+     - Dispatch stall cycles: SQ full
+     - 1
+     - rename
+     - First short resource
+   * - 60
+     - Rename stall cycles: no free physical register
+     - 1
+     - rename
+     -
+   * - 61
+     - Rename stall cycles: no free branch checkpoint
+     - 1
+     - rename
+     -
+   * - 64
+     - Ordering-violation flushes
+     - 1
+     - rob
+     -
+   * - 65
+     - Exceptions taken
+     - 1
+     - rob
+     -
+   * - 66
+     - Interrupts taken
+     - 1
+     - rob
+     -
+   * - 67
+     - Flushes at commit (every kind)
+     - 1
+     - rob
+     -
+   * - 68
+     - Loads retired
+     - 4
+     - rob
+     -
+   * - 69
+     - Stores retired
+     - 4
+     - rob
+     -
+
+Custom registers
+----------------
+
+``mwhctl`` (0x7C0), MRW, reset 0x1F
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 8 62
+
+   * - Bit
+     - Field
+     - Reset
+     - Meaning when 1 (when 0)
+   * - 0
+     - MOP_GROUP_EN
+     - 1
+     - Macro-op detection and grouping (no pointer is used and the detector
+       does not train).
+   * - 1
+     - LOAD_SPEC_EN
+     - 1
+     - Speculative wakeup of load consumers (consumers are woken by the LSU
+       after the hit is known: load-to-use 5 cycles after the AGU cycle).
+   * - 2
+     - STORE_SET_EN
+     - 1
+     - Store-set predictor (no load is held; the predictor is not trained).
+   * - 3
+     - PREFETCH_EN
+     - 1
+     - I-cache next-line prefetch (no prefetch is issued).
+   * - 4
+     - BRANCH_PRED_EN
+     - 1
+     - Branch prediction (every fetch block is predicted not taken and falls
+       through; the predictors are not trained; IF2 still corrects direct
+       jumps).
+   * - 63:5
+     -
+     - 0
+     - Read 0, writes ignored.
+
+The write is serializing, so a new setting applies from the next instruction.
+
+``mwhbuserr`` (0x7C1), MRW, reset 0
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Records the first bus error that cannot be reported as an exception: an error
+response to the write-back of a dirty line, or to a refill needed only by
+committed stores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 10 66
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning
+   * - 0
+     - VALID
+     - RO/clear
+     - An error is recorded. Drives ``mip.MBEI`` (local interrupt 16).
+   * - 1
+     - OVERFLOW
+     - RO/clear
+     - Another such error occurred while VALID was set; the fields keep the
+       first error.
+   * - 2
+     - CAUSE
+     - RO/clear
+     - 0: write-back of a dirty line; 1: refill for committed stores, whose
+       bytes were lost.
+   * - 5:3
+     -
+     - 0
+     - Read 0.
+   * - 39:6
+     - LINE
+     - RO/clear
+     - Physical line address (address bits 39:6) of the failed transaction.
+   * - 63:40
+     -
+     - 0
+     - Read 0.
+
+Writes: a write whose bit 0 is 0 clears the whole register (for example
+``csrw mwhbuserr, x0`` or ``csrrc`` with bit 0 set in the mask); a write whose
+bit 0 is 1 changes nothing, so software cannot create a record. An error that
+arrives in the cycle of a clearing write is recorded after the clear.
+
+Debug registers
+---------------
+
+Accessible only in debug mode (DRW); any access outside debug mode is an
+illegal instruction. Debug mode follows the execution-based scheme of the
+debug specification's chapter "Debug Module" and the core behaviour of its
+chapter "Core Debug".
+
+``dcsr`` (0x7B0), reset 0x4000_0413
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 12 10 8 62
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning and chosen behaviour
+   * - 31:28
+     - debugver
+     - RO
+     - 4
+     - External debug support as the debug specification describes.
+   * - 27
+     -
+     - 0
+     - 0
+     -
+   * - 26:24
+     - extcause
+     - 0
+     - 0
+     - No extended causes.
+   * - 23:20
+     -
+     - 0
+     - 0
+     -
+   * - 19
+     - cetrig
+     - 0
+     - 0
+     - No triggers.
+   * - 18
+     - pelp
+     - 0
+     - 0
+     - No landing-pad extension.
+   * - 17, 16
+     - ebreakvs, ebreakvu
+     - 0
+     - 0
+     - No virtualization modes.
+   * - 15
+     - ebreakm
+     - RW
+     - 0
+     - ``ebreak`` in M-mode enters debug mode (else it raises a breakpoint
+       exception).
+   * - 14
+     -
+     - 0
+     - 0
+     -
+   * - 13
+     - ebreaks
+     - RW
+     - 0
+     - ``ebreak`` in S-mode enters debug mode.
+   * - 12
+     - ebreaku
+     - RW
+     - 0
+     - ``ebreak`` in U-mode enters debug mode.
+   * - 11
+     - stepie
+     - 0
+     - 0
+     - Interrupts are disabled while single-stepping.
+   * - 10
+     - stopcount
+     - RW
+     - 1
+     - 1: ``mcycle``, ``minstret`` and the programmable counters do not count
+       in debug mode. 0: they count.
+   * - 9
+     - stoptime
+     - 0
+     - 0
+     - ``time`` comes from the SoC's ``mtime`` and is not stopped.
+   * - 8:6
+     - cause
+     - RO
+     - 0
+     - Reason of the last debug entry: 1 ``ebreak``, 3 halt request, 4 step
+       (2 trigger and 5 reset-halt request are not produced).
+   * - 5
+     - v
+     - 0
+     - 0
+     - No virtualization mode.
+   * - 4
+     - mprven
+     - RO
+     - 1
+     - ``mstatus.MPRV`` takes effect in debug mode.
+   * - 3
+     - nmip
+     - 0
+     - 0
+     - No non-maskable interrupt.
+   * - 2
+     - step
+     - RW
+     - 0
+     - Single step: after ``dret``, retire one instruction and enter debug
+       mode again (cause 4).
+   * - 1:0
+     - prv
+     - WARL
+     - 3
+     - Privilege before debug entry, restored by ``dret``. Legal 0, 1, 3; a
+       write of 2 leaves the field unchanged.
+
+``dcsr`` is 32 bits; on RV64 bits 63:32 read 0.
+
+``dpc`` (0x7B1), not reset: bits 63:1 RW, bit 0 reads 0. At debug entry it
+holds the PC of the ``ebreak`` (cause 1) or of the next instruction to execute
+(causes 3 and 4). ``dret`` continues at ``dpc``.
+
+``dscratch0`` (0x7B2), ``dscratch1`` (0x7B3), not reset: 64 bits RW, for the
+debug module's code.
+
+Debug behaviour:
+
+* Entry (halt request, ``ebreak`` with the matching ``ebreak*`` bit, step):
+  taken at an instruction boundary like an interrupt but before any interrupt;
+  ``dpc``, ``dcsr.cause`` and ``dcsr.prv`` are written, the hart runs with
+  M-mode rights, fetch continues at ``DM_HALT_ADDR``. A halt request that is
+  present when the core leaves reset is taken before the first instruction
+  (``dpc`` = ``boot_addr``).
+* In debug mode: no interrupt is taken, ``wfi`` retires at once, an
+  exception jumps to ``DM_EXCEPTION_ADDR`` without writing any CSR, and
+  ``ebreak`` jumps to ``DM_HALT_ADDR`` without writing ``dpc`` or ``dcsr``.
+* ``dret`` in debug mode: privilege = ``dcsr.prv``, MPRV = 0 if ``dcsr.prv``
+  is not M, PC = ``dpc``, debug mode ends. Outside debug mode ``dret`` is
+  illegal.
+* Single step: with ``dcsr.step`` = 1 the hart leaves debug mode, retires one
+  instruction and re-enters with cause 4; if that instruction traps, the
+  re-entry happens before the first instruction of the handler (``dpc`` = the
+  handler address).
+* No trigger module: the trigger CSRs 0x7A0 to 0x7AF are not implemented.
+
+Registers not implemented
+-------------------------
+
+Accesses to these addresses raise an illegal-instruction exception:
+``ustatus`` and the other N-extension registers (``uie``, ``utvec``,
+``uscratch``, ``uepc``, ``ucause``, ``utval``, ``uip``), ``sedeleg``,
+``sideleg``; ``fflags``, ``frm``, ``fcsr`` (no F/D); vector CSRs; ``seed``;
+``stimecmp``; hypervisor CSRs, ``mtinst``, ``mtval2``; ``mseccfg``; the
+trigger and context CSRs (0x7A0 to 0x7AF); the odd ``pmpcfg`` registers; every
+address not listed in the summary.
