@@ -40,18 +40,18 @@ Front end
 ``wh_icache_if`` (fetch unit to L1 instruction cache)
   Modports ``fetch`` and ``icache``.
 
-  =============================  ======  ==========================================
-  signal                         from    meaning
-  =============================  ======  ==========================================
-  ``req_valid``, ``req_vaddr``   fetch   IF0 request for the 16-byte block
-  ``req_ready``                  icache  the cache accepts a request this cycle
-  ``req_kill``                   fetch   IF1: discard the response of the request
-  ``resp_valid``, ``resp_data`` icache  IF1: the block
-  ``resp_miss``                  icache  IF1: line absent, refill started
-  ``resp_exc_valid/_code``       icache  IF1: translation or bus fault of the block
-  ``retry``                      icache  one cycle: a refill finished, request again
-  ``perf_miss/_prefetch``        icache  event pulses for the front end's record
-  =============================  ======  ==========================================
+  ==============================  ======  ==========================================
+  signal                          from    meaning
+  ==============================  ======  ==========================================
+  ``req_valid``, ``req_vaddr``    fetch   IF0 request for the 16-byte block
+  ``req_ready``                   icache  the cache accepts a request this cycle
+  ``req_kill``                    fetch   IF1: discard the response of the request
+  ``resp_valid``, ``resp_data``   icache  IF1: the block
+  ``resp_miss``                   icache  IF1: line absent, refill started
+  ``resp_exc_valid/_code``        icache  IF1: translation or bus fault of the block
+  ``retry``                       icache  one cycle: a refill finished, request again
+  ``perf_miss/_prefetch``         icache  event pulses for the front end's record
+  ==============================  ======  ==========================================
 
   Timing: a request in IF0 is answered in IF1, the next cycle. On a redirect the
   fetch unit raises ``req_kill``; a refill already started completes and is
@@ -268,3 +268,4 @@ State of this chapter
 
 Written from the interface files of ``rtl/if`` as they stand. Units add fields
 to an interface only additively; each unit chapter names the signals it uses.
+
