@@ -1,0 +1,441 @@
+Reference model
+===============
+
+The reference model is a transaction-level, untimed model of the ``wh_core``
+instruction set architecture in plain SystemVerilog classes, in ``dv/model``. It
+checks every instruction that the core retires: the top-level scoreboard feeds
+it the commit trace port, record by record, and the model executes the same
+program and compares. It also runs alone, without the core, in the harness
+``wh_model_run``, which writes a commit log in the format that the ISA
+simulator's log is converted to, so the model itself is checked against QEMU.
+
+The model is written from these documents, never from the core's RTL:
+
+* *The RISC-V Instruction Set Manual, Volume I: Unprivileged ISA*: chapters
+  "RV32I Base Integer Instruction Set", "RV64I Base Integer Instruction Set",
+  "M Standard Extension", "A Standard Extension" (sections on LR/SC and AMOs),
+  "C Standard Extension" (RVC listings, HINTs, reserved encodings), "Zicsr" and
+  "Zifencei".
+* *The RISC-V Instruction Set Manual, Volume II: Privileged Architecture*,
+  version 1.12: chapters "Machine-Level ISA" (mstatus, trap delegation,
+  interrupts, mtvec, counters, WFI, exception priority), "Supervisor-Level ISA"
+  (sstatus, sip/sie, satp, Sv39 and its section "Virtual Address Translation
+  Process").
+* *RISC-V External Debug Support*, version 1.0, chapter "Core Debug".
+* This specification's chapters Registers (every CSR, reset value and
+  legal-value choice), Integration (memory map, commit trace port and commit
+  log format) and Architecture (load-store unit, MMU and error reporting).
+
+Files
+-----
+
+One class per file; the package includes them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - File
+     - Content
+   * - ``wh_model_pkg.sv``
+     - Package ``wh_model_pkg``: privilege, cause, interrupt, CSR address and
+       memory-map constants, the access kind and exception types, and the
+       includes below.
+   * - ``wh_commit_rec.sv``
+     - ``wh_commit_rec``: one retired instruction (pc, insn, rd_valid, rd,
+       rd_data, priv; the model adds its memory access). ``to_log_line()``
+       gives the commit log line.
+   * - ``wh_trap_rec.sv``
+     - ``wh_trap_rec``: one trap record (interrupt, debug, cause, tval, epc,
+       entered privilege). ``to_log_line()`` gives the trap line.
+   * - ``wh_model_mem.sv``
+     - ``wh_model_mem``: sparse memory of 64-bit words in an associative array
+       and the hex-file loader.
+   * - ``wh_model_rvc.sv``
+     - ``wh_model_rvc``: RV64C expansion and reserved-encoding detection.
+   * - ``wh_model_alu.sv``
+     - ``wh_model_alu``: extension, division and AMO helpers.
+   * - ``wh_model_csr.sv``
+     - ``wh_model_csr``: CSRs, privilege mode, debug mode, trap entry and
+       return, interrupt state.
+   * - ``wh_model_mmu.sv``
+     - ``wh_model_mmu``: Sv39 translation, hardware A/D update, physical
+       access checks.
+   * - ``wh_model_hart.sv``
+     - ``wh_model_hart``: registers, fetch, decode and execution of one
+       instruction, LR/SC reservation, test finisher.
+   * - ``wh_model.sv``
+     - ``wh_model``: the checking API and standalone stepping.
+   * - ``wh_model_run.sv``
+     - Module ``wh_model_run``: standalone harness.
+   * - ``wh_model_pkg.f``, ``wh_model_run.f``
+     - File lists (paths from the repository root) for a bench that uses the
+       package, and for the harness.
+
+What the model implements
+-------------------------
+
+Instruction set
+~~~~~~~~~~~~~~~
+
+RV64I, M, A, C, Zicsr and Zifencei, with:
+
+* Illegal instruction, with the instruction bits as ``tval`` (an RVC parcel
+  zero-extended), for every encoding that is not defined: unknown opcodes and
+  function fields, RV64 shift encodings with reserved ``imm[11:6]`` (or, for
+  the word shifts, ``imm[11:5]``) bits, ``jalr`` with ``funct3`` not 0, branch
+  ``funct3`` 010 and 011, load ``funct3`` 111, store ``funct3`` 1xx, LR with
+  ``rs2`` not 0, SYSTEM ``funct3`` 100, ``ecall``/``ebreak``/xRET/``wfi`` with
+  non-zero reserved fields, and in RVC the all-zero parcel, C.ADDI4SPN with a
+  zero immediate, C.ADDIW with ``rd`` = x0, C.ADDI16SP and C.LUI with a zero
+  immediate, C.LWSP/C.LDSP with ``rd`` = x0, C.JR with ``rs1`` = x0, the two
+  reserved CA encodings next to C.SUBW/C.ADDW, quadrant 0 ``funct3`` = 100,
+  and every floating-point form. An instruction whose first parcel announces
+  more than 32 bits is fetched as 32 bits and is illegal with those 32 bits as
+  ``tval``.
+* RVC HINTs (C.NOP with an immediate, C.LI/C.LUI/C.MV/C.ADD/C.SLLI with
+  ``rd`` = x0, shifts by 0) execute as the instruction they are encoded as,
+  which changes no state. ``fence`` with any field values and ``fence.i``
+  retire with no other effect (the model has no caches).
+* Misaligned loads, stores, LR, SC and AMOs raise the address-misaligned
+  exception (load for loads and LR, store/AMO for stores, SC and AMOs) with the
+  effective address as ``tval``; this is checked before translation.
+* ``ebreak`` raises a breakpoint with ``tval`` = its pc, or enters debug mode
+  when ``dcsr.ebreakm/s/u`` selects it. ``ecall`` raises cause 8, 9 or 11.
+* ``wfi`` retires as a no-op (the core's wait is timing, which the model does
+  not have); it is illegal in U-mode, and in S-mode with ``mstatus.TW``.
+* ``sfence.vma`` retires with no effect (the model has no TLB); it is illegal
+  in U-mode and in S-mode with ``mstatus.TVM``. ``sret`` is illegal in U-mode
+  and in S-mode with ``mstatus.TSR``; ``mret`` below M; ``dret`` outside debug
+  mode.
+
+LR/SC and AMOs
+~~~~~~~~~~~~~~
+
+As the Architecture chapter's load-store unit section states: LR reserves the
+64-byte line of its physical address; SC succeeds, writes and returns 0 only
+with a valid reservation for its line, else returns 1 and writes nothing; every
+SC clears the reservation, and so does every trap entry (exception, interrupt,
+debug entry). Stores and AMOs of the hart, and xRET, do not clear it. A failing
+SC still raises the misaligned, page and access faults of a store, but writes
+no A/D bit (no memory access is made). LR, SC and AMOs whose physical address
+is in the I/O region raise a load access fault (LR) or a store/AMO access fault
+(SC, AMOs). The line eviction that also clears the core's reservation is not
+modeled (see `What the model does not implement`_).
+
+Privileged architecture and CSRs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+M, S and U modes; every CSR of the Registers chapter with its address, access
+rule, reset value and legal values: ``mstatus``/``sstatus`` (SIE, MIE, SPIE,
+MPIE, SPP, MPP with 2 keeping the old value, MPRV, SUM, MXR, TVM, TW, TSR,
+UXL/SXL = 2), ``misa`` (writes ignored), ``medeleg`` (mask 0xB3FF),
+``mideleg`` (mask 0x222), ``mie`` (mask 0x1_0AAA), ``mip`` (software bits
+SSIP, STIP, SEIP; MSIP, MTIP, MEIP and the external part of SEIP from the
+interrupt inputs; MBEI from ``mwhbuserr.VALID``), ``sie``/``sip`` through
+``mideleg``, ``mtvec``/``stvec`` (direct and vectored, bit 1 reads 0),
+``mepc``/``sepc``/``dpc`` (bit 0 reads 0), ``mcause``/``scause`` (bits 63
+and 4:0), ``mtval``/``stval``, ``mscratch``/``sscratch``, ``satp`` (Bare and
+Sv39; any other MODE leaves the register unchanged; 16-bit ASID; PPN bits 27:0),
+``mcounteren``/``scounteren`` (mask 0x7FF), ``mcountinhibit`` (mask 0x7FD),
+``mcycle``, ``minstret``, ``mhpmcounter3..10``, ``mhpmevent3..10`` (bits
+7:0), the read-only-zero ``mhpmcounter11..31``/``mhpmevent11..31``, the user
+counters ``cycle``, ``time``, ``instret`` and ``hpmcounter3..31`` with the
+``mcounteren``/``scounteren`` checks, ``mvendorid``/``marchid``/``mimpid``/
+``mconfigptr`` = 0, ``mhartid`` from ``reset()``, ``menvcfg``/``senvcfg``
+(read 0), the even ``pmpcfg`` and all ``pmpaddr`` registers (read 0, no PMP
+entry), the custom ``mwhctl`` (bits 4:0, reset 0x1F) and ``mwhbuserr`` (a
+write with bit 0 clear clears it), and ``dcsr`` (reset 0x4000_0413;
+``ebreakm/s/u``, ``stopcount``, ``step`` and ``prv`` writable, ``stepie`` and
+``stoptime`` 0, ``mprven`` 1), ``dscratch0``/``dscratch1``. The WARL masks are
+properties of ``wh_model_csr`` (``*_wmask``) so that a change of the Registers
+chapter is one line.
+
+A CSR instruction is illegal on an address that does not exist, on a write to
+a read-only address (``csrrs``/``csrrc`` with ``rs1`` = x0 and the immediate
+forms with 0 do not write), below the privilege in address bits 9:8, on a debug
+CSR outside debug mode, on ``satp`` in S-mode with TVM, and on a counter that
+``mcounteren``/``scounteren`` do not enable. ``csrrw`` with ``rd`` = x0 does
+not read. CSRRS/CSRRC of ``mip``/``sip`` modify the software SEIP bit, not
+the value OR-ed with the input.
+
+Traps: exceptions and interrupts are delegated to S by ``medeleg``/``mideleg``
+when they occur below M; trap entry and MRET/SRET update the status fields as
+the privileged architecture states (MRET and SRET to a mode below M clear
+MPRV). Vectored mode adds 4 x cause for interrupts only. Interrupts are
+pending in ``mip`` and enabled in ``mie``; a non-delegated one is taken below M
+or in M with MIE, a delegated one in U or in S with SIE, never in M; none in
+debug mode or while single-stepping. When the model runs alone it takes the
+highest-priority takeable interrupt before each instruction, in the order of
+the Registers chapter (MBEI, MEI, MSI, MTI, SEI, SSI, STI; M before S).
+
+Counters: ``minstret`` counts retired instructions (an instruction that traps
+does not retire; the instruction that writes ``minstret`` is not counted; not
+while ``mcountinhibit.IR`` is set or in debug mode with ``dcsr.stopcount``).
+``mcycle`` and the programmable counters are not predicted (see below).
+
+Debug: entry (halt request, ``ebreak`` selected by ``dcsr``, single step)
+writes ``dpc``, ``dcsr.cause`` and ``dcsr.prv`` and continues in M-mode at the
+halt address (parameter default 0x800; ``set_debug_addresses()`` changes it).
+In debug mode an exception goes to the exception address (0x808) and
+``ebreak`` to the halt address, without writing any CSR; ``dret`` restores the
+privilege from ``dcsr.prv`` (clearing MPRV below M) and continues at ``dpc``.
+
+Address translation
+~~~~~~~~~~~~~~~~~~~
+
+Sv39 as in the privileged architecture's translation process: instruction
+fetch uses the current privilege; loads and stores use MPP when MPRV is set in
+M-mode (also in debug mode, since ``dcsr.mprven`` is 1). Bits 63:39 must equal
+bit 38; the walk reads 8-byte PTEs from ``satp.PPN``; a PTE with V = 0, with
+W = 1 and R = 0, or with any of bits 63:54 set (N and PBMT are not
+implemented) is a page fault, as are a non-leaf at level 0, a misaligned
+superpage, and the permission checks (X for fetch, R or MXR with X for loads,
+W for stores and AMOs; U pages need U-mode, or S-mode with SUM for data and
+never for fetch). The hardware A/D update sets A on every access and A and D
+on a store or AMO, by writing the PTE before the access. A physical address at
+or above 2^40, a PTE in the I/O region, and the access-fault regions that the
+bench declares (``add_access_fault_region()``, for the AXI agent's error
+injection) raise the access fault of the access that needed it. A 32-bit
+instruction that straddles a page is translated twice; a fault on its second
+half has ``tval`` = pc + 2.
+
+Memory
+~~~~~~
+
+``wh_model_mem`` holds memory as 64-bit words in an associative array;
+unwritten locations read 0. ``load_hex()`` parses the byte-addressed hex
+format of ``riscv64-unknown-elf-objcopy -O verilog`` itself (``@address``
+lines and two-digit bytes), since ``$readmemh`` cannot fill a sparse array; a
+token it cannot parse, or a file it cannot open, is an error. The memory map
+is the Integration chapter's: addresses below 0x8000_0000 are the I/O region,
+which is not modeled: a load there returns the core's value (0 when running
+alone), a store there is accepted and not stored, and a 32-bit (or wider)
+store of 0x5555 or (code << 16) | 0x3333 to the test finisher at 0x0010_0000
+ends the run with pass or with that code. Code in the I/O region (the debug
+module's ROM) is fetched from the model's memory where the bench has written
+it (``write_mem()``), else from the trace record in lockstep, else it is an
+instruction access fault.
+
+Checking API
+------------
+
+``wh_model`` is the only class a bench needs. Its methods:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Method
+     - Use
+   * - ``reset(boot_addr, hart_id)``
+     - Architectural reset: pc = ``boot_addr``, M-mode, CSR reset values,
+       registers 0, reservation clear. Memory is kept.
+   * - ``load_hex(path, error)``
+     - Loads a program image; returns the number of bytes or -1 with a
+       message.
+   * - ``write_mem(paddr, data, size)``, ``read_mem(paddr, size)``
+     - Bench access to the model's memory (no translation or side effect).
+   * - ``set_irq(m_ext, s_ext, m_timer, m_soft)``
+     - The interrupt input levels. Call once per core clock cycle (the model
+       keeps the last 8 calls as the synchronizer history).
+   * - ``set_time(mtime)``
+     - The bench's ``mtime`` value.
+   * - ``set_debug_addresses(halt, exception)``
+     - The core's ``DM_HALT_ADDR`` and ``DM_EXCEPTION_ADDR`` if not the
+       defaults.
+   * - ``add_access_fault_region(base, size)``
+     - A physical range that answers with a bus error.
+   * - ``step_check(core_rec, error)``
+     - One retired slot of the trace, in program order. The model executes its
+       next instruction and compares pc, instruction bits, privilege,
+       rd_valid, rd and the write data. Returns the model's record.
+   * - ``take_trap(core_trap, error)``
+     - The trap record of a trace cycle, after its retired slots. Returns the
+       model's record.
+   * - ``step(rec, trap)``
+     - Standalone: executes one instruction or takes one interrupt; exactly
+       one of the outputs is non-null.
+   * - ``finished()``, ``finish_pass()``, ``finish_code()``
+     - Test-finisher state.
+   * - ``get_pc()``, ``get_xreg(i)``, ``get_priv()``
+     - State for messages and end-of-test checks.
+
+``error`` is empty when the record matches, else a message that ends with the
+core's and the model's records. After a mismatch the model's state is not
+defined; the scoreboard stops at the first error.
+
+``take_trap`` checks, per kind of record:
+
+* Exception: the model's next instruction must raise exactly this exception:
+  cause, ``tval``, ``epc`` (its pc) and the privilege the trap enters (from
+  ``medeleg``). The model then takes it.
+* Interrupt: bit 63 of the cause must be set and the code implemented; the
+  interrupt must be pending (its input high in the current level or the
+  history, or its software bit set; MBEI is taken as pending, see below) and
+  takeable in the current mode; ``epc`` must be the model's next pc, ``tval``
+  0, and the privilege the one ``mideleg`` gives. The model then takes it.
+* Debug entry (``debug`` set, outside debug mode): ``cause`` is the
+  ``dcsr.cause`` value (0 lets the model infer it). Cause 1 requires that the
+  next instruction is an ``ebreak`` selected by ``dcsr``; cause 4 requires
+  ``dcsr.step``; cause 3 (halt request) is accepted at any boundary; 2 and 5
+  are errors, since the core has no triggers and no reset-halt request.
+  ``epc`` must be the model's pc, ``tval`` 0, the privilege 3.
+* A trap in debug mode must carry the ``debug`` flag. The model's next
+  instruction must be an ``ebreak`` (back to the halt address) or raise an
+  exception of the record's cause (to the exception address).
+
+``step_check`` also reports, for the retired instruction: an instruction that
+the model would trap on; a ``time`` value below the previous one or above the
+bench's ``mtime``; and an interrupt that stays pending (at stable input levels)
+and takeable for more than ``irq_take_limit`` (512) retired instructions
+without the core taking it (MBEI excluded).
+
+Values taken from the core
+--------------------------
+
+The model follows the core where the architecture leaves a value to timing or
+to the world outside the hart, and checks what it still can:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Value
+     - Why and how
+   * - Interrupt timing
+     - An interrupt may be taken at any instruction boundary after it becomes
+       pending; the inputs cross synchronizers and the trace lags commit. The
+       model takes an interrupt where the trace reports it, after checking it
+       is pending and enabled, and reports one left untaken too long.
+   * - I/O load data
+     - The I/O region is the bench's devices. A load there takes its value
+       from the trace; the model applies its own sign or zero extension, so a
+       wrong extension is still reported.
+   * - ``mcycle``, ``cycle``, ``mhpmcounter3..10``, ``hpmcounter3..10``
+     - Cycle and event counts are timing. A read takes the core's value.
+       ``minstret``/``instret`` are predicted.
+   * - ``time``
+     - The core's copy lags the bench's ``mtime``. A read takes the core's
+       value, checked not to go backwards and not to exceed ``mtime``.
+   * - ``mip``/``sip`` input bits
+     - MEIP, MTIP, MSIP and the external part of SEIP may show any level seen
+       in the input history; the software bits must match exactly.
+   * - ``mwhbuserr`` and MBEI
+     - Write-back bus errors are asynchronous to the program. A read takes the
+       core's value; an MBEI interrupt is accepted when ``mie`` bit 16 and the
+       global enable allow it.
+   * - Code in the I/O region
+     - The debug module's ROM is not in the model unless the bench writes it
+       there; its instruction bits come from the trace. For a trap record of
+       such code the core's cause is taken, and in debug mode a cause of 1 or
+       3 counts as an ``ebreak``.
+   * - Speculative A bits
+     - The core's walker may set a PTE's A bit for a speculative access, which
+       the privileged architecture allows for A but not for D. A load whose
+       core value differs from the model's only by the A bit of a valid PTE
+       with A clear is accepted and the model sets the bit
+       (``wh_model_hart.accept_speculative_a_bit``, on by default).
+
+Standalone harness
+------------------
+
+Build and run, from the repository root::
+
+    verilator --binary --timing -Wall -Wno-fatal -j 2 -Mdir build/model \
+      --top-module wh_model_run -f dv/model/wh_model_run.f
+    build/model/Vwh_model_run +hex=prog.hex +log=prog.log [+max_insns=N] \
+      [+boot_addr=<hex>] [+hart_id=N]
+
+The harness loads ``+hex``, resets the model to 0x8000_0000 (hart ID 0) with
+every interrupt input low, and steps until the test finisher is written or
+``+max_insns`` steps (retired instructions plus traps, default 10,000,000)
+have run. Each retired instruction and each trap is one line of ``+log``, in
+the commit log format of the Integration chapter. A byte store to the UART
+transmit register prints the character; I/O loads return 0; ``time`` reads the
+number of steps so far. A finisher pass ends with ``$finish``; a finisher
+failure, a missing or unparsable hex file, a missing ``+log`` and reaching
+``+max_insns`` end with ``$fatal``, so none of them is a pass.
+
+Comparing with QEMU
+-------------------
+
+QEMU's ``virt`` machine has the same RAM base and test finisher. For its log to
+match the model's, QEMU must run the core's extension set, for example::
+
+    qemu-system-riscv64 -machine virt -bios none -nographic -icount shift=0 \
+      -cpu rv64i,m=true,a=true,c=true,zicsr=true,zifencei=true,zicntr=true,\
+    s=true,u=true,pmp=false,sv39=true,mmu=true -kernel prog.elf
+
+(the ``-cpu`` value is one word). The default ``rv64`` CPU adds F, D, V, H, B
+and more extensions (another ``misa``, other legal encodings) and Sv48/Sv57,
+and with PMP present but unconfigured QEMU refuses S- and U-mode accesses.
+Known differences that remain, so that programs compared with QEMU avoid them:
+
+* QEMU performs misaligned loads and stores; the core and the model trap.
+* QEMU performs AMOs, LR and SC in the I/O region; the core and the model
+  raise access faults.
+* QEMU has no ``mwhctl`` or ``mwhbuserr``, and without PMP its ``pmpcfg`` and
+  ``pmpaddr`` registers are illegal where the core reads them as 0; its WARL
+  choices differ (for example the ``medeleg``, ``mideleg``, ``mie`` and
+  ``mcounteren`` masks).
+* QEMU 10.0 keeps bit 0 of a value written to ``mepc``; the privileged
+  architecture and the model read it as 0.
+* QEMU's SC fails when the address differs from the LR's or the memory value
+  changed, and its reservation is cleared by xRET; the model's reservation is
+  the LR's 64-byte line and survives xRET and the hart's own stores.
+* Counter values (``minstret`` includes QEMU's reset code; ``cycle``, ``time``)
+  and I/O load values differ.
+
+What was run
+------------
+
+At the time of writing the model was built with Verilator 5.052 (``-Wall``,
+no warning), checked with ``verilator --lint-only -Wall`` (clean) and slang
+with the project's ``lint/slang.flags`` (only ``unused-class-method`` remains:
+API methods that the standalone harness does not call), and run on hand-written
+smoke programs and random instruction streams that are not kept in the
+repository:
+
+* directed programs for the integer, M and RVC arithmetic (expected values
+  computed independently), traps and delegation, illegal encodings and their
+  ``tval``, CSR access rules, Sv39 (A/D update, SUM, MXR, reserved PTE
+  encodings, superpage alignment, non-canonical addresses, fetch faults, TVM,
+  TSR, TW, MPRV), AMOs and LR/SC; each passes in the harness, and, without the
+  parts listed under `Comparing with QEMU`_, on QEMU with the CPU options
+  above, where a comparison of the two logs instruction by instruction showed
+  no difference except counter values;
+* ten random streams of 6,000 instructions each on fixed seeds (OP, OP-IMM and
+  their word forms with random function fields, random RVC parcels including
+  reserved encodings, loads and stores including the RVC forms, forward
+  branches and jumps, and the trap handler that skips illegal instructions),
+  about 180,000 log records, identical to QEMU's log record by record;
+* a lockstep smoke test in which one model produces the records and a second
+  one checks them: a clean run, an interrupt, a halt request with debug-ROM
+  code and ``dret``, an ``ebreak`` in debug mode and a speculative A bit pass;
+  a changed write value, pc, trap cause, an interrupt that is not pending, a
+  wrong load extension, an ``ecall`` reported as retired, an interrupt left
+  untaken, an exception in debug mode without the debug flag and a D bit that
+  the model did not set are each reported.
+
+The comparison of the model with QEMU on the project's directed programs is
+the test suite's (``dv/tests``).
+
+What the model does not implement
+---------------------------------
+
+* Timing: cycles, the WFI wait, cache and TLB behaviour. The model has no TLB,
+  so it always uses the current page tables; it matches the core only for
+  software that issues ``sfence.vma`` as the privileged architecture
+  requires. ``fence.i`` is likewise not needed by the model.
+* The priority among interrupts is not checked in lockstep (the inputs reach
+  the core at different times through the synchronizers); only that the one
+  taken is pending and enabled.
+* Loss of the reservation by the core's eviction of the reserved line: the
+  model predicts success for such an SC. The core evicts the line only through
+  the hart's own accesses, so constrained LR/SC sequences agree.
+* The values of ``mcycle`` and the programmable counters, and the core's
+  write-back bus-error status, are not predicted.
+* PMP entries, triggers, the N, F, D, V and H extensions, Sstc, Sscofpmf,
+  PBMT and Svnapot: none is in the core.
+* Misaligned accesses are never emulated.

@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/wh_model_pkg.sv
