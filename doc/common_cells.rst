@@ -200,3 +200,38 @@ full and no pop when empty, one-hot grants, a grant only to a requester,
 round-robin fairness bound, credit underflow and overflow, Gray code changing
 one bit at a time across the asynchronous FIFO, and the RAM address range.
 Each unit test binds its checker.
+
+ASAP7 macro mapping
+-------------------
+
+With ``WH_ASAP7`` defined, ``wh_ram_1p`` and ``wh_ram_1r1w`` build an array of more
+than 4,096 bits (``WIDTH * DEPTH``) from the platform's macros; smaller arrays stay in
+flops. The one-port wrapper uses the ``fakeram7_*`` and ``fakeram_*`` one-port RAMs, the
+two-port wrapper the ``fakeregfile_*`` register files. A constant function in
+``wh_ram_macro_pkg`` walks the list of macro shapes (depth, width and the footprint from
+each macro's LEF view) and picks the shape whose tiling costs least: the number of tiles,
+``ceil(DEPTH/depth) * ceil(WIDTH/width)``, times the footprint grown by the 2 um
+placement halo on each side plus a fixed 100 um^2 per macro. That per-macro cost makes a
+few larger macros win over many small ones of about the same area. The array is then
+tiled in width and depth. All macro depths are powers of two, so the high address bits
+pick the row, and only that row's macros are enabled. The columns share the address and
+split the data, and the unused bits of the last column are written as zeros. The
+register files' write mask is tied all-ones, because the wrappers have no mask, and both
+of their clocks are ``clk``. The row of the last read is registered to select the
+output. A hold register copies the output in the cycle after each read, so read data
+stays as this chapter specifies (valid the cycle after a read, held until the next read)
+whatever a macro drives on its outputs in write or idle cycles. The macro's own output
+register takes the place of the flop model's read register, so the read latency stays
+one cycle.
+
+The macros are black boxes: the project declares no module for them and uses none of
+the platform's simulation models; the flow reads their LEF and Liberty views
+(``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``) and must pass ``WH_ASAP7`` as a Verilog
+define. The wrappers rely on what the LEF and Liberty views state: the pin names, and
+read data launched by the clock edge. They also assume three things the views do not
+state: the enables ``ce_in``, ``we_in``, ``ren_in`` and ``wen_in`` are active high (as
+their names suggest); a one-port macro reads when ``ce_in`` is high and ``we_in`` low;
+and, for ``wh_ram_1r1w``, a register-file read of the address written in the same cycle
+returns the old word. The mapping has been elaborated and linted with the macros as
+black boxes, and simulated with behavioural stand-ins built from those assumptions. It
+has not been through synthesis against the Liberty views, nor through layout.

@@ -1,0 +1,86 @@
+// wh_fifo_sync_chk: assertions for wh_fifo_sync (bound, black-box: cell ports only).
+//
+// Checks: push payload held while the push waits (the sender's side of valid/ready), pop
+//   payload held while the pop waits, push_ready low exactly when full, pop_valid high
+//   exactly when not empty (no push when full, no pop when empty), count within DEPTH,
+//   count following the accepted pushes and pops, empty after flush and after reset.
+// Bind:
+//   bind wh_fifo_sync wh_fifo_sync_chk #(.WIDTH(WIDTH), .DEPTH(DEPTH)) u_chk (
+//       .clk(clk), .rst_n(rst_n), .flush(flush), .push_valid(push_valid),
+//       .push_ready(push_ready), .push_data(push_data), .pop_valid(pop_valid),
+//       .pop_ready(pop_ready), .pop_data(pop_data), .count(count));
+module wh_fifo_sync_chk #(
+  parameter int unsigned WIDTH = 8,
+  parameter int unsigned DEPTH = 4,
+  localparam int unsigned COUNT_BITS = $clog2(DEPTH + 1)
+) (
+  // Clock and synchronous reset
+  input logic                  clk,
+  input logic                  rst_n,
+  // Cell ports
+  input logic                  flush,
+  input logic                  push_valid,
+  input logic                  push_ready,
+  input logic [     WIDTH-1:0] push_data,
+  input logic                  pop_valid,
+  input logic                  pop_ready,
+  input logic [     WIDTH-1:0] pop_data,
+  input logic [COUNT_BITS-1:0] count
+);
+
+  localparam logic [COUNT_BITS-1:0] FULL_COUNT = COUNT_BITS'(DEPTH);
+
+  logic push_fire;
+  logic pop_fire;
+  int unsigned count_next;  // count expected in the next cycle without a flush
+
+  assign push_fire = push_valid && push_ready;
+  assign pop_fire  = pop_valid && pop_ready;
+
+  always_comb begin : p_count_next
+    count_next = 32'(count) + 32'(push_fire) - 32'(pop_fire);
+  end
+
+  // A waiting push keeps its payload; a flush in the next cycle releases the sender
+  a_push_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid && !push_ready && !flush |=> flush || (push_valid && $stable(
+      push_data
+  )))
+  else $error("wh_fifo_sync_chk: push withdrawn or changed while waiting");
+
+  a_pop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_valid && !pop_ready && !flush |=> pop_valid && $stable(
+      pop_data
+  ))
+  else $error("wh_fifo_sync_chk: pop payload changed while waiting");
+
+  // count can hold values above DEPTH only when DEPTH is not 2**COUNT_BITS - 1
+  if (DEPTH < 2 ** COUNT_BITS - 1) begin : g_count_range
+    a_count_range :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= FULL_COUNT)
+    else $error("wh_fifo_sync_chk: count above DEPTH");
+  end
+
+  a_push_ready_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push_ready == (count != FULL_COUNT))
+  else $error("wh_fifo_sync_chk: push_ready does not match the full state");
+
+  a_pop_valid_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid == (count != '0))
+  else $error("wh_fifo_sync_chk: pop_valid does not match the empty state");
+
+  a_count_next :
+  assert property (@(posedge clk) disable iff (!rst_n) !flush |=> 32'(count) == $past(count_next))
+  else $error("wh_fifo_sync_chk: count does not follow pushes and pops");
+
+  a_flush_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> count == '0)
+  else $error("wh_fifo_sync_chk: not empty after flush");
+
+  a_reset_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rst_n) |-> count == '0)
+  else $error("wh_fifo_sync_chk: not empty after reset");
+
+endmodule

@@ -1,0 +1,139 @@
+// wh_ram_macro_pkg: ASAP7 RAM macro shapes and the macro choice of the RAM wrappers.
+//
+// Function: lists the one-port RAM macros and the one-read one-write register-file macros
+//   of the ASAP7 platform (depth, width, footprint) and chooses, for a WIDTH x DEPTH
+//   array, the macro whose tiling (ceil(DEPTH/depth) rows by ceil(WIDTH/width) columns)
+//   has the least cost. The cost of one tile is its footprint grown by the macro
+//   placement halo on every side plus a fixed overhead for its pin access and power
+//   hookup, so that a tiling of many small macros loses to a few larger ones of similar
+//   area. Ties keep the earlier shape of the list.
+// Footprints are the SIZE statements of the macros' LEF views, in nm. Macro depths are
+//   powers of two, so a tile row is selected by the high address bits.
+// Used only under WH_ASAP7; no logic.
+package wh_ram_macro_pkg;
+
+  // Arrays of more bits than this are built from macros; smaller ones stay in flops
+  localparam int unsigned FLOP_ARRAY_MAX_BITS = 4096;
+  // Macro placement halo on each side, nm (the flow's macro placement halo)
+  localparam longint unsigned MACRO_HALO_NM = 2000;
+  // Fixed cost of each macro instance, nm^2 (100 um^2)
+  localparam longint unsigned MACRO_OVERHEAD_NM2 = 100_000_000;
+
+  typedef struct packed {
+    int unsigned depth;
+    int unsigned width;
+    int unsigned size_x_nm;
+    int unsigned size_y_nm;
+  } macro_shape_t;
+
+  // One-port RAMs: clk, ce_in, we_in, addr_in, wd_in, rd_out; no write mask
+  typedef enum logic [3:0] {
+    FAKERAM7_256X256,
+    FAKERAM7_64X256,
+    FAKERAM7_2048X39,
+    FAKERAM7_256X32,
+    FAKERAM7_256X34,
+    FAKERAM7_128X64,
+    FAKERAM7_64X21,
+    FAKERAM7_64X25,
+    FAKERAM7_64X28,
+    FAKERAM_256X128,
+    FAKERAM_256X64,
+    FAKERAM_512X8,
+    FAKERAM_32X46,
+    FAKERAM_64X20,
+    FAKERAM_64X22
+  } ram_1p_macro_e;
+
+  localparam int unsigned RAM_1P_MACROS = 15;
+
+  // Indexed by ram_1p_macro_e: '{depth, width, size_x_nm, size_y_nm}
+  localparam macro_shape_t RAM_1P_SHAPES[RAM_1P_MACROS] = '{
+      '{256, 256, 33250, 84000},  // FAKERAM7_256X256
+      '{64, 256, 33250, 46800},  // FAKERAM7_64X256
+      '{2048, 39, 20330, 166600},  // FAKERAM7_2048X39
+      '{256, 32, 8360, 42000},  // FAKERAM7_256X32
+      '{256, 34, 8930, 42000},  // FAKERAM7_256X34
+      '{128, 64, 16720, 21600},  // FAKERAM7_128X64
+      '{64, 21, 5510, 11200},  // FAKERAM7_64X21
+      '{64, 25, 13110, 6000},  // FAKERAM7_64X25
+      '{64, 28, 14630, 6000},  // FAKERAM7_64X28
+      '{256, 128, 16720, 84000},  // FAKERAM_256X128
+      '{256, 64, 16720, 42000},  // FAKERAM_256X64
+      '{512, 8, 4180, 42000},  // FAKERAM_512X8
+      '{32, 46, 6080, 11200},  // FAKERAM_32X46
+      '{64, 20, 5320, 11200},  // FAKERAM_64X20
+      '{64, 22, 5890, 11200}  // FAKERAM_64X22
+  };
+
+  function automatic macro_shape_t ram_1p_shape(ram_1p_macro_e macro);
+    return RAM_1P_SHAPES[macro];
+  endfunction
+
+  // One-read one-write register files: rclk, ren_in, raddr_in, rdata_out, wclk, wen_in,
+  // waddr_in, wdata_in, wmask_in (one bit per data bit)
+  typedef enum logic [1:0] {
+    FAKEREGFILE_128X64,
+    FAKEREGFILE_64X64,
+    FAKEREGFILE_32X46
+  } ram_1r1w_macro_e;
+
+  localparam int unsigned RAM_1R1W_MACROS = 3;
+
+  // Indexed by ram_1r1w_macro_e: '{depth, width, size_x_nm, size_y_nm}
+  localparam macro_shape_t RAM_1R1W_SHAPES[RAM_1R1W_MACROS] = '{
+      '{128, 64, 8360, 33600},  // FAKEREGFILE_128X64
+      '{64, 64, 8360, 28000},  // FAKEREGFILE_64X64
+      '{32, 46, 6080, 16800}  // FAKEREGFILE_32X46
+  };
+
+  function automatic macro_shape_t ram_1r1w_shape(ram_1r1w_macro_e macro);
+    return RAM_1R1W_SHAPES[macro];
+  endfunction
+
+  // An array of more bits than FLOP_ARRAY_MAX_BITS is built from macros
+  function automatic bit needs_macros(int unsigned width, int unsigned depth);
+    return width * depth > FLOP_ARRAY_MAX_BITS;
+  endfunction
+
+  // Tiles needed along one dimension
+  function automatic int unsigned tiles(int unsigned size, int unsigned tile_size);
+    return (size + tile_size - 1) / tile_size;
+  endfunction
+
+  // Cost of a tiling, nm^2: tiles times (footprint with halo plus overhead)
+  function automatic longint unsigned tiling_cost(macro_shape_t shape, int unsigned width,
+                                                  int unsigned depth);
+    longint unsigned tile_cost;
+    tile_cost = (64'(shape.size_x_nm) + 2 * MACRO_HALO_NM) *
+        (64'(shape.size_y_nm) + 2 * MACRO_HALO_NM) + MACRO_OVERHEAD_NM2;
+    return 64'(tiles(depth, shape.depth)) * 64'(tiles(width, shape.width)) * tile_cost;
+  endfunction
+
+  function automatic ram_1p_macro_e ram_1p_select(int unsigned width, int unsigned depth);
+    ram_1p_macro_e   best = ram_1p_macro_e'(0);
+    longint unsigned best_cost = tiling_cost(ram_1p_shape(best), width, depth);
+    for (int unsigned m = 1; m < RAM_1P_MACROS; m++) begin
+      longint unsigned cost = tiling_cost(ram_1p_shape(ram_1p_macro_e'(m)), width, depth);
+      if (cost < best_cost) begin
+        best      = ram_1p_macro_e'(m);
+        best_cost = cost;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic ram_1r1w_macro_e ram_1r1w_select(int unsigned width, int unsigned depth);
+    ram_1r1w_macro_e best = ram_1r1w_macro_e'(0);
+    longint unsigned best_cost = tiling_cost(ram_1r1w_shape(best), width, depth);
+    for (int unsigned m = 1; m < RAM_1R1W_MACROS; m++) begin
+      longint unsigned cost = tiling_cost(ram_1r1w_shape(ram_1r1w_macro_e'(m)), width, depth);
+      if (cost < best_cost) begin
+        best      = ram_1r1w_macro_e'(m);
+        best_cost = cost;
+      end
+    end
+    return best;
+  endfunction
+
+endpackage
