@@ -1,0 +1,4 @@
+-f rtl/common/wh_common.f
+dv/assert/wh_clock_gate_chk.sv
+dv/unit/common/tb_common_pkg.sv
+dv/unit/common/tb_clock_gate.sv

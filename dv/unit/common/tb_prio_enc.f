@@ -1,0 +1,4 @@
+-f rtl/common/wh_common.f
+dv/assert/wh_prio_enc_chk.sv
+dv/unit/common/tb_common_pkg.sv
+dv/unit/common/tb_prio_enc.sv
