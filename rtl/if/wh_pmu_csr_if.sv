@@ -5,6 +5,7 @@
 // counter CSR of the monitor (including the user-level aliases cycle, instret and
 // hpmcounterN) and rd_data is its value. wr_valid writes wr_data to wr_addr (the CSR
 // unit has already checked privilege and read-only rules). time is not held here.
+// stop_count (debug mode with dcsr.stopcount) stops every counter.
 interface wh_pmu_csr_if;
   import wh_isa_pkg::*;
 
@@ -14,7 +15,8 @@ interface wh_pmu_csr_if;
   logic wr_valid;
   csr_addr_t wr_addr;
   xlen_t wr_data;
+  logic stop_count;
 
-  modport csr(output rd_addr, wr_valid, wr_addr, wr_data, input rd_hit, rd_data);
-  modport pmu(input rd_addr, wr_valid, wr_addr, wr_data, output rd_hit, rd_data);
+  modport csr(output rd_addr, wr_valid, wr_addr, wr_data, stop_count, input rd_hit, rd_data);
+  modport pmu(input rd_addr, wr_valid, wr_addr, wr_data, stop_count, output rd_hit, rd_data);
 endinterface

@@ -12,6 +12,9 @@
 // halt address) and, for an exception, whether it traps to M, S or debug (target_priv).
 // wfi_wait: the head is a WFI; the ROB retires it once wfi_wakeup is high.
 // retire_count feeds minstret. ecall's cause is computed here from the privilege level.
+// tsr and tw (mstatus) and ebreak_debug (ebreak enters debug mode at the current privilege,
+// or debug mode) let the ROB check sret, wfi and ebreak at the head; sq_empty is the LSU's
+// sq_empty forwarded by the ROB, used for the debug halted status.
 interface wh_trap_if;
   import wh_isa_pkg::*;
   import wh_core_pkg::*;
@@ -26,6 +29,9 @@ interface wh_trap_if;
   priv_e target_priv;
   priv_e priv;                // current privilege (for ecall and xRET checks)
   logic debug_mode;
+  logic tsr;
+  logic tw;
+  logic ebreak_debug;
   // ROB to CSR unit
   logic trap_valid;
   logic trap_interrupt;
@@ -39,19 +45,20 @@ interface wh_trap_if;
   vaddr_t debug_pc;
   logic wfi_wait;
   logic [2:0] retire_count;
+  logic sq_empty;
 
   modport rob(
       input irq_pending, irq_cause, debug_req, debug_step, wfi_wakeup, target_pc,
-      input target_priv, priv, debug_mode,
+      input target_priv, priv, debug_mode, tsr, tw, ebreak_debug,
       output trap_valid, trap_interrupt, trap_cause, trap_tval, trap_epc,
       output xret_valid, xret_op, debug_entry, debug_cause, debug_pc, wfi_wait,
-      output retire_count
+      output retire_count, sq_empty
   );
   modport csr(
       output irq_pending, irq_cause, debug_req, debug_step, wfi_wakeup, target_pc,
-      output target_priv, priv, debug_mode,
+      output target_priv, priv, debug_mode, tsr, tw, ebreak_debug,
       input trap_valid, trap_interrupt, trap_cause, trap_tval, trap_epc,
       input xret_valid, xret_op, debug_entry, debug_cause, debug_pc, wfi_wait,
-      input retire_count
+      input retire_count, sq_empty
   );
 endinterface

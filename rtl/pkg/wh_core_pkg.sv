@@ -203,10 +203,13 @@ package wh_core_pkg;
 
   // MOP pointer of one instruction position: the tail is `offset` instructions later in
   // the decoded stream (1..7); `ctrl` is set when a taken direct transfer lies between.
+  // `harmful`: the position was marked by last-arriving-operand feedback (valid is then
+  // 0); read by the MOP detector only, formation ignores it.
   typedef struct packed {
     logic valid;
     logic [2:0] offset;
     logic ctrl;
+    logic harmful;
   } mop_ptr_t;
 
   // Exception recorded before execution (fetch or decode)
@@ -257,6 +260,7 @@ package wh_core_pkg;
     logic csr_imm;
     areg_t rs1;             // architectural rs1 (CSR uimm, SFENCE.VMA rs1 = x0 test)
     areg_t rs2;
+    areg_t rd;              // architectural rd (branch unit: call/return classification)
     preg_t prs1;            // physical source registers (regfile read addresses)
     preg_t prs2;
     logic prs1_valid;
@@ -497,6 +501,7 @@ package wh_core_pkg;
     logic dispatch_stall_lsq;
     logic dispatch_stall_preg;
     logic dispatch_stall_checkpoint;
+    logic [2:0] pointers_rejected;  // valid MOP pointers that formed no pair (0..5)
   } perf_rename_t;
 
   typedef struct packed {
@@ -536,10 +541,13 @@ package wh_core_pkg;
 
   typedef struct packed {
     logic [2:0] insn_committed;     // 0..4 a cycle
-    logic pairs_committed;
+    logic [1:0] pairs_committed;    // tails of pairs retired, 0..2 a cycle
     logic exception;
     logic interrupt;
     logic flush;
+    logic order_violation_flush;
+    logic [2:0] loads_committed;
+    logic [2:0] stores_committed;
   } perf_rob_t;
 
 endpackage
