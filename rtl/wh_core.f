@@ -39,6 +39,7 @@ rtl/if/wh_tlb_if.sv
 rtl/if/wh_trace_if.sv
 rtl/if/wh_trap_if.sv
 rtl/if/wh_wakeup_if.sv
+rtl/if/wh_prf_read_if.sv
 
 // Common cells.
 -f rtl/common/wh_common.f
