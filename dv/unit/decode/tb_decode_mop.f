@@ -1,0 +1,9 @@
+-f dv/unit/decode/decode_rtl.f
++incdir+dv/unit/decode
+dv/assert/wh_decode_chk.sv
+dv/assert/wh_decode_mop_detect_chk.sv
+dv/assert/wh_decode_mop_train_chk.sv
+dv/assert/wh_mpt_chk.sv
+dv/unit/decode/tb_decode_pkg.sv
+dv/unit/decode/tb_mop_model_pkg.sv
+dv/unit/decode/tb_decode_mop.sv

@@ -1,0 +1,426 @@
+// wh_decode_insn: decoder of one 32-bit RV64IMA, Zicsr, Zifencei or privileged
+// instruction.
+//
+// Function: the operation fields of dec_uop_t (functional-unit class, operation,
+//   operand selects, immediate, memory size, W form, CSR immediate form, serialize) and
+//   which of the rd, rs1 and rs2 fields the instruction uses, after the decode table of
+//   the decode chapter. illegal_o is set for every encoding that the table does not list
+//   (reserved function fields, other major opcodes, bits 1:0 not 11); the fields are
+//   then those of an instruction that executes nothing. Privilege and CSR-state rules
+//   are not checked here.
+// Latency: combinational.
+// Handshakes: none.
+module wh_decode_insn (
+  // Instruction
+  input  wh_isa_pkg::insn_t           insn_i,
+  // Decoded fields
+  output wh_decode_pkg::dec_fields_t  fields_o,
+  output logic                        illegal_o
+);
+  import wh_isa_pkg::*;
+  import wh_core_pkg::*;
+  import wh_decode_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Instruction fields and immediates
+  // ---------------------------------------------------------------------------
+  opcode_e opcode;  // may hold a value that is not an enumerator (illegal opcodes)
+  logic [2:0] funct3;
+  logic [6:0] funct7;
+  amo_funct5_e funct5;
+  areg_t rd;
+  areg_t rs2;
+  logic [31:0] imm_i;
+  logic [31:0] imm_s;
+  logic [31:0] imm_b;
+  logic [31:0] imm_u;
+  logic [31:0] imm_j;
+
+  always_comb begin : p_fields
+    opcode = opcode_e'(insn_i[6:0]);
+    funct3 = insn_i[14:12];
+    funct7 = insn_i[31:25];
+    funct5 = amo_funct5_e'(insn_i[31:27]);
+    rd = insn_i[11:7];
+    rs2 = insn_i[24:20];
+    imm_i = {{20{insn_i[31]}}, insn_i[31:20]};
+    imm_s = {{20{insn_i[31]}}, insn_i[31:25], insn_i[11:7]};
+    imm_b = {{19{insn_i[31]}}, insn_i[31], insn_i[7], insn_i[30:25], insn_i[11:8], 1'b0};
+    imm_u = {insn_i[31:12], 12'b0};
+    imm_j = {{11{insn_i[31]}}, insn_i[31], insn_i[19:12], insn_i[20], insn_i[30:21], 1'b0};
+  end
+
+  // Fields of an instruction that executes nothing
+  localparam dec_fields_t NO_OP_FIELDS = '{
+      fu: FU_SYS,
+      op: '0,
+      op32: 1'b0,
+      mem_size: MEM_SIZE_B,
+      mem_unsigned: 1'b0,
+      src1_sel: SRC1_REG,
+      src2_sel: SRC2_REG,
+      imm: '0,
+      csr_imm: 1'b0,
+      rd_used: 1'b0,
+      rs1_used: 1'b0,
+      rs2_used: 1'b0,
+      serialize: 1'b0
+  };
+
+  // ---------------------------------------------------------------------------
+  // Integer computational instructions: OP-IMM, OP-IMM-32, OP, OP-32
+  // ---------------------------------------------------------------------------
+  alu_op_e op_imm_alu;
+  logic op_imm_legal;
+  alu_op_e op_imm32_alu;
+  logic op_imm32_legal;
+  logic [31:0] op_imm_imm;
+  logic [31:0] op_imm32_imm;
+
+  always_comb begin : p_op_imm
+    op_imm_alu = ALU_ADD;
+    op_imm_legal = 1'b1;
+    op_imm_imm = imm_i;
+    case (funct3)
+      3'b000: op_imm_alu = ALU_ADD;
+      3'b010: op_imm_alu = ALU_SLT;
+      3'b011: op_imm_alu = ALU_SLTU;
+      3'b100: op_imm_alu = ALU_XOR;
+      3'b110: op_imm_alu = ALU_OR;
+      3'b111: op_imm_alu = ALU_AND;
+      3'b001: begin
+        op_imm_alu = ALU_SLL;
+        op_imm_legal = (insn_i[31:26] == 6'b000000);
+        op_imm_imm = {26'b0, insn_i[25:20]};
+      end
+      default: begin  // 101
+        op_imm_alu = insn_i[30] ? ALU_SRA : ALU_SRL;
+        op_imm_legal = (insn_i[31:26] == 6'b000000) || (insn_i[31:26] == 6'b010000);
+        op_imm_imm = {26'b0, insn_i[25:20]};
+      end
+    endcase
+  end
+
+  always_comb begin : p_op_imm32
+    op_imm32_alu = ALU_ADD;
+    op_imm32_legal = 1'b0;
+    op_imm32_imm = imm_i;
+    case (funct3)
+      3'b000: op_imm32_legal = 1'b1;
+      3'b001: begin
+        op_imm32_alu = ALU_SLL;
+        op_imm32_legal = (funct7 == 7'b0000000);
+        op_imm32_imm = {27'b0, insn_i[24:20]};
+      end
+      3'b101: begin
+        op_imm32_alu = insn_i[30] ? ALU_SRA : ALU_SRL;
+        op_imm32_legal = (funct7 == 7'b0000000) || (funct7 == 7'b0100000);
+        op_imm32_imm = {27'b0, insn_i[24:20]};
+      end
+      default: op_imm32_legal = 1'b0;
+    endcase
+  end
+
+  // OP and OP-32: fu, operation and legality from funct7 and funct3
+  fu_e op_fu;
+  uop_op_u op_op;
+  logic op_legal;
+  fu_e op32_fu;
+  uop_op_u op32_op;
+  logic op32_legal;
+
+  always_comb begin : p_op
+    op_fu = FU_ALU;
+    op_op = '0;
+    op_legal = 1'b1;
+    case (funct7)
+      7'b0000000: begin
+        case (funct3)
+          3'b000: op_op.alu = ALU_ADD;
+          3'b001: op_op.alu = ALU_SLL;
+          3'b010: op_op.alu = ALU_SLT;
+          3'b011: op_op.alu = ALU_SLTU;
+          3'b100: op_op.alu = ALU_XOR;
+          3'b101: op_op.alu = ALU_SRL;
+          3'b110: op_op.alu = ALU_OR;
+          default: op_op.alu = ALU_AND;
+        endcase
+      end
+      7'b0100000: begin
+        op_op.alu = (funct3 == 3'b000) ? ALU_SUB : ALU_SRA;
+        op_legal = (funct3 == 3'b000) || (funct3 == 3'b101);
+      end
+      7'b0000001: begin
+        op_fu = funct3[2] ? FU_DIV : FU_MUL;
+        case (funct3)
+          3'b000: op_op.mdu = MDU_MUL;
+          3'b001: op_op.mdu = MDU_MULH;
+          3'b010: op_op.mdu = MDU_MULHSU;
+          3'b011: op_op.mdu = MDU_MULHU;
+          3'b100: op_op.mdu = MDU_DIV;
+          3'b101: op_op.mdu = MDU_DIVU;
+          3'b110: op_op.mdu = MDU_REM;
+          default: op_op.mdu = MDU_REMU;
+        endcase
+      end
+      default: op_legal = 1'b0;
+    endcase
+  end
+
+  always_comb begin : p_op32
+    op32_fu = FU_ALU;
+    op32_op = '0;
+    op32_legal = 1'b0;
+    case (funct7)
+      7'b0000000: begin
+        op32_legal = (funct3 == 3'b000) || (funct3 == 3'b001) || (funct3 == 3'b101);
+        case (funct3)
+          3'b001: op32_op.alu = ALU_SLL;
+          3'b101: op32_op.alu = ALU_SRL;
+          default: op32_op.alu = ALU_ADD;
+        endcase
+      end
+      7'b0100000: begin
+        op32_legal = (funct3 == 3'b000) || (funct3 == 3'b101);
+        op32_op.alu = (funct3 == 3'b000) ? ALU_SUB : ALU_SRA;
+      end
+      7'b0000001: begin
+        op32_fu = funct3[2] ? FU_DIV : FU_MUL;
+        op32_legal = (funct3 == 3'b000) || funct3[2];
+        case (funct3)
+          3'b100: op32_op.mdu = MDU_DIV;
+          3'b101: op32_op.mdu = MDU_DIVU;
+          3'b110: op32_op.mdu = MDU_REM;
+          3'b111: op32_op.mdu = MDU_REMU;
+          default: op32_op.mdu = MDU_MUL;
+        endcase
+      end
+      default: op32_legal = 1'b0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Atomics
+  // ---------------------------------------------------------------------------
+  mem_op_e amo_op;
+  logic amo_legal;
+
+  always_comb begin : p_amo
+    amo_op = MEM_AMO_ADD;
+    amo_legal = (funct3 == 3'b010) || (funct3 == 3'b011);
+    case (funct5)
+      AMO5_ADD: amo_op = MEM_AMO_ADD;
+      AMO5_SWAP: amo_op = MEM_AMO_SWAP;
+      AMO5_LR: begin
+        amo_op = MEM_LR;
+        amo_legal = amo_legal && (rs2 == 5'd0);
+      end
+      AMO5_SC: amo_op = MEM_SC;
+      AMO5_XOR: amo_op = MEM_AMO_XOR;
+      AMO5_OR: amo_op = MEM_AMO_OR;
+      AMO5_AND: amo_op = MEM_AMO_AND;
+      AMO5_MIN: amo_op = MEM_AMO_MIN;
+      AMO5_MAX: amo_op = MEM_AMO_MAX;
+      AMO5_MINU: amo_op = MEM_AMO_MINU;
+      AMO5_MAXU: amo_op = MEM_AMO_MAXU;
+      default: amo_legal = 1'b0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // SYSTEM with funct3 = 000: exact encodings
+  // ---------------------------------------------------------------------------
+  logic priv_legal;
+  logic priv_sfence;
+  sys_op_e priv_op;
+
+  always_comb begin : p_priv
+    priv_legal = 1'b1;
+    priv_sfence = 1'b0;
+    priv_op = SYS_ECALL;
+    if (insn_i == INSN_ECALL) begin
+      priv_op = SYS_ECALL;
+    end else if (insn_i == INSN_EBREAK) begin
+      priv_op = SYS_EBREAK;
+    end else if (insn_i == INSN_MRET) begin
+      priv_op = SYS_MRET;
+    end else if (insn_i == INSN_SRET) begin
+      priv_op = SYS_SRET;
+    end else if (insn_i == INSN_DRET) begin
+      priv_op = SYS_DRET;
+    end else if (insn_i == INSN_WFI) begin
+      priv_op = SYS_WFI;
+    end else if ((funct7 == F7_SFENCE_VMA) && (rd == 5'd0) && (funct3 == F3_PRIV)) begin
+      priv_sfence = 1'b1;
+    end else begin
+      priv_legal = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Major opcode
+  // ---------------------------------------------------------------------------
+  dec_fields_t f;
+  logic legal;
+
+  always_comb begin : p_decode
+    f = NO_OP_FIELDS;
+    legal = 1'b1;
+    case (opcode)
+      OPC_LUI: begin
+        f.fu = FU_ALU;
+        f.op.alu = ALU_ADD;
+        f.src1_sel = SRC1_ZERO;
+        f.src2_sel = SRC2_IMM;
+        f.imm = imm_u;
+        f.rd_used = 1'b1;
+      end
+      OPC_AUIPC: begin
+        f.fu = FU_ALU;
+        f.op.alu = ALU_ADD;
+        f.src1_sel = SRC1_PC;
+        f.src2_sel = SRC2_IMM;
+        f.imm = imm_u;
+        f.rd_used = 1'b1;
+      end
+      OPC_OP_IMM: begin
+        f.fu = FU_ALU;
+        f.op.alu = op_imm_alu;
+        f.src2_sel = SRC2_IMM;
+        f.imm = op_imm_imm;
+        f.rd_used = 1'b1;
+        f.rs1_used = 1'b1;
+        legal = op_imm_legal;
+      end
+      OPC_OP_IMM32: begin
+        f.fu = FU_ALU;
+        f.op.alu = op_imm32_alu;
+        f.op32 = 1'b1;
+        f.src2_sel = SRC2_IMM;
+        f.imm = op_imm32_imm;
+        f.rd_used = 1'b1;
+        f.rs1_used = 1'b1;
+        legal = op_imm32_legal;
+      end
+      OPC_OP: begin
+        f.fu = op_fu;
+        f.op = op_op;
+        f.rd_used = 1'b1;
+        f.rs1_used = 1'b1;
+        f.rs2_used = 1'b1;
+        legal = op_legal;
+      end
+      OPC_OP32: begin
+        f.fu = op32_fu;
+        f.op = op32_op;
+        f.op32 = 1'b1;
+        f.rd_used = 1'b1;
+        f.rs1_used = 1'b1;
+        f.rs2_used = 1'b1;
+        legal = op32_legal;
+      end
+      OPC_JAL: begin
+        f.fu = FU_BRU;
+        f.op.br = BR_JAL;
+        f.src1_sel = SRC1_PC;
+        f.src2_sel = SRC2_IMM;
+        f.imm = imm_j;
+        f.rd_used = 1'b1;
+      end
+      OPC_JALR: begin
+        f.fu = FU_BRU;
+        f.op.br = BR_JALR;
+        f.src2_sel = SRC2_IMM;
+        f.imm = imm_i;
+        f.rd_used = 1'b1;
+        f.rs1_used = 1'b1;
+        legal = (funct3 == 3'b000);
+      end
+      OPC_BRANCH: begin
+        f.fu = FU_BRU;
+        f.imm = imm_b;
+        f.rs1_used = 1'b1;
+        f.rs2_used = 1'b1;
+        case (funct3)
+          F3_BEQ: f.op.br = BR_BEQ;
+          F3_BNE: f.op.br = BR_BNE;
+          F3_BLT: f.op.br = BR_BLT;
+          F3_BGE: f.op.br = BR_BGE;
+          F3_BLTU: f.op.br = BR_BLTU;
+          F3_BGEU: f.op.br = BR_BGEU;
+          default: legal = 1'b0;
+        endcase
+      end
+      OPC_LOAD: begin
+        f.fu = FU_LOAD;
+        f.op.mem = MEM_LOAD;
+        f.src2_sel = SRC2_IMM;
+        f.imm = imm_i;
+        f.mem_size = mem_size_e'(funct3[1:0]);
+        f.mem_unsigned = funct3[2];
+        f.rd_used = 1'b1;
+        f.rs1_used = 1'b1;
+        legal = (funct3 != 3'b111);
+      end
+      OPC_STORE: begin
+        f.fu = FU_STORE;
+        f.op.mem = MEM_STORE;
+        f.src2_sel = SRC2_IMM;
+        f.imm = imm_s;
+        f.mem_size = mem_size_e'(funct3[1:0]);
+        f.rs1_used = 1'b1;
+        f.rs2_used = 1'b1;
+        legal = !funct3[2];
+      end
+      OPC_AMO: begin
+        f.fu = FU_AMO;
+        f.op.mem = amo_op;
+        f.mem_size = mem_size_e'(funct3[1:0]);
+        f.rd_used = 1'b1;
+        f.rs1_used = 1'b1;
+        f.rs2_used = (amo_op != MEM_LR);
+        f.serialize = 1'b1;
+        legal = amo_legal;
+      end
+      OPC_MISC_MEM: begin
+        f.fu = FU_SYS;
+        f.op.sys = funct3[0] ? SYS_FENCE_I : SYS_FENCE;
+        f.serialize = 1'b1;
+        legal = (funct3[2:1] == 2'b00);
+      end
+      OPC_SYSTEM: begin
+        f.serialize = 1'b1;
+        if (funct3 == F3_PRIV) begin
+          legal = priv_legal;
+          if (priv_sfence) begin
+            f.fu = FU_CSR;
+            f.op.csr = CSR_OP_SFENCE_VMA;
+            f.rs1_used = 1'b1;
+            f.rs2_used = 1'b1;
+          end else begin
+            f.fu = FU_SYS;
+            f.op.sys = priv_op;
+          end
+        end else begin
+          f.fu = FU_CSR;
+          f.src2_sel = SRC2_IMM;
+          f.imm = {20'b0, insn_i[31:20]};
+          f.csr_imm = funct3[2];
+          f.rd_used = 1'b1;
+          f.rs1_used = !funct3[2];
+          case (funct3[1:0])
+            2'b01: f.op.csr = CSR_OP_RW;
+            2'b10: f.op.csr = CSR_OP_RS;
+            2'b11: f.op.csr = CSR_OP_RC;
+            default: legal = 1'b0;  // funct3 = 100
+          endcase
+        end
+      end
+      default: legal = 1'b0;
+    endcase
+  end
+
+  assign fields_o = legal ? f : NO_OP_FIELDS;
+  assign illegal_o = !legal;
+
+endmodule
