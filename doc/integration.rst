@@ -674,9 +674,13 @@ Bursts and sizes
   access address; store data and strobes in the byte lanes of address bits
   3:0.
 * Uncached fetch: one beat of 16 bytes at the 16-byte-aligned block address.
-* Write data follows its address: the bus interface does not present W beats
-  of a transaction before its AW handshake, and W beats are in AW order
-  without interleaving.
+* Write data follows its address: a W beat of a transaction is presented only
+  once its AW has been presented (``AWVALID`` high, or already accepted); W
+  never waits for ``AWREADY``, which the AXI4 handshake dependency rules
+  forbid. W beats are in AW order without interleaving.
+* ``AxPROT`` bit 0 is 1 on every transaction in this build: the memory port
+  between the caches and the bus interface carries no privilege, so uncached
+  accesses from U-mode are issued as privileged.
 
 Attributes
 ~~~~~~~~~~

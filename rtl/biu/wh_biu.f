@@ -1,0 +1,2 @@
+rtl/biu/wh_biu.sv
+rtl/biu/wh_axi_async_bridge.sv

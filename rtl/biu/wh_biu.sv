@@ -1,0 +1,442 @@
+// wh_biu: bus interface unit. Joins the I-cache and D-cache memory ports (wh_mem_if) onto
+// one AXI4 master (core clock side of the asynchronous bridge).
+//
+// Function: round-robin arbitration per channel between the two requesters; AXI IDs from
+//   two pools (reads 0..7, writes 0..7), the lowest free ID per transaction, returned with
+//   RLAST or the write response; responses are routed back by ID through an owner table,
+//   so the slave may complete and interleave them in any order. Line requests become
+//   INCR bursts of LINE_BEATS beats of 16 bytes at the line address; single requests one
+//   beat of the given size. W beats follow AW order without interleaving (a FIFO of the
+//   granted writes selects the W source). SLVERR/DECERR: rd_resp_err is set on a beat if
+//   it or an earlier beat of the same transaction failed, so the last beat carries the
+//   transaction's status; wr_resp_err from BRESP.
+// Latency: a request granted in cycle t is on the AXI channel (AR/AW output registers) in
+//   t+1; a response beat on the AXI side in cycle t is on the requester's port in t+1.
+// Handshakes: wh_mem_if valid/ready on requests (ready needs a free ID, a free output
+//   register and sys_ready); read beats and write responses are never back-pressured.
+module wh_biu #(
+  parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST
+) (
+  input logic            clk,
+  input logic            rst_n,
+  // The system side of the bridge is out of reset (synchronized into core_clk)
+  input logic            sys_ready,
+  // Requesters
+  wh_mem_if.biu          icache,
+  wh_mem_if.biu          dcache,
+  // AXI4 master, core clock
+  wh_axi_if.master       axi
+);
+  import wh_core_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Parameters and checks
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NUM_IDS = 8;  // per pool; AXI ID bit 3 is always 0
+  localparam int unsigned ID_IDX_BITS = $clog2(NUM_IDS);
+  localparam int unsigned SRC_ID_BITS = 4;  // widest requester id carried in the tables
+  localparam int unsigned NUM_SRC = 2;
+  localparam int unsigned SRC_ICACHE = 0;
+  localparam int unsigned SRC_DCACHE = 1;
+  localparam logic [2:0] SIZE_BUS = 3'($clog2(BUS_DATA_BITS / 8));
+  localparam logic [7:0] LEN_LINE = 8'(LINE_BEATS - 1);
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [3:0] CACHE_WB_ALLOC = 4'b1111;
+  localparam logic [3:0] CACHE_DEVICE = 4'b0000;
+
+  if (wh_cfg_pkg::cfg_check(CFG) != wh_cfg_pkg::CFG_OK) begin : g_check_cfg
+    $fatal(1, "wh_biu: unsupported configuration record");
+  end
+  if (icache.ID_BITS > SRC_ID_BITS || dcache.ID_BITS > SRC_ID_BITS) begin : g_check_ids
+    $fatal(1, "wh_biu: requester id wider than the owner table");
+  end
+  if (AXI_ID_BITS < ID_IDX_BITS) begin : g_check_axi_id
+    $fatal(1, "wh_biu: AXI ID too narrow for the ID pools");
+  end
+
+  typedef logic [SRC_ID_BITS-1:0] src_id_t;
+  typedef logic [ID_IDX_BITS-1:0] pool_idx_t;
+
+  // Owner of an outstanding AXI transaction
+  typedef struct packed {
+    logic src;          // SRC_ICACHE or SRC_DCACHE
+    src_id_t src_id;
+  } owner_t;
+
+  // ---------------------------------------------------------------------------
+  // Requests of both sources in a common form
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    paddr_t addr;
+    logic line;
+    logic [2:0] size;
+    src_id_t src_id;
+  } mem_req_t;
+
+  logic [NUM_SRC-1:0] rd_req_valid;
+  mem_req_t rd_req [NUM_SRC];
+  logic [NUM_SRC-1:0] wr_req_valid;
+  mem_req_t wr_req [NUM_SRC];
+
+  always_comb begin : p_requests
+    rd_req_valid = {dcache.rd_req_valid, icache.rd_req_valid};
+    wr_req_valid = {dcache.wr_req_valid, icache.wr_req_valid};
+    rd_req[SRC_ICACHE] = '{
+        addr: icache.rd_req_addr,
+        line: icache.rd_req_line,
+        size: icache.rd_req_size,
+        src_id: src_id_t'(icache.rd_req_id)
+    };
+    rd_req[SRC_DCACHE] = '{
+        addr: dcache.rd_req_addr,
+        line: dcache.rd_req_line,
+        size: dcache.rd_req_size,
+        src_id: src_id_t'(dcache.rd_req_id)
+    };
+    wr_req[SRC_ICACHE] = '{
+        addr: icache.wr_req_addr,
+        line: icache.wr_req_line,
+        size: icache.wr_req_size,
+        src_id: src_id_t'(icache.wr_req_id)
+    };
+    wr_req[SRC_DCACHE] = '{
+        addr: dcache.wr_req_addr,
+        line: dcache.wr_req_line,
+        size: dcache.wr_req_size,
+        src_id: src_id_t'(dcache.wr_req_id)
+    };
+  end
+
+  // ---------------------------------------------------------------------------
+  // ID pools: lowest free ID
+  // ---------------------------------------------------------------------------
+  logic [NUM_IDS-1:0] rd_id_busy_q;
+  logic [NUM_IDS-1:0] wr_id_busy_q;
+  logic rd_id_free_valid;
+  pool_idx_t rd_id_free;
+  logic [NUM_IDS-1:0] rd_id_free_onehot;
+  logic wr_id_free_valid;
+  pool_idx_t wr_id_free;
+  logic [NUM_IDS-1:0] wr_id_free_onehot;
+
+  wh_prio_enc #(
+      .N(NUM_IDS)
+  ) u_rd_id_enc (
+      .in    (~rd_id_busy_q),
+      .valid (rd_id_free_valid),
+      .index (rd_id_free),
+      .onehot(rd_id_free_onehot)
+  );
+
+  wh_prio_enc #(
+      .N(NUM_IDS)
+  ) u_wr_id_enc (
+      .in    (~wr_id_busy_q),
+      .valid (wr_id_free_valid),
+      .index (wr_id_free),
+      .onehot(wr_id_free_onehot)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read address: arbitration, ID allocation, output register
+  // ---------------------------------------------------------------------------
+  logic [NUM_SRC-1:0] rd_grant;
+  logic rd_grant_src;
+  logic ar_out_valid_q;
+  logic ar_out_free;
+  logic ar_take;
+  mem_req_t ar_req_sel;
+
+  assign ar_out_free = !ar_out_valid_q || axi.ar_ready;
+  assign ar_take = (|rd_req_valid) && rd_id_free_valid && ar_out_free && sys_ready;
+
+  wh_arb_rr #(
+      .N(NUM_SRC)
+  ) u_rd_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (rd_req_valid),
+      .grant_onehot(rd_grant),
+      .advance     (ar_take)
+  );
+
+  assign rd_grant_src = rd_grant[SRC_DCACHE];
+  assign ar_req_sel = rd_grant_src ? rd_req[SRC_DCACHE] : rd_req[SRC_ICACHE];
+  assign icache.rd_req_ready = ar_take && rd_grant[SRC_ICACHE];
+  assign dcache.rd_req_ready = ar_take && rd_grant[SRC_DCACHE];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ar_out_valid_q <= 1'b0;
+    end else if (ar_out_free) begin
+      ar_out_valid_q <= ar_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_take) begin
+      axi.ar_id <= AXI_ID_BITS'(rd_id_free);
+      axi.ar_addr <= ar_req_sel.line ? {ar_req_sel.addr[PADDR_BITS-1:6], 6'b0}
+                                     : ar_req_sel.addr;
+      axi.ar_len <= ar_req_sel.line ? LEN_LINE : 8'd0;
+      axi.ar_size <= ar_req_sel.line ? SIZE_BUS : ar_req_sel.size;
+      axi.ar_cache <= ar_req_sel.line ? CACHE_WB_ALLOC : CACHE_DEVICE;
+      axi.ar_prot <= {rd_grant_src == 1'(SRC_ICACHE), 1'b0, 1'b1};
+    end
+  end
+
+  assign axi.ar_valid = ar_out_valid_q;
+  assign axi.ar_burst = BURST_INCR;
+  assign axi.ar_lock = 1'b0;
+  assign axi.ar_qos = '0;
+
+  // ---------------------------------------------------------------------------
+  // Read owner table and response routing
+  // ---------------------------------------------------------------------------
+  owner_t rd_owner_q [NUM_IDS];
+  logic [NUM_IDS-1:0] rd_err_q;  // an earlier beat of the transaction failed
+  pool_idx_t r_idx;
+  logic r_beat;
+  logic r_beat_err;
+  owner_t r_owner;
+
+  assign r_idx = pool_idx_t'(axi.r_id);
+  assign r_beat = axi.r_valid;
+  assign r_owner = rd_owner_q[r_idx];
+  assign r_beat_err = axi.r_resp[1] || rd_err_q[r_idx];
+  assign axi.r_ready = 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (ar_take) begin
+      rd_owner_q[rd_id_free] <= '{src: rd_grant_src, src_id: ar_req_sel.src_id};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_id_busy_q <= '0;
+      rd_err_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_IDS; i++) begin
+        if (ar_take && rd_id_free_onehot[i]) begin
+          rd_id_busy_q[i] <= 1'b1;
+          rd_err_q[i] <= 1'b0;
+        end else if (r_beat && r_idx == pool_idx_t'(i)) begin
+          rd_id_busy_q[i] <= !axi.r_last;
+          rd_err_q[i] <= r_beat_err && !axi.r_last;
+        end
+      end
+    end
+  end
+
+  // Response register: one cycle from the AXI beat to the requester
+  logic [NUM_SRC-1:0] rd_resp_valid_q;
+  src_id_t rd_resp_id_q;
+  bus_data_t rd_resp_data_q;
+  logic rd_resp_last_q;
+  logic rd_resp_err_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_resp_valid_q <= '0;
+    end else begin
+      rd_resp_valid_q[SRC_ICACHE] <= r_beat && (r_owner.src == 1'(SRC_ICACHE));
+      rd_resp_valid_q[SRC_DCACHE] <= r_beat && (r_owner.src == 1'(SRC_DCACHE));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_beat) begin
+      rd_resp_id_q <= r_owner.src_id;
+      rd_resp_data_q <= axi.r_data;
+      rd_resp_last_q <= axi.r_last;
+      rd_resp_err_q <= r_beat_err;
+    end
+  end
+
+  assign icache.rd_resp_valid = rd_resp_valid_q[SRC_ICACHE];
+  assign icache.rd_resp_id = rd_resp_id_q[icache.ID_BITS-1:0];
+  assign icache.rd_resp_data = rd_resp_data_q;
+  assign icache.rd_resp_last = rd_resp_last_q;
+  assign icache.rd_resp_err = rd_resp_err_q;
+  assign dcache.rd_resp_valid = rd_resp_valid_q[SRC_DCACHE];
+  assign dcache.rd_resp_id = rd_resp_id_q[dcache.ID_BITS-1:0];
+  assign dcache.rd_resp_data = rd_resp_data_q;
+  assign dcache.rd_resp_last = rd_resp_last_q;
+  assign dcache.rd_resp_err = rd_resp_err_q;
+
+  // ---------------------------------------------------------------------------
+  // Write address: arbitration, ID allocation, output register, W order
+  // ---------------------------------------------------------------------------
+  localparam int unsigned W_ORDER_DEPTH = NUM_IDS;
+
+  // Source of a granted write waiting for (or sending) its data beats; the source marks
+  // the write's last beat with wr_data_last
+  typedef logic w_order_t;
+
+  logic [NUM_SRC-1:0] wr_grant;
+  logic wr_grant_src;
+  logic aw_out_valid_q;
+  logic aw_out_free;
+  logic aw_take;
+  mem_req_t aw_req_sel;
+  logic w_order_push_ready;
+  logic w_order_pop_valid;
+  logic w_order_pop_ready;
+  w_order_t w_order_head;
+
+  assign aw_out_free = !aw_out_valid_q || axi.aw_ready;
+  assign aw_take = (|wr_req_valid) && wr_id_free_valid && aw_out_free && w_order_push_ready
+      && sys_ready;
+
+  wh_arb_rr #(
+      .N(NUM_SRC)
+  ) u_wr_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req         (wr_req_valid),
+      .grant_onehot(wr_grant),
+      .advance     (aw_take)
+  );
+
+  assign wr_grant_src = wr_grant[SRC_DCACHE];
+  assign aw_req_sel = wr_grant_src ? wr_req[SRC_DCACHE] : wr_req[SRC_ICACHE];
+  assign icache.wr_req_ready = aw_take && wr_grant[SRC_ICACHE];
+  assign dcache.wr_req_ready = aw_take && wr_grant[SRC_DCACHE];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_out_valid_q <= 1'b0;
+    end else if (aw_out_free) begin
+      aw_out_valid_q <= aw_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_take) begin
+      axi.aw_id <= AXI_ID_BITS'(wr_id_free);
+      axi.aw_addr <= aw_req_sel.line ? {aw_req_sel.addr[PADDR_BITS-1:6], 6'b0}
+                                     : aw_req_sel.addr;
+      axi.aw_len <= aw_req_sel.line ? LEN_LINE : 8'd0;
+      axi.aw_size <= aw_req_sel.line ? SIZE_BUS : aw_req_sel.size;
+      axi.aw_cache <= aw_req_sel.line ? CACHE_WB_ALLOC : CACHE_DEVICE;
+      axi.aw_prot <= 3'b001;
+    end
+  end
+
+  assign axi.aw_valid = aw_out_valid_q;
+  assign axi.aw_burst = BURST_INCR;
+  assign axi.aw_lock = 1'b0;
+  assign axi.aw_qos = '0;
+
+  wh_fifo_sync #(
+      .WIDTH($bits(w_order_t)),
+      .DEPTH(W_ORDER_DEPTH)
+  ) u_w_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .push_valid(aw_take),
+      .push_ready(w_order_push_ready),
+      .push_data (wr_grant_src),
+      .pop_valid (w_order_pop_valid),
+      .pop_ready (w_order_pop_ready),
+      .pop_data  (w_order_head),
+      .count     ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write data: beats of the oldest granted write, through an output register
+  // ---------------------------------------------------------------------------
+  logic w_src_valid;
+  logic w_src_last;
+  logic w_out_valid_q;
+  logic w_out_free;
+  logic w_take;
+
+  assign w_src_valid = w_order_pop_valid
+      && (w_order_head ? dcache.wr_data_valid : icache.wr_data_valid);
+  assign w_src_last = w_order_head ? dcache.wr_data_last : icache.wr_data_last;
+  assign w_out_free = !w_out_valid_q || axi.w_ready;
+  assign w_take = w_src_valid && w_out_free;
+  assign w_order_pop_ready = w_take && w_src_last;
+  assign icache.wr_data_ready = w_take && (w_order_head == 1'(SRC_ICACHE));
+  assign dcache.wr_data_ready = w_take && (w_order_head == 1'(SRC_DCACHE));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_out_valid_q <= 1'b0;
+    end else if (w_out_free) begin
+      w_out_valid_q <= w_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_take) begin
+      axi.w_data <= w_order_head ? dcache.wr_data : icache.wr_data;
+      axi.w_strb <= w_order_head ? dcache.wr_strb : icache.wr_strb;
+      axi.w_last <= w_src_last;
+    end
+  end
+
+  assign axi.w_valid = w_out_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Write owner table and response routing
+  // ---------------------------------------------------------------------------
+  owner_t wr_owner_q [NUM_IDS];
+  pool_idx_t b_idx;
+  owner_t b_owner;
+
+  assign b_idx = pool_idx_t'(axi.b_id);
+  assign b_owner = wr_owner_q[b_idx];
+  assign axi.b_ready = 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (aw_take) begin
+      wr_owner_q[wr_id_free] <= '{src: wr_grant_src, src_id: aw_req_sel.src_id};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_id_busy_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_IDS; i++) begin
+        if (aw_take && wr_id_free_onehot[i]) begin
+          wr_id_busy_q[i] <= 1'b1;
+        end else if (axi.b_valid && b_idx == pool_idx_t'(i)) begin
+          wr_id_busy_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  logic [NUM_SRC-1:0] wr_resp_valid_q;
+  src_id_t wr_resp_id_q;
+  logic wr_resp_err_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_resp_valid_q <= '0;
+    end else begin
+      wr_resp_valid_q[SRC_ICACHE] <= axi.b_valid && (b_owner.src == 1'(SRC_ICACHE));
+      wr_resp_valid_q[SRC_DCACHE] <= axi.b_valid && (b_owner.src == 1'(SRC_DCACHE));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (axi.b_valid) begin
+      wr_resp_id_q <= b_owner.src_id;
+      wr_resp_err_q <= axi.b_resp[1];
+    end
+  end
+
+  assign icache.wr_resp_valid = wr_resp_valid_q[SRC_ICACHE];
+  assign icache.wr_resp_id = wr_resp_id_q[icache.ID_BITS-1:0];
+  assign icache.wr_resp_err = wr_resp_err_q;
+  assign dcache.wr_resp_valid = wr_resp_valid_q[SRC_DCACHE];
+  assign dcache.wr_resp_id = wr_resp_id_q[dcache.ID_BITS-1:0];
+  assign dcache.wr_resp_err = wr_resp_err_q;
+
+endmodule
