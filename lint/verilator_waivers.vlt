@@ -22,3 +22,39 @@ lint_off -rule SYMRSVDWORD -file "*rtl/pkg/wh_core_pkg.sv" -match "*'interrupt'*
 // boot_addr, hart_id) have no consumer until the units that use them are instantiated.
 // This line goes when the last such unit is in the top.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/wh_core.sv"
+
+// Load-store unit. The issued uops (exe_uop_t) carry fields for every unit (operand
+// registers, branch tag, FTQ position, the other queue's index) that the LSU pipeline does
+// not read; the WB stage does not need to know where TR read the address from; the head
+// engine keeps the captured record whole although its valid bit is only the capture strobe.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/wh_lsu_pipe.sv" -match "*'ld_uop'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/wh_lsu_pipe.sv" -match "*'st_uop'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/wh_lsu_wb.sv" -match "*'op'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/wh_lsu_head.sv" -match "*'cap_q'*"
+
+// Front end (rtl/frontend). Index types of wh_core_pkg are sized for the largest
+// configuration; in a smaller one the high bits of these FTQ indices and of the return-stack
+// pointer are zero and not read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_ftq.sv" -match "*'fix_idx_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_ftq.sv" -match "*'release_idx_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_bp_train.sv" -match "*'ftq_head_idx_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_ras.sv" -match "*'restore_ptr'*"
+// The FTQ reads entries by index; the fetch pointer's wrap bit serves only wh_fetch.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_ftq.sv" -match "*'fetch_ptr_i'*"
+// A kill record carries the checkpoint and ROB fields for rename and the ROB; the FTQ and
+// training read only its FTQ position, length, type, direction and target.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_ftq.sv" -match "*'kill_resolve_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_bp_train.sv" -match "*'kill_resolve_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_bp_train.sv" -match "*'res'*"
+// Training reads only the prediction fields it decides on, and the pc bits that form the
+// BTB set, the partial tag and the counter row.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_bp_train.sv" -match "*'pred'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_bp_train.sv" -match "*'start_pc'*"
+// IF0 needs only the start pc and the taken transfer's position and length of an entry.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_fetch.sv" -match "*'ftq_wr_block_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_fetch.sv" -match "*'entry_pred'*"
+
+// A user of a common cell leaves an output it does not need unconnected by name, e.g.
+// the count of wh_fifo_sync when push_ready already bounds the queue; the empty
+// connection is intended.
+lint_off -rule PINCONNECTEMPTY

@@ -1,0 +1,634 @@
+// Unit test of wh_icache against a memory model behind a wh_mem_if responder and an MMU
+// model, written from the I-cache chapter of the microarchitecture document.
+//
+// Memory: the data of a 16-byte block is a hash of its physical address and of an epoch
+// that a fence.i advances (the program changed); a line may be an error line (SLVERR on
+// one or all beats). The responder takes requests under random back-pressure, answers
+// after a random latency, interleaves the two ids and leaves gaps between beats. MMU: a
+// page map over a 256 KiB virtual window with synonyms (several virtual pages on one
+// physical page), page-fault pages, I/O pages, and random TLB misses whose walks end with
+// walk_done after a random delay. The fetch driver acts like the fetch unit: sequential
+// runs and jumps, random kills, a kill of the request behind a miss, a wait for retry
+// before asking again, and fence.i. Every IF1 answer is checked against the models.
+// Phases: (1) a cold sequential stream of 48 lines with no misses in the TLB and no
+// errors, where the prefetcher must serve at least half of the lines, then the same
+// lines again, which must all hit; (2) random traffic with every feature, a reset in the
+// middle of traffic and several fence.i; the test fails if any event class was not seen.
+module tb_icache;
+  import tb_common_pkg::*;
+  import wh_isa_pkg::*;
+  import wh_core_pkg::*;
+
+  parameter int unsigned CONFIG = 0;
+  localparam wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::cfg_select(CONFIG);
+
+  localparam longint unsigned SEED = 64'h1CAC_4E00_0000_0017;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned RANDOM_CYCLES = 120000;
+  localparam int unsigned RESET_AT = 50000;
+  localparam int unsigned STREAM_LINES = 48;
+  localparam int unsigned RETRY_TIMEOUT = 4000;
+  localparam int unsigned NPAGES = 64;
+  localparam vaddr_t VA_BASE = 64'h0000_0000_8000_0000;
+  localparam paddr_t IO_PA_BASE = 40'h00_1000_0000;
+
+  typedef enum logic [1:0] {
+    PAGE_NORMAL,
+    PAGE_FAULT,
+    PAGE_IO
+  } page_kind_e;
+
+  typedef enum logic [2:0] {
+    DRV_RUN,
+    DRV_WAIT_RETRY,
+    DRV_WAIT_INVAL,
+    DRV_STOP
+  } drv_state_e;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+
+  wh_icache_if icache_if ();
+  wh_tlb_if tlb_if ();
+  wh_mem_if #(.ID_BITS(1)) mem_if ();
+  wh_flush_if flush_if ();
+  wh_csr_status_if csr_if ();
+
+  wh_icache #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .fetch_i(icache_if),
+      .tlb_o  (tlb_if),
+      .mem_o  (mem_if),
+      .flush_i(flush_if),
+      .csr_i  (csr_if)
+  );
+
+  bind wh_icache wh_icache_chk #(.CFG(CFG)) u_chk (.*);
+  bind wh_ram_1p wh_ram_1p_chk #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_chk (
+      .clk  (clk),
+      .rst_n(tb_icache.rst_n),
+      .req  (req),
+      .we   (we),
+      .addr (addr),
+      .wdata(wdata),
+      .rdata(rdata)
+  );
+
+  initial clk = 1'b0;
+  always #1.25ns clk = ~clk;
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin : p_watchdog
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    tb_fail($sformatf("watchdog: not finished after %0d cycles", WATCHDOG_CYCLES));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Models: hashes, memory content, error lines, page map
+  // ---------------------------------------------------------------------------
+  int unsigned epoch_q;  // advanced by each fence.i
+  int unsigned err_permille;  // error lines per thousand
+  int unsigned fault_pct;  // page-fault pages per hundred
+  int unsigned io_pct;  // I/O pages per hundred
+  bit synonyms;
+
+  function automatic longint unsigned mix(longint unsigned x);
+    longint unsigned z;
+    z = x + 64'h9E37_79B9_7F4A_7C15;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    return z ^ (z >> 31);
+  endfunction
+
+  function automatic fetch_block_t mem_block(paddr_t pa, int unsigned epoch);
+    longint unsigned a;
+    a = 64'(pa >> 4) ^ (64'(epoch) << 44);
+    return {mix(a ^ 64'h1111), mix(a ^ 64'h2222)};
+  endfunction
+
+  function automatic bit line_err(paddr_t pa, int unsigned epoch);
+    longint unsigned a;
+    a = 64'(pa >> 6) ^ (64'(epoch) << 44) ^ 64'h5A5A_0000;
+    return (mix(a) % 1000) < 64'(err_permille);
+  endfunction
+
+  function automatic page_kind_e page_kind(int unsigned page);
+    longint unsigned h;
+    h = mix(64'(page) ^ 64'h7777_0000) % 100;
+    if (h < 64'(fault_pct)) return PAGE_FAULT;
+    if (h < 64'(fault_pct + io_pct)) return PAGE_IO;
+    return PAGE_NORMAL;
+  endfunction
+
+  function automatic paddr_t translate(vaddr_t va);
+    int unsigned page;
+    int unsigned ppage;
+    page = int'((va - VA_BASE) >> 12);
+    ppage = synonyms ? (page ^ int'(mix(64'(page)) & 3)) : page;
+    if (page_kind(page) == PAGE_IO) return IO_PA_BASE + paddr_t'(va[11:0]);
+    return paddr_t'(VA_BASE) + paddr_t'(ppage * 4096) + paddr_t'(va[11:0]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MMU model: responses in the cycle after the request
+  // ---------------------------------------------------------------------------
+  longint unsigned tlb_rng;
+  initial tlb_rng = SEED ^ 64'h1;
+  bit [NPAGES-1:0] resident;
+  initial resident = '0;
+  bit [NPAGES-1:0] walk_pending;
+  int unsigned walk_queue[$];
+  int unsigned walk_count_q;
+  bit all_resident;
+  int unsigned evict_permille;
+  logic tlb_miss_q;
+  paddr_t tlb_paddr_q;
+  logic tlb_io_q;
+  logic tlb_exc_q;
+  logic walk_done_q;
+
+  assign tlb_if.resp_valid = 1'b1;
+  assign tlb_if.resp_miss = tlb_miss_q;
+  assign tlb_if.resp_paddr = tlb_paddr_q;
+  assign tlb_if.resp_io = tlb_io_q;
+  assign tlb_if.resp_exc_valid = tlb_exc_q;
+  assign tlb_if.resp_exc_code = EXC_INSN_PAGE_FAULT;
+  assign tlb_if.walk_done = walk_done_q;
+
+  always @(posedge clk) begin : p_mmu
+    int unsigned page;
+    if (!rst_n) begin
+      tlb_miss_q <= 1'b0;
+      tlb_io_q <= 1'b0;
+      tlb_exc_q <= 1'b0;
+      walk_done_q <= 1'b0;
+      walk_pending <= '0;
+      walk_queue.delete();
+      walk_count_q <= 0;
+    end else begin
+      walk_done_q <= 1'b0;
+      if (tlb_if.req_valid) begin
+        page = int'((tlb_if.req_vaddr - VA_BASE) >> 12);
+        if (page >= NPAGES) tb_fail($sformatf("fetch outside the window: %h", tlb_if.req_vaddr));
+        tlb_paddr_q <= translate(tlb_if.req_vaddr);
+        tlb_miss_q <= !(resident[page] || all_resident);
+        tlb_exc_q <= page_kind(page) == PAGE_FAULT;
+        tlb_io_q <= page_kind(page) == PAGE_IO;
+        if (!(resident[page] || all_resident) && !walk_pending[page]) begin
+          walk_pending[page] <= 1'b1;
+          walk_queue.push_back(page);
+        end
+      end else begin
+        tlb_miss_q <= 1'b0;
+        tlb_exc_q <= 1'b0;
+        tlb_io_q <= 1'b0;
+      end
+      // One walk at a time, 2 to 25 cycles each
+      if (walk_queue.size() != 0) begin
+        if (walk_count_q == 0) begin
+          walk_count_q <= rng_range(tlb_rng, 2, 25);
+        end else if (walk_count_q == 1) begin
+          resident[walk_queue[0]] <= 1'b1;
+          walk_pending[walk_queue[0]] <= 1'b0;
+          void'(walk_queue.pop_front());
+          walk_done_q <= 1'b1;
+          walk_count_q <= 0;
+        end else begin
+          walk_count_q <= walk_count_q - 1;
+        end
+      end
+      if (rng_range(tlb_rng, 0, 999) < evict_permille) begin
+        resident[rng_range(tlb_rng, 0, NPAGES-1)] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Memory responder behind wh_mem_if
+  // ---------------------------------------------------------------------------
+  longint unsigned mem_rng;
+  initial mem_rng = SEED ^ 64'h2;
+  int unsigned ready_pct;
+  int unsigned lat_min;
+  int unsigned lat_max;
+  logic rd_ready_q;
+  logic [1:0] busy;
+  paddr_t line_q[2];
+  int unsigned line_epoch_q[2];
+  int unsigned wait_q[2];
+  int unsigned beat_q[2];
+  logic [3:0] err_beats_q[2];
+  logic resp_valid_q;
+  logic resp_id_q;
+  bus_data_t resp_data_q;
+  logic resp_last_q;
+  logic resp_err_q;
+  int unsigned refill_reqs;
+  initial refill_reqs = 0;
+  int unsigned prefetch_reqs;
+  initial prefetch_reqs = 0;
+
+  assign mem_if.rd_req_ready = rd_ready_q;
+  assign mem_if.rd_resp_valid = resp_valid_q;
+  assign mem_if.rd_resp_id = resp_id_q;
+  assign mem_if.rd_resp_data = resp_data_q;
+  assign mem_if.rd_resp_last = resp_last_q;
+  assign mem_if.rd_resp_err = resp_err_q;
+  assign mem_if.wr_req_ready = 1'b1;
+  assign mem_if.wr_data_ready = 1'b1;
+  assign mem_if.wr_resp_valid = 1'b0;
+  assign mem_if.wr_resp_id = '0;
+  assign mem_if.wr_resp_err = 1'b0;
+
+  always @(posedge clk) begin : p_memory
+    logic [1:0] can_send;
+    int unsigned id;
+    if (!rst_n) begin
+      busy <= '0;
+      resp_valid_q <= 1'b0;
+      rd_ready_q <= 1'b0;
+    end else begin
+      rd_ready_q <= rng_chance(mem_rng, ready_pct);
+      if (mem_if.rd_req_valid && mem_if.rd_req_ready) begin
+        id = int'(mem_if.rd_req_id);
+        if (busy[id]) tb_fail($sformatf("second request on id %0d before the first ended", id));
+        if (mem_if.rd_req_id == 1'b0) refill_reqs <= refill_reqs + 1;
+        else prefetch_reqs <= prefetch_reqs + 1;
+        busy[id] <= 1'b1;
+        line_q[id] <= mem_if.rd_req_addr;
+        line_epoch_q[id] <= epoch_q;
+        wait_q[id] <= rng_range(mem_rng, lat_min, lat_max);
+        beat_q[id] <= 0;
+        if (line_err(mem_if.rd_req_addr, epoch_q)) begin
+          err_beats_q[id] <= rng_chance(mem_rng, 50) ? 4'hF : 4'(1 << rng_range(mem_rng, 0, 3));
+        end else begin
+          err_beats_q[id] <= '0;
+        end
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (busy[i] && wait_q[i] != 0) wait_q[i] <= wait_q[i] - 1;
+      end
+      can_send[0] = busy[0] && wait_q[0] == 0;
+      can_send[1] = busy[1] && wait_q[1] == 0;
+      resp_valid_q <= 1'b0;
+      if (can_send != 0 && rng_chance(mem_rng, 80)) begin
+        if (can_send == 2'b11) id = rng_range(mem_rng, 0, 1);
+        else id = can_send[1] ? 1 : 0;
+        resp_valid_q <= 1'b1;
+        resp_id_q <= id[0];
+        resp_data_q <= mem_block(line_q[id] + paddr_t'(16 * beat_q[id]), line_epoch_q[id]);
+        resp_last_q <= beat_q[id] == 3;
+        resp_err_q <= err_beats_q[id][beat_q[id]];
+        beat_q[id] <= beat_q[id] + 1;
+        if (beat_q[id] == 3) busy[id] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fetch driver and response checker
+  // ---------------------------------------------------------------------------
+  longint unsigned drv_rng;
+  initial drv_rng = SEED ^ 64'h3;
+  // Commands of the test sequence: start requesting at cmd_va
+  vaddr_t cmd_va;
+  int unsigned cmd_count;
+  initial cmd_count = 0;
+  int unsigned cmd_seen_q;
+  drv_state_e drv_state_q;
+  logic req_valid_q;
+  vaddr_t req_va_q;
+  logic if1_valid_q;
+  vaddr_t if1_va_q;
+  logic if1_kill_q;
+  vaddr_t retry_va_q;
+  int unsigned wait_start_q;
+  int unsigned miss_streak_q;
+  logic flush_q;
+  bit random_mode;
+  bit stream_mode;
+  vaddr_t stream_end;
+  int unsigned kill_pct;
+  int unsigned jump_pct;
+  int unsigned fence_permille;
+  // Event counts
+  int unsigned n_hit;
+  initial n_hit = 0;
+  int unsigned n_miss;
+  initial n_miss = 0;
+  int unsigned n_fault_pf;
+  initial n_fault_pf = 0;
+  int unsigned n_fault_io;
+  initial n_fault_io = 0;
+  int unsigned n_fault_bus;
+  initial n_fault_bus = 0;
+  int unsigned n_fence;
+  initial n_fence = 0;
+  int unsigned n_kill;
+  initial n_kill = 0;
+  int unsigned n_retry_wait;
+  initial n_retry_wait = 0;
+
+  assign icache_if.req_valid = req_valid_q;
+  assign icache_if.req_vaddr = req_va_q;
+  assign icache_if.req_kill = if1_kill_q;
+  assign flush_if.valid = flush_q;
+  assign flush_if.fence_i = flush_q;
+  assign flush_if.kind = FLUSH_REFETCH;
+  assign flush_if.pc = '0;
+
+  function automatic vaddr_t random_va();
+    int unsigned page;
+    // Most jumps go to a few hot pages so that lines are reused
+    page = rng_chance(drv_rng, 70) ? rng_range(drv_rng, 0, 7) : rng_range(drv_rng, 0, NPAGES - 1);
+    return VA_BASE + vaddr_t'(page * 4096 + rng_range(drv_rng, 0, 255) * 16);
+  endfunction
+
+  function automatic vaddr_t next_va(vaddr_t va);
+    vaddr_t seq;
+    seq = va + 16;
+    if (stream_mode) return seq;
+    if (rng_chance(drv_rng, jump_pct) || seq >= VA_BASE + vaddr_t'(NPAGES * 4096)) begin
+      return random_va();
+    end
+    return seq;
+  endfunction
+
+  // Check the IF1 answer for if1_va_q against the models
+  task automatic check_response();
+    logic v, m, x;
+    paddr_t pa;
+    v = icache_if.resp_valid;
+    m = icache_if.resp_miss;
+    x = icache_if.resp_exc_valid;
+    if (int'(v) + int'(m) + int'(x) != 1) tb_fail($sformatf("cycle %0d: not one outcome", cycle));
+    if (tlb_miss_q) begin
+      if (!m) tb_fail($sformatf("cycle %0d: TLB miss answered without resp_miss", cycle));
+    end else if (tlb_exc_q) begin
+      if (!x || icache_if.resp_exc_code != EXC_INSN_PAGE_FAULT) begin
+        tb_fail($sformatf("cycle %0d: page fault not reported for %h", cycle, if1_va_q));
+      end
+      n_fault_pf++;
+    end else if (tlb_io_q) begin
+      if (!x || icache_if.resp_exc_code != EXC_INSN_ACCESS) begin
+        tb_fail($sformatf("cycle %0d: I/O fetch not an access fault at %h", cycle, if1_va_q));
+      end
+      n_fault_io++;
+    end else begin
+      pa = tlb_paddr_q;
+      if (v) begin
+        if (line_err(pa, epoch_q)) begin
+          tb_fail($sformatf("cycle %0d: hit on an error line %h", cycle, pa));
+        end
+        if (icache_if.resp_data != mem_block(pa, epoch_q)) begin
+          tb_fail($sformatf(
+                  "cycle %0d: data of va %h pa %h is %h, expected %h",
+                  cycle,
+                  if1_va_q,
+                  pa,
+                  icache_if.resp_data,
+                  mem_block(
+                      pa, epoch_q
+                  )
+                  ));
+        end
+        n_hit++;
+      end else if (x) begin
+        if (!line_err(pa, epoch_q) || icache_if.resp_exc_code != EXC_INSN_ACCESS) begin
+          tb_fail($sformatf(
+                  "cycle %0d: unexpected fault %0d at pa %h", cycle, icache_if.resp_exc_code, pa));
+        end
+        n_fault_bus++;
+      end
+    end
+    if (m) n_miss++;
+  endtask
+
+  always @(posedge clk) begin : p_driver
+    logic fire;
+    logic live;
+    logic miss;
+    logic redirect;
+    if (!rst_n) begin
+      drv_state_q <= DRV_STOP;
+      req_valid_q <= 1'b0;
+      if1_valid_q <= 1'b0;
+      if1_kill_q <= 1'b0;
+      flush_q <= 1'b0;
+      miss_streak_q <= 0;
+      epoch_q <= 0;
+      cmd_seen_q <= cmd_count;
+    end else begin
+      fire = req_valid_q && icache_if.req_ready;
+      live = if1_valid_q && !if1_kill_q;
+      miss = live && icache_if.resp_miss;
+      if (live) check_response();
+      if (flush_q) epoch_q <= epoch_q + 1;
+      flush_q <= 1'b0;
+      if1_valid_q <= fire;
+      if (fire) if1_va_q <= req_va_q;
+      if1_kill_q <= 1'b0;
+      if (live && !miss) miss_streak_q <= 0;
+      redirect = random_mode && rng_chance(drv_rng, kill_pct);
+      unique case (drv_state_q)
+        DRV_RUN: begin
+          if (miss) begin
+            // Back to the missed block after retry; the request behind it is killed
+            if (miss_streak_q > 60) tb_fail($sformatf("va %h misses without end", if1_va_q));
+            miss_streak_q <= miss_streak_q + 1;
+            drv_state_q <= DRV_WAIT_RETRY;
+            retry_va_q <= if1_va_q;
+            wait_start_q <= cycle;
+            req_valid_q <= 1'b0;
+            if1_kill_q <= fire;
+            n_retry_wait <= n_retry_wait + 1;
+          end else if (random_mode && rng_range(drv_rng, 0, 999) < fence_permille) begin
+            flush_q <= 1'b1;
+            drv_state_q <= DRV_WAIT_INVAL;
+            req_valid_q <= 1'b0;
+            if1_kill_q <= fire;
+            n_fence <= n_fence + 1;
+          end else if (stream_mode && fire && req_va_q + 16 >= stream_end) begin
+            req_valid_q <= 1'b0;
+            drv_state_q <= DRV_STOP;
+          end else if (fire || !req_valid_q) begin
+            if (redirect && fire) begin
+              if1_kill_q <= 1'b1;
+              n_kill <= n_kill + 1;
+              req_va_q <= random_va();
+            end else if (fire) begin
+              req_va_q <= next_va(req_va_q);
+            end
+            req_valid_q <= stream_mode || rng_chance(drv_rng, 85);
+          end
+        end
+        DRV_WAIT_RETRY: begin
+          if (icache_if.retry) begin
+            drv_state_q <= DRV_RUN;
+            req_valid_q <= 1'b1;
+            req_va_q <= retry_va_q;
+          end else if (redirect) begin
+            drv_state_q <= DRV_RUN;
+            req_valid_q <= 1'b1;
+            req_va_q <= random_va();
+            miss_streak_q <= 0;
+          end else if (cycle - wait_start_q > RETRY_TIMEOUT) begin
+            tb_fail($sformatf(
+                    "no retry within %0d cycles of the miss of %h", RETRY_TIMEOUT, retry_va_q));
+          end
+        end
+        DRV_WAIT_INVAL: begin
+          if (flush_if.icache_inval_done) begin
+            drv_state_q <= DRV_RUN;
+            req_valid_q <= 1'b1;
+            req_va_q <= random_va();
+            miss_streak_q <= 0;
+          end else if (!flush_q) begin
+            tb_fail("icache_inval_done not in the cycle after fence.i");
+          end
+        end
+        DRV_STOP: begin
+          // The last block of a stream may still miss
+          if (miss) begin
+            drv_state_q <= DRV_WAIT_RETRY;
+            retry_va_q <= if1_va_q;
+            wait_start_q <= cycle;
+          end
+        end
+        default: ;
+      endcase
+      // A command of the test sequence restarts the requests
+      if (cmd_count != cmd_seen_q) begin
+        cmd_seen_q <= cmd_count;
+        drv_state_q <= DRV_RUN;
+        req_valid_q <= 1'b1;
+        req_va_q <= cmd_va;
+        miss_streak_q <= 0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  task automatic reset_dut(int unsigned cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #0.1ns rst_n = 1'b1;
+  endtask
+
+  task automatic start_requests(vaddr_t va);
+    @(posedge clk);
+    #0.1ns;
+    cmd_va = va;
+    cmd_count++;
+    @(posedge clk);
+    #0.1ns;
+  endtask
+
+  task automatic run_stream(vaddr_t start);
+    stream_end = start + vaddr_t'(STREAM_LINES * 64);
+    start_requests(start);
+    while (drv_state_q != DRV_STOP) @(posedge clk);
+    repeat (300) @(posedge clk);
+  endtask
+
+  initial begin : p_main
+    int unsigned refills_first;
+    int unsigned prefetches_first;
+    int unsigned misses_first;
+    vaddr_t start;
+    csr_if.mwhctl = '1;
+    csr_if.priv = PRIV_M;
+    csr_if.ld_st_priv = PRIV_M;
+    csr_if.sum = 1'b0;
+    csr_if.mxr = 1'b0;
+    csr_if.satp = '0;
+    csr_if.debug_mode = 1'b0;
+
+    // Phase 1: a cold sequential stream served by the prefetcher, then all hits
+    random_mode = 1'b0;
+    stream_mode = 1'b1;
+    all_resident = 1'b1;
+    evict_permille = 0;
+    err_permille = 0;
+    fault_pct = 0;
+    io_pct = 0;
+    synonyms = 1'b0;
+    ready_pct = 100;
+    lat_min = 20;
+    lat_max = 40;
+    reset_dut(5);
+    start = VA_BASE + 64'h1000;
+    run_stream(start);
+    refills_first = refill_reqs;
+    prefetches_first = prefetch_reqs;
+    $display("stream: %0d lines, %0d refills, %0d prefetches, %0d misses, %0d hits", STREAM_LINES,
+             refills_first, prefetches_first, n_miss, n_hit);
+    if (refills_first > STREAM_LINES / 2) begin
+      tb_fail($sformatf(
+              "stream: %0d refills for %0d lines, the prefetcher served too few",
+              refills_first,
+              STREAM_LINES
+              ));
+    end
+    if (prefetches_first < STREAM_LINES / 2) begin
+      tb_fail($sformatf("stream: only %0d prefetches", prefetches_first));
+    end
+    misses_first = n_miss;
+    run_stream(start);
+    if (refill_reqs != refills_first || n_miss != misses_first) begin
+      tb_fail($sformatf(
+              "stream again: %0d refills and %0d misses, expected none",
+              refill_reqs - refills_first,
+              n_miss - misses_first
+              ));
+    end
+
+    // Phase 2: random traffic with every feature
+    stream_mode = 1'b0;
+    random_mode = 1'b1;
+    all_resident = 1'b0;
+    evict_permille = 5;
+    err_permille = 20;
+    fault_pct = 4;
+    io_pct = 4;
+    synonyms = 1'b1;
+    ready_pct = 70;
+    lat_min = 1;
+    lat_max = 60;
+    kill_pct = 3;
+    jump_pct = 8;
+    fence_permille = 1;
+    start_requests(VA_BASE + 64'h3000);
+    repeat (RESET_AT) begin
+      @(posedge clk);
+      csr_if.mwhctl.prefetch_en = (cycle % 20000) < 15000;
+    end
+    // Reset in the middle of traffic; the memory and MMU models restart with it
+    reset_dut(4);
+    start_requests(VA_BASE + 64'h5000);
+    repeat (RANDOM_CYCLES - RESET_AT) @(posedge clk);
+
+    $display("hits %0d misses %0d retry waits %0d faults: page %0d io %0d bus %0d", n_hit, n_miss,
+             n_retry_wait, n_fault_pf, n_fault_io, n_fault_bus);
+    $display("fence.i %0d kills %0d refills %0d prefetches %0d", n_fence, n_kill, refill_reqs,
+             prefetch_reqs);
+    if (n_hit < 4000 || n_miss < 500 || n_fault_pf == 0 || n_fault_io == 0 ||
+        n_fault_bus == 0 || n_fence < 3 || n_kill < 100) begin
+      tb_fail("random phase did not reach every event class");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
