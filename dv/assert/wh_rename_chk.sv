@@ -1,0 +1,195 @@
+// wh_rename_chk: assertions for wh_rename (bound; interface signals and a few internal nets).
+//
+// Checks: ROB, IQ and LSQ write slots packed and within the published free counts; nothing
+//   written in a kill or flush cycle; at most one pending head a cycle, completed or
+//   released in the next cycle, and no completion without one; a group that completes a
+//   pending pair is written unless a kill or flush removes it; a pending head in DS has its
+//   tail group in RN2; pairs on P0 or P1 only, a branch tail on P0, a store tail on P1;
+//   at_head_only only for CSR and AMO entries; distinct non-zero destinations and distinct
+//   checkpoints within a group; kills and correct resolutions name busy checkpoints; the
+//   free-list count within its capacity; decode ready whenever RN2 is empty.
+// Bind (from a bench):
+//   bind wh_rename wh_rename_chk #(.CFG(CFG)) u_chk (.clk(clk), .rst_n(rst_n), ...
+//       see tb_rename.sv);
+module wh_rename_chk #(
+  parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST,
+  localparam int unsigned W = CFG.decode_width,
+  localparam int unsigned FL_BITS = $clog2(CFG.phys_regs - 32) + 1
+) (
+  // Clock and synchronous reset
+  input logic clk,
+  input logic rst_n,
+  // Decode
+  input logic [W-1:0] dec_valid,
+  input logic dec_ready,
+  // Dispatch
+  input logic [W-1:0] rob_valid,
+  input wh_core_pkg::rob_entry_t [W-1:0] rob_entry,
+  input logic [wh_core_pkg::ROB_IDX_BITS:0] rob_free,
+  input logic [W-1:0] iq_valid,
+  input wh_core_pkg::iq_entry_t [W-1:0] iq_entry,
+  input logic iq_pend_tail_valid,
+  input logic iq_pend_release,
+  input logic [wh_core_pkg::IQ_IDX_BITS:0] iq_free,
+  input logic [W-1:0] lsq_valid,
+  input wh_core_pkg::lsq_alloc_t [W-1:0] lsq_entry,
+  input logic [wh_core_pkg::LQ_IDX_BITS:0] lq_free,
+  input logic [wh_core_pkg::SQ_IDX_BITS:0] sq_free,
+  // Branch, flush
+  input wh_core_pkg::br_resolve_t [1:0] resolve,
+  input wh_core_pkg::br_kill_t kill,
+  input logic flush,
+  // Internal state
+  input logic rn2_valid,
+  input logic rn2_ptail_valid,
+  input logic ds_valid,
+  input logic ds_pend,
+  input logic ds_forced,
+  input logic ds_go,
+  input wh_core_pkg::br_mask_t ckpt_busy,
+  input logic [FL_BITS-1:0] fl_count
+);
+
+  import wh_core_pkg::*;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  function automatic int unsigned popcount(logic [W-1:0] v);
+    int unsigned n;
+    n = 0;
+    for (int unsigned i = 0; i < W; i++) if (v[i]) n++;
+    return n;
+  endfunction
+
+  function automatic logic packed_from_0(logic [W-1:0] v);
+    for (int unsigned i = 1; i < W; i++) if (v[i] && !v[i-1]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  logic [W-1:0] iq_pending;
+  logic [W-1:0] lq_use;
+  logic [W-1:0] sq_use;
+  logic pend_write;
+
+  always_comb begin
+    for (int unsigned i = 0; i < W; i++) begin
+      iq_pending[i] = iq_valid[i] && iq_entry[i].pending;
+      lq_use[i] = lsq_valid[i] && lsq_entry[i].is_load;
+      sq_use[i] = lsq_valid[i] && lsq_entry[i].is_store;
+    end
+    pend_write = (iq_pending != '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slots and credits
+  // ---------------------------------------------------------------------------
+  a_rob_packed :
+  assert property (packed_from_0(rob_valid));
+  a_iq_packed :
+  assert property (packed_from_0(iq_valid));
+  a_lsq_packed :
+  assert property (packed_from_0(lsq_valid));
+  a_rob_credit :
+  assert property (popcount(rob_valid) <= 32'(rob_free));
+  a_iq_credit :
+  assert property (popcount(iq_valid) <= 32'(iq_free));
+  a_lq_credit :
+  assert property (popcount(lq_use) <= 32'(lq_free));
+  a_sq_credit :
+  assert property (popcount(sq_use) <= 32'(sq_free));
+  a_lsq_kind :
+  assert property ((lsq_valid & ~(lq_use | sq_use)) == '0);
+  a_iq_within_rob :
+  assert property (popcount(iq_valid) <= popcount(rob_valid));
+
+  a_no_write_on_recovery :
+  assert property (
+      (kill.valid || flush) |-> (rob_valid == '0) && (iq_valid == '0) && (lsq_valid == '0) &&
+      !iq_pend_tail_valid);
+
+  // ---------------------------------------------------------------------------
+  // Pending pairs
+  // ---------------------------------------------------------------------------
+  a_one_pending :
+  assert property (popcount(iq_pending) <= 1);
+  a_pending_followed :
+  assert property (pend_write |=> iq_pend_tail_valid || iq_pend_release || flush);
+  a_completion_has_head :
+  assert property (iq_pend_tail_valid |-> $past(pend_write));
+  a_release_has_head :
+  assert property (iq_pend_release |-> $past(pend_write));
+  a_not_both :
+  assert property (!(iq_pend_tail_valid && iq_pend_release));
+  a_forced_goes :
+  assert property (ds_valid && ds_forced && !kill.valid && !flush |-> ds_go);
+  a_pend_tail_group :
+  assert property (ds_valid && ds_pend |-> rn2_valid && rn2_ptail_valid);
+  a_ptail_head :
+  assert property (rn2_valid && rn2_ptail_valid |-> ds_valid && ds_pend);
+
+  // ---------------------------------------------------------------------------
+  // Entry contents
+  // ---------------------------------------------------------------------------
+  for (genvar k = 0; k < W; k++) begin : g_entry
+    a_pair_port :
+    assert property (
+        iq_valid[k] && (iq_entry[k].is_pair || iq_entry[k].pending) |->
+        (iq_entry[k].port == PORT_ALU0) || (iq_entry[k].port == PORT_ALU1));
+    a_branch_tail_p0 :
+    assert property (
+        iq_valid[k] && iq_entry[k].is_pair && (iq_entry[k].tail.fu == FU_BRU) |->
+        iq_entry[k].port == PORT_ALU0);
+    a_store_tail_p1 :
+    assert property (
+        iq_valid[k] && iq_entry[k].is_pair && (iq_entry[k].tail.fu == FU_STORE) |->
+        iq_entry[k].port == PORT_ALU1);
+    a_head_only :
+    assert property (
+        iq_valid[k] |-> iq_entry[k].at_head_only ==
+        ((iq_entry[k].head.fu == FU_CSR) || (iq_entry[k].head.fu == FU_AMO)));
+    a_pair_head_alu :
+    assert property (
+        iq_valid[k] && (iq_entry[k].is_pair || iq_entry[k].pending) |->
+        (iq_entry[k].head.fu == FU_ALU) && iq_entry[k].dst_valid);
+    a_no_sys_in_iq :
+    assert property (iq_valid[k] |-> iq_entry[k].head.fu != FU_SYS);
+    for (genvar j = 0; j < k; j++) begin : g_pairwise
+      a_distinct_pdst :
+      assert property (
+          rob_valid[k] && rob_valid[j] && rob_entry[k].rd_valid && rob_entry[j].rd_valid |->
+          rob_entry[k].pdst != rob_entry[j].pdst);
+      a_distinct_br_tag :
+      assert property (
+          rob_valid[k] && rob_valid[j] && rob_entry[k].is_branch && rob_entry[j].is_branch |->
+          rob_entry[k].br_tag != rob_entry[j].br_tag);
+    end
+    a_pdst_nonzero :
+    assert property (rob_valid[k] && rob_entry[k].rd_valid |-> rob_entry[k].pdst != '0);
+    a_complete_only_rob :
+    assert property (
+        rob_valid[k] && rob_entry[k].complete |-> !rob_entry[k].rd_valid &&
+        !rob_entry[k].is_branch && !rob_entry[k].is_load && !rob_entry[k].is_store);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checkpoints, free list, decode handshake
+  // ---------------------------------------------------------------------------
+  a_kill_busy :
+  assert property (kill.valid && !flush |-> ckpt_busy[kill.br_tag]);
+  for (genvar j = 0; j < 2; j++) begin : g_resolve
+    a_resolve_busy :
+    assert property (
+        resolve[j].valid && !resolve[j].mispredict && !flush |-> ckpt_busy[resolve[j].br_tag]);
+  end
+  a_busy_in_range :
+  assert property ((ckpt_busy >> CFG.br_checkpoints) == '0);
+  a_fl_capacity :
+  assert property (32'(fl_count) <= CFG.phys_regs - 32);
+  a_ready_when_empty :
+  assert property (!rn2_valid |-> dec_ready);
+  a_dec_valid_packed :
+  assert property (packed_from_0(dec_valid));
+
+endmodule
