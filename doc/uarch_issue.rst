@@ -1,0 +1,768 @@
+Scheduler microarchitecture
+===========================
+
+This chapter specifies the scheduler in ``rtl/issue`` (top module
+``wh_issue``): the unified issue queue (IQ), its two-stage wakeup/select loop,
+the payload store, the speculative load dependence tracking with replay, the
+deadlock breaker and the last-arriving-operand feedback. It refines the
+architecture chapter's sections "Wakeup and select loop", "Pair timing",
+"Other fixed latencies", "Load timing", "Issue ports", "Macro-op scheme" and
+"Load speculation and replay". The rules in `Scheduling rules`_ are complete
+enough to build a cycle-exact reference model from; the unit test does that.
+
+The scheme follows the dissertation *Macro-op Scheduling and Execution*,
+chapter "Macro-op Scheduling": section "Queue stage and insertion policy" for
+the pending bit, section "Instruction Scheduling Logic for Macro-op
+Scheduling" (wakeup logic, select logic) for a pair's single tag and its
+blocked issue slot, section "Pipeline Considerations" for sequencing and for
+branch and load mis-speculation handling, and section "The effects of
+last-arriving operands" for the feedback. The replay scheme is the
+issue-queue-based selective replay of the same dissertation's chapter
+"Experimental Framework", section "Speculative scheduling and replay": an
+entry leaves the IQ only when its issue can no longer be replayed.
+
+Status: written before the RTL. What was run is listed in `Verification`_.
+
+Overview
+--------
+
+.. code-block:: text
+
+     wh_iq_alloc_if (DS)        wh_wakeup_if, wh_branch_if, wh_flush_if, wh_commit_if
+          |                                  |
+   +------v--------+  tag ready   +----------v-----------------------------------+
+   | wh_issue_alloc|<-- table --->| wh_issue_entry x N  (control, 3 source CAMs) |
+   | free entries, | (wh_issue_   |   ready bits (WK, registered)                |
+   | DS readiness, |  ready_table)+---------+------------------------------------+
+   | pending pair  |                        | requests
+   +------+--------+              +---------v----------+
+          | write                 | wh_issue_select    |  age matrix, 6 selectors,
+          v                       | port blocks, grants|  registered issue control
+   +--------------+  grant (SL)   +---------+----------+
+   | wh_issue_    |<--------------------------+
+   | payload      |  head+tail flops, read at SL, issue registers (RF) --> wh_issue_if
+   +--------------+
+                                  +--------------------+
+                                  | wh_issue_wake      |  fixed-latency broadcast
+                                  | (per-port delay    |  pipelines, effective
+                                  |  lines, bus)       |  broadcast bus (8 tags)
+                                  +--------------------+
+
+The IQ has ``iq_entries`` entries (48 in vision-host, 8 in bringup-min); a pair
+is one entry. An entry holds up to three source tags (the head's two sources
+and the tail's own source), one destination tag (the single instruction's
+physical destination, or the head's for a pair: the MOP tag), its port, its
+branch masks and its speculative load set. The payload (the ``exe_uop_t`` of
+the head and of the tail and the tail's link) is held in flops beside it.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 16 44
+
+   * - Parameter
+     - vision-host
+     - bringup-min
+     - Meaning
+   * - ``CFG.iq_entries`` (N)
+     - 48
+     - 8
+     - IQ entries; a pair is one entry.
+   * - ``CFG.decode_width`` (W)
+     - 4
+     - 2
+     - Dispatch slots a cycle (``wh_iq_alloc_if`` WIDTH).
+   * - ``CFG.phys_regs``
+     - 128
+     - 48
+     - Tags (physical registers); size of the tag ready table.
+   * - ``CFG.br_checkpoints``
+     - 16
+     - 4
+     - Branch-mask bits in use.
+   * - ``MUL_LATENCY``
+     - 3
+     - 3
+     - Multiplier stages; set by the top to the execute unit's stage count.
+   * - ``LD_SPEC_SLOTS``
+     - 4
+     - 4
+     - Speculative load slots (``wh_core_pkg``).
+
+``MUL_LATENCY`` is a module parameter of ``wh_issue`` (default 3, the value
+agreed with the execute unit). The architecture chapter's latency table shows
+a 4-stage multiplier (M1..M4, broadcast t+3); the top passes the execute
+unit's actual stage count, and the broadcast follows it (`Broadcast timing`_).
+The unit test runs vision-host with 3 and bringup-min with 4.
+
+Elaboration checks (``$fatal``): ``cfg_check(CFG) == CFG_OK``; ``iq_entries``
+between 2 and ``MAX_IQ_ENTRIES`` and at least ``decode_width``;
+``MUL_LATENCY`` between 1 and 8; ``LD_SPEC_SLOTS`` at least 4 (the resolution
+delay, see `Speculative load slots`_).
+
+Pipeline
+--------
+
+Cycle names are those of the architecture chapter. The scheduler owns DS (the
+IQ write), WK, SL and the RF-stage issue registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Stage
+     - Scheduler work
+   * - DS
+     - Free entries chosen (the W lowest free indices, ``wh_prio_enc_multi``);
+       each dispatched source gets its ready bit and speculative load set from
+       rename's ready bit, the tag ready table, the broadcasts of this cycle
+       and the other slots of the group; entry control and payload written;
+       age-matrix allocation (slot 0 oldest). A pending pair is completed or
+       released. The entry takes part in select from the next cycle.
+   * - WK
+     - The effective broadcasts of the cycle (at most 8 tags) are compared
+       with every valid, not-ready source of every entry; the ready bits and
+       sets are registered at the end of the cycle. Replays and hit
+       resolutions of ``ld_resolve`` and branch kills are applied to the
+       same registers in the same cycle.
+   * - SL
+     - Requests are formed from the registered ready bits; for each of the
+       six ports the age matrix grants the oldest requester; the grant is
+       qualified by this cycle's flush, kill and replay; the payload of each
+       granted entry is read with the grant and registered as the port's
+       issue register; the entry is freed, marked issued, or split.
+   * - RF
+     - The issue registers drive ``wh_issue_if``; broadcasts with a 1-cycle
+       delay are sent from them.
+
+WK and SL are the same clock cycle for different entries: the broadcast
+sources of a cycle are registers (the issue registers and the delay lines), the
+ready bits they set are registered, and select reads only registered ready
+bits. There is no path from a broadcast to a grant within one cycle.
+
+Wakeup and select loop
+~~~~~~~~~~~~~~~~~~~~~~
+
+A single-cycle instruction granted in cycle t is in its issue register in t+1
+and broadcasts its tag in t+1; the consumer's ready bit is set at the end of
+t+1; the consumer is granted in t+2 at the earliest and executes in t+4. An
+ungrouped chain of single-cycle instructions is granted every 2 cycles. A pair
+granted in t also broadcasts in t+1; its head executes in t+2 and its tail in
+t+3; the next pair of a grouped chain is granted in t+2 and its head executes
+in t+4: one instruction a cycle.
+
+Broadcast timing
+~~~~~~~~~~~~~~~~
+
+A broadcast in cycle B lets a consumer be granted in B+1 and execute in B+3.
+For a producer granted in t:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 20 36
+
+   * - Producer (wake kind)
+     - Port
+     - Broadcast in
+     - Consumer's earliest EX
+   * - ALU single, pair (MOP tag), JAL/JALR link (``WAKE_FIXED1``)
+     - P0, P1, P2
+     - t+1
+     - t+4
+   * - Split tail (ALU, branch, store; MOP tag, ``WAKE_FIXED1``)
+     - P0/P1, P2, P5
+     - t+1
+     - t+4
+   * - Multiply (``WAKE_MUL``)
+     - P3
+     - t + max(1, ``MUL_LATENCY`` - 1)
+     - t + 2 + ``MUL_LATENCY`` (for ``MUL_LATENCY`` >= 2)
+   * - Load, speculative (``WAKE_LOAD``, ``mwhctl.load_spec_en`` = 1)
+     - P4
+     - t+2 (the AGU cycle)
+     - t+5
+   * - CSR access with a destination (``WAKE_CSR``)
+     - P0
+     - t+2
+     - t+5
+   * - Divide
+     - P3
+     - ``div_wakeup`` cycle w
+     - w+3
+   * - Load with speculation off, load after a replay, LR, SC, AMO
+     - P4, P5
+     - ``lsu_wakeup`` cycle w
+     - w+3
+   * - Store, conditional branch, ``sfence.vma``, any instruction without a
+       destination (``WAKE_NONE``)
+     - any
+     - none
+     - not applicable
+
+The CSR timing leaves one cycle for the CSR unit's response (lane 0 sends the
+request in EX t+2; the old value is returned in t+3). A CSR access is
+serializing and everything younger is flushed after it retires, so its
+broadcast only marks its register ready for the instructions fetched after the
+flush; it is made at a time at which the value is written.
+
+The effective broadcast bus has 8 positions: P0 (1 or 2 cycles), P1, P2, P3
+(multiplier), P4 (load), P5 (split store tails), ``div_wakeup`` and
+``lsu_wakeup``. At most one record of a port reaches its broadcast stage in a
+cycle: P0's 2-cycle CSR broadcast cannot meet a 1-cycle broadcast because P0 is
+not granted in the cycle after a CSR (`Port blocks`_).
+
+A record is *effective* in its broadcast cycle unless, in that cycle, a flush
+is valid, the branch kill hits its branch mask, or its speculative load set
+holds a slot that ``ld_resolve`` replays. The set carried by an effective
+broadcast is the record's set without the slots that ``ld_resolve`` resolves
+in that cycle (hit or replay), and, for a load, with the load's own slot
+added. ``div_wakeup`` and ``lsu_wakeup`` are effective when valid and their
+set holds no slot replayed in that cycle (they carry no branch mask and are
+not cancelled by a kill or flush).
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port of ``wh_issue``
+     - Use
+   * - ``clk``, ``rst_n``
+     - Core clock; synchronous active-low reset.
+   * - ``wh_iq_alloc_if.iq alloc_i``
+     - DS writes (``valid``, ``entry``), pending pair completion
+       (``pend_tail_valid``, ``pend_tail``) and release (``pend_release``);
+       ``free_count`` out.
+   * - ``wh_issue_if.iq issue_o``
+     - Issue registers at RF; ``div_ready`` in.
+   * - ``wh_wakeup_if.iq wakeup_i``
+     - ``div_wakeup``, ``lsu_wakeup``, ``ld_resolve``.
+   * - ``wh_branch_if.sink branch_i``
+     - ``resolve[1:0]`` (correct resolutions clear mask bits), ``kill``.
+   * - ``wh_flush_if.sink flush_i``
+     - ``valid``: drop everything.
+   * - ``wh_commit_if.sink commit_i``
+     - ``head``, ``head_valid``: the oldest ROB entry.
+   * - ``wh_mop_feedback_if.issue feedback_o``
+     - Last-arriving-operand reports.
+   * - ``wh_perf_if.issue_src perf_o``
+     - ``perf_issue_t`` events.
+   * - ``wh_csr_status_if.sink csr_status_i``
+     - ``mwhctl.load_spec_en``.
+
+Signal use
+~~~~~~~~~~
+
+``wh_iq_alloc_if``
+
+* ``valid[i]``, ``entry[i]``: slot i is written in DS. Slots are packed from 0
+  in program order. Fields used: ``is_pair``, ``pending``, ``port``,
+  ``src[2:0]`` (``valid``, ``tag``, ``ready``), ``dst_tag``, ``dst_valid``,
+  ``at_head_only``, ``head``, ``tail``, ``tail_link``. ``head.fu`` gives the
+  wake kind and the divide flag; ``tail.fu`` the tail kind (ALU, branch,
+  store); ``head.br_mask`` and ``tail.br_mask`` the two branch masks;
+  ``head.rob_idx`` (and ``tail.rob_idx``) the ROB position.
+* ``pending``: the head of a pair whose tail is in the next group. The entry
+  does not request until ``pend_tail_valid`` or ``pend_release``. ``is_pair``
+  is ignored on a pending slot (the entry becomes a pair when the tail
+  arrives).
+* ``pend_tail_valid``, ``pend_tail``: the tail (``tail``, ``tail_src``,
+  ``tail_link``) of the pending entry written in the previous cycle. It is
+  written into that entry (the entry index is remembered at the pending
+  write); ``tail_src`` is source 2.
+* ``pend_release``: the pending entry becomes a single instruction.
+* ``free_count``: registered; in cycle c it is the number of entries that are
+  free at the start of c (an entry freed in c-1 is counted in c). Reset value:
+  N. Dispatch writes at most ``free_count`` slots.
+
+``wh_issue_if`` (RF stage, from registers)
+
+* ``valid[p]``: the entry granted to port p in the previous cycle. It is not
+  qualified by the kill, flush or ``ld_resolve`` of the RF cycle itself;
+  execute applies those to its RF stage as to every stage it holds.
+* ``uop[p]``: the single instruction, the pair's head, or a split tail. Its
+  ``br_mask`` is the entry's current mask (bits resolved correctly in the SL
+  cycle already cleared).
+* ``ld_spec[p]``: the entry's speculative load set at grant, without the
+  slots resolved in the SL cycle.
+* ``is_pair[1:0]``, ``tail[1:0]``, ``tail_link[1:0]``: lanes 0 and 1; the
+  tail is executed by the lane one cycle after the head. ``tail.br_mask`` is
+  the tail's mask.
+* ``ld_slot``: the slot of the load on P4 (the SL cycle number mod 4).
+* ``div_ready`` (in): sampled in SL. Low while the divider cannot accept a
+  divide. The divider takes a divide granted in t in its EX cycle t+2, so
+  execute keeps ``div_ready`` low from t+3 until it can take the next one;
+  the scheduler itself grants no divide in t+1 and t+2 (`Port blocks`_).
+
+``wh_wakeup_if``
+
+* ``div_wakeup``, ``lsu_wakeup``: broadcasts in the cycle they are valid (WK);
+  their ``ld_spec`` is inherited by the sources they wake.
+* ``ld_resolve``: slot ``slot`` resolves in this cycle, as a hit
+  (``replay`` = 0) or a replay (``replay`` = 1, ``cause``). It arrives at S+4
+  of the load granted in S. It is used only in front of registers (at most a
+  decode and two gate levels before a flop), never in front of select.
+
+``wh_branch_if``
+
+* ``resolve[i]`` with ``valid`` and not ``mispredict``: bit ``br_tag`` is
+  cleared in every mask held (entries, issue registers at capture, delay
+  lines, dispatch writes of the cycle). A resolution that turns out to be
+  younger than a kill of the next cycle clears a bit that only instructions
+  removed by that kill carry, which is harmless.
+* ``kill``: bit ``br_tag`` removes every instruction whose mask has it, in
+  one cycle (`Kill and flush`_).
+
+``wh_flush_if.valid``: every entry, the pending state and every delay-line
+record are dropped; the grants of the cycle are cancelled.
+
+``wh_commit_if``: ``head``, ``head_valid``. ``at_head`` of an entry is
+registered: it is set in cycle c+1 when in cycle c ``head_valid`` is high and
+``head[ROB_IDX_BITS-1:0]`` equals the entry's ROB index. An instruction that
+is the oldest in the ROB stays the oldest until it retires, which it cannot do
+before it issues, so the registered value is never stale when it is 1.
+
+``wh_mop_feedback_if``: ``valid`` in t+1 with the head's ``ftq_idx`` and
+``ftq_offset`` when in t a pair was issued whose tail was last (`Feedback`_),
+or a pair was split. Lane 0's report wins when both lanes report in one
+cycle.
+
+``wh_csr_status_if.mwhctl.load_spec_en``: sampled at the grant of a load;
+when 0 the load gets no broadcast from the scheduler (the LSU wakes its
+consumers with ``lsu_wakeup``). The bit changes only through a serializing
+CSR write.
+
+``wh_perf_if.issue`` is registered: in cycle c it describes the issue
+registers and the inputs of cycle c-1 (the monitor registers it once more):
+
+* ``issued``: instructions in the issue registers in c-1, a pair counting 2,
+  saturated at 7;
+* ``pair_split``: an issue register of lane 0 or 1 held a split head in c-1;
+* ``pair_harmful_feedback``: a feedback report was sent in c-1;
+* ``replay_dcache_miss``, ``replay_bank_conflict``, ``replay_dtlb_miss``,
+  ``replay_forward_fail``: an ``ld_resolve`` replay with that cause was
+  received in c-1 (one event per replayed load, whether or not an instruction
+  depended on it).
+
+Entry state
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - The entry is occupied.
+   * - ``pending``
+     - Head of a pair waiting for its tail from the next group.
+   * - ``issued``
+     - Granted with a non-empty speculative load set; waits until every
+       slot of the set has resolved (freed on hits, back to waiting on a
+       replay).
+   * - ``is_pair``
+     - The entry holds a complete pair.
+   * - ``link_wait``
+     - Set by a split for one cycle: source 0 (the tail's link operand, now
+       read from the register file) becomes ready at the end of the next
+       cycle.
+   * - ``at_head``
+     - Registered "oldest in the ROB" flag (see ``wh_commit_if`` above).
+   * - ``tail_last``
+     - The tail's own source became ready after both head sources.
+   * - ``src[s]`` (s = 0..2)
+     - ``valid``, ``ready``, ``spec`` (speculative load set of the
+       broadcast that readied it; empty while not ready), ``tag``.
+       Sources 0 and 1 belong to the head (or the single instruction),
+       source 2 to the tail.
+   * - ``dst_tag``, ``dst_valid``
+     - Broadcast tag.
+   * - ``port``
+     - Issue port (``port_e``), bound at dispatch; changed only by a split.
+   * - ``wake_kind``
+     - ``WAKE_NONE``, ``WAKE_FIXED1``, ``WAKE_MUL``, ``WAKE_LOAD``,
+       ``WAKE_CSR``, from ``head.fu`` and ``dst_valid``: ALU and branch ops
+       with a destination are ``WAKE_FIXED1``; MUL ``WAKE_MUL``; loads
+       ``WAKE_LOAD``; CSR ``WAKE_CSR``; divides, stores, AMOs and every
+       instruction without a destination ``WAKE_NONE``.
+   * - ``is_div``, ``is_csr``
+     - The instruction is a divide (P3, needs the divider) / a CSR access or
+       ``sfence.vma`` (``head.fu`` = ``FU_CSR``).
+   * - ``at_head_only``
+     - Requests only while ``at_head`` (CSR, ``sfence.vma`` on P0; LR, SC,
+       AMO on P5).
+   * - ``tail_kind``
+     - ``TAIL_ALU``, ``TAIL_BRANCH``, ``TAIL_STORE`` from ``tail.fu``.
+   * - ``head_mask``, ``tail_mask``
+     - Branch masks of the head (or single) and of the tail.
+   * - ``rob_idx``, ``tail_rob_idx``
+     - ROB indices of the head (or single) and of the tail.
+
+The entry's speculative load set ``spec(e)`` is the union of ``src[s].spec``
+over its sources. Control fields are reset; tags, ROB indices and the payload
+are datapath registers written with enables and not reset.
+
+An entry is in one of these states: free; waiting (valid, not pending, not
+issued); pending; issued. A waiting entry requests when its sources allow
+(`Requests`_).
+
+Scheduling rules
+----------------
+
+All rules are evaluated in a cycle t on the registered state at the start of
+t; their effects are registered at the end of t. "Resolved(t)" is the one-hot
+slot of a valid ``ld_resolve`` in t (empty otherwise), "replayed(t)" the same
+when ``replay`` is 1. "Cleared(t)" is the set of branch-mask bits of the valid,
+correct resolutions in t. "Kill(t)" hits a mask when ``kill.valid`` and the
+mask has bit ``kill.br_tag``.
+
+Requests
+~~~~~~~~
+
+Entry e requests port p in t when it is valid, not pending, not issued, its
+``port`` is p, p is not blocked in t (`Port blocks`_), it is not a divide or
+the divider may be granted in t, and one of:
+
+* *normal*: every valid source is ready, and ``at_head_only`` is 0 or
+  ``at_head`` is 1;
+* *split*: ``is_pair``, ``at_head``, sources 0 and 1 ready (or invalid) with
+  empty sets, and source 2 valid and not ready (the deadlock breaker).
+
+The two cases exclude each other. The request does not depend on ``ld_resolve``,
+``kill`` or ``flush`` of cycle t.
+
+Select
+~~~~~~
+
+Per port, the grant goes to the oldest requesting entry. Age is allocation
+order (the age matrix, ``wh_age_matrix`` with ``NUM_SEL`` = 6 and
+``ALLOC_W`` = W); within a DS cycle slot 0 is the oldest. A pair's age is its
+head's. Each entry requests at most one port, so no entry is granted twice.
+
+A grant of entry e in t *issues* unless in t a flush is valid, kill(t) hits
+``head_mask``, or ``spec(e)`` holds a slot of replayed(t). A grant that does
+not issue leaves the port idle in t+1 and has no other effect (the entry is
+handled by the kill, flush or replay rules). This differs from the
+architecture chapter's wording, in which an entry hit by a replay of the
+cycle does not request: ``ld_resolve`` comes from the load pipeline's hit
+logic late in S+4, and putting it in front of the age-matrix select would
+chain the load pipeline's tag compare with the whole select in one cycle. For
+kills and flushes nothing is lost: an entry removed by the kill is younger
+than the branch, so every younger requester of its port is removed too.
+
+Issue
+~~~~~
+
+When a grant of entry e on port p issues in t, in t+1 the port's issue
+register holds:
+
+* ``valid`` = 1; ``uop`` = the head payload (the single instruction, the
+  pair's head, or the split tail) with ``br_mask`` = ``head_mask`` without
+  cleared(t);
+* ``ld_spec`` = ``spec(e)`` without resolved(t);
+* lanes 0 and 1: ``is_pair`` = ``is_pair`` and the grant is normal and
+  kill(t) does not hit ``tail_mask``; ``tail``, ``tail_link`` from the
+  payload, ``tail.br_mask`` = ``tail_mask`` without cleared(t);
+* P4: ``ld_slot`` = t mod 4.
+
+The grant also starts a broadcast record when ``dst_valid`` and the wake kind
+is not ``WAKE_NONE``, except for a split grant (a split head does not
+broadcast), and except for a load when ``load_spec_en`` is 0. A split grant in
+a cycle in which kill(t) removes the tail is handled as a normal grant of a
+single instruction (it broadcasts).
+
+Entry after its grant (in the same cycle's update):
+
+* split grant (not removed by kill(t)): the entry keeps the tail as a single
+  instruction: the head payload is replaced by the tail payload,
+  ``head_mask`` by ``tail_mask`` (without cleared(t)), ``rob_idx`` by
+  ``tail_rob_idx``; ``is_pair`` = 0; source 0 = {valid, not ready, empty
+  set} with ``link_wait`` = 1; source 1 invalid; source 2 unchanged (it keeps
+  waking); ``port`` = unchanged for an ALU tail, P2 for a branch tail, P5 for
+  a store tail; ``wake_kind`` = ``WAKE_FIXED1``; ``dst_valid`` unchanged (the
+  tail broadcasts the MOP tag, which marks both registers ready);
+  ``is_div``, ``is_csr``, ``at_head_only`` = 0. In t+1 ``link_wait`` sets
+  source 0 ready, so the tail is granted in t+2 at the earliest and reads the
+  head's result from the bypass, like any consumer of a single-cycle
+  instruction.
+* any other issuing grant: if ``spec(e)`` without resolved(t) is empty, the
+  entry is freed; otherwise ``issued`` = 1.
+
+Issued entries: in every cycle, an issued entry whose ``spec(e)`` holds a slot
+of replayed(t) returns to waiting (``issued`` = 0; the sources concerned are
+cleared by the wakeup rules); otherwise, when ``spec(e)`` without resolved(t)
+is empty, it is freed. Because a consumer of a load is granted no earlier than
+S+3 and the load resolves in S+4, an issued entry waits at most one cycle.
+
+Port blocks
+~~~~~~~~~~~
+
+Registered in t from the grants that issued in t, applied in t+1:
+
+* the port (P0 or P1) that issued a pair with ``is_pair`` = 1 is blocked:
+  its lane executes the tail in t+3, the EX cycle of a grant in t+1;
+* P2 is blocked when a pair with a branch tail issued (on P0): the tail
+  resolves in t+3 through the branch unit's resolution path, the EX cycle of a
+  P2 grant in t+1;
+* P5 is blocked when a pair with a store tail issued (on P1): the tail enters
+  the store pipeline's translation and store-queue write stage in t+4, the
+  cycle a P5 grant in t+1 uses;
+* P0 is blocked when a CSR access or ``sfence.vma`` issued on P0: lane 0
+  waits for the CSR unit's response in t+3.
+
+Divides: the divider may be granted in t when ``div_ready`` is 1 in t and no
+divide issued in t-1 or t-2 (the scheduler's own reservation until
+``div_ready`` reflects the divide). A blocked port or a held divide does not
+request, so a younger entry of the same port can be granted instead (a held
+divide lets a multiply through).
+
+Wakeup
+~~~~~~
+
+For every valid source that is not ready at the start of t: if an effective
+broadcast of t carries its tag, it becomes ready with the union of the sets of
+the matching broadcasts. Then, for every source (ready before or readied
+now): if its set holds a slot of replayed(t) it becomes not ready with an
+empty set; otherwise the slots of resolved(t) are removed from its set. A
+source that was ready keeps its set (a second broadcast of the same tag does
+not change it).
+
+``link_wait`` at the start of t makes source 0 ready (empty set) at the end of
+t and clears ``link_wait``.
+
+Kill and flush
+~~~~~~~~~~~~~~
+
+In t, with kill(t):
+
+* an entry whose ``head_mask`` is hit is freed (a pending one included;
+  its pending state is dropped);
+* a pair whose ``tail_mask`` is hit and whose ``head_mask`` is not becomes a
+  single instruction: ``is_pair`` = 0, source 2 invalid (its tag is no longer
+  waited on, as the dissertation's section "Branch and load mis-speculation
+  handling" describes), ``tail_last`` = 0; if it is issued it stays issued;
+* dispatch writes of t whose ``head.br_mask`` is hit are dropped; a complete
+  pair slot whose ``tail.br_mask`` alone is hit is written as a single
+  instruction; a ``pend_tail_valid`` whose ``tail.br_mask`` is hit acts as
+  ``pend_release``; one for a pending entry removed in t is ignored.
+
+A flush in t frees every entry, drops the pending state and every dispatch
+write and pending completion of t, and clears every broadcast record. The
+speculative sets of the tag ready table are emptied (its ready bits stay: the
+registers of the committed map are ready).
+
+Cleared(t) is removed from ``head_mask`` and ``tail_mask`` of every entry, of
+the dispatch writes and pending tail of t, of the issue registers at capture
+and of the delay-line records.
+
+Dispatch
+~~~~~~~~
+
+Slot i of a DS cycle t is written into the (i+1)-th lowest free entry at the
+start of t. The source state written for a source with ``valid``:
+
+1. if rename's ``ready`` is set: ready, empty set;
+2. else if another slot of the same group that may produce it (valid, with
+   ``dst_valid`` and ``dst_tag`` equal to the tag) exists: not ready. For the
+   head's sources (sources 0 and 1) these are the older slots j < i; for the
+   tail's own source (source 2 of a pair) every other slot of the group, since
+   the instructions between a pair's head and its tail are dispatched in the
+   slots after the pair's entry (a slot younger than the tail cannot produce a
+   register the tail reads);
+3. else if an effective broadcast of t carries the tag: ready with that
+   broadcast's set;
+4. else the tag ready table's state at the start of t (ready with its set, or
+   not ready);
+
+then replayed(t) and resolved(t) are applied as in `Wakeup`_. An invalid
+source is ready with an empty set. For the pending tail (``pend_tail_valid``
+in t), step 2 compares ``tail_src`` with every valid slot of the group of t.
+
+Other fields written: ``is_pair`` = ``is_pair`` and not ``pending``,
+``pending``, ``port``, ``at_head_only``, ``dst_tag``, ``dst_valid``, the wake
+kind, ``is_div``, ``is_csr`` and ``tail_kind`` from ``head.fu``/``tail.fu``,
+the masks without cleared(t) (and the tail removed if kill(t) hits it alone),
+``rob_idx``, ``tail_rob_idx``, ``tail_last`` = 0, ``issued`` = 0.
+
+Pending completion in t (``pend_tail_valid`` for the pending entry, not
+removed): source 2 written as above, ``tail_mask``, ``tail_rob_idx``,
+``tail_kind``, the tail payload and ``tail_link`` written, ``is_pair`` = 1,
+``pending`` = 0, ``tail_last`` = 0. ``pend_release`` in t: ``pending`` = 0.
+The IQ remembers one pending entry; a new pending slot may be written in the
+same cycle in which the previous one is completed.
+
+Tag ready table
+~~~~~~~~~~~~~~~
+
+The scheduler keeps, for every tag (``phys_regs`` entries), a ready bit and a
+speculative load set. This is the architecture chapter's "ready state read at
+rename", kept in the scheduler and read at DS: the interfaces give rename no
+broadcast and ``iq_src_t`` has no speculative set, so rename's ``ready`` bit is
+used only as "known ready without speculation" and every other source is
+looked up at DS, which also covers the broadcasts made between rename's map
+read and DS. Updates in t:
+
+* an effective broadcast sets the tag ready with its set (without
+  resolved(t));
+* a DS write with ``dst_valid`` (not dropped) clears ``dst_tag``: not ready,
+  empty set; this wins over a broadcast of the same cycle;
+* replayed(t) clears every tag whose set holds the slot; resolved(t) removes
+  the slot from every set;
+* flush empties every set.
+
+Reset: every tag ready with an empty set (the registers of the reset map are
+ready; a free register is cleared when it is next allocated). A pair's tail
+register is never a wake tag (its consumers wait on the MOP tag), so its table
+entry is not maintained; rename must not give it as a tag. A wake tag that
+rename keeps after its register was freed and reallocated can only make a
+consumer wait for the new owner, which is older than the consumer, so it
+delays and never deadlocks; rename should stop using a wake tag once its
+producer has committed.
+
+Speculative load slots
+~~~~~~~~~~~~~~~~~~~~~~
+
+A load granted in S gets slot S mod 4 (a free-running 2-bit cycle counter),
+broadcasts in S+2 with its slot added and resolves in S+4. Its consumers are
+granted in S+3 or later; every set bit is therefore removed or replayed within
+two cycles of being set, and the load granted in S+4, which reuses the slot,
+broadcasts it only in S+6, after every trace of the previous owner is gone. A
+load granted and not issued (or squashed, or killed) never resolves; the slot
+is reused by cycle count all the same. ``LD_SPEC_SLOTS`` must be at least 4.
+
+Feedback
+~~~~~~~~
+
+``tail_last`` is set in t when source 2 of a pair goes from not ready to ready
+and sources 0 and 1 were ready (or invalid) at the start of t; it is cleared
+in t when source 0 or 1 goes from not ready to ready, at allocation, at
+pending completion and when the tail is removed. A normal grant of a pair that
+issues with ``is_pair`` = 1 and ``tail_last`` = 1 reports; a split grant that
+issues as a split reports too (its tail's source is by definition the last).
+
+Broadcast records
+~~~~~~~~~~~~~~~~~
+
+A record carries the tag, the set, the head branch mask and the delay (1 for
+``WAKE_FIXED1``, 2 for ``WAKE_LOAD`` and ``WAKE_CSR``, max(1,
+``MUL_LATENCY`` - 1) for ``WAKE_MUL``). The issue register is stage 1; records
+with a longer delay move one stage a cycle through the port's delay line. In
+every cycle a record that is not effective (flush, kill hit, replayed slot)
+is dropped, and the record that moves on loses the slots of resolved(t) and
+the bits of cleared(t). A record broadcasts in the stage equal to its delay.
+
+Payload
+-------
+
+Each entry has flops for the head ``exe_uop_t``, the tail ``exe_uop_t`` and
+``tail_link``. They are written by dispatch (the
+whole entry), by a pending completion (tail and link) and by a split (head
+from tail). The read is done in SL with the combinational grant: a one-hot
+AND-OR multiplexer per port (head for all six ports, tail for P0 and P1) whose
+output is registered in the port's issue register, so execute receives the
+payload and the register-file read addresses from flops at the start of RF.
+This is the timing a RAM with registered read data would give (address in SL,
+data in RF).
+
+The payload is not in ``wh_ram_1r1w``: a cycle writes up to W entries and
+reads up to 6, while the RAM wrappers have one write and one read port, and
+the masks and sets change under the stored instruction (the RAMs have no write
+mask). The branch masks are kept in the entry control and override
+``br_mask`` at the read, so the stored ``br_mask`` bits have no reader and are
+removed by synthesis. What remains, two 119-bit instructions and the 2-bit
+link per entry (``exe_uop_t`` is 135 bits with its 16-bit mask), is 11,520
+bits in vision-host and 1,920 in bringup-min. The vision-host array is larger
+than the 4,096 bits the synthesis flow allows for flop arrays; it is a
+register structure with W write and 6 read ports per cycle that the
+platform's one-port RAM macros cannot hold, and it stays in flops. This is a
+known exception for the synthesis of vision-host; it has not been run.
+
+Timing
+------
+
+Logic depth estimates (no synthesis of this unit has been run):
+
+* WK: broadcast record flops, qualification (kill bit select, set AND),
+  fan-out of 8 tags to ``3 x N`` comparators, 7-bit equality, OR over 8,
+  ready and set next state: about 15 gate levels. ``ld_resolve`` enters after
+  the comparators (decode, AND, OR), ``kill`` after a 16:1 bit select.
+* SL: ready flops, request (AND over 3 sources, port and block), age-matrix
+  grant (AND with an OR over N older requesters), grant fan-out to about 300
+  payload bits per ALU port, 48:1 AND-OR: about 17 gate levels. The grant
+  also feeds the entry next state (freed, issued, split), the issue control,
+  the port blocks and the free count (the count of entries freed by grants is
+  added to a count formed without grants, so select is followed by a 6-input
+  count and an adder only).
+* DS: dispatch register outputs, 128:1 ready-table read, group tag compares,
+  broadcast compares, source next state: about 12 levels; free-entry choice
+  from the valid flops with a prefix count.
+
+``kill``, ``flush`` and ``ld_resolve`` act only on register inputs.
+``lsu_wakeup.valid`` (late in S+4 in the LSU) enters after the tag
+comparators: an AND with the compare result, the OR over the 8 broadcasts and
+the source next state (in the entries, the ready table and the dispatch
+sources), about five gate levels before a flop; the tags come from flops.
+
+Relation to the architecture chapter
+------------------------------------
+
+Where this chapter decides something the architecture chapter states
+differently or leaves open:
+
+* Replay in the SL cycle. The architecture chapter's select rules say that an
+  entry whose set holds a slot replayed in the cycle does not request. Here the
+  entry may still win select and its grant is cancelled (`Select`_): the
+  replay comes from the load pipeline's hit logic late in S+4, and the
+  request path would chain it with the whole age-matrix select. The cost is an
+  idle port in that cycle when a younger entry of the same port was ready.
+* Ready state. The architecture chapter reads the ready state "at rename". The
+  interfaces give rename no broadcast, and ``iq_src_t`` carries no speculative
+  set, so the ready state is the scheduler's tag ready table, read at DS
+  (`Tag ready table`_); rename's ``ready`` bit is used as known-ready.
+* Split tails. The architecture chapter does not name the port of a split
+  tail: an ALU tail stays on its lane, a branch tail goes to P2 and a store
+  tail to P5, where it runs as an ordinary branch or store and broadcasts the
+  MOP tag; this is why P5 has a broadcast position.
+* Multiplier latency. The architecture chapter's latency table shows four
+  stages (broadcast t+3); the execute unit builds three, and ``MUL_LATENCY``
+  follows the execute unit (`Parameters`_).
+* CSR accesses broadcast in t+2 and block P0 for one cycle, and LR, SC and AMOs
+  on P5 are ``at_head_only`` entries like CSR accesses on P0; the architecture
+  chapter gives no CSR latency.
+
+Verification
+------------
+
+Unit test ``tb_wh_issue`` (``dv/unit/issue``) and bound checker
+``wh_issue_chk`` (``dv/assert``). The bench plays rename/dispatch, the ROB,
+execute, the branch unit, the divider and the LSU around one ``wh_issue`` per
+configuration (vision-host with ``MUL_LATENCY`` 3, bringup-min with 4). A
+cycle-exact model of the rules above, written from this chapter, predicts
+every cycle's issue registers (which instruction on which port, pair flag,
+set, slot), ``free_count`` and the feedback; the bench fails on the first
+difference. Independent of that model, a scoreboard checks that no instruction
+issues before its producer's value is available (ready times from the latency
+table), that every dispatched instruction issues exactly once without a
+squash or is removed by a kill or flush, and that a pair's port is idle in the
+following cycle. Directed phases measure the grant interval of an ungrouped
+dependent chain (expected 2 cycles), the instruction interval of a grouped
+chain (expected 1), the load-to-use distance, the deadlock breaker on a pair
+whose tail waits on an I/O load between head and tail, and the divider
+back-pressure; random phases mix pairs, pending pairs, kills, flushes and load
+replays with load speculation on and off.
+
+Results are in the test's log; see the report of the last run in the
+repository's test output (``make test``).
+
+Not implemented
+---------------
+
+* The store-set hold of loads (architecture chapter, "Memory ordering": the
+  LSU gives the scheduler the held load-queue entries): the interfaces have no
+  signal for it, and the scheduler does not hold loads. The LSU can hold such
+  a load itself by replaying it after issue.

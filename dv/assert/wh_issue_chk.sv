@@ -1,0 +1,205 @@
+// wh_issue_chk: assertions for wh_issue (bound; ports and a few internal nets).
+//
+// Checks: one-hot grants per port and no entry granted on two ports; grants only to
+//   valid entries; dispatch slots packed and within free_count; free_count within N; at
+//   most one pending entry and a completion or release in the cycle after a pending write;
+//   pair outputs only on valid lanes, no branch tail on lane 1 and no store tail on lane 0;
+//   the port rules after a pair (its port idle, P2 idle after a branch tail, P5 idle after
+//   a store tail) and after a CSR access; CSR and sfence.vma only on lane 0 and only for
+//   the instruction that was the ROB head when granted; divides only with div_ready and
+//   not within two cycles of the previous divide; nothing issued after a flush or with the
+//   bit of the previous cycle's kill; resolved slots absent from the next cycle's sets.
+// Bind (from a bench):
+//   bind wh_issue wh_issue_chk #(.N(CFG.iq_entries), .W(CFG.decode_width)) u_chk (
+//       .clk(clk), .rst_n(rst_n), .disp_valid(alloc_i.valid), .disp_entry(alloc_i.entry),
+//       ... see tb_wh_issue.sv);
+module wh_issue_chk #(
+  parameter int unsigned N = 8,
+  parameter int unsigned W = 2
+) (
+  // Clock and synchronous reset
+  input logic clk,
+  input logic rst_n,
+  // Dispatch
+  input logic [W-1:0] disp_valid,
+  input wh_core_pkg::iq_entry_t [W-1:0] disp_entry,
+  input logic pend_tail_valid,
+  input logic pend_release,
+  input logic [wh_core_pkg::IQ_IDX_BITS:0] free_count,
+  // Issue ports
+  input logic [wh_core_pkg::NUM_PORTS-1:0] iss_valid,
+  input wh_core_pkg::exe_uop_t [wh_core_pkg::NUM_PORTS-1:0] iss_uop,
+  input wh_core_pkg::ld_spec_t [wh_core_pkg::NUM_PORTS-1:0] iss_ld_spec,
+  input logic [1:0] iss_is_pair,
+  input wh_core_pkg::exe_uop_t [1:0] iss_tail,
+  input logic div_ready,
+  // Kill, flush, load resolution, ROB head
+  input wh_core_pkg::br_kill_t kill,
+  input logic flush,
+  input wh_core_pkg::ld_resolve_t ld_resolve,
+  input wh_core_pkg::rob_ptr_t head,
+  input logic head_valid,
+  // Feedback
+  input logic feedback_valid,
+  // Internal: grants and entry state
+  input logic [N-1:0] grant_port[wh_core_pkg::NUM_PORTS],
+  input logic [N-1:0] grant_entry,
+  input logic [N-1:0] entry_valid,
+  input logic [N-1:0] entry_pending
+);
+
+  import wh_core_pkg::*;
+
+  localparam int unsigned P0 = 32'(PORT_ALU0);
+  localparam int unsigned P1 = 32'(PORT_ALU1);
+  localparam int unsigned P2 = 32'(PORT_BRU);
+  localparam int unsigned P3 = 32'(PORT_MDU);
+  localparam int unsigned P5 = 32'(PORT_STORE);
+
+  // ---------------------------------------------------------------------------
+  // Select
+  // ---------------------------------------------------------------------------
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_grant_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_port[p]))
+    else $error("wh_issue_chk: port %0d grants more than one entry", p);
+
+    for (genvar q = p + 1; q < NUM_PORTS; q++) begin : g_other
+      a_grant_one_port :
+      assert property (@(posedge clk) disable iff (!rst_n) (grant_port[p] & grant_port[q]) == '0)
+      else $error("wh_issue_chk: an entry is granted on ports %0d and %0d", p, q);
+    end
+
+    a_no_issue_after_flush :
+    assert property (@(posedge clk) disable iff (!rst_n) flush |=> !iss_valid[p])
+    else $error("wh_issue_chk: port %0d issues in the cycle after a flush", p);
+
+    a_no_issue_of_killed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kill.valid |=> !(iss_valid[p] && iss_uop[p].br_mask[$past(
+        kill.br_tag
+    )]))
+    else $error("wh_issue_chk: port %0d issues an instruction killed in the SL cycle", p);
+
+    a_resolved_slot_gone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ld_resolve.valid |=> !(iss_valid[p] && iss_ld_spec[p][$past(
+        ld_resolve.slot
+    )]))
+    else $error("wh_issue_chk: port %0d carries a slot resolved in the SL cycle", p);
+
+    a_csr_lane0_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (iss_valid[p] && (iss_uop[p].fu == FU_CSR)) |->
+        ((p == P0) && $past(
+        head_valid, 2
+    ) && ($past(
+        head[ROB_IDX_BITS-1:0], 2
+    ) == iss_uop[p].rob_idx)))
+    else $error("wh_issue_chk: CSR issued on port %0d or not at the ROB head", p);
+  end
+
+  a_grant_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant_entry & ~entry_valid) == '0)
+  else $error("wh_issue_chk: grant of a free entry");
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+  for (genvar i = 1; i < W; i++) begin : g_slot
+    a_disp_packed :
+    assert property (@(posedge clk) disable iff (!rst_n) disp_valid[i] |-> disp_valid[i-1])
+    else $error("wh_issue_chk: dispatch slot %0d valid without slot %0d", i, i - 1);
+  end
+
+  a_disp_within_free :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(disp_valid) <= int'(free_count))
+  else $error("wh_issue_chk: dispatch writes more entries than free_count");
+
+  a_free_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) <= int'(N))
+  else $error("wh_issue_chk: free_count above the number of entries");
+
+  a_one_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(entry_pending))
+  else $error("wh_issue_chk: more than one pending entry");
+
+  logic pending_written;
+  always_comb begin : p_pending_written
+    pending_written = 1'b0;
+    for (int unsigned i = 0; i < W; i++) begin
+      if (disp_valid[i] && disp_entry[i].pending) begin
+        pending_written = 1'b1;
+      end
+    end
+  end
+
+  a_pending_resolved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pending_written && !flush && !kill.valid) |=>
+      (pend_tail_valid || pend_release || flush || kill.valid))
+  else $error("wh_issue_chk: pending entry neither completed nor released");
+
+  a_pend_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pend_tail_valid && pend_release))
+  else $error("wh_issue_chk: pend_tail_valid and pend_release together");
+
+  // ---------------------------------------------------------------------------
+  // Pair and port rules at the issue registers
+  // ---------------------------------------------------------------------------
+  for (genvar p = 0; p < 2; p++) begin : g_lane
+    a_pair_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) iss_is_pair[p] |-> iss_valid[p])
+    else $error("wh_issue_chk: pair flag on idle lane %0d", p);
+
+    a_pair_port_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) iss_is_pair[p] |=> !iss_valid[p])
+    else $error("wh_issue_chk: lane %0d issues in the cycle after a pair", p);
+  end
+
+  a_branch_tail_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_is_pair[P1] |-> (iss_tail[P1].fu != FU_BRU))
+  else $error("wh_issue_chk: branch tail on lane 1");
+
+  a_store_tail_lane1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_is_pair[P0] |-> (iss_tail[P0].fu != FU_STORE))
+  else $error("wh_issue_chk: store tail on lane 0");
+
+  a_branch_tail_p2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (iss_is_pair[P0] && (iss_tail[P0].fu == FU_BRU)) |=> !iss_valid[P2])
+  else $error("wh_issue_chk: P2 issues while a branch tail resolves");
+
+  a_store_tail_p5 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (iss_is_pair[P1] && (iss_tail[P1].fu == FU_STORE)) |=> !iss_valid[P5])
+  else $error("wh_issue_chk: P5 issues while a store tail uses the store pipeline");
+
+  a_csr_lane0_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (iss_valid[P0] && (iss_uop[P0].fu == FU_CSR)) |=> !iss_valid[P0])
+  else $error("wh_issue_chk: lane 0 issues in the cycle after a CSR access");
+
+  logic div_issue;
+  always_comb begin : p_div_issue
+    div_issue = iss_valid[P3] && (iss_uop[P3].fu == FU_DIV);
+  end
+
+  a_div_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) div_issue |-> ($past(
+      div_ready
+  ) && !$past(
+      div_issue
+  ) && !$past(
+      div_issue, 2
+  )))
+  else $error("wh_issue_chk: divide granted while the divider is busy");
+
+  a_feedback_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      feedback_valid |-> (iss_valid[P0] || iss_valid[P1]))
+  else $error("wh_issue_chk: feedback without an issue on lane 0 or 1");
+
+endmodule

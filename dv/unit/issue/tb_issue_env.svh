@@ -1,0 +1,1181 @@
+// tb_issue_env: the core around the scheduler, as the bench models it, and the
+// scheduler-independent scoreboard.
+//
+// It plays rename and dispatch (a random or directed program with pairs, pending pairs,
+// releases, branch checkpoints, tags with a free list), the ROB (in-order retirement, the
+// head pointer, flushes at commit), execute (squash of RF-stage instructions on a replay,
+// kill, flush; branch resolution in EX with mispredicts; a divider with a random latency
+// and div_ready), and the LSU (load resolution in S+4 with hits and replays, I/O loads
+// performed at the ROB head, non-speculative wakeups). The scoreboard checks, from its own
+// latency table and not from the scheduler's rules, that every instruction reads only
+// values that exist when it executes, that it executes exactly once (a squashed issue is
+// not an execution), that a pair's tail runs in the cycle after its head, and that every
+// dispatched instruction is retired or removed by a kill or flush.
+typedef struct {
+  string name;
+  int unsigned insns;
+  int unsigned directed;  // 0 random, 1 single chain, 2 pair chain, 3 load use, 4 split, 5 divides
+  int unsigned w_alu;
+  int unsigned w_br;
+  int unsigned w_jal;
+  int unsigned w_mul;
+  int unsigned w_div;
+  int unsigned w_load;
+  int unsigned w_store;
+  int unsigned w_csr;
+  int unsigned w_amo;
+  int unsigned pct_pair;
+  int unsigned pct_pair_br;
+  int unsigned pct_pair_st;
+  int unsigned max_between;
+  int unsigned pct_release;
+  int unsigned pct_dep;
+  int unsigned pct_mispredict;
+  int unsigned pct_ld_replay;
+  int unsigned pct_io;
+  int unsigned flush_per_mille;
+  int unsigned pct_disp;
+  int unsigned pct_hint;
+  bit load_spec_en;
+  bit reset_mid;
+} tb_phase_t;
+
+class tb_issue_env;
+  int unsigned width;
+  int unsigned n_iq;
+  int unsigned pregs;
+  int unsigned rob_n;
+  int unsigned ckpts;
+  int unsigned mul_lat;
+  longint unsigned rng;
+  int cyc;
+  string err;
+  string name;
+
+  longint unsigned next_seq;
+  tb_issue_insn prog[$];  // generated, not dispatched (program order)
+  tb_issue_insn rob[$];  // dispatched, not retired (program order)
+  tb_issue_insn by_rob[];
+  int unsigned rob_alloc;
+  int unsigned free_tags[$];
+  int tag_refs[];
+  int tag_win[];
+  tb_issue_insn tag_owner[][$];
+  int unsigned free_ckpt[$];
+  tb_issue_insn ckpt_owner[];
+  tb_issue_insn window[$];
+
+  // Recovery
+  bit kill_next;
+  tb_issue_insn kill_branch;
+  bit flush_next;
+  // Pending pair in flight between two dispatch cycles
+  tb_issue_insn pend_head;
+  tb_issue_insn pend_group[$];
+  bit pend_is_release;
+  // Divider
+  tb_issue_insn div_insn;
+  int div_done;
+  int div_busy_from;
+  int div_busy_until;
+  // LSU wakeups waiting for the one wakeup port
+  tb_issue_insn lsu_q[$];
+
+  tb_phase_t ph;
+  int unsigned gen_left;
+  int unsigned chain_no;
+  int chain_rf[$];  // directed: RF cycles of the chain in program order
+  int chain_ex[$];  // directed: EX cycles of the chain's instructions in program order
+  int ld_use_dist[$];
+
+  // Counts
+  int unsigned n_exec;
+  int unsigned n_squash;
+  int unsigned n_killed_rf;
+  int unsigned n_retired;
+  int unsigned n_kills;
+  int unsigned n_flushes;
+  int unsigned n_pairs_disp;
+  int unsigned n_pend_disp;
+  int unsigned n_rel_disp;
+  int unsigned n_ld_replays;
+  int unsigned n_divs;
+  int unsigned n_io;
+
+  function new(string nm, int unsigned w, int unsigned n, int unsigned pr, int unsigned rb,
+               int unsigned ck, int unsigned ml, longint unsigned seed);
+    name = nm;
+    width = w;
+    n_iq = n;
+    pregs = pr;
+    rob_n = rb;
+    ckpts = ck;
+    mul_lat = ml;
+    rng = seed;
+    by_rob = new[rb];
+    tag_refs = new[pr];
+    tag_win = new[pr];
+    tag_owner = new[pr];
+    ckpt_owner = new[ck];
+    cyc = 0;
+    err = "";
+    hard_reset();
+  endfunction
+
+  // Drops every instruction and returns every resource (reset of the core)
+  function void hard_reset();
+    prog.delete();
+    rob.delete();
+    foreach (by_rob[i]) by_rob[i] = null;
+    rob_alloc = 0;
+    free_tags.delete();
+    for (int unsigned t = 0; t < pregs; t++) begin
+      tag_refs[t] = 0;
+      tag_win[t] = 0;
+      tag_owner[t].delete();
+      if (t >= 32) free_tags.push_back(t);
+    end
+    free_ckpt.delete();
+    for (int unsigned c = 0; c < ckpts; c++) begin
+      free_ckpt.push_back(c);
+      ckpt_owner[c] = null;
+    end
+    window.delete();
+    kill_next = 0;
+    kill_branch = null;
+    flush_next = 0;
+    pend_head = null;
+    pend_group.delete();
+    pend_is_release = 0;
+    div_insn = null;
+    div_done = -1;
+    div_busy_from = 1;
+    div_busy_until = 0;
+    lsu_q.delete();
+  endfunction
+
+  function void fail(string msg);
+    if (err == "") err = $sformatf("%s cycle %0d: %s", name, cyc, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Program generation
+  // ---------------------------------------------------------------------------
+  function void start_phase(tb_phase_t p);
+    ph = p;
+    gen_left = p.insns;
+    chain_rf.delete();
+    chain_ex.delete();
+    ld_use_dist.delete();
+    chain_no++;
+  endfunction
+
+  function bit drained();
+    return (gen_left == 0) && (prog.size() == 0) && (rob.size() == 0) && (div_insn == null) &&
+        (lsu_q.size() == 0) && !kill_next && !flush_next && (pend_head == null);
+  endfunction
+
+  function tb_issue_insn new_insn(tb_kind_e k);
+    tb_issue_insn x;
+    x = new();
+    x.seq = next_seq++;
+    x.kind = k;
+    x.ftq_idx = 32'(x.seq % 32);
+    x.ftq_offset = 32'((x.seq / 32) % 8);
+    x.mask = '0;
+    foreach (ckpt_owner[c]) begin
+      if (ckpt_owner[c] != null) x.mask[c] = 1'b1;
+    end
+    x.cause = wh_core_pkg::REPLAY_DCACHE_MISS;
+    return x;
+  endfunction
+
+  function void take_dst(tb_issue_insn x);
+    if (free_tags.size() == 0) begin
+      fail("bench: no free tag left for a destination");
+      return;
+    end
+    x.dst_valid = 1;
+    x.pdst = free_tags.pop_front();
+    x.wake_tag = x.pdst;
+    tag_owner[x.pdst].delete();
+    tag_owner[x.pdst].push_back(x);
+  endfunction
+
+  function void take_ckpt(tb_issue_insn x);
+    x.has_ckpt = 1;
+    x.br_tag = free_ckpt.pop_front();
+    ckpt_owner[x.br_tag] = x;
+    x.mispredict = tb_rng_chance(rng, ph.pct_mispredict);
+  endfunction
+
+  function void add_src(tb_issue_insn x, int s, tb_issue_insn forbid);
+    tb_issue_insn cand[$];
+    foreach (window[i]) begin
+      if (!window[i].killed && (window[i] != forbid)) cand.push_back(window[i]);
+    end
+    if ((cand.size() > 0) && tb_rng_chance(rng, ph.pct_dep)) begin
+      x.prod[s] = cand[tb_rng_range(rng, 0, cand.size()-1)];
+    end else begin
+      x.prod[s] = null;
+      x.src_reg[s] = tb_rng_range(rng, 1, 31);
+    end
+  endfunction
+
+  function void push_window(tb_issue_insn x);
+    if (!x.dst_valid && !x.pair_tail) return;
+    window.push_back(x);
+    tag_win[x.wake_tag]++;
+    while (window.size() > 8) begin
+      tb_issue_insn o;
+      o = window.pop_front();
+      tag_win[o.wake_tag]--;
+      try_free(o.wake_tag);
+    end
+  endfunction
+
+  function void plan(tb_issue_insn x);
+    if (x.kind == K_DIV) x.div_lat = tb_rng_range(rng, 2, 20);
+    if (x.kind == K_LOAD) begin
+      x.io = tb_rng_chance(rng, ph.pct_io);
+      x.ld_replay = x.io || tb_rng_chance(rng, ph.pct_ld_replay);
+      x.ld_replay_delay = tb_rng_range(rng, 1, 12);
+      x.cause = wh_core_pkg::replay_cause_e'(tb_rng_range(rng, 1, 4));
+      if (x.io) x.cause = wh_core_pkg::REPLAY_DCACHE_MISS;
+    end
+  endfunction
+
+  function tb_kind_e pick_kind(bit in_pair);
+    int unsigned tot;
+    int unsigned r;
+    int unsigned w[9];
+    w = '{
+        ph.w_alu,
+        ph.w_br,
+        ph.w_jal,
+        ph.w_mul,
+        ph.w_div,
+        ph.w_load,
+        ph.w_store,
+        ph.w_csr,
+        ph.w_amo
+    };
+    // Between a pair's head and tail: no serializing instruction
+    if (in_pair) begin
+      w[7] = 0;
+      w[8] = 0;
+    end
+    if (free_ckpt.size() == 0) w[1] = 0;
+    tot = 0;
+    foreach (w[i]) tot += w[i];
+    if (tot == 0) return K_ALU;
+    r = tb_rng_range(rng, 0, tot - 1);
+    foreach (w[i]) begin
+      if (r < w[i]) return tb_kind_e'(i);
+      r -= w[i];
+    end
+    return K_ALU;
+  endfunction
+
+  function tb_issue_insn gen_simple(tb_kind_e k, tb_issue_insn forbid);
+    tb_issue_insn x;
+    x = new_insn(k);
+    case (k)
+      K_ALU: x.nsrc = tb_rng_range(rng, 0, 2);
+      K_BR: x.nsrc = 2;
+      K_JAL: x.nsrc = 0;
+      K_MUL, K_DIV, K_STORE, K_AMO: x.nsrc = 2;
+      K_LOAD, K_CSR: x.nsrc = 1;
+      default: x.nsrc = 0;
+    endcase
+    for (int s = 0; s < x.nsrc; s++) add_src(x, s, forbid);
+    if (k == K_BR) take_ckpt(x);
+    if ((k != K_BR) && (k != K_STORE)) take_dst(x);
+    // A few instructions write x0 (no destination)
+    if (x.dst_valid && (k != K_ALU) && tb_rng_chance(rng, 3)) begin
+      free_tags.push_back(x.pdst);
+      tag_owner[x.pdst].delete();
+      x.dst_valid = 0;
+    end
+    plan(x);
+    return x;
+  endfunction
+
+  // One step of generation: a single instruction or a pair bundle
+  function void gen_step();
+    tb_kind_e k;
+    // Enough tags for a whole pair bundle (head, instructions between, tail)
+    if (free_tags.size() < 2 * width + 2) begin
+      // Let the oldest recent producer go, so that its tag can be freed
+      if (window.size() > 0) begin
+        tb_issue_insn o;
+        o = window.pop_front();
+        tag_win[o.wake_tag]--;
+        try_free(o.wake_tag);
+      end
+      return;
+    end
+    k = pick_kind(0);
+    if ((k == K_ALU) && tb_rng_chance(rng, ph.pct_pair)) begin
+      tb_issue_insn h;
+      tb_issue_insn t;
+      tb_issue_insn btw[$];
+      int unsigned nb;
+      int r;
+      h = new_insn(K_ALU);
+      h.nsrc = tb_rng_range(rng, 0, 2);
+      for (int s = 0; s < h.nsrc; s++) add_src(h, s, null);
+      take_dst(h);
+      h.pair_head = 1;
+      prog.push_back(h);
+      ref_sources(h);
+      nb = tb_rng_range(rng, 0, (ph.max_between < 2 * width - 2) ? ph.max_between : 2 * width - 2);
+      for (int unsigned i = 0; i < nb; i++) begin
+        tb_issue_insn b;
+        b = gen_simple(pick_kind(1), h);
+        prog.push_back(b);
+        ref_sources(b);
+        push_window(b);
+        btw.push_back(b);
+      end
+      r = int'(tb_rng_range(rng, 0, 99));
+      if ((r < int'(ph.pct_pair_br)) && (free_ckpt.size() > 0)) begin
+        t = new_insn(K_BR);
+        take_ckpt(t);
+      end else if (r < int'(ph.pct_pair_br + ph.pct_pair_st)) begin
+        t = new_insn(K_STORE);
+      end else begin
+        t = new_insn(K_ALU);
+      end
+      t.pair_tail = 1;
+      t.partner = h;
+      h.partner = t;
+      t.nsrc = (t.kind == K_ALU) ? tb_rng_range(rng, 1, 2) : 2;
+      // Operand 1 is the link (or operand 2, for an ALU or branch tail)
+      if ((t.kind != K_STORE) && (t.nsrc == 2) && tb_rng_chance(rng, 40)) begin
+        t.link2 = 1;
+        t.prod[1] = h;
+        add_src(t, 0, h);
+        if (tb_rng_chance(rng, 15)) begin
+          t.link1 = 1;
+          t.prod[0] = h;
+        end
+      end else begin
+        t.link1 = 1;
+        t.prod[0] = h;
+        if (t.nsrc == 2) begin
+          if (tb_rng_chance(rng, 15)) begin
+            t.link2 = 1;
+            t.prod[1] = h;
+          end else begin
+            add_src(t, 1, h);
+          end
+        end
+      end
+      if (t.kind == K_ALU) begin
+        t.dst_valid = 0;  // its register is not a wake tag; consumers wait on the MOP tag
+        t.pdst = tb_rng_range(rng, 0, pregs - 1);
+      end
+      t.wake_tag = h.pdst;
+      if (t.kind == K_ALU) tag_owner[h.pdst].push_back(t);
+      prog.push_back(t);
+      ref_sources(t);
+      push_window(h);
+      if (t.kind == K_ALU) push_window(t);
+    end else begin
+      tb_issue_insn x;
+      x = gen_simple(k, null);
+      prog.push_back(x);
+      ref_sources(x);
+      push_window(x);
+    end
+  endfunction
+
+  // Directed programs, one unit at a time (a chain link, a load and its use, a split
+  // case, a divide): returns 0 when the tags do not allow the next unit yet
+  tb_issue_insn dir_prev;
+
+  function bit gen_directed_step();
+    int unsigned i;
+    if (free_tags.size() < 3) return 0;
+    i = ph.insns - gen_left;
+    case (ph.directed)
+      1: begin
+        tb_issue_insn x;
+        x = new_insn(K_ALU);
+        x.nsrc = 1;
+        x.prod[0] = (i == 0) ? null : dir_prev;
+        x.src_reg[0] = 5;
+        take_dst(x);
+        x.chain = chain_no;
+        x.chain_pos = i;
+        prog.push_back(x);
+        ref_sources(x);
+        dir_prev = x;
+      end
+      2: begin
+        tb_issue_insn h;
+        tb_issue_insn t;
+        h = new_insn(K_ALU);
+        h.nsrc = 1;
+        h.prod[0] = (i == 0) ? null : dir_prev;
+        h.src_reg[0] = 6;
+        take_dst(h);
+        h.pair_head = 1;
+        h.chain = chain_no;
+        h.chain_pos = 2 * i;
+        t = new_insn(K_ALU);
+        t.nsrc = 1;
+        t.link1 = 1;
+        t.prod[0] = h;
+        t.pair_tail = 1;
+        t.partner = h;
+        h.partner = t;
+        t.wake_tag = h.pdst;
+        t.pdst = 7;
+        tag_owner[h.pdst].push_back(t);
+        t.chain = chain_no;
+        t.chain_pos = 2 * i + 1;
+        prog.push_back(h);
+        ref_sources(h);
+        prog.push_back(t);
+        ref_sources(t);
+        dir_prev = t;
+      end
+      3: begin
+        tb_issue_insn l;
+        tb_issue_insn c;
+        l = new_insn(K_LOAD);
+        l.nsrc = 1;
+        l.src_reg[0] = 8;
+        take_dst(l);
+        l.chain = chain_no;
+        c = new_insn(K_ALU);
+        c.nsrc = 1;
+        c.prod[0] = l;
+        take_dst(c);
+        c.chain = chain_no;
+        prog.push_back(l);
+        ref_sources(l);
+        prog.push_back(c);
+        ref_sources(c);
+      end
+      4: begin
+        tb_issue_insn h;
+        tb_issue_insn l;
+        tb_issue_insn t;
+        if (free_ckpt.size() == 0) return 0;
+        h = new_insn(K_ALU);
+        h.nsrc = 1;
+        h.src_reg[0] = 9;
+        take_dst(h);
+        h.pair_head = 1;
+        l = new_insn(K_LOAD);
+        l.nsrc = 1;
+        l.src_reg[0] = 10;
+        take_dst(l);
+        l.io = 1;
+        l.ld_replay = 1;
+        l.ld_replay_delay = 2;
+        t = new_insn((i % 3 == 1) ? K_BR : (i % 3 == 2) ? K_STORE : K_ALU);
+        if (t.kind == K_BR) begin
+          take_ckpt(t);
+          t.mispredict = 0;
+        end
+        t.nsrc = 2;
+        t.link1 = 1;
+        t.prod[0] = h;
+        t.prod[1] = l;
+        t.pair_tail = 1;
+        t.partner = h;
+        h.partner = t;
+        t.wake_tag = h.pdst;
+        if (t.kind == K_ALU) begin
+          t.pdst = 11;
+          tag_owner[h.pdst].push_back(t);
+        end
+        prog.push_back(h);
+        ref_sources(h);
+        prog.push_back(l);
+        ref_sources(l);
+        prog.push_back(t);
+        ref_sources(t);
+      end
+      5: begin
+        tb_issue_insn x;
+        x = gen_simple((i % 3 == 2) ? K_MUL : K_DIV, null);
+        x.prod[0] = null;
+        x.prod[1] = null;
+        x.src_reg[0] = 12;
+        x.src_reg[1] = 13;
+        prog.push_back(x);
+        ref_sources(x);
+      end
+      default: ;
+    endcase
+    gen_left--;
+    return 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tags
+  // ---------------------------------------------------------------------------
+  function void try_free(int unsigned t);
+    if (t < 32) return;
+    if ((tag_refs[t] != 0) || (tag_win[t] != 0) || (tag_owner[t].size() == 0)) return;
+    foreach (tag_owner[t][i]) begin
+      if (!tag_owner[t][i].retired && !tag_owner[t][i].killed) return;
+    end
+    tag_owner[t].delete();
+    free_tags.push_back(t);
+  endfunction
+
+  function void release_refs(tb_issue_insn x);
+    for (int s = 0; s < x.nsrc; s++) begin
+      if ((x.prod[s] != null) && !(x.pair_tail && (x.prod[s] == x.partner))) begin
+        tag_refs[x.prod[s].wake_tag]--;
+        try_free(x.prod[s].wake_tag);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Dispatch
+  // ---------------------------------------------------------------------------
+  function wh_core_pkg::iq_src_t src_of(tb_issue_insn x, int s);
+    wh_core_pkg::iq_src_t r;
+    r = '0;
+    if (s >= x.nsrc) return r;
+    r.valid = 1;
+    if (x.prod[s] == null) begin
+      r.tag = wh_core_pkg::preg_t'(x.src_reg[s]);
+      r.ready = tb_rng_chance(rng, 50);
+    end else begin
+      r.tag = wh_core_pkg::preg_t'(x.prod[s].wake_tag);
+      // Rename knows a committed producer's value is ready
+      r.ready = x.prod[s].retired && tb_rng_chance(rng, ph.pct_hint);
+    end
+    return r;
+  endfunction
+
+  function wh_core_pkg::iq_src_t tail_src_of(tb_issue_insn t);
+    if (t.nsrc == 2 && !t.link2) return src_of(t, 1);
+    if (t.nsrc >= 1 && !t.link1) return src_of(t, 0);
+    return '0;
+  endfunction
+
+  function wh_core_pkg::iq_entry_t entry_of(tb_issue_insn x, bit pending);
+    wh_core_pkg::iq_entry_t e;
+    e = '0;
+    e.head = x.uop();
+    e.src[0] = src_of(x, 0);
+    e.src[1] = src_of(x, 1);
+    e.dst_tag = wh_core_pkg::preg_t'(x.wake_tag);
+    e.dst_valid = x.dst_valid;
+    e.at_head_only = (x.kind == K_CSR) || (x.kind == K_AMO);
+    e.port = wh_core_pkg::port_e'(x.port_of());
+    if ((x.kind == K_ALU) && tb_rng_chance(rng, 50)) e.port = wh_core_pkg::PORT_ALU1;
+    if ((x.chain != 0) && (x.kind == K_ALU))
+      e.port = wh_core_pkg::port_e'(x.chain_pos / (x.pair_head ? 2 : 1) % 2);
+    if (x.pair_head && (x.partner != null)) begin
+      tb_issue_insn t;
+      t = x.partner;
+      if (t.kind == K_BR) e.port = wh_core_pkg::PORT_ALU0;
+      if (t.kind == K_STORE) e.port = wh_core_pkg::PORT_ALU1;
+      e.pending = pending;
+      e.is_pair = pending ? tb_rng_chance(rng, 50) : 1'b1;
+      if (pending) begin
+        // Junk in the tail fields of a pending head: the IQ must ignore it
+        e.src[2].valid = tb_rng_chance(rng, 50);
+        e.src[2].tag = wh_core_pkg::preg_t'(tb_rng_range(rng, 0, pregs - 1));
+      end else begin
+        e.src[2] = tail_src_of(t);
+        e.tail = t.uop();
+        e.tail_link.src1 = t.link1;
+        e.tail_link.src2 = t.link2;
+      end
+    end
+    return e;
+  endfunction
+
+  function void ref_sources(tb_issue_insn x);
+    for (int s = 0; s < x.nsrc; s++) begin
+      if ((x.prod[s] != null) && !(x.pair_tail && (x.prod[s] == x.partner))) begin
+        tag_refs[x.prod[s].wake_tag]++;
+      end
+    end
+  endfunction
+
+  function void put_in_rob(tb_issue_insn x);
+    x.rob_idx = rob_alloc;
+    rob_alloc = (rob_alloc + 1) % rob_n;
+    x.dispatched = 1;
+    by_rob[x.rob_idx] = x;
+    rob.push_back(x);
+  endfunction
+
+  // Slots a group of program instructions takes (a tail whose head is in the group or was
+  // dispatched pending takes none)
+  function int unsigned slots_of(tb_issue_insn g[$], tb_issue_insn pend);
+    int unsigned n;
+    n = 0;
+    foreach (g[i]) begin
+      if (g[i].pair_tail && ((g[i].partner == pend) || (g[i].partner.dispatched) || in_group(
+              g, g[i].partner
+          )))
+        continue;
+      n++;
+    end
+    return n;
+  endfunction
+
+  static function bit in_group(tb_issue_insn g[$], tb_issue_insn x);
+    foreach (g[i]) if (g[i] == x) return 1;
+    return 0;
+  endfunction
+
+  function void dispatch(ref tb_in_t in, input int unsigned free_count);
+    tb_issue_insn g[$];
+    tb_issue_insn g2[$];
+    int unsigned n;
+    bit ok;
+    bit pending;
+    bit release_h;
+    tb_issue_insn ph_head;
+    // Tail group of a pending pair: dispatched now, whatever else happens
+    if (pend_head != null) begin
+      int unsigned i;
+      i = 0;
+      foreach (pend_group[k]) begin
+        void'(prog.pop_front());
+        put_in_rob(pend_group[k]);
+      end
+      foreach (pend_group[k]) begin
+        tb_issue_insn x;
+        x = pend_group[k];
+        if (x.pair_tail && (x.partner != pend_head)) continue;  // in its head's entry
+        if (x.pair_tail && (x.partner == pend_head)) begin
+          in.pend_tail_valid = 1;
+          in.pend_tail.tail_src = tail_src_of(x);
+          in.pend_tail.tail = x.uop();
+          in.pend_tail.tail_link.src1 = x.link1;
+          in.pend_tail.tail_link.src2 = x.link2;
+        end else begin
+          in.disp_valid[i] = 1;
+          in.disp_entry[i] = entry_of(x, 0);
+          if (x.pair_head) n_pairs_disp++;
+          i++;
+        end
+      end
+      if (pend_is_release) in.pend_release = 1;
+      pend_head = null;
+      pend_group.delete();
+      pend_is_release = 0;
+      return;
+    end
+    if (!tb_rng_chance(rng, ph.pct_disp)) return;
+    // Largest group that the counts cover, cut before a pair head whose tail cannot be
+    // placed in this group or the next
+    for (int unsigned gsz = (prog.size() < width) ? prog.size() : width; gsz > 0; gsz--) begin
+      g.delete();
+      g2.delete();
+      for (int unsigned i = 0; i < gsz; i++) g.push_back(prog[i]);
+      ok = 1;
+      pending = 0;
+      release_h = 0;
+      ph_head = null;
+      foreach (g[i]) begin
+        if (g[i].pair_head && !in_group(g, g[i].partner)) begin
+          ph_head = g[i];
+          pending = 1;
+        end
+        if (g[i].pair_tail && !in_group(g, g[i].partner)) ok = 0;
+      end
+      if (!ok) continue;
+      if (!pending && (g[gsz-1].kind == K_ALU) && g[gsz-1].dst_valid && !g[gsz-1].pair_head &&
+          !g[gsz-1].pair_tail && (g[gsz-1].partner == null) && (g[gsz-1].chain == 0) &&
+          tb_rng_chance(
+              rng, ph.pct_release
+          )) begin
+        release_h = 1;
+        ph_head = g[gsz-1];
+      end
+      if (pending) begin
+        // The tail's group: the next instructions up to the tail, then more without a new
+        // pending head
+        int unsigned j;
+        bit tail_in;
+        j = gsz;
+        tail_in = 0;
+        while ((j < prog.size()) && (g2.size() < width)) begin
+          if (prog[j].pair_head && !tail_in) begin
+            ok = 0;
+            break;
+          end
+          if (prog[j].pair_head) begin
+            // Keep the head only with its tail inside this group
+            int unsigned k;
+            bit fits;
+            fits = 0;
+            for (k = j + 1; (k < prog.size()) && (g2.size() + (k - j) < width); k++) begin
+              if (prog[k] == prog[j].partner) fits = 1;
+            end
+            if (!fits) break;
+          end
+          g2.push_back(prog[j]);
+          if (prog[j] == ph_head.partner) tail_in = 1;
+          j++;
+        end
+        if (!tail_in) ok = 0;
+        if (!ok) continue;
+      end
+      n = slots_of(g, null) + (pending ? slots_of(g2, ph_head) : 0);
+      if (n > free_count) continue;
+      if (rob.size() + g.size() + g2.size() > rob_n) continue;
+      break;
+    end
+    if (!ok || (g.size() == 0)) return;
+    if (slots_of(g, null) + (pending ? slots_of(g2, ph_head) : 0) > free_count) return;
+    if (rob.size() + g.size() + g2.size() > rob_n) return;
+    // Write the group
+    begin
+      int unsigned i;
+      i = 0;
+      // ROB indices first: a pair's entry carries its tail's index
+      foreach (g[k]) begin
+        void'(prog.pop_front());
+        put_in_rob(g[k]);
+      end
+      foreach (g[k]) begin
+        tb_issue_insn x;
+        x = g[k];
+        if (x.pair_tail) continue;
+        in.disp_valid[i] = 1;
+        in.disp_entry[i] = entry_of(x, (x == ph_head) && (pending || release_h));
+        if (x == ph_head && release_h) begin
+          in.disp_entry[i].pending = 1;
+          in.disp_entry[i].is_pair = tb_rng_chance(rng, 50);
+          in.disp_entry[i].src[2].valid = 0;
+          in.disp_entry[i].port = wh_core_pkg::port_e'(tb_rng_range(rng, 0, 1));
+          n_rel_disp++;
+        end
+        if (x.pair_head && !(pending && x == ph_head)) n_pairs_disp++;
+        if (pending && x == ph_head) n_pend_disp++;
+        i++;
+      end
+    end
+    if (pending) begin
+      pend_head = ph_head;
+      pend_group = g2;
+      pend_is_release = 0;
+    end else if (release_h) begin
+      pend_head = ph_head;
+      pend_group.delete();
+      pend_is_release = 1;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Inputs of a cycle
+  // ---------------------------------------------------------------------------
+  function int unsigned oldest_index(tb_issue_insn x);
+    foreach (rob[i]) if (rob[i] == x) return i;
+    return rob.size();
+  endfunction
+
+  function bit kill_hits(wh_core_pkg::br_mask_t m, tb_in_t in);
+    return in.kill.valid && m[in.kill.br_tag];
+  endfunction
+
+  function void begin_cycle(tb_out_t d, ref tb_in_t in);
+    tb_issue_insn mis;
+    in = '{default: '0};
+    in.flush = flush_next;
+    if (kill_next) begin
+      in.kill.valid = 1;
+      in.kill.br_tag = wh_core_pkg::br_tag_t'(kill_branch.br_tag);
+      in.kill.rob_idx = wh_core_pkg::rob_idx_t'(kill_branch.rob_idx);
+    end
+    in.load_spec_en = ph.load_spec_en;
+    mis = null;
+    // Branch resolutions in EX
+    foreach (rob[i]) begin
+      tb_issue_insn b;
+      int slot;
+      b = rob[i];
+      if (b.br_res_cycle != cyc) continue;
+      if (in.flush || kill_hits(b.mask, in)) continue;
+      slot = b.res_slot;
+      if (in.resolve[slot].valid) fail("two branch resolutions on one path in a cycle");
+      in.resolve[slot].valid = 1;
+      in.resolve[slot].br_tag = wh_core_pkg::br_tag_t'(b.br_tag);
+      in.resolve[slot].rob_idx = wh_core_pkg::rob_idx_t'(b.rob_idx);
+      in.resolve[slot].mispredict = b.mispredict;
+      in.resolve[slot].cfi_type = wh_core_pkg::CFI_BRANCH;
+      if (b.mispredict && ((mis == null) || (b.seq < mis.seq))) mis = b;
+    end
+    if (in.resolve[0].valid && in.resolve[1].valid) fail("P2 and a branch tail resolve together");
+    // Load resolution in S+4
+    foreach (rob[i]) begin
+      tb_issue_insn l;
+      l = rob[i];
+      if (l.ldres_cycle != cyc) continue;
+      if (in.flush || kill_hits(l.mask, in)) continue;
+      if (in.ld_resolve.valid) fail("two load resolutions in a cycle");
+      in.ld_resolve.valid = 1;
+      in.ld_resolve.slot = l.ld_slot;
+      in.ld_resolve.replay = l.ld_replay;
+      in.ld_resolve.cause = l.ld_replay ? l.cause : wh_core_pkg::REPLAY_NONE;
+      if (l.ld_replay) begin
+        n_ld_replays++;
+        if (!l.io) begin
+          l.lsu_due = cyc + 1 + int'(l.ld_replay_delay);
+          lsu_q.push_back(l);
+        end
+      end else begin
+        l.avail = cyc + 1;
+        l.complete_cycle = cyc;
+        l.resolved_load = 1;
+      end
+    end
+    // I/O loads and AMOs are performed at the ROB head
+    if ((rob.size() > 0) && rob[0].io && rob[0].executed && !rob[0].resolved_load &&
+        !rob[0].io_at_head_seen && (rob[0].ldres_cycle < cyc)) begin
+      rob[0].io_at_head_seen = 1;
+      rob[0].lsu_due = cyc + 3;
+      lsu_q.push_back(rob[0]);
+      n_io++;
+    end
+    // One LSU wakeup a cycle, oldest due first
+    begin
+      int sel;
+      sel = -1;
+      foreach (lsu_q[i]) begin
+        if (lsu_q[i].killed || (lsu_q[i].lsu_due > cyc)) continue;
+        if (in.flush || kill_hits(lsu_q[i].mask, in)) continue;
+        if ((sel < 0) || (lsu_q[i].lsu_due < lsu_q[sel].lsu_due)) sel = i;
+      end
+      if (sel >= 0) begin
+        tb_issue_insn l;
+        l = lsu_q[sel];
+        lsu_q.delete(sel);
+        l.lsu_cycle = cyc;
+        l.resolved_load = 1;
+        l.avail = cyc + 2;
+        l.complete_cycle = cyc + 1;
+        if (l.dst_valid) begin
+          in.lsu_wakeup.valid = 1;
+          in.lsu_wakeup.tag = wh_core_pkg::preg_t'(l.wake_tag);
+        end
+      end
+    end
+    // Divider
+    if ((div_insn != null) && (div_done == cyc) && !in.flush && !kill_hits(div_insn.mask, in)) begin
+      div_insn.avail = cyc + 2;
+      div_insn.complete_cycle = cyc + 1;
+      if (div_insn.dst_valid) begin
+        in.div_wakeup.valid = 1;
+        in.div_wakeup.tag = wh_core_pkg::preg_t'(div_insn.wake_tag);
+      end
+      div_insn = null;
+    end
+    in.div_ready = !((cyc >= div_busy_from) && (cyc <= div_busy_until));
+    // ROB head
+    if (rob.size() > 0) begin
+      in.head_valid = 1;
+      in.head = wh_core_pkg::rob_ptr_t'(rob[0].rob_idx);
+    end
+    // Dispatch (also in a kill or flush cycle: the IQ drops what they remove)
+    if (!in.flush || tb_rng_chance(rng, 30)) begin
+      if (!kill_next || tb_rng_chance(rng, 50) || (pend_head != null)) begin
+        dispatch(in, d.free_count);
+      end
+    end
+    if (mis != null) begin
+      kill_next_d = 1;
+      kill_branch_d = mis;
+    end else begin
+      kill_next_d = 0;
+      kill_branch_d = null;
+    end
+  endfunction
+
+  bit kill_next_d;
+  tb_issue_insn kill_branch_d;
+
+  // ---------------------------------------------------------------------------
+  // RF stage: what executes, scoreboard checks
+  // ---------------------------------------------------------------------------
+  function void check_src(tb_issue_insn x, int s, int ex);
+    tb_issue_insn p;
+    p = x.prod[s];
+    if (p == null) return;
+    if (p.killed) begin
+      fail($sformatf("seq %0d reads a killed producer seq %0d", x.seq, p.seq));
+    end else if ((p.avail < 0) || (p.avail > ex)) begin
+      fail($sformatf(
+           {
+             "seq %0d (rob %0d, %s%s) executes in %0d before its source seq %0d ",
+             "(rob %0d, %s, executed %0b, rf %0d) is available (%0d)"
+           },
+           x.seq,
+           x.rob_idx,
+           x.kind.name(),
+           x.pair_tail ? " tail" : "",
+           ex,
+           p.seq,
+           p.rob_idx,
+           p.kind.name(),
+           p.executed,
+           p.rf_cycle,
+           p.avail
+           ));
+    end
+  endfunction
+
+  function void execute(tb_issue_insn x, int rf, bit as_tail);
+    int ex;
+    ex = as_tail ? rf + 2 : rf + 1;
+    if (x.executed) fail($sformatf("seq %0d (rob %0d) executes twice", x.seq, x.rob_idx));
+    if (x.retired || x.killed) fail($sformatf("issue of a retired or killed seq %0d", x.seq));
+    for (int s = 0; s < x.nsrc; s++) begin
+      if (as_tail && (x.prod[s] == x.partner)) continue;  // forwarded in the lane
+      check_src(x, s, ex);
+    end
+    x.executed = 1;
+    x.rf_cycle = as_tail ? rf + 1 : rf;
+    n_exec++;
+    if (x.chain != 0) begin
+      chain_rf.push_back(rf);
+      chain_ex.push_back(ex);
+    end
+    case (x.kind)
+      K_ALU, K_JAL: begin
+        x.avail = ex + 1;
+        x.complete_cycle = ex + 1;
+      end
+      K_BR: begin
+        x.br_res_cycle = ex;
+        x.res_slot = as_tail ? 1 : 0;
+        x.complete_cycle = ex + 1;
+      end
+      K_MUL: begin
+        x.avail = ex + int'(mul_lat);
+        x.complete_cycle = ex + int'(mul_lat);
+      end
+      K_DIV: begin
+        if (div_insn != null) fail("divide issued while the divider holds one");
+        div_insn = x;
+        div_done = ex + int'(x.div_lat);
+        div_busy_from = ex + 1;
+        div_busy_until = div_done;
+        n_divs++;
+      end
+      K_LOAD: begin
+        if (ph.load_spec_en) begin
+          x.ldres_cycle = rf + 3;
+        end else if (!x.io) begin
+          x.lsu_due = rf + 3;
+          lsu_q.push_back(x);
+        end
+      end
+      K_STORE: x.complete_cycle = ex + 2;
+      K_CSR: begin
+        x.avail = ex + 2;
+        x.complete_cycle = ex + 2;
+      end
+      K_AMO: begin
+        x.lsu_due = rf + 3;
+        lsu_q.push_back(x);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void observe(tb_out_t d, tb_in_t in);
+    logic [TB_SLOTS-1:0] resolved;
+    logic [TB_SLOTS-1:0] replayed;
+    resolved = in.ld_resolve.valid ? TB_SLOTS'(1) << in.ld_resolve.slot : '0;
+    replayed = in.ld_resolve.replay ? resolved : '0;
+    for (int p = 0; p < TB_PORTS; p++) begin
+      tb_issue_insn x;
+      if (!d.valid[p]) continue;
+      x = by_rob[d.uop[p].rob_idx];
+      if (x == null) begin
+        fail($sformatf("port %0d issues rob %0d, which holds no instruction", p, d.uop[p].rob_idx));
+        continue;
+      end
+      if ((p < 2) && (lane_busy[p] == cyc)) begin
+        fail($sformatf("lane %0d issues in the cycle its pair's tail needs", p));
+      end
+      if ((p < 2) && d.is_pair[p]) lane_busy[p] = cyc + 1;
+      if (int'(x.port_of()) != p && !((x.kind == K_ALU) && (p < 2))) begin
+        if (!(x.pair_tail && ((x.kind == K_BR && p == TB_P2) || (x.kind == K_STORE && p == TB_P5))))
+        begin
+          fail($sformatf("seq %0d issued on port %0d", x.seq, p));
+        end
+      end
+      if ((d.ld_spec[p] & replayed) != '0) begin
+        n_squash++;
+        continue;
+      end
+      if (in.flush || kill_hits(d.uop[p].br_mask, in)) begin
+        n_killed_rf++;
+        continue;
+      end
+      // An instruction that executes carries only slots that resolve now (as hits)
+      if ((d.ld_spec[p] & ~resolved) != '0) begin
+        fail($sformatf(
+             "port %0d: RF-stage set %b holds a slot not resolved in this cycle", p, d.ld_spec[p]));
+      end
+      if (p == TB_P4) x.ld_slot = d.ld_slot;
+      execute(x, cyc, 0);
+      if ((p < 2) && d.is_pair[p]) begin
+        tb_issue_insn t;
+        t = by_rob[d.tail[p].rob_idx];
+        if ((t == null) || (t != x.partner)) begin
+          fail($sformatf("lane %0d pair tail rob %0d is not the head's tail", p, d.tail[p].rob_idx
+               ));
+        end else if (!kill_hits(d.tail[p].br_mask, in)) begin
+          execute(t, cyc, 1);
+        end
+      end
+      if ((x.chain != 0) && (x.kind == K_ALU) && (x.prod[0] != null) &&
+          (x.prod[0].kind == K_LOAD)) begin
+        ld_use_dist.push_back(cyc - x.prod[0].rf_cycle);
+      end
+
+    end
+  endfunction
+
+  int lane_busy[2];
+
+  // ---------------------------------------------------------------------------
+  // End of a cycle: kill, flush, resolutions, retirement, generation
+  // ---------------------------------------------------------------------------
+  function void remove(tb_issue_insn x);
+    x.killed = 1;
+    if (x.dispatched) by_rob[x.rob_idx] = null;
+    release_refs(x);
+    if (x.has_ckpt && (ckpt_owner[x.br_tag] == x)) begin
+      ckpt_owner[x.br_tag] = null;
+      free_ckpt.push_back(x.br_tag);
+    end
+    if (x.dst_valid || x.pair_tail) try_free(x.wake_tag);
+  endfunction
+
+  function void drop_younger(longint unsigned seq_limit, bit all);
+    tb_issue_insn keep[$];
+    foreach (rob[i]) begin
+      if (all || (rob[i].seq > seq_limit)) remove(rob[i]);
+      else keep.push_back(rob[i]);
+    end
+    rob = keep;
+    foreach (prog[i]) remove(prog[i]);
+    prog.delete();
+    begin
+      tb_issue_insn w[$];
+      foreach (window[i]) begin
+        if (window[i].killed) begin
+          tag_win[window[i].wake_tag]--;
+          try_free(window[i].wake_tag);
+        end else begin
+          w.push_back(window[i]);
+        end
+      end
+      window = w;
+    end
+    begin
+      tb_issue_insn lq[$];
+      foreach (lsu_q[i]) if (!lsu_q[i].killed) lq.push_back(lsu_q[i]);
+      lsu_q = lq;
+    end
+    if ((div_insn != null) && div_insn.killed) begin
+      div_insn = null;
+      div_busy_until = cyc;
+    end
+    if ((pend_head != null) && pend_head.killed) begin
+      pend_head = null;
+      pend_group.delete();
+    end
+    // Tags whose owners died
+    for (int unsigned t = 32; t < pregs; t++) try_free(t);
+  endfunction
+
+  function void end_cycle(tb_in_t in);
+    // Kill and flush
+    if (in.flush) begin
+      drop_younger(0, 1);
+      rob_alloc = (rob_alloc + tb_rng_range(rng, 0, rob_n - 1)) % rob_n;
+      flush_next = 0;
+      n_flushes++;
+      kill_next_d = 0;
+    end else if (in.kill.valid) begin
+      drop_younger(kill_branch.seq, 0);
+      rob_alloc = (kill_branch.rob_idx + 1) % rob_n;
+      n_kills++;
+    end
+    kill_next = kill_next_d;
+    kill_branch = kill_branch_d;
+    if (in.kill.valid && !in.flush) begin
+      // The mispredicted branch's checkpoint is free after its kill
+      remove_ckpt(in.kill.br_tag);
+    end
+    // Correct resolutions clear their bit everywhere
+    for (int s = 0; s < 2; s++) begin
+      if (in.resolve[s].valid && !in.resolve[s].mispredict && !in.flush) begin
+        int unsigned c;
+        c = in.resolve[s].br_tag;
+        foreach (rob[i]) rob[i].mask[c] = 1'b0;
+        foreach (prog[i]) prog[i].mask[c] = 1'b0;
+        remove_ckpt(c);
+      end
+    end
+    // Retirement
+    if (!flush_next && !in.flush) begin
+      for (int unsigned n = 0; (n < width) && (rob.size() > 0); n++) begin
+        tb_issue_insn h;
+        h = rob[0];
+        if ((h.complete_cycle < 0) || (h.complete_cycle > cyc)) break;
+        if (h.pair_tail && !h.partner.retired) break;
+        if ((ph.flush_per_mille != 0) && (tb_rng_range(rng, 0, 999) < ph.flush_per_mille)) begin
+          flush_next = 1;
+          break;
+        end
+        h.retired = 1;
+        n_retired++;
+        void'(rob.pop_front());
+        by_rob[h.rob_idx] = null;
+        release_refs(h);
+        if (h.dst_valid || h.pair_tail) try_free(h.wake_tag);
+      end
+    end
+    // Generation
+    if (!in.flush && !kill_next && (ph.directed != 0)) begin
+      while ((gen_left > 0) && (prog.size() < 3 * width + 4)) begin
+        if (!gen_directed_step()) break;
+      end
+    end else if (!in.flush && !kill_next) begin
+      while ((gen_left > 0) && (prog.size() < 3 * width + 4)) begin
+        int unsigned n_before;
+        n_before = prog.size();
+        gen_step();
+        if (prog.size() == n_before) break;
+        gen_left = (gen_left > prog.size() - n_before) ? gen_left - (prog.size() - n_before) : 0;
+      end
+    end
+    cyc++;
+  endfunction
+
+  function void remove_ckpt(int unsigned c);
+    if (ckpt_owner[c] != null) begin
+      ckpt_owner[c] = null;
+      free_ckpt.push_back(c);
+    end
+  endfunction
+
+  // Every instruction that was dispatched and not removed has retired
+  function void final_check();
+    if (rob.size() != 0) fail($sformatf("%0d instructions never retired", rob.size()));
+  endfunction
+endclass

@@ -1,0 +1,603 @@
+// tb_issue_model: cycle-exact reference model of the scheduler, written from the rules of
+// the scheduler chapter of the specification ("Scheduling rules"). step() takes the
+// inputs of a cycle, applies the rules to the state at the start of the cycle and leaves
+// in `rf` the outputs expected in the next cycle (issue registers, free_count, feedback,
+// performance events). The model keeps entries as a list in allocation order; it has no
+// entry indices, no age matrix and no per-port delay lines, only the rules.
+class tb_issue_model;
+  int unsigned n_entries;
+  int unsigned width;
+  int unsigned phys_regs;
+  int unsigned mul_latency;
+
+  tb_issue_mentry q[$];  // valid entries, oldest first
+  longint unsigned next_age;
+  bit tbl_ready[];
+  logic [TB_SLOTS-1:0] tbl_spec[];
+
+  // Broadcast records: stage counts the cycles since the grant
+  typedef struct {
+    int unsigned tag;
+    logic [TB_SLOTS-1:0] spec;
+    wh_core_pkg::br_mask_t mask;
+    int unsigned delay;
+    int unsigned stage;
+  } rec_t;
+  rec_t recs[$];
+
+  bit block[TB_PORTS];
+  bit div_hist[2];  // a divide issued one and two cycles ago
+  int unsigned slot_ctr;  // cycle number mod 4
+  tb_out_t rf;  // outputs expected in the next cycle (the current cycle after step)
+  bit rf_split[2];  // split heads in rf (performance event)
+
+  // Event counts for the bench's coverage summary
+  int unsigned n_split;
+  int unsigned n_feedback;
+  int unsigned n_pend_cpl;
+  int unsigned n_pend_rel;
+  int unsigned n_issued_hold;  // grants that left the entry waiting for its set
+  int unsigned n_replay_back;  // issued entries returned to waiting
+  int unsigned n_cancel;  // grants that did not issue
+  int unsigned n_tail_kill;  // pairs turned into singles by a kill
+
+  function new(int unsigned n, int unsigned w, int unsigned pregs, int unsigned mul_lat);
+    n_entries = n;
+    width = w;
+    phys_regs = pregs;
+    mul_latency = mul_lat;
+    tbl_ready = new[pregs];
+    tbl_spec = new[pregs];
+    reset();
+  endfunction
+
+  function void reset();
+    q.delete();
+    recs.delete();
+    next_age = 0;
+    foreach (tbl_ready[t]) begin
+      tbl_ready[t] = 1'b1;
+      tbl_spec[t] = '0;
+    end
+    foreach (block[p]) block[p] = 1'b0;
+    div_hist[0] = 1'b0;
+    div_hist[1] = 1'b0;
+    slot_ctr = 0;
+    rf = '{default: '0};
+    rf.free_count = (wh_core_pkg::IQ_IDX_BITS + 1)'(n_entries);
+    rf_split[0] = 1'b0;
+    rf_split[1] = 1'b0;
+  endfunction
+
+  // Wake kind from the head's functional unit and dst_valid
+  static function tb_wake_e wake_of(wh_core_pkg::fu_e fu, bit dst_valid);
+    if (!dst_valid) return TBW_NONE;
+    case (fu)
+      wh_core_pkg::FU_ALU, wh_core_pkg::FU_BRU: return TBW_FIXED1;
+      wh_core_pkg::FU_MUL: return TBW_MUL;
+      wh_core_pkg::FU_LOAD: return TBW_LOAD;
+      wh_core_pkg::FU_CSR: return TBW_CSR;
+      default: return TBW_NONE;
+    endcase
+  endfunction
+
+  static function tb_tail_e tail_of(wh_core_pkg::fu_e fu);
+    if (fu == wh_core_pkg::FU_BRU) return TBT_BRANCH;
+    if (fu == wh_core_pkg::FU_STORE) return TBT_STORE;
+    return TBT_ALU;
+  endfunction
+
+  function int unsigned delay_of(tb_wake_e w);
+    if (w == TBW_MUL) return (mul_latency > 1) ? mul_latency - 1 : 1;
+    if (w == TBW_LOAD || w == TBW_CSR) return 2;
+    return 1;
+  endfunction
+
+  // Requests: normal or split (deadlock breaker)
+  function bit req_normal(tb_issue_mentry e);
+    return e.src_ok(0) && e.src_ok(1) && e.src_ok(2) && (!e.at_head_only || e.at_head);
+  endfunction
+
+  function bit req_split(tb_issue_mentry e);
+    return e.is_pair && e.at_head && e.head_ready() && ((e.src_spec[0] | e.src_spec[1]) == '0) &&
+        e.src_valid[2] && !e.src_ready[2];
+  endfunction
+
+  // Dispatch source state (specification, "Dispatch", steps 1 to 4, then the resolution)
+  function void dispatch_src(
+      input wh_core_pkg::iq_src_t src, input bit group_match, ref tb_bcast_t bus[$],
+      input logic [TB_SLOTS-1:0] resolved, input logic [TB_SLOTS-1:0] replayed, output bit valid,
+      output bit ready, output logic [TB_SLOTS-1:0] spec, output int unsigned tag);
+    bit bus_match;
+    logic [TB_SLOTS-1:0] bus_spec;
+    valid = src.valid;
+    tag = src.tag;
+    bus_match = 0;
+    bus_spec = '0;
+    foreach (bus[b]) begin
+      if (bus[b].tag == src.tag) begin
+        bus_match = 1;
+        bus_spec |= bus[b].spec;
+      end
+    end
+    if (!src.valid || src.ready) begin
+      ready = 1;
+      spec = '0;
+    end else if (group_match) begin
+      ready = 0;
+      spec = '0;
+    end else if (bus_match) begin
+      ready = 1;
+      spec = bus_spec;
+    end else begin
+      ready = tbl_ready[src.tag];
+      spec = ready ? tbl_spec[src.tag] : '0;
+    end
+    if ((spec & replayed) != '0) begin
+      ready = 0;
+      spec = '0;
+    end
+    spec &= ~resolved;
+  endfunction
+
+  function void step(tb_in_t in);
+    logic [TB_SLOTS-1:0] resolved;
+    logic [TB_SLOTS-1:0] replayed;
+    wh_core_pkg::br_mask_t cleared;
+    bit killv;
+    int unsigned killt;
+    bit flush;
+    bit div_ok;
+    tb_bcast_t bus[$];
+    rec_t keep[$];
+    rec_t new_recs[$];
+    tb_issue_mentry grant[TB_PORTS];
+    bit fb[2];
+    bit nsplit[2];
+    bit nblock[TB_PORTS];
+    bit div_now;
+    tb_out_t nx;
+    tb_issue_mentry survivors[$];
+    tb_issue_mentry pend_e;
+    bit tail_killed_in;
+
+    resolved = in.ld_resolve.valid ? TB_SLOTS'(1) << in.ld_resolve.slot : '0;
+    replayed = (in.ld_resolve.valid && in.ld_resolve.replay) ? resolved : '0;
+    cleared = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (in.resolve[i].valid && !in.resolve[i].mispredict) cleared[in.resolve[i].br_tag] = 1'b1;
+    end
+    killv = in.kill.valid;
+    killt = in.kill.br_tag;
+    flush = in.flush;
+
+    // ---- Broadcast records and the effective broadcasts of the cycle
+    foreach (recs[r]) begin
+      rec_t rec;
+      rec = recs[r];
+      rec.stage++;
+      if (flush || (killv && rec.mask[killt]) || ((rec.spec & replayed) != '0)) continue;
+      if (rec.stage == rec.delay) begin
+        bus.push_back('{tag: rec.tag, spec: rec.spec & ~resolved});
+      end else begin
+        rec.spec &= ~resolved;
+        rec.mask &= ~cleared;
+        keep.push_back(rec);
+      end
+    end
+    if (in.div_wakeup.valid && ((in.div_wakeup.ld_spec & replayed) == '0)) begin
+      bus.push_back('{tag: in.div_wakeup.tag, spec: in.div_wakeup.ld_spec & ~resolved});
+    end
+    if (in.lsu_wakeup.valid && ((in.lsu_wakeup.ld_spec & replayed) == '0)) begin
+      bus.push_back('{tag: in.lsu_wakeup.tag, spec: in.lsu_wakeup.ld_spec & ~resolved});
+    end
+
+    // ---- Requests and select: per port the oldest requester
+    div_ok = in.div_ready && !div_hist[0] && !div_hist[1];
+    foreach (grant[p]) grant[p] = null;
+    foreach (q[i]) begin
+      tb_issue_mentry e;
+      e = q[i];
+      if (e.pending || e.issued || block[e.port]) continue;
+      if (e.is_div && !div_ok) continue;
+      if (!req_normal(e) && !req_split(e)) continue;
+      if (grant[e.port] == null) grant[e.port] = e;
+    end
+
+    // ---- Issue
+    nx = '{default: '0};
+    nx.uop = rf.uop;
+    nx.tail = rf.tail;
+    foreach (nblock[p]) nblock[p] = 1'b0;
+    fb[0] = 0;
+    fb[1] = 0;
+    nsplit[0] = 0;
+    nsplit[1] = 0;
+    div_now = 0;
+    foreach (q[i]) q[i].outcome = -1;
+    for (int unsigned p = 0; p < TB_PORTS; p++) begin
+      tb_issue_mentry e;
+      bit kill_head;
+      bit kill_tail;
+      bit issue;
+      bit e_split;
+      logic [TB_SLOTS-1:0] sp;
+      e = grant[p];
+      if (e == null) continue;
+      kill_head = killv && e.head_mask[killt];
+      kill_tail = killv && e.is_pair && e.tail_mask[killt];
+      sp = e.spec();
+      issue = !flush && !kill_head && ((sp & replayed) == '0);
+      e_split = req_split(e);
+      if (!issue) begin
+        n_cancel++;
+        continue;
+      end
+      nx.valid[p] = 1'b1;
+      nx.uop[p] = e.head;
+      nx.uop[p].br_mask = e.head_mask & ~cleared;
+      nx.ld_spec[p] = sp & ~resolved;
+      if (p < 2) begin
+        nx.is_pair[p] = e.is_pair && !kill_tail && !e_split;
+        nx.tail[p] = e.tail;
+        nx.tail[p].br_mask = e.tail_mask & ~cleared;
+        nx.tail_link[p] = e.link;
+        fb[p] = e.is_pair && !kill_tail && (e_split || e.tail_last);
+        nsplit[p] = e_split && !kill_tail;
+      end
+      if (p == TB_P4) nx.ld_slot = 2'(slot_ctr);
+      if (e.dst_valid && (e.wake != TBW_NONE) && !(e_split && !kill_tail) &&
+          ((e.wake != TBW_LOAD) || in.load_spec_en)) begin
+        rec_t rec;
+        rec.tag = e.dst_tag;
+        rec.spec = sp & ~resolved;
+        if (e.wake == TBW_LOAD) rec.spec |= TB_SLOTS'(1) << slot_ctr;
+        rec.mask = e.head_mask & ~cleared;
+        rec.delay = delay_of(e.wake);
+        rec.stage = 0;
+        new_recs.push_back(rec);
+      end
+      if ((p < 2) && nx.is_pair[p]) begin
+        nblock[p] = 1'b1;
+        if (e.tail_kind == TBT_BRANCH) nblock[TB_P2] = 1'b1;
+        if (e.tail_kind == TBT_STORE) nblock[TB_P5] = 1'b1;
+      end
+      if ((p == TB_P0) && e.is_csr) nblock[TB_P0] = 1'b1;
+      if ((p == TB_P3) && e.is_div) div_now = 1;
+      if (e_split && !kill_tail) begin
+        e.outcome = 2;
+        n_split++;
+      end else if ((sp & ~resolved) == '0) begin
+        e.outcome = 0;
+      end else begin
+        e.outcome = 1;
+        n_issued_hold++;
+      end
+    end
+    nx.fb_valid = fb[0] || fb[1];
+    if (nx.fb_valid) begin
+      nx.fb_ftq_idx = fb[0] ? nx.uop[0].ftq_idx : nx.uop[1].ftq_idx;
+      nx.fb_ftq_offset = fb[0] ? nx.uop[0].ftq_offset : nx.uop[1].ftq_offset;
+      n_feedback++;
+    end
+
+    // ---- Entry updates
+    pend_e = null;
+    foreach (q[i]) begin
+      if (q[i].pending) pend_e = q[i];
+    end
+    foreach (q[i]) begin
+      tb_issue_mentry e;
+      bit kill_head;
+      bit kill_tail;
+      bit start_ready[3];
+      bit woken[3];
+      bit head_ready_start;
+      logic [TB_SLOTS-1:0] sp;
+      bit remove;
+      e = q[i];
+      kill_head = killv && e.head_mask[killt];
+      if (flush || kill_head) continue;
+      kill_tail = killv && e.is_pair && e.tail_mask[killt];
+      sp = e.spec();
+      head_ready_start = e.head_ready();
+      remove = 0;
+      // Wakeup
+      for (int s = 0; s < 3; s++) begin
+        bit rdy;
+        logic [TB_SLOTS-1:0] ssp;
+        start_ready[s] = e.src_ok(s);
+        woken[s] = 0;
+        if (!e.src_valid[s]) continue;
+        if (e.src_ready[s]) begin
+          rdy = 1;
+          ssp = e.src_spec[s];
+        end else if ((s == 0) && e.link_wait) begin
+          rdy = 1;
+          ssp = '0;
+        end else begin
+          rdy = 0;
+          ssp = '0;
+          foreach (bus[b]) begin
+            if (bus[b].tag == e.src_tag[s]) begin
+              rdy = 1;
+              ssp |= bus[b].spec;
+            end
+          end
+        end
+        if ((ssp & replayed) != '0) begin
+          rdy = 0;
+          ssp = '0;
+        end
+        ssp &= ~resolved;
+        woken[s] = !start_ready[s] && rdy;
+        e.src_ready[s] = rdy;
+        e.src_spec[s] = ssp;
+      end
+      if (woken[0] || woken[1]) e.tail_last = 0;
+      else if (woken[2] && head_ready_start) e.tail_last = 1;
+      // Issued entries
+      if (e.issued) begin
+        if ((sp & replayed) != '0) begin
+          e.issued = 0;
+          n_replay_back++;
+        end else if ((sp & ~resolved) == '0) begin
+          remove = 1;
+        end
+      end
+      // Grant outcome
+      e.link_wait = 0;
+      if (e.outcome >= 0) begin
+        if (e.outcome == 0) begin
+          remove = 1;
+        end else if (e.outcome == 1) begin
+          e.issued = 1;
+        end else begin
+          // Split: the entry keeps the tail as a single instruction
+          e.head = e.tail;
+          e.head_mask = e.tail_mask;
+          e.rob_idx = e.tail_rob_idx;
+          e.is_pair = 0;
+          e.src_valid[0] = 1;
+          e.src_ready[0] = 0;
+          e.src_spec[0] = '0;
+          e.src_valid[1] = 0;
+          e.src_ready[1] = 1;
+          e.src_spec[1] = '0;
+          e.link_wait = 1;
+          if (e.tail_kind == TBT_BRANCH) e.port = TB_P2;
+          if (e.tail_kind == TBT_STORE) e.port = TB_P5;
+          e.wake = TBW_FIXED1;
+          e.is_div = 0;
+          e.is_csr = 0;
+          e.at_head_only = 0;
+          e.tail_last = 0;
+        end
+      end
+      if (remove) continue;
+      if (kill_tail) begin
+        e.is_pair = 0;
+        e.src_valid[2] = 0;
+        e.src_ready[2] = 1;
+        e.src_spec[2] = '0;
+        e.tail_last = 0;
+        n_tail_kill++;
+      end
+      e.head_mask &= ~cleared;
+      e.tail_mask &= ~cleared;
+      // Pending completion or release
+      if (e == pend_e) begin
+        tail_killed_in = killv && in.pend_tail.tail.br_mask[killt];
+        if (in.pend_tail_valid && !tail_killed_in) begin
+          bit gm;
+          bit v;
+          bit r;
+          logic [TB_SLOTS-1:0] ssp;
+          int unsigned tg;
+          gm = 0;
+          for (int j = 0; j < int'(width); j++) begin
+            if (in.disp_valid[j] && in.disp_entry[j].dst_valid &&
+                (in.disp_entry[j].dst_tag == in.pend_tail.tail_src.tag))
+              gm = 1;
+          end
+          dispatch_src(in.pend_tail.tail_src, gm, bus, resolved, replayed, v, r, ssp, tg);
+          e.src_valid[2] = v;
+          e.src_ready[2] = r;
+          e.src_spec[2] = ssp;
+          e.src_tag[2] = tg;
+          e.tail_mask = in.pend_tail.tail.br_mask & ~cleared;
+          e.tail_rob_idx = in.pend_tail.tail.rob_idx;
+          e.tail_kind = tail_of(in.pend_tail.tail.fu);
+          e.tail = in.pend_tail.tail;
+          e.link = in.pend_tail.tail_link;
+          e.is_pair = 1;
+          e.pending = 0;
+          e.tail_last = 0;
+          n_pend_cpl++;
+        end else if (in.pend_release || (in.pend_tail_valid && tail_killed_in)) begin
+          e.pending = 0;
+          n_pend_rel++;
+        end
+      end
+      e.at_head = in.head_valid && (e.rob_idx == in.head[wh_core_pkg::ROB_IDX_BITS-1:0]);
+      survivors.push_back(e);
+    end
+
+    // ---- Dispatch writes
+    for (int i = 0; i < int'(width); i++) begin
+      tb_issue_mentry e;
+      wh_core_pkg::iq_entry_t d;
+      bit pair_in;
+      bit tail_killed;
+      if (!in.disp_valid[i]) continue;
+      d = in.disp_entry[i];
+      if (flush || (killv && d.head.br_mask[killt])) continue;
+      e = new();
+      e.age = next_age++;
+      e.outcome = -1;
+      pair_in = d.is_pair && !d.pending;
+      tail_killed = pair_in && killv && d.tail.br_mask[killt];
+      e.pending = d.pending;
+      e.is_pair = pair_in && !tail_killed;
+      e.issued = 0;
+      e.link_wait = 0;
+      e.tail_last = 0;
+      e.port = int'(d.port);
+      e.at_head_only = d.at_head_only;
+      e.wake = wake_of(d.head.fu, d.dst_valid);
+      e.is_div = d.head.fu == wh_core_pkg::FU_DIV;
+      e.is_csr = d.head.fu == wh_core_pkg::FU_CSR;
+      e.tail_kind = tail_of(d.tail.fu);
+      for (int s = 0; s < 3; s++) begin
+        wh_core_pkg::iq_src_t src;
+        bit gm;
+        src = d.src[s];
+        if ((s == 2) && (d.pending || tail_killed)) src.valid = 0;
+        gm = 0;
+        for (int j = 0; j < int'(width); j++) begin
+          // Older slots for the head's sources; any other slot for the tail's source
+          if (((j < i) || ((s == 2) && (j != i))) && in.disp_valid[j] &&
+              in.disp_entry[j].dst_valid && (in.disp_entry[j].dst_tag == src.tag))
+            gm = 1;
+        end
+        dispatch_src(src, gm, bus, resolved, replayed, e.src_valid[s], e.src_ready[s],
+                     e.src_spec[s], e.src_tag[s]);
+      end
+      e.dst_tag = d.dst_tag;
+      e.dst_valid = d.dst_valid;
+      e.head_mask = d.head.br_mask & ~cleared;
+      e.tail_mask = (pair_in ? d.tail.br_mask : d.head.br_mask) & ~cleared;
+      e.rob_idx = d.head.rob_idx;
+      e.tail_rob_idx = d.tail.rob_idx;
+      e.head = d.head;
+      e.tail = d.tail;
+      e.link = d.tail_link;
+      e.at_head = in.head_valid && (e.rob_idx == in.head[wh_core_pkg::ROB_IDX_BITS-1:0]);
+      survivors.push_back(e);
+    end
+    q = survivors;
+
+    // ---- Tag ready table
+    begin
+      bit set_now[];
+      set_now = new[phys_regs];
+      foreach (bus[b]) begin
+        tbl_ready[bus[b].tag] = 1;
+        tbl_spec[bus[b].tag] = bus[b].spec;
+      end
+      foreach (tbl_ready[t]) begin
+        if ((tbl_spec[t] & replayed) != '0) begin
+          tbl_ready[t] = 0;
+          tbl_spec[t] = '0;
+        end
+        tbl_spec[t] &= ~resolved;
+      end
+      for (int i = 0; i < int'(width); i++) begin
+        wh_core_pkg::iq_entry_t d;
+        d = in.disp_entry[i];
+        if (!in.disp_valid[i] || !d.dst_valid) continue;
+        if (flush || (killv && d.head.br_mask[killt])) continue;
+        tbl_ready[d.dst_tag] = 0;
+        tbl_spec[d.dst_tag] = '0;
+      end
+      if (flush) begin
+        foreach (tbl_spec[t]) tbl_spec[t] = '0;
+      end
+    end
+
+    // ---- Records, blocks, divider hold, slot counter
+    recs = keep;
+    foreach (new_recs[r]) recs.push_back(new_recs[r]);
+    foreach (block[p]) block[p] = nblock[p];
+    div_hist[1] = div_hist[0];
+    div_hist[0] = div_now;
+    slot_ctr = (slot_ctr + 1) % TB_SLOTS;
+
+    // ---- Outputs of the next cycle: free count and performance events
+    nx.free_count = (wh_core_pkg::IQ_IDX_BITS + 1)'(n_entries - q.size());
+    begin
+      int unsigned cnt;
+      cnt = 0;
+      for (int p = 0; p < TB_PORTS; p++) cnt += rf.valid[p];
+      for (int p = 0; p < 2; p++) cnt += rf.is_pair[p];
+      nx.perf.issued = (cnt > 7) ? 3'd7 : 3'(cnt);
+      nx.perf.pair_split = rf_split[0] || rf_split[1];
+      nx.perf.pair_harmful_feedback = rf.fb_valid;
+      if (in.ld_resolve.valid && in.ld_resolve.replay) begin
+        nx.perf.replay_dcache_miss = in.ld_resolve.cause == wh_core_pkg::REPLAY_DCACHE_MISS;
+        nx.perf.replay_bank_conflict = in.ld_resolve.cause == wh_core_pkg::REPLAY_BANK_CONFLICT;
+        nx.perf.replay_dtlb_miss = in.ld_resolve.cause == wh_core_pkg::REPLAY_DTLB_MISS;
+        nx.perf.replay_forward_fail = in.ld_resolve.cause == wh_core_pkg::REPLAY_FORWARD_FAIL;
+      end
+    end
+    rf_split = nsplit;
+    rf = nx;
+  endfunction
+
+  function void dump(string pfx);
+    foreach (q[i]) begin
+      $display({"%s entry age %0d rob %0d port %0d pend %0b iss %0b pair %0b ",
+                "src %0b%0b/%0b%0b/%0b%0b tags %0d %0d %0d"}, pfx, q[i].age, q[i].rob_idx,
+                 q[i].port, q[i].pending, q[i].issued, q[i].is_pair, q[i].src_valid[0],
+                 q[i].src_ready[0], q[i].src_valid[1], q[i].src_ready[1], q[i].src_valid[2],
+                 q[i].src_ready[2], q[i].src_tag[0], q[i].src_tag[1], q[i].src_tag[2]);
+    end
+  endfunction
+
+  // Compares the DUT's outputs of this cycle with the expectation; returns "" when equal.
+  function string compare(tb_out_t d);
+    for (int p = 0; p < TB_PORTS; p++) begin
+      if (d.valid[p] !== rf.valid[p]) begin
+        return $sformatf(
+            "port %0d valid %0b (rob %0d), expected %0b (rob %0d)",
+            p,
+            d.valid[p],
+            d.uop[p].rob_idx,
+            rf.valid[p],
+            rf.uop[p].rob_idx
+        );
+      end
+      if (!rf.valid[p]) continue;
+      if (d.uop[p] !== rf.uop[p]) begin
+        return $sformatf(
+            "port %0d uop rob %0d mask %h, expected rob %0d mask %h",
+            p,
+            d.uop[p].rob_idx,
+            d.uop[p].br_mask,
+            rf.uop[p].rob_idx,
+            rf.uop[p].br_mask
+        );
+      end
+      if (d.ld_spec[p] !== rf.ld_spec[p]) begin
+        return $sformatf("port %0d ld_spec %b, expected %b", p, d.ld_spec[p], rf.ld_spec[p]);
+      end
+      if (p < 2) begin
+        if (d.is_pair[p] !== rf.is_pair[p]) begin
+          return $sformatf("lane %0d is_pair %0b, expected %0b", p, d.is_pair[p], rf.is_pair[p]);
+        end
+        if (rf.is_pair[p] && ((d.tail[p] !== rf.tail[p]) || (d.tail_link[p] !== rf.tail_link[p])))
+        begin
+          return $sformatf("lane %0d tail rob %0d, expected %0d", p, d.tail[p].rob_idx,
+                           rf.tail[p].rob_idx);
+        end
+      end
+      if ((p == TB_P4) && (d.ld_slot !== rf.ld_slot)) begin
+        return $sformatf("ld_slot %0d, expected %0d", d.ld_slot, rf.ld_slot);
+      end
+    end
+    if (d.free_count !== rf.free_count) begin
+      return $sformatf("free_count %0d, expected %0d", d.free_count, rf.free_count);
+    end
+    if (d.fb_valid !== rf.fb_valid) begin
+      return $sformatf("feedback valid %0b, expected %0b", d.fb_valid, rf.fb_valid);
+    end
+    if (rf.fb_valid && ((d.fb_ftq_idx !== rf.fb_ftq_idx) ||
+                        (d.fb_ftq_offset !== rf.fb_ftq_offset))) begin
+      return "feedback position differs";
+    end
+    if (d.perf !== rf.perf) begin
+      return $sformatf("perf %h, expected %h", d.perf, rf.perf);
+    end
+    return "";
+  endfunction
+endclass

@@ -1,0 +1,358 @@
+// wh_issue: the scheduler. Unified issue queue with two-stage wakeup/select, six ports.
+//
+// Function: DS writes single instructions and pairs (one entry each) with up to three
+//   source tags; WK sets source ready bits from the cycle's broadcasts (registered); SL
+//   grants the oldest ready entry of each port with an age matrix; the granted payload is
+//   registered as the RF-stage issue register of the port (wh_issue_if). Fixed-latency
+//   producers are broadcast by the scheduler (ALU and pairs t+1, loads t+2 assuming a hit,
+//   multiplies t + MUL_LATENCY - 1, CSR t+2); the divider and the LSU broadcast through
+//   wh_wakeup_if. Speculative load sets are tracked per source and replayed on
+//   ld_resolve; entries leave only when their issue can no longer be replayed. Pairs
+//   block their port (and P2 or P5 for a branch or store tail) in the next cycle; a pair
+//   whose head is the oldest ROB entry and whose tail waits is split. Kill and flush act in
+//   one cycle. Last-arriving tail operands are reported to the MOP detector.
+// Latency: grant in t -> issue register (RF) in t+1; a broadcast in t lets a consumer be
+//   granted in t+1; a DS write in t is selectable from t+1.
+// Handshakes: dispatch writes at most free_count entries (free_count registered); the
+//   divider is granted only with div_ready and not within 2 cycles of a divide grant.
+//   See the scheduler chapter of the specification.
+module wh_issue #(
+  parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST,
+  parameter int unsigned MUL_LATENCY = 3
+) (
+  // Clock and synchronous reset
+  input logic clk,
+  input logic rst_n,
+  // Dispatch (DS)
+  wh_iq_alloc_if.iq alloc_i,
+  // Issue ports (RF) to execute
+  wh_issue_if.iq issue_o,
+  // Divider and LSU wakeups, load resolution
+  wh_wakeup_if.iq wakeup_i,
+  // Branch resolution and kill
+  wh_branch_if.sink branch_i,
+  // Flush at commit
+  wh_flush_if.sink flush_i,
+  // Oldest ROB entry
+  wh_commit_if.sink commit_i,
+  // Last-arriving-operand feedback to the MOP detector
+  wh_mop_feedback_if.issue feedback_o,
+  // Performance events
+  wh_perf_if.issue_src perf_o,
+  // Feature enables (mwhctl)
+  wh_csr_status_if.sink csr_status_i
+);
+
+  import wh_core_pkg::*;
+  import wh_issue_pkg::*;
+
+  localparam int unsigned N = CFG.iq_entries;
+  localparam int unsigned W = CFG.decode_width;
+  localparam int unsigned INDEX_BITS = $clog2(N);
+  localparam int unsigned NUM_RD = IQ_SRCS * W + 1;
+
+  // ---------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------
+  if (wh_cfg_pkg::cfg_check(CFG) != wh_cfg_pkg::CFG_OK) begin : g_cfg_check
+    $fatal(1, "wh_issue: unsupported configuration record");
+  end
+  if (N < 2 || N > wh_cfg_pkg::MAX_IQ_ENTRIES || N < W) begin : g_check_entries
+    $fatal(1, "wh_issue: iq_entries must be between max(2, decode_width) and 64");
+  end
+  if (MUL_LATENCY < 1 || MUL_LATENCY > 8) begin : g_check_mul
+    $fatal(1, "wh_issue: MUL_LATENCY must be between 1 and 8");
+  end
+  if (LD_SPEC_SLOTS < LOAD_RESOLVE_DELAY) begin : g_check_slots
+    $fatal(1, "wh_issue: a slot is reused LD_SPEC_SLOTS cycles later; need 4 or more");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Inputs of the cycle: load resolution, mask clears, kill, flush, ROB head
+  // ---------------------------------------------------------------------------
+  ld_spec_t resolved;
+  ld_spec_t replayed;
+  br_mask_t cleared;
+  logic kill_valid;
+  br_tag_t kill_tag;
+  logic flush;
+  logic head_valid;
+  rob_idx_t head_idx;
+
+  always_comb begin : p_inputs
+    resolved = wakeup_i.ld_resolve.valid ? (ld_spec_t'(1) << wakeup_i.ld_resolve.slot) : '0;
+    replayed = wakeup_i.ld_resolve.replay ? resolved : '0;
+    cleared = '0;
+    for (int unsigned i = 0; i < 2; i++) begin
+      if (branch_i.resolve[i].valid && !branch_i.resolve[i].mispredict) begin
+        cleared[branch_i.resolve[i].br_tag] = 1'b1;
+      end
+    end
+    kill_valid = branch_i.kill.valid;
+    kill_tag = branch_i.kill.br_tag;
+    flush = flush_i.valid;
+    head_valid = commit_i.head_valid;
+    head_idx = commit_i.head[ROB_IDX_BITS-1:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Internal nets
+  // ---------------------------------------------------------------------------
+  wakeup_t [NUM_WAKE-1:0] wake;
+  logic [N-1:0] entry_valid;
+  logic [N-1:0] entry_pending;
+  logic [N-1:0] entry_valid_keep;
+  logic [N-1:0] split_now;
+  entry_stat_t [N-1:0] stat;
+  logic [N-1:0] wr_en;
+  entry_wr_t [N-1:0] wr_data;
+  logic [W-1:0][N-1:0] wr_slot_onehot;
+  logic [N-1:0] pend_cpl;
+  logic [N-1:0] pend_rel;
+  pend_wr_t pend_data;
+  logic alloc_valid[W];
+  logic [INDEX_BITS-1:0] alloc_index[W];
+  logic [W-1:0] clr_valid;
+  preg_t [W-1:0] clr_tag;
+  preg_t [NUM_RD-1:0] rd_tag;
+  logic [NUM_RD-1:0] rd_ready;
+  ld_spec_t [NUM_RD-1:0] rd_spec;
+  logic [N-1:0] grant_port[NUM_PORTS];
+  logic [N-1:0] grant_entry;
+  logic [NUM_PORTS-1:0] capture_en;
+  logic [2:0] grant_free_count;
+  iss_ctrl_t [NUM_PORTS-1:0] iss_ctrl;
+  ld_slot_t iss_ld_slot;
+  wake_rec_t [NUM_PORTS-1:0] rec_start;
+  exe_uop_t [NUM_PORTS-1:0] iss_uop;
+  exe_uop_t [1:0] iss_tail;
+  tail_link_t [1:0] iss_tail_link;
+
+  // ---------------------------------------------------------------------------
+  // DS: allocation and the tag ready table
+  // ---------------------------------------------------------------------------
+  wh_issue_alloc #(
+      .CFG(CFG)
+  ) u_alloc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .disp_valid      (alloc_i.valid),
+      .disp_entry      (alloc_i.entry),
+      .pend_tail_valid (alloc_i.pend_tail_valid),
+      .pend_tail_src   (alloc_i.pend_tail.tail_src),
+      .pend_tail_fu    (alloc_i.pend_tail.tail.fu),
+      .pend_tail_mask  (alloc_i.pend_tail.tail.br_mask),
+      .pend_tail_rob_idx(alloc_i.pend_tail.tail.rob_idx),
+      .pend_release    (alloc_i.pend_release),
+      .free_count      (alloc_i.free_count),
+      .entry_valid     (entry_valid),
+      .entry_valid_keep(entry_valid_keep),
+      .entry_pending   (entry_pending),
+      .grant_free_count(grant_free_count),
+      .wake            (wake),
+      .resolved        (resolved),
+      .replayed        (replayed),
+      .cleared         (cleared),
+      .kill_valid      (kill_valid),
+      .kill_tag        (kill_tag),
+      .flush           (flush),
+      .rd_tag          (rd_tag),
+      .rd_ready        (rd_ready),
+      .rd_spec         (rd_spec),
+      .wr_en           (wr_en),
+      .wr_data         (wr_data),
+      .wr_slot_onehot  (wr_slot_onehot),
+      .pend_cpl        (pend_cpl),
+      .pend_rel        (pend_rel),
+      .pend_data       (pend_data),
+      .alloc_valid     (alloc_valid),
+      .alloc_index     (alloc_index),
+      .clr_valid       (clr_valid),
+      .clr_tag         (clr_tag)
+  );
+
+  wh_issue_ready_table #(
+      .CFG    (CFG),
+      .NUM_RD (NUM_RD),
+      .NUM_CLR(W)
+  ) u_ready_table (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .wake     (wake),
+      .clr_valid(clr_valid),
+      .clr_tag  (clr_tag),
+      .resolved (resolved),
+      .replayed (replayed),
+      .flush    (flush),
+      .rd_tag   (rd_tag),
+      .rd_ready (rd_ready),
+      .rd_spec  (rd_spec)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Entries (WK)
+  // ---------------------------------------------------------------------------
+  for (genvar e = 0; e < N; e++) begin : g_entry
+    wh_issue_entry #(
+        .CFG(CFG)
+    ) u_entry (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .wr_en     (wr_en[e]),
+        .wr        (wr_data[e]),
+        .pend_cpl  (pend_cpl[e]),
+        .pend_rel  (pend_rel[e]),
+        .pend      (pend_data),
+        .wake      (wake),
+        .resolved  (resolved),
+        .replayed  (replayed),
+        .cleared   (cleared),
+        .kill_valid(kill_valid),
+        .kill_tag  (kill_tag),
+        .flush     (flush),
+        .head_valid(head_valid),
+        .head_idx  (head_idx),
+        .grant     (grant_entry[e]),
+        .valid     (entry_valid[e]),
+        .pending   (entry_pending[e]),
+        .valid_keep(entry_valid_keep[e]),
+        .split_now (split_now[e]),
+        .stat      (stat[e])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // SL: select, payload read, issue registers; broadcasts
+  // ---------------------------------------------------------------------------
+  wh_issue_select #(
+      .CFG        (CFG),
+      .MUL_LATENCY(MUL_LATENCY)
+  ) u_select (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .stat            (stat),
+      .alloc_valid     (alloc_valid),
+      .alloc_index     (alloc_index),
+      .div_ready       (issue_o.div_ready),
+      .load_spec_en    (csr_status_i.mwhctl.load_spec_en),
+      .grant_port      (grant_port),
+      .grant_entry     (grant_entry),
+      .capture_en      (capture_en),
+      .grant_free_count(grant_free_count),
+      .iss_ctrl        (iss_ctrl),
+      .iss_ld_slot     (iss_ld_slot),
+      .rec_start       (rec_start)
+  );
+
+  wh_issue_payload #(
+      .CFG(CFG)
+  ) u_payload (
+      .clk           (clk),
+      .disp_entry    (alloc_i.entry),
+      .wr_slot_onehot(wr_slot_onehot),
+      .wr_en         (wr_en),
+      .pend_cpl      (pend_cpl),
+      .pend_tail_uop (alloc_i.pend_tail.tail),
+      .pend_tail_link(alloc_i.pend_tail.tail_link),
+      .split_now     (split_now),
+      .grant_port    (grant_port),
+      .capture_en    (capture_en),
+      .iss_uop       (iss_uop),
+      .iss_tail      (iss_tail),
+      .iss_tail_link (iss_tail_link)
+  );
+
+  wh_issue_wake #(
+      .MUL_LATENCY(MUL_LATENCY)
+  ) u_wake (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rec_start (rec_start),
+      .div_wakeup(wakeup_i.div_wakeup),
+      .lsu_wakeup(wakeup_i.lsu_wakeup),
+      .resolved  (resolved),
+      .replayed  (replayed),
+      .cleared   (cleared),
+      .kill_valid(kill_valid),
+      .kill_tag  (kill_tag),
+      .flush     (flush),
+      .wake      (wake)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Issue ports (RF)
+  // ---------------------------------------------------------------------------
+  always_comb begin : p_issue_out
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      issue_o.valid[p] = iss_ctrl[p].valid;
+      issue_o.uop[p] = iss_uop[p];
+      issue_o.uop[p].br_mask = iss_ctrl[p].head_mask;
+      issue_o.ld_spec[p] = iss_ctrl[p].spec;
+    end
+    for (int unsigned p = 0; p < 2; p++) begin
+      issue_o.is_pair[p] = iss_ctrl[p].valid && iss_ctrl[p].is_pair;
+      issue_o.tail[p] = iss_tail[p];
+      issue_o.tail[p].br_mask = iss_ctrl[p].tail_mask;
+      issue_o.tail_link[p] = iss_tail_link[p];
+    end
+    issue_o.ld_slot = iss_ld_slot;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Last-arriving-operand feedback (lane 0 wins when both lanes report)
+  // ---------------------------------------------------------------------------
+  logic [1:0] fb_lane;
+
+  always_comb begin : p_feedback
+    for (int unsigned p = 0; p < 2; p++) begin
+      fb_lane[p] = iss_ctrl[p].valid && iss_ctrl[p].feedback;
+    end
+    feedback_o.valid = fb_lane != '0;
+    feedback_o.ftq_idx = fb_lane[0] ? iss_uop[0].ftq_idx : iss_uop[1].ftq_idx;
+    feedback_o.ftq_offset = fb_lane[0] ? iss_uop[0].ftq_offset : iss_uop[1].ftq_offset;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Performance events, registered: the issue registers and ld_resolve of the
+  // previous cycle
+  // ---------------------------------------------------------------------------
+  perf_issue_t perf_d;
+  perf_issue_t perf_q;
+  logic [3:0] issued_count;
+
+  always_comb begin : p_perf
+    issued_count = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      issued_count += 4'(iss_ctrl[p].valid);
+    end
+    for (int unsigned p = 0; p < 2; p++) begin
+      issued_count += 4'(iss_ctrl[p].valid && iss_ctrl[p].is_pair);
+    end
+    perf_d = '0;
+    perf_d.issued = (issued_count > 4'd7) ? 3'd7 : issued_count[2:0];
+    perf_d.pair_split = (iss_ctrl[0].valid && iss_ctrl[0].split) ||
+        (iss_ctrl[1].valid && iss_ctrl[1].split);
+    perf_d.pair_harmful_feedback = feedback_o.valid;
+    if (wakeup_i.ld_resolve.valid && wakeup_i.ld_resolve.replay) begin
+      case (wakeup_i.ld_resolve.cause)
+        REPLAY_DCACHE_MISS: perf_d.replay_dcache_miss = 1'b1;
+        REPLAY_BANK_CONFLICT: perf_d.replay_bank_conflict = 1'b1;
+        REPLAY_DTLB_MISS: perf_d.replay_dtlb_miss = 1'b1;
+        REPLAY_FORWARD_FAIL: perf_d.replay_forward_fail = 1'b1;
+        REPLAY_NONE: ;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      perf_q <= '0;
+    end else begin
+      perf_q <= perf_d;
+    end
+  end
+
+  assign perf_o.issue = perf_q;
+
+endmodule

@@ -1,0 +1,317 @@
+// wh_issue_alloc: DS-stage allocation of the issue queue.
+//
+// Function: chooses the W lowest free entries for the dispatch slots (slot i gets the
+//   (i+1)-th free entry), prepares each slot's entry control (wake kind, tail kind, masks
+//   without this cycle's cleared bits, the tail removed when only it is killed) and the
+//   ready bit and speculative load set of every source from rename's ready bit, the other
+//   slots of the group, this cycle's effective broadcasts and the tag ready table, with
+//   this cycle's ld_resolve applied. Drops slots hit by a kill or flush. Completes or
+//   releases the pending entry. Counts free entries.
+// Latency: entries written in t take part in select from t+1. free_count is registered:
+//   in cycle c it is the number of entries free at the start of c.
+// Handshakes: dispatch writes at most free_count slots (checked by wh_issue_chk); a
+//   pending completion refers to the entry written pending in the previous cycle.
+module wh_issue_alloc #(
+  parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST,
+  localparam int unsigned N = CFG.iq_entries,
+  localparam int unsigned W = CFG.decode_width,
+  localparam int unsigned NUM_RD = wh_core_pkg::IQ_SRCS * W + 1,
+  localparam int unsigned INDEX_BITS = $clog2(N)
+) (
+  // Clock and synchronous reset
+  input logic clk,
+  input logic rst_n,
+  // Dispatch (wh_iq_alloc_if)
+  input logic [W-1:0] disp_valid,
+  input wh_core_pkg::iq_entry_t [W-1:0] disp_entry,
+  input logic pend_tail_valid,
+  input wh_core_pkg::iq_src_t pend_tail_src,
+  input wh_core_pkg::fu_e pend_tail_fu,
+  input wh_core_pkg::br_mask_t pend_tail_mask,
+  input wh_core_pkg::rob_idx_t pend_tail_rob_idx,
+  input logic pend_release,
+  output logic [wh_core_pkg::IQ_IDX_BITS:0] free_count,
+  // Entry status
+  input logic [N-1:0] entry_valid,
+  input logic [N-1:0] entry_valid_keep,
+  input logic [N-1:0] entry_pending,
+  input logic [2:0] grant_free_count,
+  // Effective broadcasts, load resolution, branch, flush
+  input wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake,
+  input wh_core_pkg::ld_spec_t resolved,
+  input wh_core_pkg::ld_spec_t replayed,
+  input wh_core_pkg::br_mask_t cleared,
+  input logic kill_valid,
+  input wh_core_pkg::br_tag_t kill_tag,
+  input logic flush,
+  // Tag ready table read ports (slot i source s at i * 3 + s, pending tail last)
+  output wh_core_pkg::preg_t [NUM_RD-1:0] rd_tag,
+  input logic [NUM_RD-1:0] rd_ready,
+  input wh_core_pkg::ld_spec_t [NUM_RD-1:0] rd_spec,
+  // Entry writes
+  output logic [N-1:0] wr_en,
+  output wh_issue_pkg::entry_wr_t [N-1:0] wr_data,
+  output logic [W-1:0][N-1:0] wr_slot_onehot,
+  output logic [N-1:0] pend_cpl,
+  output logic [N-1:0] pend_rel,
+  output wh_issue_pkg::pend_wr_t pend_data,
+  // Age-matrix allocation
+  output logic alloc_valid[W],
+  output logic [INDEX_BITS-1:0] alloc_index[W],
+  // Tag ready table clears (destinations written)
+  output logic [W-1:0] clr_valid,
+  output wh_core_pkg::preg_t [W-1:0] clr_tag
+);
+
+  import wh_core_pkg::*;
+  import wh_issue_pkg::*;
+
+  if (wh_cfg_pkg::cfg_check(CFG) != wh_cfg_pkg::CFG_OK) begin : g_cfg_check
+    $fatal(1, "wh_issue_alloc: unsupported configuration record");
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free entries: slot i takes the (i+1)-th lowest free entry
+  // ---------------------------------------------------------------------------
+  logic free_found[W];
+  logic [INDEX_BITS-1:0] free_index[W];
+  logic [N-1:0] free_onehot[W];
+
+  wh_prio_enc_multi #(
+      .N(N),
+      .K(W)
+  ) u_free_enc (
+      .in    (~entry_valid),
+      .valid (free_found),
+      .index (free_index),
+      .onehot(free_onehot)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Source readiness at dispatch
+  // ---------------------------------------------------------------------------
+  // Source state of a tag that rename did not give as ready: not ready when an older slot
+  // of the group produces it, else this cycle's broadcast, else the tag ready table; then
+  // this cycle's replay and hit resolution.
+  function automatic src_state_t dispatch_src(iq_src_t src, logic grp_match,
+                                              wakeup_t [NUM_WAKE-1:0] bus, logic tbl_ready,
+                                              ld_spec_t tbl_spec, ld_spec_t res, ld_spec_t rep);
+    src_state_t st;
+    logic bus_match;
+    ld_spec_t bus_spec;
+    bus_match = 1'b0;
+    bus_spec = '0;
+    for (int unsigned b = 0; b < NUM_WAKE; b++) begin
+      if (bus[b].valid && (bus[b].tag == src.tag)) begin
+        bus_match = 1'b1;
+        bus_spec |= bus[b].ld_spec;
+      end
+    end
+    st.valid = src.valid;
+    st.tag = src.tag;
+    if (!src.valid || src.ready) begin
+      st.ready = 1'b1;
+      st.spec = '0;
+    end else if (grp_match) begin
+      st.ready = 1'b0;
+      st.spec = '0;
+    end else if (bus_match) begin
+      st.ready = 1'b1;
+      st.spec = bus_spec;
+    end else begin
+      st.ready = tbl_ready;
+      st.spec = tbl_ready ? tbl_spec : '0;
+    end
+    if ((st.spec & rep) != '0) begin
+      st.ready = 1'b0;
+      st.spec = '0;
+    end
+    st.spec &= ~res;
+    return st;
+  endfunction
+
+  always_comb begin : p_rd_tag
+    for (int unsigned i = 0; i < W; i++) begin
+      for (int unsigned s = 0; s < IQ_SRCS; s++) begin
+        rd_tag[i*IQ_SRCS+s] = disp_entry[i].src[s].tag;
+      end
+    end
+    rd_tag[NUM_RD-1] = pend_tail_src.tag;
+  end
+
+  // Source tags produced by other slots of the group: older slots (j < i) for the head's
+  // sources, every other slot for a tail's source (source 2), since the instructions
+  // between a pair's head and its tail are dispatched in slots after the pair's. The
+  // pending tail is compared with every slot of its group. A slot younger than a tail
+  // cannot produce a register the tail reads, so these compares are exact.
+  logic [W-1:0][IQ_SRCS-1:0] group_match;
+  logic pend_group_match;
+
+  always_comb begin : p_group_match
+    for (int unsigned i = 0; i < W; i++) begin
+      for (int unsigned s = 0; s < IQ_SRCS; s++) begin
+        group_match[i][s] = 1'b0;
+        for (int unsigned j = 0; j < W; j++) begin
+          if (((j < i) || ((s == 2) && (j != i))) && disp_valid[j] &&
+              disp_entry[j].dst_valid && (disp_entry[j].dst_tag == disp_entry[i].src[s].tag))
+          begin
+            group_match[i][s] = 1'b1;
+          end
+        end
+      end
+    end
+    pend_group_match = 1'b0;
+    for (int unsigned j = 0; j < W; j++) begin
+      if (disp_valid[j] && disp_entry[j].dst_valid &&
+          (disp_entry[j].dst_tag == pend_tail_src.tag)) begin
+        pend_group_match = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot preparation
+  // ---------------------------------------------------------------------------
+  logic [W-1:0] slot_write;
+  logic [W-1:0] slot_drop;
+  logic [W-1:0] slot_pair_in;
+  logic [W-1:0] slot_tail_killed;
+  iq_src_t [W-1:0][IQ_SRCS-1:0] slot_src_in;
+  entry_wr_t [W-1:0] slot_data;
+
+  function automatic wake_kind_e wake_kind_of(fu_e fu, logic dst_valid);
+    wake_kind_e kind;
+    kind = WAKE_NONE;
+    if (dst_valid) begin
+      case (fu)
+        FU_ALU, FU_BRU: kind = WAKE_FIXED1;
+        FU_MUL: kind = WAKE_MUL;
+        FU_LOAD: kind = WAKE_LOAD;
+        FU_CSR: kind = WAKE_CSR;
+        // Divides and LR/SC/AMOs are woken by the divider and the LSU.
+        FU_DIV, FU_STORE, FU_AMO, FU_SYS: kind = WAKE_NONE;
+        default: kind = WAKE_NONE;
+      endcase
+    end
+    return kind;
+  endfunction
+
+  function automatic tail_kind_e tail_kind_of(fu_e fu);
+    case (fu)
+      FU_BRU: return TAIL_BRANCH;
+      FU_STORE: return TAIL_STORE;
+      FU_ALU, FU_MUL, FU_DIV, FU_LOAD, FU_AMO, FU_CSR, FU_SYS: return TAIL_ALU;
+      default: return TAIL_ALU;
+    endcase
+  endfunction
+
+  always_comb begin : p_slot
+    for (int unsigned i = 0; i < W; i++) begin
+      slot_drop[i] = flush || (kill_valid && disp_entry[i].head.br_mask[kill_tag]);
+      slot_write[i] = disp_valid[i] && !slot_drop[i] && free_found[i];
+      slot_pair_in[i] = disp_entry[i].is_pair && !disp_entry[i].pending;
+      slot_tail_killed[i] = slot_pair_in[i] && kill_valid &&
+          disp_entry[i].tail.br_mask[kill_tag];
+      slot_data[i].pending = disp_entry[i].pending;
+      slot_data[i].is_pair = slot_pair_in[i] && !slot_tail_killed[i];
+      slot_data[i].port = disp_entry[i].port;
+      slot_data[i].at_head_only = disp_entry[i].at_head_only;
+      slot_data[i].wake_kind = wake_kind_of(disp_entry[i].head.fu, disp_entry[i].dst_valid);
+      slot_data[i].is_div = disp_entry[i].head.fu == FU_DIV;
+      slot_data[i].is_csr = disp_entry[i].head.fu == FU_CSR;
+      slot_data[i].tail_kind = tail_kind_of(disp_entry[i].tail.fu);
+      for (int unsigned s = 0; s < IQ_SRCS; s++) begin
+        slot_src_in[i][s] = disp_entry[i].src[s];
+        // The tail's source of a pending head arrives with the tail; a removed tail's
+        // source is not waited on.
+        if ((s == 2) && (disp_entry[i].pending || slot_tail_killed[i])) begin
+          slot_src_in[i][s].valid = 1'b0;
+        end
+        slot_data[i].src[s] = dispatch_src(
+          slot_src_in[i][s],
+          group_match[i][s],
+          wake,
+          rd_ready[i*IQ_SRCS+s],
+          rd_spec[i*IQ_SRCS+s],
+          resolved,
+          replayed
+        );
+      end
+      slot_data[i].dst_tag = disp_entry[i].dst_tag;
+      slot_data[i].dst_valid = disp_entry[i].dst_valid;
+      slot_data[i].head_mask = disp_entry[i].head.br_mask & ~cleared;
+      slot_data[i].tail_mask = (slot_pair_in[i] ? disp_entry[i].tail.br_mask :
+                                disp_entry[i].head.br_mask) & ~cleared;
+      slot_data[i].rob_idx = disp_entry[i].head.rob_idx;
+      slot_data[i].tail_rob_idx = disp_entry[i].tail.rob_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry writes and age-matrix allocation
+  // ---------------------------------------------------------------------------
+  always_comb begin : p_entry_write
+    for (int unsigned e = 0; e < N; e++) begin
+      wr_en[e] = 1'b0;
+      wr_data[e] = slot_data[0];
+      for (int unsigned i = 0; i < W; i++) begin
+        wr_slot_onehot[i][e] = slot_write[i] && free_onehot[i][e];
+        if (wr_slot_onehot[i][e]) begin
+          wr_en[e] = 1'b1;
+          wr_data[e] = slot_data[i];
+        end
+      end
+    end
+    for (int unsigned i = 0; i < W; i++) begin
+      alloc_valid[i] = slot_write[i];
+      alloc_index[i] = free_index[i];
+      clr_valid[i] = slot_write[i] && disp_entry[i].dst_valid;
+      clr_tag[i] = disp_entry[i].dst_tag;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pending pair: the entry with its pending bit set takes the tail or is released
+  // ---------------------------------------------------------------------------
+  logic pend_tail_killed;
+  logic pend_cpl_any;
+  logic pend_rel_any;
+
+  always_comb begin : p_pending
+    pend_tail_killed = kill_valid && pend_tail_mask[kill_tag];
+    pend_cpl_any = pend_tail_valid && !pend_tail_killed && !flush;
+    pend_rel_any = (pend_release || (pend_tail_valid && pend_tail_killed)) && !flush;
+    pend_cpl = pend_cpl_any ? entry_pending : '0;
+    pend_rel = pend_rel_any ? entry_pending : '0;
+    pend_data.src = dispatch_src(pend_tail_src, pend_group_match, wake,
+                                 rd_ready[NUM_RD-1], rd_spec[NUM_RD-1], resolved, replayed);
+    pend_data.tail_mask = pend_tail_mask & ~cleared;
+    pend_data.tail_kind = tail_kind_of(pend_tail_fu);
+    pend_data.tail_rob_idx = pend_tail_rob_idx;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Free count: entries free at the start of the next cycle. The entries freed by this
+  // cycle's grants are added after select, so only a small count follows the grant.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned COUNT_BITS = IQ_IDX_BITS + 1;
+  logic [COUNT_BITS-1:0] keep_count;
+  logic [COUNT_BITS-1:0] free_count_d;
+
+  always_comb begin : p_free_count
+    keep_count = '0;
+    for (int unsigned e = 0; e < N; e++) begin
+      keep_count += COUNT_BITS'(entry_valid_keep[e]);
+    end
+    free_count_d = COUNT_BITS'(N) - keep_count + COUNT_BITS'(grant_free_count);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_count <= COUNT_BITS'(N);
+    end else begin
+      free_count <= free_count_d;
+    end
+  end
+
+endmodule

@@ -1,0 +1,438 @@
+// wh_issue_entry: control state of one issue-queue entry and its three source CAMs.
+//
+// Function: holds one single instruction or pair (valid, pending, issued, pair and split
+//   state, port, wake kind, masks, ROB index) and its three sources. WK: every not-ready
+//   source compares its tag with the effective broadcasts of the cycle; ready bits and
+//   speculative load sets are registered. Replays and hits of ld_resolve, branch kills,
+//   mask clears and flush act on the same registers. SL: the entry reports its request
+//   (normal or split) and, for the capture of a grant, what the grant issues; a grant
+//   frees the entry, marks it issued or splits the pair.
+// Latency: a broadcast in cycle t makes the source ready from t+1; a DS write in t is
+//   visible from t+1.
+// Handshakes: wr_en only on a free entry, never with flush or a kill of the written
+//   instruction (the allocation logic drops those writes); pend_cpl / pend_rel only on
+//   the pending entry, never with flush or a kill of its head; grant only while req_*.
+module wh_issue_entry #(
+  parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST
+) (
+  // Clock and synchronous reset
+  input logic clk,
+  input logic rst_n,
+  // DS write and pending completion (prepared by wh_issue_alloc)
+  input logic wr_en,
+  input wh_issue_pkg::entry_wr_t wr,
+  input logic pend_cpl,
+  input logic pend_rel,
+  input wh_issue_pkg::pend_wr_t pend,
+  // Effective broadcasts and load resolution of this cycle
+  input wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake,
+  input wh_core_pkg::ld_spec_t resolved,
+  input wh_core_pkg::ld_spec_t replayed,
+  // Branch mask clear, kill, flush
+  input wh_core_pkg::br_mask_t cleared,
+  input logic kill_valid,
+  input wh_core_pkg::br_tag_t kill_tag,
+  input logic flush,
+  // Oldest ROB entry
+  input logic head_valid,
+  input wh_core_pkg::rob_idx_t head_idx,
+  // Select
+  input logic grant,
+  // Status
+  output logic valid,
+  output logic pending,
+  output logic valid_keep,
+  output logic split_now,
+  output wh_issue_pkg::entry_stat_t stat
+);
+
+  import wh_core_pkg::*;
+  import wh_issue_pkg::*;
+
+  if (wh_cfg_pkg::cfg_check(CFG) != wh_cfg_pkg::CFG_OK) begin : g_cfg_check
+    $fatal(1, "wh_issue_entry: unsupported configuration record");
+  end
+
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  logic valid_q;
+  logic pending_q;
+  logic issued_q;
+  logic is_pair_q;
+  logic link_wait_q;
+  logic at_head_q;
+  logic tail_last_q;
+  port_e port_q;
+  wake_kind_e wake_kind_q;
+  logic is_div_q;
+  logic is_csr_q;
+  logic at_head_only_q;
+  tail_kind_e tail_kind_q;
+  logic dst_valid_q;
+  br_mask_t head_mask_q;
+  br_mask_t tail_mask_q;
+  logic [IQ_SRCS-1:0] src_valid_q;
+  logic [IQ_SRCS-1:0] src_ready_q;
+  ld_spec_t [IQ_SRCS-1:0] src_spec_q;
+  // Datapath (written with enables, not reset)
+  preg_t [IQ_SRCS-1:0] src_tag_q;
+  preg_t dst_tag_q;
+  rob_idx_t rob_idx_q;
+  rob_idx_t tail_rob_idx_q;
+
+  logic valid_n;
+  logic pending_n;
+  logic issued_n;
+  logic is_pair_n;
+  logic link_wait_n;
+  logic at_head_n;
+  logic tail_last_n;
+  port_e port_n;
+  wake_kind_e wake_kind_n;
+  logic is_div_n;
+  logic is_csr_n;
+  logic at_head_only_n;
+  tail_kind_e tail_kind_n;
+  logic dst_valid_n;
+  br_mask_t head_mask_n;
+  br_mask_t tail_mask_n;
+  logic [IQ_SRCS-1:0] src_valid_n;
+  logic [IQ_SRCS-1:0] src_ready_n;
+  ld_spec_t [IQ_SRCS-1:0] src_spec_n;
+  preg_t [IQ_SRCS-1:0] src_tag_n;
+  rob_idx_t rob_idx_n;
+
+  // ---------------------------------------------------------------------------
+  // Kill, replay and request
+  // ---------------------------------------------------------------------------
+  logic kill_head;
+  logic kill_tail;
+  ld_spec_t spec_all;
+  logic replay_hit;
+  logic issue_ok;
+  ld_spec_t spec_left;
+  logic head_ready;
+  logic head_spec_empty;
+  logic all_ready;
+  logic req_base;
+  logic req_normal;
+  logic req_split;
+
+  always_comb begin : p_kill
+    kill_head = kill_valid && head_mask_q[kill_tag];
+    kill_tail = kill_valid && is_pair_q && tail_mask_q[kill_tag];
+  end
+
+  always_comb begin : p_spec
+    spec_all = '0;
+    for (int unsigned s = 0; s < IQ_SRCS; s++) begin
+      spec_all |= src_spec_q[s];
+    end
+    replay_hit = (spec_all & replayed) != '0;
+    spec_left = spec_all & ~resolved;
+    issue_ok = valid_q && !flush && !kill_head && !replay_hit;
+  end
+
+  always_comb begin : p_request
+    head_ready = (src_ready_q[0] || !src_valid_q[0]) && (src_ready_q[1] || !src_valid_q[1]);
+    head_spec_empty = (src_spec_q[0] | src_spec_q[1]) == '0;
+    all_ready = head_ready && (src_ready_q[2] || !src_valid_q[2]);
+    req_base = valid_q && !pending_q && !issued_q;
+    req_normal = req_base && all_ready && (!at_head_only_q || at_head_q);
+    // Deadlock breaker: the pair's head is the oldest instruction in the ROB, its sources
+    // are ready and confirmed, and the tail's own source is not ready.
+    req_split = req_base && is_pair_q && at_head_q && head_ready && head_spec_empty &&
+        src_valid_q[2] && !src_ready_q[2];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Grant outcome
+  // ---------------------------------------------------------------------------
+  logic grant_issue;
+  logic normal_now;
+  logic free_ok;
+  logic free_by_grant;
+  logic issued_set;
+  logic issued_replay;
+  logic issued_free;
+
+  always_comb begin : p_grant
+    grant_issue = grant && issue_ok;
+    // A split grant whose tail is removed by this cycle's kill issues a single head.
+    split_now = grant_issue && req_split && !kill_tail;
+    normal_now = grant_issue && !split_now;
+    free_ok = issue_ok && !(req_split && !kill_tail) && (spec_left == '0);
+    free_by_grant = grant && free_ok;
+    issued_set = normal_now && (spec_left != '0);
+    // An issued entry returns to waiting on a replay of its set and is freed once every
+    // slot of its set has resolved as a hit.
+    issued_replay = issued_q && replay_hit;
+    issued_free = issued_q && !replay_hit && (spec_left == '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sources: wakeup, link self-wake, replay and hit resolution, overrides
+  // ---------------------------------------------------------------------------
+  logic [IQ_SRCS-1:0] src_match;
+  ld_spec_t [IQ_SRCS-1:0] src_match_spec;
+  logic [IQ_SRCS-1:0] src_ready_w;
+  ld_spec_t [IQ_SRCS-1:0] src_spec_w;
+  logic [IQ_SRCS-1:0] src_replay;
+  logic [IQ_SRCS-1:0] src_woken;   // not ready at the start of the cycle, ready at its end
+
+  always_comb begin : p_wake_compare
+    for (int unsigned s = 0; s < IQ_SRCS; s++) begin
+      src_match[s] = 1'b0;
+      src_match_spec[s] = '0;
+      for (int unsigned b = 0; b < NUM_WAKE; b++) begin
+        if (wake[b].valid && (wake[b].tag == src_tag_q[s])) begin
+          src_match[s] = 1'b1;
+          src_match_spec[s] |= wake[b].ld_spec;
+        end
+      end
+    end
+  end
+
+  always_comb begin : p_src_update
+    for (int unsigned s = 0; s < IQ_SRCS; s++) begin
+      if (!src_valid_q[s]) begin
+        src_ready_w[s] = 1'b1;
+        src_spec_w[s] = '0;
+      end else if (src_ready_q[s]) begin
+        src_ready_w[s] = 1'b1;
+        src_spec_w[s] = src_spec_q[s];
+      end else if ((s == 0) && link_wait_q) begin
+        // Split tail: the head was granted in the previous cycle and is read from the
+        // bypass by a tail granted from the next cycle on.
+        src_ready_w[s] = 1'b1;
+        src_spec_w[s] = '0;
+      end else begin
+        src_ready_w[s] = src_match[s];
+        src_spec_w[s] = src_match[s] ? src_match_spec[s] : '0;
+      end
+      src_replay[s] = (src_spec_w[s] & replayed) != '0;
+      src_woken[s] = src_valid_q[s] && !src_ready_q[s] && src_ready_w[s] && !src_replay[s];
+    end
+  end
+
+  always_comb begin : p_src_next
+    for (int unsigned s = 0; s < IQ_SRCS; s++) begin
+      src_valid_n[s] = src_valid_q[s];
+      src_ready_n[s] = src_ready_w[s] && !src_replay[s];
+      src_spec_n[s] = src_replay[s] ? '0 : (src_spec_w[s] & ~resolved);
+      src_tag_n[s] = src_tag_q[s];
+    end
+    if (kill_tail) begin
+      // The tail is gone: its source is no longer waited on.
+      src_valid_n[2] = 1'b0;
+      src_ready_n[2] = 1'b1;
+      src_spec_n[2] = '0;
+    end
+    if (split_now) begin
+      // Source 0 becomes the tail's link operand (ready after link_wait), source 1 is
+      // unused, source 2 keeps waking.
+      src_valid_n[0] = 1'b1;
+      src_ready_n[0] = 1'b0;
+      src_spec_n[0] = '0;
+      src_valid_n[1] = 1'b0;
+      src_ready_n[1] = 1'b1;
+      src_spec_n[1] = '0;
+    end
+    if (pend_cpl) begin
+      src_valid_n[2] = pend.src.valid;
+      src_ready_n[2] = pend.src.ready;
+      src_spec_n[2] = pend.src.spec;
+      src_tag_n[2] = pend.src.tag;
+    end
+    if (wr_en) begin
+      for (int unsigned s = 0; s < IQ_SRCS; s++) begin
+        src_valid_n[s] = wr.src[s].valid;
+        src_ready_n[s] = wr.src[s].ready;
+        src_spec_n[s] = wr.src[s].spec;
+        src_tag_n[s] = wr.src[s].tag;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entry state next
+  // ---------------------------------------------------------------------------
+  always_comb begin : p_valid_next
+    valid_keep = valid_q && !flush && !kill_head && !issued_free;
+    if (wr_en) begin
+      valid_keep = 1'b1;
+    end
+    valid_n = valid_keep && !free_by_grant;
+  end
+
+  always_comb begin : p_state_next
+    pending_n = pending_q && !pend_cpl && !pend_rel;
+    issued_n = (issued_q && !issued_replay) || issued_set;
+    is_pair_n = (is_pair_q || pend_cpl) && !split_now && !kill_tail;
+    link_wait_n = split_now;
+    if (wr_en) begin
+      pending_n = wr.pending;
+      issued_n = 1'b0;
+      is_pair_n = wr.is_pair && !wr.pending;
+      link_wait_n = 1'b0;
+    end
+  end
+
+  always_comb begin : p_kind_next
+    port_n = port_q;
+    wake_kind_n = wake_kind_q;
+    is_div_n = is_div_q;
+    is_csr_n = is_csr_q;
+    at_head_only_n = at_head_only_q;
+    tail_kind_n = tail_kind_q;
+    dst_valid_n = dst_valid_q;
+    if (pend_cpl) begin
+      tail_kind_n = pend.tail_kind;
+    end
+    if (split_now) begin
+      // The tail runs as a single instruction on its own unit and broadcasts the MOP tag.
+      case (tail_kind_q)
+        TAIL_ALU:    port_n = port_q;
+        TAIL_BRANCH: port_n = PORT_BRU;
+        TAIL_STORE:  port_n = PORT_STORE;
+        default:     port_n = port_q;
+      endcase
+      wake_kind_n = WAKE_FIXED1;
+      is_div_n = 1'b0;
+      is_csr_n = 1'b0;
+      at_head_only_n = 1'b0;
+    end
+    if (wr_en) begin
+      port_n = wr.port;
+      wake_kind_n = wr.wake_kind;
+      is_div_n = wr.is_div;
+      is_csr_n = wr.is_csr;
+      at_head_only_n = wr.at_head_only;
+      tail_kind_n = wr.tail_kind;
+      dst_valid_n = wr.dst_valid;
+    end
+  end
+
+  always_comb begin : p_mask_next
+    head_mask_n = split_now ? tail_mask_q : head_mask_q;
+    tail_mask_n = pend_cpl ? pend.tail_mask : tail_mask_q;
+    if (wr_en) begin
+      head_mask_n = wr.head_mask;
+      tail_mask_n = wr.tail_mask;
+    end
+    head_mask_n &= ~cleared;
+    tail_mask_n &= ~cleared;
+  end
+
+  always_comb begin : p_rob_next
+    rob_idx_n = split_now ? tail_rob_idx_q : rob_idx_q;
+    if (wr_en) begin
+      rob_idx_n = wr.rob_idx;
+    end
+    at_head_n = head_valid && (rob_idx_n == head_idx);
+  end
+
+  // The tail's own source is last when it becomes ready after both head sources.
+  always_comb begin : p_tail_last_next
+    tail_last_n = tail_last_q;
+    if (src_woken[0] || src_woken[1]) begin
+      tail_last_n = 1'b0;
+    end else if (src_woken[2] && head_ready) begin
+      tail_last_n = 1'b1;
+    end
+    if (wr_en || pend_cpl || split_now || kill_tail) begin
+      tail_last_n = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= 1'b0;
+      pending_q <= 1'b0;
+      issued_q <= 1'b0;
+      is_pair_q <= 1'b0;
+      link_wait_q <= 1'b0;
+      at_head_q <= 1'b0;
+      tail_last_q <= 1'b0;
+      port_q <= PORT_ALU0;
+      wake_kind_q <= WAKE_NONE;
+      is_div_q <= 1'b0;
+      is_csr_q <= 1'b0;
+      at_head_only_q <= 1'b0;
+      tail_kind_q <= TAIL_ALU;
+      dst_valid_q <= 1'b0;
+      head_mask_q <= '0;
+      tail_mask_q <= '0;
+      src_valid_q <= '0;
+      src_ready_q <= '1;
+      src_spec_q <= '0;
+    end else begin
+      valid_q <= valid_n;
+      pending_q <= pending_n && valid_n;
+      issued_q <= issued_n && valid_n;
+      is_pair_q <= is_pair_n;
+      link_wait_q <= link_wait_n;
+      at_head_q <= at_head_n;
+      tail_last_q <= tail_last_n;
+      port_q <= port_n;
+      wake_kind_q <= wake_kind_n;
+      is_div_q <= is_div_n;
+      is_csr_q <= is_csr_n;
+      at_head_only_q <= at_head_only_n;
+      tail_kind_q <= tail_kind_n;
+      dst_valid_q <= dst_valid_n;
+      head_mask_q <= head_mask_n;
+      tail_mask_q <= tail_mask_n;
+      src_valid_q <= src_valid_n;
+      src_ready_q <= src_ready_n;
+      src_spec_q <= src_spec_n;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_en || pend_cpl) begin
+      src_tag_q <= src_tag_n;
+    end
+    if (wr_en) begin
+      dst_tag_q <= wr.dst_tag;
+    end
+    if (wr_en || split_now) begin
+      rob_idx_q <= rob_idx_n;
+    end
+    if (wr_en) begin
+      tail_rob_idx_q <= wr.tail_rob_idx;
+    end else if (pend_cpl) begin
+      tail_rob_idx_q <= pend.tail_rob_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  always_comb begin : p_status
+    valid = valid_q;
+    pending = pending_q;
+    stat.req_normal = req_normal;
+    stat.req_split = req_split;
+    stat.port = port_q;
+    stat.is_div = is_div_q;
+    stat.issue_ok = issue_ok;
+    stat.free_ok = free_ok;
+    stat.spec_left = spec_left;
+    stat.cap_is_pair = is_pair_q && !kill_tail && !req_split;
+    stat.cap_split = req_split && !kill_tail;
+    stat.cap_wake = dst_valid_q && (wake_kind_q != WAKE_NONE) && !(req_split && !kill_tail);
+    stat.wake_kind = wake_kind_q;
+    stat.dst_tag = dst_tag_q;
+    stat.tail_kind = tail_kind_q;
+    stat.is_csr = is_csr_q;
+    stat.cap_feedback = is_pair_q && !kill_tail && (req_split || tail_last_q);
+    stat.head_mask = head_mask_q & ~cleared;
+    stat.tail_mask = tail_mask_q & ~cleared;
+  end
+
+endmodule

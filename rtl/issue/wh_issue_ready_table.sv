@@ -1,0 +1,100 @@
+// wh_issue_ready_table: ready state of every wake tag, read at dispatch.
+//
+// Function: one ready bit and one speculative load set per tag (physical register). An
+//   effective broadcast sets its tag ready with its set; a dispatched destination clears
+//   its tag (this wins over a broadcast of the same cycle); a replayed slot clears every
+//   tag whose set holds it; a resolved slot leaves every set; a flush empties every set
+//   and keeps the ready bits (the registers of the committed map are ready). Reset: every
+//   tag ready with an empty set.
+// Latency: reads are combinational and see the state at the start of the cycle; updates
+//   are visible from the next cycle (the dispatch logic merges the same cycle's
+//   broadcasts and group dependences itself).
+// Handshakes: none.
+module wh_issue_ready_table #(
+  parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST,
+  parameter int unsigned NUM_RD = 1,
+  parameter int unsigned NUM_CLR = 1,
+  localparam int unsigned NUM_TAGS = CFG.phys_regs
+) (
+  // Clock and synchronous reset
+  input logic clk,
+  input logic rst_n,
+  // Updates
+  input wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake,
+  input logic [NUM_CLR-1:0] clr_valid,
+  input wh_core_pkg::preg_t [NUM_CLR-1:0] clr_tag,
+  input wh_core_pkg::ld_spec_t resolved,
+  input wh_core_pkg::ld_spec_t replayed,
+  input logic flush,
+  // Read ports
+  input wh_core_pkg::preg_t [NUM_RD-1:0] rd_tag,
+  output logic [NUM_RD-1:0] rd_ready,
+  output wh_core_pkg::ld_spec_t [NUM_RD-1:0] rd_spec
+);
+
+  import wh_core_pkg::*;
+  import wh_issue_pkg::*;
+
+  if (wh_cfg_pkg::cfg_check(CFG) != wh_cfg_pkg::CFG_OK) begin : g_cfg_check
+    $fatal(1, "wh_issue_ready_table: unsupported configuration record");
+  end
+  if (NUM_RD < 1 || NUM_CLR < 1) begin : g_check_ports
+    $fatal(1, "wh_issue_ready_table: NUM_RD and NUM_CLR must be at least 1");
+  end
+
+  logic [NUM_TAGS-1:0] ready_q;
+  ld_spec_t [NUM_TAGS-1:0] spec_q;
+  logic [NUM_TAGS-1:0] ready_d;
+  ld_spec_t [NUM_TAGS-1:0] spec_d;
+
+  always_comb begin : p_update
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      ready_d[t] = ready_q[t];
+      spec_d[t] = spec_q[t];
+      for (int unsigned b = 0; b < NUM_WAKE; b++) begin
+        if (wake[b].valid && (wake[b].tag == preg_t'(t))) begin
+          ready_d[t] = 1'b1;
+          spec_d[t] = wake[b].ld_spec;
+        end
+      end
+      if ((spec_d[t] & replayed) != '0) begin
+        ready_d[t] = 1'b0;
+        spec_d[t] = '0;
+      end
+      spec_d[t] &= ~resolved;
+      for (int unsigned c = 0; c < NUM_CLR; c++) begin
+        if (clr_valid[c] && (clr_tag[c] == preg_t'(t))) begin
+          ready_d[t] = 1'b0;
+          spec_d[t] = '0;
+        end
+      end
+      if (flush) begin
+        spec_d[t] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= '1;
+      spec_q <= '0;
+    end else begin
+      ready_q <= ready_d;
+      spec_q <= spec_d;
+    end
+  end
+
+  always_comb begin : p_read
+    for (int unsigned r = 0; r < NUM_RD; r++) begin
+      rd_ready[r] = 1'b0;
+      rd_spec[r] = '0;
+      for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+        if (rd_tag[r] == preg_t'(t)) begin
+          rd_ready[r] = ready_q[t];
+          rd_spec[r] = spec_q[t];
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,211 @@
+// wh_issue_select: SL stage of the issue queue.
+//
+// Function: forms each port's request vector from the entry status (normal or split
+//   request, bound port, port blocks, divider hold), selects the oldest requester of
+//   every port with the age matrix, qualifies the grant with this cycle's flush, kill and
+//   replay (entry issue_ok), and registers what every port issues (issue control, load
+//   slot) together with the port blocks of the next cycle. It also forms the broadcast
+//   record each issued grant starts and the count of entries its grants free.
+// Latency: grant_port and grant_entry are combinational from registered state; the issue
+//   control is registered (RF stage, cycle t+1 for a grant in t).
+// Handshakes: div_ready is sampled in SL; the scheduler adds its own hold of
+//   DIV_HOLD_CYCLES cycles after a divide grant until div_ready reflects it.
+module wh_issue_select #(
+  parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST,
+  parameter int unsigned MUL_LATENCY = 3,
+  localparam int unsigned N = CFG.iq_entries,
+  localparam int unsigned W = CFG.decode_width,
+  localparam int unsigned INDEX_BITS = $clog2(N)
+) (
+  // Clock and synchronous reset
+  input logic clk,
+  input logic rst_n,
+  // Entry status and allocation
+  input wh_issue_pkg::entry_stat_t [N-1:0] stat,
+  input logic alloc_valid[W],
+  input logic [INDEX_BITS-1:0] alloc_index[W],
+  // Divider and load speculation
+  input logic div_ready,
+  input logic load_spec_en,
+  // Grants (SL, combinational)
+  output logic [N-1:0] grant_port[wh_core_pkg::NUM_PORTS],
+  output logic [N-1:0] grant_entry,
+  output logic [wh_core_pkg::NUM_PORTS-1:0] capture_en,
+  output logic [2:0] grant_free_count,
+  // Issue control (RF, registered) and the broadcast records the grants start
+  output wh_issue_pkg::iss_ctrl_t [wh_core_pkg::NUM_PORTS-1:0] iss_ctrl,
+  output wh_issue_pkg::ld_slot_t iss_ld_slot,
+  output wh_issue_pkg::wake_rec_t [wh_core_pkg::NUM_PORTS-1:0] rec_start
+);
+
+  import wh_core_pkg::*;
+  import wh_issue_pkg::*;
+
+  if (wh_cfg_pkg::cfg_check(CFG) != wh_cfg_pkg::CFG_OK) begin : g_cfg_check
+    $fatal(1, "wh_issue_select: unsupported configuration record");
+  end
+  if (MUL_LATENCY < 1 || MUL_LATENCY > MAX_WAKE_DELAY + 1) begin : g_check_mul
+    $fatal(1, "wh_issue_select: MUL_LATENCY must be between 1 and 8");
+  end
+
+  // A multiply granted in t broadcasts in t + MUL_LATENCY - 1, so that its consumer
+  // executes in the cycle after the multiplier's last stage (never before t+1).
+  localparam int unsigned MUL_WAKE_DELAY = (MUL_LATENCY > 1) ? MUL_LATENCY - 1 : 1;
+
+  // ---------------------------------------------------------------------------
+  // Port blocks and divider hold (registered from the previous cycle's issue)
+  // ---------------------------------------------------------------------------
+  logic [NUM_PORTS-1:0] block_q;
+  logic [NUM_PORTS-1:0] block_d;
+  logic [DIV_HOLD_CYCLES-1:0] div_hold_q;
+  logic [DIV_HOLD_CYCLES-1:0] div_hold_d;
+  logic div_ok;
+  ld_slot_t slot_q;   // grant cycle mod LD_SPEC_SLOTS
+
+  always_comb begin : p_div_ok
+    div_ok = div_ready && (div_hold_q == '0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Requests and age-matrix select
+  // ---------------------------------------------------------------------------
+  logic [N-1:0] req[NUM_PORTS];
+
+  always_comb begin : p_request
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned e = 0; e < N; e++) begin
+        req[p][e] = (stat[e].req_normal || stat[e].req_split) &&
+            (stat[e].port == port_e'(p)) && !block_q[p] && (!stat[e].is_div || div_ok);
+      end
+    end
+  end
+
+  wh_age_matrix #(
+      .N      (N),
+      .ALLOC_W(W),
+      .NUM_SEL(NUM_PORTS)
+  ) u_age (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (alloc_valid),
+      .alloc_index (alloc_index),
+      .req         (req),
+      .grant_onehot(grant_port)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Capture: one-hot AND-OR of the granted entry's status per port
+  // ---------------------------------------------------------------------------
+  entry_stat_t [NUM_PORTS-1:0] cap;
+  logic [NUM_PORTS-1:0] issue;
+  logic [NUM_PORTS-1:0] port_frees;
+
+  always_comb begin : p_capture
+    grant_entry = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      cap[p] = '0;
+      for (int unsigned e = 0; e < N; e++) begin
+        cap[p] |= stat[e] & entry_stat_t'({$bits(entry_stat_t) {grant_port[p][e]}});
+      end
+      grant_entry |= grant_port[p];
+      capture_en[p] = grant_port[p] != '0;
+      issue[p] = capture_en[p] && cap[p].issue_ok;
+      port_frees[p] = capture_en[p] && cap[p].free_ok;
+    end
+  end
+
+  always_comb begin : p_free_count
+    grant_free_count = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      grant_free_count += 3'(port_frees[p]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue control, broadcast records, blocks of the next cycle
+  // ---------------------------------------------------------------------------
+  iss_ctrl_t [NUM_PORTS-1:0] iss_ctrl_d;
+
+  function automatic wake_delay_t wake_delay_of(wake_kind_e kind);
+    case (kind)
+      WAKE_MUL: return wake_delay_t'(MUL_WAKE_DELAY);
+      WAKE_LOAD: return wake_delay_t'(LOAD_WAKE_DELAY);
+      WAKE_CSR: return wake_delay_t'(CSR_WAKE_DELAY);
+      WAKE_NONE, WAKE_FIXED1: return wake_delay_t'(1);
+      default: return wake_delay_t'(1);
+    endcase
+  endfunction
+
+  always_comb begin : p_issue_ctrl
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      iss_ctrl_d[p].valid = issue[p];
+      iss_ctrl_d[p].spec = cap[p].spec_left;
+      iss_ctrl_d[p].is_pair = cap[p].cap_is_pair;
+      iss_ctrl_d[p].tail_kind = cap[p].tail_kind;
+      iss_ctrl_d[p].split = cap[p].cap_split;
+      iss_ctrl_d[p].feedback = cap[p].cap_feedback;
+      iss_ctrl_d[p].head_mask = cap[p].head_mask;
+      iss_ctrl_d[p].tail_mask = cap[p].tail_mask;
+    end
+  end
+
+  always_comb begin : p_rec_start
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      rec_start[p].valid = issue[p] && cap[p].cap_wake &&
+          ((cap[p].wake_kind != WAKE_LOAD) || load_spec_en);
+      rec_start[p].tag = cap[p].dst_tag;
+      rec_start[p].spec = cap[p].spec_left;
+      if (cap[p].wake_kind == WAKE_LOAD) begin
+        // The load's own broadcast adds its slot.
+        rec_start[p].spec |= ld_spec_t'(1) << slot_q;
+      end
+      rec_start[p].mask = cap[p].head_mask;
+      rec_start[p].delay = wake_delay_of(cap[p].wake_kind);
+    end
+  end
+
+  always_comb begin : p_block_next
+    block_d = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (issue[p] && cap[p].cap_is_pair) begin
+        // The lane executes the tail in the EX cycle of a grant in the next cycle.
+        block_d[p] = 1'b1;
+        // A branch tail resolves through the branch unit's resolution path and a store
+        // tail enters the store pipeline's translation stage in the cycles that P2 and P5
+        // grants of the next cycle would use.
+        if (cap[p].tail_kind == TAIL_BRANCH) begin
+          block_d[PORT_BRU] = 1'b1;
+        end
+        if (cap[p].tail_kind == TAIL_STORE) begin
+          block_d[PORT_STORE] = 1'b1;
+        end
+      end
+    end
+    // Lane 0 waits for the CSR unit's response in the EX cycle after a CSR access.
+    if (issue[PORT_ALU0] && cap[PORT_ALU0].is_csr) begin
+      block_d[PORT_ALU0] = 1'b1;
+    end
+    div_hold_d = {div_hold_q[DIV_HOLD_CYCLES-2:0], issue[PORT_MDU] && cap[PORT_MDU].is_div};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_q <= '0;
+      div_hold_q <= '0;
+      slot_q <= '0;
+      iss_ld_slot <= '0;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        iss_ctrl[p] <= '0;
+      end
+    end else begin
+      block_q <= block_d;
+      div_hold_q <= div_hold_d;
+      slot_q <= slot_q + ld_slot_t'(1);
+      iss_ld_slot <= slot_q;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        iss_ctrl[p] <= iss_ctrl_d[p];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,127 @@
+// wh_issue_wake: fixed-latency broadcasts of the scheduler and the effective wakeup bus.
+//
+// Function: every issued grant that has a destination to broadcast starts a record
+//   (tag, speculative load set, branch mask, delay). Stage 1 of a port's delay line is the
+//   RF-stage issue register; a record moves one stage a cycle and broadcasts in the stage
+//   equal to its delay (1 for single-cycle producers, 2 for loads and CSR accesses,
+//   MUL_LATENCY - 1 for multiplies). In every cycle a record is dropped by a flush, by a
+//   kill of its branch mask or by a replay of a slot of its set; a record that moves on
+//   loses the slots resolved and the mask bits cleared in that cycle. The bus is the
+//   broadcast of each port (P0..P5) followed by div_wakeup and lsu_wakeup, each
+//   qualified by the replay of the cycle.
+// Latency: a record started in SL of cycle t broadcasts in t + delay.
+// Handshakes: none. At most one record of a port broadcasts in a cycle (P0 is not granted
+//   in the cycle after a CSR access, whose record takes 2 cycles).
+module wh_issue_wake #(
+  parameter int unsigned MUL_LATENCY = 3
+) (
+  // Clock and synchronous reset
+  input logic clk,
+  input logic rst_n,
+  // Records started by this cycle's grants
+  input wh_issue_pkg::wake_rec_t [wh_core_pkg::NUM_PORTS-1:0] rec_start,
+  // Wakeups from outside the scheduler
+  input wh_core_pkg::wakeup_t div_wakeup,
+  input wh_core_pkg::wakeup_t lsu_wakeup,
+  // Load resolution, branch, flush
+  input wh_core_pkg::ld_spec_t resolved,
+  input wh_core_pkg::ld_spec_t replayed,
+  input wh_core_pkg::br_mask_t cleared,
+  input logic kill_valid,
+  input wh_core_pkg::br_tag_t kill_tag,
+  input logic flush,
+  // Effective broadcasts of this cycle
+  output wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake
+);
+
+  import wh_core_pkg::*;
+  import wh_issue_pkg::*;
+
+  localparam int unsigned MUL_WAKE_DELAY = (MUL_LATENCY > 1) ? MUL_LATENCY - 1 : 1;
+
+  if (MUL_WAKE_DELAY > MAX_WAKE_DELAY) begin : g_check_mul
+    $fatal(1, "wh_issue_wake: MUL_LATENCY must be at most 8");
+  end
+
+  // Delay-line depth of each port: the longest delay of the records it can start.
+  function automatic int unsigned port_depth(int unsigned p);
+    if (p == 32'(PORT_ALU0)) begin
+      return CSR_WAKE_DELAY;
+    end else if (p == 32'(PORT_MDU)) begin
+      return MUL_WAKE_DELAY;
+    end else if (p == 32'(PORT_LOAD)) begin
+      return LOAD_WAKE_DELAY;
+    end
+    return 1;
+  endfunction
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    localparam int unsigned DEPTH = port_depth(p);
+
+    // Stage s of the port's delay line (stage 1 is the RF-stage issue register)
+    logic [DEPTH:1] valid_q;
+    preg_t [DEPTH:1] tag_q;
+    ld_spec_t [DEPTH:1] spec_q;
+    br_mask_t [DEPTH:1] mask_q;
+    wake_delay_t [DEPTH:1] delay_q;
+    logic [DEPTH:1] eff;
+    wakeup_t bus;
+
+    // A record is dropped by a flush, a kill of its mask or a replay of a slot of its set.
+    always_comb begin : p_effective
+      for (int unsigned s = 1; s <= DEPTH; s++) begin
+        eff[s] = valid_q[s] && !flush && !(kill_valid && mask_q[s][kill_tag]) &&
+            ((spec_q[s] & replayed) == '0);
+      end
+    end
+
+    always_comb begin : p_bus
+      bus = '0;
+      for (int unsigned s = 1; s <= DEPTH; s++) begin
+        if (eff[s] && (delay_q[s] == wake_delay_t'(s))) begin
+          bus.valid = 1'b1;
+          bus.tag = tag_q[s];
+          bus.ld_spec = spec_q[s] & ~resolved;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        valid_q <= '0;
+      end else begin
+        valid_q[1] <= rec_start[p].valid && !flush;
+        for (int unsigned s = 2; s <= DEPTH; s++) begin
+          valid_q[s] <= eff[s-1] && (delay_q[s-1] > wake_delay_t'(s - 1));
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      tag_q[1] <= rec_start[p].tag;
+      spec_q[1] <= rec_start[p].spec;
+      mask_q[1] <= rec_start[p].mask;
+      delay_q[1] <= rec_start[p].delay;
+      for (int unsigned s = 2; s <= DEPTH; s++) begin
+        tag_q[s] <= tag_q[s-1];
+        spec_q[s] <= spec_q[s-1] & ~resolved;
+        mask_q[s] <= mask_q[s-1] & ~cleared;
+        delay_q[s] <= delay_q[s-1];
+      end
+    end
+
+    assign wake[p] = bus;
+  end
+
+  // Wakeups from the divider and the LSU carry no branch mask; a replay of a slot in
+  // their set drops them.
+  always_comb begin : p_external
+    wake[WAKE_POS_DIV] = div_wakeup;
+    wake[WAKE_POS_DIV].valid = div_wakeup.valid && ((div_wakeup.ld_spec & replayed) == '0);
+    wake[WAKE_POS_DIV].ld_spec = div_wakeup.ld_spec & ~resolved;
+    wake[WAKE_POS_LSU] = lsu_wakeup;
+    wake[WAKE_POS_LSU].valid = lsu_wakeup.valid && ((lsu_wakeup.ld_spec & replayed) == '0);
+    wake[WAKE_POS_LSU].ld_spec = lsu_wakeup.ld_spec & ~resolved;
+  end
+
+endmodule
