@@ -1,0 +1,230 @@
+// wh_execute_chk: assertions for wh_execute (bound; interface signals and internal nets).
+//
+// Checks: the scheduler gives a lane no instruction while its waiting station holds a tail;
+//   lane 0's EX stage is empty in the cycle of a CSR response; lane 1's store tail and P5
+//   never send a store in one cycle; a divide reaches the divider only when it is idle; a
+//   CSR response comes exactly one cycle after each request; at most one resolution a cycle;
+//   a kill only after a mispredicting resolution, with its record; no two register-file
+//   write ports write one register in a cycle; every EX-stage bypass select is one-hot or
+//   empty; a divider result never meets a multiply in M3, and its completion follows one
+//   cycle after div_wakeup; every slot of an RF-stage instruction resolves in its RF cycle
+//   (so EX and later stages need no squash); nothing is in RF, EX or a waiting station in
+//   the cycle after a flush; pair tails are ALU or branch on lane 0 and ALU or store on
+//   lane 1; each port receives only its kinds of instruction.
+// Bind (from a bench), inside wh_execute so that internal nets are reachable:
+//   bind wh_execute wh_execute_chk u_chk (.clk(clk), .rst_n(rst_n), ... see tb_execute.sv);
+module wh_execute_chk (
+  // Clock and synchronous reset
+  input logic clk,
+  input logic rst_n,
+  // Issue ports
+  input logic [wh_core_pkg::NUM_PORTS-1:0] iss_valid,
+  input wh_core_pkg::exe_uop_t [wh_core_pkg::NUM_PORTS-1:0] iss_uop,
+  input wh_core_pkg::ld_spec_t [wh_core_pkg::NUM_PORTS-1:0] iss_spec,
+  input logic [1:0] iss_is_pair,
+  input wh_core_pkg::exe_uop_t [1:0] iss_tail,
+  // Load resolution, flush, resolutions and kill
+  input wh_core_pkg::ld_resolve_t ld_resolve,
+  input logic flush,
+  input wh_core_pkg::br_resolve_t [1:0] resolve,
+  input wh_core_pkg::br_kill_t kill,
+  input wh_core_pkg::br_resolve_t kill_resolve,
+  // CSR access
+  input logic csr_req_valid,
+  input logic csr_resp_valid,
+  // Register-file writes and EX-stage bypass selects
+  input wh_core_pkg::reg_write_t [wh_execute_pkg::NUM_WR_PORTS-1:0] wr,
+  input wh_execute_pkg::wp_sel_t [1:0][2:0] lane_ex_sel,
+  input wh_execute_pkg::wp_sel_t [1:0] bru_ex_sel,
+  input wh_execute_pkg::wp_sel_t [1:0] mdu_ex_sel,
+  input wh_execute_pkg::wp_sel_t [2:0] mem_ex_sel,
+  // Internal state
+  input logic [1:0] ws_valid,
+  input logic [1:0] lane_ex_valid,
+  input logic csr_wait,
+  input logic st_tail_valid,
+  input logic st_port_valid,
+  input logic div_start,
+  input logic div_idle,
+  input logic div_done,
+  input logic mul_m3_busy,
+  input logic mdu_cpl_valid_next,
+  input logic bru_ex_valid,
+  input logic mdu_ex_valid,
+  input logic [1:0] mem_ex_valid
+);
+
+  import wh_core_pkg::*;
+  import wh_execute_pkg::*;
+
+  localparam int unsigned P0 = 32'(PORT_ALU0);
+  localparam int unsigned P1 = 32'(PORT_ALU1);
+  localparam int unsigned P2 = 32'(PORT_BRU);
+  localparam int unsigned P3 = 32'(PORT_MDU);
+  localparam int unsigned P4 = 32'(PORT_LOAD);
+  localparam int unsigned P5 = 32'(PORT_STORE);
+
+  ld_spec_t resolved;
+  exe_kill_t kill_now;
+  assign resolved = ld_resolve.valid ? (ld_spec_t'(1) << ld_resolve.slot) : '0;
+  assign kill_now = '{kill_valid: kill.valid, kill_tag: kill.br_tag, flush: flush};
+
+  // ---------------------------------------------------------------------------
+  // Lanes and waiting stations
+  // ---------------------------------------------------------------------------
+  for (genvar l = 0; l < 2; l++) begin : g_lane
+    a_ws_port_free :
+    assert property (@(posedge clk) disable iff (!rst_n) ws_valid[l] |-> !iss_valid[l])
+    else $error("wh_execute_chk: lane %0d gets an instruction while its WS holds a tail", l);
+
+    a_pair_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) iss_is_pair[l] |-> iss_valid[l])
+    else $error("wh_execute_chk: lane %0d pair flag without an instruction", l);
+
+    a_flush_clears_lane :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flush |=> !ws_valid[l] && !lane_ex_valid[l])
+    else $error("wh_execute_chk: lane %0d holds an instruction after a flush", l);
+
+    for (genvar o = 0; o < 3; o++) begin : g_opnd
+      a_sel_onehot :
+      assert property (@(posedge clk) disable iff (!rst_n) lane_ex_valid[l] |-> $onehot0(
+          lane_ex_sel[l][o]
+      ))
+      else $error("wh_execute_chk: lane %0d operand %0d has two bypass selects", l, o);
+    end
+  end
+
+  a_lane0_tail_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_is_pair[0] |-> iss_tail[0].fu inside {FU_ALU, FU_BRU})
+  else $error("wh_execute_chk: lane 0 tail is not an ALU op or a branch");
+
+  a_lane1_tail_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_is_pair[1] |-> iss_tail[1].fu inside {FU_ALU, FU_STORE})
+  else $error("wh_execute_chk: lane 1 tail is not an ALU op or a store");
+
+  // ---------------------------------------------------------------------------
+  // Port kinds
+  // ---------------------------------------------------------------------------
+  a_p0_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid[P0] |-> iss_uop[P0].fu inside {FU_ALU, FU_CSR})
+  else $error("wh_execute_chk: P0 gets an instruction of another unit");
+
+  a_p1_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid[P1] |-> iss_uop[P1].fu == FU_ALU)
+  else $error("wh_execute_chk: P1 gets an instruction of another unit");
+
+  a_p2_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid[P2] |-> iss_uop[P2].fu == FU_BRU)
+  else $error("wh_execute_chk: P2 gets an instruction of another unit");
+
+  a_p3_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid[P3] |-> iss_uop[P3].fu inside {FU_MUL, FU_DIV})
+  else $error("wh_execute_chk: P3 gets an instruction of another unit");
+
+  a_p4_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid[P4] |-> iss_uop[P4].fu == FU_LOAD)
+  else $error("wh_execute_chk: P4 gets an instruction of another unit");
+
+  a_p5_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid[P5] |-> iss_uop[P5].fu inside {FU_STORE, FU_AMO})
+  else $error("wh_execute_chk: P5 gets an instruction of another unit");
+
+  // Every slot of an instruction in RF resolves in that cycle (a load's consumers are granted
+  // no earlier than S+3 and the load resolves in S+4), so no later stage needs a squash. An
+  // instruction removed in its RF cycle is exempt: its load may be removed with it.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_rf_set_resolves :
+    assert property (@(posedge clk) disable iff (!rst_n) iss_valid[p] && !is_killed(
+        iss_uop[p].br_mask, kill_now
+    ) |-> (iss_spec[p] & ~resolved) == '0)
+    else $error("wh_execute_chk: port %0d instruction has a slot that does not resolve in RF", p);
+  end
+
+  // ---------------------------------------------------------------------------
+  // CSR access, store issue, divider, write ports
+  // ---------------------------------------------------------------------------
+  a_csr_lane0_free :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_wait |-> !lane_ex_valid[0])
+  else $error("wh_execute_chk: lane 0 EX is busy in a CSR response cycle");
+
+  a_csr_response :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_req_valid |=> csr_resp_valid)
+  else $error("wh_execute_chk: no CSR response in the cycle after the request");
+
+  a_csr_response_only :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_resp_valid |-> csr_wait)
+  else $error("wh_execute_chk: CSR response without a request in the previous cycle");
+
+  a_one_store :
+  assert property (@(posedge clk) disable iff (!rst_n) !(st_tail_valid && st_port_valid))
+  else $error("wh_execute_chk: store tail and P5 store in the same cycle");
+
+  a_div_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) div_start |-> div_idle)
+  else $error("wh_execute_chk: divide in EX while the divider is busy");
+
+  a_div_port :
+  assert property (@(posedge clk) disable iff (!rst_n) div_done |-> !mul_m3_busy)
+  else $error("wh_execute_chk: divider result in a cycle with a multiply in M3");
+
+  a_div_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) div_done |-> mdu_cpl_valid_next)
+  else $error("wh_execute_chk: divider result not taken into the MDU write port");
+
+  for (genvar k = 0; k < NUM_WR_PORTS; k++) begin : g_wr
+    for (genvar j = k + 1; j < NUM_WR_PORTS; j++) begin : g_other
+      a_wr_unique :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(wr[k].valid && wr[j].valid && wr[k].pdst == wr[j].pdst))
+      else $error("wh_execute_chk: write ports %0d and %0d write one register", k, j);
+    end
+  end
+
+  for (genvar o = 0; o < 2; o++) begin : g_sel2
+    a_bru_sel_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) bru_ex_valid |-> $onehot0(bru_ex_sel[o]))
+    else $error("wh_execute_chk: branch unit operand %0d has two bypass selects", o);
+
+    a_mdu_sel_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) mdu_ex_valid |-> $onehot0(mdu_ex_sel[o]))
+    else $error("wh_execute_chk: MDU operand %0d has two bypass selects", o);
+  end
+
+  a_ld_sel_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_ex_valid[0] |-> $onehot0(mem_ex_sel[0]))
+  else $error("wh_execute_chk: load base has two bypass selects");
+
+  for (genvar o = 1; o < 3; o++) begin : g_sel3
+    a_st_sel_onehot :
+    assert property (@(posedge clk) disable iff (!rst_n) mem_ex_valid[1] |-> $onehot0(
+        mem_ex_sel[o]
+    ))
+    else $error("wh_execute_chk: store operand %0d has two bypass selects", o);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Resolutions and kill
+  // ---------------------------------------------------------------------------
+  a_one_resolve :
+  assert property (@(posedge clk) disable iff (!rst_n) !(resolve[0].valid && resolve[1].valid))
+  else $error("wh_execute_chk: branch unit and lane 0 resolve in the same cycle");
+
+  a_kill_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kill.valid |-> kill_resolve.valid && kill_resolve.mispredict &&
+      kill_resolve.br_tag == kill.br_tag && kill_resolve.rob_idx == kill.rob_idx)
+  else $error("wh_execute_chk: kill without a matching mispredicting record");
+
+  a_kill_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) kill.valid |-> $past(
+      (resolve[0].valid && resolve[0].mispredict) || (resolve[1].valid && resolve[1].mispredict)
+  ))
+  else $error("wh_execute_chk: kill without a mispredict in the previous cycle");
+
+endmodule

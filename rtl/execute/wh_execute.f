@@ -1,0 +1,14 @@
+// Execute unit (rtl/execute), relative to the repository root. Needs the packages, the
+// interfaces (with rtl/if/wh_prf_read_if.sv) and the common cells of rtl/wh_core.f before it.
+rtl/execute/wh_execute_pkg.sv
+rtl/execute/wh_execute_regfile.sv
+rtl/execute/wh_execute_alu.sv
+rtl/execute/wh_execute_brcheck.sv
+rtl/execute/wh_execute_lane.sv
+rtl/execute/wh_execute_bru.sv
+rtl/execute/wh_execute_mul.sv
+rtl/execute/wh_execute_div.sv
+rtl/execute/wh_execute_mdu.sv
+rtl/execute/wh_execute_mem.sv
+rtl/execute/wh_execute_kill.sv
+rtl/execute/wh_execute.sv
