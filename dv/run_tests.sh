@@ -2,9 +2,11 @@
 # Builds and runs the tests of dv/tests.list (make test). Arguments: test names to run
 # (default: every test of the list).
 #
-# dv/tests.list: one test a line, `<name> <file list> [extra verilator arguments]`; `#`
-# starts a comment; arguments are split at blanks (no quoting). The top module is
-# tb_<name> unless the extra arguments give --top-module.
+# dv/tests.list: one test a line, `<name> <file list> [extra verilator arguments]
+# [-- run-time arguments]`; `#` starts a comment; arguments are split at blanks (no
+# quoting). The words after a `--` word are passed to the simulation (plusargs such as
+# +hex=<file>), after the fixed seed and reset arguments. The top module is tb_<name>
+# unless the extra arguments give --top-module.
 # dv/known_failures.list: `<name> <reason>` a line for tests that are known to fail.
 #
 # Each test is built with verilator --binary into build/tests/<name> and run from the
@@ -84,9 +86,16 @@ done
 # run_one NAME: builds and runs one test; writes build/tests/NAME/result (PASS or FAIL and
 # the reason) and prints its line.
 run_one() {
-  local name=$1 dir=$out/$1 rc last result
-  local -a args top=(--top-module "tb_$1")
+  local name=$1 dir=$out/$1 rc last result i
+  local -a args run_args=() top=(--top-module "tb_$1")
   read -r -a args <<< "${extra[$name]}"
+  for i in "${!args[@]}"; do
+    if [ "${args[$i]}" = "--" ]; then
+      run_args=("${args[@]:$((i + 1))}")
+      args=("${args[@]:0:$i}")
+      break
+    fi
+  done
   [[ " ${args[*]} " == *" --top-module "* || " ${args[*]} " == *" --top "* ]] && top=()
   rm -rf "$dir"
   mkdir -p "$dir"
@@ -102,7 +111,8 @@ run_one() {
       last=$(grep -m 1 -E '^%Error' "$dir/build.log")
       result="FAIL build error: ${last:0:120} ($dir/build.log)"
     else
-      timeout -k 10 "$run_timeout" "$dir/sim" "${plusargs[@]}" > "$dir/run.log" 2>&1
+      timeout -k 10 "$run_timeout" "$dir/sim" "${plusargs[@]}" "${run_args[@]}" \
+        > "$dir/run.log" 2>&1
       rc=$?
       last=$(grep -v -E "$runtime_lines" "$dir/run.log" | tail -n 1)
       if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then

@@ -5,8 +5,11 @@
 # the program wrote the finisher pass value, the fail code's low byte
 # otherwise) and OUTDIR/qemu.stderr, OUTDIR/convert.log.
 # The QEMU CPU is configured as the core's ISA: RV64IMAC, Zicsr, Zifencei, the
-# counters, M/S/U and Sv39; nothing else. The log is streamed into the
-# converter, never stored (a CPU dump per instruction is about 2.5 KB).
+# counters, M/S/U and Sv39; nothing else. PMP is off (the core has no PMP
+# entries; present but unconfigured, QEMU refuses S- and U-mode accesses) and
+# -icount shift=0 makes the counter and time values of a run repeatable. The
+# log is streamed into the converter, never stored (a CPU dump per instruction
+# is about 2.5 KB).
 # Exit status 1 on a time-out, a QEMU crash or any end without the PASS/FAIL
 # line of wh_exit on the UART, or a conversion error.
 # usage: run_qemu.sh ELF OUTDIR [TIMEOUT_SECONDS]
@@ -17,7 +20,8 @@ limit=${3:-120}
 qemu=${QEMU:-qemu-system-riscv64}
 nm=${NM:-riscv64-unknown-elf-nm}
 here=$(dirname "$0")
-cpu=rv64i,m=on,a=on,c=on,zicsr=on,zifencei=on,zicntr=on,zihpm=on,s=on,u=on,sv39=on
+cpu=rv64i,m=true,a=true,c=true,zicsr=true,zifencei=true,zicntr=true,zihpm=true,s=true,u=true
+cpu=$cpu,pmp=false,sv39=true,mmu=true
 
 stop=$("$nm" "$elf" | awk '$3 == "wh_finish_store" { print "0x" $1 }')
 if [ -z "$stop" ]; then
@@ -31,7 +35,8 @@ rm -f "$out/qemu.commits" "$out/qemu.exit" "$out/qemu.uart"
   timeout "$limit" "$qemu" -nodefaults -machine virt -cpu "$cpu" -smp 1 -m 128M \
     -bios none -kernel "$elf" -display none -monitor none \
     -serial "file:$out/qemu.uart" \
-    -accel tcg,one-insn-per-tb=on -d exec,cpu,nochain,in_asm,int -D /dev/stdout \
+    -icount shift=0 -accel tcg,one-insn-per-tb=on -d exec,cpu,nochain,in_asm,int \
+    -D /dev/stdout \
     2>"$out/qemu.stderr"
   echo $? >"$out/qemu.exit"
 } | python3 "$here/qemu_log_to_commits.py" --stop "$stop" -o "$out/qemu.commits.tmp" - \

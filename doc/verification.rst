@@ -1,0 +1,462 @@
+Verification environment
+========================
+
+The top-level verification environment of ``wh_core`` is a class-based
+SystemVerilog bench in ``dv/tb``, run by Verilator: plain classes, mailboxes
+and virtual interfaces, one class or test per file, no imitation of a
+methodology library (no factory, phases or configuration database). It checks
+the core from its commit trace port alone, against the transaction-level
+reference model of ``dv/model`` (chapter Reference model) and, for the
+directed programs, against the commit log of an independent ISA simulator
+(QEMU, see the README of ``dv/tests/cases``).
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Content
+   * - ``tb_wh_core.sv``, ``tb_wh_core.f``
+     - Top module ``tb_wh_core #(CONFIG)``: clocks, the core, the interfaces,
+       the choice of test by ``+test=``.
+   * - ``wh_tb_pkg.sv``
+     - Package ``wh_tb_pkg``; includes every class below.
+   * - ``wh_tb_axi_if.sv``, ``wh_tb_trace_if.sv``, ``wh_tb_irq_if.sv``,
+       ``wh_tb_debug_if.sv``, ``wh_tb_reset_if.sv``, ``wh_tb_mtime_if.sv``
+     - The core's ports as the bench sees them, with clocking blocks (inputs
+       sampled just before the rising edge, outputs driven 1 ps after it).
+   * - ``wh_tb_axi_master_if.sv``
+     - Master side of an AXI port, for the memory agent's own check.
+   * - ``wh_tb_cfg.sv``, ``wh_tb_status.sv``, ``wh_tb_rng.sv``,
+       ``wh_tb_clock_count.sv``
+     - Settings from plusargs; the test verdict (first failure wins);
+       per-component random sequences (splitmix64, seeded from ``+seed``);
+       clock edge counters.
+   * - ``wh_tb_mem.sv``, ``wh_tb_io.sv``, ``wh_tb_err_region.sv``,
+       ``wh_tb_axi_txn.sv``, ``wh_tb_axi_slave.sv``
+     - Sparse memory with its own loader of ``objcopy -O verilog`` images;
+       the I/O devices; error regions; the AXI slave memory agent.
+   * - ``wh_tb_irq_agent.sv``, ``wh_tb_debug_agent.sv``,
+       ``wh_tb_mtime_agent.sv``
+     - Interrupt, debug and timer agents.
+   * - ``wh_tb_trace_cycle.sv``, ``wh_tb_trace_monitor.sv``
+     - One core cycle of the trace; the monitor that makes one per cycle.
+   * - ``wh_tb_scoreboard.sv``, ``wh_tb_qemu_log.sv``, ``wh_tb_coverage.sv``,
+       ``wh_tb_insn_info.sv``, ``wh_tb_watchdog.sv``
+     - Scoreboard (reference model, QEMU log, commit log); the commit-log
+       reader and comparator; covergroups and the instruction properties
+       they need; the cycle watchdog.
+   * - ``wh_tb_elf.sv``, ``wh_tb_perf.sv``
+     - ELF symbol lookup (``wh_perf``); the IPC measurements and targets.
+   * - ``wh_tb_rv_asm.sv``, ``wh_tb_rand_cfg.sv``, ``wh_tb_rand_stream.sv``
+     - RV64IMC encoders; randomized agent settings; the constrained-random
+       instruction-stream generator.
+   * - ``wh_tb_env.sv``
+     - Builds and connects the components; reset and run sequences.
+   * - ``wh_tb_test_base.sv``, ``wh_tb_test_program.sv``,
+       ``wh_tb_test_kernels.sv``, ``wh_tb_test_random.sv``,
+       ``wh_tb_test_reset.sv``
+     - The tests.
+   * - ``tb_axi_mem_check.sv``, ``tb_trace_replay.sv``,
+       ``wh_tb_axi_master.sv``, ``wh_tb_trace_replay.sv`` (and their ``.f``)
+     - Checks of the environment itself, without the core (see
+       `Checks of the environment`_).
+
+The unit test of the reference model, ``dv/unit/model/tb_model_lockstep.sv``,
+also uses the encoders of ``wh_tb_rv_asm.sv``.
+
+Bench
+-----
+
+``tb_wh_core`` instantiates ``wh_core`` with ``CONFIG`` (0 vision-host, 1
+bringup-min; the trace interface has four slots, and the two unused slots of
+bringup-min are tied to zero). ``core_clk`` runs at 400 MHz (2.5 ns) from time
+0; ``sys_clk`` at 250 MHz (4 ns) starts after a phase drawn from the
+simulator's seed that is not a multiple of 500 ps, so no edges of the two
+clocks coincide and their relation is not a fixed one. ``boot_addr`` is
+0x8000_0000, ``hart_id`` 0, ``test_en`` 0.
+
+Resets follow the Integration chapter, section Reset sequence: both are
+asserted together at an instant between clock edges, held for 10 ``sys_clk``
+cycles, and released in a random order, the second 0 to 5 ``sys_clk`` cycles
+after the first. Every run of a test starts with this sequence. The runner
+gives ``+verilator+rand+reset+2`` and a fixed ``+verilator+seed`` and the
+bench is built with ``--x-assign unique --x-initial unique``, so every flop and
+memory of the core starts from a random value; nothing in the bench relies on
+an initial value.
+
+Threads: one thread per clock domain calls each agent once per edge (the
+monitor, interrupt agent, debug agent and watchdog on ``core_clk``; the timer
+and memory agents on ``sys_clk``), the scoreboard consumes the monitor's
+mailbox, and the test runs in its own thread. Fewer threads keep Verilator's
+scheduling cost low; with no core, the bench checks about 18,000 core cycles a
+second (measured with the replay check below on one core of the build
+machine).
+
+Memory agent
+~~~~~~~~~~~~
+
+``wh_tb_axi_slave`` is an AXI4 slave on ``sys_clk`` serving the cacheable
+region from the sparse memory and the I/O region from the devices.
+
+* **Latency** is counted in core clock cycles, as the requirements state it:
+  the first R beat of a read is transferred no earlier than ``+mem_latency``
+  (default 100) core cycles after the edge of its AR handshake. The beat can
+  only be transferred on a ``sys_clk`` edge, so the figure is reached or
+  exceeded by up to two core cycles; the memory agent's own check measures 100
+  for 100. ``+mem_jitter=N`` adds 0..N cycles per transaction. A write's B
+  response follows its last W beat after ``+mem_write_latency`` (default 20).
+  Further beats of a burst follow one per ``sys_clk`` cycle.
+* **Back-pressure** on every channel: ``+bp_ar``, ``+bp_aw``, ``+bp_w`` give
+  the chance (percent) that ARREADY, AWREADY or WREADY is low in a cycle;
+  ``+gap_r`` and ``+gap_b`` the chance that an R beat or B response that could
+  be offered is not. An offered beat keeps its payload until its handshake.
+* **Completion order**: in AR order by default; with ``+mem_ooo=1`` any ready
+  transaction (random among them), with ``+mem_interleave`` the chance of
+  switching to another ID between beats of a burst.
+* **Errors**: ``+err_region<k>=<base>:<size>:<slverr|decerr>`` (k = 0..7) or
+  regions added by a test. A read that touches a region gets the error on
+  every beat; a write gets it in B and changes nothing. Every I/O address
+  outside the devices below answers DECERR. All these ranges are also
+  declared to the reference model as access-fault regions, so the model
+  expects the access faults the core must raise.
+* **Protocol checks** against the Integration chapter, section AXI4 usage
+  (each fails the test): a read or write ID reused while outstanding, a burst
+  type other than INCR, a 4-beat burst that is not a 64-byte aligned line of
+  16-byte beats in cacheable memory, a single beat not aligned to its size, a
+  length other than 1 or 4 beats, a burst crossing 4 KiB, AxLOCK or AxQOS
+  set, a W beat with no AW accepted before it, a wrong WLAST.
+* **Reset**: all transactions are dropped while ``sys_rst_n`` is low; ready
+  and valid outputs are low.
+
+Devices (``wh_tb_io``; QEMU ``virt`` addresses where QEMU has the device):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Address
+     - Device
+   * - 0x0000_0700..0x0000_07FF
+     - Debug agent: resume flag at 0x7F0 (reads 1 when the agent resumes).
+   * - 0x0000_0800..0x0000_08FF
+     - Debug ROM, memory-backed, written by the environment.
+   * - 0x0010_0000
+     - Test finisher: 32-bit write of 0x5555 passes, ``(code << 16) | 0x3333``
+       fails.
+   * - 0x0200_0000
+     - CLINT: ``msip`` (+0x0) drives ``irq_m_soft``, ``mtimecmp`` (+0x4000)
+       drives ``irq_m_timer`` while ``mtime >= mtimecmp``, ``mtime``
+       (+0xBFF8).
+   * - 0x0300_0000
+     - Interrupt acknowledge (bench only): a write clears the interrupt
+       agent's levels given as ``mip`` bits; a read returns them.
+   * - 0x1000_0000
+     - UART: transmit register at +0 (printed as ``tb: UART:`` lines), line
+       status at +5 reads 0x60.
+   * - 0x2000_0000..0x2000_0FFF
+     - Scratch registers (bench only), memory-backed, for I/O accesses of the
+       random streams.
+
+Device reads have no side effect (the core may fetch from the I/O region
+speculatively).
+
+Interrupt, debug and timer agents
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``wh_tb_irq_agent`` drives the four interrupt levels on ``core_clk``. Each
+  is the OR of the agent's schedule and, for the software and timer
+  interrupts, the CLINT. Like an interrupt source, the agent holds a level
+  until software clears it at the acknowledge device. Schedules: raise given
+  levels at given cycles, or raise each enabled line again a random 1..N
+  cycles after it was acknowledged.
+* ``wh_tb_debug_agent`` sends halt requests as the Integration chapter,
+  section Debug, states: raise ``debug_req``, wait for ``debug_halted``,
+  release it, set the resume flag a few cycles later; the ROM at
+  ``DM_HALT_ADDR`` saves s0 in ``dscratch0``, polls the flag, restores s0 and
+  executes ``dret``; an exception in debug mode (``DM_EXCEPTION_ADDR``) goes
+  back to polling. The ROM is written into the memory agent and into the
+  reference model. A halt request not honoured, or a resume not made, within
+  20,000 core cycles fails the test.
+* ``wh_tb_mtime_agent`` counts ``sys_clk`` cycles from time 0 on ``mtime``
+  (not reset with the core); the CLINT reads the same value.
+
+Trace monitor, scoreboard, watchdog
+-----------------------------------
+
+``wh_tb_trace_monitor`` samples the trace port every core cycle and puts one
+``wh_tb_trace_cycle`` into the scoreboard's mailbox: the retired slots as
+``wh_commit_rec`` records in program order, the trap as a ``wh_trap_rec``, the
+interrupt levels at the core's pins and the bench's ``mtime``. It checks the
+port's rules of the Integration chapter, section Commit trace port:
+``trace_retire_count`` at most the slot count, ``trace_valid`` set for exactly
+slots 0 to count-1, and no record from the second edge after the core reset
+is asserted until it is released.
+
+``wh_tb_scoreboard`` gives the model ``set_irq`` once per core cycle (the
+model keeps the last 8 calls as the synchronizers' slack) and ``set_time``,
+then ``step_check`` for each slot and ``take_trap`` for the trap record, and
+fails on the first mismatch of pc, instruction, privilege, destination flag
+and register, write data, trap cause, tval, epc or entered privilege, with the
+core's and the model's records in the message. With ``+qemu_log=<file>`` it
+compares the same stream record by record with the log, with the rules of
+``compare_commits.py``: record kind, privilege, pc, instruction, destination
+and data, trap cause, epc and tval; fields written as ``?`` and the data of
+counter-CSR reads (CSR 0xB00..0xB1F, 0xC00..0xC1F) are not compared; the
+format has no entered privilege, which the model checks. ``+commit_log=<file>``
+writes the core's log in the same format. The run ends when the model has
+executed the finisher store: the program's pass value passes; a fail code
+fails with the code; the finisher device must hold the pass value (the store
+is uncached and retires after its response); and the QEMU log must end there
+too.
+
+``wh_tb_watchdog`` fails the test when no instruction retires and no trap is
+taken for ``+stall_cycles`` (default 20,000) core cycles, or a run exceeds
+``+max_cycles`` (default 20,000,000).
+
+Coverage
+--------
+
+``wh_tb_coverage`` samples covergroups from the trace alone:
+
+* ``cg_pair``: candidate pairs of the macro-op scheme in the retired stream:
+  a tail (single-cycle ALU instruction, store through its address base,
+  conditional branch) whose nearest older producer within the 8-instruction
+  scope is a head (single-cycle ALU instruction with a destination) not
+  already taken by an earlier tail; by tail kind, distance 1..7, the refusal
+  condition between them (serializing instruction, a store and a later load,
+  more than one taken control transfer, an indirect jump, the cycle
+  heuristic), and whether head and tail retired in different trace cycles.
+* ``cg_trap``: exception causes, interrupt codes, debug-entry causes, the
+  entered privilege.
+* ``cg_irq_pair``: an interrupt taken after a candidate head whose tail is
+  still to come (read from the model's memory at the interrupt's epc onward,
+  straight-line code, machine mode only): the interrupt between head and
+  tail, by kind and distance.
+* ``cg_retire``: instructions retired per cycle.
+
+Not covered, because the trace does not show it: whether the core formed a
+pair (each instruction of a pair is its own slot, and consecutive retirement
+of head and tail looks the same as two single instructions), refusals by
+last-arriving-operand feedback or by MOP pointer state, replays, MSHR and
+TLB events. Those need the core's performance counters or bound checkers.
+Verilator's ``get_coverage()`` returns 0, so the class also counts its own
+hits; every test prints them (``tb: coverage:`` lines). The coverage data
+file is written only by a build with ``--coverage-user``, which
+``make test`` does not use.
+
+Random instruction streams
+--------------------------
+
+``wh_tb_rand_cfg`` (agent settings) and ``wh_tb_rand_stream`` (instruction
+mix) are randomized once each per test, after the test seeds the thread from
+``+seed``; ``post_randomize`` fills the stream with ``$urandom``, since
+Verilator's ``randomize()`` is slow and mishandles array sizes.
+``write_image`` writes the program directly into the memory agent and the
+environment copies the image into the model. Layout:
+
+* 0x8000_0000 jumps to the prologue at 0x8000_0100; the trap handler at
+  0x8000_0040 resumes after a faulting instruction (``mepc`` plus 2 or 4 from
+  its first parcel) and acknowledges interrupts at the acknowledge device
+  (and clears ``mwhbuserr`` for interrupt 16); it uses x30 and x31 only.
+* The prologue sets the base registers (x8 and x2 into an 8 KiB data region
+  at 0x8010_0000, x26 into the scratch registers, x27 into a 4 KiB error area
+  at 0x8020_0000, x29 to the acknowledge device), loads the other registers
+  from the data region, sets ``mtvec`` and, for interrupts, ``mie`` and
+  ``mstatus.MIE``.
+* The stream: OP, OP-IMM and their word forms, LUI, AUIPC, multiply and
+  divide (division by zero included), loads and stores of every size to the
+  data region, address generation pairs (an ``addi`` base then a store or load
+  through it, 0 to 2 instructions between), forward branches, JAL and
+  AUIPC+JALR, RVC forms (no stack-pointer updates), CSR accesses to
+  ``mscratch``, ``mcycle``, ``minstret``, ``mhartid``, ``fence``, ``fence.i``,
+  uncached loads and stores to the scratch registers. A source is the last
+  destination with a randomized chance (dependent chains). Every branch and
+  jump goes forward, so the stream ends.
+* The epilogue loads every doubleword of the data region (store data is
+  checked through the trace), executes ``fence.i`` (which cleans the D-cache)
+  and writes the finisher. After the run the data region in the memory agent
+  must equal the model's memory.
+* No instruction traps unless asked: ``+rand_traps`` adds ``ecall``,
+  ``ebreak``, ``c.ebreak``, the all-zero parcel, a reserved opcode and
+  misaligned loads; ``+rand_stress`` adds error lines in the error area
+  (SLVERR or DECERR; loads only, since an error on the refill of a committed
+  store is imprecise and reported through ``mwhbuserr``) and an error range in
+  the scratch registers (uncached loads and stores take precise access
+  faults), plus randomized back-pressure, jitter, out-of-order completion and
+  interleaving; ``+rand_irq`` interrupts on all four inputs; ``+rand_debug``
+  2 to 6 halt requests.
+
+``+dump_hex=<file>`` writes the generated image, which the model's standalone
+harness also runs.
+
+Tests
+-----
+
+``+test=`` selects the test class:
+
+* ``program`` (``wh_tb_test_program``): one directed program, ``+program=<name>``
+  (image, ELF and QEMU log from ``build/programs/<name>/``; ``+no_qemu=1`` for
+  a program without a QEMU log) or ``+hex``, ``+elf``, ``+qemu_log``.
+* ``kernels`` (``wh_tb_test_kernels``): the programs of ``+program_list`` one
+  after the other, each from reset, each checked by the model and its QEMU
+  log, with the geometric mean of their IPC.
+* ``random`` (``wh_tb_test_random``): a generated stream.
+* ``reset`` (``wh_tb_test_reset``): a generated stream that runs until it has
+  retired a randomized 50..1500 instructions while AXI transactions are
+  outstanding; both resets are then asserted; the memory image is restored and
+  the stream runs again from reset to its end with every check.
+
+Each test prints one final line, ``TEST PASSED`` or ``TEST FAILED: <reason>``,
+and ends with ``$finish`` or ``$fatal``.
+
+Registered in ``dv/tests.list``, for each configuration ``<cfg>``
+(``vision_host``, ``bringup_min``): ``top_<cfg>_<program>`` for every directed
+program of ``dv/tests/cases`` (``add_chain_nogroup`` without a QEMU log, since
+QEMU has no ``mwhctl``); ``top_<cfg>_random_s1`` and ``_random_s2`` (seeds 1
+and 2); ``top_<cfg>_random_axi_errors`` (seed 3, back-pressure, errors,
+traps); ``top_<cfg>_random_reset`` (seed 4, reset under traffic);
+``top_<cfg>_random_irq_debug`` (seed 5, interrupts, halt requests, traps); and
+``top_vision_host_kernels_ipc``. The runner passes the words after ``--`` of a
+line to the simulation. ``make test`` builds the programs and their QEMU logs
+(``programs-qemu-check``) before the tests; a missing image or log fails the
+test.
+
+Until the core retires instructions every top-level test fails by the
+watchdog, which is correct; each is in ``dv/known_failures.list`` with that
+reason. ``top_<cfg>_misaligned`` will also differ from its QEMU log at record
+839 on a core that follows the specification: QEMU performs the misaligned
+loads and stores that the core and the model trap on (README of
+``dv/tests/cases``); the entry says so.
+
+Measurements
+------------
+
+The directed programs ``add_chain``, ``add_chain_nogroup`` and the four
+kernels store raw ``mcycle`` and ``minstret`` values before and after their
+measured region into ``wh_perf`` (``crt0.S``). The stores carry the core's own
+counter reads (the model takes ``mcycle`` from the core and checks
+``minstret``), so ``wh_tb_perf`` reads the four values from the model's memory
+at the ``wh_perf`` symbol of the ELF and prints, per program, the region's
+instructions, cycles and IPC:
+
+* add chain: the instructions that write the chain register
+  (``+perf_chain_rd=12``, a2) between the two ``mcycle`` reads, per cycle,
+  against the target of at least 0.9 with grouping on; with grouping off
+  (``add_chain_nogroup``) against the 0.5 that the two-stage wakeup/select
+  loop allows at most;
+* the kernels: each kernel's IPC, and in ``top_vision_host_kernels_ipc`` their
+  geometric mean against the target of at least 1.5.
+
+Targets are the requirements' figures at vision-host with a 100-cycle memory;
+in another configuration or with another latency the figure is printed with
+"target not compared". A target not met is printed as ``NOT MET (known
+issue, not a test failure)`` and does not fail the test. No figure has been
+measured yet: the core does not retire instructions.
+
+Checks of the environment
+-------------------------
+
+Registered tests that run without the core:
+
+* ``axi_mem_check`` (``tb_axi_mem_check``): the memory agent against a
+  scripted master: first-beat latency 100 cycles for 100; eight reads on IDs
+  0..7 complete out of AR order with interleaved beats and correct data;
+  stalls and withheld responses on every channel with correct data; line and
+  strobed single-beat writes read back; SLVERR on every beat and in B for an
+  error region, a failed write changes nothing, DECERR for unmapped I/O; the
+  finisher, UART, CLINT and scratch registers; a reused read ID and a 2-beat
+  burst are reported; reads outstanding at a system reset are dropped and a
+  read after it works.
+* ``sb_replay_model``: a producer reference model runs the ``traps`` program
+  alone (the standalone harness's loop) and a replay driver puts its records
+  on the trace interface, 0 to 4 slots a cycle at random; monitor, scoreboard,
+  a second model and the QEMU-log comparison accept all 710 records, and the
+  commit log written equals the standalone harness's log.
+* ``sb_replay_qemu``: the QEMU log of ``rvc`` replayed as the trace (2 slots)
+  against the model: the model and QEMU agree through the scoreboard path.
+* ``sb_replay_random``: a generated random stream (seed 5, traps, error
+  loads, interrupts) replayed from a producer model that takes the interrupt
+  agent's levels; the stream's handler acknowledges them; all records are
+  accepted, and the interrupt-between-head-and-tail cover point is hit.
+* ``sb_replay_corrupt``: the ``traps`` stream replayed eight times, each with
+  one planted corruption (write data, pc, instruction, a dropped record, trap
+  cause, destination flag, trap epc, a record sent twice); each is reported at
+  or after its record with the field named. Then the QEMU comparator alone
+  reports a differing pc, instruction, destination, data, privilege and record
+  kind, skips the data of a counter read and reports that of another CSR.
+* ``model_lockstep`` (``dv/unit/model``): the reference model checked by
+  itself in lockstep: clean runs (plain, a halt request with debug-ROM code
+  and ``dret``, an ``ebreak`` in debug mode, a speculative A bit) are
+  accepted; nine planted corruptions are reported.
+
+How to run
+----------
+
+From the repository root::
+
+    make programs-qemu-check              # images, ELFs, QEMU logs
+    make test TESTS="top_vision_host_rv64i_alu axi_mem_check"
+
+or by hand (build directory of your choice)::
+
+    verilator --binary --timing --assert -Wall -Wno-fatal --x-assign unique \
+      --x-initial unique --top-module tb_wh_core -GCONFIG=0 -Mdir build/tb/vh \
+      -o sim -f dv/tb/tb_wh_core.f
+    build/tb/vh/sim +verilator+seed+1 +verilator+rand+reset+2 +test=program \
+      +program=rv64i_alu +commit_log=build/tb/rv64i_alu.commits
+
+Every plusarg is listed in the header of ``wh_tb_cfg.sv``. The output has the
+settings, ``tb: UART:`` lines from the program, ``tb: PERF`` lines, the
+memory agent's statistics, the coverage counts, and the final line.
+
+What is checked and what is not
+-------------------------------
+
+Checked: every retired instruction and every trap against the model (pc,
+instruction, privilege, destination, write data; cause, tval, epc, entered
+privilege); the directed programs record by record against QEMU; the trace
+port's count/valid rules and its idle state in reset; the AXI rules listed
+under `Memory agent`_; the finisher value on the bus; for random streams the
+data region in memory after the run; halt requests honoured and resumed.
+
+Not checked, or only indirectly:
+
+* Store data and addresses are not on the trace; a wrong store is seen when a
+  load reads it back (the random streams load every doubleword of their data
+  region at the end and compare memory after ``fence.i``; the directed
+  programs check their own results).
+* The write-back data of evicted lines is not compared when it is written;
+  only the final memory of the random streams is.
+* Cycle-level timing (load-to-use, mispredict restart, streaming bandwidth)
+  is not measured by these tests; only the IPC figures above are.
+* Interrupt priority among simultaneously pending interrupts is not checked
+  (the model accepts any pending and enabled one, as its chapter states).
+* Debug single-step and ``ebreak`` entry by ``dcsr`` are not exercised by the
+  registered tests; halt requests are.
+* Sv39, S- and U-mode are exercised only where a directed program uses them
+  (none of the current ones does); the random streams run in M-mode.
+* Verilator ``--lint-only -Wall`` on the bench reports, besides warnings of
+  the core and the model, about 340 UNUSEDSIGNAL and UNDRIVEN warnings on class
+  members that are read or written only through a handle from another class,
+  and UNDRIVEN on interface signals that classes drive; Verilator 5.052 counts
+  only accesses inside the class's own methods (a three-class example shows
+  it). They are not waived.
+
+What was run
+------------
+
+At the time of writing, with Verilator 5.052, QEMU 10.0 and the core's top
+level with no unit integrated: ``axi_mem_check``, ``sb_replay_model``,
+``sb_replay_qemu``, ``sb_replay_random``, ``sb_replay_corrupt`` and
+``model_lockstep`` pass; every top-level test builds and fails by the
+watchdog (no instruction retires), as listed in ``dv/known_failures.list``.
+Outside the registered tests, the replay driver with a producer model was run
+on every directed program against its QEMU log (all match except
+``misaligned``, as described above), the model harness's own logs and the
+QEMU logs were replayed through the scoreboard and accepted, and the random
+streams of seeds 1 to 5 were dumped and run on the model's standalone harness
+(each reaches the finisher; seeds 1, 2 and 4 take no trap).

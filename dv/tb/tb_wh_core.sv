@@ -1,0 +1,202 @@
+// tb_wh_core: top-level bench of wh_core. CONFIG selects the configuration (0
+// vision-host, 1 bringup-min). Clocks: core_clk 400 MHz (2.5 ns), sys_clk 250 MHz
+// (4 ns) with an unrelated phase (an offset drawn from the seed that is not a multiple
+// of 500 ps, so no edges of the two clocks coincide). boot_addr 0x8000_0000, hart_id 0,
+// test_en 0. The test class is chosen by +test= (see wh_tb_cfg for every plusarg); the
+// test prints one final line, TEST PASSED or TEST FAILED: <reason>, and ends with
+// $finish or $fatal.
+module tb_wh_core #(
+  parameter int unsigned CONFIG = wh_cfg_pkg::CFG_VISION_HOST
+);
+  import wh_tb_pkg::*;
+
+  localparam wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::cfg_select(CONFIG);
+  localparam int unsigned W = CFG.decode_width;
+  localparam int unsigned CORE_HALF_PS = 1250;
+  localparam int unsigned SYS_HALF_PS = 2000;
+
+  logic core_clk;
+  logic sys_clk;
+
+  wh_tb_reset_if u_reset_if (
+      .core_clk(core_clk),
+      .sys_clk (sys_clk)
+  );
+  wh_tb_axi_if u_axi_if (.clk(sys_clk));
+  wh_tb_trace_if u_trace_if (.clk(core_clk));
+  wh_tb_irq_if u_irq_if (.clk(core_clk));
+  wh_tb_debug_if u_debug_if (.clk(core_clk));
+  wh_tb_mtime_if u_mtime_if (.clk(sys_clk));
+
+  // Trace outputs of the core, widened to the interface's four slots below.
+  logic [W-1:0]       trace_valid;
+  logic [2:0]         trace_retire_count;
+  logic [W-1:0][63:0] trace_pc;
+  logic [W-1:0][31:0] trace_insn;
+  logic [W-1:0]       trace_rd_valid;
+  logic [W-1:0][4:0]  trace_rd;
+  logic [W-1:0][63:0] trace_rd_data;
+
+  // ---------------------------------------------------------------------------
+  // Clocks
+  // ---------------------------------------------------------------------------
+  initial begin
+    core_clk = 1'b0;
+    forever #(CORE_HALF_PS * 1ps) core_clk = ~core_clk;
+  end
+
+  initial begin : sys_clock
+    int unsigned phase_ps;
+    sys_clk = 1'b0;
+    phase_ps = 100 + 500 * $urandom_range(6, 0) + $urandom_range(498, 1);
+    #(phase_ps * 1ps);
+    forever #(SYS_HALF_PS * 1ps) sys_clk = ~sys_clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Core under test
+  // ---------------------------------------------------------------------------
+  assign u_axi_if.rst_n = u_reset_if.sys_rst_n;
+  assign u_trace_if.rst_n = u_reset_if.core_rst_n;
+
+  wh_core #(
+      .CONFIG(CONFIG)
+  ) u_dut (
+      .core_clk            (core_clk),
+      .core_rst_n          (u_reset_if.core_rst_n),
+      .sys_clk             (sys_clk),
+      .sys_rst_n           (u_reset_if.sys_rst_n),
+      .m_axi_awid          (u_axi_if.awid),
+      .m_axi_awaddr        (u_axi_if.awaddr),
+      .m_axi_awlen         (u_axi_if.awlen),
+      .m_axi_awsize        (u_axi_if.awsize),
+      .m_axi_awburst       (u_axi_if.awburst),
+      .m_axi_awlock        (u_axi_if.awlock),
+      .m_axi_awcache       (u_axi_if.awcache),
+      .m_axi_awprot        (u_axi_if.awprot),
+      .m_axi_awqos         (u_axi_if.awqos),
+      .m_axi_awvalid       (u_axi_if.awvalid),
+      .m_axi_awready       (u_axi_if.awready),
+      .m_axi_wdata         (u_axi_if.wdata),
+      .m_axi_wstrb         (u_axi_if.wstrb),
+      .m_axi_wlast         (u_axi_if.wlast),
+      .m_axi_wvalid        (u_axi_if.wvalid),
+      .m_axi_wready        (u_axi_if.wready),
+      .m_axi_bid           (u_axi_if.bid),
+      .m_axi_bresp         (u_axi_if.bresp),
+      .m_axi_bvalid        (u_axi_if.bvalid),
+      .m_axi_bready        (u_axi_if.bready),
+      .m_axi_arid          (u_axi_if.arid),
+      .m_axi_araddr        (u_axi_if.araddr),
+      .m_axi_arlen         (u_axi_if.arlen),
+      .m_axi_arsize        (u_axi_if.arsize),
+      .m_axi_arburst       (u_axi_if.arburst),
+      .m_axi_arlock        (u_axi_if.arlock),
+      .m_axi_arcache       (u_axi_if.arcache),
+      .m_axi_arprot        (u_axi_if.arprot),
+      .m_axi_arqos         (u_axi_if.arqos),
+      .m_axi_arvalid       (u_axi_if.arvalid),
+      .m_axi_arready       (u_axi_if.arready),
+      .m_axi_rid           (u_axi_if.rid),
+      .m_axi_rdata         (u_axi_if.rdata),
+      .m_axi_rresp         (u_axi_if.rresp),
+      .m_axi_rlast         (u_axi_if.rlast),
+      .m_axi_rvalid        (u_axi_if.rvalid),
+      .m_axi_rready        (u_axi_if.rready),
+      .irq_m_ext           (u_irq_if.irq_m_ext),
+      .irq_s_ext           (u_irq_if.irq_s_ext),
+      .irq_m_timer         (u_irq_if.irq_m_timer),
+      .irq_m_soft          (u_irq_if.irq_m_soft),
+      .mtime               (u_mtime_if.mtime),
+      .boot_addr           (wh_tb_env::BOOT_ADDR),
+      .hart_id             (64'd0),
+      .debug_req           (u_debug_if.debug_req),
+      .debug_mode          (u_debug_if.debug_mode),
+      .debug_halted        (u_debug_if.debug_halted),
+      .trace_valid         (trace_valid),
+      .trace_retire_count  (trace_retire_count),
+      .trace_pc            (trace_pc),
+      .trace_insn          (trace_insn),
+      .trace_rd_valid      (trace_rd_valid),
+      .trace_rd            (trace_rd),
+      .trace_rd_data       (trace_rd_data),
+      .trace_priv          (u_trace_if.priv),
+      .trace_trap_valid    (u_trace_if.trap_valid),
+      .trace_trap_interrupt(u_trace_if.trap_interrupt),
+      .trace_trap_debug    (u_trace_if.trap_debug),
+      .trace_trap_cause    (u_trace_if.trap_cause),
+      .trace_trap_tval     (u_trace_if.trap_tval),
+      .trace_trap_epc      (u_trace_if.trap_epc),
+      .trace_trap_priv     (u_trace_if.trap_priv),
+      .test_en             (1'b0)
+  );
+
+  assign u_trace_if.retire_count = trace_retire_count;
+  for (genvar s = 0; s < 4; s++) begin : g_slot
+    if (s < W) begin : g_used
+      assign u_trace_if.valid[s] = trace_valid[s];
+      assign u_trace_if.pc[s] = trace_pc[s];
+      assign u_trace_if.insn[s] = trace_insn[s];
+      assign u_trace_if.rd_valid[s] = trace_rd_valid[s];
+      assign u_trace_if.rd[s] = trace_rd[s];
+      assign u_trace_if.rd_data[s] = trace_rd_data[s];
+    end else begin : g_unused
+      assign u_trace_if.valid[s] = 1'b0;
+      assign u_trace_if.pc[s] = '0;
+      assign u_trace_if.insn[s] = '0;
+      assign u_trace_if.rd_valid[s] = 1'b0;
+      assign u_trace_if.rd[s] = '0;
+      assign u_trace_if.rd_data[s] = '0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+  initial begin : test
+    wh_tb_cfg       cfg;
+    wh_tb_env       env;
+    wh_tb_test_base t;
+    cfg = new(CONFIG, W);
+    cfg.parse();
+    cfg.print();
+    env = new(u_axi_if, u_trace_if, u_irq_if, u_debug_if, u_reset_if, u_mtime_if, cfg);
+    env.start();
+    case (cfg.test_name)
+      "program": begin
+        wh_tb_test_program tp;
+        tp = new(env);
+        t = tp;
+      end
+      "kernels": begin
+        wh_tb_test_kernels tk;
+        tk = new(env);
+        t = tk;
+      end
+      "random": begin
+        wh_tb_test_random tr;
+        tr = new(env);
+        t = tr;
+      end
+      "reset": begin
+        wh_tb_test_reset tz;
+        tz = new(env);
+        t = tz;
+      end
+      default: begin
+        t = null;
+        cfg.errors.push_back(
+            $sformatf("+test=%s names no test (program, kernels, random, reset)", cfg.test_name));
+      end
+    endcase
+    if (cfg.errors.size() > 0) env.status.fail(cfg.errors[0]);
+    else t.run();
+    env.report();
+    if (env.status.failed) begin
+      $display("TEST FAILED: %s", env.status.msg);
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule

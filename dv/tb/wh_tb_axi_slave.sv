@@ -1,0 +1,400 @@
+// wh_tb_axi_slave: AXI4 slave memory agent on the system clock. Serves the core's
+// reads and writes from the sparse memory (cacheable region) and the I/O devices.
+// - Latency: the first R beat of a read is offered no earlier than mem_latency core
+//   cycles after its AR handshake (counted from the AR edge to the edge that
+//   transfers the beat; the system-clock grid adds up to one core cycle), plus a
+//   random 0..mem_jitter; a B response mem_write_latency core cycles after the last W
+//   beat. Beats of a burst follow at one a system cycle unless throttled.
+// - Back-pressure on every channel: ARREADY, AWREADY and WREADY low, and R and B
+//   offers withheld, with the configured chances per cycle; a valid once offered is
+//   held with a stable payload until its handshake.
+// - Completion order: AR order, or (mem_ooo) any ready transaction, with interleaving
+//   of read beats of different IDs (mem_interleave).
+// - Errors: a transaction that touches an error region gets its SLVERR/DECERR on
+//   every beat (reads) or its B response (writes); a failed write changes nothing.
+//   Unmapped I/O addresses answer DECERR.
+// - Protocol checks against the integration chapter's AXI usage (fail the test): read
+//   or write ID reused while outstanding, burst not INCR, a line transfer that is not
+//   4 beats of 16 bytes aligned to 64 bytes in cacheable memory, a single beat not
+//   aligned to its size, a burst crossing 4 KiB, a W beat without its AW, a wrong
+//   WLAST.
+class wh_tb_axi_slave;
+  virtual wh_tb_axi_if vif;
+  wh_tb_cfg            cfg;
+  wh_tb_mem            mem;
+  wh_tb_io             io;
+  wh_tb_status         status;
+  wh_tb_clock_count    clk;
+  wh_tb_rng            rng;
+  wh_tb_err_region     regions[$];
+
+  protected wh_tb_axi_txn reads[$];    // outstanding reads, AR order
+  protected wh_tb_axi_txn aw_wait[$];  // writes waiting for data, AW order
+  protected wh_tb_axi_txn writes[$];   // writes waiting for their response
+  protected wh_tb_axi_txn r_cur;       // read whose beat is offered
+  protected wh_tb_axi_txn b_cur;       // write whose response is offered
+  protected bit [127:0] r_data_q;      // payload of the offered beat, held until taken
+  protected bit arready_q;
+  protected bit awready_q;
+  protected bit wready_q;
+  protected longint unsigned seq;
+
+  // Statistics
+  longint unsigned n_reads;
+  longint unsigned n_writes;
+  longint unsigned n_read_beats;
+  longint unsigned n_write_beats;
+  longint unsigned n_err_reads;
+  longint unsigned n_err_writes;
+  longint unsigned n_out_of_order;
+  longint unsigned n_interleaved;
+  longint unsigned n_ar_stall;   // cycles with ARVALID high and ARREADY low
+  longint unsigned n_aw_stall;
+  longint unsigned n_w_stall;
+  longint unsigned n_r_withheld;  // cycles with a ready beat not offered
+  longint unsigned n_b_withheld;
+  longint unsigned lat_min;
+  longint unsigned lat_max;
+  int unsigned     max_outstanding_reads;
+  int unsigned     max_outstanding_writes;
+
+  function new(virtual wh_tb_axi_if vif_arg, wh_tb_cfg cfg_arg, wh_tb_mem mem_arg, wh_tb_io io_arg,
+               wh_tb_status status_arg, wh_tb_clock_count clk_arg);
+    vif = vif_arg;
+    cfg = cfg_arg;
+    mem = mem_arg;
+    io = io_arg;
+    status = status_arg;
+    clk = clk_arg;
+    rng = new(64'(cfg.seed), 64'hA71);
+    clear_stats();
+    drop_all();
+  endfunction
+
+  function void clear_stats();
+    n_reads = 0;
+    n_writes = 0;
+    n_read_beats = 0;
+    n_write_beats = 0;
+    n_err_reads = 0;
+    n_err_writes = 0;
+    n_out_of_order = 0;
+    n_interleaved = 0;
+    n_ar_stall = 0;
+    n_aw_stall = 0;
+    n_w_stall = 0;
+    n_r_withheld = 0;
+    n_b_withheld = 0;
+    lat_min = '1;
+    lat_max = 0;
+    max_outstanding_reads = 0;
+    max_outstanding_writes = 0;
+  endfunction
+
+  function void add_region(wh_tb_err_region r);
+    regions.push_back(r);
+  endfunction
+
+  function int unsigned outstanding();
+    return reads.size() + aw_wait.size() + writes.size();
+  endfunction
+
+  // Transactions are lost when the system reset is asserted.
+  protected function void drop_all();
+    reads.delete();
+    aw_wait.delete();
+    writes.delete();
+    r_cur = null;
+    b_cur = null;
+    arready_q = 1'b0;
+    awready_q = 1'b0;
+    wready_q = 1'b0;
+  endfunction
+
+  protected function void protocol_error(string m);
+    status.fail({"AXI protocol: ", m});
+  endfunction
+
+  // One system clock edge (called right after it): handshakes of the edge, then the
+  // outputs for the next one.
+  function void tick();
+    if (!vif.cb.rst_n) begin
+      drop_all();
+      drive();
+      return;
+    end
+    count_stalls();
+    if (r_cur != null && vif.cb.rready) read_beat_done();
+    if (b_cur != null && vif.cb.bready) write_resp_done();
+    if (arready_q && vif.cb.arvalid) accept_ar();
+    if (awready_q && vif.cb.awvalid) accept_aw();
+    if (wready_q && vif.cb.wvalid) accept_w();
+    choose();
+    drive();
+  endfunction
+
+  protected function void count_stalls();
+    if (vif.cb.arvalid && !arready_q) n_ar_stall++;
+    if (vif.cb.awvalid && !awready_q) n_aw_stall++;
+    if (vif.cb.wvalid && !wready_q) n_w_stall++;
+  endfunction
+
+  // Response code of a transaction: an error region it touches, DECERR for unmapped
+  // I/O, else OKAY.
+  protected function bit [1:0] resp_of(wh_tb_axi_txn t);
+    foreach (regions[i]) begin
+      if (regions[i].overlaps(64'(t.addr), t.bytes())) return regions[i].resp;
+    end
+    if (wh_tb_io::is_io(64'(t.addr)) && !wh_tb_io::mapped(64'(t.addr), t.bytes())) begin
+      return wh_tb_err_region::RESP_DECERR;
+    end
+    return 2'b00;
+  endfunction
+
+  protected function void check_addr_channel(wh_tb_axi_txn t);
+    bit        io_access;
+    bit [39:0] end_addr;
+    io_access = wh_tb_io::is_io(64'(t.addr));
+    if (t.burst != 2'b01)
+      protocol_error($sformatf("burst type %0d, not INCR: %s", t.burst, t.to_string()));
+    if (t.len == 8'd3) begin
+      if (t.size != 3'd4 || t.addr[5:0] != 6'd0 || io_access) begin
+        protocol_error({"a 4-beat burst that is not a cacheable 64-byte line: ", t.to_string()});
+      end
+    end else if (t.len == 8'd0) begin
+      if (t.size > 3'd4 || (t.addr & ((40'd1 << t.size) - 40'd1)) != 40'd0) begin
+        protocol_error({"a single beat not aligned to its size: ", t.to_string()});
+      end
+    end else begin
+      protocol_error({"burst length is neither 1 nor 4 beats: ", t.to_string()});
+    end
+    end_addr = t.addr + 40'(t.bytes()) - 40'd1;
+    if (((end_addr ^ t.addr) >> 12) != 40'd0)
+      protocol_error({"burst crosses 4 KiB: ", t.to_string()});
+  endfunction
+
+  protected function void accept_ar();
+    wh_tb_axi_txn t;
+    t = new(1'b0);
+    t.id = vif.cb.arid;
+    t.addr = vif.cb.araddr;
+    t.len = vif.cb.arlen;
+    t.size = vif.cb.arsize;
+    t.burst = vif.cb.arburst;
+    t.cache = vif.cb.arcache;
+    t.prot = vif.cb.arprot;
+    t.addr_cycle = clk.core;
+    t.ready_cycle = clk.core + 64'(cfg.mem_latency) + rng.range(0, 64'(cfg.mem_jitter));
+    t.seq = seq++;
+    foreach (reads[i]) begin
+      if (reads[i].id == t.id)
+        protocol_error($sformatf("read ID %0d reused while outstanding: %s", t.id, t.to_string()));
+    end
+    if (vif.cb.arlock || vif.cb.arqos != 4'd0)
+      protocol_error({"ARLOCK or ARQOS set: ", t.to_string()});
+    check_addr_channel(t);
+    t.resp = resp_of(t);
+    if (t.resp != 2'b00) n_err_reads++;
+    n_reads++;
+    reads.push_back(t);
+    if (reads.size() > max_outstanding_reads) max_outstanding_reads = reads.size();
+  endfunction
+
+  protected function void accept_aw();
+    wh_tb_axi_txn t;
+    t = new(1'b1);
+    t.id = vif.cb.awid;
+    t.addr = vif.cb.awaddr;
+    t.len = vif.cb.awlen;
+    t.size = vif.cb.awsize;
+    t.burst = vif.cb.awburst;
+    t.cache = vif.cb.awcache;
+    t.prot = vif.cb.awprot;
+    t.addr_cycle = clk.core;
+    t.seq = seq++;
+    foreach (aw_wait[i]) begin
+      if (aw_wait[i].id == t.id)
+        protocol_error($sformatf("write ID %0d reused: %s", t.id, t.to_string()));
+    end
+    foreach (writes[i]) begin
+      if (writes[i].id == t.id)
+        protocol_error($sformatf("write ID %0d reused: %s", t.id, t.to_string()));
+    end
+    if (vif.cb.awlock || vif.cb.awqos != 4'd0)
+      protocol_error({"AWLOCK or AWQOS set: ", t.to_string()});
+    check_addr_channel(t);
+    t.resp = resp_of(t);
+    if (t.resp != 2'b00) n_err_writes++;
+    n_writes++;
+    aw_wait.push_back(t);
+  endfunction
+
+  protected function void accept_w();
+    wh_tb_axi_txn t;
+    if (aw_wait.size() == 0) begin
+      protocol_error("W beat with no write address accepted before it");
+      return;
+    end
+    t = aw_wait[0];
+    t.wdata.push_back(vif.cb.wdata);
+    t.wstrb.push_back(vif.cb.wstrb);
+    t.beat++;
+    n_write_beats++;
+    if (vif.cb.wlast != (t.beat == int'(t.len) + 1)) begin
+      protocol_error($sformatf("WLAST %0d on beat %0d of %s", vif.cb.wlast, t.beat, t.to_string()));
+    end
+    if (t.beat < int'(t.len) + 1) return;
+    void'(aw_wait.pop_front());
+    if (t.resp == 2'b00) perform_write(t);
+    t.ready_cycle = clk.core + 64'(cfg.mem_write_latency) + rng.range(0, 64'(cfg.mem_jitter));
+    writes.push_back(t);
+    if (writes.size() > max_outstanding_writes) max_outstanding_writes = writes.size();
+  endfunction
+
+  protected function void perform_write(wh_tb_axi_txn t);
+    bit [39:0] a;
+    for (int unsigned k = 0; k <= t.len; k++) begin
+      a = t.beat_addr(k);
+      if (wh_tb_io::is_io(64'(a))) begin
+        a[3:0] = 4'd0;
+        if (t.wstrb[k][7:0] != 8'd0) io.write_dw(64'(a), t.wdata[k][63:0], t.wstrb[k][7:0]);
+        if (t.wstrb[k][15:8] != 8'd0) begin
+          io.write_dw(64'(a) + 64'd8, t.wdata[k][127:64], t.wstrb[k][15:8]);
+        end
+      end else begin
+        mem.write_beat(64'(a), t.wdata[k], t.wstrb[k]);
+      end
+    end
+  endfunction
+
+  protected function bit [127:0] read_data(wh_tb_axi_txn t);
+    bit [39:0] a;
+    a = t.beat_addr(t.beat);
+    a[3:0] = 4'd0;
+    if (t.resp != 2'b00) return '0;
+    if (wh_tb_io::is_io(64'(a))) return {io.read_dw(64'(a) + 64'd8), io.read_dw(64'(a))};
+    return mem.read_beat(64'(a));
+  endfunction
+
+  protected function void read_beat_done();
+    wh_tb_axi_txn t;
+    longint unsigned lat;
+    t = r_cur;
+    if (t.beat == 0) begin
+      lat = clk.core - t.addr_cycle;
+      if (lat < lat_min) lat_min = lat;
+      if (lat > lat_max) lat_max = lat;
+    end
+    t.beat++;
+    n_read_beats++;
+    r_cur = null;
+    if (t.beat <= int'(t.len)) return;
+    foreach (reads[i]) begin
+      if (reads[i] == t) begin
+        if (i != 0) n_out_of_order++;
+        reads.delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  protected function void write_resp_done();
+    foreach (writes[i]) begin
+      if (writes[i] == b_cur) begin
+        if (i != 0) n_out_of_order++;
+        writes.delete(i);
+        break;
+      end
+    end
+    b_cur = null;
+  endfunction
+
+  // A read may offer its first beat when the beat, transferred at the next edge at the
+  // earliest, is at least its latency after the AR handshake (at least one core edge
+  // lies between two system edges).
+  protected function bit read_ready(wh_tb_axi_txn t);
+    return t.beat > 0 || clk.core + 64'd1 >= t.ready_cycle;
+  endfunction
+
+  protected function void choose();
+    wh_tb_axi_txn cand[$];
+    wh_tb_axi_txn mid;
+    arready_q = !rng.chance(cfg.bp_ar);
+    awready_q = !rng.chance(cfg.bp_aw);
+    wready_q = !rng.chance(cfg.bp_w);
+    // Read data channel
+    if (r_cur == null) begin
+      mid = null;
+      foreach (reads[i]) begin
+        if (reads[i].beat > 0 && mid == null) mid = reads[i];
+        if (read_ready(reads[i])) cand.push_back(reads[i]);
+      end
+      if (!cfg.mem_ooo) begin
+        if (reads.size() > 0 && read_ready(reads[0])) r_cur = reads[0];
+      end else if (cand.size() > 0) begin
+        if (mid != null && !rng.chance(cfg.mem_interleave)) r_cur = mid;
+        else r_cur = cand[rng.range(0, 64'(cand.size()-1))];
+        if (mid != null && r_cur != mid) n_interleaved++;
+      end
+      if (r_cur != null && rng.chance(cfg.gap_r)) begin
+        r_cur = null;
+        n_r_withheld++;
+      end
+      if (r_cur != null) r_data_q = read_data(r_cur);
+    end
+    // Write response channel
+    if (b_cur == null) begin
+      cand.delete();
+      foreach (writes[i]) if (clk.core + 64'd1 >= writes[i].ready_cycle) cand.push_back(writes[i]);
+      if (!cfg.mem_ooo) begin
+        if (writes.size() > 0 && clk.core + 64'd1 >= writes[0].ready_cycle) b_cur = writes[0];
+      end else if (cand.size() > 0) begin
+        b_cur = cand[rng.range(0, 64'(cand.size()-1))];
+      end
+      if (b_cur != null && rng.chance(cfg.gap_b)) begin
+        b_cur = null;
+        n_b_withheld++;
+      end
+    end
+  endfunction
+
+  protected function void drive();
+    vif.cb.arready <= arready_q;
+    vif.cb.awready <= awready_q;
+    vif.cb.wready <= wready_q;
+    if (r_cur != null) begin
+      vif.cb.rvalid <= 1'b1;
+      vif.cb.rid <= r_cur.id;
+      vif.cb.rdata <= r_data_q;
+      vif.cb.rresp <= r_cur.resp;
+      vif.cb.rlast <= r_cur.beat == int'(r_cur.len);
+    end else begin
+      vif.cb.rvalid <= 1'b0;
+      vif.cb.rid <= '0;
+      vif.cb.rdata <= '0;
+      vif.cb.rresp <= '0;
+      vif.cb.rlast <= 1'b0;
+    end
+    if (b_cur != null) begin
+      vif.cb.bvalid <= 1'b1;
+      vif.cb.bid <= b_cur.id;
+      vif.cb.bresp <= b_cur.resp;
+    end else begin
+      vif.cb.bvalid <= 1'b0;
+      vif.cb.bid <= '0;
+      vif.cb.bresp <= '0;
+    end
+  endfunction
+
+  function void report();
+    $display("tb: AXI: %0d reads (%0d beats, %0d with errors), %0d writes (%0d beats, %0d %s)",
+             n_reads, n_read_beats, n_err_reads, n_writes, n_write_beats, n_err_writes,
+             "with errors");
+    $display(
+        "tb: AXI: first-beat latency %0d..%0d core cycles, %0d completions out of order, %0d %s",
+        n_reads > 0 ? lat_min : 0, lat_max, n_out_of_order, n_interleaved, "interleaved");
+    $display("tb: AXI: stall cycles AR %0d AW %0d W %0d, withheld R %0d B %0d, %s R %0d B %0d",
+             n_ar_stall, n_aw_stall, n_w_stall, n_r_withheld, n_b_withheld, "outstanding max",
+             max_outstanding_reads, max_outstanding_writes);
+  endfunction
+endclass

@@ -1,0 +1,51 @@
+// wh_tb_axi_txn: one AXI4 transaction inside the slave agent: the address channel's
+// fields, the core cycle of its handshake, when its response may start, its response
+// code, and for reads the next beat to send; for writes the data beats received.
+class wh_tb_axi_txn;
+  bit              is_write;
+  bit [3:0]        id;
+  bit [39:0]       addr;
+  bit [7:0]        len;
+  bit [2:0]        size;
+  bit [1:0]        burst;
+  bit [3:0]        cache;
+  bit [2:0]        prot;
+  longint unsigned addr_cycle;   // core cycle of the address handshake
+  longint unsigned ready_cycle;  // core cycle from which the response may be offered
+  bit [1:0]        resp;
+  int unsigned     beat;         // read: next beat to send; write: beats received
+  bit [127:0]      wdata[$];
+  bit [15:0]       wstrb[$];
+  longint unsigned seq;          // order of the address handshakes
+
+  function new(bit is_write_arg);
+    is_write = is_write_arg;
+    beat = 0;
+    resp = 2'b00;
+  endfunction
+
+  function bit [63:0] bytes();
+    return 64'(len + 1) << size;
+  endfunction
+
+  // Address of beat k of an INCR burst (the only kind the core issues).
+  function bit [39:0] beat_addr(int unsigned k);
+    bit [39:0] a;
+    a = addr & ~((40'd1 << size) - 40'd1);
+    return k == 0 ? addr : a + (40'(k) << size);
+  endfunction
+
+  function string to_string();
+    return $sformatf(
+        "%s id %0d addr 0x%010h len %0d size %0d burst %0d cache %b prot %b",
+        is_write ? "write" : "read",
+        id,
+        addr,
+        len,
+        size,
+        burst,
+        cache,
+        prot
+    );
+  endfunction
+endclass

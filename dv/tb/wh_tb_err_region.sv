@@ -1,0 +1,27 @@
+// wh_tb_err_region: a physical address range for which the AXI slave agent answers
+// every transaction that touches it with an error response (SLVERR or DECERR). The
+// same range is declared to the reference model as an access-fault region.
+class wh_tb_err_region;
+  localparam bit [1:0] RESP_SLVERR = 2'b10;
+  localparam bit [1:0] RESP_DECERR = 2'b11;
+
+  bit [63:0] base;
+  bit [63:0] size;
+  bit [1:0]  resp;
+
+  function new(bit [63:0] base_arg, bit [63:0] size_arg, bit [1:0] resp_arg);
+    base = base_arg;
+    size = size_arg;
+    resp = resp_arg;
+  endfunction
+
+  // True if [addr, addr + bytes) overlaps the region.
+  function bit overlaps(bit [63:0] addr, bit [63:0] bytes);
+    return addr < base + size && base < addr + bytes;
+  endfunction
+
+  function string to_string();
+    return $sformatf("0x%010h..0x%010h %s", base, base + size - 64'd1,
+                     resp == RESP_SLVERR ? "SLVERR" : "DECERR");
+  endfunction
+endclass

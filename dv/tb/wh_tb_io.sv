@@ -1,0 +1,169 @@
+// wh_tb_io: the bench's devices in the I/O region of the memory map (the integration
+// chapter's memory map; QEMU virt addresses where QEMU has the device):
+//   0x0000_0700..0x0000_07FF  debug agent: resume flag at 0x7F0 (reads 1 to resume)
+//   0x0000_0800..0x0000_08FF  debug module ROM (DM_HALT_ADDR 0x800, exception 0x808),
+//                             memory-backed, written by the debug agent
+//   0x0010_0000..0x0010_0FFF  test finisher: 32-bit write 0x5555 pass,
+//                             (code << 16) | 0x3333 fail
+//   0x0200_0000..0x0200_FFFF  CLINT: msip +0x0 (irq_m_soft), mtimecmp +0x4000
+//                             (irq_m_timer while mtime >= mtimecmp), mtime +0xBFF8
+//   0x0300_0000..0x0300_0FFF  interrupt acknowledge (bench only): a write clears the
+//                             interrupt agent's levels given as mip bits (3, 7, 9, 11);
+//                             a read returns them
+//   0x1000_0000..0x1000_00FF  UART (16550 transmit register at +0, LSR at +5 reads 0x60)
+//   0x2000_0000..0x2000_0FFF  scratch registers (bench only): memory-backed, for I/O
+//                             loads and stores of random streams
+// Every other I/O address answers DECERR; those ranges are declared to the reference
+// model as access-fault regions. Devices are accessed in aligned doublewords with byte
+// strobes; reads have no side effect, since the core's instruction fetch may read the
+// I/O region speculatively.
+class wh_tb_io;
+  localparam bit [63:0] IO_LIMIT = 64'h8000_0000;
+  localparam bit [63:0] DBG_BASE = 64'h0000_0700;
+  localparam bit [63:0] DBG_FLAG = 64'h0000_07F0;
+  localparam bit [63:0] ROM_BASE = 64'h0000_0800;
+  localparam bit [63:0] ROM_SIZE = 64'h100;
+  localparam bit [63:0] FINISHER = 64'h0010_0000;
+  localparam bit [63:0] CLINT = 64'h0200_0000;
+  localparam bit [63:0] CLINT_MTIMECMP = 64'h4000;
+  localparam bit [63:0] CLINT_MTIME = 64'hBFF8;
+  localparam bit [63:0] IRQ_ACK = 64'h0300_0000;
+  localparam bit [63:0] UART = 64'h1000_0000;
+  localparam bit [63:0] SCRATCH = 64'h2000_0000;
+  localparam bit [63:0] SCRATCH_SIZE = 64'h1000;
+
+  wh_tb_mem        mem;
+  // Device state
+  bit              finisher_written;
+  bit [31:0]       finisher_value;
+  string           uart_line;
+  int unsigned     uart_chars;
+  bit              msip;
+  bit [63:0]       mtimecmp;
+  bit [63:0]       mtime;          // updated by the mtime agent every system clock cycle
+  bit [63:0]       irq_levels;     // interrupt agent's levels as mip bits
+  bit              debug_resume;
+  int unsigned     n_reads;
+  int unsigned     n_writes;
+
+  function new(wh_tb_mem mem_arg);
+    mem = mem_arg;
+    reset();
+  endfunction
+
+  // Power-on state of the devices (the program image and ROM are kept in mem).
+  function void reset();
+    finisher_written = 1'b0;
+    finisher_value = '0;
+    uart_line = "";
+    uart_chars = 0;
+    msip = 1'b0;
+    mtimecmp = '1;
+    irq_levels = '0;
+    debug_resume = 1'b0;
+    n_reads = 0;
+    n_writes = 0;
+  endfunction
+
+  static function bit is_io(bit [63:0] addr);
+    return addr < IO_LIMIT;
+  endfunction
+
+  protected static function bit in(bit [63:0] a, bit [63:0] base, bit [63:0] size);
+    return a >= base && a < base + size;
+  endfunction
+
+  // Device ranges in increasing address order.
+  static function void device_ranges(ref bit [63:0] base[$], ref bit [63:0] size[$]);
+    base = '{DBG_BASE, ROM_BASE, FINISHER, CLINT, IRQ_ACK, UART, SCRATCH};
+    size = '{64'h100, ROM_SIZE, 64'h1000, 64'h1_0000, 64'h1000, 64'h100, SCRATCH_SIZE};
+  endfunction
+
+  // True if an access of bytes at addr lies inside one device.
+  static function bit mapped(bit [63:0] addr, bit [63:0] bytes);
+    bit [63:0] b[$];
+    bit [63:0] s[$];
+    device_ranges(b, s);
+    foreach (b[i]) begin
+      if (addr >= b[i] && addr + bytes <= b[i] + s[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The I/O ranges that answer DECERR (complement of the devices below IO_LIMIT).
+  static function void unmapped_ranges(ref bit [63:0] base[$], ref bit [63:0] size[$]);
+    bit [63:0] b[$];
+    bit [63:0] s[$];
+    bit [63:0] next;
+    device_ranges(b, s);
+    base.delete();
+    size.delete();
+    next = 0;
+    foreach (b[i]) begin
+      if (b[i] > next) begin
+        base.push_back(next);
+        size.push_back(b[i] - next);
+      end
+      next = b[i] + s[i];
+    end
+    base.push_back(next);
+    size.push_back(IO_LIMIT - next);
+  endfunction
+
+  function bit timer_level();
+    return mtime >= mtimecmp;
+  endfunction
+
+  // Aligned doubleword read of a device (addr[2:0] = 0).
+  function bit [63:0] read_dw(bit [63:0] a);
+    n_reads++;
+    if (in(a, ROM_BASE, ROM_SIZE) || in(a, SCRATCH, SCRATCH_SIZE)) return mem.read(a, 8);
+    if (a == DBG_FLAG) return {63'd0, debug_resume};
+    if (a == CLINT) return {63'd0, msip};
+    if (a == CLINT + CLINT_MTIMECMP) return mtimecmp;
+    if (a == CLINT + CLINT_MTIME) return mtime;
+    if (a == IRQ_ACK) return irq_levels;
+    if (a == UART) return 64'h0000_6000_0000_0000;  // LSR (+5): transmitter empty
+    return '0;
+  endfunction
+
+  // Aligned doubleword write with byte strobes.
+  function void write_dw(bit [63:0] a, bit [63:0] d, bit [7:0] strb);
+    bit [63:0] mask;
+    n_writes++;
+    mask = '0;
+    for (int b = 0; b < 8; b++) if (strb[b]) mask[8*b+:8] = 8'hFF;
+    if (in(a, SCRATCH, SCRATCH_SIZE)) begin
+      mem.write(a, (mem.read(a, 8) & ~mask) | (d & mask), 8);
+    end else if (a == FINISHER && strb[3:0] == 4'hF) begin
+      finisher_written = 1'b1;
+      finisher_value = d[31:0];
+    end else if (a == CLINT && strb[0]) begin
+      msip = d[0];
+    end else if (a == CLINT + CLINT_MTIMECMP) begin
+      mtimecmp = (mtimecmp & ~mask) | (d & mask);
+    end else if (a == IRQ_ACK && strb[3:0] != 4'h0) begin
+      irq_levels = irq_levels & ~(d & mask);
+    end else if (a == UART && strb[0]) begin
+      uart_putc(d[7:0]);
+    end
+  endfunction
+
+  protected function void uart_putc(bit [7:0] c);
+    uart_chars++;
+    if (c == 8'h0A) begin
+      $display("tb: UART: %s", uart_line);
+      uart_line = "";
+    end else if (c >= 8'h20 && c < 8'h7F) begin
+      uart_line = {uart_line, string'(c)};
+    end else begin
+      uart_line = {uart_line, $sformatf("\\x%02h", c)};
+    end
+  endfunction
+
+  // Flushes a UART line without a newline at the end of a test.
+  function void uart_flush();
+    if (uart_line != "") $display("tb: UART: %s", uart_line);
+    uart_line = "";
+  endfunction
+endclass

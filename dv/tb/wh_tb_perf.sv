@@ -1,0 +1,78 @@
+// wh_tb_perf: the measurements of a program run from the core's own counters. The
+// program stores raw mcycle and minstret values at the start and end of its measured
+// region into wh_perf (crt0.S); the stores carry the core's counter reads, which the
+// scoreboard has passed to the reference model, so the figures are read from the
+// model's memory at the wh_perf symbol of the program's ELF. Targets are the
+// requirements' figures at vision-host with a 100-cycle memory; a target not met is
+// printed as such and does not fail the test.
+class wh_tb_perf;
+  localparam real ADD_CHAIN_GROUPED_TARGET = 0.9;
+  localparam real ADD_CHAIN_UNGROUPED_FIGURE = 0.5;
+  localparam real KERNEL_GEOMEAN_TARGET = 1.5;
+
+  bit              valid;
+  longint unsigned cycles;
+  longint unsigned insns;
+  real             ipc;
+  longint unsigned chain_insns;
+  real             chain_ipc;
+
+  // Reads the region; returns an error message (empty if read or absent).
+  function string measure(wh_model model, string elf_path, longint unsigned chain);
+    wh_tb_elf        elf;
+    string           err;
+    bit              found;
+    longint unsigned a;
+    longint unsigned c0;
+    longint unsigned i0;
+    longint unsigned c1;
+    longint unsigned i1;
+    valid = 1'b0;
+    if (elf_path == "") return "";
+    elf = new();
+    err = elf.load(elf_path);
+    if (err != "") return err;
+    a = elf.symbol("wh_perf", found);
+    if (!found) return "";
+    c0 = model.read_mem(a, 8);
+    i0 = model.read_mem(a + 8, 8);
+    c1 = model.read_mem(a + 16, 8);
+    i1 = model.read_mem(a + 24, 8);
+    if (c1 == 0 && i1 == 0) return "";  // no measured region
+    if (c1 <= c0 || i1 <= i0)
+      return $sformatf("wh_perf marks do not increase: %0d %0d %0d %0d", c0, i0, c1, i1);
+    valid = 1'b1;
+    cycles = c1 - c0;
+    insns = i1 - i0;
+    ipc = real'(insns) / real'(cycles);
+    chain_insns = chain;
+    chain_ipc = real'(chain) / real'(cycles);
+    return "";
+  endfunction
+
+  static function string verdict(bit applies, bit met);
+    if (!applies) return "target not compared (it applies at vision-host with a 100-cycle memory)";
+    return met ? "met" : "NOT MET (known issue, not a test failure)";
+  endfunction
+
+  // Prints the region's figures; for the add chain also the per-chain figure against
+  // the target (grouping on) or the two-cycle-loop figure (grouping off).
+  function void report(string name, bit at_target, bit grouping_off);
+    if (!valid) return;
+    $display("tb: PERF %s: measured region %0d instructions in %0d cycles, IPC %0.3f", name, insns,
+             cycles, ipc);
+    if (chain_insns == 0) return;
+    if (!grouping_off) begin
+      $display("%s", $sformatf({"tb: PERF %s: dependent chain %0d instructions, %0.3f per cycle;",
+                                " target at least %0.1f with grouping on: %s"}, name, chain_insns,
+                                 chain_ipc, ADD_CHAIN_GROUPED_TARGET, verdict(
+                                 at_target, chain_ipc >= ADD_CHAIN_GROUPED_TARGET)));
+    end else begin
+      $display("%s", $sformatf({"tb: PERF %s: dependent chain %0d instructions, %0.3f per cycle;",
+                                " with grouping off the two-stage wakeup/select loop gives at",
+                                " most %0.1f: %s"}, name, chain_insns, chain_ipc,
+                                 ADD_CHAIN_UNGROUPED_FIGURE, verdict(
+                                 at_target, chain_ipc <= ADD_CHAIN_UNGROUPED_FIGURE)));
+    end
+  endfunction
+endclass

@@ -1,0 +1,128 @@
+// wh_tb_test_random: a constrained-random RV64IMC stream on a fixed seed (+seed),
+// written as a program image into the memory agent and checked by the reference model
+// on every record. +rand_stress adds AXI back-pressure on every channel, latency
+// jitter, out-of-order completion with beat interleaving and error responses (error
+// lines in cacheable memory and in the scratch I/O registers, reached by loads and
+// uncached accesses that then take precise access faults); +rand_traps adds ecall,
+// ebreak, illegal and misaligned instructions; +rand_irq interrupts from the interrupt
+// agent; +rand_debug halt requests. At the end the data region in memory (after the
+// epilogue's fence.i has cleaned the D-cache) must equal the model's. +dump_hex=<file>
+// writes the generated image (objcopy -O verilog format), e.g. for the model's
+// standalone harness.
+class wh_tb_test_random extends wh_tb_test_base;
+  wh_tb_rand_cfg    rc;
+  wh_tb_rand_stream st;
+  wh_tb_mem         image;
+
+  function new(wh_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Randomizes the settings and the stream, declares the error regions and writes the
+  // image into the memory agent (kept in `image` for a second run).
+  function bit build_stimulus(bit reset_test);
+    bit [63:0] line;
+    bit [1:0]  resp;
+    wh_tb_err_region r;
+    string     path;
+    process::self().srandom(cfg.seed);
+    rc = new();
+    rc.stress = cfg.rand_stress;
+    rc.irq = cfg.rand_irq;
+    rc.debug = cfg.rand_debug;
+    rc.reset_test = reset_test;
+    if (rc.randomize() == 0) begin
+      fail("randomize() of the random-test settings failed");
+      return 1'b0;
+    end
+    st = new();
+    st.n_insns = cfg.rand_insns;
+    st.io_access = 1'b1;
+    st.err_loads = cfg.rand_stress;
+    st.traps = cfg.rand_traps || cfg.rand_stress;
+    st.irq = cfg.rand_irq;
+    if (st.randomize() == 0) begin
+      fail("randomize() of the instruction stream failed");
+      return 1'b0;
+    end
+    rc.print();
+    st.print();
+    if (rc.stress) begin
+      cfg.bp_ar = rc.bp_ar;
+      cfg.bp_aw = rc.bp_aw;
+      cfg.bp_w = rc.bp_w;
+      cfg.gap_r = rc.gap_r;
+      cfg.gap_b = rc.gap_b;
+      cfg.mem_jitter = rc.jitter;
+      cfg.mem_ooo = rc.ooo;
+      cfg.mem_interleave = rc.interleave;
+      resp = rc.err_slverr ? wh_tb_err_region::RESP_SLVERR : wh_tb_err_region::RESP_DECERR;
+      for (int i = 0; i < int'(rc.n_err_lines); i++) begin
+        line = wh_tb_rand_stream::ERR_BASE + 64'($urandom_range(63, 0)) * 64;
+        r = new(line, 64, resp);
+        env.add_error_region(r);
+      end
+      r = new(
+          wh_tb_rand_stream::IO_BASE + wh_tb_rand_stream::IO_ERR_OFFSET,
+          wh_tb_rand_stream::IO_SIZE - wh_tb_rand_stream::IO_ERR_OFFSET,
+          resp
+      );
+      env.add_error_region(r);
+      cfg.print();
+    end
+    env.mem.clear();
+    env.install_rom();
+    st.write_image(env.mem);
+    image = new();
+    image.copy_from(env.mem);
+    if ($value$plusargs("dump_hex=%s", path)) begin
+      if (!env.mem.write_hex(path)) begin
+        fail($sformatf("cannot write '%s'", path));
+        return 1'b0;
+      end
+      $display("tb: image written to %s", path);
+    end
+    return 1'b1;
+  endfunction
+
+  // After a run: the data region in memory equals the model's.
+  protected function void check_memory();
+    bit [63:0] a;
+    bit [63:0] m;
+    bit [63:0] d;
+    for (
+        a = wh_tb_rand_stream::DATA_BASE;
+        a < wh_tb_rand_stream::DATA_BASE + wh_tb_rand_stream::DATA_SIZE;
+        a += 8
+    ) begin
+      d = env.mem.read(a, 8);
+      m = env.model.read_mem(a, 8);
+      if (d != m) begin
+        fail($sformatf("memory at 0x%010h holds 0x%016h after the run, the model 0x%016h", a, d, m
+             ));
+        return;
+      end
+    end
+    $display("tb: data region (%0d bytes) in memory equals the model's",
+             wh_tb_rand_stream::DATA_SIZE);
+  endfunction
+
+  function void start_agents();
+    if (rc.irq) begin
+      env.irq.start_random(
+          wh_tb_irq_agent::MIP_MSI | wh_tb_irq_agent::MIP_MTI |
+                           wh_tb_irq_agent::MIP_SEI | wh_tb_irq_agent::MIP_MEI,
+          rc.irq_interval);
+    end
+    if (rc.debug) env.debug.schedule(rc.n_halts, rc.halt_interval);
+  endfunction
+
+  task run();
+    if (!build_stimulus(1'b0)) return;
+    env.load_model_from_mem();
+    env.start_run("", cfg.commit_log);
+    start_agents();
+    env.wait_end();
+    if (!env.status.failed) check_memory();
+  endtask
+endclass
