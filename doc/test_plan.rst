@@ -159,12 +159,14 @@ ISA and privilege
      - no test
    * - ISA-07
      - M/S/U modes, xRET, MPRV, SUM, MXR, TVM, TW, TSR
-     - ``top:priv_modes``, ``top:priv_mstatus``
-     - no test
+     - ``top:priv_mstatus`` (xRET field updates, MPRV cleared, TSR, TVM, TW),
+       ``top:smode_kernel`` (M/S/U, MPRV, SUM, MXR)
+     - test written
    * - ISA-08
      - Sv39 translation, three page sizes, permission and A/D rules
-     - ``top:vm_sv39``, ``top:kernel_smode``, ``cov_mmu.page_size``
-     - no test
+     - ``top:smode_kernel`` (4 KiB, 2 MiB and 1 GiB pages, U/R/W/X rules,
+       A/D set by hardware), ``cov_mmu.page_size``
+     - test written
    * - ISA-09
      - Every CSR of the registers chapter: reset value, WARL legalization,
        write masks, access rules
@@ -261,8 +263,9 @@ Decode and MOP detection
      - no test
    * - DE-06
      - MPT invalidated on ``fence.i``; detector cleared
-     - ``top:fencei_stale_mpt``, ``cov_pair.fencei_invalidate``
-     - no test
+     - ``top:pair_corners`` (trained pair rewritten, fence.i, run again),
+       ``top:fencei``, ``cov_pair.fencei_invalidate``
+     - test written
 
 Rename and MOP formation
 ------------------------
@@ -516,8 +519,9 @@ MMU
      - State
    * - MM-01
      - 32-entry fully associative ITLB and DTLB (8) with ASIDs and global bit
-     - ``tb_mmu``, ``top:vm_asid``
-     - no test
+     - ``tb_mmu``, ``top:smode_kernel`` (two address spaces told apart by
+       ASID without a fence; global kernel pages)
+     - test written
    * - MM-02
      - 1024-entry L2 TLB (32), all page sizes
      - ``tb_mmu``, ``cov_mmu.l2_hit_size``
@@ -530,18 +534,24 @@ MMU
    * - MM-04
      - Hardware A/D update: A speculative, D only at the ROB head;
        conditional update and restart on a changed PTE
-     - ``tb_mmu``, ``top:vm_ad_bits``, ``cov_mmu.ad_mismatch``
-     - no test
+     - ``tb_mmu``, ``top:smode_kernel`` (A after loads and fetches, D after
+       stores only), ``top:pair_corners`` (A/D set under an ordering
+       violation), ``cov_mmu.ad_mismatch``
+     - test written
    * - MM-05
      - ``sfence.vma`` with and without address and ASID; global entries kept
        by an ASID fence
-     - ``tb_mmu``, ``top:vm_sfence``, ``cov_mmu.sfence_kind``
-     - no test
+     - ``tb_mmu``, ``top:smode_kernel`` (the four forms after a PTE change,
+       one run under another ASID; that global entries are kept is not
+       observable by a program), ``cov_mmu.sfence_kind``
+     - test written
    * - MM-06
      - PTE checks: reserved bits, PPN beyond 40 bits, MPRV, SUM, MXR,
        non-canonical addresses
-     - ``top:vm_faults``
-     - no test
+     - ``top:smode_kernel`` (W without R, misaligned superpage, no leaf at
+       level 0, MPRV, SUM, MXR; PPN beyond 40 bits and non-canonical
+       addresses not yet)
+     - test written
 
 ROB, commit and trap
 --------------------
@@ -565,17 +575,20 @@ ROB, commit and trap
      - no test
    * - RB-03
      - M/S/U CSRs and delegation (``medeleg``, ``mideleg``)
-     - ``top:priv_delegation``
-     - no test
+     - ``top:smode_kernel`` (exceptions), ``top:interrupts`` (interrupts)
+     - test written
    * - RB-04
      - Timer, software and external interrupt inputs; priority; vectored
        mode
-     - ``top:irq_inputs``, interrupt agent, ``cov_trap.irq_cause``
-     - no test
+     - ``top:interrupts`` (software bits, CLINT software and timer,
+       priority of SSI over STI, vectored offsets), interrupt agent (external
+       inputs), ``cov_trap.irq_cause``
+     - test written
    * - RB-05
      - WFI: wake on pending-and-enabled interrupt, TW, U-mode illegal
-     - ``top:wfi``
-     - no test
+     - ``top:interrupts`` (wake on CLINT levels, pending at once),
+       ``top:priv_mstatus`` (TW, U-mode illegal)
+     - test written
    * - RB-06
      - Interrupt deferred while the head performs an access with side effects
      - ``top:irq_during_io``, ``cov_trap.irq_deferred``
@@ -650,8 +663,9 @@ Performance monitor and trace
    * - PM-01
      - 8 programmable counters, event selectors, ``mcountinhibit``,
        ``mcounteren``, ``scounteren``, ``stopcount``
-     - ``top:pmu_csr``
-     - no test
+     - ``top:pmu_csr`` (inhibit, selectors, enables; ``stopcount`` needs
+       the debug agent)
+     - test written
    * - PM-02
      - At least 24 events: each event of the registers chapter's table
        counted on a program with a known count (pairs formed, pairs refused
@@ -662,8 +676,9 @@ Performance monitor and trace
      - no test
    * - PM-03
      - Counter write semantics (``minstret`` writer not counted)
-     - ``top:pmu_csr``, log-match
-     - no test
+     - ``top:pmu_csr`` (written values held, exact instruction counting),
+       reference model (writer rule), log-match
+     - test written
    * - PM-04
      - Commit trace port: retire count, per-slot PC, instruction, rd and
        data, privilege, trap records, fixed latency
@@ -790,14 +805,14 @@ this specification adds.
      - State
    * - C-01
      - A load-hit speculation fails while the woken consumer is a pair's head
-     - ``tb_wh_issue`` (directed), ``top:corner_replay_pair_head``,
-       ``cov_replay.pair_head``
-     - no test
+     - ``tb_wh_issue`` (directed), ``top:pair_corners`` (missing loads
+       feeding a pair's head), ``cov_replay.pair_head``
+     - test written
    * - C-02
      - A page fault on a pair's tail after its head has completed
-     - ``top:corner_tail_page_fault`` (S-mode kernel, store tail to an
-       unmapped page), ``cov_trap.tail_fault_head_retired``
-     - no test
+     - ``top:pair_corners`` (S-mode, store tail to an unmapped page),
+       ``cov_trap.tail_fault_head_retired``
+     - test written
    * - C-03
      - An interrupt taken between the retirement of a pair's head and its
        tail
@@ -806,14 +821,16 @@ this specification adds.
      - no test
    * - C-04
      - An ordering-violation flush while a page walk is updating A/D bits
-     - ``top:corner_violation_during_ad``, ``cov_mmu.ad_update_at_flush``
-     - no test
+     - ``top:pair_corners`` (store behind a divide and a younger load on a
+       page with A and D clear), ``cov_mmu.ad_update_at_flush``
+     - test written
    * - C-05
      - ``sfence.vma`` or ``fence.i`` racing outstanding walks and stale MOP
        pointers
-     - ``top:corner_sfence_walk_race``, ``top:fencei_stale_mpt``,
+     - ``top:pair_corners`` (PTE change and sfence.vma while another page
+       is walked; rewrite of a trained pair and fence.i),
        ``cov_mmu.sfence_during_walk``, ``cov_pair.stale_pointer``
-     - no test
+     - test written
    * - C-06
      - Replay of a pair's tail operand in the waiting station; pair granted
        in S+3 and in S+4 of a replaying load
@@ -1074,7 +1091,7 @@ rows below.
      - Load speculation and replay, the LSU ordering machinery and the MMU
        with privilege modes; a hand-written S-mode kernel that pages and
        takes traps boots
-     - ``top:kernel_smode``, IQ-05 to IQ-07, LS-01 to LS-08, MM-01 to MM-06
+     - ``top:smode_kernel``, IQ-05 to IQ-07, LS-01 to LS-08, MM-01 to MM-06
      - no test
    * - D-03
      - Debug, counters and the asynchronous bridge complete; the cycle
