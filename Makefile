@@ -9,6 +9,17 @@
 #   make ci     lint, test and elab; ends with the line "N passed, N failed" summed over
 #               the checks (each lint or elab configuration, the program build and each
 #               test is one check)
+#   make formal SymbiYosys proofs of small control blocks, one check per dv/formal/*.sby;
+#               make formal-faults shows that each proof fails on the planted faults of
+#               dv/formal/faults.list, applied to copies of the cells (dv/formal/README.rst);
+#               neither is part of make ci
+#   make synth  the OpenROAD flow's synthesis of vision-host (syn/config.mk, syn/wh_core.sdc)
+#               and static timing at the slow corner (syn/timing.tcl): worst setup slack
+#               per clock, cell count and area, worst paths in build/synth/<config>/<top>/
+#               reports/; make synth SYN_TOPS="wh_issue wh_rename ..." synthesizes units
+#   make pnr    the flow from synthesis to routing of bringup-min (wh_core), with the
+#               router's DRC and setup and hold slack at both corners (syn/signoff.tcl)
+#               Neither runs in make ci.
 #
 # Each lint or elab check prints one line, PASS or FAIL with its log under build/log/,
 # and each target ends with "N passed, N failed". A check that cannot run (missing tool,
@@ -89,6 +100,97 @@ elab:
 $(CONFIGS:%=elab-yosys-%): elab-yosys-%:
 	$(call check,$@,$(YOSYS) -p 'read_slang --keep-hierarchy -f rtl/cfg/$*.f --top $(TOP); \
 	  script syn/elab.ys')
+
+# Synthesis and layout with the OpenROAD flow scripts ($(FLOW_HOME)), one flow folder per
+# configuration and top under build/synth/. SYN_TOPS: wh_core, or units synthesized alone
+# (vision-host only). A check fails if the flow fails or a report is missing; the timing
+# figures are printed, and a negative slack is reported, not failed, by make synth.
+# SYN_FLOW_ARGS adds settings of the flow (e.g. SYNTH_HIERARCHICAL=0).
+FLOW_HOME ?= /opt/orfs/flow
+SYN_TOPS ?= $(TOP)
+PNR_TOP ?= $(TOP)
+SYN_BUILD := build/synth
+SYN_FLOW_ARGS ?=
+SYN_CHECKS := $(SYN_TOPS:%=synth-vision_host-%)
+PNR_CHECKS := pnr-bringup_min-$(PNR_TOP)
+.PHONY: synth pnr $(SYN_CHECKS) $(PNR_CHECKS)
+
+# $(call flow,CONFIG,TOP,TARGETS): the flow's Makefile in the folder of CONFIG and TOP.
+# Synthesis runs up to JOBS tops at once on one core each; layout runs alone on JOBS cores.
+flow = mkdir -p $(SYN_BUILD)/$(1)/$(2) && env -u MAKEFLAGS -u MFLAGS TMPDIR=/tmp \
+  make -C $(SYN_BUILD)/$(1)/$(2) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYN_CONFIG=$(1) SYN_TOP=$(2) $(SYN_FLOW_ARGS) $(3)
+# $(call flow_reports,CONFIG,TOP), flow_logs: the flow's reports and logs of CONFIG and TOP
+flow_reports = $(SYN_BUILD)/$(1)/$(2)/reports/asap7/$(2)_$(1)/base
+flow_logs = $(SYN_BUILD)/$(1)/$(2)/logs/asap7/$(2)_$(1)/base
+
+synth:
+	@rm -f $(addprefix $(RES)/,$(SYN_CHECKS))
+	@$(MAKE) --no-print-directory -O -j$(JOBS) $(SYN_CHECKS) || true
+	@for t in $(SYN_TOPS); do \
+	  sed -n 's/^/  /p' $(call flow_reports,vision_host,$$t)/wh_timing.rpt 2>/dev/null | \
+	    sed -n '1,/^  $$/p'; \
+	done
+	@$(call summary,$(SYN_CHECKS))
+
+$(SYN_CHECKS): synth-vision_host-%:
+	$(call check,$@,$(call flow,vision_host,$*,NUM_CORES=1 synth) && \
+	  $(call flow,vision_host,$*,run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+	    RUN_LOG_NAME_STEM=wh_timing) && \
+	  grep -q '^wh_timing: done' $(call flow_logs,vision_host,$*)/wh_timing.log && \
+	  test -s $(call flow_reports,vision_host,$*)/synth_stat.txt && \
+	  test -s $(call flow_reports,vision_host,$*)/wh_timing.rpt)
+
+pnr:
+	@rm -f $(addprefix $(RES)/,$(PNR_CHECKS))
+	@$(MAKE) --no-print-directory $(PNR_CHECKS) || true
+	@sed -n 's/^/  /p' $(call flow_reports,bringup_min,$(PNR_TOP))/wh_signoff.rpt 2>/dev/null
+	@$(call summary,$(PNR_CHECKS))
+
+# The flow to the final stage, then syn/signoff.tcl on the routed design; it fails on an
+# unrouted net, a router DRC violation or a negative setup or hold slack at either corner.
+$(PNR_CHECKS): pnr-bringup_min-%:
+	$(call check,$@,$(call flow,bringup_min,$*,NUM_CORES=$(JOBS) finish) && \
+	  $(call flow,bringup_min,$*,run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl \
+	    RUN_LOG_NAME_STEM=wh_signoff) && \
+	  grep -q '^wh_signoff: pass' $(call flow_logs,bringup_min,$*)/wh_signoff.log)
+
+# Formal proofs (dv/formal/README.rst). Each .sby runs from the repository root with its
+# work folders under build/formal/, one task after the other (--sequential) and outside
+# make's job server (sby would wait for job slots that the running checks hold); the
+# check passes only when sby reports PASS for every task. A failed, undecided (UNKNOWN, timeout) or erroring proof
+# fails. The fifo_async proof takes longest, so it starts first.
+SBY ?= sby
+FORMAL_BUILD := build/formal
+FORMAL_SBY := $(wildcard dv/formal/wh_fifo_async.sby) \
+  $(filter-out dv/formal/wh_fifo_async.sby,$(sort $(wildcard dv/formal/*.sby)))
+FORMAL_CHECKS := $(FORMAL_SBY:dv/formal/%.sby=formal-%)
+FORMAL_FAULTS := $(shell sed -n 's/^fault \([A-Za-z0-9_]*\) .*/\1/p' \
+  dv/formal/faults.list 2>/dev/null)
+FAULT_CHECKS := $(FORMAL_FAULTS:%=formal-fault-%)
+.PHONY: formal formal-faults $(FORMAL_CHECKS) $(FAULT_CHECKS)
+
+formal:
+	@[ -n "$(FORMAL_CHECKS)" ] || { echo "FAIL  formal  (no dv/formal/*.sby)"; exit 1; }
+	@rm -f $(addprefix $(RES)/,$(FORMAL_CHECKS))
+	@$(MAKE) --no-print-directory -O -j$(JOBS) $(FORMAL_CHECKS) || true
+	@$(call summary,$(FORMAL_CHECKS))
+
+$(FORMAL_CHECKS): formal-%:
+	$(call check,$@,env -u MAKEFLAGS -u MFLAGS $(SBY) -f --sequential --prefix $(FORMAL_BUILD)/$* \
+	  dv/formal/$*.sby)
+
+# Each planted fault is applied to a copy of the cells in build/formal/faults/<name>/ by
+# dv/formal/run_fault.sh; its check passes when the proof fails there on an expected
+# property.
+formal-faults:
+	@[ -n "$(FAULT_CHECKS)" ] || { echo "FAIL  formal-faults  (no fault listed)"; exit 1; }
+	@rm -f $(addprefix $(RES)/,$(FAULT_CHECKS))
+	@$(MAKE) --no-print-directory -O -j$(JOBS) $(FAULT_CHECKS) || true
+	@$(call summary,$(FAULT_CHECKS))
+
+$(FAULT_CHECKS): formal-fault-%:
+	$(call check,$@,env -u MAKEFLAGS -u MFLAGS SBY=$(SBY) dv/formal/run_fault.sh $*)
 
 # Test programs: dv/tests/cases/programs.mk builds each program (ELF, memory image, QEMU
 # commit log) and adds them to `programs`; programs-qemu-check also checks that each one

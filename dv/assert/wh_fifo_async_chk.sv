@@ -7,7 +7,9 @@
 //   pointer) and no read from an empty one (rd_valid only when the pointers differ), and
 //   wr_ready / rd_valid raised within SYNC_STAGES+1 cycles once space / data exist. The
 //   pointer comparisons sample the other domain's registered Gray pointer, which is
-//   always a valid pointer value because it changes one bit at a time.
+//   always a valid pointer value because it changes one bit at a time. Data order: a
+//   model keeps each beat by write sequence number (modulo twice the depth), and a read
+//   returns the beat of the read sequence number (dv/formal checks one tracked beat).
 // Bind:
 //   bind wh_fifo_async wh_fifo_async_chk #(
 //       .WIDTH(WIDTH), .ADDR_BITS(ADDR_BITS), .SYNC_STAGES(SYNC_STAGES)) u_chk (
@@ -106,6 +108,40 @@ module wh_fifo_async_chk #(
   assert property (@(posedge rd_clk) disable iff (!wr_rst_n || !rd_rst_n)
       rd_valid |-> !pointers_equal)
   else $error("wh_fifo_async_chk: rd_valid while empty (underflow)");
+
+  // ---------------------------------------------------------------------------
+  // Data order: beats by sequence number
+  // ---------------------------------------------------------------------------
+  logic [PTR_BITS-1:0] wr_seq_q;  // writes since reset, modulo 2*DEPTH
+  logic [PTR_BITS-1:0] rd_seq_q;  // reads since reset, modulo 2*DEPTH
+  logic [   WIDTH-1:0] model_q   [2 * 2 ** ADDR_BITS];
+
+  always_ff @(posedge wr_clk) begin
+    if (!wr_rst_n) begin
+      wr_seq_q <= '0;
+    end else if (wr_valid && wr_ready) begin
+      wr_seq_q <= wr_seq_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_valid && wr_ready) begin
+      model_q[wr_seq_q] <= wr_data;
+    end
+  end
+
+  always_ff @(posedge rd_clk) begin
+    if (!rd_rst_n) begin
+      rd_seq_q <= '0;
+    end else if (rd_valid && rd_ready) begin
+      rd_seq_q <= rd_seq_q + 1'b1;
+    end
+  end
+
+  a_data_order :
+  assert property (@(posedge rd_clk) disable iff (!wr_rst_n || !rd_rst_n)
+      rd_valid |-> rd_data == model_q[rd_seq_q])
+  else $error("wh_fifo_async_chk: read beat out of order or with wrong data");
 
   // A written entry becomes readable once the write pointer has crossed
   a_rd_valid_live :

@@ -3,7 +3,12 @@
 // Checks: push payload held while the push waits (the sender's side of valid/ready), pop
 //   payload held while the pop waits, push_ready low exactly when full, pop_valid high
 //   exactly when not empty (no push when full, no pop when empty), count within DEPTH,
-//   count following the accepted pushes and pops, empty after flush and after reset.
+//   count following the accepted pushes and pops, empty after flush and after reset, and
+//   data order: every beat stored reaches the head with its data once the beats held
+//   before it have been popped. Each of DEPTH trackers takes a stored beat while idle
+//   (the lowest idle tracker first), counts the beats held before it down with the pops,
+//   and checks the beat at the head; at most DEPTH beats are held, so every beat is
+//   tracked. The formal proof (dv/formal) makes the same check for one tracked beat.
 // Bind:
 //   bind wh_fifo_sync wh_fifo_sync_chk #(.WIDTH(WIDTH), .DEPTH(DEPTH)) u_chk (
 //       .clk(clk), .rst_n(rst_n), .flush(flush), .push_valid(push_valid),
@@ -78,6 +83,67 @@ module wh_fifo_sync_chk #(
   a_flush_empty :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> count == '0)
   else $error("wh_fifo_sync_chk: not empty after flush");
+
+  // ---------------------------------------------------------------------------
+  // Data order: trackers of the beats held
+  // ---------------------------------------------------------------------------
+  logic             push_taken;  // beat stored: handshake without flush
+  logic [DEPTH-1:0] tracking;  // tracker busy with a beat
+  logic [DEPTH-1:0] track_take;  // tracker that takes this cycle's beat
+
+  assign push_taken = push_fire && !flush;
+
+  always_comb begin : p_track_take
+    logic found;
+    found      = 1'b0;
+    track_take = '0;
+    for (int unsigned t = 0; t < DEPTH; t++) begin
+      if (push_taken && !tracking[t] && !found) begin
+        track_take[t] = 1'b1;
+        found         = 1'b1;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < DEPTH; t++) begin : g_track
+    logic                  tracking_q;
+    logic [     WIDTH-1:0] track_data_q;
+    logic [COUNT_BITS-1:0] ahead_q;  // beats held before the tracked one
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        tracking_q <= 1'b0;
+      end else if (tracking_q) begin
+        if (pop_fire && ahead_q == '0) begin
+          tracking_q <= 1'b0;
+        end
+      end else if (track_take[t]) begin
+        tracking_q <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (tracking_q) begin
+        if (pop_fire && ahead_q != '0) begin
+          ahead_q <= ahead_q - 1'b1;
+        end
+      end else if (track_take[t]) begin
+        track_data_q <= push_data;
+        ahead_q      <= count - COUNT_BITS'(pop_fire);
+      end
+    end
+
+    assign tracking[t] = tracking_q;
+
+    a_tracked_held :
+    assert property (@(posedge clk) disable iff (!rst_n) tracking_q |-> ahead_q < count)
+    else $error("wh_fifo_sync_chk: a beat was lost before it was popped");
+
+    a_data_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tracking_q && ahead_q == '0 |-> pop_valid && pop_data == track_data_q)
+    else $error("wh_fifo_sync_chk: head beat out of order or with wrong data");
+  end
 
   a_reset_empty :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(rst_n) |-> count == '0)
