@@ -509,7 +509,10 @@ two groups A (head) and B (tail):
 * B in DS in the next cycle is forced: it is written in that cycle with
   ``pend_tail_valid`` and ``pend_tail`` = {tail's own source, tail
   ``exe_uop_t``, ``tail_link``}. The free counts covered it in the previous
-  cycle and only dispatch lowers them, so it fits.
+  cycle and only dispatch lowers them, so it fits; the one exception is the
+  cycle after the ROB takes an event at commit, in which the ROB publishes no
+  free entries and drops the group, and the flush of the next cycle removes
+  it from the other queues.
 
 This is the architecture's rule (section "Formation and dependence
 conversion"), with one addition for a group that is forced and also holds a

@@ -91,8 +91,11 @@ module wh_rename_chk #(
   assert property (packed_from_0(iq_valid));
   a_lsq_packed :
   assert property (packed_from_0(lsq_valid));
+  // A group that completes a pending pair is written also in the cycle after the ROB
+  // takes an event at commit, when the ROB publishes no free entries and drops it (the
+  // flush follows); every other group fits the published count.
   a_rob_credit :
-  assert property (popcount(rob_valid) <= 32'(rob_free));
+  assert property ((ds_forced && rob_free == '0) || popcount(rob_valid) <= 32'(rob_free));
   a_iq_credit :
   assert property (popcount(iq_valid) <= 32'(iq_free));
   a_lq_credit :
@@ -193,3 +196,36 @@ module wh_rename_chk #(
   assert property (packed_from_0(dec_valid));
 
 endmodule
+
+// Bound into every instance of wh_rename (unit and top-level benches).
+bind wh_rename wh_rename_chk #(
+    .CFG(CFG)
+) u_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .dec_valid         (decode_i.valid),
+    .dec_ready         (decode_i.ready),
+    .rob_valid         (rob_o.valid),
+    .rob_entry         (rob_o.entry),
+    .rob_free          (rob_o.free_count),
+    .iq_valid          (iq_o.valid),
+    .iq_entry          (iq_o.entry),
+    .iq_pend_tail_valid(iq_o.pend_tail_valid),
+    .iq_pend_release   (iq_o.pend_release),
+    .iq_free           (iq_o.free_count),
+    .lsq_valid         (lsq_o.valid),
+    .lsq_entry         (lsq_o.entry),
+    .lq_free           (lsq_o.lq_free_count),
+    .sq_free           (lsq_o.sq_free_count),
+    .resolve           (branch_i.resolve),
+    .kill              (branch_i.kill),
+    .flush             (flush_i.valid),
+    .rn2_valid         (rn2_valid),
+    .rn2_ptail_valid   (rn2_ptail_valid),
+    .ds_valid          (ds_valid),
+    .ds_pend           (ds_pend),
+    .ds_forced         (ds_forced),
+    .ds_go             (ds_go),
+    .ckpt_busy         (ckpt_busy),
+    .fl_count          (fl_count)
+);

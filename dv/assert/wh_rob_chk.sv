@@ -85,8 +85,13 @@ module wh_rob_chk
   assert property (@(posedge clk) disable iff (!rst_n) packed_ok(alloc_valid))
   else $error("wh_rob_chk: allocation slots not packed");
 
+  // While the ROB is not running (an event is taken, the flush follows) it publishes no
+  // free entries and drops what dispatch writes; only a group that completes a pending
+  // pair is written then, and the flush removes it from the other queues.
   a_alloc_within_free :
-  assert property (@(posedge clk) disable iff (!rst_n) popcount(alloc_valid) <= int'(alloc_free))
+  assert property (@(posedge clk) disable iff (!rst_n) run |-> popcount(
+      alloc_valid
+  ) <= int'(alloc_free))
   else $error("wh_rob_chk: dispatch wrote more entries than free_count");
 
   a_kill_inside :
@@ -191,3 +196,35 @@ module wh_rob_chk
   else $error("wh_rob_chk: FTQ release without a retirement");
 
 endmodule
+
+// Bound into every instance of wh_rob (unit and top-level benches).
+bind wh_rob wh_rob_chk #(
+    .W(W),
+    .N(N)
+) u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .state_q      (state_q),
+    .head_q       (head_q),
+    .tail_q       (tail_q),
+    .count_q      (count_q),
+    .free_q       (free_q),
+    .retire       (retire),
+    .occupied     (occupied),
+    .win_static   (win_static),
+    .win_flags    (win_flags),
+    .ev_valid     (ev.valid),
+    .kill_valid   (kill_valid),
+    .clean_req_q  (clean_req_q),
+    .ftq_release_q(ftq_release_q),
+    .comp         (comp),
+    .alloc_valid  (alloc.valid),
+    .alloc_free   (alloc.free_count),
+    .slots        (commit.slot),
+    .flush_valid  (flush.valid),
+    .trap_valid   (trap.trap_valid),
+    .xret_valid   (trap.xret_valid),
+    .debug_entry  (trap.debug_entry),
+    .clean_done   (flush.dcache_clean_done),
+    .kill_idx     (branch.kill.rob_idx)
+);

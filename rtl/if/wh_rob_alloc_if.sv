@@ -2,8 +2,10 @@
 //
 // The ROB publishes its tail pointer and free-entry count every cycle; rename assigns
 // rob indices tail, tail+1, ... to the valid slots in RN2 and dispatch writes them in DS
-// when free_count covers the group (dispatch never writes more than free_count). Slots
-// are in program order and packed from slot 0. After a branch kill or a flush the tail
+// when free_count covers the group (dispatch never writes more than free_count, except
+// for a group that completes a pending pair: while the ROB is not running, when an event
+// is taken and the flush follows, free_count is 0 and the ROB drops what is written).
+// Slots are in program order and packed from slot 0. After a branch kill or a flush the tail
 // published in the next cycle already reflects the recovery.
 interface wh_rob_alloc_if #(
   parameter int unsigned WIDTH = 4

@@ -176,6 +176,9 @@ module wh_rob
   logic clean_req_q;
   logic clean_done_q;
   logic [2:0] nret;             // 0 .. W
+  logic head_csr;               // the head is a CSR access (performed at the head)
+  logic head_offered_q;         // the CSR head has been published to the scheduler
+  logic head_hold;              // withhold the CSR head so that an interrupt is taken
 
   wh_rob_retire #(
       .W(W)
@@ -185,6 +188,7 @@ module wh_rob
       .win_static   (win_static),
       .win_flags    (win_flags),
       .stepped      (stepped_q),
+      .head_offered (head_offered_q),
       .clean_req    (clean_req_q),
       .clean_done   (clean_done_q),
       .irq_pending  (trap.irq_pending),
@@ -432,7 +436,27 @@ module wh_rob
   end
 
   assign commit.head = head_q;
-  assign commit.head_valid = run && count_q != '0 && !(trap.debug_step && stepped_q);
+  // A CSR access is performed when the scheduler issues it at the head, so once the head
+  // is published it is no longer interruptible. The privileged architecture requires
+  // that a pending interrupt enabled by a CSR write is taken before the next
+  // instruction, which may itself be a CSR access: while an interrupt or a halt request
+  // is pending and a CSR head has not been published yet, the head is withheld and the
+  // event is taken before it (the same cycle's decision in wh_rob_retire).
+  assign head_csr = count_q != '0 && win_static[0].fu == FU_CSR;
+  assign head_hold = head_csr && !head_offered_q && (trap.irq_pending || trap.debug_req);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_offered_q <= 1'b0;
+    end else if (flushing || retire[0]) begin
+      head_offered_q <= 1'b0;
+    end else if (commit.head_valid && head_csr) begin
+      head_offered_q <= 1'b1;
+    end
+  end
+
+  assign commit.head_valid = run && count_q != '0 && !(trap.debug_step && stepped_q) &&
+      !head_hold;
   assign commit.ftq_release = ftq_release_q;
   assign commit.ftq_release_idx = ftq_release_idx_q;
   assign flush.dcache_clean_req = clean_req_q;

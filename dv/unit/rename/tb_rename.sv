@@ -13,37 +13,6 @@ module tb_rename;
 
   timeunit 1ns; timeprecision 1ps;
 
-  bind wh_rename wh_rename_chk #(
-      .CFG(CFG)
-  ) u_chk (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .dec_valid         (decode_i.valid),
-      .dec_ready         (decode_i.ready),
-      .rob_valid         (rob_o.valid),
-      .rob_entry         (rob_o.entry),
-      .rob_free          (rob_o.free_count),
-      .iq_valid          (iq_o.valid),
-      .iq_entry          (iq_o.entry),
-      .iq_pend_tail_valid(iq_o.pend_tail_valid),
-      .iq_pend_release   (iq_o.pend_release),
-      .iq_free           (iq_o.free_count),
-      .lsq_valid         (lsq_o.valid),
-      .lsq_entry         (lsq_o.entry),
-      .lq_free           (lsq_o.lq_free_count),
-      .sq_free           (lsq_o.sq_free_count),
-      .resolve           (branch_i.resolve),
-      .kill              (branch_i.kill),
-      .flush             (flush_i.valid),
-      .rn2_valid         (rn2_valid),
-      .rn2_ptail_valid   (rn2_ptail_valid),
-      .ds_valid          (ds_valid),
-      .ds_pend           (ds_pend),
-      .ds_forced         (ds_forced),
-      .ds_go             (ds_go),
-      .ckpt_busy         (ckpt_busy),
-      .fl_count          (fl_count)
-  );
 
   bind wh_prio_enc_multi wh_prio_enc_multi_chk #(
       .N(N),

@@ -34,36 +34,6 @@ module tb_rob;
   localparam vaddr_t DM_HALT = 64'h0000_0000_0000_0800;
   localparam vaddr_t DM_EXC = 64'h0000_0000_0000_0808;
 
-  bind wh_rob wh_rob_chk #(
-      .W(W),
-      .N(N)
-  ) u_chk (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .state_q      (state_q),
-      .head_q       (head_q),
-      .tail_q       (tail_q),
-      .count_q      (count_q),
-      .free_q       (free_q),
-      .retire       (retire),
-      .occupied     (occupied),
-      .win_static   (win_static),
-      .win_flags    (win_flags),
-      .ev_valid     (ev.valid),
-      .kill_valid   (kill_valid),
-      .clean_req_q  (clean_req_q),
-      .ftq_release_q(ftq_release_q),
-      .comp         (comp),
-      .alloc_valid  (alloc.valid),
-      .alloc_free   (alloc.free_count),
-      .slots        (commit.slot),
-      .flush_valid  (flush.valid),
-      .trap_valid   (trap.trap_valid),
-      .xret_valid   (trap.xret_valid),
-      .debug_entry  (trap.debug_entry),
-      .clean_done   (flush.dcache_clean_done),
-      .kill_idx     (branch.kill.rob_idx)
-  );
 
   // ---------------------------------------------------------------------------
   // DUT and interfaces
@@ -176,6 +146,11 @@ module tb_rob;
   rob_ptr_t m_tail;
   rob_state_e m_state;
   bit m_stepped;
+  // A CSR head has been published (head_valid) and may have been issued: from then on it
+  // is not interruptible. Before that, a pending interrupt or halt request withholds it.
+  bit m_head_offered;
+  bit m_head_valid_now;
+  bit m_head_csr_now;
   bit m_clean_req;
   bit m_clean_done;
   bit m_inval_wait;
@@ -368,8 +343,8 @@ module tb_rob;
       default:  xret_ok = s_dmode;
     endcase
     wfi_ok = s_dmode || s_priv == PRIV_M || (s_priv == PRIV_S && !s_tw);
-    intr_ok = !(h.e.fu inside {FU_CSR, FU_AMO, FU_LOAD, FU_STORE}) && !is_wfi &&
-        !(is_fence_i && m_clean_req);
+    intr_ok = !(h.e.fu inside {FU_AMO, FU_LOAD, FU_STORE}) &&
+        !(h.e.fu == FU_CSR && m_head_offered) && !is_wfi && !(is_fence_i && m_clean_req);
     take_step = debug_step && m_stepped;
     take_halt = (s_dreq_on && !s_dmode) && intr_ok;
     take_irq = (s_irq_on && !s_dmode && !debug_step) && intr_ok;
@@ -863,7 +838,10 @@ module tb_rob;
       end
     end
     // Head, tail, free count, wait and handshake outputs
-    head_valid_exp = m_state == ROB_RUN && q.size() > 0 && !(s_step_en && !s_dmode && m_stepped);
+    m_head_csr_now = q.size() > 0 && q[0].e.fu == FU_CSR;
+    head_valid_exp = m_state == ROB_RUN && q.size() > 0 && !(s_step_en && !s_dmode && m_stepped) &&
+        !(m_head_csr_now && !m_head_offered && (trap.irq_pending || trap.debug_req));
+    m_head_valid_now = head_valid_exp;
     if (commit.head_valid !== head_valid_exp) fail("head_valid differs from the model");
     if (q.size() > 0 && commit.head != q[0].ptr) fail("head pointer differs");
     if (alloc.tail != m_tail) fail("published tail differs from the model");
@@ -1022,6 +1000,8 @@ module tb_rob;
     mev_t flushed;
     st = m_state;
     flushed = ev_flush;
+    if (st == ROB_FLUSH || nret > 0) m_head_offered = 1'b0;
+    else if (m_head_valid_now && m_head_csr_now) m_head_offered = 1'b1;
     // Retirement and its trace record
     rec = rec_none();
     rec.n = nret;
@@ -1274,6 +1254,7 @@ module tb_rob;
     m_tail = '0;
     m_state = ROB_RUN;
     m_stepped = 1'b0;
+    m_head_offered = 1'b0;
     m_clean_req = 1'b0;
     m_clean_done = 1'b0;
     m_inval_wait = 1'b0;
