@@ -158,8 +158,11 @@ Scheduler and execute
   oldest ROB entry. In EX lane 0 sends the operation, address, operand and the
   write flag (and the SFENCE.VMA operands); in the next cycle the CSR unit
   answers ``resp_rdata`` or ``resp_illegal``. A legal write takes effect with
-  the response; an illegal access changes nothing. The instruction is
-  serializing.
+  the response; an illegal access changes nothing. A legal SFENCE.VMA is
+  answered once the MMU has finished its invalidation (``wh_sfence_if`` busy
+  low), two or more cycles after the request; lane 0 holds its CSR wait until
+  then (the younger instructions it drops meanwhile are flushed when the
+  serializing instruction retires). The instruction is serializing.
 
 Load-store unit and caches
 --------------------------
@@ -242,8 +245,9 @@ Commit, traps and status
 
 ``wh_csr_status_if`` (CSR unit to every unit)
   Modports ``csr`` and ``sink``. Privilege, the MPRV-effective data privilege,
-  SUM, MXR, ``satp``, the feature enables of ``mwhctl`` and debug mode, from
-  registers. Changes follow serializing instructions only.
+  SUM, MXR, ``satp`` and the feature enables of ``mwhctl``, from registers
+  (debug mode's effect on the data privilege is already in the MPRV-effective
+  privilege). Changes follow serializing instructions only.
 
 ``wh_sfence_if`` (CSR unit to the MMU)
   Modports ``csr`` and ``mmu``. SFENCE.VMA with optional address and ASID;

@@ -511,8 +511,13 @@ instruction bits). The register is written and the completion sent in t+4.
 The scheduler broadcasts the destination in t+2 (``WAKE_CSR``); the first
 consumer has RF in t+4 and takes the value through the RF-stage bypass, so
 no separate wakeup channel is needed. Lane 0's EX stage is empty in t+3
-because P0 is not granted in t+1 after a CSR access. A response that comes in
-another cycle than t+3 is a protocol error (assertion).
+because P0 is not granted in t+1 after a CSR access. A CSR access answered in
+another cycle than t+3 is a protocol error (assertion). ``sfence.vma`` (no
+destination) is answered once the MMU's invalidation is done, in t+3 or
+later: lane 0 keeps waiting, and a younger instruction that reaches lane 0's
+EX stage meanwhile is dropped without a register write or completion. That is
+safe because the ``sfence.vma`` is the oldest instruction and flushes every
+younger one when it retires.
 
 Branch unit
 -----------

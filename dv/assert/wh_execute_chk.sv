@@ -31,6 +31,7 @@ module wh_execute_chk (
   input wh_core_pkg::br_resolve_t kill_resolve,
   // CSR access
   input logic csr_req_valid,
+  input logic csr_req_sfence,
   input logic csr_resp_valid,
   // Register-file writes and EX-stage bypass selects
   input wh_core_pkg::reg_write_t [wh_execute_pkg::NUM_WR_PORTS-1:0] wr,
@@ -150,12 +151,13 @@ module wh_execute_chk (
   // CSR access, store issue, divider, write ports
   // ---------------------------------------------------------------------------
   a_csr_lane0_free :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_wait |-> !lane_ex_valid[0])
-  else $error("wh_execute_chk: lane 0 EX is busy in a CSR response cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) csr_req_valid |=> !lane_ex_valid[0])
+  else $error("wh_execute_chk: lane 0 EX is busy in the cycle after a CSR request");
 
   a_csr_response :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_req_valid |=> csr_resp_valid)
-  else $error("wh_execute_chk: no CSR response in the cycle after the request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   csr_req_valid && !csr_req_sfence |=> csr_resp_valid)
+  else $error("wh_execute_chk: no CSR response in the cycle after a CSR access");
 
   a_csr_response_only :
   assert property (@(posedge clk) disable iff (!rst_n) csr_resp_valid |-> csr_wait)
@@ -228,3 +230,40 @@ module wh_execute_chk (
   else $error("wh_execute_chk: kill without a mispredict in the previous cycle");
 
 endmodule
+
+// Bound into every instance of wh_execute (unit and top-level benches).
+bind wh_execute wh_execute_chk u_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .iss_valid         (issue_i.valid),
+    .iss_uop           (issue_i.uop),
+    .iss_spec          (issue_i.ld_spec),
+    .iss_is_pair       (issue_i.is_pair),
+    .iss_tail          (issue_i.tail),
+    .ld_resolve        (wakeup_o.ld_resolve),
+    .flush             (flush_i.valid),
+    .resolve           (branch_o.resolve),
+    .kill              (branch_o.kill),
+    .kill_resolve      (branch_o.kill_resolve),
+    .csr_req_valid     (csr_o.req_valid),
+    .csr_req_sfence    (csr_o.req_op == wh_core_pkg::CSR_OP_SFENCE_VMA),
+    .csr_resp_valid    (csr_o.resp_valid),
+    .wr                (wr),
+    .lane_ex_sel       (lane_ex_sel),
+    .bru_ex_sel        (bru_ex_sel),
+    .mdu_ex_sel        (mdu_ex_sel),
+    .mem_ex_sel        (mem_ex_sel),
+    .ws_valid          (ws_valid),
+    .lane_ex_valid     (lane_ex_valid),
+    .csr_wait          (csr_wait[0]),
+    .st_tail_valid     (st_tail.valid),
+    .st_port_valid     (st_port_valid),
+    .div_start         (div_start),
+    .div_idle          (div_idle),
+    .div_done          (div_done),
+    .mul_m3_busy       (mul_m3_busy),
+    .mdu_cpl_valid_next(u_mdu.cpl_next),
+    .bru_ex_valid      (bru_ex_valid),
+    .mdu_ex_valid      (mdu_ex_valid),
+    .mem_ex_valid      (mem_ex_valid)
+);

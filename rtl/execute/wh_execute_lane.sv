@@ -298,12 +298,18 @@ module wh_execute_lane #(
       csr_req_o.sfence_asid = ex_b;
     end
 
-    // The CSR unit answers in the cycle after the request; lane 0's EX stage is empty then.
+    // The CSR unit answers a CSR access in the cycle after the request, and an SFENCE.VMA
+    // once the MMU's invalidation is done (a later cycle). Lane 0 waits for the answer.
+    // The CSR instruction is the oldest in the ROB and flushes everything after it
+    // retires, so a younger instruction that lane 0 drops while it waits (no register
+    // write, no completion) is flushed before anything can depend on it.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         csr_wait_q <= 1'b0;
-      end else begin
-        csr_wait_q <= csr_req_o.valid;
+      end else if (csr_req_o.valid) begin
+        csr_wait_q <= 1'b1;
+      end else if (csr_resp_i.valid || is_killed(csr_mask_q, kill)) begin
+        csr_wait_q <= 1'b0;
       end
     end
 

@@ -24,10 +24,9 @@ module wh_execute_mem #(
   input logic st_iss_valid,
   input wh_core_pkg::exe_uop_t st_iss_uop,
   input wh_core_pkg::ld_spec_t st_iss_spec,
-  // Kill, flush, mask bits cleared and load slots resolved or replayed in this cycle
+  // Kill, flush, mask bits cleared and load slots replayed in this cycle
   input wh_execute_pkg::exe_kill_t kill,
   input wh_core_pkg::br_mask_t cleared,
-  input wh_core_pkg::ld_spec_t resolved,
   input wh_core_pkg::ld_spec_t replayed,
   // Register-file read ports: P4 base, P5 base and data
   output wh_core_pkg::preg_t ld_rf_addr,
@@ -43,7 +42,6 @@ module wh_execute_mem #(
   output logic ld_valid_o,
   output wh_core_pkg::exe_uop_t ld_uop_o,
   output wh_isa_pkg::xlen_t ld_base_o,
-  output wh_core_pkg::ld_spec_t ld_spec_o,
   output logic [$clog2(wh_core_pkg::LD_SPEC_SLOTS)-1:0] ld_slot_o,
   output logic st_valid_o,
   output wh_core_pkg::exe_uop_t st_uop_o,
@@ -76,7 +74,6 @@ module wh_execute_mem #(
   logic ld_ex_valid_q;
   exe_uop_t ld_ex_uop_q;
   opnd_t ld_ex_base_q;
-  ld_spec_t ld_ex_spec_q;
   logic [$clog2(LD_SPEC_SLOTS)-1:0] ld_ex_slot_q;
   logic ld_rf_drop;
   opnd_t ld_rf_base;
@@ -100,7 +97,6 @@ module wh_execute_mem #(
       ld_ex_uop_q <= ld_iss_uop;
       ld_ex_uop_q.br_mask <= ld_iss_uop.br_mask & ~cleared;
       ld_ex_base_q <= ld_rf_base;
-      ld_ex_spec_q <= ld_iss_spec & ~resolved;
       ld_ex_slot_q <= ld_iss_slot;
     end
   end
@@ -109,7 +105,6 @@ module wh_execute_mem #(
     ld_valid_o = ld_ex_valid_q && !is_killed(ld_ex_uop_q.br_mask, kill);
     ld_uop_o = ld_ex_uop_q;
     ld_base_o = opnd_value(ld_ex_base_q, wb);
-    ld_spec_o = ld_ex_spec_q;
     ld_slot_o = ld_ex_slot_q;
   end
 

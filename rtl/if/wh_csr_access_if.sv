@@ -4,9 +4,11 @@
 // raises req_valid with the operation, the CSR address and the operand (rs1 value or
 // zero-extended uimm); for SFENCE.VMA wdata is rs1's value (virtual address) and
 // sfence_asid rs2's, with the *_valid flags false for x0. The CSR unit checks access
-// rights and answers in the next cycle: resp_rdata (old value, written to rd) or
-// resp_illegal (no state changes). A legal write takes effect with the response. The
-// instruction is serializing: the ROB flushes after it retires.
+// rights and answers a CSR access in the next cycle: resp_rdata (old value, written to
+// rd) or resp_illegal (no state changes); a legal write takes effect with the response.
+// A legal SFENCE.VMA is answered once the MMU's invalidation is done (wh_sfence_if busy
+// low), two or more cycles after the request; lane 0 waits for it. The instruction is
+// serializing: the ROB flushes after it retires.
 interface wh_csr_access_if;
   import wh_isa_pkg::*;
   import wh_core_pkg::*;

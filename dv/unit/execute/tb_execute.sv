@@ -121,40 +121,6 @@ module tb_execute;
       .perf_o    (perf_if)
   );
 
-  bind wh_execute wh_execute_chk u_chk (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .iss_valid         (issue_i.valid),
-      .iss_uop           (issue_i.uop),
-      .iss_spec          (issue_i.ld_spec),
-      .iss_is_pair       (issue_i.is_pair),
-      .iss_tail          (issue_i.tail),
-      .ld_resolve        (wakeup_o.ld_resolve),
-      .flush             (flush_i.valid),
-      .resolve           (branch_o.resolve),
-      .kill              (branch_o.kill),
-      .kill_resolve      (branch_o.kill_resolve),
-      .csr_req_valid     (csr_o.req_valid),
-      .csr_resp_valid    (csr_o.resp_valid),
-      .wr                (wr),
-      .lane_ex_sel       (lane_ex_sel),
-      .bru_ex_sel        (bru_ex_sel),
-      .mdu_ex_sel        (mdu_ex_sel),
-      .mem_ex_sel        (mem_ex_sel),
-      .ws_valid          (ws_valid),
-      .lane_ex_valid     (lane_ex_valid),
-      .csr_wait          (csr_wait[0]),
-      .st_tail_valid     (st_tail.valid),
-      .st_port_valid     (st_port_valid),
-      .div_start         (div_start),
-      .div_idle          (div_idle),
-      .div_done          (div_done),
-      .mul_m3_busy       (mul_m3_busy),
-      .mdu_cpl_valid_next(u_mdu.cpl_next),
-      .bru_ex_valid      (bru_ex_valid),
-      .mdu_ex_valid      (mdu_ex_valid),
-      .mem_ex_valid      (mem_ex_valid)
-  );
 
   initial begin
     clk = 1'b0;
@@ -1119,7 +1085,7 @@ module tb_execute;
         if (!lsu_if.ld_valid || lsu_if.ld_base !== fl[i].base ||
             lsu_if.ld_uop.rob_idx !== fl[i].uop.rob_idx || lsu_if.ld_uop.imm !== fl[i].uop.imm ||
             lsu_if.ld_uop.pdst !== fl[i].uop.pdst || lsu_if.ld_slot !== 2'(fl[i].slot) ||
-            lsu_if.ld_spec !== '0 || lsu_if.ld_uop.br_mask !== fl[i].mask) begin
+            lsu_if.ld_uop.br_mask !== fl[i].mask) begin
           fail($sformatf(
                "load: got v%0d base %h slot %0d rob %0d, expected base %h slot %0d rob %0d",
                lsu_if.ld_valid,
