@@ -91,3 +91,21 @@ module wh_csr_chk
   else $error("wh_csr_chk: privilege 2");
 
 endmodule
+
+// Bound into every instance of wh_csr (unit and top-level benches).
+bind wh_csr wh_csr_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req_valid    (access.req_valid),
+    .resp_valid   (access.resp_valid),
+    .sfence_valid (sfence.valid),
+    .trap_valid   (trap.trap_valid),
+    .xret_valid   (trap.xret_valid),
+    .debug_entry  (trap.debug_entry),
+    .irq_pending  (trap.irq_pending),
+    .debug_mode   (debug_mode),
+    .priv         (trap.priv),
+    .pmu_addr     (unused_pmu_addr),
+    .pmu_rd_hit   (pmu.rd_hit),
+    .pmu_wr_valid (pmu.wr_valid)
+);

@@ -92,3 +92,19 @@ module wh_decode_chk #(
   end
 
 endmodule
+
+// Bound into every instance of wh_decode (unit and top-level benches).
+bind wh_decode wh_decode_chk #(
+    .W       (W),
+    .FETCH_W ($bits(fetch_i.valid)),
+    .DECODE_W($bits(decode_o.valid))
+) u_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fetch_valid (fetch_i.valid),
+    .fetch_ready (fetch_i.ready),
+    .decode_valid(decode_o.valid),
+    .decode_uop  (decode_o.uop),
+    .decode_ready(decode_o.ready),
+    .id_drop     (id_drop)
+);

@@ -46,3 +46,16 @@ module wh_decode_mop_detect_chk #(
   end
 
 endmodule
+
+// Bound into every instance of wh_decode_mop_detect (unit and top-level benches).
+bind wh_decode_mop_detect wh_decode_mop_detect_chk #(
+    .W(W)
+) u_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .brk      (brk_i),
+    .d0_valid (d0_valid_q),
+    .win_cnt  (32'(win_cnt_q)),
+    .dec_valid(dec_valid_o),
+    .dec      (dec_o)
+);

@@ -30,3 +30,12 @@ module wh_decode_mop_train_chk (
   else $error("wh_decode_mop_train_chk: queue not empty after a clear");
 
 endmodule
+
+// Bound into every instance of wh_decode_mop_train (unit and top-level benches).
+bind wh_decode_mop_train wh_decode_mop_train_chk u_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .queue_clear(queue_clear_i),
+    .q_cnt      (32'(q_cnt_q)),
+    .wr_valid   (wr_valid_o)
+);

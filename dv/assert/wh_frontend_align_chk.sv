@@ -64,3 +64,6 @@ module wh_frontend_align_chk (
   else $error("wh_frontend_align_chk: fix request not in the cycle after the fix");
 
 endmodule
+
+// Bound into every instance of wh_aligner (unit and top-level benches).
+bind wh_aligner wh_frontend_align_chk u_chk (.*);

@@ -60,3 +60,6 @@ module wh_frontend_chk #(
   else $error("wh_frontend_chk: decode slot valid in a flush or kill cycle");
 
 endmodule
+
+// Bound into every instance of wh_frontend (unit and top-level benches).
+bind wh_frontend wh_frontend_chk #(.CFG(CFG)) u_chk (.*);

@@ -57,3 +57,6 @@ module wh_frontend_ftq_chk #(
   else $error("wh_frontend_ftq_chk: flush did not empty the queue");
 
 endmodule
+
+// Bound into every instance of wh_ftq (unit and top-level benches).
+bind wh_ftq wh_frontend_ftq_chk #(.CFG(CFG)) u_chk (.*);

@@ -48,3 +48,9 @@ module wh_frontend_ibuf_chk #(
   end
 
 endmodule
+
+// Bound into every instance of wh_ibuf (unit and top-level benches).
+bind wh_ibuf wh_frontend_ibuf_chk #(
+    .ENTRIES(ENTRIES),
+    .WIDTH(WIDTH)
+) u_chk (.*);

@@ -61,3 +61,22 @@ module wh_mpt_chk #(
   end
 
 endmodule
+
+// Bound into every instance of wh_mpt (unit and top-level benches).
+bind wh_mpt wh_mpt_chk #(
+    .WAYS(WAYS),
+    .POS (wh_decode_pkg::BLOCK_POS)
+) u_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .group_en (group_en_i),
+    .inval    (inval_i),
+    .rd_valid (mpt_i.rd_valid),
+    .rd_hit   (rd_hit),
+    .wr_hit   (wr_hit),
+    .fb_hit   (fb_hit),
+    .ram_we   (ram_we),
+    .wr_alloc (wr_alloc),
+    .any_valid(|valid_q),
+    .rd_ptr   (mpt_i.rd_ptr)
+);

@@ -47,3 +47,15 @@ module wh_pmu_chk
   else $error("wh_pmu_chk: a written value is not read back in the next cycle");
 
 endmodule
+
+// Bound into every instance of wh_pmu (unit and top-level benches).
+bind wh_pmu wh_pmu_chk u_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .rd_addr (csr.rd_addr),
+    .rd_hit  (csr.rd_hit),
+    .wr_valid(csr.wr_valid),
+    .wr_addr (csr.wr_addr),
+    .wr_data (csr.wr_data),
+    .rd_data (csr.rd_data)
+);

@@ -243,7 +243,6 @@ module wh_csr
       ppn: {16'd0, state.satp_ppn}
   };
   assign status.mwhctl = state.mwhctl;
-  assign status.debug_mode = state.debug_mode;
 
   assign pmu.stop_count = state.debug_mode && state.dcsr_stopcount;
 

@@ -5,7 +5,6 @@
 // so no unit sees a value change under an instruction in flight.
 interface wh_csr_status_if;
   import wh_isa_pkg::*;
-  import wh_core_pkg::*;
 
   priv_e priv;                // current privilege (fetch translation)
   priv_e ld_st_priv;          // effective privilege of loads and stores (MPRV)
@@ -13,8 +12,7 @@ interface wh_csr_status_if;
   logic mxr;
   satp_t satp;
   mwhctl_t mwhctl;            // feature enables
-  logic debug_mode;
 
-  modport csr(output priv, ld_st_priv, sum, mxr, satp, mwhctl, debug_mode);
-  modport sink(input priv, ld_st_priv, sum, mxr, satp, mwhctl, debug_mode);
+  modport csr(output priv, ld_st_priv, sum, mxr, satp, mwhctl);
+  modport sink(input priv, ld_st_priv, sum, mxr, satp, mwhctl);
 endinterface

@@ -26,20 +26,6 @@ module tb_decode #(
   localparam longint unsigned SEED = 64'hDEC0_DE00_0000_0001;
 
   // Checkers
-  bind wh_decode wh_decode_chk #(
-      .W       (W),
-      .FETCH_W ($bits(fetch_i.valid)),
-      .DECODE_W($bits(decode_o.valid))
-  ) u_chk (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fetch_valid (fetch_i.valid),
-      .fetch_ready (fetch_i.ready),
-      .decode_valid(decode_o.valid),
-      .decode_uop  (decode_o.uop),
-      .decode_ready(decode_o.ready),
-      .id_drop     (id_drop)
-  );
 
   logic clk;
   logic rst_n;
@@ -101,7 +87,6 @@ module tb_decode #(
     csr_if.sum = 1'b0;
     csr_if.mxr = 1'b0;
     csr_if.satp = '0;
-    csr_if.debug_mode = 1'b0;
   end
 
   // ---------------------------------------------------------------------------

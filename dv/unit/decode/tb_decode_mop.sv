@@ -38,55 +38,7 @@ module tb_decode_mop #(
   localparam longint unsigned SEED = 64'h0A0B_0C0D_1234_5678;
 
   // Checkers
-  bind wh_decode wh_decode_chk #(
-      .W       (W),
-      .FETCH_W ($bits(fetch_i.valid)),
-      .DECODE_W($bits(decode_o.valid))
-  ) u_chk (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fetch_valid (fetch_i.valid),
-      .fetch_ready (fetch_i.ready),
-      .decode_valid(decode_o.valid),
-      .decode_uop  (decode_o.uop),
-      .decode_ready(decode_o.ready),
-      .id_drop     (id_drop)
-  );
-  bind wh_decode_mop_detect wh_decode_mop_detect_chk #(
-      .W(W)
-  ) u_chk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .brk      (brk_i),
-      .d0_valid (d0_valid_q),
-      .win_cnt  (32'(win_cnt_q)),
-      .dec_valid(dec_valid_o),
-      .dec      (dec_o)
-  );
-  bind wh_decode_mop_train wh_decode_mop_train_chk u_chk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .queue_clear(queue_clear_i),
-      .q_cnt      (32'(q_cnt_q)),
-      .wr_valid   (wr_valid_o)
-  );
-  bind wh_mpt wh_mpt_chk #(
-      .WAYS(WAYS),
-      .POS (wh_decode_pkg::BLOCK_POS)
-  ) u_chk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .group_en (group_en_i),
-      .inval    (inval_i),
-      .rd_valid (mpt_i.rd_valid),
-      .rd_hit   (rd_hit),
-      .wr_hit   (wr_hit),
-      .fb_hit   (fb_hit),
-      .ram_we   (ram_we),
-      .wr_alloc (wr_alloc),
-      .any_valid(|valid_q),
-      .rd_ptr   (mpt_i.rd_ptr)
-  );
+
 
   logic clk;
   logic rst_n;
@@ -145,7 +97,6 @@ module tb_decode_mop #(
     csr_if.sum = 1'b0;
     csr_if.mxr = 1'b0;
     csr_if.satp = '0;
-    csr_if.debug_mode = 1'b0;
   end
 
   // ---------------------------------------------------------------------------

@@ -22,23 +22,6 @@ module tb_mpt #(
   localparam int unsigned POOL = 24;
   localparam longint unsigned SEED = 64'h3A7F_0000_0000_00E1;
 
-  bind wh_mpt wh_mpt_chk #(
-      .WAYS(WAYS),
-      .POS (wh_decode_pkg::BLOCK_POS)
-  ) u_chk (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .group_en (group_en_i),
-      .inval    (inval_i),
-      .rd_valid (mpt_i.rd_valid),
-      .rd_hit   (rd_hit),
-      .wr_hit   (wr_hit),
-      .fb_hit   (fb_hit),
-      .ram_we   (ram_we),
-      .wr_alloc (wr_alloc),
-      .any_valid(|valid_q),
-      .rd_ptr   (mpt_i.rd_ptr)
-  );
 
   logic clk;
   logic rst_n;

@@ -91,11 +91,6 @@ module tb_aligner;
       .fetch_o   (fetch_if)
   );
 
-  bind wh_aligner wh_frontend_align_chk u_chk (.*);
-  bind wh_ibuf wh_frontend_ibuf_chk #(
-      .ENTRIES(ENTRIES),
-      .WIDTH(WIDTH)
-  ) u_chk (.*);
 
   // ---------------------------------------------------------------------------
   // Code region

@@ -174,7 +174,6 @@ module tb_bpu;
       .perf_btb_miss_taken_o(perf_btb_miss_taken)
   );
 
-  bind wh_ftq wh_frontend_ftq_chk #(.CFG(CFG)) u_chk (.*);
   bind wh_ram_1p wh_ram_1p_chk #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)

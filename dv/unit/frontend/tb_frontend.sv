@@ -104,14 +104,7 @@ module tb_frontend;
       .csr_i  (csr_if)
   );
 
-  bind wh_icache wh_icache_chk #(.CFG(CFG)) u_chk (.*);
-  bind wh_aligner wh_frontend_align_chk u_chk (.*);
-  bind wh_ibuf wh_frontend_ibuf_chk #(
-      .ENTRIES(ENTRIES),
-      .WIDTH(WIDTH)
-  ) u_chk (.*);
-  bind wh_frontend wh_frontend_chk #(.CFG(CFG)) u_chk (.*);
-  bind wh_ftq wh_frontend_ftq_chk #(.CFG(CFG)) u_chk (.*);
+
   // Common cells used by the units
   bind wh_ram_1p wh_ram_1p_chk #(
       .WIDTH(WIDTH),
@@ -719,7 +712,6 @@ module tb_frontend;
     csr_if.sum = 1'b0;
     csr_if.mxr = 1'b0;
     csr_if.satp = '0;
-    csr_if.debug_mode = 1'b0;
     exe_rd.rd_idx = '0;
     dec_rd.rd_idx = '0;
     cm_rd.rd_idx = '0;

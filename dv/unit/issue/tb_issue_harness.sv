@@ -86,7 +86,6 @@ module tb_issue_harness #(
     csr_if.sum = 1'b0;
     csr_if.mxr = 1'b0;
     csr_if.satp = '0;
-    csr_if.debug_mode = 1'b0;
   endtask
 
   function automatic tb_out_t sample ();

@@ -8,34 +8,6 @@
 // back-pressure, reset under traffic), with the bound checkers on. Fixed seeds.
 module tb_wh_issue;
 
-  bind wh_issue wh_issue_chk #(
-      .N(CFG.iq_entries),
-      .W(CFG.decode_width)
-  ) u_chk (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .disp_valid     (alloc_i.valid),
-      .disp_entry     (alloc_i.entry),
-      .pend_tail_valid(alloc_i.pend_tail_valid),
-      .pend_release   (alloc_i.pend_release),
-      .free_count     (alloc_i.free_count),
-      .iss_valid      (issue_o.valid),
-      .iss_uop        (issue_o.uop),
-      .iss_ld_spec    (issue_o.ld_spec),
-      .iss_is_pair    (issue_o.is_pair),
-      .iss_tail       (issue_o.tail),
-      .div_ready      (issue_o.div_ready),
-      .kill           (branch_i.kill),
-      .flush          (flush_i.valid),
-      .ld_resolve     (wakeup_i.ld_resolve),
-      .head           (commit_i.head),
-      .head_valid     (commit_i.head_valid),
-      .feedback_valid (feedback_o.valid),
-      .grant_port     (grant_port),
-      .grant_entry    (grant_entry),
-      .entry_valid    (entry_valid),
-      .entry_pending  (entry_pending)
-  );
 
   bind wh_age_matrix wh_age_matrix_chk #(
       .N      (N),
