@@ -29,11 +29,12 @@ Parameters
      - 0x800
      - Address the core jumps to on debug-mode entry and on ``ebreak`` in
        debug mode (the debug module's ROM). 4-byte aligned (checked at
-       elaboration).
+       elaboration). Must lie in the debug module page (0x000 to 0xFFF, see
+       `Memory map`_); that is not checked at elaboration.
    * - ``DM_EXCEPTION_ADDR``
      - 0x808
      - Address the core jumps to on an exception in debug mode. 4-byte
-       aligned.
+       aligned; in the debug module page like ``DM_HALT_ADDR``.
 
 Derived: ``COMMIT_W`` = ``decode_width`` of the record (4 or 2), the number of
 trace slots.
@@ -428,10 +429,16 @@ one ELF runs on all three.
      - Use
    * - 0x00_0000_0000 to 0x00_7FFF_FFFF
      - I/O region. Uncached; loads and stores are performed one at a time
-       when they are the oldest instruction, as single AXI beats; instruction
-       fetch is uncached (one 16-byte beat per fetch block) and may be
-       speculative, so code must only be placed where reads have no side
-       effect. AMOs, LR and SC raise access faults here.
+       when they are the oldest instruction, as single AXI beats. AMOs, LR
+       and SC raise access faults here. Instruction fetch raises an
+       instruction access fault, except in the debug module page below.
+   * - 0x00_0000_0000 to 0x00_0000_0FFF
+     - Debug module page, inside the I/O region (``DEBUG_REGION_BASE``,
+       ``DEBUG_REGION_LIMIT`` in ``wh_core_pkg``). Instruction fetch is
+       allowed and uncached: one 16-byte single-beat read (``ARLEN`` 0,
+       ``ARSIZE`` 4) per fetch block, on every fetch, nothing kept in the
+       I-cache. Fetch may be speculative, so reads of this page must have no
+       side effect. Loads and stores behave as elsewhere in the I/O region.
    * - 0x00_8000_0000 to 0xFF_FFFF_FFFF
      - Cacheable main memory. Programs link at 0x8000_0000; the bench sets
        ``boot_addr`` = 0x8000_0000.
@@ -565,7 +572,10 @@ Debug
 The core implements the execution-based scheme of the RISC-V debug
 specification; the debug module (outside the core) provides code and data at
 ``DM_HALT_ADDR`` and ``DM_EXCEPTION_ADDR`` in the I/O region, readable with
-16-byte single-beat reads.
+16-byte single-beat reads. Both addresses must lie in the debug module page of
+the memory map (0x000 to 0xFFF), the only I/O addresses the core fetches
+instructions from; it fetches them uncached, so the I-cache keeps no copy of
+code that the debug module changes.
 
 * ``debug_req`` is a level: the core enters debug mode at the next instruction
   boundary after seeing it (cause halt request); the debug module holds it

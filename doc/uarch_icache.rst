@@ -4,8 +4,8 @@ L1 instruction cache
 The L1 instruction cache serves the fetch stages IF0 and IF1 of the front end
 (chapter *Front end*). It is virtually indexed and physically tagged, reads all
 ways in parallel, refills a whole line in one write, keeps one refill and one
-next-line prefetch on the bus, and reports translation and bus faults on the
-block that needs them. Its top module is ``wh_icache`` in ``rtl/icache``; the
+next-line prefetch on the bus, fetches blocks of the debug module's page
+uncached, and reports translation and bus faults on the block that needs them. Its top module is ``wh_icache`` in ``rtl/icache``; the
 file list is ``rtl/icache/wh_icache.f``.
 
 .. contents::
@@ -85,8 +85,10 @@ IF1: one of three exclusive outcomes, in this priority:
      - ``resp_miss``; ``retry`` after the MMU's next ``walk_done``
    * - ``tlb.resp_exc_valid``
      - ``resp_exc_valid``, ``resp_exc_code`` from the MMU
-   * - ``tlb.resp_io`` (fetch from the I/O region)
-     - ``resp_exc_valid``, ``EXC_INSN_ACCESS``
+   * - ``tlb.resp_io`` (uncached fetch, see `Uncached fetch`_)
+     - the uncached block holds this block: ``resp_valid`` with it, or
+       ``resp_exc_valid``, ``EXC_INSN_ACCESS`` if its read had a bus error;
+       otherwise ``resp_miss``, ``retry`` follows
    * - a valid way's tag equals ``paddr[39:TAG_LSB]``
      - ``resp_valid``, the block in ``resp_data``; the way is made most
        recently used
@@ -147,6 +149,41 @@ instruction access fault, so the faulting block is reported once the fetch
 unit asks again after ``retry``; a fault is reported only for a line that a
 demand fetch needed.
 
+Uncached fetch
+--------------
+
+The MMU answers a fetch from the I/O region with an instruction access fault,
+except in the debug module's page (``DEBUG_REGION_BASE`` to
+``DEBUG_REGION_LIMIT``, physical 0x0000_0000 to 0x0000_0FFF, which holds
+``DM_HALT_ADDR`` and ``DM_EXCEPTION_ADDR``); there it answers a hit with
+``resp_io``. So ``resp_io`` without a fault reaches the cache only for that page,
+and the cache treats it as uncached, without checking the address range again.
+
+Such a fetch is not looked up (the tag compare result is ignored, no way can
+hold an I/O line since none is ever installed), the error line does not apply,
+and no replacement state changes. If the *uncached block* holds the block, the
+fetch is answered from it; otherwise it misses and, when the refill engine is
+idle, the engine makes one single-beat read: ``REQ`` with ``rd_req_line`` 0, the
+16-byte aligned block address, ``rd_req_size`` 4, id 0 -> ``DATA`` (one beat) ->
+``IDLE``. The beat goes to the uncached block (valid, block address, error flag;
+the data sits in the first word of the refill buffer), and ``retry`` is pulsed
+as at the end of a refill. The engine being busy gives a miss and a later
+``retry``, as for a cacheable miss.
+
+The uncached block serves one answer: any fetch in IF1 that is not killed
+clears it (the block's re-request after ``retry`` is the next such fetch, as the
+fetch unit kills the request behind a miss). So every block is read from the
+bus again on every fetch, and nothing of the page is kept: one block per bus
+round trip. A beat with ``rd_resp_err`` makes the re-request an instruction
+access fault. fence.i clears the uncached block and marks a read under way as
+not to be used. An uncached fetch starts no prefetch and does not count as
+``perf_miss``; a prefetch candidate is the next line of a cacheable line in the
+same 4 KiB page, so no prefetch reaches the I/O region.
+
+Cached fetch is unchanged: the uncached block's address compare runs in IF1 in
+parallel with the tag compare, and its data is one more input of the response
+multiplexer.
+
 Prefetch
 --------
 
@@ -176,10 +213,11 @@ still taken). ``icache_inval_done`` pulses in t+1. ``req_ready`` is low in t.
 Bus port
 --------
 
-``wh_mem_if.requester`` with ``ID_BITS >= 1``: id 0 for refills, id 1 for the
-prefetch (bit 0 tells them apart; the other id bits are zero). Only line reads
-are issued, with ``rd_req_size`` 4 (the full 16-byte bus width); the write
-channel is tied off (no request). Beats of the two ids may interleave; each goes
+``wh_mem_if.requester`` with ``ID_BITS >= 1``: id 0 for refills and uncached reads, id 1
+for the prefetch (bit 0 tells them apart; the other id bits are zero). Line
+reads (cacheable addresses only) and single-beat reads (the debug module's page
+only) are issued, both with ``rd_req_size`` 4 (the full 16-byte bus width); the
+write channel is tied off (no request). Beats of the two ids may interleave; each goes
 to its own buffer. A presented request is held until it is taken, also when the
 other engine asks meanwhile.
 
@@ -199,7 +237,7 @@ Interfaces
      - IF0 request, IF1 response, ``req_kill`` from the fetch unit's kill,
        ``walk_done`` for ``retry``
    * - ``wh_mem_if.requester``
-     - refill and prefetch line reads
+     - refill and prefetch line reads, uncached single-beat reads
    * - ``wh_flush_if.icache``
      - ``fence_i`` invalidation, ``icache_inval_done``
    * - ``wh_csr_status_if.sink``
@@ -220,13 +258,27 @@ Verification
 traffic (sequential runs, jumps, kills, fence.i with the memory content changed)
 against a memory model behind a ``wh_mem_if`` responder with random latency,
 back-pressure, interleaved ids and error lines (an error on one or all beats),
-and an MMU model with synonyms, random TLB misses, page faults and an I/O
-region; every IF1 answer is checked against the models, a reset comes in the
+and an MMU model with synonyms, random TLB misses, page faults, pages on the
+debug module page and pages on other I/O addresses (access fault from the
+MMU); every IF1 answer is checked against the models, a reset comes in the
 middle of traffic, and the test fails unless hits, misses, each fault kind,
-fence.i and kills all occurred. A cold sequential stream of 48 lines needed one
-refill and 48 prefetches (at most 24 refills are allowed); the same lines then
-all hit. The I-cache also runs under ``tb_frontend`` (front-end chapter).
-Checker: ``wh_icache_chk`` in ``dv/assert``. Hand-applied faults on copies
-(refill installed after fence.i, wrong bank rotation) were caught; one (the
+fence.i, kills and uncached hits and faults all occurred. The debug module
+page is modelled as a device whose content changes with every read; an
+answer for it must carry the data (or the bus error) of a single-beat read of
+that block made since the last fence.i and not used by an earlier answer, and
+any line read below 0x8000_0000 or single read outside that page, not of 16
+bytes or not on id 0 fails the test. A cold sequential stream of 48 lines
+needed one refill and 48 prefetches (at most 24 refills are allowed); the same
+lines then all hit. 16 blocks of the debug page fetched three times gave
+exactly 16 single reads, 16 misses and no line read each time, with 16 hits
+the first two times and, with every read answered by SLVERR, 16 access faults
+the third time. The I-cache also runs under ``tb_frontend`` (front-end
+chapter). In the top-level random test with debug halts (vision-host, seed 5)
+the core entered debug mode four times, fetched and retired the debug ROM at
+0x800 through single-beat reads and resumed with ``dret`` each time; that test
+then stops at an assertion of another unit (a known failure). Checker: ``wh_icache_chk`` in ``dv/assert``. Hand-applied faults on
+copies (refill installed after fence.i, wrong bank rotation; for the uncached
+path: the uncached block not cleared by later fetches, a read error dropped,
+a prefetch started by an uncached fetch) were caught; one (the
 claimed-prefetch guard of a new candidate) cannot change behaviour, since a
 refill cannot start in the cycle that blocks a claimed install.

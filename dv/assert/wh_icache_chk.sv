@@ -1,11 +1,13 @@
 // wh_icache_chk: assertions for wh_icache (bound; ports and internal state of the cache).
 //
 // Checks: the IF1 outcome is exactly one of hit, miss and fault when a request is in IF1
-//   and none otherwise; a bus read request holds its payload until taken; the write
-//   channel stays idle; read beats arrive only for a buffer that waits for them and the
-//   last beat is the fourth; a line write never shares a cycle with a fetch read or a
-//   probe; at most one way hits; req_ready is low in a line write or invalidation cycle;
-//   icache_inval_done pulses exactly in the cycle after a fence.i flush.
+//   and none otherwise; a bus read request holds its payload until taken; line reads
+//   (refill, prefetch) are for cacheable addresses and single-beat reads (id 0, 16 bytes)
+//   for the I/O region; the write channel stays idle; read beats arrive only for a buffer
+//   that waits for them and the last beat is the fourth of a line or the only one of a
+//   single read; a line write never shares a cycle with a fetch read or a probe; at most
+//   one way hits, and none for an I/O fetch; req_ready is low in a line write or
+//   invalidation cycle; icache_inval_done pulses exactly in the cycle after a fence.i.
 // Bind:
 //   bind wh_icache wh_icache_chk #(.CFG(CFG)) u_chk (.*);
 //   (every port below has the name of a wh_icache signal or port)
@@ -26,34 +28,45 @@ module wh_icache_chk #(
   input logic            install_req,
   input logic            inval_now,
   input logic [WAYS-1:0] hit_onehot,
-  input logic            if1_probe_q
+  input logic            if1_probe_q,
+  input logic            io_fetch
 );
 
+  import wh_core_pkg::*;
   import wh_icache_pkg::*;
 
   localparam int unsigned ID_BITS = $bits(mem_o.rd_req_id);
+  localparam logic [2:0] FETCH_SIZE = 3'($clog2(FETCH_BYTES));  // AXI size of 16 bytes
 
   logic [1:0] beats_q[2];
   logic rf_wait_q;
   logic pf_wait_q;
+  logic rf_single_q;
   logic resp_id;
+  logic rd_req_cacheable;
 
   assign resp_id = mem_o.rd_resp_id[0];
+  assign rd_req_cacheable = mem_o.rd_req_addr >= MEM_REGION_BASE;
 
   // Beats expected per buffer: a line read returns four beats in address order
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rf_wait_q <= 1'b0;
       pf_wait_q <= 1'b0;
+      rf_single_q <= 1'b0;
       beats_q[0] <= '0;
       beats_q[1] <= '0;
     end else begin
       if (mem_o.rd_req_valid && mem_o.rd_req_ready) begin
-        if (mem_o.rd_req_id == ID_BITS'(REFILL_ID)) rf_wait_q <= 1'b1;
-        else pf_wait_q <= 1'b1;
+        if (mem_o.rd_req_id == ID_BITS'(REFILL_ID)) begin
+          rf_wait_q <= 1'b1;
+          rf_single_q <= !mem_o.rd_req_line;
+        end else begin
+          pf_wait_q <= 1'b1;
+        end
       end
       if (mem_o.rd_resp_valid) begin
-        beats_q[resp_id] <= beats_q[resp_id] + 1'b1;
+        beats_q[resp_id] <= mem_o.rd_resp_last ? 2'd0 : beats_q[resp_id] + 1'b1;
         if (mem_o.rd_resp_last) begin
           if (resp_id == 1'b0) rf_wait_q <= 1'b0;
           else pf_wait_q <= 1'b0;
@@ -87,14 +100,25 @@ module wh_icache_chk #(
 
   a_rd_req_line :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_o.rd_req_valid |-> mem_o.rd_req_line && mem_o.rd_req_addr[5:0] == '0 &&
-      32'(mem_o.rd_req_id) < 2)
+      mem_o.rd_req_valid && mem_o.rd_req_line |-> rd_req_cacheable &&
+      mem_o.rd_req_addr[5:0] == '0 && 32'(mem_o.rd_req_id) < 2)
   else
     $error(
-        "wh_icache_chk: read request is not a line read with id 0 or 1 (%h %h %h)",
+        "wh_icache_chk: line read not cacheable, aligned and with id 0 or 1 (%h %h)",
         mem_o.rd_req_addr,
-        mem_o.rd_req_id,
-        mem_o.rd_req_line
+        mem_o.rd_req_id
+    );
+
+  a_rd_req_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_o.rd_req_valid && !mem_o.rd_req_line |-> !rd_req_cacheable &&
+      mem_o.rd_req_addr[3:0] == '0 && mem_o.rd_req_id == ID_BITS'(REFILL_ID) &&
+      mem_o.rd_req_size == FETCH_SIZE)
+  else
+    $error(
+        "wh_icache_chk: single read not in the I/O region, aligned, 16 bytes, id 0 (%h %h)",
+        mem_o.rd_req_addr,
+        mem_o.rd_req_id
     );
 
   a_wr_idle :
@@ -108,8 +132,14 @@ module wh_icache_chk #(
 
   a_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mem_o.rd_resp_valid |-> (mem_o.rd_resp_last == (beats_q[resp_id] == 2'd3)))
-  else $error("wh_icache_chk: rd_resp_last not on the fourth beat");
+      mem_o.rd_resp_valid |-> (mem_o.rd_resp_last == ((resp_id == 1'b0 && rf_single_q) ||
+                                                      beats_q[resp_id] == 2'd3)))
+  else $error("wh_icache_chk: rd_resp_last not on the fourth beat or the single beat");
+
+  a_single_one_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_o.rd_resp_valid && resp_id == 1'b0 && rf_single_q |-> beats_q[0] == 2'd0)
+  else $error("wh_icache_chk: a single read returned more than one beat");
 
   a_install_alone :
   assert property (@(posedge clk) disable iff (!rst_n) install_req |-> !fetch_go && !probe_issue)
@@ -125,6 +155,10 @@ module wh_icache_chk #(
   ))
   else $error("wh_icache_chk: a line is present in two ways");
 
+  a_io_no_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) if1_valid_q && io_fetch |-> hit_onehot == '0)
+  else $error("wh_icache_chk: a way hits for an I/O fetch (an I/O line was installed)");
+
   a_ready_low :
   assert property (@(posedge clk) disable iff (!rst_n)
       (install_req || inval_now) |-> !fetch_i.req_ready)
@@ -137,3 +171,6 @@ module wh_icache_chk #(
   else $error("wh_icache_chk: icache_inval_done not in the cycle after fence.i");
 
 endmodule
+
+// Bound into every instance of wh_icache (unit and top-level benches).
+bind wh_icache wh_icache_chk #(.CFG(CFG)) u_chk (.*);

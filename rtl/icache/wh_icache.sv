@@ -3,15 +3,18 @@
 // Function: IF0 reads the tags and one fetch block of every way and asks the ITLB; IF1
 //   compares the physical tag and answers with the block (resp_valid), a miss (resp_miss,
 //   refill or prefetch claim started by wh_icache_miss, retry pulsed later) or a fault
-//   (resp_exc_*: translation fault, fetch from the I/O region, or the error line of a
-//   refill that got a bus error). Lines are installed whole in one cycle; a next-line
-//   prefetch has its own buffer and bus id. fence.i invalidates every line.
+//   (resp_exc_*: translation fault, or the error line of a refill that got a bus error).
+//   A fetch the ITLB marks I/O (the debug module's page) is not looked up: it misses, one
+//   single-beat read fetches the block, and the re-request gets it or its bus error.
+//   Lines are installed whole in one cycle; a next-line prefetch has its own buffer and
+//   bus id. fence.i invalidates every line.
 // Latency: response in the cycle after the request; a miss is followed by retry (one-cycle
-//   registered pulse) after the line is installed or the page walk is done.
+//   registered pulse) after the line is installed, the uncached block has arrived or the
+//   page walk is done.
 // Handshakes: req_valid/req_ready (req_ready low in a line write or invalidation cycle,
 //   independent of req_valid); req_kill in IF1 drops the response's side effects; bus
-//   reads through wh_mem_if (ids 0 refill, 1 prefetch); icache_inval_done pulses in the
-//   cycle after the fence.i flush.
+//   reads through wh_mem_if (id 0 refill or uncached beat, 1 prefetch); icache_inval_done
+//   pulses in the cycle after the fence.i flush.
 module wh_icache #(
   parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST
 ) (
@@ -75,7 +78,9 @@ module wh_icache #(
   line_addr_t if1_line;
   logic tlb_miss;
   logic tlb_exc;
-  logic io_fault;
+  logic io_fetch;
+  logic cached_hit;
+  logic ub_hit;
   logic err_hit;
   logic killed;
   logic dm_valid;
@@ -97,6 +102,12 @@ module wh_icache #(
   line_data_t install_line;
   logic err_valid;
   line_addr_t err_line;
+  logic ub_valid;
+  line_addr_t ub_line;
+  logic [BANK_BITS-1:0] ub_blk;
+  logic ub_err;
+  fetch_block_t ub_data;
+  logic ub_clear;
   logic retry_event;
   logic perf_miss;
   logic perf_prefetch;
@@ -173,8 +184,13 @@ module wh_icache #(
     end
   end
 
+  // An I/O address is never installed, so no way hits for it and the uncached block is
+  // the only source then; its compare runs beside the tag compare
+  assign ub_hit = ub_valid && ub_line == if1_line &&
+      ub_blk == tlb_o.resp_paddr[BLOCK_OFFSET_BITS+:BANK_BITS];
+
   always_comb begin : p_resp_data
-    fetch_i.resp_data = '0;
+    fetch_i.resp_data = (tlb_o.resp_io && ub_hit) ? ub_data : '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
       fetch_i.resp_data |= hit_onehot[w] ? way_data[w] : '0;
     end
@@ -187,19 +203,24 @@ module wh_icache #(
   assign if1_line = tlb_o.resp_paddr[PADDR_BITS-1:LINE_OFFSET_BITS];
   assign tlb_miss = tlb_o.resp_miss;
   assign tlb_exc = !tlb_miss && tlb_o.resp_exc_valid;
-  assign io_fault = !tlb_miss && !tlb_exc && tlb_o.resp_io;
+  // An uncached fetch (I/O region: only the debug module's page passes the MMU) bypasses
+  // the ways and the error line: the uncached block answers it, else it misses
+  assign io_fetch = !tlb_miss && !tlb_exc && tlb_o.resp_io;
+  assign cached_hit = !tlb_miss && !tlb_exc && !tlb_o.resp_io && hit;
   assign err_hit = !hit && err_valid && (err_line == if1_line);
 
-  assign fetch_i.resp_valid = if1_valid_q && !tlb_miss && !tlb_exc && !io_fault && hit;
-  assign fetch_i.resp_exc_valid = if1_valid_q && (tlb_exc || io_fault ||
-                                                  (!tlb_miss && err_hit));
+  assign fetch_i.resp_valid = if1_valid_q && (cached_hit || (io_fetch && ub_hit && !ub_err));
+  assign fetch_i.resp_exc_valid = if1_valid_q && (tlb_exc || (io_fetch && ub_hit && ub_err) ||
+                                                  (!tlb_miss && !tlb_o.resp_io && err_hit));
   assign fetch_i.resp_exc_code = tlb_exc ? tlb_o.resp_exc_code : EXC_INSN_ACCESS;
-  assign fetch_i.resp_miss = if1_valid_q && (tlb_miss ||
-                                             (!tlb_exc && !io_fault && !hit && !err_hit));
+  assign fetch_i.resp_miss = if1_valid_q && (tlb_miss || (io_fetch && !ub_hit) ||
+                                             (!tlb_exc && !tlb_o.resp_io && !hit && !err_hit));
 
-  assign dm_valid = if1_valid_q && !killed && !tlb_miss && !tlb_exc && !io_fault && !hit &&
-      !err_hit;
-  assign touch_en = if1_valid_q && !killed && fetch_i.resp_valid;
+  assign dm_valid = if1_valid_q && !killed && !tlb_miss && !tlb_exc &&
+      (tlb_o.resp_io ? !ub_hit : (!hit && !err_hit));
+  assign touch_en = if1_valid_q && !killed && cached_hit;
+  // Every fetch that reaches IF1 unkilled ends the uncached block's life
+  assign ub_clear = if1_valid_q && !killed;
   assign probe_present = if1_probe_q && hit;
 
   // ---------------------------------------------------------------------------
@@ -214,6 +235,8 @@ module wh_icache #(
       .dm_valid     (dm_valid),
       .dm_line      (if1_line),
       .dm_set       (if1_set_q),
+      .dm_io        (tlb_o.resp_io),
+      .dm_blk       (tlb_o.resp_paddr[BLOCK_OFFSET_BITS+:BANK_BITS]),
       .probe_req    (probe_req),
       .probe_set    (probe_set),
       .probe_tag    (probe_tag),
@@ -225,6 +248,12 @@ module wh_icache #(
       .install_line (install_line),
       .err_valid    (err_valid),
       .err_line     (err_line),
+      .ub_valid     (ub_valid),
+      .ub_line      (ub_line),
+      .ub_blk       (ub_blk),
+      .ub_err       (ub_err),
+      .ub_data      (ub_data),
+      .ub_clear     (ub_clear),
       .retry_event  (retry_event),
       .perf_miss    (perf_miss),
       .perf_prefetch(perf_prefetch),

@@ -1,4 +1,4 @@
-// wh_icache_miss: refill engine, next-line prefetch engine and error line of the I-cache.
+// wh_icache_miss: refill engine, next-line prefetch engine, error line and uncached block.
 //
 // Function: a demand miss (IF1) claims the prefetch buffer when it holds or is fetching
 //   the line, else starts a refill when the refill engine is idle (and queues a probe of
@@ -6,10 +6,14 @@
 //   each collect four beats into their own line buffer. A completed refill, or a claimed
 //   prefetch, is installed through install_req (always taken in its cycle). A refill that
 //   ends with a bus error, or a claimed prefetch with an error, sets the error line that
-//   the cache answers with an access fault. fence.i (inval) marks bus transactions under
-//   way as not to be installed and drops the prefetch buffer and the error line.
-// Latency: a refill installs in the cycle after its last beat; a probe reads the tags in
-//   a free cycle and decides in the next one.
+//   the cache answers with an access fault. An uncached demand (I/O region) uses the idle
+//   refill engine for one single-beat read (id 0) into the uncached block, valid until
+//   the next IF1 fetch (ub_clear); it installs nothing and starts no prefetch. fence.i
+//   (inval) marks bus transactions under way as not to be installed and drops the
+//   prefetch buffer, the error line and the uncached block.
+// Latency: a refill installs in the cycle after its last beat; an uncached block is valid
+//   in the cycle after its beat; a probe reads the tags in a free cycle and decides in the
+//   next one.
 // Handshakes: rd_req valid/ready (payload held until taken; a presented request is kept
 //   until taken); read beats are always accepted. retry_event marks the end of a refill,
 //   an install, or an error claim; the cache turns it into the registered retry pulse.
@@ -26,6 +30,8 @@ module wh_icache_miss #(
   input  logic                            dm_valid,
   input  wh_core_pkg::line_addr_t         dm_line,
   input  logic                   [SET_BITS-1:0] dm_set,
+  input  logic                            dm_io,
+  input  logic                   [wh_icache_pkg::BANK_BITS-1:0] dm_blk,
   // Probe of the prefetch candidate: tag read request, issue and result
   output logic                            probe_req,
   output logic                   [SET_BITS-1:0] probe_set,
@@ -40,6 +46,13 @@ module wh_icache_miss #(
   // Error line: a miss on it is answered with an instruction access fault
   output logic                            err_valid,
   output wh_core_pkg::line_addr_t         err_line,
+  // Uncached block: the last single-beat read, until the next IF1 fetch clears it
+  output logic                            ub_valid,
+  output wh_core_pkg::line_addr_t         ub_line,
+  output logic                   [wh_icache_pkg::BANK_BITS-1:0] ub_blk,
+  output logic                            ub_err,
+  output wh_core_pkg::fetch_block_t       ub_data,
+  input  logic                            ub_clear,
   // Events
   output logic                            retry_event,
   output logic                            perf_miss,
@@ -72,6 +85,8 @@ module wh_icache_miss #(
   logic [BEAT_BITS-1:0] rf_beat_q;
   logic rf_err_q;
   logic rf_discard_q;
+  logic rf_uc_q;  // the refill engine serves an uncached single-beat read
+  logic [BANK_BITS-1:0] rf_blk_q;
   bus_data_t rf_buf_q[LINE_BEATS];
 
   prefetch_state_e pf_state_q;
@@ -89,11 +104,16 @@ module wh_icache_miss #(
   logic err_valid_q;
   line_addr_t err_line_q;
   logic pf_presented_q;  // the prefetch request was presented and not yet taken
+  logic ub_valid_q;
+  logic ub_err_q;
 
   logic pf_hold;
   logic claim_done;
   logic claim_wait;
   logic start_rf;
+  logic start_uc;
+  logic start_any;
+  logic uc_end;
   logic rf_beat;
   logic rf_last;
   logic rf_end_install;
@@ -126,26 +146,30 @@ module wh_icache_miss #(
   // ---------------------------------------------------------------------------
   // Demand miss
   // ---------------------------------------------------------------------------
+  // The prefetch buffer only ever holds cacheable lines; an uncached demand never claims it
   assign pf_hold = (pf_state_q == PF_REQ || pf_state_q == PF_DATA || pf_state_q == PF_DONE) &&
-      !pf_discard_q && pf_line_q == dm_line && pf_set_q == dm_set;
+      !pf_discard_q && !dm_io && pf_line_q == dm_line && pf_set_q == dm_set;
   assign claim_done = dm_valid && pf_hold && pf_state_q == PF_DONE && !pf_claimed_q;
   assign claim_wait = dm_valid && pf_hold && (pf_state_q == PF_REQ || pf_state_q == PF_DATA);
-  assign start_rf = dm_valid && !pf_hold && rf_state_q == RF_IDLE;
+  assign start_rf = dm_valid && !dm_io && !pf_hold && rf_state_q == RF_IDLE;
+  assign start_uc = dm_valid && dm_io && rf_state_q == RF_IDLE;
+  assign start_any = start_rf || start_uc;
 
   // ---------------------------------------------------------------------------
   // Bus read requests: refill first, but a presented prefetch request stays until taken
   // ---------------------------------------------------------------------------
   assign sel_pf_req = pf_state_q == PF_REQ && (rf_state_q != RF_REQ || pf_presented_q);
   assign mem_o.rd_req_valid = rf_state_q == RF_REQ || pf_state_q == PF_REQ;
-  assign mem_o.rd_req_line = 1'b1;
-  // A line request uses the full bus width (log2 of its 16 bytes)
+  // An uncached read is one beat of the aligned 16-byte block, also at the full bus width
+  assign mem_o.rd_req_line = sel_pf_req || !rf_uc_q;
   assign mem_o.rd_req_size = 3'($clog2(BUS_DATA_BITS / 8));
   // Ids 0 (refill) and 1 (prefetch): bit 0 tells them apart, the other bits are zero
   always_comb begin : p_req_id
     mem_o.rd_req_id = '0;
     mem_o.rd_req_id[0] = sel_pf_req ? 1'(PREFETCH_ID) : 1'(REFILL_ID);
   end
-  assign mem_o.rd_req_addr = sel_pf_req ? {pf_line_q, 6'b0} : {rf_line_q, 6'b0};
+  assign mem_o.rd_req_addr = sel_pf_req ? {pf_line_q, 6'b0} :
+      {rf_line_q, rf_uc_q ? rf_blk_q : BANK_BITS'(0), BLOCK_OFFSET_BITS'(0)};
   assign req_fire = mem_o.rd_req_valid && mem_o.rd_req_ready;
   assign rf_req_fire = req_fire && !sel_pf_req;
   assign pf_req_fire = req_fire && sel_pf_req;
@@ -170,9 +194,11 @@ module wh_icache_miss #(
       pf_state_q == PF_DATA;
   assign rf_last = rf_beat && mem_o.rd_resp_last;
   assign pf_last = pf_beat && mem_o.rd_resp_last;
-  assign rf_end_error = rf_last && !rf_discard_q && !inval && (rf_err_q || mem_o.rd_resp_err);
-  assign rf_end_install = rf_last && !rf_discard_q && !inval && !rf_err_q &&
+  assign rf_end_error = rf_last && !rf_uc_q && !rf_discard_q && !inval &&
+      (rf_err_q || mem_o.rd_resp_err);
+  assign rf_end_install = rf_last && !rf_uc_q && !rf_discard_q && !inval && !rf_err_q &&
       !mem_o.rd_resp_err;
+  assign uc_end = rf_last && rf_uc_q && !rf_discard_q && !inval;
 
   // ---------------------------------------------------------------------------
   // Installs: the refill first; a claimed prefetch waits one cycle behind it
@@ -216,7 +242,7 @@ module wh_icache_miss #(
   always_comb begin : p_rf_state
     rf_state_d = rf_state_q;
     case (rf_state_q)
-      RF_IDLE:    if (start_rf) rf_state_d = RF_REQ;
+      RF_IDLE:    if (start_any) rf_state_d = RF_REQ;
       RF_REQ:     if (rf_req_fire) rf_state_d = RF_DATA;
       RF_DATA:    if (rf_end_install) rf_state_d = RF_INSTALL;
         else if (rf_last) rf_state_d = RF_IDLE;
@@ -256,6 +282,11 @@ module wh_icache_miss #(
   // ---------------------------------------------------------------------------
   assign err_valid = err_valid_q;
   assign err_line = err_line_q;
+  assign ub_valid = ub_valid_q;
+  assign ub_line = rf_line_q;
+  assign ub_blk = rf_blk_q;
+  assign ub_err = ub_err_q;
+  assign ub_data = rf_buf_q[0];
   assign retry_event = rf_last || rf_install || pf_install || pf_err_claim;
   assign perf_miss = start_rf || claim_done || (claim_wait && !pf_demand_q);
   assign perf_prefetch = pf_req_fire;
@@ -281,17 +312,38 @@ module wh_icache_miss #(
     if (!rst_n) begin
       rf_discard_q <= 1'b0;
       rf_err_q <= 1'b0;
+      rf_uc_q <= 1'b0;
     end else begin
+      if (start_any) begin
+        rf_uc_q <= dm_io;
+      end
       if (rf_req_fire) begin
         rf_err_q <= 1'b0;
       end else if (rf_beat && mem_o.rd_resp_err) begin
         rf_err_q <= 1'b1;
       end
-      if (start_rf) begin
+      if (start_any) begin
         rf_discard_q <= 1'b0;
       end else if (inval && (rf_state_q == RF_REQ || rf_state_q == RF_DATA)) begin
         rf_discard_q <= 1'b1;
       end
+    end
+  end
+
+  // Uncached block: set by the end of an uncached read (its address and data stay in the
+  // refill engine's registers, which only a later demand can reuse, and any IF1 demand
+  // clears the block first); cleared by the next IF1 fetch, so that it serves at most the
+  // re-request after retry and nothing is cached. Set wins: the fetch in IF1 in the cycle
+  // of the beat was answered without the block and is followed by a retry.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ub_valid_q <= 1'b0;
+      ub_err_q <= 1'b0;
+    end else if (uc_end) begin
+      ub_valid_q <= 1'b1;
+      ub_err_q <= rf_err_q || mem_o.rd_resp_err;
+    end else if (ub_clear || inval) begin
+      ub_valid_q <= 1'b0;
     end
   end
 
@@ -351,9 +403,10 @@ module wh_icache_miss #(
   end
 
   always_ff @(posedge clk) begin
-    if (start_rf) begin
+    if (start_any) begin
       rf_line_q <= dm_line;
       rf_set_q  <= dm_set;
+      rf_blk_q  <= dm_blk;
     end
     if (rf_req_fire) begin
       rf_beat_q <= '0;

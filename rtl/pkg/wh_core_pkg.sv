@@ -37,6 +37,10 @@ package wh_core_pkg;
   localparam paddr_t IO_REGION_BASE = 40'h00_0000_0000;
   localparam paddr_t IO_REGION_LIMIT = 40'h00_7FFF_FFFF;  // inclusive
   localparam paddr_t MEM_REGION_BASE = 40'h00_8000_0000;
+  // Debug module page inside the I/O region (DM_HALT_ADDR, DM_EXCEPTION_ADDR): the only
+  // I/O addresses from which instructions are fetched, uncached, one 16-byte beat a block.
+  localparam paddr_t DEBUG_REGION_BASE = 40'h00_0000_0000;
+  localparam paddr_t DEBUG_REGION_LIMIT = 40'h00_0000_0FFF;  // inclusive
 
   // Access type of a translation request
   typedef enum logic [1:0] {

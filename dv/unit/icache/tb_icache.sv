@@ -3,17 +3,24 @@
 //
 // Memory: the data of a 16-byte block is a hash of its physical address and of an epoch
 // that a fence.i advances (the program changed); a line may be an error line (SLVERR on
-// one or all beats). The responder takes requests under random back-pressure, answers
-// after a random latency, interleaves the two ids and leaves gaps between beats. MMU: a
-// page map over a 256 KiB virtual window with synonyms (several virtual pages on one
-// physical page), page-fault pages, I/O pages, and random TLB misses whose walks end with
-// walk_done after a random delay. The fetch driver acts like the fetch unit: sequential
-// runs and jumps, random kills, a kill of the request behind a miss, a wait for retry
-// before asking again, and fence.i. Every IF1 answer is checked against the models.
+// one or all beats). The debug module's page (I/O, uncached) is a device whose content
+// changes with every read: a single-beat read returns a hash of the address and of the
+// read's serial number, or SLVERR for an error block. The responder takes requests under
+// random back-pressure, answers after a random latency, interleaves the two ids and
+// leaves gaps between beats. MMU: a page map over a 256 KiB virtual window with synonyms
+// (several virtual pages on one physical page), page-fault pages, pages on the debug
+// page, pages on other I/O addresses (access fault from the MMU), and random TLB misses
+// whose walks end with walk_done after a random delay. The fetch driver acts like the
+// fetch unit: sequential runs and jumps, random kills, a kill of the request behind a
+// miss, a wait for retry before asking again, and fence.i. Every IF1 answer is checked
+// against the models; a debug-page block must come from a single read of it made since
+// the last fence.i and not yet used by another answer (nothing is cached).
 // Phases: (1) a cold sequential stream of 48 lines with no misses in the TLB and no
 // errors, where the prefetcher must serve at least half of the lines, then the same
-// lines again, which must all hit; (2) random traffic with every feature, a reset in the
-// middle of traffic and several fence.i; the test fails if any event class was not seen.
+// lines again, which must all hit; (2) 16 blocks of the debug page fetched three times:
+// one single read and one miss per block each time, no line read, and with bus errors
+// the third time; (3) random traffic with every feature, a reset in the middle of
+// traffic and several fence.i; the test fails if any event class was not seen.
 module tb_icache;
   import tb_common_pkg::*;
   import wh_isa_pkg::*;
@@ -24,18 +31,24 @@ module tb_icache;
 
   localparam longint unsigned SEED = 64'h1CAC_4E00_0000_0017;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
-  localparam int unsigned RANDOM_CYCLES = 120000;
+  localparam int unsigned RANDOM_CYCLES = 160000;
   localparam int unsigned RESET_AT = 50000;
   localparam int unsigned STREAM_LINES = 48;
   localparam int unsigned RETRY_TIMEOUT = 4000;
   localparam int unsigned NPAGES = 64;
   localparam vaddr_t VA_BASE = 64'h0000_0000_8000_0000;
   localparam paddr_t IO_PA_BASE = 40'h00_1000_0000;
+  localparam paddr_t DBG_PA_BASE = DEBUG_REGION_BASE;
+  localparam int unsigned DBG_BLOCKS = 4096 / FETCH_BYTES;  // blocks of the debug page
+  localparam int unsigned DBG_PAGE = NPAGES - 1;  // a virtual page always on the debug page
+  localparam int unsigned DBG_RUN_BYTES = 256;  // directed run: 16 blocks
+  localparam vaddr_t DBG_RUN_VA = VA_BASE + vaddr_t'(DBG_PAGE * 4096) + 64'h800;
 
   typedef enum logic [1:0] {
     PAGE_NORMAL,
     PAGE_FAULT,
-    PAGE_IO
+    PAGE_IO,       // the debug module's page: uncached fetch
+    PAGE_IO_FAULT  // another I/O page: the MMU answers with an access fault
   } page_kind_e;
 
   typedef enum logic [2:0] {
@@ -67,7 +80,6 @@ module tb_icache;
       .csr_i  (csr_if)
   );
 
-  bind wh_icache wh_icache_chk #(.CFG(CFG)) u_chk (.*);
   bind wh_ram_1p wh_ram_1p_chk #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
@@ -98,7 +110,9 @@ module tb_icache;
   int unsigned epoch_q;  // advanced by each fence.i
   int unsigned err_permille;  // error lines per thousand
   int unsigned fault_pct;  // page-fault pages per hundred
-  int unsigned io_pct;  // I/O pages per hundred
+  int unsigned io_pct;  // pages on the debug page per hundred
+  int unsigned io_fault_pct;  // pages on other I/O addresses per hundred
+  int unsigned dbg_err_permille;  // debug-page reads with SLVERR per thousand
   bit synonyms;
 
   function automatic longint unsigned mix(longint unsigned x);
@@ -121,11 +135,25 @@ module tb_icache;
     return (mix(a) % 1000) < 64'(err_permille);
   endfunction
 
+  function automatic fetch_block_t dbg_block(paddr_t pa, int unsigned serial);
+    longint unsigned a;
+    a = 64'(pa >> 4) ^ (64'(serial) << 20);
+    return {mix(a ^ 64'h3333), mix(a ^ 64'h4444)};
+  endfunction
+
+  function automatic bit dbg_err(paddr_t pa, int unsigned serial);
+    longint unsigned a;
+    a = 64'(pa >> 4) ^ (64'(serial) << 20) ^ 64'hA5A5_0000;
+    return (mix(a) % 1000) < 64'(dbg_err_permille);
+  endfunction
+
   function automatic page_kind_e page_kind(int unsigned page);
     longint unsigned h;
+    if (page == DBG_PAGE) return PAGE_IO;
     h = mix(64'(page) ^ 64'h7777_0000) % 100;
     if (h < 64'(fault_pct)) return PAGE_FAULT;
     if (h < 64'(fault_pct + io_pct)) return PAGE_IO;
+    if (h < 64'(fault_pct + io_pct + io_fault_pct)) return PAGE_IO_FAULT;
     return PAGE_NORMAL;
   endfunction
 
@@ -134,7 +162,8 @@ module tb_icache;
     int unsigned ppage;
     page = int'((va - VA_BASE) >> 12);
     ppage = synonyms ? (page ^ int'(mix(64'(page)) & 3)) : page;
-    if (page_kind(page) == PAGE_IO) return IO_PA_BASE + paddr_t'(va[11:0]);
+    if (page_kind(page) == PAGE_IO) return DBG_PA_BASE + paddr_t'(va[11:0]);
+    if (page_kind(page) == PAGE_IO_FAULT) return IO_PA_BASE + paddr_t'(va[11:0]);
     return paddr_t'(VA_BASE) + paddr_t'(ppage * 4096) + paddr_t'(va[11:0]);
   endfunction
 
@@ -154,6 +183,7 @@ module tb_icache;
   paddr_t tlb_paddr_q;
   logic tlb_io_q;
   logic tlb_exc_q;
+  exc_code_e tlb_code_q;
   logic walk_done_q;
 
   assign tlb_if.resp_valid = 1'b1;
@@ -161,7 +191,7 @@ module tb_icache;
   assign tlb_if.resp_paddr = tlb_paddr_q;
   assign tlb_if.resp_io = tlb_io_q;
   assign tlb_if.resp_exc_valid = tlb_exc_q;
-  assign tlb_if.resp_exc_code = EXC_INSN_PAGE_FAULT;
+  assign tlb_if.resp_exc_code = tlb_code_q;
   assign tlb_if.walk_done = walk_done_q;
 
   always @(posedge clk) begin : p_mmu
@@ -181,8 +211,10 @@ module tb_icache;
         if (page >= NPAGES) tb_fail($sformatf("fetch outside the window: %h", tlb_if.req_vaddr));
         tlb_paddr_q <= translate(tlb_if.req_vaddr);
         tlb_miss_q <= !(resident[page] || all_resident);
-        tlb_exc_q <= page_kind(page) == PAGE_FAULT;
-        tlb_io_q <= page_kind(page) == PAGE_IO;
+        // The MMU marks every I/O address resp_io; it faults a fetch outside the debug page
+        tlb_exc_q <= page_kind(page) == PAGE_FAULT || page_kind(page) == PAGE_IO_FAULT;
+        tlb_code_q <= page_kind(page) == PAGE_FAULT ? EXC_INSN_PAGE_FAULT : EXC_INSN_ACCESS;
+        tlb_io_q <= page_kind(page) == PAGE_IO || page_kind(page) == PAGE_IO_FAULT;
         if (!(resident[page] || all_resident) && !walk_pending[page]) begin
           walk_pending[page] <= 1'b1;
           walk_queue.push_back(page);
@@ -227,6 +259,18 @@ module tb_icache;
   int unsigned wait_q[2];
   int unsigned beat_q[2];
   logic [3:0] err_beats_q[2];
+  logic single_q[2];
+  int unsigned serial_q[2];
+  // Debug-page reads: serial of the last read of each block whose beat was sent since the
+  // last fence.i (0: none), its data and error; the driver records the serial it used
+  int unsigned dbg_serial_next;
+  initial dbg_serial_next = 1;
+  int unsigned dbg_serial[DBG_BLOCKS];
+  initial foreach (dbg_serial[i]) dbg_serial[i] = 0;
+  fetch_block_t dbg_data[DBG_BLOCKS];
+  bit dbg_err_q[DBG_BLOCKS];
+  int unsigned single_reqs;
+  initial single_reqs = 0;
   logic resp_valid_q;
   logic resp_id_q;
   bus_data_t resp_data_q;
@@ -258,17 +302,38 @@ module tb_icache;
       rd_ready_q <= 1'b0;
     end else begin
       rd_ready_q <= rng_chance(mem_rng, ready_pct);
+      if (flush_q) begin
+        foreach (dbg_serial[i]) dbg_serial[i] <= 0;
+      end
       if (mem_if.rd_req_valid && mem_if.rd_req_ready) begin
         id = int'(mem_if.rd_req_id);
         if (busy[id]) tb_fail($sformatf("second request on id %0d before the first ended", id));
-        if (mem_if.rd_req_id == 1'b0) refill_reqs <= refill_reqs + 1;
+        if (mem_if.rd_req_line && mem_if.rd_req_addr < MEM_REGION_BASE) begin
+          tb_fail($sformatf("line read of the uncached address %h", mem_if.rd_req_addr));
+        end
+        if (!mem_if.rd_req_line && (mem_if.rd_req_id != 1'b0 || mem_if.rd_req_size != 3'd4 ||
+                                    (mem_if.rd_req_addr >> 12) != (DBG_PA_BASE >> 12))) begin
+          tb_fail($sformatf(
+                  "single read at %h id %0d size %0d: only 16-byte id-0 reads of the debug page",
+                  mem_if.rd_req_addr,
+                  mem_if.rd_req_id,
+                  mem_if.rd_req_size
+                  ));
+        end
+        if (!mem_if.rd_req_line) single_reqs <= single_reqs + 1;
+        else if (mem_if.rd_req_id == 1'b0) refill_reqs <= refill_reqs + 1;
         else prefetch_reqs <= prefetch_reqs + 1;
         busy[id] <= 1'b1;
-        line_q[id] <= mem_if.rd_req_addr;
+        single_q[id] <= !mem_if.rd_req_line;
+        serial_q[id] <= dbg_serial_next;
+        if (!mem_if.rd_req_line) dbg_serial_next <= dbg_serial_next + 1;
+        line_q[id] <= mem_if.rd_req_line ? mem_if.rd_req_addr : mem_if.rd_req_addr & ~40'hF;
         line_epoch_q[id] <= epoch_q;
         wait_q[id] <= rng_range(mem_rng, lat_min, lat_max);
         beat_q[id] <= 0;
-        if (line_err(mem_if.rd_req_addr, epoch_q)) begin
+        if (!mem_if.rd_req_line) begin
+          err_beats_q[id] <= dbg_err(mem_if.rd_req_addr, dbg_serial_next) ? 4'h1 : 4'h0;
+        end else if (line_err(mem_if.rd_req_addr, epoch_q)) begin
           err_beats_q[id] <= rng_chance(mem_rng, 50) ? 4'hF : 4'(1 << rng_range(mem_rng, 0, 3));
         end else begin
           err_beats_q[id] <= '0;
@@ -285,11 +350,23 @@ module tb_icache;
         else id = can_send[1] ? 1 : 0;
         resp_valid_q <= 1'b1;
         resp_id_q <= id[0];
-        resp_data_q <= mem_block(line_q[id] + paddr_t'(16 * beat_q[id]), line_epoch_q[id]);
-        resp_last_q <= beat_q[id] == 3;
         resp_err_q <= err_beats_q[id][beat_q[id]];
         beat_q[id] <= beat_q[id] + 1;
-        if (beat_q[id] == 3) busy[id] <= 1'b0;
+        if (single_q[id]) begin
+          // A read made before a fence.i (or in its cycle) is not one a later fetch may use
+          resp_data_q <= dbg_block(line_q[id], serial_q[id]);
+          resp_last_q <= 1'b1;
+          busy[id] <= 1'b0;
+          if (line_epoch_q[id] == epoch_q && !flush_q) begin
+            dbg_serial[line_q[id][11:4]] <= serial_q[id];
+            dbg_data[line_q[id][11:4]] <= dbg_block(line_q[id], serial_q[id]);
+            dbg_err_q[line_q[id][11:4]] <= err_beats_q[id][0];
+          end
+        end else begin
+          resp_data_q <= mem_block(line_q[id] + paddr_t'(16 * beat_q[id]), line_epoch_q[id]);
+          resp_last_q <= beat_q[id] == 3;
+          if (beat_q[id] == 3) busy[id] <= 1'b0;
+        end
       end
     end
   end
@@ -320,6 +397,9 @@ module tb_icache;
   int unsigned kill_pct;
   int unsigned jump_pct;
   int unsigned fence_permille;
+  int unsigned dbg_jump_pct;
+  int unsigned dbg_hit_phase3;
+  int unsigned dbg_fault_phase3;
   // Event counts
   int unsigned n_hit;
   initial n_hit = 0;
@@ -337,6 +417,15 @@ module tb_icache;
   initial n_kill = 0;
   int unsigned n_retry_wait;
   initial n_retry_wait = 0;
+  int unsigned n_dbg_hit;
+  initial n_dbg_hit = 0;
+  int unsigned n_dbg_miss;
+  initial n_dbg_miss = 0;
+  int unsigned n_dbg_fault;
+  initial n_dbg_fault = 0;
+  // Serial of the debug-page read each block's last answer used
+  int unsigned dbg_used[DBG_BLOCKS];
+  initial foreach (dbg_used[i]) dbg_used[i] = 0;
 
   assign icache_if.req_valid = req_valid_q;
   assign icache_if.req_vaddr = req_va_q;
@@ -348,8 +437,10 @@ module tb_icache;
 
   function automatic vaddr_t random_va();
     int unsigned page;
-    // Most jumps go to a few hot pages so that lines are reused
-    page = rng_chance(drv_rng, 70) ? rng_range(drv_rng, 0, 7) : rng_range(drv_rng, 0, NPAGES - 1);
+    // Most jumps go to a few hot pages so that lines are reused, some to the debug page
+    if (rng_chance(drv_rng, dbg_jump_pct)) page = DBG_PAGE;
+    else if (rng_chance(drv_rng, 70)) page = rng_range(drv_rng, 0, 7);
+    else page = rng_range(drv_rng, 0, NPAGES - 1);
     return VA_BASE + vaddr_t'(page * 4096 + rng_range(drv_rng, 0, 255) * 16);
   endfunction
 
@@ -367,6 +458,7 @@ module tb_icache;
   task automatic check_response();
     logic v, m, x;
     paddr_t pa;
+    logic [7:0] blk;
     v = icache_if.resp_valid;
     m = icache_if.resp_miss;
     x = icache_if.resp_exc_valid;
@@ -374,15 +466,49 @@ module tb_icache;
     if (tlb_miss_q) begin
       if (!m) tb_fail($sformatf("cycle %0d: TLB miss answered without resp_miss", cycle));
     end else if (tlb_exc_q) begin
-      if (!x || icache_if.resp_exc_code != EXC_INSN_PAGE_FAULT) begin
-        tb_fail($sformatf("cycle %0d: page fault not reported for %h", cycle, if1_va_q));
+      if (!x || icache_if.resp_exc_code != tlb_code_q) begin
+        tb_fail($sformatf(
+                "cycle %0d: MMU fault %0d not reported for %h", cycle, tlb_code_q, if1_va_q));
       end
-      n_fault_pf++;
+      if (tlb_code_q == EXC_INSN_PAGE_FAULT) n_fault_pf++;
+      else n_fault_io++;
     end else if (tlb_io_q) begin
-      if (!x || icache_if.resp_exc_code != EXC_INSN_ACCESS) begin
-        tb_fail($sformatf("cycle %0d: I/O fetch not an access fault at %h", cycle, if1_va_q));
+      // Debug page: the answer is the block of a read not used before, or its bus error
+      pa = tlb_paddr_q;
+      blk = pa[11:4];
+      if (v || x) begin
+        if (dbg_serial[blk] == 0 || dbg_serial[blk] == dbg_used[blk]) begin
+          tb_fail($sformatf(
+                  "cycle %0d: debug-page block %h answered without a new single read", cycle, pa));
+        end
+        dbg_used[blk] = dbg_serial[blk];
       end
-      n_fault_io++;
+      if (v) begin
+        if (dbg_err_q[blk])
+          tb_fail($sformatf("cycle %0d: read error at %h not reported", cycle, pa));
+        if (icache_if.resp_data != dbg_block(pa, dbg_serial[blk])) begin
+          tb_fail($sformatf(
+                  "cycle %0d: debug-page data at %h is %h, expected %h",
+                  cycle,
+                  pa,
+                  icache_if.resp_data,
+                  dbg_data[blk]
+                  ));
+        end
+        n_dbg_hit++;
+      end else if (x) begin
+        if (!dbg_err_q[blk] || icache_if.resp_exc_code != EXC_INSN_ACCESS) begin
+          tb_fail($sformatf(
+                  "cycle %0d: fault %0d at %h, the read had no error",
+                  cycle,
+                  icache_if.resp_exc_code,
+                  pa
+                  ));
+        end
+        n_dbg_fault++;
+      end else begin
+        n_dbg_miss++;
+      end
     end else begin
       pa = tlb_paddr_q;
       if (v) begin
@@ -535,8 +661,8 @@ module tb_icache;
     #0.1ns;
   endtask
 
-  task automatic run_stream(vaddr_t start);
-    stream_end = start + vaddr_t'(STREAM_LINES * 64);
+  task automatic run_stream(vaddr_t start, int unsigned bytes);
+    stream_end = start + vaddr_t'(bytes);
     start_requests(start);
     while (drv_state_q != DRV_STOP) @(posedge clk);
     repeat (300) @(posedge clk);
@@ -553,7 +679,6 @@ module tb_icache;
     csr_if.sum = 1'b0;
     csr_if.mxr = 1'b0;
     csr_if.satp = '0;
-    csr_if.debug_mode = 1'b0;
 
     // Phase 1: a cold sequential stream served by the prefetcher, then all hits
     random_mode = 1'b0;
@@ -563,13 +688,16 @@ module tb_icache;
     err_permille = 0;
     fault_pct = 0;
     io_pct = 0;
+    io_fault_pct = 0;
+    dbg_err_permille = 0;
+    dbg_jump_pct = 0;
     synonyms = 1'b0;
     ready_pct = 100;
     lat_min = 20;
     lat_max = 40;
     reset_dut(5);
     start = VA_BASE + 64'h1000;
-    run_stream(start);
+    run_stream(start, STREAM_LINES * 64);
     refills_first = refill_reqs;
     prefetches_first = prefetch_reqs;
     $display("stream: %0d lines, %0d refills, %0d prefetches, %0d misses, %0d hits", STREAM_LINES,
@@ -585,7 +713,7 @@ module tb_icache;
       tb_fail($sformatf("stream: only %0d prefetches", prefetches_first));
     end
     misses_first = n_miss;
-    run_stream(start);
+    run_stream(start, STREAM_LINES * 64);
     if (refill_reqs != refills_first || n_miss != misses_first) begin
       tb_fail($sformatf(
               "stream again: %0d refills and %0d misses, expected none",
@@ -594,7 +722,38 @@ module tb_icache;
               ));
     end
 
-    // Phase 2: random traffic with every feature
+    // Phase 2: the debug page, uncached: one single read and one miss per block every time
+    for (int pass = 0; pass < 3; pass++) begin
+      int unsigned singles_before;
+      int unsigned lines_before;
+      int unsigned hits_before;
+      int unsigned misses_before;
+      int unsigned faults_before;
+      dbg_err_permille = (pass == 2) ? 1000 : 0;
+      singles_before = single_reqs;
+      lines_before = refill_reqs + prefetch_reqs;
+      hits_before = n_dbg_hit;
+      misses_before = n_dbg_miss;
+      faults_before = n_dbg_fault;
+      run_stream(DBG_RUN_VA, DBG_RUN_BYTES);
+      $display(
+          "debug page pass %0d: %0d single reads, %0d line reads, %0d hits, %0d misses, %0d faults",
+          pass, single_reqs - singles_before, refill_reqs + prefetch_reqs - lines_before,
+          n_dbg_hit - hits_before, n_dbg_miss - misses_before, n_dbg_fault - faults_before);
+      if (single_reqs - singles_before != DBG_RUN_BYTES / 16 ||
+          refill_reqs + prefetch_reqs != lines_before ||
+          n_dbg_miss - misses_before != DBG_RUN_BYTES / 16 ||
+          n_dbg_hit - hits_before != ((pass == 2) ? 0 : DBG_RUN_BYTES / 16) ||
+          n_dbg_fault - faults_before != ((pass == 2) ? DBG_RUN_BYTES / 16 : 0)) begin
+        tb_fail($sformatf(
+                "debug page pass %0d: expected %0d single reads and misses, no line read",
+                pass,
+                DBG_RUN_BYTES / 16
+                ));
+      end
+    end
+
+    // Phase 3: random traffic with every feature
     stream_mode = 1'b0;
     random_mode = 1'b1;
     all_resident = 1'b0;
@@ -602,6 +761,11 @@ module tb_icache;
     err_permille = 20;
     fault_pct = 4;
     io_pct = 4;
+    io_fault_pct = 3;
+    dbg_err_permille = 100;
+    dbg_jump_pct = 10;
+    dbg_hit_phase3 = n_dbg_hit;
+    dbg_fault_phase3 = n_dbg_fault;
     synonyms = 1'b1;
     ready_pct = 70;
     lat_min = 1;
@@ -621,10 +785,13 @@ module tb_icache;
 
     $display("hits %0d misses %0d retry waits %0d faults: page %0d io %0d bus %0d", n_hit, n_miss,
              n_retry_wait, n_fault_pf, n_fault_io, n_fault_bus);
+    $display("debug page: hits %0d misses %0d faults %0d single reads %0d", n_dbg_hit, n_dbg_miss,
+             n_dbg_fault, single_reqs);
     $display("fence.i %0d kills %0d refills %0d prefetches %0d", n_fence, n_kill, refill_reqs,
              prefetch_reqs);
     if (n_hit < 4000 || n_miss < 500 || n_fault_pf == 0 || n_fault_io == 0 ||
-        n_fault_bus == 0 || n_fence < 3 || n_kill < 100) begin
+        n_fault_bus == 0 || n_fence < 3 || n_kill < 100 || n_dbg_hit - dbg_hit_phase3 < 100 ||
+        n_dbg_fault - dbg_fault_phase3 < 5) begin
       tb_fail("random phase did not reach every event class");
     end
     $display("TEST PASSED");
