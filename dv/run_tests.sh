@@ -9,12 +9,14 @@
 # unless the extra arguments give --top-module.
 # dv/known_failures.list: `<name> <reason>` a line for tests that are known to fail.
 #
-# Each test is built with verilator --binary into build/tests/<name> and run from the
-# repository root with a fixed seed and random initial values. It passes only when the
-# run exits 0 and the last line the test prints is `TEST PASSED` (the lines the Verilator
-# runtime adds after $finish are not the test's). A build error, a crash, another last
-# line or a time-out is a failure. A known failure is run and reported but does not fail
-# the target; a known failure that passes is reported. Up to JOBS tests build at once.
+# Each test is built with verilator --binary into build/tests/build-<key> (tests with the
+# same file list and Verilator arguments share one build) and run from the repository
+# root, its log in build/tests/<name>, with a fixed seed and random initial values. It
+# passes only when the run exits 0 and the last line the test prints is `TEST PASSED`
+# (the lines the Verilator runtime adds after $finish are not the test's). A build error,
+# a crash, another last line or a time-out is a failure. A known failure is run and
+# reported but does not fail the target; a known failure that passes is reported. Up to
+# JOBS builds, then up to JOBS tests, run at once.
 # CHECK_RESULTS names result files (pass or fail) of checks made before the tests, such
 # as make test's program build; they count in the closing line.
 set -uo pipefail
@@ -83,48 +85,81 @@ for name in "${selected[@]}"; do
 done
 [ ${#names[@]} -eq 0 ] && errors+=("$list: no test listed")
 
-# run_one NAME: builds and runs one test; writes build/tests/NAME/result (PASS or FAIL and
-# the reason) and prints its line.
-run_one() {
-  local name=$1 dir=$out/$1 rc last result i
-  local -a args run_args=() top=(--top-module "tb_$1")
+# Tests with the same file list, top module and Verilator arguments share one build (the
+# top-level tests differ only in their run-time arguments): build_key NAME sets, for that
+# test, its build directory, its top-module arguments, its build arguments and its
+# run-time arguments.
+declare -A bdir bflist bargs rargs
+build_key() {
+  local name=$1 i key
+  local -a args run=() top=(--top-module "tb_$1")
   read -r -a args <<< "${extra[$name]}"
   for i in "${!args[@]}"; do
     if [ "${args[$i]}" = "--" ]; then
-      run_args=("${args[@]:$((i + 1))}")
+      run=("${args[@]:$((i + 1))}")
       args=("${args[@]:0:$i}")
       break
     fi
   done
   [[ " ${args[*]} " == *" --top-module "* || " ${args[*]} " == *" --top "* ]] && top=()
+  key=$(md5sum <<< "${flist[$name]} ${top[*]} ${args[*]}" | cut -c1-12)
+  bdir[$name]=$out/build-$key
+  bflist[$key]=${flist[$name]}
+  bargs[$key]="${top[*]} ${args[*]}"
+  rargs[$name]="${run[*]}"
+}
+
+# build_one KEY: builds one simulation into build/tests/build-KEY/sim; writes its status
+# (OK, or FAIL and the reason) into build/tests/build-KEY/status.
+build_one() {
+  local key=$1 dir=$out/build-$1 rc last status
+  local -a args
+  read -r -a args <<< "${bargs[$key]}"
   rm -rf "$dir"
   mkdir -p "$dir"
-  if [ ! -f "${flist[$name]}" ]; then
-    result="FAIL file list ${flist[$name]} not found"
+  if [ ! -f "${bflist[$key]}" ]; then
+    status="FAIL file list ${bflist[$key]} not found"
   else
-    timeout -k 10 "$build_timeout" "$verilator" "${vflags[@]}" "${top[@]}" --Mdir "$dir" -o sim \
-      -f "${flist[$name]}" "${args[@]}" > "$dir/build.log" 2>&1
+    timeout -k 10 "$build_timeout" "$verilator" "${vflags[@]}" --Mdir "$dir" -o sim \
+      -f "${bflist[$key]}" "${args[@]}" > "$dir/build.log" 2>&1
     rc=$?
     if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
-      result="FAIL build timed out after ${build_timeout} s ($dir/build.log)"
+      status="FAIL build timed out after ${build_timeout} s ($dir/build.log)"
     elif [ $rc -ne 0 ] || [ ! -x "$dir/sim" ]; then
       last=$(grep -m 1 -E '^%Error' "$dir/build.log")
-      result="FAIL build error: ${last:0:120} ($dir/build.log)"
+      status="FAIL build error: ${last:0:120} ($dir/build.log)"
     else
-      timeout -k 10 "$run_timeout" "$dir/sim" "${plusargs[@]}" "${run_args[@]}" \
-        > "$dir/run.log" 2>&1
-      rc=$?
-      last=$(grep -v -E "$runtime_lines" "$dir/run.log" | tail -n 1)
-      if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
-        result="FAIL timed out after ${run_timeout} s ($dir/run.log)"
-      elif [ $rc -ne 0 ]; then
-        last=$(grep -m 1 -E '%(Error|Fatal)|TEST FAILED' "$dir/run.log" || echo "$last")
-        result="FAIL exit status $rc: ${last:0:120} ($dir/run.log)"
-      elif [ "$last" != "TEST PASSED" ]; then
-        result="FAIL last line: ${last:0:120} ($dir/run.log)"
-      else
-        result=PASS
-      fi
+      status=OK
+    fi
+  fi
+  echo "$status" > "$dir/status"
+}
+
+# run_one NAME: runs one test in its shared build; writes build/tests/NAME/result (PASS or
+# FAIL and the reason) and prints its line.
+run_one() {
+  local name=$1 dir=$out/$1 rc last result status
+  local -a run_args
+  read -r -a run_args <<< "${rargs[$name]}"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  status=$(cat "${bdir[$name]}/status" 2> /dev/null || echo "FAIL build did not run")
+  if [ "$status" != OK ]; then
+    result=$status
+  else
+    timeout -k 10 "$run_timeout" "${bdir[$name]}/sim" "${plusargs[@]}" "${run_args[@]}" \
+      > "$dir/run.log" 2>&1
+    rc=$?
+    last=$(grep -v -E "$runtime_lines" "$dir/run.log" | tail -n 1)
+    if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+      result="FAIL timed out after ${run_timeout} s ($dir/run.log)"
+    elif [ $rc -ne 0 ]; then
+      last=$(grep -m 1 -E '%(Error|Fatal)|TEST FAILED' "$dir/run.log" || echo "$last")
+      result="FAIL exit status $rc: ${last:0:120} ($dir/run.log)"
+    elif [ "$last" != "TEST PASSED" ]; then
+      result="FAIL last line: ${last:0:120} ($dir/run.log)"
+    else
+      result=PASS
     fi
   fi
   echo "$result" > "$dir/result"
@@ -144,6 +179,17 @@ run_one() {
 for err in "${errors[@]}"; do
   echo "FAIL  $err"
 done
+for name in "${selected[@]}"; do
+  [ -n "${flist[$name]+x}" ] || continue
+  build_key "$name"
+done
+for key in "${!bflist[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  build_one "$key" &
+done
+wait
 for name in "${selected[@]}"; do
   [ -n "${flist[$name]+x}" ] || continue
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do

@@ -90,6 +90,9 @@ class wh_model_csr;
   bit [63:0]   dpc;
   bit [63:0]   dscratch0;
   bit [63:0]   dscratch1;
+  // CSRs the core does not reset (data registers: scratch, epc, tval, dpc, dscratch) and
+  // that have not been written since reset; a read of one takes the core's value.
+  bit          unwritten[bit [11:0]];
   bit [63:0]   mtime;
   bit          mtime_valid;     // the harness has given a time value
   bit          minstret_written;  // the current instruction wrote minstret
@@ -137,6 +140,8 @@ class wh_model_csr;
     dpc = '0;
     dscratch0 = '0;
     dscratch1 = '0;
+    unwritten.delete();
+    foreach (NOT_RESET[i]) unwritten[NOT_RESET[i]] = 1'b1;
     mtime = '0;
     mtime_valid = 1'b0;
     minstret_written = 1'b0;
@@ -333,8 +338,14 @@ class wh_model_csr;
   endfunction
 
   // CSR write with the WARL rules of each register. Access has been checked.
+  // True for a CSR that the core does not reset and nothing has written since reset.
+  function bit is_unwritten(bit [11:0] a);
+    return unwritten.exists(a);
+  endfunction
+
   function void write(bit [11:0] a, bit [63:0] v);
     int idx;
+    unwritten.delete(a);
     if (a >= CSR_MHPMEVENT3 && a <= CSR_MHPMEVENT31) begin
       idx = int'(a[4:0]);
       if (idx <= HPM_LAST) mhpmevent[idx] = v & mhpmevent_wmask;
@@ -445,6 +456,8 @@ class wh_model_csr;
       scause = cause;
       sepc = epc & ~64'h1;
       stval = tval;
+      unwritten.delete(CSR_SEPC);
+      unwritten.delete(CSR_STVAL);
       mstatus[MS_SPP] = priv[0];
       mstatus[MS_SPIE] = mstatus[MS_SIE];
       mstatus[MS_SIE] = 1'b0;
@@ -454,6 +467,8 @@ class wh_model_csr;
       mcause = cause;
       mepc = epc & ~64'h1;
       mtval = tval;
+      unwritten.delete(CSR_MEPC);
+      unwritten.delete(CSR_MTVAL);
       mstatus[12:11] = priv;
       mstatus[MS_MPIE] = mstatus[MS_MIE];
       mstatus[MS_MIE] = 1'b0;
@@ -492,6 +507,7 @@ class wh_model_csr;
   // Debug-mode entry: dpc, dcsr.cause and dcsr.prv are written, the hart runs in M.
   function void debug_enter(bit [2:0] dcause, bit [63:0] epc);
     dpc = epc & ~64'h1;
+    unwritten.delete(CSR_DPC);
     dcsr[8:6] = dcause;
     dcsr[1:0] = priv;
     priv = PRV_M;

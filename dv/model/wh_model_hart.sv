@@ -705,6 +705,11 @@ class wh_model_hart;
     v = csr.read(addr, 1'b0);
     if (!core_value(rd, cv)) return v;
     if (csr.is_unpredicted_counter(addr)) return cv;
+    if (csr.is_unwritten(addr)) begin
+      // Not reset in the core: its first value is the core's.
+      csr.write(addr, cv);
+      return cv;
+    end
     case (addr)
       CSR_TIME: begin
         if (cv < last_time_read) begin

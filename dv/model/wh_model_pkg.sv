@@ -90,6 +90,18 @@ package wh_model_pkg;
   localparam bit [11:0] CSR_DPC = 12'h7B1;
   localparam bit [11:0] CSR_DSCRATCH0 = 12'h7B2;
   localparam bit [11:0] CSR_DSCRATCH1 = 12'h7B3;
+  // CSRs the core does not reset (registers chapter: data registers, "not reset").
+  localparam bit [11:0] NOT_RESET[9] = '{
+      CSR_MSCRATCH,
+      CSR_MEPC,
+      CSR_MTVAL,
+      CSR_SSCRATCH,
+      CSR_SEPC,
+      CSR_STVAL,
+      CSR_DPC,
+      CSR_DSCRATCH0,
+      CSR_DSCRATCH1
+  };
   localparam bit [11:0] CSR_MWHCTL = 12'h7C0;
   localparam bit [11:0] CSR_MWHBUSERR = 12'h7C1;
   localparam bit [11:0] CSR_MCYCLE = 12'hB00;

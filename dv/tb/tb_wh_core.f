@@ -1,5 +1,23 @@
 -f rtl/wh_core.f
 -f dv/model/wh_model_pkg.f
+// Bound checkers of the units (each file binds its checker into every instance)
+dv/assert/wh_frontend_chk.sv
+dv/assert/wh_frontend_ftq_chk.sv
+dv/assert/wh_frontend_align_chk.sv
+dv/assert/wh_frontend_ibuf_chk.sv
+dv/assert/wh_icache_chk.sv
+dv/assert/wh_decode_chk.sv
+dv/assert/wh_decode_mop_detect_chk.sv
+dv/assert/wh_decode_mop_train_chk.sv
+dv/assert/wh_mpt_chk.sv
+dv/assert/wh_rename_chk.sv
+dv/assert/wh_issue_chk.sv
+dv/assert/wh_execute_chk.sv
+dv/assert/wh_lsu_chk.sv
+dv/assert/wh_mmu_chk.sv
+dv/assert/wh_rob_chk.sv
+dv/assert/wh_csr_chk.sv
+dv/assert/wh_pmu_chk.sv
 +incdir+dv/tb
 dv/tb/wh_tb_axi_if.sv
 dv/tb/wh_tb_axi_master_if.sv
@@ -9,4 +27,5 @@ dv/tb/wh_tb_debug_if.sv
 dv/tb/wh_tb_reset_if.sv
 dv/tb/wh_tb_mtime_if.sv
 dv/tb/wh_tb_pkg.sv
+dv/tb/wh_tb_events.sv
 dv/tb/tb_wh_core.sv

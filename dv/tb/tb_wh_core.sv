@@ -150,6 +150,28 @@ module tb_wh_core #(
     end
   end
 
+  // Totals of the core's performance events, printed with the test's report
+  wh_tb_events #(
+      .W(W)
+  ) u_events (
+      .clk     (core_clk),
+      .rst_n   (u_trace_if.rst_n),
+      .frontend(u_dut.perf.frontend),
+      .decode  (u_dut.perf.decode),
+      .rename  (u_dut.perf.rename),
+      .issue   (u_dut.perf.issue),
+      .execute (u_dut.perf.execute),
+      .lsu     (u_dut.perf.lsu),
+      .dcache  (u_dut.perf.dcache),
+      .mmu     (u_dut.perf.mmu),
+      .rob      (u_dut.perf.rob),
+      .kill     (u_dut.branch.kill),
+      .iq_valid (u_dut.iq_alloc.valid),
+      .iq_entry (u_dut.iq_alloc.entry),
+      .iss_valid(u_dut.issue.valid),
+      .iss_uop  (u_dut.issue.uop)
+  );
+
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
@@ -192,6 +214,7 @@ module tb_wh_core #(
     if (cfg.errors.size() > 0) env.status.fail(cfg.errors[0]);
     else t.run();
     env.report();
+    u_events.report();
     if (env.status.failed) begin
       $display("TEST FAILED: %s", env.status.msg);
       $fatal(1);

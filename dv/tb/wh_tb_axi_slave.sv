@@ -321,7 +321,9 @@ class wh_tb_axi_slave;
     wh_tb_axi_txn mid;
     arready_q = !rng.chance(cfg.bp_ar);
     awready_q = !rng.chance(cfg.bp_aw);
-    wready_q = !rng.chance(cfg.bp_w);
+    // AXI4 lets a master present W before AW; this slave takes write data only for an
+    // address it has accepted (a slave may wait for AWVALID before asserting WREADY).
+    wready_q = !rng.chance(cfg.bp_w) && aw_wait.size() > 0;
     // Read data channel
     if (r_cur == null) begin
       mid = null;

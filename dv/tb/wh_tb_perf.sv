@@ -9,6 +9,9 @@ class wh_tb_perf;
   localparam real ADD_CHAIN_GROUPED_TARGET = 0.9;
   localparam real ADD_CHAIN_UNGROUPED_FIGURE = 0.5;
   localparam real KERNEL_GEOMEAN_TARGET = 1.5;
+  // An L1-hit load reaches its consumer in 3 cycles; a chain of dependent loads then
+  // takes 3 cycles per load (the consumer's address generation is the EX cycle).
+  localparam real LOAD_USE_TARGET = 3.0;
 
   bit              valid;
   longint unsigned cycles;
@@ -57,12 +60,19 @@ class wh_tb_perf;
 
   // Prints the region's figures; for the add chain also the per-chain figure against
   // the target (grouping on) or the two-cycle-loop figure (grouping off).
-  function void report(string name, bit at_target, bit grouping_off);
+  function void report(string name, bit at_target, bit grouping_off, bit load_use);
+    real per_load;
     if (!valid) return;
     $display("tb: PERF %s: measured region %0d instructions in %0d cycles, IPC %0.3f", name, insns,
              cycles, ipc);
     if (chain_insns == 0) return;
-    if (!grouping_off) begin
+    if (load_use) begin
+      per_load = real'(cycles) / real'(chain_insns);
+      $display("%s", $sformatf({"tb: PERF %s: %0d dependent L1-hit loads, %0.3f cycles per",
+                                " load; load-to-use target %0.1f cycles: %s"}, name, chain_insns,
+                                 per_load, LOAD_USE_TARGET, verdict(
+                                 at_target, per_load <= LOAD_USE_TARGET + 0.05)));
+    end else if (!grouping_off) begin
       $display("%s", $sformatf({"tb: PERF %s: dependent chain %0d instructions, %0.3f per cycle;",
                                 " target at least %0.1f with grouping on: %s"}, name, chain_insns,
                                  chain_ipc, ADD_CHAIN_GROUPED_TARGET, verdict(

@@ -5,6 +5,9 @@ interface wh_tb_reset_if (
   input logic core_clk,
   input logic sys_clk
 );
-  logic core_rst_n;
-  logic sys_rst_n;
+  // High before time zero, so that the environment's first assertion at time zero is a
+  // falling edge that the reset synchronizers see (a reset low from the start would not
+  // clear them before the first clock edge in simulation).
+  logic core_rst_n = 1'b1;
+  logic sys_rst_n = 1'b1;
 endinterface

@@ -50,7 +50,10 @@ class wh_tb_trace_monitor;
     if (!vif.cb.rst_n) begin
       reset_edges++;
       c.in_reset = 1'b1;
-      if (reset_edges >= 2 && (vif.cb.valid != '0 || vif.cb.retire_count != '0 ||
+      // The core's reset synchronizer takes one edge to pass a reset that was low from
+      // time zero (no falling edge), and the trace registers reset at the next edge; the
+      // port is sampled before the edge, so it must be idle from the third edge on.
+      if (reset_edges >= 3 && (vif.cb.valid != '0 || vif.cb.retire_count != '0 ||
                                vif.cb.trap_valid)) begin
         status.fail($sformatf("trace port not idle in reset (cycle %0d)", clk.core));
       end

@@ -1,0 +1,185 @@
+// wh_tb_events: totals of the core's performance-event records over a run, read from the
+// performance interface inside wh_core (the records the performance monitor counts).
+// report() prints one line per unit; the totals start when core reset is released and
+// cover the whole run, so they explain where the cycles of a test went (mispredicts,
+// replays, misses, dispatch stalls) next to the program's own counter measurement.
+// It also measures the misprediction restart: from a branch's resolution (EX, cycle r;
+// the kill is seen in r+1) to the select cycle of the first instruction dispatched after
+// the kill (the issue record is seen one cycle after select), against the requirement
+// of at most 14 cycles.
+module wh_tb_events #(
+  parameter int unsigned W = 4
+) (
+  input logic                       clk,
+  input logic                       rst_n,
+  input wh_core_pkg::perf_frontend_t frontend,
+  input wh_core_pkg::perf_decode_t   decode,
+  input wh_core_pkg::perf_rename_t   rename,
+  input wh_core_pkg::perf_issue_t    issue,
+  input wh_core_pkg::perf_execute_t  execute,
+  input wh_core_pkg::perf_lsu_t      lsu,
+  input wh_core_pkg::perf_dcache_t   dcache,
+  input wh_core_pkg::perf_mmu_t      mmu,
+  input wh_core_pkg::perf_rob_t      rob,
+  // Kill, dispatch into the issue queue and issue, for the misprediction restart
+  input wh_core_pkg::br_kill_t       kill,
+  input logic [W-1:0]                iq_valid,
+  input wh_core_pkg::iq_entry_t [W-1:0] iq_entry,
+  input logic [wh_core_pkg::NUM_PORTS-1:0] iss_valid,
+  input wh_core_pkg::exe_uop_t [wh_core_pkg::NUM_PORTS-1:0] iss_uop
+);
+  localparam int unsigned RESTART_TARGET = 14;
+  localparam int unsigned NROB = 2 ** wh_core_pkg::ROB_IDX_BITS;
+
+  longint unsigned cycles;
+  longint unsigned fetch_bubble, icache_miss, icache_prefetch, btb_miss_taken;
+  longint unsigned refuse_cycle, refuse_store_load, refuse_serializing, refuse_indirect;
+  longint unsigned refuse_two_taken, refuse_harmful, mpt_pointer_stale;
+  longint unsigned pairs_formed, pointers_rejected;
+  longint unsigned stall_rob, stall_iq, stall_lsq, stall_preg, stall_checkpoint;
+  longint unsigned pair_split, pair_harmful, issued;
+  longint unsigned replay_miss, replay_bank, replay_dtlb, replay_forward;
+  longint unsigned br_resolved, br_mispredict;
+  longint unsigned order_violation, store_forward, load_wait_store;
+  longint unsigned dcache_miss, dcache_writeback, mshr_full, bank_conflict;
+  longint unsigned itlb_miss, dtlb_miss, itlb_walk, dtlb_walk;
+  longint unsigned committed, pairs_committed, exceptions, interrupts, flushes;
+  longint unsigned loads_committed, stores_committed;
+  // Misprediction restart
+  bit              after_kill[NROB];
+  bit              restart_wait;
+  longint unsigned kill_cycle;
+  longint unsigned restarts, restart_sum, restart_min, restart_max, restart_over;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      restart_wait <= 1'b0;
+      restarts <= 0;
+      restart_sum <= 0;
+      restart_min <= '1;
+      restart_max <= 0;
+      restart_over <= 0;
+    end else if (kill.valid) begin
+      // A new kill restarts the measurement (the older one's correct path is killed too)
+      foreach (after_kill[i]) after_kill[i] <= 1'b0;
+      restart_wait <= 1'b1;
+      kill_cycle <= cycles;
+    end else if (restart_wait) begin
+      for (int unsigned k = 0; k < W; k++) begin
+        if (iq_valid[k]) after_kill[iq_entry[k].head.rob_idx] <= 1'b1;
+      end
+      for (int unsigned p = 0; p < wh_core_pkg::NUM_PORTS; p++) begin
+        if (restart_wait && iss_valid[p] && after_kill[iss_uop[p].rob_idx]) begin
+          // Issue record in cycle c: selected in c-1; resolution in kill_cycle-1
+          restart_wait <= 1'b0;
+          restarts <= restarts + 1;
+          restart_sum <= restart_sum + (cycles - kill_cycle);
+          if (cycles - kill_cycle < restart_min) restart_min <= cycles - kill_cycle;
+          if (cycles - kill_cycle > restart_max) restart_max <= cycles - kill_cycle;
+          if (cycles - kill_cycle > RESTART_TARGET) restart_over <= restart_over + 1;
+          break;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycles <= 0;
+      {fetch_bubble, icache_miss, icache_prefetch, btb_miss_taken} <= '0;
+      {refuse_cycle, refuse_store_load, refuse_serializing, refuse_indirect} <= '0;
+      {refuse_two_taken, refuse_harmful, mpt_pointer_stale} <= '0;
+      {pairs_formed, pointers_rejected} <= '0;
+      {stall_rob, stall_iq, stall_lsq, stall_preg, stall_checkpoint} <= '0;
+      {pair_split, pair_harmful, issued} <= '0;
+      {replay_miss, replay_bank, replay_dtlb, replay_forward} <= '0;
+      {br_resolved, br_mispredict} <= '0;
+      {order_violation, store_forward, load_wait_store} <= '0;
+      {dcache_miss, dcache_writeback, mshr_full, bank_conflict} <= '0;
+      {itlb_miss, dtlb_miss, itlb_walk, dtlb_walk} <= '0;
+      {committed, pairs_committed, exceptions, interrupts, flushes} <= '0;
+      {loads_committed, stores_committed} <= '0;
+    end else begin
+      cycles <= cycles + 1;
+      fetch_bubble <= fetch_bubble + 64'(frontend.fetch_bubble);
+      icache_miss <= icache_miss + 64'(frontend.icache_miss);
+      icache_prefetch <= icache_prefetch + 64'(frontend.icache_prefetch);
+      btb_miss_taken <= btb_miss_taken + 64'(frontend.btb_miss_taken);
+      refuse_cycle <= refuse_cycle + 64'(decode.refuse_cycle);
+      refuse_store_load <= refuse_store_load + 64'(decode.refuse_store_load);
+      refuse_serializing <= refuse_serializing + 64'(decode.refuse_serializing);
+      refuse_indirect <= refuse_indirect + 64'(decode.refuse_indirect);
+      refuse_two_taken <= refuse_two_taken + 64'(decode.refuse_two_taken);
+      refuse_harmful <= refuse_harmful + 64'(decode.refuse_harmful);
+      mpt_pointer_stale <= mpt_pointer_stale + 64'(decode.mpt_pointer_stale);
+      pairs_formed <= pairs_formed + 64'(rename.pairs_formed);
+      pointers_rejected <= pointers_rejected + 64'(rename.pointers_rejected);
+      stall_rob <= stall_rob + 64'(rename.dispatch_stall_rob);
+      stall_iq <= stall_iq + 64'(rename.dispatch_stall_iq);
+      stall_lsq <= stall_lsq + 64'(rename.dispatch_stall_lsq);
+      stall_preg <= stall_preg + 64'(rename.dispatch_stall_preg);
+      stall_checkpoint <= stall_checkpoint + 64'(rename.dispatch_stall_checkpoint);
+      pair_split <= pair_split + 64'(issue.pair_split);
+      pair_harmful <= pair_harmful + 64'(issue.pair_harmful_feedback);
+      issued <= issued + 64'(issue.issued);
+      replay_miss <= replay_miss + 64'(issue.replay_dcache_miss);
+      replay_bank <= replay_bank + 64'(issue.replay_bank_conflict);
+      replay_dtlb <= replay_dtlb + 64'(issue.replay_dtlb_miss);
+      replay_forward <= replay_forward + 64'(issue.replay_forward_fail);
+      br_resolved <= br_resolved + 64'(execute.br_resolved);
+      br_mispredict <= br_mispredict + 64'(execute.br_mispredict);
+      order_violation <= order_violation + 64'(lsu.order_violation);
+      store_forward <= store_forward + 64'(lsu.store_forward);
+      load_wait_store <= load_wait_store + 64'(lsu.load_wait_store);
+      dcache_miss <= dcache_miss + 64'(dcache.dcache_miss);
+      dcache_writeback <= dcache_writeback + 64'(dcache.dcache_writeback);
+      mshr_full <= mshr_full + 64'(dcache.mshr_full_cycle);
+      bank_conflict <= bank_conflict + 64'(dcache.bank_conflict);
+      itlb_miss <= itlb_miss + 64'(mmu.itlb_miss);
+      dtlb_miss <= dtlb_miss + 64'(mmu.dtlb_miss);
+      itlb_walk <= itlb_walk + 64'(mmu.itlb_walk);
+      dtlb_walk <= dtlb_walk + 64'(mmu.dtlb_walk);
+      committed <= committed + 64'(rob.insn_committed);
+      pairs_committed <= pairs_committed + 64'(rob.pairs_committed);
+      exceptions <= exceptions + 64'(rob.exception);
+      interrupts <= interrupts + 64'(rob.interrupt);
+      flushes <= flushes + 64'(rob.flush);
+      loads_committed <= loads_committed + 64'(rob.loads_committed);
+      stores_committed <= stores_committed + 64'(rob.stores_committed);
+    end
+  end
+
+  function automatic void report();
+    $display("tb: events: %0d cycles, %0d committed (%0d loads, %0d stores), %0d issued", cycles,
+             committed, loads_committed, stores_committed, issued);
+    $display("tb: events: front end: %0d fetch bubbles, %0d I-cache misses, %0d prefetches",
+             fetch_bubble, icache_miss, icache_prefetch);
+    $display("tb: events: branches: %0d resolved, %0d mispredicted, %0d taken BTB misses",
+             br_resolved, br_mispredict, btb_miss_taken);
+    $display("tb: events: pairs: %0d formed, %0d committed, %0d split, %0d harmful", pairs_formed,
+             pairs_committed, pair_split, pair_harmful);
+    $display("tb: events: refusals: cycle %0d, store/load %0d, serializing %0d, %s %0d",
+             refuse_cycle, refuse_store_load, refuse_serializing, "indirect", refuse_indirect);
+    $display("tb: events: refusals: two taken %0d, harmful %0d; stale %0d, rejected %0d",
+             refuse_two_taken, refuse_harmful, mpt_pointer_stale, pointers_rejected);
+    $display("tb: events: dispatch stalls: ROB %0d, IQ %0d, LSQ %0d, preg %0d, ckpt %0d",
+             stall_rob, stall_iq, stall_lsq, stall_preg, stall_checkpoint);
+    $display("tb: events: replays: miss %0d, bank %0d, DTLB %0d, forward %0d", replay_miss,
+             replay_bank, replay_dtlb, replay_forward);
+    $display("tb: events: LSU: %0d forwards, %0d ordering violations, %0d store-set waits",
+             store_forward, order_violation, load_wait_store);
+    $display("tb: events: D-cache: %0d misses, %0d write-backs, %0d MSHR-full cycles, %s %0d",
+             dcache_miss, dcache_writeback, mshr_full, "bank conflicts", bank_conflict);
+    $display("tb: events: MMU: ITLB %0d misses %0d walks, DTLB %0d misses %0d walks", itlb_miss,
+             itlb_walk, dtlb_miss, dtlb_walk);
+    $display("tb: events: traps: %0d exceptions, %0d interrupts, %0d flushes", exceptions,
+             interrupts, flushes);
+    if (restarts > 0) begin
+      $display("%s", $sformatf({"tb: PERF mispredict restart: %0d kills measured, resolution to",
+                                " first correct-path select min %0d mean %0.1f max %0d cycles;",
+                                " %0d over the %0d-cycle target"}, restarts, restart_min,
+                                 real'(restart_sum) / real'(restarts), restart_max, restart_over,
+                                 RESTART_TARGET));
+    end
+  endfunction
+endmodule
