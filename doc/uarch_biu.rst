@@ -97,5 +97,10 @@ Not implemented
 Tests
 -----
 
-None of the module's own yet; the bench of the D-cache engineer tests this unit
-from this chapter.
+``dv/unit/biu/tb_biu.sv`` (tests ``biu``, ``biu_async``, ``biu_async_reset``),
+written from this chapter by a verification engineer: the unit with an
+I-cache-like and a D-cache-like requester against an AXI4 slave memory model
+(latency, back-pressure on every channel, out-of-order completion, SLVERR and
+DECERR by address), alone, through the asynchronous bridge at 400/250 MHz, and
+with resets of both domains under traffic. The D-cache bench
+(``dv/unit/dcache``) runs the D-cache through this unit and the bridge.

@@ -1,0 +1,11 @@
+rtl/pkg/wh_cfg_pkg.sv
+rtl/pkg/wh_isa_pkg.sv
+rtl/pkg/wh_core_pkg.sv
+rtl/if/wh_mem_if.sv
+rtl/if/wh_axi_if.sv
+-f rtl/common/wh_common.f
+-f rtl/biu/wh_biu.f
+dv/unit/common/tb_common_pkg.sv
+dv/unit/biu/tb_axi_mem_pkg.sv
+dv/unit/biu/tb_axi_mem.sv
+dv/unit/biu/tb_biu.sv
