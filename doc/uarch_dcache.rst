@@ -1,0 +1,695 @@
+L1 data cache
+=============
+
+This chapter describes the L1 data cache (``rtl/dcache``, top ``wh_dcache``):
+the word-skewed data banks and the tag arrays, the load pipeline that serves
+the LSU's loads, the page walkers and the head accesses, the committed-store
+drain, the miss status holding registers (MSHRs) with their line buffers, the
+array sequencer that installs refilled lines, evicts victims and cleans the
+cache for ``fence.i``, the write-back buffer (WBB), the AMO ALU and the
+uncached (I/O) engine. File list: ``rtl/dcache/wh_dcache.f``.
+
+It is written from the requirements, the architecture chapter (sections
+"Load timing", "Load speculation and replay", "Memory system", "Errors"), the
+interfaces chapter, the LSU chapter (how the LSU drives the three D-cache
+ports), the bus interface chapter and the registers chapter (``mwhbuserr``).
+Section `Verification`_ says what was run.
+
+.. contents::
+   :local:
+   :depth: 2
+
+Parameters and geometry
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 16 28
+
+   * - Quantity
+     - vision-host
+     - bringup-min
+     - Source
+   * - Size, ways ``WAYS``
+     - 32 KiB, 8
+     - 4 KiB, 2
+     - ``dcache_bytes``, ``dcache_ways``
+   * - Sets ``SETS`` (index bits)
+     - 64 (``paddr[11:6]``)
+     - 32 (``paddr[10:6]``)
+     - size / (64 x ``WAYS``)
+   * - Tag ``paddr[39:TAG_LSB]``, ``TAG_LSB = 6 + log2(SETS)``
+     - 28 bits
+     - 29 bits
+     -
+   * - Data banks (``wh_ram_1p``, 64 bits wide)
+     - 8 x 512 words
+     - 8 x 64 words
+     - one 8-byte word of a line per bank
+   * - Tag arrays (``wh_ram_1p``, one word = all ways of a set)
+     - 2 x 64 x 224
+     - 2 x 32 x 58
+     - load copy and store copy
+   * - MSHRs ``NM`` (bus read ids 0 .. NM-1)
+     - 8
+     - 2
+     - ``dcache_mshrs``
+   * - Write-back buffer entries ``NWB`` (bus write ids 0 .. NWB-1)
+     - 4
+     - 2
+     - ``dcache_wb_entries``
+   * - Store buffer entries (after the tag lookup)
+     - 2
+     - 2
+     - ``STB_DEPTH`` in ``wh_dcache_pkg``
+   * - Uncached bus id (read and write)
+     - 8
+     - 8
+     - ``UNC_ID`` in ``wh_dcache_pkg``
+
+Elaboration checks (``$fatal``): ``cfg_check(CFG) == CFG_OK``; ``WAYS`` a
+power of two from 2 to 8 (at most one way per bank); ``NM`` at most 8 (the
+read ids below ``UNC_ID``); ``NWB`` from 1 to 8; ``mem_o.ID_BITS`` at least 4.
+
+The index is taken from the untranslated address bits: a way is at most 4 KiB
+(one page), so ``vaddr`` and ``paddr`` agree on the index and no synonym
+exists.
+
+Block diagram
+-------------
+
+::
+
+   ld_i (S+3/S+4)   ptw_i   head_i (cacheable)    head_i (req_io)   st_i
+        |             |        |                        |             |
+        |          +--v--------v---+                +---v----+   +----v----------+
+        |          | wh_dcache_aux |                | wh_    |   | wh_dcache_    |
+        |          | PTW + LR/SC/  |                | dcache_|   | store         |
+        |          | AMO, AMO ALU  |                | io     |   | ST0 ST1 STB   |
+        |          +--+---------+--+                +-+----+-+   | RD WR, done   |
+        v             | P3 slot | P5 write            |    |     +--+-------+----+
+   +---------------------------------------+          |    |        |tags   |merge
+   | wh_dcache_load: P3 (tag + bank read,  |<---------|----|--------+       |
+   | bank conflicts), P4 (hit, way select, |   MSHR   |    |                |
+   | miss -> MSHR, replay, error)          |   CAM    |    |                |
+   +---+-------------------------------+---+          |    |                |
+       |                               |              |    |                |
+   +---v-------------------------------v--------------|----|----------------v---+
+   | wh_dcache_arrays: 8 data banks (word-skewed), load tag copy, store tag copy|
+   +---^--------------------------------------------------|----|----------------+
+       | R1 read / R2 write                               |    |
+   +---+-------------------+   +----------------------+   |    |
+   | wh_dcache_seq:        |<--| wh_dcache_mshr       |<--|----|-- read beats
+   | install, evict, sweep,|   | NM MSHRs, line bufs, |---|----|-> read requests
+   | valid/dirty/PLRU flops|   | store merge, errors  |   |    |
+   +---+-------------------+   +----------------------+   |    |
+       | victim / swept line                              |    |
+   +---v-------------------------------------------+      |    |
+   | wh_dcache_wbb: NWB lines, AW/W/B for the      |<-----+----+  (uncached store)
+   | write-backs and the uncached store            |------------> mem_o write channel
+   +-----------------------------------------------+
+
+Modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Function
+   * - ``wh_dcache``
+     - Top: ports, submodule wiring, the read-request multiplexer of
+       ``mem_o`` (uncached read before MSHR refills), routing of read beats
+       and write responses by id, ``bus_err_*``, ``dcache_clean_done``, the
+       performance record.
+   * - ``wh_dcache_pkg``
+     - Geometry functions, state encodings, bus ids, the bank rotation, the
+       pseudo-LRU functions, the AMO ALU function.
+   * - ``wh_dcache_arrays``
+     - The eight data banks and the two tag arrays (``wh_ram_1p``) and the
+       multiplexing of their ports between the users of a cycle.
+   * - ``wh_dcache_load``
+     - P3 and P4 of the load pipeline: the slot shared by LSU loads and the
+       auxiliary engine, bank-conflict detection, tag compare, way select,
+       the miss decision and the response on ``ld_i``.
+   * - ``wh_dcache_store``
+     - The store drain: ST0 (accept, tag read), ST1 (compare, MSHR merge),
+       the store buffer, RD (bank read), WR (merge and write), ``done``.
+   * - ``wh_dcache_mshr``
+     - MSHR states, line addresses, line buffers with store byte masks,
+       the two lookup ports, allocation, refill beats, error records,
+       write-back hazard masks, read requests.
+   * - ``wh_dcache_seq``
+     - Array sequencer (install, evict), victim choice, valid, dirty and
+       pseudo-LRU flops, the ``fence.i`` sweep.
+   * - ``wh_dcache_wbb``
+     - Write-back buffer and the whole write channel of ``mem_o``.
+   * - ``wh_dcache_aux``
+     - Auxiliary engine: page-walker reads and A/D ORs, LR, SC and AMOs
+       through the load pipeline; the atomic write (P5).
+   * - ``wh_dcache_io``
+     - Uncached loads and stores (``req_io``): single-beat bus accesses.
+
+Arrays
+------
+
+Data. Eight banks of 64-bit words, ``wh_ram_1p`` each (one access a cycle,
+no write mask). Word ``w`` (address bits 5:3) of the line in way ``v`` of set
+``s`` is held by bank ``(w + v) mod 8`` at address ``{s, v}``. Hence:
+
+* a load of word ``w`` reads, in every bank ``b`` with ``(b - w) mod 8 <
+  WAYS``, address ``{s, (b - w) mod 8}``; way ``v``'s copy of the word is in
+  bank ``(w + v) mod 8`` (all eight banks in vision-host, two in
+  bringup-min);
+* a whole line of way ``v`` is read or written in one cycle: bank ``b``
+  holds line word ``(b - v) mod 8`` (a rotation by ``v``);
+* a store or atomic write touches one bank, ``(w + v) mod 8``.
+
+Tags. Two copies, each one ``wh_ram_1p`` word per set holding the tags of all
+ways (way ``v`` in bits ``[v*TAG_BITS +: TAG_BITS]``): the load copy is read
+by P3, the store copy by ST0 and by the sequencer. Both are written together,
+only by an install (a read-modify-write of the set word: the store copy is
+read in R1, the victim's field replaced in R2). The RAMs are not reset.
+
+Flops: ``valid`` and ``dirty`` (sets x ways) and the pseudo-LRU state. Only
+``valid`` is reset (to 0); ``dirty`` and the pseudo-LRU bits are reset too.
+
+Replacement: tree pseudo-LRU, ``WAYS - 1`` bits a set. The victim of an
+install is the lowest invalid way of the set, else the pseudo-LRU way. A way
+is made most recently used by a load hit in P4 (not killed), a PTW or head hit
+in P4, a store hit in ST1 and an install. Two touches of one set in a cycle
+are applied in the order ST1, P4, install.
+
+Bank users and priorities
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In each cycle, in priority order:
+
+#. Sequencer R1: reads all banks at ``{s, v}`` when the victim is valid and
+   dirty or the operation is an eviction; reads the store tag copy.
+#. Sequencer R2 of an install: writes all banks and both tag copies.
+#. Store WR: writes one bank (always in the cycle after its RD).
+#. Auxiliary atomic write (P5): one bank.
+#. Store RD when it has yielded for ``STORE_YIELD_MAX`` = 3 cycles in a row
+   (starved): one bank.
+#. P3 (an LSU load or an auxiliary access): the banks of the word, the load
+   tag copy.
+#. Store RD otherwise: one bank, only if P3 does not need it.
+
+Users 1 to 4 never collide with each other (see `Hazards`_). A P3 access whose
+banks (or, in R2, the load tag copy) are taken by users 1 to 5 is a *bank
+conflict*: the LSU load gets ``resp_replay`` with ``REPLAY_BANK_CONFLICT`` in
+P4; an auxiliary access does not issue in such a cycle.
+
+Load pipeline
+-------------
+
+P3 is the LSU's S+3 and P4 its S+4. The slot is shared by LSU loads
+(``ld_i.req_valid``) and the auxiliary engine (page walkers and cacheable head
+accesses). ``ld_i`` has no back-pressure: the auxiliary engine takes P3 in a
+cycle without an LSU load, or, after it has waited ``AUX_WAIT_MAX`` = 2
+cycles, in a cycle with one; that load is *bumped* (in its P4 it gets
+``resp_replay``, ``REPLAY_BANK_CONFLICT``). Requests of the auxiliary engine
+are at most one at a time and finite, so loads cannot starve; the auxiliary
+engine waits at most 2 cycles plus conflict cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Work
+   * - P3 (S+3)
+     - Set ``vaddr[TAG_LSB-1:6]`` and word ``vaddr[5:3]`` (the auxiliary
+       engine uses its physical address); bank-conflict test against the
+       cycle's other users; without a conflict, the load tag copy and the
+       word's banks are read. Registered: valid, bumped, conflict, set, word,
+       auxiliary flag.
+   * - P4 (S+4)
+     - Tag compare of every way (valid flop and tag equal to
+       ``s4_paddr[39:TAG_LSB]``), one-hot way select of the word, rotated
+       from the banks; in parallel the MSHR lookup of the line (CAM on
+       ``s4_paddr[39:6]``) and the error-record lookup. Outcome below;
+       response on ``ld_i`` in the same cycle.
+
+P4 outcome of an LSU load (exactly one of ``resp_hit``, ``resp_miss``,
+``resp_replay``, ``resp_err``; ``resp_valid`` = 1 whenever P4 holds an LSU
+load, killed or not), in priority order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Condition
+     - Response and action
+   * - bumped, or bank conflict in P3
+     - ``resp_replay``, ``REPLAY_BANK_CONFLICT``
+   * - a valid way matches
+     - ``resp_hit``, ``resp_data`` = the doubleword at ``s4_paddr & ~7``
+       (bytes in their lanes); pseudo-LRU touch unless ``s4_kill``
+   * - MSHR ``m`` holds the line and is writing it into the array (R2)
+     - ``resp_replay``, ``REPLAY_BANK_CONFLICT`` (the line is in the array
+       from the next cycle)
+   * - MSHR ``m`` holds the line (any other busy state), or the store
+       pipeline allocates ``m`` for the line in this cycle
+     - ``resp_miss``, ``resp_mshr`` = ``m`` (secondary miss, nothing
+       allocated)
+   * - the line matches the error record of an idle MSHR
+     - ``resp_err``
+   * - an MSHR is free
+     - ``resp_miss``, ``resp_mshr`` = the allocated MSHR (primary miss),
+       unless ``s4_kill``
+   * - no MSHR free, one of them ending (``refill_valid`` in this cycle)
+     - ``resp_replay``, ``REPLAY_BANK_CONFLICT``
+   * - no MSHR free
+     - ``resp_replay``, ``REPLAY_DCACHE_MISS``
+
+``s4_kill`` changes no state: no MSHR is allocated, no pseudo-LRU touch; the
+response signals still show the outcome (the LSU ignores them). A load never
+allocates a second MSHR for a line that one holds.
+
+A load to a line whose dirty copy waits in the write-back buffer is a miss:
+its MSHR is allocated in ``M_WAIT_WB`` and asks the bus only after that
+entry's write response (AXI does not order a read after a write on another
+id).
+
+Refill notification: ``refill_valid`` with ``refill_mshr`` = ``m`` pulses in
+the cycle in which MSHR ``m``'s line is written into the array (R2, two cycles
+after the last beat at the earliest), or, for a refill that ended with a bus
+error, in the cycle after the sequencer took it;
+in both cases MSHR ``m`` is free from the next cycle. Every allocated MSHR
+gives exactly one pulse. At most one pulse a cycle. A load replayed from the
+cycle after the pulse hits (or, after an error, gets ``resp_err`` until MSHR
+``m`` is allocated again). ``resp_miss`` for ``m`` and ``refill_valid`` for
+``m`` are never in the same cycle.
+
+MSHRs
+-----
+
+Each MSHR holds the line address, a 64-byte line buffer, a 64-bit mask of the
+bytes written by stores (``st_mask``), an error flag, the beat count, and a
+mask of write-back-buffer entries it waits for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Meaning
+   * - ``M_IDLE``
+     - Free. Its line address and ``err_valid`` form the error record.
+   * - ``M_WAIT_WB``
+     - Allocated; a write-back-buffer entry holds the same line: waits for
+       every such entry's write response.
+   * - ``M_REQ``
+     - ``rd_req`` with ``rd_req_line`` = 1, ``rd_req_size`` = 4, id ``m``,
+       the line address. The lowest-numbered MSHR in ``M_REQ`` is presented,
+       after an uncached read; a request presented and not taken stays
+       presented, unchanged, until it is taken (an uncached read then waits).
+       Requests issue back to back.
+   * - ``M_FILL``
+     - Beats return in address order; beat ``k`` fills bytes ``16k`` to
+       ``16k+15`` except those in ``st_mask``. ``rd_resp_err`` on any beat
+       sets the error flag. The last beat moves to ``M_READY``; the
+       MSHR already counts as ready in the cycle of its last beat, so an idle
+       sequencer takes it then (R1 in the next cycle, R2, which reads the
+       buffer, in the one after).
+   * - ``M_READY``
+     - Waits for the sequencer.
+   * - ``M_INSTALL``
+     - Taken by the sequencer (its ``S_WAIT`` and ``S_R1``); stores may
+       still merge.
+   * - ``M_WRITE``
+     - Sequencer ``S_R2``: the buffer is written into the array;
+       ``refill_valid``. Next: ``M_IDLE``.
+   * - ``M_NOTIFY``
+     - Refill with error, taken by the sequencer: ``refill_valid``; the
+       error record is set. Next: ``M_IDLE``.
+
+Allocation: two ports a cycle, the store pipeline's ST1 (priority) and P4.
+ST1 takes the lowest free MSHR without an error record, else the lowest free
+one; P4 takes the same choice among the rest. A line that ST1 allocates in the
+same cycle in which P4 misses on it counts as held for P4. Allocation clears
+the MSHR's error record and its ``st_mask``, and records the write-back
+entries of the same line (not those freed in that cycle).
+
+Store merge: a store that misses in ST1 writes its bytes into the line buffer
+of the MSHR that holds the line (``M_WAIT_WB`` to ``M_INSTALL``), or of the
+one it allocates, and sets their ``st_mask`` bits. Store bytes always win over
+refill beats, also in the same cycle. The install writes the line dirty when
+``st_mask`` is not zero.
+
+Errors: a refill with an error is not installed. Loads that wait on it are
+woken by ``refill_valid`` and get ``resp_err`` (the record matches) until
+that MSHR is allocated again. If store bytes were merged (``st_mask`` not
+zero), they are lost: ``bus_err_valid`` pulses with ``bus_err_refill`` = 1
+and the line (``mwhbuserr`` CAUSE 1), in the cycle of ``refill_valid``.
+
+Store drain
+-----------
+
+One committed store a cycle (``st_i``), in order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - ST0
+     - ``req_valid && req_ready``: the store tag copy is read at the set.
+       ``req_ready`` is high when ST1 is empty or moves in this cycle, and
+       none of: the sequencer is in ``S_WAIT``, ``S_R1`` or ``S_R2`` or
+       starts in this cycle; the auxiliary engine holds an atomic
+       operation. It depends on flops only, not on ``req_valid``.
+   * - ST1
+     - Tag compare (valid flops and the tag); the result is kept if ST1
+       holds. Hit: the store moves to the store buffer as a write entry (set,
+       way, word, data, mask); pseudo-LRU touch. Miss: bytes merged into
+       the MSHR that holds the line or a newly allocated one, and a *token*
+       entry moves to the store buffer. ST1 holds when the store buffer is
+       full, or on a miss with no MSHR holding the line and none free.
+   * - STB
+     - Two-entry FIFO in order. A token at the head pops in a cycle where WR
+       is empty and pulses ``done``. A write entry at the head goes to RD.
+   * - RD
+     - The head write entry reads its bank at ``{s, v}`` and moves to WR.
+       If WR holds a write of the same doubleword, no read is made: WR's
+       merged value is forwarded. If WR writes another word of the same bank
+       in this cycle, RD waits. RD yields to P3 when P3 needs the bank,
+       except after 3 yields in a row; it never reads in a sequencer R1 or
+       R2 cycle or in the cycle the sequencer starts.
+   * - WR
+     - Merge: the store's bytes over the bank's read data (or the forwarded
+       doubleword); write of the bank; ``dirty`` set; ``done``.
+
+Latency: a store hit accepted in cycle t is written and ``done`` in t+3 at
+the earliest; a store miss pulses ``done`` in t+2 at the earliest. Throughput
+is one store a cycle on hits (RD of one store with WR of the previous one),
+and on misses to lines already held by MSHRs. ``done`` is in request order and
+at most one a cycle. A load whose P3 is after ``done`` reads the bytes from
+the array or from the MSHR (the line is in an MSHR, so the load misses and
+waits for the refill, which carries the bytes). Flushes do not affect the
+drain.
+
+Auxiliary engine
+----------------
+
+Serves one operation at a time from the page walkers (``ptw_i``) and the
+cacheable head accesses (``head_i`` with ``req_io`` = 0: ``MEM_LR``,
+``MEM_SC``, ``MEM_AMO_*``). When both ask, they alternate. ``ptw_i.req_ready``
+and ``head_i.req_ready`` (for ``req_io`` = 0) are high in ``A_IDLE`` for the
+granted side. *Atomic* operations: SC, the AMOs and ``req_amo_or``. While
+``dcache_clean_req`` is high an A/D update (``req_amo_or``) is not taken (it
+waits with ``req_ready`` low), so that the clean can end; PTE reads are still
+served. The walk that waits belongs to an instruction younger than the
+``fence.i`` at the ROB head, so nothing the clean waits for depends on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Meaning
+   * - ``A_IDLE``
+     - Takes a request: physical address, operation, size, operand
+       (``req_wdata`` in lanes, or ``req_or_mask``), walker.
+   * - ``A_ISSUE``
+     - Asks for P3. Issues in a cycle without a bank conflict, and, when an
+       LSU load is present, only after 2 cycles of waiting (bumping it).
+       Atomic operations also need the store pipeline empty (ST1, store
+       buffer, WR) and the sequencer in ``S_IDLE`` without a start.
+   * - ``A_P4``
+     - P4 with the operation's address. Hit, read (PTE read, LR): response
+       next cycle. Hit, atomic: the old doubleword and the way are kept, to
+       ``A_WRITE``. Miss: as for a load (error record: response with error;
+       MSHR held or allocated: ``A_WAIT_REFILL``; MSHR in ``M_WRITE`` or no
+       MSHR free: ``A_WAIT_FREE``).
+   * - ``A_WRITE``
+     - P5: the AMO ALU forms the new doubleword from the old one and the
+       operand (SC: the operand; OR: old OR mask); the bytes of the access
+       size are written into the bank; ``dirty`` set; response next cycle.
+   * - ``A_WAIT_REFILL``
+     - Waits for ``refill_valid`` of its MSHR, then ``A_ISSUE``.
+   * - ``A_WAIT_FREE``
+     - Waits until an MSHR is free and none is in ``M_WRITE``, then
+       ``A_ISSUE``.
+   * - ``A_RESP``
+     - Response (registered): ``ptw_i.resp_valid`` with ``resp_walker``,
+       ``resp_data`` (the old PTE) and ``resp_err``; or ``head_i.resp_valid``
+       with ``resp_rdata`` (the old doubleword, all lanes) and ``resp_err``.
+       Next: ``A_IDLE``.
+
+AMO ALU: ``MEM_AMO_SWAP``, ``ADD``, ``XOR``, ``AND``, ``OR``, ``MIN``,
+``MAX``, ``MINU``, ``MAXU`` on 32 bits (``MEM_SIZE_W``: the word at
+``paddr[2]``; the result replaces only that word) and 64 bits. The head port's
+``resp_rdata`` is the old doubleword; the LSU selects and sign-extends.
+
+Timing: a PTE read hit accepted in cycle t is answered in t+3; an atomic hit
+in t+4. A flush does not affect the engine (the MMU and the LSU drop what they
+no longer need).
+
+Uncached engine
+---------------
+
+``head_i`` with ``req_io`` = 1 (``MEM_LOAD`` or ``MEM_STORE``), one at a
+time, independent of the auxiliary engine. ``I_IDLE`` takes the request.
+Load: ``I_RD_REQ`` (``rd_req_line`` = 0, ``rd_req_size`` = the access size,
+address ``req_paddr``, id ``UNC_ID``) then ``I_RD_WAIT``; the beat's 16 bytes
+contain the address, and ``resp_rdata`` is its half ``paddr[3]``. Store:
+``I_WR_REQ`` (single write request, size, address, id ``UNC_ID``; the data
+beat holds the doubleword in half ``paddr[3]`` with the strobes of the size's
+bytes at ``paddr[3:0]``) then ``I_WR_WAIT`` for the write response.
+Response registered in the cycle after the beat or the write response:
+``head_i.resp_valid``, ``resp_err`` = ``rd_resp_err`` / ``wr_resp_err``.
+Uncached accesses never use the arrays or the MSHRs.
+
+Array sequencer
+---------------
+
+One operation at a time: an *install* of a ready MSHR (lowest index first), a
+*notify* of an MSHR whose refill failed, or an *eviction* of a dirty line for
+the ``fence.i`` sweep (installs and notifies first).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Work
+   * - ``S_IDLE``
+     - Picks an operation. Error MSHR: moves it to ``M_NOTIFY`` (pulse in
+       the next cycle), stays idle. Install or eviction: checks the start
+       conditions below with the victim of this cycle; if they hold, starts
+       (R1 in the next cycle), else ``S_WAIT``.
+   * - ``S_WAIT``
+     - Checks the start conditions each cycle with the current victim.
+   * - ``S_R1``
+     - Reads the store tag copy of the set and, when the victim is valid and
+       dirty (or for an eviction), all banks at ``{s, v}``.
+   * - ``S_R2``
+     - A dirty victim (or the evicted line) is captured into a free WBB
+       entry with its line address (the victim's tag from R1); an install
+       writes the MSHR's line (rotated by ``v``) into all banks and the set's
+       tag word (the victim field replaced) into both tag copies, sets
+       ``valid``, sets ``dirty`` to ``st_mask != 0``, touches the way and
+       pulses ``refill_valid``. An eviction clears ``dirty``.
+
+Start conditions, for set ``s``, victim way ``v``, line ``L``:
+
+* ST1 holds no store that hit ``(s, v)`` and no miss of ``L``;
+* no store-buffer write entry for ``(s, v)``;
+* the auxiliary engine has no atomic operation in ``A_P4`` or ``A_WRITE``;
+* if the victim is valid and dirty (always for an eviction): a WBB entry is
+  free, and no WBB entry holds ``(s, v)`` (two write-backs of one line must
+  not be on the bus together: AXI does not order writes on different ids).
+
+In the cycle the sequencer starts, RD does not read (so WR is empty in R1 and
+R2), ST0 does not accept and the auxiliary engine does not issue an atomic
+operation.
+
+``fence.i`` sweep: while ``dcache_clean_req``, a pointer steps through the
+sets, one a cycle, while the sequencer is idle and no MSHR is ready; a set
+with a dirty way gives an eviction of its lowest dirty way. The
+``dcache_clean_done`` register is set while ``dcache_clean_req`` is high and,
+in the previous cycle: no ``dirty`` bit is set, no MSHR holds store bytes, the
+WBB is empty, the store pipeline (ST1, store buffer, WR) is empty, the
+sequencer is idle and the auxiliary engine holds no atomic operation. It
+falls in the cycle after the request drops. Lines stay valid and become clean.
+During the request only page-walker A/D updates could dirty a line (stores have
+drained and the ``fence.i`` is the ROB head); they are held back (see
+`Auxiliary engine`_).
+
+Write-back buffer and write channel
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - Meaning
+   * - ``W_FREE``
+     - Free.
+   * - ``W_AW``
+     - Captured in R2 (line address, set, way, 64 bytes): wants a write
+       request.
+   * - ``W_BUSY``
+     - Request accepted; data sent in order; waits for the write response,
+       then ``W_FREE``; the entry's bit is cleared in every MSHR's
+       write-back mask.
+
+Write requests (``wr_req_line`` = 1, ``wr_req_size`` = 4, id = entry, the line
+address) are presented for the lowest entry in ``W_AW``; the uncached store
+goes first. A request presented and not taken stays presented, unchanged. Each accepted request pushes its source into an order FIFO
+(``wh_fifo_sync``, ``NWB + 1`` entries); the data channel sends the beats of
+the FIFO head: 4 beats of a line (``wr_strb`` all ones), or the uncached
+beat, ``wr_data_last`` on the last. Data never leads its request.
+
+A write response with an error for entry ``e`` pulses ``bus_err_valid`` with
+``bus_err_refill`` = 0 and ``bus_err_line`` = the entry's line (``mwhbuserr``
+CAUSE 0). If a refill error with lost store bytes falls in the same cycle, it
+is reported in the next cycle.
+
+Hazards
+-------
+
+* Load and store in flight on one doubleword: a load never sees the store
+  pipeline; the LSU forwards from a store until ``done``, and ``done`` pulses
+  only once the bytes are in the array (WR) or an MSHR (ST1 merge).
+* Back-to-back stores to one doubleword: RD forwards WR's merged value.
+* A line evicted under a store: the sequencer does not start while a store
+  in ST1 or the store buffer hit the victim ``(s, v)``; ST0 accepts nothing
+  from the start to R2, so no store reads stale tags.
+* A store miss racing the install of its line: stores merge into the MSHR
+  up to R1; the sequencer does not start while ST1 holds a miss of the line.
+* A load racing the install of its line: a P4 miss on a line in ``M_WRITE``
+  replays as a bank conflict; P3 in R2 is a bank conflict; P3 in R1 reads the
+  old tags and data consistently.
+* Atomic read-modify-write: issued only with the store pipeline empty and
+  ST0 closed while the engine holds the operation; the sequencer does not
+  start while the operation is in P4 or P5; so nothing writes the doubleword
+  or evicts the line between the read and the write.
+* Read after write-back on another id: an MSHR for a line in the WBB waits in
+  ``M_WAIT_WB``.
+* Two write-backs of one line: not started together (start conditions).
+* Two MSHRs for one line: the MSHR lookup covers every busy state and the
+  same-cycle allocation of ST1; an MSHR in ``M_WRITE`` makes loads replay.
+* ``refill_valid`` and a miss answer naming the same MSHR never fall in one
+  cycle; a no-MSHR replay is never given in a cycle with ``refill_valid``
+  (the LSU wakes ``WAIT_MSHR`` loads only with a pulse).
+
+Deadlock freedom: the sequencer's start conditions wait only for the store
+buffer and ST1 to move (store-buffer entries need one bank read, which
+is given after 3 yields; ST1 needs store-buffer room or an MSHR, which
+installs free), for an atomic operation to finish its P4/P5 (fixed length),
+and for write responses. The auxiliary engine waits for refills, which
+complete. The store pipeline waits for MSHRs, which the sequencer frees.
+
+Flush, reset, errors
+--------------------
+
+``flush_i.valid`` is not used: committed stores, accepted head and walker
+operations, refills and write-backs all complete. Reset clears every state
+machine, ``valid`` and ``dirty``, the pseudo-LRU bits, the error records and
+the FIFOs; the RAMs keep their content (they are invalid).
+
+Bus errors: a refill error is reported to the loads, walkers and head
+accesses that wait for the line (``resp_err``); with merged store bytes also
+on ``bus_err_valid``. An uncached access error is ``head_i.resp_err``. A
+write-back error is ``bus_err_valid`` with ``bus_err_refill`` = 0.
+
+Performance events
+------------------
+
+``perf_o.dcache`` (``perf_dcache_t``), registered (one cycle after the event):
+
+* ``dcache_miss``: one pulse per MSHR allocation (a primary miss of a load,
+  store, walker or head access); two allocations of one cycle give pulses in
+  two cycles;
+* ``dcache_writeback``: a dirty line captured into the WBB (victim or sweep);
+* ``mshr_full_cycle``: every MSHR busy in the cycle;
+* ``bank_conflict``: an LSU load not killed answered ``REPLAY_BANK_CONFLICT``
+  (bumps included).
+
+Timing
+------
+
+P4 holds: the 28-bit tag compares of 8 ways against ``s4_paddr`` (from the
+DTLB's output register), the valid-bit AND, the one-hot 8:1 select of 64-bit
+words (each word rotated from the banks by the registered word index, a
+select of flops), then the LSU's alignment. In parallel: the MSHR CAM (8
+compares of 34 bits), the error record, the free-MSHR encoder; the miss
+decision uses the hit only at its last gate. The store pipeline's merge (a
+byte multiplexer after the bank output) goes straight into the bank's write
+port. The AMO ALU (a 64-bit add or compare and a select) is in its own cycle
+P5 after the P4 register. Not synthesized; gate-level estimate.
+
+Not built in this release
+-------------------------
+
+* No bypass of the store buffer: a store hit is written in t+3, not t+2.
+* Page-walker requests are served one at a time, not overlapped.
+* An eviction notice to the LSU's reservation (the interfaces carry none).
+
+Assertions
+----------
+
+``dv/assert/wh_dcache_chk.sv``, bound into ``wh_dcache``:
+
+* exactly one of hit, miss, replay and error for each P4 LSU load, none
+  without one; ``resp_replay`` carries a cause;
+* bus read and write requests held with their payload until accepted;
+* read beats only for an MSHR in ``M_FILL`` or the uncached read; write
+  responses only for an entry in ``W_BUSY`` or the uncached write;
+* ``refill_valid`` only for a busy MSHR, never together with ``resp_miss``
+  for the same MSHR;
+* ``done`` only with a store in the pipeline; at most one head and one walker
+  operation outstanding;
+* no two MSHRs busy with the same line;
+* at most one user per data bank in a cycle (one-hot bank ownership);
+* ``dcache_clean_done`` only while ``dcache_clean_req``.
+
+Verification
+------------
+
+The unit bench is written by the verification team from this chapter
+(``dv/unit/dcache``, tests ``dcache_vision_host``, ``dcache_bringup_min``,
+``dcache_stream_vision_host``, ``dcache_stream_bringup_min``: the cache with
+the bus interface, the asynchronous bridge and an AXI memory).
+
+What the designer ran at this landing:
+
+* Verilator ``--lint-only -Wall`` and slang (``lint/slang.flags``) of the whole
+  core in both configurations: no warning in ``rtl/dcache``; of the unit alone:
+  only the expected warnings of unconnected interface signals. Verible format
+  check of every file of the unit and of the checker.
+* A smoke bench of the designer's (kept outside ``dv/``): the cache alone
+  behind a ``wh_mem_if`` memory with random latency, out-of-order beats across
+  ids and back-pressure on every channel; random loads with ``s4_kill`` and
+  retries after ``refill_valid``, committed stores in a footprint that
+  overflows the sets, LR/SC/AMOs and uncached accesses, walker reads and ORs,
+  refill errors on a region, write-back errors on one line, ``fence.i`` cleans
+  with a compare of the bus memory against a reference memory after each;
+  checker bound. 60,000 cycles, two seeds, each configuration: passed.
+* The verification team's bench as it stood at this landing, built and run by
+  the designer in a private folder with the fixed seed: ``dcache`` passed in
+  both configurations (including its reset under traffic and error pages);
+  the stream test measured 4.26 bytes per core cycle at vision-host (target
+  4.0) and 1.06 at bringup-min (two MSHRs; no target there).
+
+* One-line faults applied by hand to copies of the unit and run with the smoke
+  bench in a one-hot-set mode (stores and loads crowded into one set): caught
+  were the removal of the ST1 hit start condition, of the atomic-operation
+  start condition, of the store-byte priority over refill beats, of the
+  ``M_WRITE`` replay and of the write-back hazard of an MSHR. Not caught: the
+  WR start condition and the same-place write-back condition (both need an
+  eviction of a way touched one or two cycles earlier, which the pseudo-LRU
+  almost never picks, or two write-backs of one line reordered on the bus,
+  which the smoke bench's memory does not do), and the ST1 miss condition in
+  bringup-min. These windows want directed tests; the checks are kept.
+  Removing RD's same-doubleword forwarding changes no result (RD then waits a
+  cycle for the bank); it is a throughput feature.
+
+Not run: coverage, formal, synthesis and timing; the figures of `Timing`_ are
+estimates.
