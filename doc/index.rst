@@ -40,24 +40,20 @@ Chapters
    registers
    integration
    common_cells
-   test_plan
-
-..
-   Unit microarchitecture chapters; each is added to the toctree above when
-   its file exists:
    uarch_frontend
    uarch_icache
    uarch_decode
    uarch_rename
-   uarch_rob
-   uarch_csr
-   uarch_pmu
    uarch_issue
    uarch_execute
    uarch_lsu
    uarch_dcache
    uarch_mmu
    uarch_biu
+   uarch_rob
+   verification_model
+   verification
+   test_plan
 
 Conventions
 -----------

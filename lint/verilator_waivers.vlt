@@ -18,11 +18,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/wh_cfg_pkg.sv" -match "*function var
 // bit; the warning only says that Verilator renames the symbol in the C++ it generates.
 lint_off -rule SYMRSVDWORD -file "*rtl/pkg/wh_core_pkg.sv" -match "*'interrupt'*"
 
-// The top level's inputs and synchronized levels (AXI responses, interrupts, mtime,
-// boot_addr, hart_id) have no consumer until the units that use them are instantiated.
-// This line goes when the last such unit is in the top.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/wh_core.sv"
-
 // Load-store unit. The issued uops (exe_uop_t) carry fields for every unit (operand
 // registers, branch tag, FTQ position, the other queue's index) that the LSU pipeline does
 // not read; the WB stage does not need to know where TR read the address from; the head
@@ -58,3 +53,18 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_fetch.sv" -match "*'entry_pr
 // the count of wh_fifo_sync when push_ready already bounds the queue; the empty
 // connection is intended.
 lint_off -rule PINCONNECTEMPTY
+
+// Interface signals that some instances of an interface do not read. The FTQ read port
+// gives a block's start and predicted next PC; the ROB's and the MOP detector's ports read
+// only the start. The MOP pointer table is indexed and tagged by the 16-byte block address
+// (bits 3:0 are the offset in the block). The I-cache's wh_mem_if never writes, so nothing
+// reads the write-channel handshakes the bus interface drives on it. SFENCE.VMA selects a
+// page (the page offset of its address is ignored, as the privileged architecture says).
+// Page-table entries are 8-byte aligned, so the low address bits of a walker read are zero.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_ftq_read_if.sv" -match "*'rd_next_pc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_mpt_if.sv" -match "*'rd_vaddr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_mem_if.sv" -match "*'wr_req_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_mem_if.sv" -match "*'wr_data_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_mem_if.sv" -match "*'wr_resp_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_sfence_if.sv" -match "*'vaddr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_ptw_if.sv" -match "*'req_paddr'*"

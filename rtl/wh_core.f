@@ -1,7 +1,5 @@
 // Design sources of wh_core in compile order, relative to the repository root. Used by
 // rtl/cfg/*.f (lint, elaboration, synthesis) and by the top-level benches.
-// The lines starting with //rtl/ or //-f are files expected in the design; each is
-// enabled (the // removed) once it is in the repository.
 
 // Packages, each after the packages it imports.
 rtl/pkg/wh_cfg_pkg.sv
@@ -45,19 +43,19 @@ rtl/if/wh_prf_read_if.sv
 -f rtl/common/wh_common.f
 
 // Units: one file list per unit, rtl/<unit>/wh_<unit>.f.
-//-f rtl/frontend/wh_frontend.f
-//-f rtl/icache/wh_icache.f
-//-f rtl/decode/wh_decode.f
-//-f rtl/rename/wh_rename.f
-//-f rtl/issue/wh_issue.f
-//-f rtl/execute/wh_execute.f
-//-f rtl/lsu/wh_lsu.f
-//-f rtl/dcache/wh_dcache.f
-//-f rtl/mmu/wh_mmu.f
-//-f rtl/biu/wh_biu.f
-//-f rtl/rob/wh_rob.f
-//-f rtl/csr/wh_csr.f
-//-f rtl/pmu/wh_pmu.f
+-f rtl/frontend/wh_frontend.f
+-f rtl/icache/wh_icache.f
+-f rtl/decode/wh_decode.f
+-f rtl/rename/wh_rename.f
+-f rtl/issue/wh_issue.f
+-f rtl/execute/wh_execute.f
+-f rtl/lsu/wh_lsu.f
+-f rtl/dcache/wh_dcache.f
+-f rtl/mmu/wh_mmu.f
+-f rtl/biu/wh_biu.f
+-f rtl/rob/wh_rob.f
+-f rtl/csr/wh_csr.f
+-f rtl/pmu/wh_pmu.f
 
 // Top.
 rtl/top/wh_core.sv

@@ -14,6 +14,7 @@ dv/assert/wh_rename_chk.sv
 dv/assert/wh_issue_chk.sv
 dv/assert/wh_execute_chk.sv
 dv/assert/wh_lsu_chk.sv
+dv/assert/wh_dcache_chk.sv
 dv/assert/wh_mmu_chk.sv
 dv/assert/wh_rob_chk.sv
 dv/assert/wh_csr_chk.sv

@@ -47,7 +47,11 @@ class wh_tb_rand_cfg;
       n_err_lines == 0;
     }
   }
-  constraint c_irq {irq_interval inside {[200 : 3000]};}
+  // Each of the four lines is raised again 1..irq_interval cycles after its handler
+  // acknowledged it; a handler takes about 150 cycles (its acknowledge is an uncached
+  // store that retires after its write response), so shorter intervals leave the
+  // program no cycles between interrupts.
+  constraint c_irq {irq_interval inside {[2000 : 8000]};}
   constraint c_debug {
     if (debug) {n_halts inside {[2 : 6]};} else {n_halts == 0;}
     halt_interval inside {[500 : 5000]};
