@@ -342,6 +342,7 @@ module wh_dcache #(
       .b_free_idx        (b_free_idx),
       .b_alloc           (b_alloc),
       .refill_now        (refill_valid),
+      .refill_idx        (refill_idx),
       .p4_aux            (),
       .p4_hit            (p4_hit),
       .p4_way            (p4_way),
@@ -356,8 +357,6 @@ module wh_dcache #(
       .perf_bank_conflict(perf_bank_conflict)
   );
 
-  assign ld_i.refill_valid = refill_valid;
-  assign ld_i.refill_mshr = mshr_idx_t'(refill_idx);
 
   // ---------------------------------------------------------------------------
   // Store drain

@@ -51,6 +51,7 @@ module wh_dcache_load #(
   input  logic [IDX_BITS-1:0]           b_free_idx,
   output logic                          b_alloc,
   input  logic                          refill_now,
+  input  logic [IDX_BITS-1:0]           refill_idx,
   // P4 outcome of an auxiliary access
   output logic                          p4_aux,
   output logic                          p4_hit,
@@ -226,5 +227,9 @@ module wh_dcache_load #(
 
   assign touch_en = hit && (p4_aux_q || (p4_ld_q && !p4_replay_q && !ld_i.s4_kill));
   assign touch_way = hit_way;
+
+  // Refill notification to the LSU (the MSHR whose line was written this cycle)
+  assign ld_i.refill_valid = refill_now;
+  assign ld_i.refill_mshr = wh_core_pkg::mshr_idx_t'(refill_idx);
 
 endmodule
