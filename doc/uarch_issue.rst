@@ -669,44 +669,138 @@ payload and the register-file read addresses from flops at the start of RF.
 This is the timing a RAM with registered read data would give (address in SL,
 data in RF).
 
-The payload is not in ``wh_ram_1r1w``: a cycle writes up to W entries and
-reads up to 6, while the RAM wrappers have one write and one read port, and
-the masks and sets change under the stored instruction (the RAMs have no write
-mask). The branch masks are kept in the entry control and override
-``br_mask`` at the read, so the stored ``br_mask`` bits have no reader and are
-removed by synthesis. What remains, two 119-bit instructions and the 2-bit
-link per entry (``exe_uop_t`` is 135 bits with its 16-bit mask), is 11,520
-bits in vision-host and 1,920 in bringup-min. The vision-host array is larger
-than the 4,096 bits the synthesis flow allows for flop arrays; it is a
-register structure with W write and 6 read ports per cycle that the
-platform's one-port RAM macros cannot hold, and it stays in flops. This is a
-known exception for the synthesis of vision-host; it has not been run.
+Why the payload stays in flops: it is read by every port in every cycle. The
+six grants of a cycle read six different entries (the head for all six ports,
+and the tail and link as well for lanes 0 and 1: eight reads at six
+addresses), all in the SL cycle, because each port's issue register must hold
+its payload at the start of RF. In the same cycle up to W dispatch slots, a
+pending completion and a split (the tail copied into the head of the same
+entry) write it. The platform's RAM macros have one port (one read or one write
+a cycle) or one read and one write port, and the RAM wrappers offer the same.
+One macro serves one of the six reads; six copies, one per port, would each
+still need every write of the cycle (W + 1 writes a cycle on a one-write-port
+macro), and no copy can be read twice in one cycle by time-multiplexing, since
+all the reads fall in the same cycle. Banking by port does not help: the
+storage location is the lowest free entry, not the port, and a split moves a
+tail from a lane to P2 or P5. So the payload is a flop array with one-hot
+AND-OR read multiplexers driven directly by the age-matrix grants (no encoding
+of the grant into an address). Its stored ``br_mask`` bits have no reader (the
+entry control keeps the masks and overrides ``br_mask`` at the read) and are
+removed by synthesis; what remains, two 119-bit instructions and the 2-bit link
+per entry (``exe_uop_t`` is 135 bits with its 16-bit mask), is 11,520 bits in
+vision-host and 1,920 in bringup-min. The vision-host array is therefore an
+exception to the requirement that every array over 4,096 bits be a RAM wrapper
+instance: a multi-ported register structure that the one-port macros cannot
+implement. The synthesis flow does not count it against its memory limit (it
+is written as packed vectors, not as an inferred memory).
 
 Timing
 ------
 
-Logic depth estimates (no synthesis of this unit has been run):
+All figures in this section are estimates in levels of 2-input gates (an XOR
+counts as one level, a 2:1 multiplexer as two), read from the structure of the
+RTL; the unit has not been synthesized since this structure was written. The
+synthesis notes (``syn/README.rst``, "Results") give the last measured results,
+taken before this structure: ``branch_i.kill`` to the free count failed by
+467 ps after buffering (45 cells), and ``branch_i.kill`` and the broadcast
+records to the entries' ready bits failed before buffering (-1,719 ps and
+-301 ps).
 
-* WK: broadcast record flops, qualification (kill bit select, set AND),
-  fan-out of 8 tags to ``3 x N`` comparators, 7-bit equality, OR over 8,
-  ready and set next state: about 15 gate levels. ``ld_resolve`` enters after
-  the comparators (decode, AND, OR), ``kill`` after a 16:1 bit select.
+The cycle behaviour described in `Scheduling rules`_ is unchanged by the
+structure below; the unit test's cycle-exact model checks it unchanged.
+
+Kill decode. The kill bit is decoded once in ``wh_issue`` into ``kill_mask``
+(a one-hot ``br_mask_t``, empty without a kill; 3 levels). Every kill test (the
+head and tail masks of the entries, the dispatch slots, the pending tail, the
+broadcast records) is an AND of a mask with ``kill_mask`` and a 16-input OR
+(5 levels). Each decoded bit drives about 120 loads (48 entries times two
+masks, the slots, the records), instead of every kill-tag bit driving a 16:1
+multiplexer in each of them (about 1,000 select loads per bit).
+
+Broadcast bus. ``wh_issue_wake`` gives each bus position as a candidate (valid,
+tag, set) taken from registers only, and a separate qualifier ``wake_ok``
+(flush, kill of the record's mask, replay of a slot of its set, and the valid of
+``div_wakeup`` and ``lsu_wakeup``). A port's broadcast stage is chosen by the
+registered condition "valid and delay equal to the stage" alone: at most one
+record of a port is in its broadcast stage (P0 is not granted in the cycle
+after a CSR access; P3 holds only multiplies, P4 only loads; the bound checker
+asserts the last two, and the CSR rule), so the candidate does not depend on
+whether the record is effective. The receivers (the entries' source compares,
+the dispatch sources, the tag ready table) compare the candidate tags first and
+AND each match with its qualifier; the set of a broadcast loses the resolved
+slots at the receiver's register input. A source replayed in the cycle can only
+be one that was ready at its start (a set taken from a broadcast has lost the
+resolved slots, and a replayed slot is a resolved one), so the replay test of a
+source reads its set register, not the set just matched.
+
+* ``branch_i.kill`` to an entry's ``src_ready_q``: decode 3, record kill test 5,
+  qualifier 2, stage choice 2, fan-out to about 290 loads (144 entry sources,
+  13 dispatch sources, 128 table tags) 3, AND with the tag match 1, OR over 8
+  positions 3, ready select 2, replay 1, the overrides of the entry's next state
+  (tail kill, split, pending completion, dispatch write) 8: about 30 levels
+  after the input. The structure it replaces had the 16:1 kill multiplexer on
+  each record (8), the bus tag multiplexed by the qualifier (2) and the 7-bit
+  tag compare (4) after the kill, and the replay test on the matched set: about
+  40 levels and the kill-tag fan-out above.
+* Broadcast record ``spec_q`` to ``src_ready_q`` (register to register): replay
+  test 3, qualifier 2, stage choice 2, fan-out 3, AND-OR 4, ready select and
+  replay 3, overrides 8: about 25 levels. The path through the matched set to
+  the replay test no longer exists.
+* ``lsu_wakeup.valid``: it enters only the qualifier: AND 1, fan-out 3, AND-OR 4
+  before the source's next state, as the interface chapter requires.
+
+Free count. The count of free entries for the next cycle is
+``#(entries that do not survive) - #(dispatch writes) + #(entries freed by
+grants)``, and N on a flush. An entry *survives* the cycle when it is valid, its
+head mask is not hit by the kill and it is not freed by ``ld_resolve`` (an
+issued entry whose set has resolved as hits); the survive bits are formed in
+parallel in the entries and counted by ``wh_issue_popcount``, a balanced tree
+(full adders on groups of three, then four levels of adders: 3, 4, 5 and 6 bits
+wide for 48 entries). A written entry was free, so it is counted by the tree and
+subtracted after it: the number of writes (from the dispatch slots after their
+kill) and the number of frees by this cycle's grants (after select) form a small
+signed difference in parallel with the tree, which is added to the tree's
+result; the flush selects N last.
+
+* ``branch_i.kill`` to ``free_count``: decode 3, fan-out 2, head-mask kill test
+  5, survive bit 2, tree about 16 (3 for the full adders, about 3 per adder
+  level, carries overlapping from level to level), final 7-bit add about 6,
+  flush select 1: about 35 levels after the input. The structure it replaced
+  had the kill multiplexer (8) behind a kill-tag fan-out of about 1,000 loads
+  per bit, and the dispatch drop of the same cycle (slot drop, slot write, entry
+  write enable, about 6 more levels) in front of the count, whose terms it added
+  one after the other: about 45 levels on the same path.
+* ``ld_resolve`` to ``free_count``: slot decode 2, set test and replay 4,
+  survive bit 1, then as above: about 30 levels.
+* Select to ``free_count`` (register to register): select about 17, capture
+  AND-OR of ``free_ok`` 6, count of 6 bits 4, difference 4, final add 6, flush
+  1: about 38 levels from the ready flops.
+
+Not done, and why. Both late inputs of the free count (the kill and the load
+resolution) still pass through the population count. Taking them out exactly
+needs the count precomputed from registers for every value of the late inputs:
+per kill tag (16 plus "no kill") the entries not killed, and, for the issued
+entries whose set is a single slot, per kill tag and per slot (64 more), about
+85 counts of 48 bits (an estimated 16,000 cells), with the kill and the slot
+selecting among them at the end. Counting the entries freed by a kill or by a
+load hit one cycle later instead would be cheap, but it changes ``free_count``
+in the cycle after a kill or a hit (it would be lower by those entries for one
+cycle) and with it the dispatch timing, so it is not done. If synthesis still
+shows the kill-to-``free_count`` path failing, the first of these is the fix
+that keeps the cycle behaviour. ``ld_resolve`` in front of the count also
+exceeds the two gate levels that the interface section allows it before a
+flop; this was already so before.
+
+Other paths (unchanged):
+
 * SL: ready flops, request (AND over 3 sources, port and block), age-matrix
   grant (AND with an OR over N older requesters), grant fan-out to about 300
   payload bits per ALU port, 48:1 AND-OR: about 17 gate levels. The grant
   also feeds the entry next state (freed, issued, split), the issue control,
-  the port blocks and the free count (the count of entries freed by grants is
-  added to a count formed without grants, so select is followed by a 6-input
-  count and an adder only).
+  the port blocks and the free count (after the tree, see above).
 * DS: dispatch register outputs, 128:1 ready-table read, group tag compares,
   broadcast compares, source next state: about 12 levels; free-entry choice
   from the valid flops with a prefix count.
-
-``kill``, ``flush`` and ``ld_resolve`` act only on register inputs.
-``lsu_wakeup.valid`` (late in S+4 in the LSU) enters after the tag
-comparators: an AND with the compare result, the OR over the 8 broadcasts and
-the source next state (in the entries, the ready table and the dispatch
-sources), about five gate levels before a flop; the tags come from flops.
 
 Relation to the architecture chapter
 ------------------------------------
@@ -757,7 +851,12 @@ back-pressure; random phases mix pairs, pending pairs, kills, flushes and load
 replays with load speculation on and off.
 
 Results are in the test's log; see the report of the last run in the
-repository's test output (``make test``).
+repository's test output (``make test``). After the timing structure of
+`Timing`_ was introduced (kill decode, broadcast candidates with separate
+qualifiers, free count by a population count), the unit test was run again and
+passed with a log identical to the run before the change, phase by phase and
+count by count; Verilator ``-Wall`` and slang lint of ``wh_core`` in both
+configurations are clean. The unit has not been synthesized since.
 
 Not implemented
 ---------------

@@ -8,11 +8,11 @@
 //   a store tail) and after a CSR access; CSR and sfence.vma only on lane 0 and only for
 //   the instruction that was the ROB head when granted; divides only with div_ready and
 //   not within two cycles of the previous divide; nothing issued after a flush or with the
-//   bit of the previous cycle's kill; resolved slots absent from the next cycle's sets.
-// Bind (from a bench):
-//   bind wh_issue wh_issue_chk #(.N(CFG.iq_entries), .W(CFG.decode_width)) u_chk (
-//       .clk(clk), .rst_n(rst_n), .disp_valid(alloc_i.valid), .disp_entry(alloc_i.entry),
-//       ... see tb_wh_issue.sv);
+//   bit of the previous cycle's kill; resolved slots absent from the next cycle's sets;
+//   only multiplies and divides on P3 and only loads on P4 (with the lane 0 rule after a
+//   CSR access, this keeps at most one record of a port in its broadcast stage, which
+//   the broadcast bus relies on when it picks the stage from registers alone).
+// Bind: at the end of this file, into every instance of wh_issue.
 module wh_issue_chk #(
   parameter int unsigned N = 8,
   parameter int unsigned W = 2
@@ -54,6 +54,7 @@ module wh_issue_chk #(
   localparam int unsigned P1 = 32'(PORT_ALU1);
   localparam int unsigned P2 = 32'(PORT_BRU);
   localparam int unsigned P3 = 32'(PORT_MDU);
+  localparam int unsigned P4 = 32'(PORT_LOAD);
   localparam int unsigned P5 = 32'(PORT_STORE);
 
   // ---------------------------------------------------------------------------
@@ -176,6 +177,16 @@ module wh_issue_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (iss_is_pair[P1] && (iss_tail[P1].fu == FU_STORE)) |=> !iss_valid[P5])
   else $error("wh_issue_chk: P5 issues while a store tail uses the store pipeline");
+
+  a_mdu_port_fu :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid[P3] |-> (iss_uop[P3].fu inside {FU_MUL, FU_DIV}))
+  else $error("wh_issue_chk: P3 issues an instruction that is not a multiply or divide");
+
+  a_load_port_fu :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid[P4] |-> (iss_uop[P4].fu == FU_LOAD))
+  else $error("wh_issue_chk: P4 issues an instruction that is not a load");
 
   a_csr_lane0_busy :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -73,14 +73,15 @@ module wh_issue #(
   ld_spec_t resolved;
   ld_spec_t replayed;
   br_mask_t cleared;
-  logic kill_valid;
-  br_tag_t kill_tag;
+  br_mask_t kill_mask;
   logic flush;
   logic head_valid;
   rob_idx_t head_idx;
 
   always_comb begin : p_inputs
     resolved = wakeup_i.ld_resolve.valid ? (ld_spec_t'(1) << wakeup_i.ld_resolve.slot) : '0;
+    // replayed is a subset of resolved: the receivers of the broadcasts rely on it (a set
+    // that loses the resolved slots holds no replayed slot).
     replayed = wakeup_i.ld_resolve.replay ? resolved : '0;
     cleared = '0;
     for (int unsigned i = 0; i < 2; i++) begin
@@ -88,8 +89,9 @@ module wh_issue #(
         cleared[branch_i.resolve[i].br_tag] = 1'b1;
       end
     end
-    kill_valid = branch_i.kill.valid;
-    kill_tag = branch_i.kill.br_tag;
+    // The kill bit is decoded once: every kill test (entries, dispatch slots, pending tail,
+    // broadcast records) is then an AND-OR of a mask register with kill_mask.
+    kill_mask = branch_i.kill.valid ? (br_mask_t'(1) << branch_i.kill.br_tag) : '0;
     flush = flush_i.valid;
     head_valid = commit_i.head_valid;
     head_idx = commit_i.head[ROB_IDX_BITS-1:0];
@@ -99,9 +101,10 @@ module wh_issue #(
   // Internal nets
   // ---------------------------------------------------------------------------
   wakeup_t [NUM_WAKE-1:0] wake;
+  logic [NUM_WAKE-1:0] wake_ok;
   logic [N-1:0] entry_valid;
   logic [N-1:0] entry_pending;
-  logic [N-1:0] entry_valid_keep;
+  logic [N-1:0] entry_survive;
   logic [N-1:0] split_now;
   entry_stat_t [N-1:0] stat;
   logic [N-1:0] wr_en;
@@ -146,15 +149,15 @@ module wh_issue #(
       .pend_release    (alloc_i.pend_release),
       .free_count      (alloc_i.free_count),
       .entry_valid     (entry_valid),
-      .entry_valid_keep(entry_valid_keep),
+      .entry_survive   (entry_survive),
       .entry_pending   (entry_pending),
       .grant_free_count(grant_free_count),
       .wake            (wake),
+      .wake_ok         (wake_ok),
       .resolved        (resolved),
       .replayed        (replayed),
       .cleared         (cleared),
-      .kill_valid      (kill_valid),
-      .kill_tag        (kill_tag),
+      .kill_mask       (kill_mask),
       .flush           (flush),
       .rd_tag          (rd_tag),
       .rd_ready        (rd_ready),
@@ -179,6 +182,7 @@ module wh_issue #(
       .clk      (clk),
       .rst_n    (rst_n),
       .wake     (wake),
+      .wake_ok  (wake_ok),
       .clr_valid(clr_valid),
       .clr_tag  (clr_tag),
       .resolved (resolved),
@@ -204,18 +208,18 @@ module wh_issue #(
         .pend_rel  (pend_rel[e]),
         .pend      (pend_data),
         .wake      (wake),
+        .wake_ok   (wake_ok),
         .resolved  (resolved),
         .replayed  (replayed),
         .cleared   (cleared),
-        .kill_valid(kill_valid),
-        .kill_tag  (kill_tag),
+        .kill_mask (kill_mask),
         .flush     (flush),
         .head_valid(head_valid),
         .head_idx  (head_idx),
         .grant     (grant_entry[e]),
         .valid     (entry_valid[e]),
         .pending   (entry_pending[e]),
-        .valid_keep(entry_valid_keep[e]),
+        .survive   (entry_survive[e]),
         .split_now (split_now[e]),
         .stat      (stat[e])
     );
@@ -273,10 +277,10 @@ module wh_issue #(
       .resolved  (resolved),
       .replayed  (replayed),
       .cleared   (cleared),
-      .kill_valid(kill_valid),
-      .kill_tag  (kill_tag),
+      .kill_mask (kill_mask),
       .flush     (flush),
-      .wake      (wake)
+      .wake      (wake),
+      .wake_ok   (wake_ok)
   );
 
   // ---------------------------------------------------------------------------

@@ -6,7 +6,9 @@
 //   ready bit and speculative load set of every source from rename's ready bit, the other
 //   slots of the group, this cycle's effective broadcasts and the tag ready table, with
 //   this cycle's ld_resolve applied. Drops slots hit by a kill or flush. Completes or
-//   releases the pending entry. Counts free entries.
+//   releases the pending entry. Counts free entries: a population count of the entries
+//   that do not survive the cycle's kill and load resolution, from bits formed in parallel,
+//   then the writes, the frees by grants and the flush added after the count.
 // Latency: entries written in t take part in select from t+1. free_count is registered:
 //   in cycle c it is the number of entries free at the start of c.
 // Handshakes: dispatch writes at most free_count slots (checked by wh_issue_chk); a
@@ -33,16 +35,16 @@ module wh_issue_alloc #(
   output logic [wh_core_pkg::IQ_IDX_BITS:0] free_count,
   // Entry status
   input logic [N-1:0] entry_valid,
-  input logic [N-1:0] entry_valid_keep,
+  input logic [N-1:0] entry_survive,
   input logic [N-1:0] entry_pending,
   input logic [2:0] grant_free_count,
-  // Effective broadcasts, load resolution, branch, flush
+  // Broadcast candidates and qualifiers, load resolution, branch, flush
   input wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake,
+  input logic [wh_issue_pkg::NUM_WAKE-1:0] wake_ok,
   input wh_core_pkg::ld_spec_t resolved,
   input wh_core_pkg::ld_spec_t replayed,
   input wh_core_pkg::br_mask_t cleared,
-  input logic kill_valid,
-  input wh_core_pkg::br_tag_t kill_tag,
+  input wh_core_pkg::br_mask_t kill_mask,
   input logic flush,
   // Tag ready table read ports (slot i source s at i * 3 + s, pending tail last)
   output wh_core_pkg::preg_t [NUM_RD-1:0] rd_tag,
@@ -92,21 +94,26 @@ module wh_issue_alloc #(
   // ---------------------------------------------------------------------------
   // Source state of a tag that rename did not give as ready: not ready when an older slot
   // of the group produces it, else this cycle's broadcast, else the tag ready table; then
-  // this cycle's replay and hit resolution.
-  function automatic src_state_t dispatch_src(iq_src_t src, logic grp_match,
-                                              wakeup_t [NUM_WAKE-1:0] bus, logic tbl_ready,
-                                              ld_spec_t tbl_spec, ld_spec_t res, ld_spec_t rep);
+  // this cycle's replay and hit resolution. The broadcast tags are compared first and
+  // qualified after (bus_ok); a set taken from a broadcast loses the resolved slots, so only
+  // a set from the table can hold a replayed slot.
+  function automatic src_state_t dispatch_src(
+      iq_src_t src, logic grp_match, wakeup_t [NUM_WAKE-1:0] bus, logic [NUM_WAKE-1:0] bus_ok,
+      logic tbl_ready, ld_spec_t tbl_spec, ld_spec_t res, ld_spec_t rep);
     src_state_t st;
+    logic [NUM_WAKE-1:0] bus_hit;
     logic bus_match;
     ld_spec_t bus_spec;
-    bus_match = 1'b0;
+    logic tbl_live;
     bus_spec = '0;
+    tbl_live = 1'b0;
     for (int unsigned b = 0; b < NUM_WAKE; b++) begin
-      if (bus[b].valid && (bus[b].tag == src.tag)) begin
-        bus_match = 1'b1;
-        bus_spec |= bus[b].ld_spec;
+      bus_hit[b] = bus[b].valid && (bus[b].tag == src.tag);
+      if (bus_hit[b] && bus_ok[b]) begin
+        bus_spec |= bus[b].ld_spec & ~res;
       end
     end
+    bus_match = (bus_hit & bus_ok) != '0;
     st.valid = src.valid;
     st.tag = src.tag;
     if (!src.valid || src.ready) begin
@@ -119,14 +126,10 @@ module wh_issue_alloc #(
       st.ready = 1'b1;
       st.spec = bus_spec;
     end else begin
-      st.ready = tbl_ready;
-      st.spec = tbl_ready ? tbl_spec : '0;
+      tbl_live = tbl_ready && ((tbl_spec & rep) == '0);
+      st.ready = tbl_live;
+      st.spec = tbl_live ? (tbl_spec & ~res) : '0;
     end
-    if ((st.spec & rep) != '0) begin
-      st.ready = 1'b0;
-      st.spec = '0;
-    end
-    st.spec &= ~res;
     return st;
   endfunction
 
@@ -207,11 +210,10 @@ module wh_issue_alloc #(
 
   always_comb begin : p_slot
     for (int unsigned i = 0; i < W; i++) begin
-      slot_drop[i] = flush || (kill_valid && disp_entry[i].head.br_mask[kill_tag]);
+      slot_drop[i] = flush || ((disp_entry[i].head.br_mask & kill_mask) != '0);
       slot_write[i] = disp_valid[i] && !slot_drop[i] && free_found[i];
       slot_pair_in[i] = disp_entry[i].is_pair && !disp_entry[i].pending;
-      slot_tail_killed[i] = slot_pair_in[i] && kill_valid &&
-          disp_entry[i].tail.br_mask[kill_tag];
+      slot_tail_killed[i] = slot_pair_in[i] && ((disp_entry[i].tail.br_mask & kill_mask) != '0);
       slot_data[i].pending = disp_entry[i].pending;
       slot_data[i].is_pair = slot_pair_in[i] && !slot_tail_killed[i];
       slot_data[i].port = disp_entry[i].port;
@@ -231,6 +233,7 @@ module wh_issue_alloc #(
           slot_src_in[i][s],
           group_match[i][s],
           wake,
+          wake_ok,
           rd_ready[i*IQ_SRCS+s],
           rd_spec[i*IQ_SRCS+s],
           resolved,
@@ -278,12 +281,12 @@ module wh_issue_alloc #(
   logic pend_rel_any;
 
   always_comb begin : p_pending
-    pend_tail_killed = kill_valid && pend_tail_mask[kill_tag];
+    pend_tail_killed = (pend_tail_mask & kill_mask) != '0;
     pend_cpl_any = pend_tail_valid && !pend_tail_killed && !flush;
     pend_rel_any = (pend_release || (pend_tail_valid && pend_tail_killed)) && !flush;
     pend_cpl = pend_cpl_any ? entry_pending : '0;
     pend_rel = pend_rel_any ? entry_pending : '0;
-    pend_data.src = dispatch_src(pend_tail_src, pend_group_match, wake,
+    pend_data.src = dispatch_src(pend_tail_src, pend_group_match, wake, wake_ok,
                                  rd_ready[NUM_RD-1], rd_spec[NUM_RD-1], resolved, replayed);
     pend_data.tail_mask = pend_tail_mask & ~cleared;
     pend_data.tail_kind = tail_kind_of(pend_tail_fu);
@@ -291,19 +294,42 @@ module wh_issue_alloc #(
   end
 
   // ---------------------------------------------------------------------------
-  // Free count: entries free at the start of the next cycle. The entries freed by this
-  // cycle's grants are added after select, so only a small count follows the grant.
+  // Free count: entries free at the start of the next cycle,
+  //   free_count_d = #(entries not surviving) - #(writes) + #(freed by grants),
+  // and N on a flush (no write and no freeing grant then). The survive bits are formed in
+  // parallel in the entries (valid, not killed, not freed by ld_resolve) and counted by a
+  // balanced adder tree; the writes (after the kill of the dispatch slots) and the frees
+  // of this cycle's grants (after select) are a small difference added after the tree.
+  // A written entry was free, so it is counted by the tree and subtracted here.
   // ---------------------------------------------------------------------------
   localparam int unsigned COUNT_BITS = IQ_IDX_BITS + 1;
-  logic [COUNT_BITS-1:0] keep_count;
+  localparam int unsigned TREE_BITS = $clog2(N + 1);
+  localparam int unsigned WRITE_BITS = $clog2(W + 1);
+  logic [TREE_BITS-1:0] gone_count;
+  logic [WRITE_BITS-1:0] write_count;
+  logic [COUNT_BITS-1:0] count_delta;
   logic [COUNT_BITS-1:0] free_count_d;
 
+  wh_issue_popcount #(
+      .N(N)
+  ) u_gone_count (
+      .in   (~entry_survive),
+      .count(gone_count)
+  );
+
+  wh_issue_popcount #(
+      .N(W)
+  ) u_write_count (
+      .in   (slot_write),
+      .count(write_count)
+  );
+
   always_comb begin : p_free_count
-    keep_count = '0;
-    for (int unsigned e = 0; e < N; e++) begin
-      keep_count += COUNT_BITS'(entry_valid_keep[e]);
+    count_delta = COUNT_BITS'(grant_free_count) - COUNT_BITS'(write_count);
+    free_count_d = COUNT_BITS'(gone_count) + count_delta;
+    if (flush) begin
+      free_count_d = COUNT_BITS'(N);
     end
-    free_count_d = COUNT_BITS'(N) - keep_count + COUNT_BITS'(grant_free_count);
   end
 
   always_ff @(posedge clk) begin

@@ -2,11 +2,13 @@
 //
 // Function: holds one single instruction or pair (valid, pending, issued, pair and split
 //   state, port, wake kind, masks, ROB index) and its three sources. WK: every not-ready
-//   source compares its tag with the effective broadcasts of the cycle; ready bits and
-//   speculative load sets are registered. Replays and hits of ld_resolve, branch kills,
-//   mask clears and flush act on the same registers. SL: the entry reports its request
-//   (normal or split) and, for the capture of a grant, what the grant issues; a grant
-//   frees the entry, marks it issued or splits the pair.
+//   source compares its tag with the broadcast candidates of the cycle (registers only)
+//   and then applies each broadcast's qualifier; ready bits and speculative load sets are
+//   registered. Replays and hits of ld_resolve, branch kills, mask clears and flush act on
+//   the same registers. SL: the entry reports its request (normal or split) and, for the
+//   capture of a grant, what the grant issues; a grant frees the entry, marks it issued or
+//   splits the pair. survive (valid, not killed, not freed by ld_resolve) feeds the free
+//   count.
 // Latency: a broadcast in cycle t makes the source ready from t+1; a DS write in t is
 //   visible from t+1.
 // Handshakes: wr_en only on a free entry, never with flush or a kill of the written
@@ -24,14 +26,14 @@ module wh_issue_entry #(
   input logic pend_cpl,
   input logic pend_rel,
   input wh_issue_pkg::pend_wr_t pend,
-  // Effective broadcasts and load resolution of this cycle
+  // Broadcast candidates and qualifiers, load resolution of this cycle
   input wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake,
+  input logic [wh_issue_pkg::NUM_WAKE-1:0] wake_ok,
   input wh_core_pkg::ld_spec_t resolved,
   input wh_core_pkg::ld_spec_t replayed,
-  // Branch mask clear, kill, flush
+  // Branch mask clear, kill (one-hot bit, or empty), flush
   input wh_core_pkg::br_mask_t cleared,
-  input logic kill_valid,
-  input wh_core_pkg::br_tag_t kill_tag,
+  input wh_core_pkg::br_mask_t kill_mask,
   input logic flush,
   // Oldest ROB entry
   input logic head_valid,
@@ -41,7 +43,7 @@ module wh_issue_entry #(
   // Status
   output logic valid,
   output logic pending,
-  output logic valid_keep,
+  output logic survive,
   output logic split_now,
   output wh_issue_pkg::entry_stat_t stat
 );
@@ -120,8 +122,8 @@ module wh_issue_entry #(
   logic req_split;
 
   always_comb begin : p_kill
-    kill_head = kill_valid && head_mask_q[kill_tag];
-    kill_tail = kill_valid && is_pair_q && tail_mask_q[kill_tag];
+    kill_head = (head_mask_q & kill_mask) != '0;
+    kill_tail = is_pair_q && ((tail_mask_q & kill_mask) != '0);
   end
 
   always_comb begin : p_spec
@@ -174,6 +176,7 @@ module wh_issue_entry #(
   // ---------------------------------------------------------------------------
   // Sources: wakeup, link self-wake, replay and hit resolution, overrides
   // ---------------------------------------------------------------------------
+  logic [IQ_SRCS-1:0][NUM_WAKE-1:0] src_hit;
   logic [IQ_SRCS-1:0] src_match;
   ld_spec_t [IQ_SRCS-1:0] src_match_spec;
   logic [IQ_SRCS-1:0] src_ready_w;
@@ -181,16 +184,19 @@ module wh_issue_entry #(
   logic [IQ_SRCS-1:0] src_replay;
   logic [IQ_SRCS-1:0] src_woken;   // not ready at the start of the cycle, ready at its end
 
+  // The tag compares use registers only; the qualifiers (flush, kill, replay, external
+  // valids) enter after them in an AND-OR. The set of a match still holds this cycle's
+  // resolved slots; they are removed at the register input (p_src_next).
   always_comb begin : p_wake_compare
     for (int unsigned s = 0; s < IQ_SRCS; s++) begin
-      src_match[s] = 1'b0;
       src_match_spec[s] = '0;
       for (int unsigned b = 0; b < NUM_WAKE; b++) begin
-        if (wake[b].valid && (wake[b].tag == src_tag_q[s])) begin
-          src_match[s] = 1'b1;
+        src_hit[s][b] = wake[b].valid && (wake[b].tag == src_tag_q[s]);
+        if (src_hit[s][b] && wake_ok[b]) begin
           src_match_spec[s] |= wake[b].ld_spec;
         end
       end
+      src_match[s] = (src_hit[s] & wake_ok) != '0;
     end
   end
 
@@ -209,9 +215,11 @@ module wh_issue_entry #(
         src_spec_w[s] = '0;
       end else begin
         src_ready_w[s] = src_match[s];
-        src_spec_w[s] = src_match[s] ? src_match_spec[s] : '0;
+        src_spec_w[s] = src_match_spec[s];
       end
-      src_replay[s] = (src_spec_w[s] & replayed) != '0;
+      // Only a source that was ready can be replayed: a set taken from a broadcast now
+      // loses the resolved slots, and a replayed slot is a resolved one.
+      src_replay[s] = src_valid_q[s] && src_ready_q[s] && ((src_spec_q[s] & replayed) != '0);
       src_woken[s] = src_valid_q[s] && !src_ready_q[s] && src_ready_w[s] && !src_replay[s];
     end
   end
@@ -258,11 +266,13 @@ module wh_issue_entry #(
   // ---------------------------------------------------------------------------
   // Entry state next
   // ---------------------------------------------------------------------------
+  // survive leaves out the flush, the grant and the write, which the free count of the
+  // allocation logic adds after its population count.
+  logic valid_keep;
+
   always_comb begin : p_valid_next
-    valid_keep = valid_q && !flush && !kill_head && !issued_free;
-    if (wr_en) begin
-      valid_keep = 1'b1;
-    end
+    survive = valid_q && !kill_head && !issued_free;
+    valid_keep = (survive && !flush) || wr_en;
     valid_n = valid_keep && !free_by_grant;
   end
 

@@ -1,7 +1,8 @@
 // wh_issue_ready_table: ready state of every wake tag, read at dispatch.
 //
 // Function: one ready bit and one speculative load set per tag (physical register). An
-//   effective broadcast sets its tag ready with its set; a dispatched destination clears
+//   effective broadcast (candidate tag decoded from registers, then its qualifier) sets
+//   its tag ready with its set; a dispatched destination clears
 //   its tag (this wins over a broadcast of the same cycle); a replayed slot clears every
 //   tag whose set holds it; a resolved slot leaves every set; a flush empties every set
 //   and keeps the ready bits (the registers of the committed map are ready). Reset: every
@@ -21,6 +22,7 @@ module wh_issue_ready_table #(
   input logic rst_n,
   // Updates
   input wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake,
+  input logic [wh_issue_pkg::NUM_WAKE-1:0] wake_ok,
   input logic [NUM_CLR-1:0] clr_valid,
   input wh_core_pkg::preg_t [NUM_CLR-1:0] clr_tag,
   input wh_core_pkg::ld_spec_t resolved,
@@ -47,21 +49,31 @@ module wh_issue_ready_table #(
   logic [NUM_TAGS-1:0] ready_d;
   ld_spec_t [NUM_TAGS-1:0] spec_d;
 
+  // A set taken from a broadcast loses the resolved slots, so only a set already held can
+  // hold a replayed slot; a later bus position wins for the set.
+  logic [NUM_TAGS-1:0][NUM_WAKE-1:0] hit;
+  logic [NUM_TAGS-1:0] match;
+  ld_spec_t [NUM_TAGS-1:0] match_spec;
+  logic [NUM_TAGS-1:0] held_live;
+
   always_comb begin : p_update
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      ready_d[t] = ready_q[t];
-      spec_d[t] = spec_q[t];
+      match_spec[t] = '0;
       for (int unsigned b = 0; b < NUM_WAKE; b++) begin
-        if (wake[b].valid && (wake[b].tag == preg_t'(t))) begin
-          ready_d[t] = 1'b1;
-          spec_d[t] = wake[b].ld_spec;
+        hit[t][b] = wake[b].valid && (wake[b].tag == preg_t'(t));
+        if (hit[t][b] && wake_ok[b]) begin
+          match_spec[t] = wake[b].ld_spec;
         end
       end
-      if ((spec_d[t] & replayed) != '0) begin
-        ready_d[t] = 1'b0;
-        spec_d[t] = '0;
+      match[t] = (hit[t] & wake_ok) != '0;
+      held_live[t] = (spec_q[t] & replayed) == '0;
+      if (match[t]) begin
+        ready_d[t] = 1'b1;
+        spec_d[t] = match_spec[t] & ~resolved;
+      end else begin
+        ready_d[t] = ready_q[t] && held_live[t];
+        spec_d[t] = held_live[t] ? (spec_q[t] & ~resolved) : '0;
       end
-      spec_d[t] &= ~resolved;
       for (int unsigned c = 0; c < NUM_CLR; c++) begin
         if (clr_valid[c] && (clr_tag[c] == preg_t'(t))) begin
           ready_d[t] = 1'b0;

@@ -7,11 +7,13 @@
 //   MUL_LATENCY - 1 for multiplies). In every cycle a record is dropped by a flush, by a
 //   kill of its branch mask or by a replay of a slot of its set; a record that moves on
 //   loses the slots resolved and the mask bits cleared in that cycle. The bus is the
-//   broadcast of each port (P0..P5) followed by div_wakeup and lsu_wakeup, each
-//   qualified by the replay of the cycle.
+//   broadcast of each port (P0..P5) followed by div_wakeup and lsu_wakeup. It comes in two
+//   parts: wake, the candidates (valid, tag and set from registers only; the set still
+//   holds the slots resolved now) and wake_ok, the late qualifier (flush, kill, replay,
+//   and the valid of the external wakeups), so that receivers compare tags first.
 // Latency: a record started in SL of cycle t broadcasts in t + delay.
-// Handshakes: none. At most one record of a port broadcasts in a cycle (P0 is not granted
-//   in the cycle after a CSR access, whose record takes 2 cycles).
+// Handshakes: none. At most one record of a port is in its broadcast stage in a cycle (P0
+//   is not granted in the cycle after a CSR access, whose record takes 2 cycles).
 module wh_issue_wake #(
   parameter int unsigned MUL_LATENCY = 3
 ) (
@@ -27,11 +29,11 @@ module wh_issue_wake #(
   input wh_core_pkg::ld_spec_t resolved,
   input wh_core_pkg::ld_spec_t replayed,
   input wh_core_pkg::br_mask_t cleared,
-  input logic kill_valid,
-  input wh_core_pkg::br_tag_t kill_tag,
+  input wh_core_pkg::br_mask_t kill_mask,
   input logic flush,
-  // Effective broadcasts of this cycle
-  output wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake
+  // Broadcasts of this cycle: candidates (from registers) and their qualifiers
+  output wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake,
+  output logic [wh_issue_pkg::NUM_WAKE-1:0] wake_ok
 );
 
   import wh_core_pkg::*;
@@ -64,24 +66,34 @@ module wh_issue_wake #(
     ld_spec_t [DEPTH:1] spec_q;
     br_mask_t [DEPTH:1] mask_q;
     wake_delay_t [DEPTH:1] delay_q;
+    logic [DEPTH:1] killed;
     logic [DEPTH:1] eff;
+    logic [DEPTH:1] bcast;
     wakeup_t bus;
+    logic bus_ok;
 
     // A record is dropped by a flush, a kill of its mask or a replay of a slot of its set.
+    // kill_mask is the one-hot kill bit, so the kill test is an AND-OR with a register.
     always_comb begin : p_effective
       for (int unsigned s = 1; s <= DEPTH; s++) begin
-        eff[s] = valid_q[s] && !flush && !(kill_valid && mask_q[s][kill_tag]) &&
-            ((spec_q[s] & replayed) == '0);
+        killed[s] = (mask_q[s] & kill_mask) != '0;
+        eff[s] = valid_q[s] && !flush && !killed[s] && ((spec_q[s] & replayed) == '0);
       end
     end
 
+    // The broadcast stage is chosen from registers alone (at most one record of the port is
+    // in its broadcast stage) and the record's qualifier is applied after it, so that tag
+    // compares do not wait for this cycle's flush, kill and replay.
     always_comb begin : p_bus
       bus = '0;
+      bus_ok = 1'b0;
       for (int unsigned s = 1; s <= DEPTH; s++) begin
-        if (eff[s] && (delay_q[s] == wake_delay_t'(s))) begin
+        bcast[s] = valid_q[s] && (delay_q[s] == wake_delay_t'(s));
+        if (bcast[s]) begin
           bus.valid = 1'b1;
           bus.tag = tag_q[s];
-          bus.ld_spec = spec_q[s] & ~resolved;
+          bus.ld_spec = spec_q[s];
+          bus_ok = eff[s];
         end
       end
     end
@@ -111,17 +123,18 @@ module wh_issue_wake #(
     end
 
     assign wake[p] = bus;
+    assign wake_ok[p] = bus_ok;
   end
 
   // Wakeups from the divider and the LSU carry no branch mask; a replay of a slot in
-  // their set drops them.
+  // their set drops them. Their valid is part of the qualifier (lsu_wakeup.valid is late).
   always_comb begin : p_external
     wake[WAKE_POS_DIV] = div_wakeup;
-    wake[WAKE_POS_DIV].valid = div_wakeup.valid && ((div_wakeup.ld_spec & replayed) == '0);
-    wake[WAKE_POS_DIV].ld_spec = div_wakeup.ld_spec & ~resolved;
+    wake[WAKE_POS_DIV].valid = 1'b1;
+    wake_ok[WAKE_POS_DIV] = div_wakeup.valid && ((div_wakeup.ld_spec & replayed) == '0);
     wake[WAKE_POS_LSU] = lsu_wakeup;
-    wake[WAKE_POS_LSU].valid = lsu_wakeup.valid && ((lsu_wakeup.ld_spec & replayed) == '0);
-    wake[WAKE_POS_LSU].ld_spec = lsu_wakeup.ld_spec & ~resolved;
+    wake[WAKE_POS_LSU].valid = 1'b1;
+    wake_ok[WAKE_POS_LSU] = lsu_wakeup.valid && ((lsu_wakeup.ld_spec & replayed) == '0);
   end
 
 endmodule
