@@ -23,10 +23,11 @@
 #
 # Each lint or elab check prints one line, PASS or FAIL with its log under build/log/,
 # and each target ends with "N passed, N failed". A check that cannot run (missing tool,
-# missing file, crash) fails. Up to JOBS checks or test builds run at once.
+# missing file, crash) fails. Up to JOBS checks or test builds run at once (JOBS: the
+# number of processors, at most 8).
 
 SHELL := bash
-JOBS ?= 2
+JOBS ?= $(shell n=$$(nproc 2>/dev/null || echo 2); [ $$n -gt 8 ] && n=8; echo $$n)
 TOP := wh_core
 CONFIGS := vision_host bringup_min
 

@@ -1,0 +1,159 @@
+# Whistler-CPU `wh_core`
+
+`wh_core` is a 4-wide out-of-order RV64IMAC (Zicsr, Zifencei) application core with
+M/S/U privilege modes and Sv39, a 128-entry reorder buffer, 32 KiB non-blocking L1
+caches, a 128-bit AXI4 master port and a macro-op scheduler that issues dependent
+single-cycle pairs back to back through a two-stage wakeup/select loop. Target: ASAP7,
+400 MHz core clock, 250 MHz AXI clock.
+
+This repository holds one design, grown in place: the RTL (`rtl/`), its verification
+environment (`dv/`), the specification (`doc/`, reStructuredText), synthesis settings
+(`syn/`) and lint settings (`lint/`). What works is listed below; what does not is in the
+known-issues list at the end.
+
+## Block diagram
+
+```
+                 +-------------------- core_clk ---------------------------+  sys_clk
+  boot_addr ---> | BPU -> FTQ -> IF0/IF1 (L1 I$, ITLB) -> IF2 align/ibuf    |
+                 |                       |                  |              |
+                 |                MPT <--+--------- ID decode, MOP detector  |
+                 |                                          |              |
+                 |            RN1/RN2 rename, MOP formation, checkpoints     |
+                 |                                          |              |
+                 |        DS dispatch ---> ROB (128) ---> CM commit, trap,   |
+                 |            |       \--> LQ/SQ            CSR, PMU, trace -+--> trace
+                 |            v                                            |
+                 |   issue queue (48, pair = 1 entry), WK/SL, payload RAM    |
+                 |     |P0 ALU0+WS |P1 ALU1+WS |P2 BRU |P3 MUL/DIV |P4 LD |P5 ST
+                 |     +--- physical register file 128x64 + bypass ---+     |
+                 |                                     LSU --> L1 D$ (8 MSHR, WBB)
+                 |                   MMU: ITLB/DTLB, L2 TLB, walkers  |      |
+                 |                   BIU: arbitration, AXI IDs <------+------+-- async
+                 +---------------------------------------------------------+  bridge
+                                                                                --> AXI4
+```
+
+## Features
+
+- RV64IMAC with Zicsr and Zifencei; M, S and U modes with delegation, vectored and direct
+  trap vectors, WFI, the four interrupt inputs and a bus-error interrupt; Sv39 with
+  hardware A/D update; debug mode (execution-based: halt, resume, single step, dcsr/dpc).
+- Front end: decoupled fetch target queue, 512-entry BTB, 4K-entry global-history
+  direction predictor, 16-entry return stack, RVC alignment across 16-byte blocks.
+- Decode with RVC expansion and illegal-instruction detection; macro-op detector over an
+  8-instruction scope with the architecture's refusal rules, and the MOP pointer table.
+- Rename with 128 physical registers, 16 checkpoints restored in one cycle, macro-op
+  formation and dependence conversion; dispatch into ROB, issue queue and LSQ.
+- Scheduler: 48-entry issue queue (a pair is one entry), two-stage wakeup/select, age-based
+  select over 6 ports, speculative wakeup of load consumers with squash and replay,
+  deadlock breaker, last-arriving-operand feedback.
+- Execute: two ALU lanes with waiting stations, branch unit, pipelined multiplier,
+  iterative divider, register file and bypass.
+- Load-store unit: 32/24-entry load/store queues, forwarding with partial-overlap wait,
+  speculation past unknown store addresses with ordering-violation flush, store-set
+  predictor, LR/SC and AMOs at the ROB head, uncached I/O accesses.
+- L1 caches: 32 KiB 4-way I-cache with next-line prefetch; 32 KiB 8-way write-back
+  D-cache with word-skewed banks, 8 MSHRs with secondary-miss merging, write-back buffer,
+  AMO ALU, walker port.
+- MMU: 32-entry ITLB and DTLB with ASIDs, 1024-entry L2 TLB in RAM, two page walkers
+  through the D-cache, sfence.vma by address and ASID.
+- 128-bit AXI4 master with 8 read and 8 write IDs, out-of-order completion, bus errors
+  as access faults, asynchronous bridge to the system clock.
+- 8 programmable hpmcounters over the event list of the registers chapter; commit trace
+  port; custom CSRs `mwhctl` (feature enables, including macro-op grouping) and
+  `mwhbuserr`.
+
+## Configurations
+
+One top-level parameter, `CONFIG`, selects a record of `rtl/pkg/wh_cfg_pkg.sv`:
+
+| field | vision-host (`CONFIG=0`) | bringup-min (`CONFIG=1`) |
+|---|---|---|
+| decode/rename/dispatch/commit width | 4 | 2 |
+| physical registers | 128 | 48 |
+| ROB | 128 | 24 |
+| issue queue (a pair is one entry) | 48 | 8 |
+| load / store queue | 32 / 24 | 4 / 4 |
+| branch checkpoints | 16 | 4 |
+| L1 I: size, ways | 32 KiB, 4 | 4 KiB, 2 |
+| L1 D: size, ways, MSHRs | 32 KiB, 8, 8 | 4 KiB, 2, 2 |
+| I/D TLB, L2 TLB, walkers | 32/32, 1024, 2 | 8/8, 32, 1 |
+| BTB, direction predictor, RAS | 512, 4K, 16 | 64, 512, 8 |
+
+## Test command
+
+```
+make ci
+```
+
+runs `lint` (Verilator `-Wall` and slang on each configuration, Verible's format check),
+`test` (the program build with its QEMU check, then every test of `dv/tests.list`: unit
+benches and top-level tests of both configurations) and `elab` (Yosys, no latch, loop,
+undriven or multiply driven net), and ends with a line `N passed, N failed`. Tests listed
+in `dv/known_failures.list` run and are reported but do not fail it. `.ci/run` installs
+the packages it needs (`gcc-riscv64-unknown-elf`, `qemu-system-misc`, `python3`, `make`,
+`ccache`) and runs the same command. On two cores it takes about an hour, most of it
+building the simulations.
+
+Outside `make ci`: `make formal` (SymbiYosys proofs of arbiters, FIFOs, credit counter,
+age matrix and encoders; `dv/formal/README.rst`), `make synth` and `make pnr` (OpenROAD
+flow for ASAP7; `syn/README.rst`).
+
+The top-level bench (`dv/tb`) checks every retired instruction of the commit trace
+against the transaction-level reference model (`dv/model`) and, for the directed
+programs, against the commit log of an independent ISA simulator. **QEMU replaces Spike**
+there: Spike is not served by the package registries these machines reach, and QEMU's
+`virt` machine (`qemu-system-riscv64`, from Debian's `qemu-system-misc`) is the nearest
+served one; `dv/tests/scripts` turns its execution log into the commit-log format. The
+bench's memory map matches the `virt` machine's RAM base and test finisher, so one ELF
+runs on both.
+
+## Measured results
+
+Vision-host, 100-cycle test memory, from the core's counters as read by the programs (the
+bench prints them as `tb: PERF` lines). Each figure names the test of `make test` that
+measured it.
+
+| target (requirements) | figure | test |
+|---|---|---|
+| dependent single-cycle adds, grouping on: at least 0.9 per cycle per chain | 0.972 | `top_vision_host_add_chain` |
+| the same with grouping off (0.5 expected) | 0.498 | `top_vision_host_add_chain_nogroup` |
+| L1-hit load to its consumer: 3 cycles | 3.04 cycles per dependent load | `top_vision_host_load_use` |
+| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.26 (D-cache, BIU and bridge with the AXI memory model, not the whole core) | `dcache_stream_vision_host` |
+| mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 9 cycles at best, mean 9.2 to 10.2 on the kernels; 2 to 3 restarts per kernel take longer (up to 240) | bench measurement in every top-level test (`tb: PERF mispredict restart` line), e.g. `top_vision_host_sort` |
+| integer kernels, geometric-mean IPC at least 1.5 | 1.43 (sort 1.69, crc32 0.94, linked list 1.45, matrix multiply 1.81): not met | `top_vision_host_sort`, `_crc32`, `_linked_list`, `_matmul` |
+| 400 MHz core clock on ASAP7 | not met for the scheduler; full core not synthesized (see the known issues) | `make synth` (`syn/README.rst`) |
+
+## Known issues
+
+- Integer kernels reach a geometric-mean IPC of 1.43 against the 1.5 target (figures
+  above). The table-driven CRC is bound by its serial dependence through a load
+  (0.94; the issue queue is full for 40% of its cycles).
+- Misprediction restart: the bench measures from resolution to the first select of an
+  instruction dispatched after the kill. Most restarts take 9 cycles, but 2 to 3 per
+  kernel take longer than the 14-cycle target (up to 240 cycles); their cause (for
+  example a correct-path I-cache miss or an operand wait, both included in the figure)
+  has not been analysed.
+- `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
+  that the core (and the reference model) trap on, both allowed by the architecture; the
+  reference-model comparison passes up to that point.
+- Timing: `wh_issue` misses 2.5 ns at the slow corner after synthesis (syn/README.rst);
+  the whole core has not been synthesized (the execute register file, 128 x 64 bits with
+  11 read and 5 write ports, is a flop array over the 4,096-bit limit of the flow, as is
+  the scheduler's payload RAM; no one-port macro provides their ports). `make pnr` has not
+  been run.
+- MMU: the D bit is set by the walk of a store that may still be squashed, and the A/D
+  update is an unconditional atomic OR rather than a compare-and-swap (a PTE changed
+  between the walk's read and the OR gets A/D set); test `mmu_vision_host_ad_exact`
+  fails on it. No PMP.
+- The LR/SC reservation is not cleared when its line is evicted (the D-cache interfaces
+  carry no eviction notice).
+- The store-set predictor is indexed by FTQ position, not by PC (the LSQ allocation
+  carries no PC).
+- Instruction fetch from the debug module page is uncached, one 16-byte block per bus
+  round trip: debug-mode code runs slowly.
+- `AxPROT` bit 0 (privileged) is 1 on every transaction.
+- CI does not yet run the coverage and mutant checks of the requirements; the formal
+  proofs run only in `make formal`.
+- The unit chapters list further items not built under "Not implemented".
