@@ -697,9 +697,15 @@ is written as packed vectors, not as an inferred memory).
 Timing
 ------
 
-All figures in this section are estimates in levels of 2-input gates (an XOR
+The per-path figures below are estimates in levels of 2-input gates (an XOR
 counts as one level, a 2:1 multiplexer as two), read from the structure of the
-RTL; the unit has not been synthesized since this structure was written. The
+RTL; the unit has not been synthesized with the flow since. A generic Yosys
+and ABC mapping to 2-input gates of the whole unit (vision-host; cones cut
+between flops; no timing, buffering or placement) gave, old structure against
+this one: ``branch_i.kill`` to an entry's ``src_ready_q`` 35 and 22 levels,
+broadcast record ``spec_q`` of P4 to ``src_ready_q`` 28 and 19, and
+``branch_i.kill`` to ``free_count`` 42 for the old structure (the count kept
+now has the old formulation and was not measured again; see "Free count"). The
 synthesis notes (``syn/README.rst``, "Results") give the last measured results,
 taken before this structure: ``branch_i.kill`` to the free count failed by
 467 ps after buffering (45 cells), and ``branch_i.kill`` and the broadcast
@@ -749,47 +755,32 @@ source reads its set register, not the set just matched.
 * ``lsu_wakeup.valid``: it enters only the qualifier: AND 1, fan-out 3, AND-OR 4
   before the source's next state, as the interface chapter requires.
 
-Free count. The count of free entries for the next cycle is
-``#(entries that do not survive) - #(dispatch writes) + #(entries freed by
-grants)``, and N on a flush. An entry *survives* the cycle when it is valid, its
-head mask is not hit by the kill and it is not freed by ``ld_resolve`` (an
-issued entry whose set has resolved as hits); the survive bits are formed in
-parallel in the entries and counted by ``wh_issue_popcount``, a balanced tree
-(full adders on groups of three, then four levels of adders: 3, 4, 5 and 6 bits
-wide for 48 entries). A written entry was free, so it is counted by the tree and
-subtracted after it: the number of writes (from the dispatch slots after their
-kill) and the number of frees by this cycle's grants (after select) form a small
-signed difference in parallel with the tree, which is added to the tree's
-result; the flush selects N last.
-
-* ``branch_i.kill`` to ``free_count``: decode 3, fan-out 2, head-mask kill test
-  5, survive bit 2, tree about 16 (3 for the full adders, about 3 per adder
-  level, carries overlapping from level to level), final 7-bit add about 6,
-  flush select 1: about 35 levels after the input. The structure it replaced
-  had the kill multiplexer (8) behind a kill-tag fan-out of about 1,000 loads
-  per bit, and the dispatch drop of the same cycle (slot drop, slot write, entry
-  write enable, about 6 more levels) in front of the count, whose terms it added
-  one after the other: about 45 levels on the same path.
-* ``ld_resolve`` to ``free_count``: slot decode 2, set test and replay 4,
-  survive bit 1, then as above: about 30 levels.
-* Select to ``free_count`` (register to register): select about 17, capture
-  AND-OR of ``free_ok`` 6, count of 6 bits 4, difference 4, final add 6, flush
-  1: about 38 levels from the ready flops.
-
-Not done, and why. Both late inputs of the free count (the kill and the load
-resolution) still pass through the population count. Taking them out exactly
-needs the count precomputed from registers for every value of the late inputs:
-per kill tag (16 plus "no kill") the entries not killed, and, for the issued
-entries whose set is a single slot, per kill tag and per slot (64 more), about
-85 counts of 48 bits (an estimated 16,000 cells), with the kill and the slot
-selecting among them at the end. Counting the entries freed by a kill or by a
-load hit one cycle later instead would be cheap, but it changes ``free_count``
-in the cycle after a kill or a hit (it would be lower by those entries for one
-cycle) and with it the dispatch timing, so it is not done. If synthesis still
-shows the kill-to-``free_count`` path failing, the first of these is the fix
-that keeps the cycle behaviour. ``ld_resolve`` in front of the count also
-exceeds the two gate levels that the interface section allows it before a
-flop; this was already so before.
+Free count (structure not changed, measured worse when changed). The count is
+``N - #(entries that stay valid) + #(entries freed by grants)``, where an entry
+stays valid when it survives the kill and the load resolution (its survive bit,
+formed in the entry) and no flush comes, or when it is written. A restructure
+as a balanced population count of the survive bits with the writes, the grant
+frees and the flush added after the tree was written and passed the unit test,
+but a generic Yosys and ABC mapping of the whole unit to 2-input gates
+(cones cut between flops, not a timing run) gave 51 levels from
+``branch_i.kill`` to ``free_count`` against 42 for the original structure: the
+longest path runs from the kill through each entry's ``free_ok``, the 48:1
+capture of select and the count of the grant frees into the adder, and the
+synthesis merges every addition of the count into one carry-save tree, so the
+late grant-free bits entered it deep. The original formulation is kept (with
+the shared kill decode). What would shorten this path while keeping the cycle
+behaviour: capture the registered parts of ``free_ok`` (the raw head and tail
+masks, the split request, the speculative set) with the grant and apply the
+kill, flush and ``ld_resolve`` to the six captured values after the capture,
+and keep the grant-free count out of the merged tree (a multiplexer, such as
+the flush select, between the tree and the final adder stops the merge). Both
+late inputs of the count (the kill and the load resolution) also pass through
+the count of the entries themselves; taking them out exactly needs the count
+precomputed from registers for every value of the late inputs (per kill tag
+and, for the issued entries whose set is one slot, per slot: about 85 counts of
+48 bits). Counting the entries freed by a kill or a load hit one cycle later
+would change ``free_count`` in the cycle after (lower by those entries) and
+with it the dispatch timing, so it is not done.
 
 Other paths (unchanged):
 
@@ -853,7 +844,7 @@ replays with load speculation on and off.
 Results are in the test's log; see the report of the last run in the
 repository's test output (``make test``). After the timing structure of
 `Timing`_ was introduced (kill decode, broadcast candidates with separate
-qualifiers, free count by a population count), the unit test was run again and
+qualifiers; the free count keeps its formulation), the unit test was run and
 passed with a log identical to the run before the change, phase by phase and
 count by count; Verilator ``-Wall`` and slang lint of ``wh_core`` in both
 configurations are clean. The unit has not been synthesized since.

@@ -2,7 +2,6 @@
 // interfaces and the common cells of rtl/wh_core.f before it.
 rtl/issue/wh_issue_pkg.sv
 rtl/issue/wh_issue_entry.sv
-rtl/issue/wh_issue_popcount.sv
 rtl/issue/wh_issue_alloc.sv
 rtl/issue/wh_issue_ready_table.sv
 rtl/issue/wh_issue_select.sv

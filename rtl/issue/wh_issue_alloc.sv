@@ -6,9 +6,7 @@
 //   ready bit and speculative load set of every source from rename's ready bit, the other
 //   slots of the group, this cycle's effective broadcasts and the tag ready table, with
 //   this cycle's ld_resolve applied. Drops slots hit by a kill or flush. Completes or
-//   releases the pending entry. Counts free entries: a population count of the entries
-//   that do not survive the cycle's kill and load resolution, from bits formed in parallel,
-//   then the writes, the frees by grants and the flush added after the count.
+//   releases the pending entry. Counts free entries.
 // Latency: entries written in t take part in select from t+1. free_count is registered:
 //   in cycle c it is the number of entries free at the start of c.
 // Handshakes: dispatch writes at most free_count slots (checked by wh_issue_chk); a
@@ -294,42 +292,22 @@ module wh_issue_alloc #(
   end
 
   // ---------------------------------------------------------------------------
-  // Free count: entries free at the start of the next cycle,
-  //   free_count_d = #(entries not surviving) - #(writes) + #(freed by grants),
-  // and N on a flush (no write and no freeing grant then). The survive bits are formed in
-  // parallel in the entries (valid, not killed, not freed by ld_resolve) and counted by a
-  // balanced adder tree; the writes (after the kill of the dispatch slots) and the frees
-  // of this cycle's grants (after select) are a small difference added after the tree.
-  // A written entry was free, so it is counted by the tree and subtracted here.
+  // Free count: entries free at the start of the next cycle. An entry stays valid when it
+  // survives the kill and load resolution and no flush comes, or when it is written. The
+  // entries freed by this cycle's grants are added after select.
   // ---------------------------------------------------------------------------
   localparam int unsigned COUNT_BITS = IQ_IDX_BITS + 1;
-  localparam int unsigned TREE_BITS = $clog2(N + 1);
-  localparam int unsigned WRITE_BITS = $clog2(W + 1);
-  logic [TREE_BITS-1:0] gone_count;
-  logic [WRITE_BITS-1:0] write_count;
-  logic [COUNT_BITS-1:0] count_delta;
+  logic [N-1:0] keep_bits;
+  logic [COUNT_BITS-1:0] keep_count;
   logic [COUNT_BITS-1:0] free_count_d;
 
-  wh_issue_popcount #(
-      .N(N)
-  ) u_gone_count (
-      .in   (~entry_survive),
-      .count(gone_count)
-  );
-
-  wh_issue_popcount #(
-      .N(W)
-  ) u_write_count (
-      .in   (slot_write),
-      .count(write_count)
-  );
-
   always_comb begin : p_free_count
-    count_delta = COUNT_BITS'(grant_free_count) - COUNT_BITS'(write_count);
-    free_count_d = COUNT_BITS'(gone_count) + count_delta;
-    if (flush) begin
-      free_count_d = COUNT_BITS'(N);
+    keep_bits = (entry_survive & {N{!flush}}) | wr_en;
+    keep_count = '0;
+    for (int unsigned e = 0; e < N; e++) begin
+      keep_count += COUNT_BITS'(keep_bits[e]);
     end
+    free_count_d = COUNT_BITS'(N) - keep_count + COUNT_BITS'(grant_free_count);
   end
 
   always_ff @(posedge clk) begin
