@@ -350,20 +350,23 @@ Interruptible head
 ~~~~~~~~~~~~~~~~~~
 
 An interrupt or a halt request is taken before the head only when the head
-cannot have started an access with side effects: its ``fu`` is not
-``FU_AMO``, ``FU_LOAD`` or ``FU_STORE``, it is not a ``FU_CSR`` head that has
-been published for issue, it is not a ``wfi``, and it is not a ``fence.i``
-that has raised ``dcache_clean_req``. A load or store at the head therefore
-retires (or traps) first; an I/O load waits for its data.
+cannot have started an access with side effects: it is not a ``FU_CSR``,
+``FU_AMO``, ``FU_LOAD`` or ``FU_STORE`` head that has been published for
+execution (``head_valid`` high for it), it is not a ``wfi``, and it is not a
+``fence.i`` that has raised ``dcache_clean_req``. A published load or store at
+the head therefore retires (or traps) first; an I/O load waits for its data.
 
-A CSR access is performed when the scheduler issues it at the head, so a CSR
-head stops being interruptible once ``head_valid`` has been high for it (the
-ROB records that in a flag, cleared when the head retires or at a flush).
-The privileged architecture requires that an interrupt enabled by a CSR write
-is taken before the next instruction, which may itself be a CSR access: while
-``irq_pending`` or ``debug_req`` is high and a CSR head has not been
-published, ``head_valid`` is held low and the event is taken before that head
-in the same cycle.
+CSR accesses, AMOs and I/O loads and stores are performed when their unit sees
+them at the published head, so such a head stops being interruptible once
+``head_valid`` has been high for it (the ROB records that in a flag, cleared
+when the head retires or at a flush). An interrupt must not wait behind them
+indefinitely: the privileged architecture requires that an interrupt enabled
+by a CSR write is taken before the next instruction, which may itself be a CSR
+access, and a stream of loads or stores would otherwise never leave an
+interruptible head. While ``irq_pending`` or ``debug_req`` is high, a new head
+of these kinds is withheld in its first cycle (``head_valid`` low) and the
+event is taken before it in the same cycle; a cacheable load or store has not
+changed anything yet and is executed again after the handler.
 A single-step entry is taken before any head: while it is due, ``head_valid``
 is low, so no head-only operation starts.
 

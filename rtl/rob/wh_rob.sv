@@ -176,9 +176,9 @@ module wh_rob
   logic clean_req_q;
   logic clean_done_q;
   logic [2:0] nret;             // 0 .. W
-  logic head_csr;               // the head is a CSR access (performed at the head)
-  logic head_offered_q;         // the CSR head has been published to the scheduler
-  logic head_hold;              // withhold the CSR head so that an interrupt is taken
+  logic head_side;              // the head may be performed at the head (CSR, AMO, I/O)
+  logic head_offered_q;         // that head has been published (head_valid)
+  logic head_hold;              // withhold that head so that an interrupt is taken
 
   wh_rob_retire #(
       .W(W)
@@ -436,21 +436,25 @@ module wh_rob
   end
 
   assign commit.head = head_q;
-  // A CSR access is performed when the scheduler issues it at the head, so once the head
-  // is published it is no longer interruptible. The privileged architecture requires
-  // that a pending interrupt enabled by a CSR write is taken before the next
-  // instruction, which may itself be a CSR access: while an interrupt or a halt request
-  // is pending and a CSR head has not been published yet, the head is withheld and the
-  // event is taken before it (the same cycle's decision in wh_rob_retire).
-  assign head_csr = count_q != '0 && win_static[0].fu == FU_CSR;
-  assign head_hold = head_csr && !head_offered_q && (trap.irq_pending || trap.debug_req);
+  // CSR accesses, AMOs and I/O loads and stores are performed once their unit sees them
+  // at the published head, so such a head is not interruptible once published. An
+  // interrupt must not wait behind them indefinitely: the privileged architecture
+  // requires that an interrupt enabled by a CSR write is taken before the next
+  // instruction, and a stream of loads or stores would otherwise never leave an
+  // interruptible head. While an interrupt or a halt request is pending, a new head of
+  // these kinds is withheld in its first cycle and the event is taken before it (the
+  // same cycle's decision in wh_rob_retire); a cacheable load or store has not changed
+  // anything yet and is executed again after the handler.
+  assign head_side = count_q != '0 &&
+      win_static[0].fu inside {FU_CSR, FU_AMO, FU_LOAD, FU_STORE};
+  assign head_hold = head_side && !head_offered_q && (trap.irq_pending || trap.debug_req);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_offered_q <= 1'b0;
     end else if (flushing || retire[0]) begin
       head_offered_q <= 1'b0;
-    end else if (commit.head_valid && head_csr) begin
+    end else if (commit.head_valid && head_side) begin
       head_offered_q <= 1'b1;
     end
   end

@@ -23,7 +23,7 @@ module wh_rob_retire
   input  rob_static_t [W-1:0] win_static,
   input  rob_flags_t  [W-1:0] win_flags,
   input  logic                stepped,       // one instruction stepped, step entry due
-  input  logic                head_offered,  // a CSR head was published for issue
+  input  logic                head_offered,  // a head performed at the head was published
   input  logic                clean_req,     // fence.i: D-cache clean requested
   input  logic                clean_done,    // fence.i: D-cache clean finished
   // Architectural state from the CSR unit (registers)
@@ -123,12 +123,12 @@ module wh_rob_retire
   // TW = 1 makes wfi in S-mode illegal at once (the time limit is 0)
   assign wfi_ok = debug_mode || priv == PRIV_M || (priv == PRIV_S && !tw);
 
-  // A head that may have started an access with side effects (uncached access, AMO, CSR
-  // write once published for issue, D-cache clean) is not interrupted; it retires or
+  // A head that may have started an access with side effects (CSR access, AMO, uncached
+  // load or store, once published; D-cache clean) is not interrupted; it retires or
   // traps first. A wfi ends with its retirement, after which the interrupt is taken
   // (epc = pc + 4).
-  assign interruptible = !(h_fu inside {FU_AMO, FU_LOAD, FU_STORE}) &&
-      !(h_fu == FU_CSR && head_offered) && !is_wfi && !(is_fence_i && clean_req);
+  assign interruptible = !(h_fu inside {FU_CSR, FU_AMO, FU_LOAD, FU_STORE} && head_offered) &&
+      !is_wfi && !(is_fence_i && clean_req);
 
   assign take_step = debug_step && stepped;
   assign take_halt = debug_req && interruptible;

@@ -146,8 +146,9 @@ module tb_rob;
   rob_ptr_t m_tail;
   rob_state_e m_state;
   bit m_stepped;
-  // A CSR head has been published (head_valid) and may have been issued: from then on it
-  // is not interruptible. Before that, a pending interrupt or halt request withholds it.
+  // A CSR, AMO, load or store head has been published (head_valid) and may have been
+  // started at the head: from then on it is not interruptible. Before that, a pending
+  // interrupt or halt request withholds it.
   bit m_head_offered;
   bit m_head_valid_now;
   bit m_head_csr_now;
@@ -343,8 +344,8 @@ module tb_rob;
       default:  xret_ok = s_dmode;
     endcase
     wfi_ok = s_dmode || s_priv == PRIV_M || (s_priv == PRIV_S && !s_tw);
-    intr_ok = !(h.e.fu inside {FU_AMO, FU_LOAD, FU_STORE}) &&
-        !(h.e.fu == FU_CSR && m_head_offered) && !is_wfi && !(is_fence_i && m_clean_req);
+    intr_ok = !(h.e.fu inside {FU_CSR, FU_AMO, FU_LOAD, FU_STORE} && m_head_offered) &&
+        !is_wfi && !(is_fence_i && m_clean_req);
     take_step = debug_step && m_stepped;
     take_halt = (s_dreq_on && !s_dmode) && intr_ok;
     take_irq = (s_irq_on && !s_dmode && !debug_step) && intr_ok;
@@ -838,7 +839,7 @@ module tb_rob;
       end
     end
     // Head, tail, free count, wait and handshake outputs
-    m_head_csr_now = q.size() > 0 && q[0].e.fu == FU_CSR;
+    m_head_csr_now = q.size() > 0 && q[0].e.fu inside {FU_CSR, FU_AMO, FU_LOAD, FU_STORE};
     head_valid_exp = m_state == ROB_RUN && q.size() > 0 && !(s_step_en && !s_dmode && m_stepped) &&
         !(m_head_csr_now && !m_head_offered && (trap.irq_pending || trap.debug_req));
     m_head_valid_now = head_valid_exp;
