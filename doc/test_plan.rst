@@ -7,16 +7,25 @@ and gives its state. The tests are written from this specification, not from
 the RTL; expected values come from the transaction-level reference model or
 from an independent implementation, never from the design.
 
-**Last update.** The states below come from the last runs of the current design:
-the tests of ``dv/tests.list`` run with ``dv/run_tests.sh``, ``make formal`` and
-``make formal-faults``, and the synthesis runs of the synthesis chapter. A state
-claims no more than those runs show. A test with no result from the current
-design is "test written", even if it passed on an earlier design. Where
-``dv/known_failures.list`` still gives a test as failing but the last run passed
-it, this plan gives the run's result. Cover points that the benches print are
-not recorded, so no state here depends on a cover point being hit. The states
-do not update themselves: a row changes when its test lands or its result
-changes, and the output of ``make test`` is the record of the last run.
+**Last update.** The states below come from the full run of the current design
+by ``make ci`` through ``.ci/run``, which passed: ``make lint`` (5 of 5 checks
+passed: Verilator and slang on each shipped configuration, and the Verible
+format check), ``make test`` (the program build with its QEMU check, and every
+test of ``dv/tests.list`` run with ``dv/run_tests.sh``) and ``make elab`` (2 of
+2 passed, one for each shipped configuration). In that run every test passed
+except the three of ``dv/known_failures.list`` (``top_vision_host_misaligned``,
+``top_bringup_min_misaligned`` and ``mmu_vision_host_ad_exact``), which failed
+for the reasons the list gives. ``make formal`` (8 proofs) and ``make
+formal-faults`` (21 planted faults caught) also passed; they are not part of
+``make ci``. The synthesis states come from the runs of the synthesis chapter;
+synthesis, coverage, mutants and layout were not part of this run. The
+measured figures of T-01, T-02 and T-05 were read from this run's logs; the
+others are from the runs their rows name. ``.ci/run`` took about 15 minutes
+with 8 processors. A state claims no more than those runs show.
+Cover points that the benches print are not recorded, so no state here depends
+on a cover point being hit. The states do not update themselves: a row changes
+when its test lands or its result changes, and the output of ``make test`` is
+the record of the last run.
 
 States
 ------
@@ -198,8 +207,7 @@ ISA and privilege
        ``top_vision_host_random_s1`` and ``top_vision_host_random_s2`` (random register
        combinations, not exhaustive), ``execute_fu`` (every ALU operation),
        log-match
-     - passing (rv64i programs: both configurations; random streams:
-       vision-host); test written (bringup-min random streams)
+     - passing (both configurations)
    * - ISA-02
      - M: multiply, divide, remainder incl. divide by zero and overflow
      - ``top_vision_host_rv64m`` (all M instructions, division by zero,
@@ -218,8 +226,7 @@ ISA and privilege
        decode table, which is compared with the reference model's RVC
        expander), ``top_vision_host_rvc`` (all 33 RV64C instructions,
        straddling 32-bit instructions)
-     - passing (vision-host; ``rvc`` in both configurations);
-       test written (``decode_bringup_min``)
+     - passing (both configurations)
    * - ISA-05
      - Zicsr: CSRRW/S/C and immediate forms, read-only and x0 rules
      - ``top_vision_host_zicsr`` (all six forms on mscratch, mtvec, mepc;
@@ -232,23 +239,21 @@ ISA and privilege
      - ``top_vision_host_fencei`` (a 32-bit pair, a 16-bit parcel, code
        generated in .data), ``top_vision_host_pair_corners`` (rewrite of a
        trained pair)
-     - passing (``fencei``: both configurations; ``pair_corners``:
-       vision-host); test written (``top_bringup_min_pair_corners``)
+     - passing (both configurations)
    * - ISA-07
      - M/S/U modes, xRET, MPRV, SUM, MXR, TVM, TW, TSR
      - ``top_vision_host_priv_mstatus`` (MPP WARL, sstatus view, xRET field
        updates, MPRV cleared, TSR, TVM, TW; wfi/sret/mret illegal in U),
        ``top_vision_host_smode_kernel`` (M/S/U, MPRV, SUM, MXR), ``csr``
        (xRETs, TVM and TSR rules against the register model)
-     - passing (vision-host); test written (bringup-min)
+     - passing (both configurations)
    * - ISA-08
      - Sv39 translation, three page sizes, permission and A/D rules
      - ``top_vision_host_smode_kernel`` (4 KiB, 2 MiB and 1 GiB pages,
        U/R/W/X rules, A/D set by hardware), ``mmu_vision_host`` (random
        tables with all three leaf sizes and permissions against the bench's
        Sv39 model)
-     - passing (vision-host; ``mmu`` in both configurations); test written
-       (``top_bringup_min_smode_kernel``)
+     - passing (both configurations)
    * - ISA-09
      - Every CSR of the registers chapter: reset value, WARL legalization,
        write masks, access rules
@@ -266,8 +271,7 @@ ISA and privilege
        ``rob_vision_host`` (exceptions with trap values), ``cg_trap``. No test
        puts two causes on one instruction, so exception priority has no
        directed test (planned: ``top:exc_all``).
-     - passing (``traps`` and ``rob``: both configurations; ``smode_kernel``
-       and random streams: vision-host); no test (priority)
+     - passing (both configurations); no test (priority)
    * - ISA-11
      - Misaligned loads, stores and AMOs trap
      - ``top_vision_host_misaligned`` (plain misaligned loads and stores),
@@ -276,6 +280,7 @@ ISA and privilege
      - failing: ``top_*_misaligned``. QEMU completes misaligned loads and
        stores that the core traps on, so the QEMU log differs at record 839;
        the reference model matches up to there. passing: ``traps``, ``lsu``
+       (both configurations)
 
 Front end and branch prediction
 -------------------------------
@@ -352,25 +357,24 @@ Decode and MOP detection
    * - DE-01
      - RVC expansion
      - ``decode_vision_host``, ISA-04
-     - passing (vision-host); test written (bringup-min)
+     - passing (both configurations)
    * - DE-02
      - Illegal-instruction detection (reserved, F/D, privileged, CSR rules)
      - ``decode_vision_host`` (decode table, random 32-bit words),
        ``top_vision_host_traps`` (five illegal instructions), ``csr`` (CSR
        access rules), ``wh_decode_chk``
-     - passing (vision-host; ``traps`` and ``csr`` also bringup-min); test
-       written (``decode_bringup_min``)
+     - passing (both configurations)
    * - DE-03
      - Detector: 8-instruction scope, one tail per head, nearest consumer
      - ``decode_mop_vision_host`` (detector against its cycle model on random
        programs; offsets 1 and 7 required), ``wh_decode_mop_detect_chk``,
        ``cg_pair`` (distance 1 to 7, from the trace)
-     - passing (vision-host); test written (bringup-min)
+     - passing (both configurations)
    * - DE-04
      - Refusal rules 1 to 6, each counted by its event
      - ``decode_mop_vision_host`` (fails if a refusal rule never happened;
        event pulses checked)
-     - passing (vision-host); test written (bringup-min)
+     - passing (both configurations)
    * - DE-05
      - MPT lookup (IF0/IF1) and training; pointer per fetch block, ctrl bit
        across a taken direct transfer
@@ -378,14 +382,13 @@ Decode and MOP detection
        with ctrl = 1 required), ``mpt_vision_host`` (hits, evictions,
        same-cycle read of a written set), ``wh_decode_mop_train_chk``,
        ``wh_mpt_chk``
-     - passing (vision-host); test written (bringup-min)
+     - passing (both configurations)
    * - DE-06
      - MPT invalidated on ``fence.i``; detector cleared
      - ``mpt_vision_host`` (fence.i invalidations), ``decode_mop_vision_host``
        (flushes with fence.i), ``top_vision_host_pair_corners`` (trained pair
        rewritten, fence.i, run again), ``top_vision_host_fencei``
-     - passing (vision-host; ``fencei`` also bringup-min); test written
-       (bringup-min decode tests, ``pair_corners``)
+     - passing (both configurations)
 
 Rename and MOP formation
 ------------------------
@@ -413,8 +416,7 @@ Rename and MOP formation
      - Single-cycle checkpoint restore; committed-map restore on flush
      - ``rename`` (random kills and flushes, map checked after each drain),
        ``top_vision_host_random_s1`` and ``top_vision_host_random_s2``
-     - passing (``rename``: both configurations; random streams:
-       vision-host)
+     - passing (both configurations)
    * - RN-04
      - Dependence conversion: MOP tag for consumers of head and tail; ready
        sources need no tag
@@ -480,8 +482,8 @@ with a cycle-exact model of the scheduler chapter. ``wh_issue_chk`` is bound.
        forwarding waits required), ``top_vision_host_pair_corners`` (missing
        loads). Replays by cause at the top level are not counted (planned:
        ``top:replay_causes``).
-     - passing (unit benches: both configurations; ``pair_corners``:
-       vision-host); no test (replays by cause at the top level)
+     - passing (both configurations); no test (replays by cause at the top
+       level)
    * - IQ-07
      - Entries freed only when their issue can no longer be replayed
      - ``wh_issue`` (exactly-once scoreboard), ``wh_issue_chk``
@@ -515,8 +517,7 @@ Execute and bypass
      - Bypass of the last two result cycles; register-file read after write
      - ``execute_vision_host`` (issue at the earliest cycle, so every bypass
        path is used), ``top_vision_host_random_s1`` and ``top_vision_host_random_s2``
-     - passing (``execute``: both configurations; random streams:
-       vision-host)
+     - passing (both configurations)
    * - EX-03
      - Branch unit: all branch kinds, JAL/JALR link, resolution path shared
        with lane-0 tails
@@ -572,7 +573,7 @@ configurations. ``wh_lsu_chk`` is bound in both.
      - ``lsu_order`` (scenarios A, D, E), ``lsu`` (violations and refetch
        flushes required), ``top_vision_host_pair_corners`` (ordering
        violations behind a divide)
-     - passing (``pair_corners``: vision-host only)
+     - passing (both configurations)
    * - LS-05
      - Store-set predictor: training on a violation, load held, periodic
        clear, disable bit
@@ -597,7 +598,7 @@ configurations. ``wh_lsu_chk`` is bound in both.
      - ``lsu`` (uncached loads and stores at the head required),
        ``dcache_vision_host`` (uncached engine), ``top_vision_host_random_s1``
        (scratch I/O registers), every top-level program (UART, finisher)
-     - passing (random streams: vision-host only)
+     - passing (both configurations)
 
 L1 instruction cache
 --------------------
@@ -634,8 +635,7 @@ L1 instruction cache
      - ``icache_vision_host`` (debug-module page: single-beat reads, nothing
        cached, bus errors). At the top level the debug ROM is fetched in
        ``top_vision_host_random_irq_debug``.
-     - passing (``icache``, both configurations); test written
-       (``random_irq_debug``)
+     - passing (``icache`` and ``random_irq_debug``: both configurations)
 
 L1 data cache
 -------------
@@ -659,8 +659,7 @@ reference memory. Each fails if a required event class was never reached.
      - ``dcache_vision_host`` (hits, misses, store drain over a footprint that
        overflows the sets), ``top_vision_host_random_s1`` and
        ``top_vision_host_random_axi_errors``
-     - passing (``dcache``: both configurations; random streams:
-       vision-host)
+     - passing (both configurations)
    * - DC-02
      - 8 MSHRs (2) with secondary-miss merging of loads and committed stores
      - ``dcache_vision_host`` (secondary misses required)
@@ -689,8 +688,7 @@ reference memory. Each fails if a required event class was never reached.
      - ``dcache_vision_host`` (after each clean the bus memory must equal the
        reference), ``top_vision_host_random_s1`` (epilogue fence.i, then the
        memory is compared with the model's), ISA-06
-     - passing (``dcache``: both configurations; random streams:
-       vision-host)
+     - passing (both configurations)
 
 MMU
 ---
@@ -712,8 +710,7 @@ Sv39 model. Each fails if a required event class was never reached.
      - ``mmu_vision_host`` (four ASIDs, global mappings, L1 TLB capacity),
        ``top_vision_host_smode_kernel`` (two address spaces told apart by
        ASID without a fence; global kernel pages)
-     - passing (``mmu``: both configurations; ``smode_kernel``: vision-host);
-       test written (``top_bringup_min_smode_kernel``)
+     - passing (both configurations)
    * - MM-02
      - 1024-entry L2 TLB (32), all page sizes
      - ``mmu_vision_host`` (directed L2 TLB capacity and hit latency; random
@@ -738,15 +735,15 @@ Sv39 model. Each fails if a required event class was never reached.
      - failing: ``mmu_vision_host_ad_exact``. The A/D update is an
        unconditional OR in ``wh_ptw_if``, so a PTE changed between the
        walker's read and the OR gets A/D set even when it is invalid; a
-       killed store can also set D. passing: ``mmu`` (both configurations),
-       ``smode_kernel``, ``pair_corners`` (vision-host)
+       killed store can also set D. passing: ``mmu``, ``smode_kernel``,
+       ``pair_corners`` (both configurations)
    * - MM-05
      - ``sfence.vma`` with and without address and ASID; global entries kept
        by an ASID fence
      - ``mmu_vision_host`` (the four forms, fences racing walks, PTE changes
        during walks), ``top_vision_host_smode_kernel`` (the four forms after
        a PTE change, one run under another ASID)
-     - passing (``mmu``: both configurations; ``smode_kernel``: vision-host)
+     - passing (both configurations)
    * - MM-06
      - PTE checks: reserved bits, PPN beyond 40 bits, MPRV, SUM, MXR,
        non-canonical addresses
@@ -755,7 +752,7 @@ Sv39 model. Each fails if a required event class was never reached.
        addresses, MPRV, SUM, MXR: each required),
        ``top_vision_host_smode_kernel`` (W without R, misaligned superpage,
        no leaf at level 0, MPRV, SUM, MXR)
-     - passing (``mmu``: both configurations; ``smode_kernel``: vision-host)
+     - passing (both configurations)
 
 ROB, commit and trap
 --------------------
@@ -784,8 +781,7 @@ ROB, commit and trap
      - ``csr`` (delegation against the register model),
        ``top_vision_host_smode_kernel`` (exceptions),
        ``top_vision_host_interrupts`` (interrupts)
-     - passing (``csr``; top level: vision-host); test written (bringup-min
-       top level)
+     - passing (both configurations)
    * - RB-04
      - Timer, software and external interrupt inputs; priority; vectored
        mode
@@ -794,14 +790,14 @@ ROB, commit and trap
        and priority), ``rob_vision_host``. The external inputs come from the
        interrupt agent in ``top_vision_host_random_irq_debug``.
        ``cg_trap`` counts interrupt causes.
-     - passing (vision-host ``interrupts``, ``csr``, ``rob``); test written
-       (external inputs: ``random_irq_debug``; bringup-min ``interrupts``)
+     - passing (both configurations; external inputs in
+       ``random_irq_debug``)
    * - RB-05
      - WFI: wake on pending-and-enabled interrupt, TW, U-mode illegal
      - ``top_vision_host_interrupts`` (wake on CLINT levels, pending at once),
        ``top_vision_host_priv_mstatus`` (TW, U-mode illegal), ``csr`` (wfi
        wake-up)
-     - passing (vision-host); test written (bringup-min)
+     - passing (both configurations)
    * - RB-06
      - Interrupt deferred while the head performs an access with side effects
      - ``rob_vision_host`` (random I/O and head-only accesses with interrupts
@@ -818,13 +814,14 @@ ROB, commit and trap
        agent). Halt at reset and an exception in debug mode at the top level
        are planned (``top:debug_halt``, ``top:debug_step``,
        ``top:debug_ebreak``).
-     - passing (unit); test written (``random_irq_debug``); no test (the
-       planned programs)
+     - passing (unit; ``random_irq_debug``: both configurations); no test
+       (the planned programs)
    * - RB-08
      - ``debug_mode`` and ``debug_halted`` timing
      - The debug agent fails a halt or resume that does not happen in time
        (``top_vision_host_random_irq_debug``). ``wh_core_chk`` is planned.
-     - test written (debug agent); no test (``wh_core_chk``)
+     - passing (debug agent in ``random_irq_debug``: both configurations);
+       no test (``wh_core_chk``)
 
 Bus interface
 -------------
@@ -854,7 +851,7 @@ memory.
      - ``biu``, ``biu_async`` (interleaved, out-of-order bursts),
        ``top_vision_host_random_axi_errors`` (out-of-order completion with beat
        interleaving), ``axi_mem_check`` (the agent's reorder mode)
-     - passing (random streams: vision-host)
+     - passing (both configurations)
    * - BI-03
      - SLVERR/DECERR as access faults on fetch, load, page walk, uncached
        load, uncached store, LR/SC/AMO
@@ -864,8 +861,7 @@ memory.
        ``top_vision_host_random_axi_errors`` (precise access faults on loads
        and uncached accesses). The top-level program ``top:bus_errors`` is
        planned.
-     - passing (unit benches: both configurations; random streams:
-       vision-host); no test (``top:bus_errors``)
+     - passing (both configurations); no test (``top:bus_errors``)
    * - BI-04
      - Imprecise errors: write-back and committed-store refill recorded in
        ``mwhbuserr``, interrupt 16, overflow, clear
@@ -891,7 +887,7 @@ memory.
      - ``biu``, ``dcache_vision_host``, ``axi_mem_check``,
        ``top_vision_host_random_axi_errors`` (back-pressure on every channel).
        The directed programs run without back-pressure.
-     - passing (random streams: vision-host)
+     - passing (both configurations)
 
 Performance monitor and trace
 -----------------------------
@@ -940,9 +936,9 @@ Performance monitor and trace
      - Trace log matches the ISA simulator's commit log
      - log-match on every directed program; ``sb_replay_qemu`` and
        ``sb_replay_corrupt`` check the comparison
-     - passing (the programs of ISA-01 to ISA-06, ``sort``, ``crc32``,
-       ``linked_list``, ``matmul``, ``pmu_csr`` in both configurations; the
-       other programs at vision-host); failing: ``misaligned`` (ISA-11)
+     - passing (every directed program with a QEMU log except ``misaligned``,
+       in both configurations; ``sb_replay_qemu``, ``sb_replay_corrupt``);
+       failing: ``misaligned`` (ISA-11)
 
 Macro-op scheme
 ---------------
@@ -960,13 +956,11 @@ Macro-op scheme
        tails
      - ``decode_mop_vision_host`` (detector against the pairing model),
        ``rename`` (formation rules), ``cg_pair`` (tail kind, from the trace)
-     - passing (``rename``: both configurations; decode: vision-host);
-       test written (``decode_mop_bringup_min``)
+     - passing (both configurations)
    * - MO-02
      - Producer paired with one dependent consumer; no chains of three
      - ``decode_mop_vision_host`` (one tail per head), ``rename``
-     - passing (``rename``: both configurations; decode: vision-host);
-       test written (``decode_mop_bringup_min``)
+     - passing (both configurations)
    * - MO-03
      - One IQ entry, one destination tag; the head never broadcasts
      - ``wh_issue``, ``wh_issue_chk``, ``rename`` (one MOP tag for a pair)
@@ -982,8 +976,8 @@ Macro-op scheme
      - ``rob_vision_host`` (pair tails retiring after their heads,
        exceptions and kills), C-02. The top-level mispredicted-tail program
        ``top:pair_mispredict_tail`` is planned.
-     - passing (``rob``; C-02 at vision-host); no test (mispredicted tail at
-       the top level)
+     - passing (``rob``; C-02 in both configurations); no test (mispredicted
+       tail at the top level)
    * - MO-06
      - Deadlock breaker splits a pair waiting on commit order
      - ``wh_issue`` (directed: each pair with an I/O load between head and
@@ -998,7 +992,7 @@ Macro-op scheme
      - Last-arriving-operand feedback marks the pointer harmful
      - ``wh_issue`` (feedback reports), ``decode_mop_vision_host`` (harmful
        mark required), ``mpt_vision_host`` (harmful pointer read required)
-     - passing (vision-host); test written (bringup-min decode tests)
+     - passing (both configurations)
    * - MO-09
      - Grouping disabled through ``mwhctl`` bit 0 gives the A/B measurement
      - T-01 (``top_vision_host_add_chain``,
@@ -1019,16 +1013,15 @@ Configurations, clocks, reset, memory map
    * - CF-01
      - vision-host builds, passes lint and the top-level suite
      - ``make lint``; the ``top_vision_host_*`` tests
-     - failing: ``top_vision_host_misaligned`` (ISA-11); test written:
-       ``random_irq_debug``, ``kernels_ipc``, ``make lint`` (no result
-       recorded); the other top-level tests pass
+     - failing: ``top_vision_host_misaligned`` (ISA-11); passing: ``make
+       lint`` (Verilator and slang on vision-host), ``make elab`` and every
+       other ``top_vision_host_*`` test
    * - CF-02
      - bringup-min builds, passes lint and the top-level suite
      - ``make lint``; the ``top_bringup_min_*`` tests
-     - failing: ``top_bringup_min_misaligned`` (ISA-11); passing: the rv64i
-       programs, ``rv64m``, ``rv64a``, ``rvc``, ``zicsr``, ``traps``,
-       ``fencei``, ``add_chain``, ``add_chain_nogroup``, the four kernels,
-       ``pmu_csr``; test written: the others and ``make lint``
+     - failing: ``top_bringup_min_misaligned`` (ISA-11); passing: ``make
+       lint`` (Verilator and slang on bringup-min), ``make elab`` and every
+       other ``top_bringup_min_*`` test
    * - CF-03
      - Elaboration checks reject invalid records and parameters
      - ``tb_cfg_check`` (planned: expects elaboration to stop on each bad
@@ -1040,7 +1033,8 @@ Configurations, clocks, reset, memory map
        top-level test, ``biu_async``, ``biu_async_reset``,
        ``dcache_vision_host`` (through the bridge); ``make elab`` review of
        cross-domain nets
-     - passing (the two clocks); test written (crossing review: no result)
+     - passing (the two clocks; ``make elab``); test written (review of the
+       cross-domain nets: no result recorded)
    * - CF-05
      - Reset sequence, both release orders, first fetch from ``boot_addr``
        in M-mode
@@ -1055,7 +1049,7 @@ Configurations, clocks, reset, memory map
      - ``top_vision_host_random_reset``, ``biu_async_reset``,
        ``dcache_vision_host`` and ``axi_mem_check`` (reset under traffic);
        the unit benches reset in the middle of traffic
-     - passing (vision-host); test written (``top_bringup_min_random_reset``)
+     - passing (both configurations)
    * - CF-07
      - Random initial state: every flop and RAM randomized at start, with
        fixed seeds
@@ -1090,12 +1084,12 @@ this specification adds.
        pair's head), ``wh_issue`` (random pairs with load replays against the
        cycle model). Pair formation cannot be seen on the trace, so the case
        is not counted (planned: ``cov_replay.pair_head``).
-     - passing (vision-host); test written (bringup-min)
+     - passing (both configurations)
    * - C-02
      - A page fault on a pair's tail after its head has completed
      - ``top_vision_host_pair_corners`` (S-mode, store tail to an unmapped
        page; the head's result retires)
-     - passing (vision-host); test written (bringup-min)
+     - passing (both configurations)
    * - C-03
      - An interrupt taken between the retirement of a pair's head and its
        tail
@@ -1103,13 +1097,14 @@ this specification adds.
        stream), ``cg_irq_pair`` (counts an interrupt between a candidate head
        and its tail; no test requires a hit). The directed sweep
        ``top:corner_irq_between_pair`` is planned.
-     - test written
+     - passing (``random_irq_debug``: both configurations); whether the case
+       was hit is not recorded (``cg_irq_pair``)
    * - C-04
      - An ordering-violation flush while a page walk is updating A/D bits
      - ``top_vision_host_pair_corners`` (store behind a divide and a younger
        load on a page with A and D clear), ``mmu_vision_host`` (kills during
        walks, PTE changes during walks)
-     - passing (vision-host); test written (bringup-min)
+     - passing (both configurations)
    * - C-05
      - ``sfence.vma`` or ``fence.i`` racing outstanding walks and stale MOP
        pointers
@@ -1117,7 +1112,7 @@ this specification adds.
        another page is walked; rewrite of a trained pair and fence.i),
        ``mmu_vision_host`` (fences racing walks), ``decode_mop_vision_host``
        (stale pointers required), ``mpt_vision_host``
-     - passing (vision-host); test written (bringup-min)
+     - passing (both configurations)
    * - C-06
      - Replay of a pair's tail operand in the waiting station; pair granted
        in S+3 and in S+4 of a replaying load
@@ -1229,11 +1224,12 @@ to results.
    * - T-05
      - Geometric-mean IPC of at least 1.5 on sort, CRC, linked-list walk and
        integer matrix multiply, L1-resident data
-     - ``top_vision_host_sort`` (IPC 1.69), ``top_vision_host_crc32``
-       (0.94), ``top_vision_host_linked_list`` (1.45),
-       ``top_vision_host_matmul`` (1.81); ``top_vision_host_kernels_ipc``
-       (all four and their geometric mean)
-     - failing: geometric mean 1.43, below 1.5 (``kernels_ipc``: no result)
+     - ``top_vision_host_kernels_ipc`` (all four in one run and their
+       geometric mean: sort 1.695, crc32 0.925, linked list 1.485, matrix
+       multiply 1.824); also each alone (``top_vision_host_sort`` and the
+       others)
+     - failing: geometric mean 1.436, below 1.5 (``kernels_ipc`` passes its
+       checks: a missed target does not fail it)
 
 Verification environment
 ------------------------
@@ -1262,13 +1258,14 @@ Verification environment
        ``sb_replay_random`` (interrupt agent, without the core),
        ``model_lockstep`` (debug-ROM code),
        ``top_vision_host_random_irq_debug`` (both agents with the core)
-     - passing (without the core); test written (with the core)
+     - passing (without the core, and with the core in both
+       configurations)
    * - VE-04
      - Constrained-random instruction-stream sequences on fixed seeds
      - ``dv/tb`` (``wh_tb_rand_stream``); ``top_vision_host_random_s1``,
        ``top_vision_host_random_s2``, ``top_vision_host_random_axi_errors``,
        ``top_vision_host_random_reset``, ``sb_replay_random``
-     - passing (vision-host); test written (bringup-min, ``random_irq_debug``)
+     - passing (both configurations)
    * - VE-05
      - Transaction-level RV64 reference model, written by someone other than
        the designers, checking every retired instruction from the trace port
@@ -1281,7 +1278,8 @@ Verification environment
      - ``dv/tb`` (``wh_tb_coverage``: ``cg_pair``, ``cg_trap``,
        ``cg_irq_pair``, ``cg_retire``). Hits are printed but not recorded.
        Replays cannot be seen on the trace, so there is no replay covergroup.
-     - test written (pairing, trap); no test (replay)
+     - test written (pairing, trap: sampled in every passing top-level test,
+       hits not recorded); no test (replay)
    * - VE-07
      - Programs built with riscv64-unknown-elf GCC, also run on the ISA
        simulator; commit logs compared
@@ -1310,34 +1308,34 @@ Sign-off checks
      - Verilator ``-Wall`` lint on each shipped configuration, every waiver in
        ``lint/`` with a reason
      - ``make lint``
-     - test written (no result recorded)
+     - passing (both configurations)
    * - S-02
      - slang on each shipped configuration
      - ``make lint``
-     - test written (no result recorded)
+     - passing (both configurations)
    * - S-03
      - Verible format check of every SystemVerilog file
      - ``make lint``
-     - test written (no result recorded)
+     - passing
    * - S-04
      - Self-checking unit and top-level tests, directed and random on fixed
        seeds, with back-pressure, errors, reset under traffic, random initial
        state and assertions on; throughput and latency measured in cycles
      - ``make test``
-     - passing: every unit test and every vision-host top-level test except
-       those named here. failing: ``mmu_vision_host_ad_exact`` (MM-04),
-       ``top_*_misaligned`` (ISA-11). test written: ``random_irq_debug``,
-       ``kernels_ipc``, the bringup-min tests of CF-02, and the bringup-min
-       decode tests
+     - passing: the program build with its QEMU check, and every test of
+       ``dv/tests.list`` except those named here. failing (known failures):
+       ``mmu_vision_host_ad_exact`` (MM-04), ``top_*_misaligned`` (ISA-11)
    * - S-05
      - Yosys reads the whole design: no unintended latch, combinational loop,
        undriven or multiply driven net
      - ``make elab``
-     - test written (no result recorded)
+     - passing (both configurations)
    * - S-06
      - CI of lint, test and elab within ten minutes on 2 cores
      - ``.ci/run``
-     - test written (no run or time recorded)
+     - passing (lint, test and elab); failing (time: about 15 minutes with 8
+       processors; not run on 2 cores, where it is expected to take longer than
+       ten minutes)
    * - S-07
      - Coverage: 90 % of RTL lines and branches, every exclusion with a
        reason, and the cover points of this plan
@@ -1392,17 +1390,17 @@ Sign-off checks
      - A test that has passed keeps passing; a failing test stays in the
        suite and in the known-issues list with a reason
      - ``dv/known_failures.list``, review
-     - test written (review not recorded). The list still gives the
-       top-level tests the reason "the core does not retire instructions
-       yet", which the last runs no longer show. The bringup-min decode tests
-       have not been run again on the current design.
+     - passing: in the full run the only failing tests are the three of
+       ``dv/known_failures.list``; they stay in the suite, the list gives each
+       its reason, and no test in the list passed. test written (review not
+       recorded)
    * - S-15
      - Coding standard: module prefix, one module per file, header of at
        most 20 lines, split past about 600 lines of logic, one port or
        statement per line within 100 columns, named connections, named widths
        and states, assertions in bound checkers
      - ``make lint`` (format, width) and review
-     - test written (no result recorded)
+     - passing (``make lint``); test written (review not recorded)
 
 Delivery order
 --------------
@@ -1430,11 +1428,13 @@ rows below.
        takes traps boots
      - ``top_vision_host_smode_kernel``, IQ-05 to IQ-07, LS-01 to LS-08,
        MM-01 to MM-06
-     - failing: MM-04 (conditional A/D update). ``smode_kernel`` passing at
-       vision-host; test written at bringup-min
+     - failing: MM-04 (conditional A/D update). passing: ``smode_kernel``
+       (both configurations) and the other rows named here, with the parts
+       those rows give as no test
    * - D-03
      - Debug, counters and the asynchronous bridge complete; the cycle
        targets met (the first release)
      - RB-07, RB-08, PM-01 to PM-05, BI-05, T-01 to T-05
-     - failing: T-04 and T-05 missed; RB-07 and RB-08 at the top level:
-       test written
+     - failing: T-04 and T-05 missed. passing: RB-07, RB-08, PM-01 to PM-04,
+       PM-05 except ``misaligned``, BI-05, T-01 to T-03, with the parts those
+       rows give as no test

@@ -93,8 +93,9 @@ benches and top-level tests of both configurations) and `elab` (Yosys, no latch,
 undriven or multiply driven net), and ends with a line `N passed, N failed`. Tests listed
 in `dv/known_failures.list` run and are reported but do not fail it. `.ci/run` installs
 the packages it needs (`gcc-riscv64-unknown-elf`, `qemu-system-misc`, `python3`, `make`,
-`ccache`) and runs the same command. On two cores it takes about an hour, most of it
-building the simulations.
+`ccache`) and runs the same command. It runs up to one job per processor (at most 8);
+with 8 processors it took 16 minutes, most of it building the simulations (tests with
+the same file list share one build).
 
 Outside `make ci`: `make formal` (SymbiYosys proofs of arbiters, FIFOs, credit counter,
 age matrix and encoders; `dv/formal/README.rst`), `make synth` and `make pnr` (OpenROAD
@@ -121,24 +122,26 @@ measured it.
 | the same with grouping off (0.5 expected) | 0.498 | `top_vision_host_add_chain_nogroup` |
 | L1-hit load to its consumer: 3 cycles | 3.04 cycles per dependent load | `top_vision_host_load_use` |
 | streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.26 (D-cache, BIU and bridge with the AXI memory model, not the whole core) | `dcache_stream_vision_host` |
-| mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 9 cycles at best, mean 9.2 to 10.2 on the kernels; 2 to 3 restarts per kernel take longer (up to 240) | bench measurement in every top-level test (`tb: PERF mispredict restart` line), e.g. `top_vision_host_sort` |
-| integer kernels, geometric-mean IPC at least 1.5 | 1.43 (sort 1.69, crc32 0.94, linked list 1.45, matrix multiply 1.81): not met | `top_vision_host_sort`, `_crc32`, `_linked_list`, `_matmul` |
+| mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 9 cycles at best; mean 9.2 over the four kernels, 2 of 635 restarts over 14 (up to 128) | bench measurement printed by every top-level test (`tb: PERF mispredict restart`), here `top_vision_host_kernels_ipc` |
+| integer kernels, geometric-mean IPC at least 1.5 | 1.44 (sort 1.70, crc32 0.93, linked list 1.49, matrix multiply 1.82): not met | `top_vision_host_kernels_ipc` |
 | 400 MHz core clock on ASAP7 | not met for the scheduler; full core not synthesized (see the known issues) | `make synth` (`syn/README.rst`) |
 
 ## Known issues
 
-- Integer kernels reach a geometric-mean IPC of 1.43 against the 1.5 target (figures
+- Integer kernels reach a geometric-mean IPC of 1.44 against the 1.5 target (figures
   above). The table-driven CRC is bound by its serial dependence through a load
-  (0.94; the issue queue is full for 40% of its cycles).
+  (0.93; the issue queue is full for about 40% of its cycles).
 - Misprediction restart: the bench measures from resolution to the first select of an
-  instruction dispatched after the kill. Most restarts take 9 cycles, but 2 to 3 per
-  kernel take longer than the 14-cycle target (up to 240 cycles); their cause (for
-  example a correct-path I-cache miss or an operand wait, both included in the figure)
-  has not been analysed.
+  instruction dispatched after the kill. Most restarts take 9 cycles, but a few take
+  longer than the 14-cycle target (2 of 635 on the kernels, up to 128 cycles; a larger
+  share in the short directed programs); their causes (correct-path I-cache misses and
+  operand waits are included in the figure) have not been analysed.
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
-- Timing: `wh_issue` misses 2.5 ns at the slow corner after synthesis (syn/README.rst);
+- Timing: `wh_issue` missed 2.5 ns at the slow corner after synthesis (-467 ps after
+  buffering, syn/README.rst); its kill and broadcast paths were restructured since
+  (without cycle changes) and have not been synthesized again;
   the whole core has not been synthesized (the execute register file, 128 x 64 bits with
   11 read and 5 write ports, is a flop array over the 4,096-bit limit of the flow, as is
   the scheduler's payload RAM; no one-port macro provides their ports). `make pnr` has not
@@ -155,5 +158,6 @@ measured it.
   round trip: debug-mode code runs slowly.
 - `AxPROT` bit 0 (privileged) is 1 on every transaction.
 - CI does not yet run the coverage and mutant checks of the requirements; the formal
-  proofs run only in `make formal`.
+  proofs run only in `make formal`. `make ci` took about 15 minutes with 8 processors,
+  above the ten-minute aim; it has not been timed on 2.
 - The unit chapters list further items not built under "Not implemented".
