@@ -19,7 +19,8 @@ for the reasons the list gives. ``make formal`` (8 proofs) and ``make
 formal-faults`` (21 planted faults caught) also passed; they are not part of
 ``make ci``. The synthesis states come from the runs of the synthesis chapter;
 synthesis, coverage, mutants and layout were not part of this run. The
-measured figures of T-01, T-02 and T-05 were read from this run's logs; the
+measured figures of T-01, T-02 and T-05 were read from this run's logs, T-03's
+top-level figure from the run of ``top_vision_host_stream`` added after it; the
 others are from the runs their rows name. ``.ci/run`` took about 15 minutes
 with 8 processors. A state claims no more than those runs show.
 Cover points that the benches print are not recorded, so no state here depends
@@ -1205,10 +1206,11 @@ to results.
    * - T-03
      - Streaming loads that miss the L1 sustain at least 4 bytes a cycle from
        AXI
-     - ``dcache_stream_vision_host`` (D-cache, bus interface and bridge with
-       the 100-cycle memory; one load per line): 4.26 bytes a core cycle.
-       The top-level program ``top:perf_stream`` is planned.
-     - passing (unit level); no test (top level)
+     - ``top_vision_host_stream`` (the whole core, one load per new line over
+       128 KiB, 100-cycle memory): 4.245 bytes a core cycle;
+       ``dcache_stream_vision_host`` (D-cache, bus interface and bridge alone):
+       4.26 bytes a core cycle
+     - passing (both)
    * - T-04
      - A mispredicted branch restarts correct-path fetch the cycle after it
        resolves, with at most 14 cycles from resolution to correct-path issue

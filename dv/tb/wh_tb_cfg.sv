@@ -25,6 +25,8 @@
 //   +perf_chain_rd=<reg>    register of the measured dependent chain (add_chain)
 //   +perf_load_use=<0|1> [0]  the chain of +perf_chain_rd is a chain of dependent L1-hit
 //                           loads (load_use): cycles per load against the load-to-use target
+//   +perf_stream=<0|1> [0]  the chain of +perf_chain_rd is one load per missing 64-byte
+//                           line (stream): bytes a cycle against the streaming target
 //   +perf_grouping_off=<0|1> [0]  the program clears the grouping enable around its
 //                           measured region (add_chain_nogroup)
 class wh_tb_cfg;
@@ -59,6 +61,7 @@ class wh_tb_cfg;
   int              perf_chain_rd;
   bit              perf_grouping_off;
   bit              perf_load_use;
+  bit              perf_stream;
   string           errors[$];
 
   function new(int unsigned config_id_arg, int unsigned commit_w_arg);
@@ -92,6 +95,7 @@ class wh_tb_cfg;
     perf_chain_rd = -1;
     perf_grouping_off = 1'b0;
     perf_load_use = 1'b0;
+    perf_stream = 1'b0;
   endfunction
 
   function string config_name();
@@ -150,6 +154,7 @@ class wh_tb_cfg;
     flag("rand_traps", rand_traps);
     flag("perf_grouping_off", perf_grouping_off);
     flag("perf_load_use", perf_load_use);
+    flag("perf_stream", perf_stream);
     if ($value$plusargs("perf_chain_rd=%d", x)) begin
       if (x == 0 || x > 31) errors.push_back("+perf_chain_rd must name x1..x31");
       else perf_chain_rd = int'(x);

@@ -12,6 +12,8 @@ class wh_tb_perf;
   // An L1-hit load reaches its consumer in 3 cycles; a chain of dependent loads then
   // takes 3 cycles per load (the consumer's address generation is the EX cycle).
   localparam real LOAD_USE_TARGET = 3.0;
+  // Streaming loads that miss the L1 sustain at least 4 bytes a cycle from AXI.
+  localparam real STREAM_TARGET = 4.0;
 
   bit              valid;
   longint unsigned cycles;
@@ -60,13 +62,19 @@ class wh_tb_perf;
 
   // Prints the region's figures; for the add chain also the per-chain figure against
   // the target (grouping on) or the two-cycle-loop figure (grouping off).
-  function void report(string name, bit at_target, bit grouping_off, bit load_use);
+  function void report(string name, bit at_target, bit grouping_off, bit load_use, bit stream);
     real per_load;
+    real bytes;
     if (!valid) return;
     $display("tb: PERF %s: measured region %0d instructions in %0d cycles, IPC %0.3f", name, insns,
              cycles, ipc);
     if (chain_insns == 0) return;
-    if (load_use) begin
+    if (stream) begin
+      bytes = 64.0 * real'(chain_insns) / real'(cycles);
+      $display("%s", $sformatf({"tb: PERF %s: %0d loads to missing lines, %0.3f bytes a cycle",
+                                " from AXI; target at least %0.1f: %s"}, name, chain_insns, bytes,
+                                 STREAM_TARGET, verdict(at_target, bytes >= STREAM_TARGET)));
+    end else if (load_use) begin
       per_load = real'(cycles) / real'(chain_insns);
       $display("%s", $sformatf({"tb: PERF %s: %0d dependent L1-hit loads, %0.3f cycles per",
                                 " load; load-to-use target %0.1f cycles: %s"}, name, chain_insns,

@@ -25,6 +25,7 @@ class wh_tb_test_program extends wh_tb_test_base;
       fail(err);
       return;
     end
-    perf.report(basename(cfg.hex), at_target(), cfg.perf_grouping_off, cfg.perf_load_use);
+    perf.report(basename(cfg.hex), at_target(), cfg.perf_grouping_off, cfg.perf_load_use,
+                cfg.perf_stream);
   endtask
 endclass

@@ -121,7 +121,7 @@ measured it.
 | dependent single-cycle adds, grouping on: at least 0.9 per cycle per chain | 0.972 | `top_vision_host_add_chain` |
 | the same with grouping off (0.5 expected) | 0.498 | `top_vision_host_add_chain_nogroup` |
 | L1-hit load to its consumer: 3 cycles | 3.04 cycles per dependent load | `top_vision_host_load_use` |
-| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.26 (D-cache, BIU and bridge with the AXI memory model, not the whole core) | `dcache_stream_vision_host` |
+| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.25 (whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 9 cycles at best; mean 9.2 over the four kernels, 2 of 635 restarts over 14 (up to 128) | bench measurement printed by every top-level test (`tb: PERF mispredict restart`), here `top_vision_host_kernels_ipc` |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.44 (sort 1.70, crc32 0.93, linked list 1.49, matrix multiply 1.82): not met | `top_vision_host_kernels_ipc` |
 | 400 MHz core clock on ASAP7 | not met for the scheduler; full core not synthesized (see the known issues) | `make synth` (`syn/README.rst`) |
