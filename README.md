@@ -94,8 +94,8 @@ undriven or multiply driven net), and ends with a line `N passed, N failed`. Tes
 in `dv/known_failures.list` run and are reported but do not fail it. `.ci/run` installs
 the packages it needs (`gcc-riscv64-unknown-elf`, `qemu-system-misc`, `python3`, `make`,
 `ccache`) and runs the same command. It runs up to one job per processor (at most 8);
-with 8 processors it took 16 minutes, most of it building the simulations (tests with
-the same file list share one build).
+with 8 processors it took 13 to 15 minutes, most of it building the simulations (tests
+with the same file list share one build).
 
 Outside `make ci`: `make formal` (SymbiYosys proofs of arbiters, FIFOs, credit counter,
 age matrix and encoders; `dv/formal/README.rst`), `make synth` and `make pnr` (OpenROAD
@@ -158,6 +158,9 @@ measured it.
   round trip: debug-mode code runs slowly.
 - `AxPROT` bit 0 (privileged) is 1 on every transaction.
 - CI does not yet run the coverage and mutant checks of the requirements; the formal
-  proofs run only in `make formal`. `make ci` took about 15 minutes with 8 processors,
+  proofs run only in `make formal`. `make ci` took 13 to 15 minutes with 8 processors,
   above the ten-minute aim; it has not been timed on 2.
+- Performance events 24, 31, 36, 50 and 59 of the registers chapter count nothing yet
+  (their units' event records do not carry them; ROB chapter, "Not implemented"); no
+  debug triggers.
 - The unit chapters list further items not built under "Not implemented".
