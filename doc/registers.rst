@@ -7,10 +7,12 @@ behaviour chosen where the RISC-V specifications leave it to the
 implementation. It follows *The RISC-V Instruction Set Manual, Volume II:
 Privileged Architecture*, version 1.12 (chapters "Machine-Level ISA",
 "Supervisor-Level ISA" and "Control and Status Registers (CSRs)"), and *RISC-V
-External Debug Support*, version 1.0 (chapter "Core Debug"). Encodings and
-field layouts are named in ``wh_isa_pkg``.
+External Debug Support*, version 1.0 (chapters "Core Debug" and "Sdtrig"),
+and the *RISC-V Count Overflow and Mode-Based Filtering Extension* (Sscofpmf),
+version 1.0. Encodings and field layouts are named in ``wh_isa_pkg``.
 
-Status: written before the RTL. The register header in ``sw/`` is generated
+Status: written before the RTL (the Sscofpmf fields, the events 24, 31, 36, 50,
+59 and 80 to 93 and the triggers before their RTL). The register header in ``sw/`` is generated
 from or checked against this chapter.
 
 Conventions
@@ -170,7 +172,7 @@ Summary
      - ``mhpmevent3`` to ``mhpmevent10``
      - MRW
      - 0
-     - Event selectors
+     - Event selectors, overflow flags and mode-inhibit bits (Sscofpmf)
    * - 0x32B to 0x33F
      - ``mhpmevent11`` to ``mhpmevent31``
      - MRW
@@ -211,6 +213,31 @@ Summary
      - MRW
      - 0
      - Read-only zero (no PMP entries)
+   * - 0x7A0
+     - ``tselect``
+     - MRW
+     - 0
+     - Trigger select (4 triggers)
+   * - 0x7A1
+     - ``tdata1``
+     - MRW
+     - 0xF000_0000_0000_0000
+     - Selected trigger's control (``mcontrol6``, or type 15 when disabled)
+   * - 0x7A2
+     - ``tdata2``
+     - MRW
+     - 0
+     - Selected trigger's compare address
+   * - 0x7A3
+     - ``tdata3``
+     - MRW
+     - 0
+     - Read-only zero (no ``textra`` matching)
+   * - 0x7A4
+     - ``tinfo``
+     - MRW
+     - 0x0000_0000_0100_8040
+     - Trigger types supported (6 and 15), version 1; writes ignored
    * - 0x7B0
      - ``dcsr``
      - DRW
@@ -286,6 +313,11 @@ Summary
      - URO
      - 0
      - Read zero in M-mode; illegal in S/U (enable bits are 0)
+   * - 0xDA0
+     - ``scountovf``
+     - SRO
+     - 0
+     - Overflow flags of ``mhpmcounter3`` to ``mhpmcounter10`` (Sscofpmf)
    * - 0xF11
      - ``mvendorid``
      - MRO
@@ -513,9 +545,10 @@ fault, 6 store/AMO address misaligned, 7 store/AMO access fault, 8 ecall from
 U, 9 ecall from S, 12 instruction page fault, 13 load page fault, 15
 store/AMO page fault. Bits 10, 11 (ecall from M), 14 and 16 to 63 read 0.
 
-``mideleg`` writable bits (write mask 0x222): 1 SSI, 5 STI, 9 SEI. Bits 3
-(MSI), 7 (MTI), 11 (MEI), 16 (MBEI) and all others read 0: machine-level
-interrupts and the bus-error interrupt are always taken in M-mode.
+``mideleg`` writable bits (write mask 0x2222): 1 SSI, 5 STI, 9 SEI, 13 LCOFI
+(local counter overflow). Bits 3 (MSI), 7 (MTI), 11 (MEI), 16 (MBEI) and all
+others read 0: machine-level interrupts and the bus-error interrupt are always
+taken in M-mode.
 
 An exception is delegated when its ``medeleg`` bit is set and it occurs in
 S-mode or U-mode; a trap is never taken from M-mode into S-mode. An interrupt
@@ -561,12 +594,23 @@ Interrupts: ``mip`` (0x344), ``mie`` (0x304), ``sip`` (0x144), ``sie`` (0x104)
      - MEI
      - ``irq_m_ext`` input (synchronized), RO.
      - ``mie`` RW.
+   * - 13
+     - LCOFI
+     - Local counter-overflow interrupt (Sscofpmf). Software bit, RW from M;
+       set by the hardware when a programmable counter overflows while its
+       ``mhpmevent.OF`` is 0 (see `Counter overflow`_); cleared only by
+       software.
+     - ``mie`` RW (LCOFIE). ``sip``/``sie`` RW alias of the ``mip``/``mie``
+       bit when ``mideleg`` bit 13 is set, else read 0 (writes ignored).
    * - 16
      - MBEI
      - ``mwhbuserr.VALID``, RO (cleared by clearing ``mwhbuserr``).
      - ``mie`` RW (local interrupt 16 enable).
 
-All other bits read 0. ``mie`` write mask 0x1_0AAA; ``mip`` write mask 0x222.
+All other bits read 0. ``mie`` write mask 0x1_2AAA; ``mip`` write mask 0x2222.
+``sip`` writes SSIP and LCOFIP, each only when delegated; ``sie`` writes the
+delegated bits of ``mie``. A software write of LCOFIP and a hardware overflow
+in the same cycle: the overflow is applied after the write (the bit is set).
 
 An interrupt is pending-and-enabled when its ``mip`` and ``mie`` bits are both
 set. A non-delegated interrupt is taken when the hart runs below M, or in M
@@ -574,7 +618,8 @@ with ``mstatus.MIE`` = 1. A delegated interrupt is taken when the hart runs in
 U, or in S with ``mstatus.SIE`` = 1; never in M. No interrupt is taken in
 debug mode or while single-stepping (``dcsr.stepie`` = 0). Among the
 interrupts that can be taken, the priority is MBEI, MEI, MSI, MTI, SEI, SSI,
-STI (highest first); an interrupt to M precedes one to S. The interrupt
+STI, LCOFI (highest first; LCOFI is the lowest, as Sscofpmf suggests for the
+local counter-overflow interrupt); an interrupt to M precedes one to S. The interrupt
 inputs reach ``mip`` two core cycles after they change (``wh_sync_2ff``).
 
 Trap handling registers
@@ -611,8 +656,10 @@ Exception codes and trap values:
      - Illegal instruction
      - The instruction bits; an RVC parcel zero-extended from 16 bits
    * - 3
-     - Breakpoint (``ebreak``, ``c.ebreak``)
-     - PC of the ``ebreak``
+     - Breakpoint (``ebreak``, ``c.ebreak``; a trigger with ``action`` = 0)
+     - PC of the ``ebreak``; for a trigger, the address it matched: the PC of
+       the instruction (execute) or the access's virtual address (load,
+       store; see `Triggers`_)
    * - 4
      - Load address misaligned
      - Effective virtual address
@@ -638,12 +685,13 @@ Exception codes and trap values:
      - Store/AMO page fault
      - Effective virtual address
 
-Interrupt codes: 1 SSI, 3 MSI, 5 STI, 7 MTI, 9 SEI, 11 MEI, 16 MBEI; the trap
-value is 0. Code 0 (instruction address misaligned) is never raised.
+Interrupt codes: 1 SSI, 3 MSI, 5 STI, 7 MTI, 9 SEI, 11 MEI, 13 LCOFI, 16 MBEI;
+the trap value is 0. Code 0 (instruction address misaligned) is never raised.
 Synchronous exceptions of one instruction follow the priority of the
 privileged architecture's table of synchronous exception priorities
-(instruction page fault, instruction access fault, illegal instruction /
-ecall / ebreak, address misaligned, page fault, access fault).
+(instruction address breakpoint, instruction page fault, instruction access
+fault, illegal instruction / ecall / ebreak, load/store/AMO address breakpoint,
+address misaligned, page fault, access fault).
 
 Illegal-instruction sources: undefined or reserved encodings (including the
 all-zero parcel and every F/D instruction, also in RVC form), the CSR access
@@ -724,19 +772,75 @@ and ``mhpmevent11`` to ``mhpmevent31`` read 0 and ignore writes.
 
 Counting rules:
 
-* Each counter adds the count of its event in a cycle (0 to 12) one cycle
-  later: the performance monitor registers the event inputs.
+* Each counter adds the count of its event in a cycle (0 to 65,535; see "Per
+  cycle" in the event table) one or two cycles after the event: the units
+  register their event records and the performance monitor registers them
+  again. An event's count is added whole in one cycle.
 * A counter does not count while its ``mcountinhibit`` bit is set, nor in
-  debug mode (``dcsr.stopcount`` = 1).
+  debug mode while ``dcsr.stopcount`` = 1.
+* ``mhpmcounter3`` to ``mhpmcounter10`` also do not count in a mode whose
+  inhibit bit is set in their ``mhpmevent`` (MINH, SINH, UINH; debug mode
+  counts as M). The mode of a count is the privilege registered by the
+  monitor together with the event records, which is the privilege of the
+  cycle after the unit's event. The privilege changes only at the end of the
+  trap stage of a commit event, and no instruction retires from the commit
+  cycle of that event until the refetched instructions arrive, so a
+  retirement is always counted in the mode its instruction executed in.
 * A CSR write to a counter sets its value; the write has priority over the
   increment of that cycle. The instruction that writes ``minstret`` is not
   counted by it.
 * A counter read returns a value that includes the events of every
   instruction retired before the reading instruction.
 
-``mhpmeventN``: bits 7:0 EVENT (RW: the event number; a number not in the
-table below is held but counts nothing), bits 63:8 read 0 (no Sscofpmf
-overflow or mode filtering).
+``mhpmeventN`` (N = 3 to 10), reset 0:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 70
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning and chosen behaviour
+   * - 7:0
+     - EVENT
+     - RW
+     - The event number of the table below. A number not in the table is held
+       but counts nothing.
+   * - 57:8
+     -
+     - 0
+     - Read 0.
+   * - 58
+     - VUINH
+     - 0
+     - No hypervisor: reads 0.
+   * - 59
+     - VSINH
+     - 0
+     - No hypervisor: reads 0.
+   * - 60
+     - UINH
+     - RW
+     - The counter does not count in U-mode.
+   * - 61
+     - SINH
+     - RW
+     - The counter does not count in S-mode.
+   * - 62
+     - MINH
+     - RW
+     - The counter does not count in M-mode (and in debug mode when
+       ``dcsr.stopcount`` = 0).
+   * - 63
+     - OF
+     - RW
+     - Overflow flag: set by the hardware when the counter overflows (see
+       `Counter overflow`_). Software may write it; an overflow in the cycle
+       of a write sets it after the write. A write of 0 re-arms the
+       interrupt.
+
+Write mask 0xF000_0000_0000_00FF.
 
 ``mcountinhibit`` (0x320): bit 0 CY (``mcycle``), bit 2 IR (``minstret``), bits
 3 to 10 HPM3 to HPM10; bit 1 (TM) and bits 11 to 31 read 0. Write mask
@@ -753,15 +857,37 @@ copy of the ``mtime`` input, which lags the SoC's value by the handshake
 synchronizer's round trip (a few cycles of each clock) and never goes
 backwards; ``time`` is not stopped in debug mode (``dcsr.stoptime`` = 0).
 
+Counter overflow
+~~~~~~~~~~~~~~~~
+
+An increment of ``mhpmcounterN`` (N = 3 to 10) that carries out of bit 63 is
+an overflow: the counter keeps the low 64 bits of the sum, ``mhpmeventN.OF``
+is set, and if OF was 0 before that increment ``mip.LCOFIP`` (bit 13) is set.
+An overflow while OF is already 1 sets nothing new. A CSR write that sets a
+counter is never an overflow. ``mcycle`` and ``minstret`` have no overflow
+flag and raise no interrupt. LCOFIP is set at the end of the cycle after the
+overflowing increment; the interrupt (code 13) is then taken under the rules
+of the interrupt section (``mie.LCOFIE``; delegated to S when ``mideleg`` bit 13 is
+set).
+
+``scountovf`` (0xDA0), SRO, reset 0: bit N (N = 3 to 10) is
+``mhpmeventN.OF``; bits 0 to 2 and 11 to 63 read 0. Read in S-mode, bit N
+reads 0 while ``mcounteren`` bit N is 0; read in M-mode (and in debug mode)
+every bit is seen. A U-mode access is illegal (address bits 9:8), as is any
+write (address bits 11:10).
+
 Event numbers
 ~~~~~~~~~~~~~
 
 "Per cycle" gives the largest count of one cycle. Unit is the unit that
-produces the event on ``wh_perf_if``.
+produces the event on ``wh_perf_if`` (``pmu``: computed by the performance
+monitor from the records of other units, see `Top-down slots`_ and
+`Misprediction restarts`_). W is the dispatch width (4 at vision-host, 2 at
+bringup-min) and N the number of ROB entries.
 
 .. list-table::
    :header-rows: 1
-   :widths: 7 47 10 12 24
+   :widths: 7 51 10 12 20
 
    * - Event
      - Counts
@@ -780,33 +906,34 @@ produces the event on ``wh_perf_if``.
      -
    * - 2
      - Instructions retired
-     - 4
+     - W
      - rob
-     - As ``minstret``
+     - As ``minstret`` (but the writer of ``minstret`` counts)
    * - 3
-     - Issue grants (all ports; a pair counts once)
-     - 6
+     - Instructions issued: grants on the six ports, a pair counting two;
+       grants later squashed by a load replay are included
+     - 7
      - issue
-     - Includes grants later squashed
+     - Capped at 7 a cycle
    * - 4
-     - Fetch bubbles: cycles in which decode is ready and the instruction
-       buffer delivers nothing
+     - Fetch bubbles: cycles in which the instruction buffer hands no
+       instruction to decode (none is valid, or decode does not accept)
      - 1
      - frontend
      -
    * - 8
-     - Pairs formed (dispatched as one IQ entry; a pending pair counts when
-       completed)
-     - 2
+     - Pairs formed: pairs dispatched as one IQ entry; a pending pair counts
+       in the cycle its tail completes it
+     - 3
      - rename
      - Grouping A/B
    * - 9
-     - Pairs retired (tails of pairs that retire)
+     - Pairs retired: retired instructions that are the tail of a pair
      - 2
      - rob
      -
    * - 10
-     - Pairs refused: cycle heuristic
+     - Pairs refused by the detector: cycle heuristic
      - 1
      - decode
      - Detector rule 1
@@ -837,8 +964,8 @@ produces the event on ``wh_perf_if``.
      - Detector rule 6
    * - 16
      - MOP pointers not confirmed at formation (stale, aliased or out of
-       reach)
-     - 4
+       reach), including a pending head released without its tail
+     - 5
      - rename
      -
    * - 17
@@ -850,6 +977,12 @@ produces the event on ``wh_perf_if``.
      - Last-arriving-operand reports (pointers marked harmful)
      - 1
      - issue
+     -
+   * - 19
+     - MOP pointers read from the MPT that decode finds stale (the pointed
+       position holds no candidate tail)
+     - 1
+     - decode
      -
    * - 20
      - Scheduler replays: L1 miss (including MSHR full and I/O loads)
@@ -873,9 +1006,11 @@ produces the event on ``wh_perf_if``.
      - issue
      -
    * - 24
-     - Issued instructions squashed by load replays
-     - 12
-     - issue
+     - Issued instructions squashed by load replays: instructions dropped in
+       the RF stage of a port because a load of their speculative set
+       replays (a pair counts two)
+     - 8
+     - execute
      -
    * - 25
      - Loads held by the store-set predictor
@@ -899,7 +1034,10 @@ produces the event on ``wh_perf_if``.
      - dcache
      -
    * - 31
-     - D-cache secondary misses merged into an MSHR
+     - D-cache secondary misses: a load of the load pipeline or a committed
+       store of the drain path whose line is already held by an MSHR and
+       that merges into it (the load waits for that refill, the store merges
+       its bytes) instead of allocating one
      - 2
      - dcache
      -
@@ -924,7 +1062,16 @@ produces the event on ``wh_perf_if``.
      - lsu
      -
    * - 36
-     - Uncached (I/O region) accesses performed
+     - Uncached accesses performed: loads and stores to the I/O region sent
+       by the LSU from the ROB head to the D-cache's uncached engine, counted
+       when the request is accepted (an access that faults before it is sent
+       is not counted)
+     - 1
+     - lsu
+     -
+   * - 37
+     - Ordering violations detected (a store found a younger load that had
+       produced data)
      - 1
      - lsu
      -
@@ -949,7 +1096,8 @@ produces the event on ``wh_perf_if``.
      - mmu
      -
    * - 48
-     - Branches resolved in EX (conditional branches, JAL, JALR)
+     - Branches resolved in EX (conditional branches, JAL, JALR, including
+       wrong-path ones)
      - 1
      - execute
      -
@@ -959,7 +1107,15 @@ produces the event on ``wh_perf_if``.
      - execute
      -
    * - 50
-     - Front-end redirects from IF2
+     - Front-end redirects from IF2: fetch blocks whose prediction the
+       aligner corrects (a direct jump or branch the BPU did not predict, or
+       a predicted transfer that is not one), restarting fetch from IF2
+     - 1
+     - frontend
+     -
+   * - 51
+     - Taken transfers found only at resolution (no BTB entry predicted
+       them)
      - 1
      - frontend
      -
@@ -999,7 +1155,7 @@ produces the event on ``wh_perf_if``.
      - rob
      -
    * - 65
-     - Exceptions taken
+     - Exceptions taken (trap stage of an exception, also in debug mode)
      - 1
      - rob
      -
@@ -1014,15 +1170,142 @@ produces the event on ``wh_perf_if``.
      - rob
      -
    * - 68
-     - Loads retired
-     - 4
+     - Loads retired (LR included)
+     - W
      - rob
      -
    * - 69
-     - Stores retired
-     - 4
+     - Stores retired (SC and AMOs included)
+     - W
      - rob
      -
+   * - 80
+     - Dispatch slots: W every cycle
+     - W
+     - pmu
+     - Top-down total
+   * - 81
+     - Top-down retiring slots: instructions retired
+     - W
+     - pmu
+     - `Top-down slots`_
+   * - 82
+     - Top-down bad-speculation slots: instructions removed from the ROB
+       without retiring, plus the empty slots of recovery cycles
+     - N + W
+     - pmu
+     - `Top-down slots`_
+   * - 83
+     - Top-down front-end-bound slots
+     - W
+     - pmu
+     - `Top-down slots`_
+   * - 84
+     - Top-down back-end-bound slots, memory bound
+     - W
+     - pmu
+     - `Top-down slots`_
+   * - 85
+     - Top-down back-end-bound slots, core bound
+     - W
+     - pmu
+     - `Top-down slots`_
+   * - 88
+     - Misprediction restarts whose correct-path fetch hit in the I-cache
+       and the ITLB
+     - 1
+     - pmu
+     - `Misprediction restarts`_
+   * - 89
+     - Cycles of those restarts, from resolution to the first correct-path
+       issue, added when a restart ends
+     - 65,535
+     - pmu
+     - `Misprediction restarts`_
+   * - 90
+     - Those restarts that took more than 14 cycles
+     - 1
+     - pmu
+     - `Misprediction restarts`_
+   * - 91
+     - Misprediction restarts whose correct-path fetch missed in the I-cache
+       or the ITLB
+     - 1
+     - pmu
+     - `Misprediction restarts`_
+   * - 92
+     - Cycles of those restarts, added when a restart ends
+     - 65,535
+     - pmu
+     - `Misprediction restarts`_
+   * - 93
+     - Those restarts that took more than 14 cycles
+     - 1
+     - pmu
+     - `Misprediction restarts`_
+
+Top-down slots
+~~~~~~~~~~~~~~
+
+Events 80 to 85 account for the dispatch slots: W slots every cycle at the
+DS stage. Every cycle t, the ``d`` instructions that dispatch writes into the
+ROB take ``d`` slots, which are accounted later when those instructions
+leave the ROB; the ``W - d`` empty slots are accounted in that cycle to
+exactly one class:
+
+* Retiring (81): each instruction retired counts one slot, in its commit
+  cycle.
+* Bad speculation (82): each instruction removed from the ROB without
+  retiring counts one slot, in the cycle it is removed: the entries younger
+  than a mispredicted branch in the cycle of its kill, and every entry in the
+  flush cycle of a commit event (exception, interrupt, debug entry, xRET,
+  ordering violation, serializing instruction). The empty slots of every
+  *recovery cycle* count here as well: a recovery cycle is a cycle in which
+  the ROB does not accept dispatch because of an event (the kill cycle, the
+  trap stage and flush cycle of a commit event, the wait for the I-cache
+  invalidation of a ``fence.i``), and every cycle after it up to and
+  including the first cycle in which dispatch writes the ROB again.
+* Front-end bound (83): in a cycle that is not a recovery cycle and in which
+  no back-end resource stopped dispatch, the empty slots (decode delivered
+  fewer than W instructions, or the rename stages held a group back while
+  they wait for a pair's tail).
+* Back-end bound (84, 85): in a cycle that is not a recovery cycle and in
+  which a back-end resource stopped dispatch (the cycles of events 56 to 61:
+  ROB, IQ, LQ or SQ full, no free physical register, no free checkpoint), the
+  empty slots. They are memory bound (84) when, in that cycle, the ROB head
+  is a load, store or AMO that has not completed (waiting for its data, a
+  refill of an MSHR or a free MSHR, or its turn at the head), or the resource
+  was the LQ or the SQ; otherwise core bound (85).
+
+Identity: 81 + 82 + 83 + 84 + 85 = 80 - (instructions in the ROB). Over any
+interval that begins and ends with an empty ROB, the five classes add up to
+exactly W x cycles; at any other moment the difference is the ROB's
+occupancy, at most N. All six events are counted with the same lag (two
+cycles after the cycle they describe), so counters with the same inhibit and
+mode settings keep the identity. The per-cycle classes of the cycle after
+reset count the reset state (an empty dispatch group, not a recovery cycle)
+as front-end bound.
+
+Misprediction restarts
+~~~~~~~~~~~~~~~~~~~~~~
+
+A restart begins in the cycle a branch kill is applied (r + 1 for a branch
+resolved in EX in cycle r) and ends in the first cycle in which an issue
+port presents (RF stage, one cycle after select) an instruction younger than
+the killed branch; the instructions older than the branch are the ones
+between the ROB head and the branch in the kill cycle, less those retired
+since. Its length is the end cycle minus the begin cycle, which equals the
+select cycle of the first correct-path instruction minus the resolution
+cycle r: the requirement's figure "from resolution to correct-path issue".
+
+A restart is abandoned, and counts in no event, when another kill begins a
+new restart before it ends, or when a flush at commit comes before it ends.
+A restart is a miss restart (91 to 93) when an I-cache demand miss (event 28)
+or an ITLB miss (event 40) is reported during it, from its begin cycle to its
+end cycle; otherwise it is a hit restart (88 to 90). The architecture's bound
+of 14 cycles applies to hit restarts. The length is held in a 16-bit register
+that saturates at 65,535 (a restart that long would also trip the bench's
+stall watchdog).
 
 Custom registers
 ----------------
@@ -1160,7 +1443,8 @@ chapter "Core Debug".
      - cetrig
      - 0
      - 0
-     - No triggers.
+     - No trigger fires on debug-mode entry caused by ``cetrig`` (no
+       ``etrigger`` type).
    * - 18
      - pelp
      - 0
@@ -1212,8 +1496,10 @@ chapter "Core Debug".
      - cause
      - RO
      - 0
-     - Reason of the last debug entry: 1 ``ebreak``, 3 halt request, 4 step
-       (2 trigger and 5 reset-halt request are not produced).
+     - Reason of the last debug entry: 1 ``ebreak``, 2 trigger (a trigger
+       with ``action`` = 1 fired), 3 halt request, 4 step, 5 halt request
+       taken before any instruction has retired since reset (``debug_req``
+       held through reset: resethaltreq).
    * - 5
      - v
      - 0
@@ -1245,20 +1531,22 @@ chapter "Core Debug".
 ``dcsr`` is 32 bits; on RV64 bits 63:32 read 0.
 
 ``dpc`` (0x7B1), not reset: bits 63:1 RW, bit 0 reads 0. At debug entry it
-holds the PC of the ``ebreak`` (cause 1) or of the next instruction to execute
-(causes 3 and 4). ``dret`` continues at ``dpc``.
+holds the PC of the ``ebreak`` (cause 1), of the instruction whose trigger
+fired (cause 2; that instruction has not executed and has made no access) or
+of the next instruction to execute (causes 3, 4 and 5). ``dret`` continues at ``dpc``.
 
 ``dscratch0`` (0x7B2), ``dscratch1`` (0x7B3), not reset: 64 bits RW, for the
 debug module's code.
 
 Debug behaviour:
 
-* Entry (halt request, ``ebreak`` with the matching ``ebreak*`` bit, step):
-  taken at an instruction boundary like an interrupt but before any interrupt;
+* Entry (halt request, ``ebreak`` with the matching ``ebreak*`` bit, step,
+  trigger with ``action`` = 1): taken at an instruction boundary like an
+  interrupt but before any interrupt;
   ``dpc``, ``dcsr.cause`` and ``dcsr.prv`` are written, the hart runs with
   M-mode rights, fetch continues at ``DM_HALT_ADDR``. A halt request that is
   present when the core leaves reset is taken before the first instruction
-  (``dpc`` = ``boot_addr``).
+  (``dpc`` = ``boot_addr``, cause 5).
 * In debug mode: no interrupt is taken, ``wfi`` retires at once, an
   exception jumps to ``DM_EXCEPTION_ADDR`` without writing any CSR, and
   ``ebreak`` jumps to ``DM_HALT_ADDR`` without writing ``dpc`` or ``dcsr``.
@@ -1269,7 +1557,176 @@ Debug behaviour:
   instruction and re-enters with cause 4; if that instruction traps, the
   re-entry happens before the first instruction of the handler (``dpc`` = the
   handler address).
-* No trigger module: the trigger CSRs 0x7A0 to 0x7AF are not implemented.
+* Triggers do not match in debug mode (`Triggers`_).
+
+Triggers
+--------
+
+Four address-match triggers of type 6 (``mcontrol6``) of the debug
+specification's chapter "Sdtrig". The trigger registers are M-mode CSRs
+(accessible in M-mode and in debug mode); ``tselect`` selects the trigger that
+``tdata1`` to ``tdata3`` show. A write to a trigger register is serializing
+like every CSR write, so a new setting applies from the next instruction.
+
+``tselect`` (0x7A0), reset 0: WARL, 0 to 3. A write of 4 or more leaves it
+unchanged (a debugger finds the number of triggers by writing and reading
+back).
+
+``tdata1`` (0x7A1), reset 0xF000_0000_0000_0000 for every trigger (type 15:
+present, disabled). Layout when ``type`` = 6:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 10 66
+
+   * - Bits
+     - Field
+     - Access
+     - Meaning and chosen behaviour
+   * - 63:60
+     - type
+     - WARL
+     - 6 (``mcontrol6``) or 15 (disabled). A write of 6 enables the fields
+       below; a write of any other value gives 15, with every field below
+       reading 0 except ``dmode``.
+   * - 59
+     - dmode
+     - WARL
+     - 1: only debug mode may write ``tdata1`` to ``tdata3`` of this trigger;
+       a write from M-mode outside debug mode is ignored (the instruction
+       retires, nothing changes). Written only in debug mode; a write outside
+       debug mode writes 0.
+   * - 58:27
+     -
+     - 0
+     -
+   * - 26
+     - uncertain
+     - 0
+     - Matches are always certain.
+   * - 25
+     - hit1
+     - 0
+     - Hit bits are not implemented (read 0).
+   * - 24, 23
+     - vs, vu
+     - 0
+     - No virtualization modes.
+   * - 22
+     - hit0
+     - 0
+     - Hit bits are not implemented (read 0).
+   * - 21
+     - select
+     - 0
+     - Address match only (no data match).
+   * - 20:19
+     -
+     - 0
+     -
+   * - 18:16
+     - size
+     - 0
+     - Any access size: the address compared is that of the instruction (its
+       first parcel) or the access's lowest byte.
+   * - 15:12
+     - action
+     - WARL
+     - 0 breakpoint exception, 1 debug-mode entry. 1 is kept only when
+       ``dmode`` = 1 is written in the same write; every other value gives 0.
+   * - 11
+     - chain
+     - WARL
+     - 1: this trigger and the next one fire only together (below). Writable
+       on triggers 0 and 2; reads 0 on triggers 1 and 3, so chains are the
+       pairs (0, 1) and (2, 3).
+   * - 10:7
+     - match
+     - WARL
+     - 0 equal, 1 NAPOT, 2 greater or equal (unsigned), 3 less than
+       (unsigned). Any other value gives 0.
+   * - 6
+     - m
+     - RW
+     - Match in M-mode.
+   * - 5
+     - uncertainen
+     - 0
+     -
+   * - 4
+     - s
+     - RW
+     - Match in S-mode.
+   * - 3
+     - u
+     - RW
+     - Match in U-mode.
+   * - 2
+     - execute
+     - RW
+     - Match the PC of an instruction about to execute.
+   * - 1
+     - store
+     - RW
+     - Match the virtual address of a store, SC or AMO.
+   * - 0
+     - load
+     - RW
+     - Match the virtual address of a load, LR or AMO.
+
+``tdata2`` (0x7A2), reset 0: 64 bits RW, the compare value (``maddress``).
+
+``tdata3`` (0x7A3): reads 0, writes ignored (no ``mhselect``/``sselect``
+context matching, no ``sbytemask``).
+
+``tinfo`` (0x7A4): reads 0x0100_8040 for every trigger: version 1 (bits 31:24)
+and types 6 and 15 (bits 6 and 15); writes ignored.
+
+Matching. An enabled trigger (``type`` = 6) *matches* an instruction when the
+hart's privilege mode has its ``m``, ``s`` or ``u`` bit set, the hart is not in
+debug mode, and:
+
+* ``execute`` = 1 and the compare of the instruction's PC succeeds, or
+* ``load`` = 1 and the instruction is a load, LR or AMO whose virtual address
+  compares, or
+* ``store`` = 1 and the instruction is a store, SC or AMO whose virtual
+  address compares.
+
+Compares of an address A with ``tdata2`` = T: equal A = T; NAPOT: with i the
+index of the lowest 0 bit of T, A and T agree in bits 63 to i + 1 (a
+naturally aligned range of 2^(i+1) bytes, T = base + size/2 - 1); greater or
+equal A >= T; less than A < T.
+
+A trigger in M-mode with ``action`` = 0 matches only while ``mstatus.MIE``
+= 1 (the debug specification's first way of keeping a breakpoint handler from
+re-triggering itself; ``tcontrol`` is not implemented).
+
+Firing. A trigger without ``chain`` fires when it matches. Trigger i (0 or 2)
+with ``chain`` = 1 never fires by itself; trigger i + 1 then fires only when
+both i and i + 1 match the same instruction (for load and store matches, the
+same access), and the action is that of trigger i + 1. So an address range
+[B, E) is one chain: trigger i "greater or equal B" with ``chain``, trigger
+i + 1 "less than E".
+
+Actions, taken when the instruction reaches the ROB head, before it retires
+and before it performs any access (an execute match is found at decode, a
+load or store match at the LSU's address stage, before translation):
+
+* 0: breakpoint exception (code 3) on the instruction, with ``xepc`` = its PC
+  and ``xtval`` = the PC (execute) or the access's virtual address (load,
+  store); delegated by ``medeleg`` bit 3 like an ``ebreak``.
+* 1: debug-mode entry with ``dcsr.cause`` = 2 and ``dpc`` = the PC of the
+  instruction.
+
+When several triggers fire on one instruction, a debug-mode entry is taken
+before a breakpoint exception. Priority against other exceptions of the same
+instruction: an execute match precedes the fetch faults and every other
+exception of the instruction; a load or store match precedes the address
+misaligned, page-fault and access-fault exceptions of the access (the
+privileged architecture's order). Each instruction of a pair is matched as
+itself: a trigger on a pair's tail takes its action after the head has
+retired, and one on a pair's head leaves the tail unexecuted as far as
+software can see.
 
 Registers not implemented
 -------------------------
@@ -1278,6 +1735,8 @@ Accesses to these addresses raise an illegal-instruction exception:
 ``ustatus`` and the other N-extension registers (``uie``, ``utvec``,
 ``uscratch``, ``uepc``, ``ucause``, ``utval``, ``uip``), ``sedeleg``,
 ``sideleg``; ``fflags``, ``frm``, ``fcsr`` (no F/D); vector CSRs; ``seed``;
-``stimecmp``; hypervisor CSRs, ``mtinst``, ``mtval2``; ``mseccfg``; the
-trigger and context CSRs (0x7A0 to 0x7AF); the odd ``pmpcfg`` registers; every
+``stimecmp``; hypervisor CSRs, ``mtinst``, ``mtval2``; ``mseccfg``;
+``tcontrol`` (0x7A5), ``mcontext`` (0x7A8), ``mscontext`` (0x7AA), the other
+addresses 0x7A6 to 0x7AF and ``scontext`` (0x5A8); ``scountinhibit`` and the
+``mhpmeventNh`` registers (RV32 only); the odd ``pmpcfg`` registers; every
 address not listed in the summary.
