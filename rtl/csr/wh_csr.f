@@ -5,4 +5,5 @@ rtl/csr/wh_csr_file.sv
 rtl/csr/wh_csr_access.sv
 rtl/csr/wh_csr_trap.sv
 rtl/csr/wh_csr_irq.sv
+rtl/csr/wh_csr_trig.sv
 rtl/csr/wh_csr.sv

@@ -76,6 +76,9 @@ module wh_csr
   logic rd_hit;
   xlen_t rd_value;
   xlen_t rd_rmw;
+  logic file_rd_hit;
+  xlen_t file_rd_value;
+  xlen_t file_rd_rmw;
   logic wr_en;
   csr_addr_t wr_addr;
   xlen_t wr_data;
@@ -141,10 +144,11 @@ module wh_csr
       .bus_err_valid (bus_err_valid),
       .bus_err_refill(bus_err_refill),
       .bus_err_line  (bus_err_line),
+      .lcof_set      (pmu.ovf_irq),
       .rd_addr       (rd_addr),
-      .rd_hit        (rd_hit),
-      .rd_value      (rd_value),
-      .rd_rmw        (rd_rmw),
+      .rd_hit        (file_rd_hit),
+      .rd_value      (file_rd_value),
+      .rd_rmw        (file_rd_rmw),
       .wr_en         (wr_en),
       .wr_addr       (wr_addr),
       .wr_data       (wr_data),
@@ -152,6 +156,32 @@ module wh_csr
       .state         (state),
       .mip           (mip)
   );
+
+  // ---------------------------------------------------------------------------
+  // Debug triggers
+  // ---------------------------------------------------------------------------
+  logic trig_rd_hit;
+  xlen_t trig_rd_value;
+
+  wh_csr_trig u_trig (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .priv       (state.priv),
+      .debug_mode (state.debug_mode),
+      .mstatus_mie(state.mie),
+      .rd_addr    (rd_addr),
+      .rd_hit     (trig_rd_hit),
+      .rd_value   (trig_rd_value),
+      .wr_en      (wr_en),
+      .wr_addr    (wr_addr),
+      .wr_data    (wr_data),
+      .trig       (status.trig)
+  );
+
+  // The trigger registers have no read side effect and no separate read-modify value
+  assign rd_hit = file_rd_hit || trig_rd_hit;
+  assign rd_value = trig_rd_hit ? trig_rd_value : file_rd_value;
+  assign rd_rmw = trig_rd_hit ? trig_rd_value : file_rd_rmw;
 
   // ---------------------------------------------------------------------------
   // Trap entry, xRET, debug entry
@@ -245,6 +275,8 @@ module wh_csr
   assign status.mwhctl = state.mwhctl;
 
   assign pmu.stop_count = state.debug_mode && state.dcsr_stopcount;
+  // The mode-inhibit bits of the counters treat debug mode as M
+  assign pmu.count_priv = state.debug_mode ? PRIV_M : state.priv;
 
   // ---------------------------------------------------------------------------
   // Debug status: halted once the entry's flush is done and the store queue is empty

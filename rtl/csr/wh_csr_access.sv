@@ -129,7 +129,8 @@ module wh_csr_access
   // are not counters of the monitor; 0x321 and 0x322 do not exist)
   assign is_pmu = (addr_q >= CSR_MCYCLE && addr_q <= CSR_MHPMCOUNTER31 &&
       addr_q != 12'hB01) || (is_user_counter && !is_time) ||
-      addr_q == CSR_MCOUNTINHIBIT || (addr_q >= CSR_MHPMEVENT3 && addr_q <= CSR_MHPMEVENT31);
+      addr_q == CSR_MCOUNTINHIBIT || (addr_q >= CSR_MHPMEVENT3 && addr_q <= CSR_MHPMEVENT31) ||
+      addr_q == CSR_SCOUNTOVF;
   assign exists = rd_hit || is_pmu || is_time;
   // Privilege levels compare numerically (U 0, S 1, M 3); debug mode runs at M
   assign priv_low = {1'b0, priv} < {1'b0, addr_q[9:8]};
@@ -159,10 +160,21 @@ module wh_csr_access
   assign pmu_rd_addr = addr_q;
   assign pmu_addr = is_pmu;
 
+  // scountovf read in S-mode shows only the counters that mcounteren gives to S (debug
+  // mode sees every bit, whatever the privilege an xRET in debug mode left)
+  xlen_t ovf_mask;
+
+  always_comb begin
+    ovf_mask = '1;
+    if (addr_q == CSR_SCOUNTOVF && priv == PRIV_S && !debug_mode) begin
+      ovf_mask = {53'd0, mcounteren};
+    end
+  end
+
   always_comb begin
     if (is_pmu) begin
-      old_value = pmu_rd_data;
-      old_rmw = pmu_rd_data;
+      old_value = pmu_rd_data & ovf_mask;
+      old_rmw = pmu_rd_data & ovf_mask;
     end else if (is_time) begin
       old_value = core_mtime;
       old_rmw = core_mtime;

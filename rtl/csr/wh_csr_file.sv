@@ -27,6 +27,8 @@ module wh_csr_file
   input  logic       bus_err_valid,
   input  logic       bus_err_refill,
   input  line_addr_t bus_err_line,
+  // Counter overflow of the performance monitor (pulse): sets mip.LCOFIP
+  input  logic       lcof_set,
   // Read port
   input  csr_addr_t  rd_addr,
   output logic       rd_hit,
@@ -66,6 +68,7 @@ module wh_csr_file
     mip_rmw[IRQ_BIT_MTI] = irq_m_timer;
     mip_rmw[IRQ_BIT_SEI] = s_q.seip_sw;
     mip_rmw[IRQ_BIT_MEI] = irq_m_ext;
+    mip_rmw[IRQ_BIT_LCOF] = s_q.lcofip;
     mip_rmw[IRQ_BIT_MBEI] = s_q.buserr_valid;
     mip = mip_rmw;
     mip[IRQ_BIT_SEI] = s_q.seip_sw || irq_s_ext;
@@ -236,14 +239,16 @@ module wh_csr_file
         CSR_STVAL:      s_d.stval = v;
         CSR_MTVAL:      s_d.mtval = v;
         CSR_SIP: begin
-          // Only SSIP is writable through sip, and only when delegated
+          // Only SSIP and LCOFIP are writable through sip, each only when delegated
           if (s_q.mideleg[IRQ_BIT_SSI]) s_d.ssip = v[IRQ_BIT_SSI];
+          if (s_q.mideleg[IRQ_BIT_LCOF]) s_d.lcofip = v[IRQ_BIT_LCOF];
         end
         CSR_MIP: begin
-          // Writable bits: SSIP, STIP and the software SEIP
+          // Writable bits: SSIP, STIP, the software SEIP and LCOFIP
           s_d.ssip = v[IRQ_BIT_SSI];
           s_d.stip = v[IRQ_BIT_STI];
           s_d.seip_sw = v[IRQ_BIT_SEI];
+          s_d.lcofip = v[IRQ_BIT_LCOF];
         end
         CSR_MEDELEG:    s_d.medeleg = v & MEDELEG_WMASK;
         CSR_MIDELEG:    s_d.mideleg = v & MIDELEG_WMASK;
@@ -328,6 +333,11 @@ module wh_csr_file
       s_d.debug_mode = 1'b0;
     end
 
+    // Counter overflow: set after a software write of the same cycle
+    if (lcof_set) begin
+      s_d.lcofip = 1'b1;
+    end
+
     // Imprecise bus error: recorded after a clearing write of the same cycle
     if (bus_err_valid) begin
       if (s_d.buserr_valid) begin
@@ -377,6 +387,7 @@ module wh_csr_file
       s_q.ssip <= 1'b0;
       s_q.stip <= 1'b0;
       s_q.seip_sw <= 1'b0;
+      s_q.lcofip <= 1'b0;
       s_q.satp_sv39 <= 1'b0;
       s_q.satp_asid <= '0;
       s_q.satp_ppn <= '0;

@@ -4,7 +4,7 @@
 //   delegated by mideleg is takeable below M, or in M with mstatus.MIE; a delegated one in
 //   U, or in S with mstatus.SIE, never in M. None is takeable in debug mode or while
 //   single-stepping (dcsr.stepie = 0). The highest takeable one, in the order MBEI, MEI,
-//   MSI, MTI, SEI, SSI, STI with every M interrupt before every S interrupt, is the
+//   MSI, MTI, SEI, SSI, STI, LCOFI with every M interrupt before every S interrupt, is the
 //   pending interrupt. wfi_wakeup: any pending-and-enabled interrupt, whatever the global
 //   enables and delegation, or a halt request.
 // Latency: outputs registered: a change of mip, mie, mideleg, mstatus or the privilege in
@@ -29,7 +29,7 @@ module wh_csr_irq
   output logic       wfi_wakeup
 );
 
-  localparam int unsigned NUM_IRQ = 7;
+  localparam int unsigned NUM_IRQ = 8;
   // Interrupt codes from the highest to the lowest priority
   localparam logic [4:0] IRQ_ORDER[NUM_IRQ] = '{
       5'(IRQ_BUS_ERR),
@@ -38,7 +38,8 @@ module wh_csr_irq
       5'(IRQ_M_TIMER),
       5'(IRQ_S_EXT),
       5'(IRQ_S_SOFT),
-      5'(IRQ_S_TIMER)
+      5'(IRQ_S_TIMER),
+      5'(IRQ_LCOF)
   };
 
   xlen_t pend;

@@ -14,9 +14,9 @@ package wh_csr_pkg;
   localparam xlen_t SSTATUS_WMASK = 64'h0000_0000_000C_0122;
   // sstatus read view: SIE, SPIE, UBE, SPP, VS, FS, XS, SUM, MXR, UXL, SD
   localparam xlen_t SSTATUS_RMASK = 64'h8000_0003_000D_E762;
-  localparam xlen_t MIE_WMASK = 64'h0000_0000_0001_0AAA;
+  localparam xlen_t MIE_WMASK = 64'h0000_0000_0001_2AAA;
   localparam xlen_t MEDELEG_WMASK = 64'h0000_0000_0000_B3FF;
-  localparam xlen_t MIDELEG_WMASK = 64'h0000_0000_0000_0222;
+  localparam xlen_t MIDELEG_WMASK = 64'h0000_0000_0000_2222;
   localparam logic [10:0] COUNTEREN_WMASK = 11'h7FF;
   localparam xlen_t MISA_VALUE = 64'h8000_0000_0014_1105;
   localparam logic [1:0] XL_64 = 2'd2;
@@ -29,6 +29,7 @@ package wh_csr_pkg;
   localparam int unsigned IRQ_BIT_MTI = 7;
   localparam int unsigned IRQ_BIT_SEI = 9;
   localparam int unsigned IRQ_BIT_MEI = 11;
+  localparam int unsigned IRQ_BIT_LCOF = 13;
   localparam int unsigned IRQ_BIT_MBEI = 16;
 
   typedef struct packed {
@@ -73,6 +74,7 @@ package wh_csr_pkg;
     logic ssip;
     logic stip;
     logic seip_sw;
+    logic lcofip;               // local counter overflow (Sscofpmf)
     // Translation
     logic satp_sv39;
     asid_t satp_asid;

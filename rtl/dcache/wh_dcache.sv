@@ -123,6 +123,7 @@ module wh_dcache #(
   logic touch_ld_en;
   logic [WAY_BITS-1:0] touch_ld_way;
   logic perf_bank_conflict;
+  logic perf_load_secondary;
   // Store pipeline
   logic st0_block;
   logic st_ts_rd_en;
@@ -354,7 +355,8 @@ module wh_dcache #(
       .p4_retry          (),
       .touch_en          (touch_ld_en),
       .touch_way         (touch_ld_way),
-      .perf_bank_conflict(perf_bank_conflict)
+      .perf_bank_conflict(perf_bank_conflict),
+      .perf_secondary_miss(perf_load_secondary)
   );
 
 
@@ -739,6 +741,8 @@ module wh_dcache #(
       perf_q.dcache_writeback <= evict_capture;
       perf_q.mshr_full_cycle <= mshr_all_busy;
       perf_q.bank_conflict <= perf_bank_conflict;
+      // A committed store whose line an MSHR holds merges its bytes into it
+      perf_q.secondary_miss <= 2'(perf_load_secondary) + 2'(a_valid && a_can && !a_alloc);
     end
   end
 

@@ -65,7 +65,8 @@ module wh_dcache_load #(
   // Pseudo-LRU touch and events
   output logic                          touch_en,
   output logic [WAY_BITS-1:0]           touch_way,
-  output logic                          perf_bank_conflict
+  output logic                          perf_bank_conflict,
+  output logic                          perf_secondary_miss  // merged into a held MSHR
 );
 
   import wh_core_pkg::*;
@@ -213,6 +214,9 @@ module wh_dcache_load #(
 
   assign perf_bank_conflict = p4_ld_q && !ld_i.s4_kill && ld_i.resp_replay &&
       (ld_i.resp_cause == REPLAY_BANK_CONFLICT);
+  // A miss whose line an MSHR already holds and that waits for that refill
+  assign perf_secondary_miss = (p4_aux_q || (p4_ld_q && !p4_replay_q && !ld_i.s4_kill)) &&
+      !hit && b_match && !b_match_writing;
 
   // Auxiliary outcome
   assign p4_aux = p4_aux_q;

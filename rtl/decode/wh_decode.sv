@@ -72,6 +72,18 @@ module wh_decode #(
   logic take;
   logic xfer;
 
+  // Execute triggers: the PC of each slot against the trigger configuration. The action
+  // rides with the instruction to the ROB, which takes it at the head; the instruction
+  // stays a candidate for pairing (an early exception would not), so each instruction of
+  // a pair is matched as itself.
+  trig_action_e [W-1:0] slot_trig;
+
+  always_comb begin : p_trig
+    for (int unsigned s = 0; s < W; s++) begin
+      slot_trig[s] = trig_match(csr_status_i.trig, fetch_i.slot[s].pc, 1'b1, 1'b0, 1'b0);
+    end
+  end
+
   for (genvar s = 0; s < W; s++) begin : g_slot
     wh_decode_slot u_slot (
         .insn_i      (fetch_i.slot[s].insn),
@@ -81,6 +93,7 @@ module wh_decode #(
         .ftq_offset_i(fetch_i.slot[s].ftq_offset),
         .exc_i       (fetch_i.slot[s].exc),
         .mop_ptr_i   (fetch_i.slot[s].mop_ptr),
+        .trig_i      (slot_trig[s]),
         .group_en_i  (group_en),
         .uop_o       (dec_uop[s])
     );

@@ -345,6 +345,21 @@ module wh_execute #(
   );
 
   // ---------------------------------------------------------------------------
+  // Instructions dropped in RF because a load of their speculative set replays (a pair
+  // in an ALU lane counts two): performance event only
+  // ---------------------------------------------------------------------------
+  logic [3:0] replay_squashed;
+
+  always_comb begin : p_squashed
+    replay_squashed = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (issue_i.valid[p] && ((issue_i.ld_spec[p] & replayed) != '0)) begin
+        replay_squashed += (p < 2 && issue_i.is_pair[p%2]) ? 4'd2 : 4'd1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Branch resolution and kill
   // ---------------------------------------------------------------------------
   wh_execute_kill #(
@@ -355,6 +370,7 @@ module wh_execute #(
       .resolve     (resolve),
       .head        (commit_i.head),
       .flush       (flush_i.valid),
+      .replay_squashed(replay_squashed),
       .cleared     (cleared),
       .kill        (kill_rec),
       .kill_resolve(branch_o.kill_resolve),

@@ -17,6 +17,8 @@ module wh_execute_kill #(
   // Oldest ROB entry and flush
   input wh_core_pkg::rob_ptr_t head,
   input logic flush,
+  // Instructions dropped in RF by a load replay this cycle (performance event)
+  input logic [3:0] replay_squashed,
   // Mask bits freed in this cycle
   output wh_core_pkg::br_mask_t cleared,
   // Kill of this cycle (the oldest mispredict of the previous cycle)
@@ -77,6 +79,7 @@ module wh_execute_kill #(
       kill_valid_q <= (mis != '0) && !flush;
       perf_q.br_resolved <= resolve[0].valid || resolve[1].valid;
       perf_q.br_mispredict <= (mis != '0) && !flush;
+      perf_q.replay_squashed <= replay_squashed;
     end
   end
 

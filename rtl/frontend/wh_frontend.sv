@@ -213,5 +213,7 @@ module wh_frontend #(
   assign perf_o.frontend.icache_miss = icache_o.perf_miss;
   assign perf_o.frontend.icache_prefetch = icache_o.perf_prefetch;
   assign perf_o.frontend.btb_miss_taken = perf_btb_miss_taken;
+  // The aligner delivers a block as fall-through and redirects fetch from IF2
+  assign perf_o.frontend.if2_redirect = fix_now;
 
 endmodule

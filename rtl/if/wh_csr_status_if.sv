@@ -5,6 +5,7 @@
 // so no unit sees a value change under an instruction in flight.
 interface wh_csr_status_if;
   import wh_isa_pkg::*;
+  import wh_core_pkg::*;
 
   priv_e priv;                // current privilege (fetch translation)
   priv_e ld_st_priv;          // effective privilege of loads and stores (MPRV)
@@ -12,7 +13,9 @@ interface wh_csr_status_if;
   logic mxr;
   satp_t satp;
   mwhctl_t mwhctl;            // feature enables
+  // Debug triggers (decode matches the PC, the LSU load and store addresses)
+  trig_cfg_t [NUM_TRIGGERS-1:0] trig;
 
-  modport csr(output priv, ld_st_priv, sum, mxr, satp, mwhctl);
-  modport sink(input priv, ld_st_priv, sum, mxr, satp, mwhctl);
+  modport csr(output priv, ld_st_priv, sum, mxr, satp, mwhctl, trig);
+  modport sink(input priv, ld_st_priv, sum, mxr, satp, mwhctl, trig);
 endinterface

@@ -21,4 +21,6 @@ interface wh_issue_if;
 
   modport iq(output valid, uop, ld_spec, is_pair, tail, tail_link, ld_slot, input div_ready);
   modport exe(input valid, uop, ld_spec, is_pair, tail, tail_link, ld_slot, output div_ready);
+  // Performance monitor (misprediction restart measurement)
+  modport mon(input valid, uop);
 endinterface

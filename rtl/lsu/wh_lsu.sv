@@ -454,6 +454,7 @@ module wh_lsu #(
       .flush           (flush),
       .load_spec_en    (csr_status_i.mwhctl.load_spec_en),
       .store_set_en    (csr_status_i.mwhctl.store_set_en),
+      .trig_cfg        (csr_status_i.trig),
       .lq_ag_valid     (lq_ag_valid),
       .lq_ag_idx       (lq_ag_idx),
       .lq_ag_vaddr     (lq_ag_vaddr),
@@ -704,6 +705,8 @@ module wh_lsu #(
     perf_o.lsu.store_forward   = perf_store_forward;
     perf_o.lsu.load_wait_store = perf_load_wait_store;
     perf_o.lsu.order_violation = ov_complete.valid;
+    perf_o.lsu.io_access       = dcache_head_o.req_valid && dcache_head_o.req_ready &&
+        dcache_head_o.req_io;
   end
 
 endmodule

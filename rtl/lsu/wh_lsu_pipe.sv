@@ -34,6 +34,8 @@ module wh_lsu_pipe (
   input  logic                          flush,
   input  logic                          load_spec_en,
   input  logic                          store_set_en,
+  // Debug triggers (load and store address matches)
+  input  wh_core_pkg::trig_cfg_t [wh_core_pkg::NUM_TRIGGERS-1:0] trig_cfg,
   // LQ: new load write and its SQ boundary
   output logic                          lq_ag_valid,
   output wh_lsu_pkg::qidx_t             lq_ag_idx,
@@ -338,7 +340,24 @@ module wh_lsu_pipe (
   assign tr_is_mem = (tr_q.kind != OP_HEADWB);
   assign tr_mis    = tr_is_mem && is_misaligned(tr_q.size, tr_vaddr[2:0]);
 
-  assign tlb_req_valid  = tr_live && tr_is_mem && !tr_mis;
+  // Load and store triggers compare the virtual address before translation; an access
+  // whose trigger fires is neither translated nor sent to the D-cache (LR is a load; SC a
+  // store; an AMO both)
+  logic tr_amo;
+  logic tr_as_load;
+  logic tr_as_store;
+  wh_core_pkg::trig_action_e tr_trig;
+
+  assign tr_amo = tr_q.mem_op inside {MEM_AMO_SWAP, MEM_AMO_ADD, MEM_AMO_XOR, MEM_AMO_AND,
+                                      MEM_AMO_OR, MEM_AMO_MIN, MEM_AMO_MAX, MEM_AMO_MINU,
+                                      MEM_AMO_MAXU};
+  assign tr_as_load = (tr_q.kind == OP_LOAD) ||
+      (tr_q.kind == OP_STORE && (tr_q.mem_op == MEM_LR || tr_amo));
+  assign tr_as_store = (tr_q.kind == OP_STORE) && (tr_q.mem_op != MEM_LR);
+  assign tr_trig = tr_is_mem ? wh_core_pkg::trig_match(trig_cfg, tr_vaddr, 1'b0, tr_as_load,
+                                                       tr_as_store) : wh_core_pkg::TRIG_NONE;
+
+  assign tlb_req_valid  = tr_live && tr_is_mem && !tr_mis && tr_trig == wh_core_pkg::TRIG_NONE;
   assign tlb_req_vaddr  = tr_vaddr;
   assign tlb_req_access = (tr_q.kind == OP_LOAD || tr_q.mem_op == MEM_LR) ? TLB_LOAD : TLB_STORE;
 
@@ -349,7 +368,8 @@ module wh_lsu_pipe (
   assign srch_pred_idx   = tr_q.pred_idx;
 
   // A load held by the predictor is stopped in WB by s4_kill (no MSHR is allocated for it)
-  assign dc_req_valid = tr_live && (tr_q.kind == OP_LOAD) && !tr_mis;
+  assign dc_req_valid = tr_live && (tr_q.kind == OP_LOAD) && !tr_mis &&
+      tr_trig == wh_core_pkg::TRIG_NONE;
   assign dc_req_vaddr = tr_vaddr;
   assign dc_req_size  = tr_q.size;
 
@@ -363,6 +383,7 @@ module wh_lsu_pipe (
     wb_d.op.pdst_valid  = tr_pdst_valid;
     wb_d.op.br_mask     = tr_q.br_mask & ~mask_clear;
     wb_d.misaligned     = tr_mis;
+    wb_d.trig           = tr_trig;
     wb_d.dc_req         = dc_req_valid;
     wb_d.fwd            = srch_result;
   end

@@ -92,6 +92,7 @@ package wh_lsu_pkg;
   typedef struct packed {
     lsu_op_t op;
     logic misaligned;
+    wh_core_pkg::trig_action_e trig;  // a load or store trigger fired on the address
     logic dc_req;         // a D-cache request was made in TR
     sq_fwd_t fwd;
   } wb_op_t;

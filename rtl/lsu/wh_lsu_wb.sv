@@ -101,7 +101,7 @@ module wh_lsu_wb #(
   assign is_st    = (op.kind == OP_STORE);
   assign is_hw    = (op.kind == OP_HEADWB);
   assign at_head  = head_valid && (head_idx == op.rob_idx);
-  assign tlb_used = (is_ld || is_st) && !wb_op.misaligned;
+  assign tlb_used = (is_ld || is_st) && !wb_op.misaligned && wb_op.trig == TRIG_NONE;
 
   assign tlb_req_kill = wb_valid && tlb_used && !live;
   assign dc_s4_paddr  = tlb_resp_paddr;
@@ -155,7 +155,12 @@ module wh_lsu_wb #(
     ld_state    = LQ_READY;
     ld_wait     = WAIT_REFILL;
     ld_wait_idx = '0;
-    if (wb_op.misaligned) begin
+    if (wb_op.trig != TRIG_NONE) begin
+      // A load trigger: before any access (breakpoint, or the internal debug-entry code)
+      ld_finish = 1'b1;
+      ld_exc    = 1'b1;
+      ld_code   = (wb_op.trig == TRIG_DEBUG) ? EXC_TRIGGER_DEBUG : EXC_BREAKPOINT;
+    end else if (wb_op.misaligned) begin
       ld_finish = 1'b1;
       ld_exc    = 1'b1;
       ld_code   = EXC_LOAD_MISALIGNED;
@@ -268,7 +273,13 @@ module wh_lsu_wb #(
     st_is_io    = 1'b0;
     st_capture  = 1'b0;
     st_upd      = SQ_UPD_ADDR;
-    if (wb_op.misaligned) begin
+    if (wb_op.trig != TRIG_NONE) begin
+      // A store, LR, SC or AMO trigger: before any access
+      st_upd      = SQ_UPD_FAULT;
+      st_exc      = 1'b1;
+      st_code     = (wb_op.trig == TRIG_DEBUG) ? EXC_TRIGGER_DEBUG : EXC_BREAKPOINT;
+      st_complete = 1'b1;
+    end else if (wb_op.misaligned) begin
       st_upd      = SQ_UPD_FAULT;
       st_exc      = 1'b1;
       st_code     = st_lr ? EXC_LOAD_MISALIGNED : EXC_STORE_MISALIGNED;

@@ -3,7 +3,8 @@
 // Index types are sized for the largest configuration record (wh_cfg_pkg::MAX_*); a
 // smaller record uses the low entries. Every record passed between units through the
 // interfaces in rtl/if is defined here, so that all units agree on field names and
-// encodings. No logic.
+// encodings. No logic, except the address compare of the debug triggers (trig_match),
+// which decode and the LSU share.
 package wh_core_pkg;
 
   import wh_isa_pkg::*;
@@ -216,6 +217,76 @@ package wh_core_pkg;
     logic harmful;
   } mop_ptr_t;
 
+  // ---------------------------------------------------------------------------
+  // Debug triggers (Sdtrig, mcontrol6): configuration published by the CSR unit
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NUM_TRIGGERS = 4;
+
+  typedef enum logic [1:0] {
+    TRIG_MATCH_EQ    = 2'd0,   // equal
+    TRIG_MATCH_NAPOT = 2'd1,   // naturally aligned power-of-two range (mask)
+    TRIG_MATCH_GE    = 2'd2,   // greater or equal, unsigned
+    TRIG_MATCH_LT    = 2'd3    // less than, unsigned
+  } trig_match_e;
+
+  // Action of the triggers that fire on one instruction or access
+  typedef enum logic [1:0] {
+    TRIG_NONE,
+    TRIG_BREAK,                // breakpoint exception
+    TRIG_DEBUG                 // debug-mode entry, dcsr.cause = 2
+  } trig_action_e;
+
+  // One trigger as the matching units see it: exec, load, store already qualified by the
+  // privilege mode, debug mode and (M-mode breakpoints) mstatus.MIE; mask selects the
+  // address bits an equal or NAPOT compare looks at
+  typedef struct packed {
+    logic exec;
+    logic load;
+    logic store;
+    trig_match_e match;
+    logic chain;               // fires only together with the next trigger
+    logic action_debug;
+    xlen_t tdata2;
+    xlen_t mask;
+  } trig_cfg_t;
+
+  // Action of the triggers for one address: an instruction's PC (exec) or an access's
+  // virtual address (load, store; an AMO is both). A chained trigger i fires only with
+  // i + 1 on the same address and kind; the action is that of i + 1.
+  function automatic trig_action_e trig_match(trig_cfg_t [NUM_TRIGGERS-1:0] cfg, xlen_t addr,
+                                              logic exec, logic load, logic store);
+    logic [NUM_TRIGGERS-1:0] hit;
+    logic [NUM_TRIGGERS-1:0] fire;
+    logic cmp;
+    logic brk;
+    logic dbg;
+    for (int unsigned i = 0; i < NUM_TRIGGERS; i++) begin
+      if (cfg[i].match == TRIG_MATCH_GE) begin
+        cmp = addr >= cfg[i].tdata2;
+      end else if (cfg[i].match == TRIG_MATCH_LT) begin
+        cmp = addr < cfg[i].tdata2;
+      end else begin
+        // Equal (mask all ones) or NAPOT
+        cmp = ((addr ^ cfg[i].tdata2) & cfg[i].mask) == '0;
+      end
+      hit[i] = cmp && ((exec && cfg[i].exec) || (load && cfg[i].load) || (store && cfg[i].store));
+    end
+    for (int unsigned i = 0; i < NUM_TRIGGERS; i++) begin
+      if (i % 2 == 0) begin
+        fire[i] = hit[i] && !cfg[i].chain;
+      end else begin
+        fire[i] = hit[i] && (!cfg[i-1].chain || hit[i-1]);
+      end
+    end
+    brk = 1'b0;
+    dbg = 1'b0;
+    for (int unsigned i = 0; i < NUM_TRIGGERS; i++) begin
+      if (fire[i] && cfg[i].action_debug) dbg = 1'b1;
+      if (fire[i] && !cfg[i].action_debug) brk = 1'b1;
+    end
+    return dbg ? TRIG_DEBUG : (brk ? TRIG_BREAK : TRIG_NONE);
+  endfunction
+
   // Exception recorded before execution (fetch or decode)
   typedef struct packed {
     logic valid;
@@ -249,6 +320,7 @@ package wh_core_pkg;
     logic serialize;        // executed alone at the ROB head, flush after commit
     early_exc_t exc;
     mop_ptr_t mop_ptr;      // pointer read from the MPT for this instruction
+    trig_action_e trig;     // an execute trigger fired on this instruction's PC
   } dec_uop_t;
 
   // Instruction as held in the payload RAM and sent to a functional unit
@@ -345,6 +417,7 @@ package wh_core_pkg;
     logic complete;         // nothing to execute (FU_SYS, early exception)
     logic pair_head;        // head of a formed pair (for trace and counters)
     logic pair_tail;
+    trig_action_e trig;     // execute trigger: taken at the head instead of retiring
   } rob_entry_t;
 
   // Load- and store-queue allocation at DS
@@ -486,6 +559,7 @@ package wh_core_pkg;
     logic icache_miss;
     logic icache_prefetch;
     logic btb_miss_taken;           // taken transfer found only at resolution
+    logic if2_redirect;             // IF2 delivered a block as fall-through, redirected
   } perf_frontend_t;
 
   typedef struct packed {
@@ -502,7 +576,8 @@ package wh_core_pkg;
     logic [2:0] pairs_formed;       // pairs dispatched as one IQ entry this cycle
     logic dispatch_stall_rob;
     logic dispatch_stall_iq;
-    logic dispatch_stall_lsq;
+    logic dispatch_stall_lq;
+    logic dispatch_stall_sq;
     logic dispatch_stall_preg;
     logic dispatch_stall_checkpoint;
     logic [2:0] pointers_rejected;  // valid MOP pointers that formed no pair (0..5)
@@ -521,12 +596,14 @@ package wh_core_pkg;
   typedef struct packed {
     logic br_resolved;
     logic br_mispredict;
+    logic [3:0] replay_squashed;    // dropped in RF by a load replay, a pair counts 2
   } perf_execute_t;
 
   typedef struct packed {
     logic order_violation;
     logic store_forward;
     logic load_wait_store;          // load held by the store-set predictor
+    logic io_access;                // uncached access sent from the ROB head
   } perf_lsu_t;
 
   typedef struct packed {
@@ -534,6 +611,7 @@ package wh_core_pkg;
     logic dcache_writeback;
     logic mshr_full_cycle;
     logic bank_conflict;
+    logic [1:0] secondary_miss;     // misses merged into a held MSHR (load, store)
   } perf_dcache_t;
 
   typedef struct packed {
@@ -552,6 +630,11 @@ package wh_core_pkg;
     logic order_violation_flush;
     logic [2:0] loads_committed;
     logic [2:0] stores_committed;
+    // Top-down slot accounting (registers chapter, "Top-down slots")
+    logic [2:0] dispatched;         // entries written at DS
+    logic [ROB_IDX_BITS:0] removed; // entries removed without retiring (kill or flush)
+    logic recovery;                 // recovery cycle: empty slots are bad speculation
+    logic head_mem_wait;            // head is a load, store or AMO not yet completed
   } perf_rob_t;
 
 endpackage

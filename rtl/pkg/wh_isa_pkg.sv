@@ -105,7 +105,10 @@ package wh_isa_pkg;
     EXC_ECALL_M          = 5'd11,
     EXC_INSN_PAGE_FAULT  = 5'd12,
     EXC_LOAD_PAGE_FAULT  = 5'd13,
-    EXC_STORE_PAGE_FAULT = 5'd15
+    EXC_STORE_PAGE_FAULT = 5'd15,
+    // Internal code, never written to mcause or scause: a load or store trigger with
+    // action = debug-mode entry (the ROB takes a debug entry with dcsr.cause = 2)
+    EXC_TRIGGER_DEBUG    = 5'd24
   } exc_code_e;
 
   typedef enum logic [4:0] {
@@ -115,6 +118,7 @@ package wh_isa_pkg;
     IRQ_M_TIMER  = 5'd7,
     IRQ_S_EXT    = 5'd9,
     IRQ_M_EXT    = 5'd11,
+    IRQ_LCOF     = 5'd13,   // local counter overflow (Sscofpmf)
     IRQ_BUS_ERR  = 5'd16    // local interrupt: imprecise write-back bus error
   } irq_code_e;
 
@@ -123,7 +127,8 @@ package wh_isa_pkg;
     DBG_CAUSE_EBREAK  = 3'd1,
     DBG_CAUSE_TRIGGER = 3'd2,
     DBG_CAUSE_HALTREQ = 3'd3,
-    DBG_CAUSE_STEP    = 3'd4
+    DBG_CAUSE_STEP    = 3'd4,
+    DBG_CAUSE_RESETHALT = 3'd5   // halt request taken before any instruction retired
   } dbg_cause_e;
 
   // ---------------------------------------------------------------------------
@@ -147,6 +152,7 @@ package wh_isa_pkg;
   localparam csr_addr_t CSR_STVAL = 12'h143;
   localparam csr_addr_t CSR_SIP = 12'h144;
   localparam csr_addr_t CSR_SATP = 12'h180;
+  localparam csr_addr_t CSR_SCOUNTOVF = 12'hDA0;
   // Machine
   localparam csr_addr_t CSR_MVENDORID = 12'hF11;
   localparam csr_addr_t CSR_MARCHID = 12'hF12;
@@ -173,6 +179,12 @@ package wh_isa_pkg;
   localparam csr_addr_t CSR_MINSTRET = 12'hB02;
   localparam csr_addr_t CSR_MHPMCOUNTER3 = 12'hB03;
   localparam csr_addr_t CSR_MHPMCOUNTER10 = 12'hB0A;
+  // Triggers (Sdtrig)
+  localparam csr_addr_t CSR_TSELECT = 12'h7A0;
+  localparam csr_addr_t CSR_TDATA1 = 12'h7A1;
+  localparam csr_addr_t CSR_TDATA2 = 12'h7A2;
+  localparam csr_addr_t CSR_TDATA3 = 12'h7A3;
+  localparam csr_addr_t CSR_TINFO = 12'h7A4;
   // Debug
   localparam csr_addr_t CSR_DCSR = 12'h7B0;
   localparam csr_addr_t CSR_DPC = 12'h7B1;

@@ -186,7 +186,8 @@ module wh_rename_ds #(
     perf_d.pairs_formed = go ? (3'(ds_n_pairs) + 3'(ds_forced)) : 3'd0;
     perf_d.dispatch_stall_rob = (s == SHORT_ROB);
     perf_d.dispatch_stall_iq = (s == SHORT_IQ);
-    perf_d.dispatch_stall_lsq = (s == SHORT_LQ) || (s == SHORT_SQ);
+    perf_d.dispatch_stall_lq = (s == SHORT_LQ);
+    perf_d.dispatch_stall_sq = (s == SHORT_SQ);
     perf_d.dispatch_stall_preg = stall_preg;
     perf_d.dispatch_stall_checkpoint = stall_ckpt;
     perf_d.pointers_rejected = 3'(rn2_ptr_rejected) + 3'(release_pend);

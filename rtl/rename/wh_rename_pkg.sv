@@ -91,6 +91,7 @@ package wh_rename_pkg;
     logic pred_taken;
     logic serialize;
     early_exc_t exc;
+    trig_action_e trig;     // execute trigger, to the ROB entry
   } rn2_uop_t;
 
   // RN2 register of one slot

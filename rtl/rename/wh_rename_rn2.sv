@@ -335,6 +335,7 @@ module wh_rename_rn2 #(
       rob_e[i].lq_idx = lq_idx[i];
       rob_e[i].sq_idx = sq_idx[i];
       rob_e[i].exc = rn2_slot[i].uop.exc;
+      rob_e[i].trig = rn2_slot[i].uop.trig;
       rob_e[i].complete = rn2_slot[i].rob_only;
       rob_e[i].pair_head = (rn2_slot[i].role == ROLE_HEAD) ||
           ((rn2_slot[i].role == ROLE_CAND) && cand_kept);

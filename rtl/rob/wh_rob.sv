@@ -179,6 +179,16 @@ module wh_rob
   logic head_side;              // the head may be performed at the head (CSR, AMO, I/O)
   logic head_offered_q;         // that head has been published (head_valid)
   logic head_hold;              // withhold that head so that an interrupt is taken
+  logic retired_any_q;          // an instruction has retired since reset
+
+  // A halt request taken before the first retirement after reset is a reset halt
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      retired_any_q <= 1'b0;
+    end else if (retire[0]) begin
+      retired_any_q <= 1'b1;
+    end
+  end
 
   wh_rob_retire #(
       .W(W)
@@ -201,6 +211,7 @@ module wh_rob
       .tsr          (trap.tsr),
       .tw           (trap.tw),
       .ebreak_debug (trap.ebreak_debug),
+      .reset_halt   (!retired_any_q),
       .sq_empty     (commit.sq_empty),
       .retire       (retire),
       .event_o      (ev),
@@ -459,8 +470,10 @@ module wh_rob
     end
   end
 
+  // A head whose execute trigger fired is never published: it makes no access, its trap
+  // or debug entry is taken at the head
   assign commit.head_valid = run && count_q != '0 && !(trap.debug_step && stepped_q) &&
-      !head_hold;
+      !head_hold && win_static[0].trig == TRIG_NONE;
   assign commit.ftq_release = ftq_release_q;
   assign commit.ftq_release_idx = ftq_release_idx_q;
   assign flush.dcache_clean_req = clean_req_q;
@@ -544,6 +557,21 @@ module wh_rob
   // ---------------------------------------------------------------------------
   perf_rob_t perf_d;
   perf_rob_t perf_q;
+  logic recovery;
+  logic recovery_q;
+
+  // Top-down accounting: a cycle in which the ROB refuses dispatch because of a kill or a
+  // commit event, and every following cycle up to the first one that dispatch writes, is a
+  // recovery cycle (its empty dispatch slots count as bad speculation)
+  assign recovery = !alloc_ok || recovery_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recovery_q <= 1'b0;
+    end else begin
+      recovery_q <= recovery && nalloc == '0;
+    end
+  end
 
   always_comb begin
     perf_d = '0;
@@ -559,6 +587,17 @@ module wh_rob
     perf_d.interrupt = trap.trap_valid && ev_q.irq;
     perf_d.flush = flushing;
     perf_d.order_violation_flush = ev_q.valid && ev_q.order_violation;
+    perf_d.dispatched = nalloc;
+    // Entries removed without retiring: those younger than a killed branch (the group of
+    // the kill cycle is not written), every entry in the flush cycle
+    if (flushing) begin
+      perf_d.removed = count_q;
+    end else if (kill_valid) begin
+      perf_d.removed = count_q - kill_dist;
+    end
+    perf_d.recovery = recovery;
+    perf_d.head_mem_wait = count_q != '0 && (win_static[0].is_load || win_static[0].is_store) &&
+        !win_flags[0].done;
   end
 
   always_ff @(posedge clk) begin

@@ -29,6 +29,7 @@ package wh_rob_pkg;
     early_exc_t exc;
     logic pair_head;
     logic pair_tail;
+    trig_action_e trig;       // execute trigger fired on this instruction
   } rob_static_t;
 
   // Per-entry state changed by completion

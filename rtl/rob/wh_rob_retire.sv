@@ -3,8 +3,9 @@
 // Function: slot j of the window retires when it and every older slot are occupied, done,
 //   without exception, ordering violation or serialization (a W-slot prefix); slot 0 is
 //   further qualified by the head events: a single-step entry, a halt request or an
-//   interrupt before an interruptible head; an exception, an ordering violation, ecall,
-//   ebreak, an illegal xRET or wfi at the head; the wait conditions of wfi, fence and
+//   interrupt before an interruptible head; an execute trigger at the head (taken without
+//   waiting for completion); an exception (a load or store trigger among them), an
+//   ordering violation, ecall, ebreak, an illegal xRET or wfi at the head; the wait conditions of wfi, fence and
 //   fence.i; and the event that follows a serializing head that retires. At most one
 //   event a cycle, always at slot 0.
 // Latency: combinational, from registers (window, count, CSR state, ROB state); the event
@@ -37,6 +38,8 @@ module wh_rob_retire
   input  logic                tsr,
   input  logic                tw,
   input  logic                ebreak_debug,
+  // No instruction has retired since reset (a halt request then has cause 5)
+  input  logic                reset_halt,
   // Store queue drained (LSU)
   input  logic                sq_empty,
   // Decision
@@ -57,7 +60,8 @@ module wh_rob_retire
 
   always_comb begin
     for (int unsigned j = 0; j < W; j++) begin
-      slot_exc[j] = win_static[j].exc.valid || win_flags[j].exc;
+      slot_exc[j] = win_static[j].exc.valid || win_flags[j].exc ||
+          win_static[j].trig != TRIG_NONE;
       slot_ser[j] = win_static[j].serialize || win_static[j].fu == FU_SYS ||
           win_static[j].fu == FU_CSR;
       slot_plain[j] = occupied[j] && win_flags[j].done && !slot_exc[j] &&
@@ -143,6 +147,10 @@ module wh_rob_retire
   logic head_retire;
 
   assign head_active = run && occupied[0] && !async_take && hf_done;
+  // An execute trigger is taken before the instruction executes: without waiting for its
+  // completion (an instruction in flight is dropped by the flush)
+  logic head_trig;
+  assign head_trig = run && occupied[0] && !async_take && win_static[0].trig != TRIG_NONE;
 
   always_comb begin
     ser_ready = 1'b1;
@@ -194,12 +202,32 @@ module wh_rob_retire
       event_o.valid = 1'b1;
       if (take_step || take_halt) begin
         event_o.kind = EV_DEBUG;
-        event_o.cause = take_step ? 5'(DBG_CAUSE_STEP) : 5'(DBG_CAUSE_HALTREQ);
+        if (take_step) begin
+          event_o.cause = 5'(DBG_CAUSE_STEP);
+        end else begin
+          event_o.cause = reset_halt ? 5'(DBG_CAUSE_RESETHALT) : 5'(DBG_CAUSE_HALTREQ);
+        end
       end else begin
         event_o.kind = EV_TRAP;
         event_o.irq = 1'b1;
         event_o.cause = irq_cause;
       end
+    end else if (head_trig) begin
+      // Execute trigger: before every other exception of the instruction
+      event_o.valid = 1'b1;
+      if (win_static[0].trig == TRIG_DEBUG) begin
+        event_o.kind = EV_DEBUG;
+        event_o.cause = 5'(DBG_CAUSE_TRIGGER);
+      end else begin
+        event_o.kind = EV_TRAP;
+        event_o.cause = 5'(EXC_BREAKPOINT);
+        event_o.tval_sel = TVAL_PC;
+      end
+    end else if (head_active && win_flags[0].exc && !early && hf_code == EXC_TRIGGER_DEBUG) begin
+      // Load or store trigger with the debug-mode action
+      event_o.valid = 1'b1;
+      event_o.kind = EV_DEBUG;
+      event_o.cause = 5'(DBG_CAUSE_TRIGGER);
     end else if (head_active && slot_exc[0] && !is_ecall && !is_ebreak) begin
       event_o.valid = 1'b1;
       event_o.kind = EV_TRAP;
@@ -266,11 +294,12 @@ module wh_rob_retire
   // ---------------------------------------------------------------------------
   // Wait states and single step
   // ---------------------------------------------------------------------------
-  assign wfi_wait = run && occupied[0] && is_wfi && wfi_ok && !async_take;
+  assign wfi_wait = run && occupied[0] && is_wfi && wfi_ok && !async_take && !head_trig;
 
   // fence.i: once the store queue has drained, ask the D-cache to write back every dirty
   // line; the fence.i retires after the clean is done
-  assign clean_start = head_active && is_fence_i && !clean_req && !clean_done && sq_empty;
+  assign clean_start = head_active && is_fence_i && !clean_req && !clean_done && sq_empty &&
+      !head_trig;
 
   // While stepping, one instruction retires or traps (or an xRET or a fence.i refetch is
   // taken); the step entry is then taken before the next head. A debug entry ends it.

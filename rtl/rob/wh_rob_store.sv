@@ -89,6 +89,7 @@ module wh_rob_store
       slot_static[s].exc = alloc_entry[s].exc;
       slot_static[s].pair_head = alloc_entry[s].pair_head;
       slot_static[s].pair_tail = alloc_entry[s].pair_tail;
+      slot_static[s].trig = alloc_entry[s].trig;
       unused_alloc_fields[s] = ^{alloc_entry[s].is_branch, alloc_entry[s].br_tag};
     end
   end

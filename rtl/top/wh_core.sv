@@ -480,8 +480,12 @@ module wh_core #(
   ) u_pmu (
       .clk  (core_clk),
       .rst_n(core_rst_sync_n),
-      .perf (perf),
-      .csr  (pmu_csr)
+      .perf  (perf),
+      .csr   (pmu_csr),
+      .branch(branch),
+      .issue (issue),
+      .commit(commit),
+      .flush (flush)
   );
 
   // ---------------------------------------------------------------------------
