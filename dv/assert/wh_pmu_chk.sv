@@ -1,9 +1,10 @@
 // wh_pmu_chk: bound checker of wh_pmu (performance monitor).
 //
 // Checks: rd_hit for every address of the monitor (mcycle, minstret, mhpmcounter3..31,
-// their user aliases except time, mcountinhibit, mhpmevent3..31) and for no other; a
-// write to a counter, an event selector or mcountinhibit is read back in the next cycle
-// (masked as the registers chapter says). Bind:
+// their user aliases except time, mcountinhibit, mhpmevent3..31, scountovf) and for no
+// other; a write to a counter, an event selector or mcountinhibit is read back in the next
+// cycle (masked as the registers chapter says; the OF bit of an event selector is not
+// compared, since an overflow in the cycle of the write sets it). Bind:
 //   bind wh_pmu wh_pmu_chk u_chk (.clk(clk), .rst_n(rst_n), .rd_addr(csr.rd_addr),
 //       .rd_hit(csr.rd_hit), .wr_valid(csr.wr_valid), .wr_addr(csr.wr_addr),
 //       .wr_data(csr.wr_data), .rd_data(csr.rd_data));
@@ -22,14 +23,21 @@ module wh_pmu_chk
 
   function automatic logic is_pmu(csr_addr_t a);
     return a == 12'hB00 || (a >= 12'hB02 && a <= 12'hB1F) || a == 12'hC00 ||
-        (a >= 12'hC02 && a <= 12'hC1F) || a == 12'h320 || (a >= 12'h323 && a <= 12'h33F);
+        (a >= 12'hC02 && a <= 12'hC1F) || a == 12'h320 || (a >= 12'h323 && a <= 12'h33F) ||
+        a == 12'hDA0;
   endfunction
 
   function automatic xlen_t readback(csr_addr_t a, xlen_t v);
     if (a == 12'h320) return v & 64'h7FD;
-    if (a >= 12'h323 && a <= 12'h32A) return v & 64'hFF;
+    if (a >= 12'h323 && a <= 12'h32A) return v & 64'h7000_0000_0000_00FF;
     if ((a >= 12'hB0B && a <= 12'hB1F) || (a >= 12'h32B && a <= 12'h33F)) return '0;
     return v;
+  endfunction
+
+  // Bits not compared after a write: the overflow flag of an event selector
+  function automatic xlen_t readmask(csr_addr_t a);
+    if (a >= 12'h323 && a <= 12'h32A) return 64'h8000_0000_0000_0000;
+    return '0;
   endfunction
 
   a_rd_hit :
@@ -41,7 +49,9 @@ module wh_pmu_chk
       wr_addr
   ) && wr_addr[11:8] != 4'hC) ##1 (rd_addr == $past(
       wr_addr
-  )) |-> rd_data == readback(
+  )) |-> (rd_data & ~readmask(
+      $past(wr_addr)
+  )) == readback(
       $past(wr_addr), $past(wr_data)
   ))
   else $error("wh_pmu_chk: a written value is not read back in the next cycle");

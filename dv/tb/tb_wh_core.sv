@@ -169,7 +169,18 @@ module tb_wh_core #(
       .iq_valid (u_dut.iq_alloc.valid),
       .iq_entry (u_dut.iq_alloc.entry),
       .iss_valid(u_dut.issue.valid),
-      .iss_uop  (u_dut.issue.uop)
+      .iss_uop  (u_dut.issue.uop),
+      .flush    (u_dut.flush.valid),
+      .pmu_rst_n(u_dut.core_rst_sync_n),
+      .td       (u_dut.u_pmu.td),
+      .rs       (u_dut.u_pmu.rs),
+      .rob_count(u_dut.u_rob.count_q),
+      .trace_retire_count(trace_retire_count),
+      .trace_valid(u_trace_if.valid),
+      .trace_insn(u_trace_if.insn),
+      .trace_trap_valid(u_trace_if.trap_valid),
+      .trace_trap_interrupt(u_trace_if.trap_interrupt),
+      .trace_trap_debug(u_trace_if.trap_debug)
   );
 
   // ---------------------------------------------------------------------------
@@ -215,6 +226,8 @@ module tb_wh_core #(
     else t.run();
     env.report();
     u_events.report();
+    // Top-down identity and the restart counters against the bench's measurement
+    if (!env.status.failed && u_events.check() != "") env.status.fail(u_events.check());
     if (env.status.failed) begin
       $display("TEST FAILED: %s", env.status.msg);
       $fatal(1);

@@ -29,6 +29,9 @@
 //                           line (stream): bytes a cycle against the streaming target
 //   +perf_grouping_off=<0|1> [0]  the program clears the grouping enable around its
 //                           measured region (add_chain_nogroup)
+//   +debug_script=<0|1> [0]  the debug agent halts the core out of reset and sets up
+//                           debug-mode triggers on the program's dbg_* symbols
+//                           (debug_triggers; wh_tb_test_program)
 class wh_tb_cfg;
   int unsigned     config_id;
   int unsigned     commit_w;
@@ -62,6 +65,7 @@ class wh_tb_cfg;
   bit              perf_grouping_off;
   bit              perf_load_use;
   bit              perf_stream;
+  bit              debug_script;
   string           errors[$];
 
   function new(int unsigned config_id_arg, int unsigned commit_w_arg);
@@ -96,6 +100,7 @@ class wh_tb_cfg;
     perf_grouping_off = 1'b0;
     perf_load_use = 1'b0;
     perf_stream = 1'b0;
+    debug_script = 1'b0;
   endfunction
 
   function string config_name();
@@ -155,6 +160,7 @@ class wh_tb_cfg;
     flag("perf_grouping_off", perf_grouping_off);
     flag("perf_load_use", perf_load_use);
     flag("perf_stream", perf_stream);
+    flag("debug_script", debug_script);
     if ($value$plusargs("perf_chain_rd=%d", x)) begin
       if (x == 0 || x > 31) errors.push_back("+perf_chain_rd must name x1..x31");
       else perf_chain_rd = int'(x);

@@ -4,13 +4,41 @@
 // set the resume flag that the ROM polls; the ROM restores s0 and executes dret. A halt
 // request that the core does not honour, or a resume it does not make, within
 // halt_timeout core cycles fails the test. tick() is called every core cycle.
+// Scripted halts (script_add): a list of expected debug entries; for each, the ROM
+// reports dcsr and dpc and writes the step's tselect, tdata2 and tdata1 (a trigger set
+// up in debug mode, so with dmode and the debug-mode action), and the agent checks the
+// entry's cause and dpc before it resumes the core. The first step may be a halt held
+// through reset (cause 5). Entries the core makes on its own (triggers) are taken as the
+// next step.
 // ROM (DM_HALT_ADDR 0x800, DM_EXCEPTION_ADDR 0x808):
-//   0x800 csrw dscratch0, s0     0x80c lw s0, 0x7f0(x0)   (resume flag)
-//   0x804 j 0x80c                0x810 beqz s0, 0x80c
-//   0x808 j 0x80c                0x814 csrr s0, dscratch0
-//                                0x818 dret
+//   0x800 csrw dscratch0, s0     0x820 sd s0, 0x7d8(x0)     (report dpc)
+//   0x804 j 0x80c                0x824 ld s0, 0x7e0(x0)
+//   0x808 j 0x80c                0x828 csrw tselect, s0
+//   0x80c lw s0, 0x7f4(x0)       0x82c ld s0, 0x7e8(x0)
+//         (command)              0x830 csrw tdata2, s0
+//   0x810 beqz s0, 0x840         0x834 ld s0, 0x7f8(x0)
+//   0x814 csrr s0, dcsr          0x838 csrw tdata1, s0
+//   0x818 sd s0, 0x7d0(x0)       0x83c sw zero, 0x7f4(x0)   (command done)
+//         (report dcsr)          0x840 lw s0, 0x7f0(x0)     (resume flag)
+//   0x81c csrr s0, dpc           0x844 beqz s0, 0x840
+//                                0x848 csrr s0, dscratch0
+//                                0x84c dret
 class wh_tb_debug_agent;
   localparam bit [11:0] DSCRATCH0_ADDR = 12'h7B2;
+  localparam bit [11:0] DCSR_ADDR = 12'h7B0;
+  localparam bit [11:0] DPC_ADDR = 12'h7B1;
+  localparam bit [11:0] TSELECT_ADDR = 12'h7A0;
+  localparam bit [11:0] TDATA1_ADDR = 12'h7A1;
+  localparam bit [11:0] TDATA2_ADDR = 12'h7A2;
+
+  // One scripted debug entry: the cause and dpc expected, the trigger written in it
+  typedef struct {
+    bit [2:0]  cause;
+    bit [63:0] dpc;
+    bit [63:0] tselect;
+    bit [63:0] tdata2;
+    bit [63:0] tdata1;
+  } step_t;
 
   typedef enum int {
     S_IDLE,    // counting down to the next halt request
@@ -29,6 +57,12 @@ class wh_tb_debug_agent;
   protected int unsigned interval;
   protected state_e      state;
   protected int unsigned count;
+  protected step_t       plan[$];          // the script of every run
+  protected bit          plan_reset_halt;
+  protected step_t       script[$];        // the steps left in this run
+  protected bit          script_reset_halt;
+  protected int unsigned cmd_wait;
+  int unsigned           n_script_done;
 
   function new(virtual wh_tb_debug_if vif_arg, wh_tb_io io_arg, wh_tb_status status_arg,
                int unsigned seed);
@@ -45,16 +79,76 @@ class wh_tb_debug_agent;
 
   // The ROM as (address, word) pairs, for the memory agent and the reference model.
   static function void rom(ref bit [63:0] addr[$], ref bit [31:0] word[$]);
-    addr = '{64'h800, 64'h804, 64'h808, 64'h80C, 64'h810, 64'h814, 64'h818};
     word = '{
         wh_tb_rv_asm::csr(3'd1, 5'd0, DSCRATCH0_ADDR, 5'd8),
         wh_tb_rv_asm::jal(5'd0, 21'd8),
         wh_tb_rv_asm::jal(5'd0, 21'd4),
+        wh_tb_rv_asm::load(3'd2, 5'd8, 5'd0, 12'h7F4),
+        wh_tb_rv_asm::b_type(3'd0, 5'd8, 5'd0, 13'd48),
+        wh_tb_rv_asm::csr(3'd2, 5'd8, DCSR_ADDR, 5'd0),
+        wh_tb_rv_asm::store(3'd3, 5'd0, 5'd8, 12'h7D0),
+        wh_tb_rv_asm::csr(3'd2, 5'd8, DPC_ADDR, 5'd0),
+        wh_tb_rv_asm::store(3'd3, 5'd0, 5'd8, 12'h7D8),
+        wh_tb_rv_asm::load(3'd3, 5'd8, 5'd0, 12'h7E0),
+        wh_tb_rv_asm::csr(3'd1, 5'd0, TSELECT_ADDR, 5'd8),
+        wh_tb_rv_asm::load(3'd3, 5'd8, 5'd0, 12'h7E8),
+        wh_tb_rv_asm::csr(3'd1, 5'd0, TDATA2_ADDR, 5'd8),
+        wh_tb_rv_asm::load(3'd3, 5'd8, 5'd0, 12'h7F8),
+        wh_tb_rv_asm::csr(3'd1, 5'd0, TDATA1_ADDR, 5'd8),
+        wh_tb_rv_asm::store(3'd2, 5'd0, 5'd0, 12'h7F4),
         wh_tb_rv_asm::load(3'd2, 5'd8, 5'd0, 12'h7F0),
         wh_tb_rv_asm::b_type(3'd0, 5'd8, 5'd0, -13'sd4),
         wh_tb_rv_asm::csr(3'd2, 5'd8, DSCRATCH0_ADDR, 5'd0),
         wh_tb_rv_asm::dret()
     };
+    addr.delete();
+    foreach (word[i]) addr.push_back(64'h800 + 64'(4 * i));
+  endfunction
+
+  // Adds a scripted debug entry (see the header) to the script of every following run;
+  // script_hold_reset makes the first entry a halt request held through reset.
+  function void script_add(bit [2:0] cause, bit [63:0] dpc, bit [63:0] tselect, bit [63:0] tdata2,
+                           bit [63:0] tdata1);
+    step_t s;
+    s.cause = cause;
+    s.dpc = dpc;
+    s.tselect = tselect;
+    s.tdata2 = tdata2;
+    s.tdata1 = tdata1;
+    plan.push_back(s);
+  endfunction
+
+  function void script_hold_reset();
+    plan_reset_halt = 1'b1;
+  endfunction
+
+  function int unsigned script_left();
+    return script.size();
+  endfunction
+
+  // A scripted entry: command the ROM with the step's trigger; check its report
+  protected function void script_enter();
+    io.debug_tselect = script[0].tselect;
+    io.debug_tdata2 = script[0].tdata2;
+    io.debug_tdata1 = script[0].tdata1;
+    io.debug_reported = 1'b0;
+    io.debug_cmd = 1'b1;
+  endfunction
+
+  protected function void script_check();
+    step_t s;
+    s = script.pop_front();
+    n_script_done++;
+    if (io.debug_dcsr[8:6] != s.cause || io.debug_dpc != s.dpc) begin
+      status.fail($sformatf(
+                  "debug entry %0d: dcsr.cause %0d dpc 0x%h, expected %0d 0x%h",
+                  n_script_done,
+                  io.debug_dcsr[8:6],
+                  io.debug_dpc,
+                  s.cause,
+                  s.dpc
+                  ));
+    end
   endfunction
 
   // Sends `count` halt requests, each 1..max_interval core cycles after the last resume.
@@ -70,12 +164,28 @@ class wh_tb_debug_agent;
     state = S_IDLE;
     count = 0;
     io.debug_resume = 1'b0;
+    script = plan;
+    script_reset_halt = plan_reset_halt;
+    n_script_done = 0;
+    cmd_wait = 0;
+    // Called with the resets asserted: the halt request is then held through the reset
+    if (plan_reset_halt) begin
+      vif.debug_req = 1'b1;
+      state = S_REQ;
+    end
   endfunction
 
   function void tick();
     case (state)
       S_IDLE: begin
         vif.cb.debug_req <= 1'b0;
+        // An entry the core made itself (a trigger) is the next scripted step
+        if (script.size() > 0 && vif.cb.debug_halted) begin
+          script_enter();
+          state = S_HALTED;
+          count = 0;
+          return;
+        end
         if (halts_wanted == 0) return;
         if (count > 0) begin
           count--;
@@ -92,6 +202,11 @@ class wh_tb_debug_agent;
           vif.cb.debug_req <= 1'b0;
           state = S_HALTED;
           count = int'(rng.range(4, 40));
+          if (script_reset_halt) begin
+            script_reset_halt = 1'b0;
+            script_enter();
+            count = 0;
+          end
         end else if (++count > halt_timeout) begin
           status.fail($sformatf("halt request not honoured within %0d core cycles", halt_timeout));
           vif.cb.debug_req <= 1'b0;
@@ -99,9 +214,24 @@ class wh_tb_debug_agent;
         end
       end
       S_HALTED: begin
+        // A scripted entry resumes once the ROM has reported and written the trigger
+        if (io.debug_cmd) begin
+          if (++cmd_wait > halt_timeout) begin
+            status.fail("the debug ROM did not complete its command");
+            plan.delete();
+            plan_reset_halt = 1'b0;
+            restart();
+          end
+          return;
+        end
+        cmd_wait = 0;
         if (count > 0) begin
           count--;
           return;
+        end
+        if (io.debug_reported) begin
+          io.debug_reported = 1'b0;
+          script_check();
         end
         io.debug_resume = 1'b1;
         state = S_RESUME;

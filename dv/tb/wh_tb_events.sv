@@ -6,7 +6,13 @@
 // It also measures the misprediction restart: from a branch's resolution (EX, cycle r;
 // the kill is seen in r+1) to the select cycle of the first instruction dispatched after
 // the kill (the issue record is seen one cycle after select), against the requirement
-// of at most 14 cycles.
+// of at most 14 cycles; a new kill or a flush at commit abandons a restart not yet ended.
+// That measurement is an independent cross-check of the core's restart counters: the
+// restarts the performance monitor reports (its wh_pmu_restart record) must agree in
+// number and in total cycles. Top-down identity: every cycle, the monitor's top-down slot
+// counts summed since its reset plus the instructions in the ROB must equal W slots a
+// cycle (the registers chapter, "Top-down slots"), and its retiring slots must equal the
+// retire counts of the commit trace (same lag); check() returns the first violation.
 module wh_tb_events #(
   parameter int unsigned W = 4
 ) (
@@ -26,7 +32,22 @@ module wh_tb_events #(
   input logic [W-1:0]                iq_valid,
   input wh_core_pkg::iq_entry_t [W-1:0] iq_entry,
   input logic [wh_core_pkg::NUM_PORTS-1:0] iss_valid,
-  input wh_core_pkg::exe_uop_t [wh_core_pkg::NUM_PORTS-1:0] iss_uop
+  input wh_core_pkg::exe_uop_t [wh_core_pkg::NUM_PORTS-1:0] iss_uop,
+  // Flush at commit (abandons a restart)
+  input logic                        flush,
+  // The performance monitor's reset and records (top-down slots, restarts), the ROB
+  // occupancy and the commit trace's retire count
+  input logic                        pmu_rst_n,
+  input wh_pmu_pkg::topdown_t        td,
+  input wh_pmu_pkg::restart_t        rs,
+  input logic [wh_core_pkg::ROB_IDX_BITS:0] rob_count,
+  input logic [2:0]                  trace_retire_count,
+  // Commit trace: retired instructions and trap records (independent event figures)
+  input logic [3:0]                  trace_valid,
+  input logic [3:0][31:0]            trace_insn,
+  input logic                        trace_trap_valid,
+  input logic                        trace_trap_interrupt,
+  input logic                        trace_trap_debug
 );
   localparam int unsigned RESTART_TARGET = 14;
   localparam int unsigned NROB = 2 ** wh_core_pkg::ROB_IDX_BITS;
@@ -50,6 +71,19 @@ module wh_tb_events #(
   bit              restart_wait;
   longint unsigned kill_cycle;
   longint unsigned restarts, restart_sum, restart_min, restart_max, restart_over;
+  // The monitor's restart records and top-down sums
+  longint unsigned hw_restarts[2], hw_restart_sum[2], hw_restart_over[2];
+  longint unsigned td_cycles, td_slots, td_retiring, td_bad, td_fe, td_mem, td_core;
+  longint unsigned trace_retired;
+  logic [wh_core_pkg::ROB_IDX_BITS:0] rob_count_q;
+  // Event figures from the commit trace, against the ROB's event records (events 2, 68,
+  // 69, 65 and 66 of the registers chapter); the records lag the trace by one cycle less
+  longint unsigned tr_insns, tr_loads, tr_stores, tr_exc, tr_exc_dbg, tr_irq;
+  longint unsigned ev_insns, ev_loads, ev_stores, ev_exc, ev_irq;
+  wh_core_pkg::perf_rob_t rob_q;
+  string td_error = "";
+  longint unsigned td_checks = 0;
+  longint unsigned td_empty_checks = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -59,6 +93,10 @@ module wh_tb_events #(
       restart_min <= '1;
       restart_max <= 0;
       restart_over <= 0;
+    end else if (flush) begin
+      // A flush at commit abandons the restart, also one that a kill of the flush cycle
+      // (a resolution in the trap stage) would begin
+      restart_wait <= 1'b0;
     end else if (kill.valid) begin
       // A new kill restarts the measurement (the older one's correct path is killed too)
       foreach (after_kill[i]) after_kill[i] <= 1'b0;
@@ -116,7 +154,7 @@ module wh_tb_events #(
       pointers_rejected <= pointers_rejected + 64'(rename.pointers_rejected);
       stall_rob <= stall_rob + 64'(rename.dispatch_stall_rob);
       stall_iq <= stall_iq + 64'(rename.dispatch_stall_iq);
-      stall_lsq <= stall_lsq + 64'(rename.dispatch_stall_lsq);
+      stall_lsq <= stall_lsq + 64'(rename.dispatch_stall_lq) + 64'(rename.dispatch_stall_sq);
       stall_preg <= stall_preg + 64'(rename.dispatch_stall_preg);
       stall_checkpoint <= stall_checkpoint + 64'(rename.dispatch_stall_checkpoint);
       pair_split <= pair_split + 64'(issue.pair_split);
@@ -149,6 +187,179 @@ module wh_tb_events #(
     end
   end
 
+  // Restart records and top-down slots of the monitor, counted from its own reset
+  // (restart records from the reset of the bench's own measurement, so that both cover
+  // the same run; the top-down sums from the monitor's reset; a violation is kept across
+  // resets)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (hw_restarts[i]) begin
+        hw_restarts[i] <= 0;
+        hw_restart_sum[i] <= 0;
+        hw_restart_over[i] <= 0;
+      end
+    end else if (rs.valid) begin
+      hw_restarts[rs.miss] <= hw_restarts[rs.miss] + 1;
+      hw_restart_sum[rs.miss] <= hw_restart_sum[rs.miss] + 64'(rs.cycles);
+      if (rs.cycles > 16'(RESTART_TARGET)) begin
+        hw_restart_over[rs.miss] <= hw_restart_over[rs.miss] + 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!pmu_rst_n) begin
+      {td_cycles, td_slots, td_retiring, td_bad, td_fe, td_mem, td_core} <= '0;
+      {trace_retired} <= '0;
+      rob_count_q <= '0;
+    end else begin : topdown
+      longint unsigned sum;
+      longint unsigned retiring;
+      td_cycles <= td_cycles + 1;
+      td_slots <= td_slots + 64'(td.slots);
+      retiring = td_retiring + 64'(td.retiring);
+      td_retiring <= retiring;
+      td_bad <= td_bad + 64'(td.bad_spec);
+      td_fe <= td_fe + 64'(td.frontend);
+      td_mem <= td_mem + 64'(td.backend_mem);
+      td_core <= td_core + 64'(td.backend_core);
+      trace_retired <= trace_retired + 64'(trace_retire_count);
+      rob_count_q <= rob_count;
+      // The counts of this cycle describe the cycle two earlier; the ROB then held the
+      // instructions of the previous cycle's count
+      sum = retiring + td_bad + 64'(td.bad_spec) + td_fe + 64'(td.frontend) + td_mem +
+          64'(td.backend_mem) + td_core + 64'(td.backend_core) + 64'(rob_count_q);
+      td_checks <= td_checks + 1;
+      if (rob_count_q == 0) td_empty_checks <= td_empty_checks + 1;
+      if (td_error == "" && sum != 64'(W) * (td_cycles + 1)) begin
+        td_error <= $sformatf(
+            {
+              "top-down slots: after %0d cycles the classes and the %0d",
+              " instructions in the ROB add up to %0d, not W x cycles = %0d"
+            },
+            td_cycles + 1,
+            rob_count_q,
+            sum,
+            64'(W) * (td_cycles + 1)
+        );
+      end
+      if (td_error == "" && td.slots != 16'(W)) begin
+        td_error <= $sformatf("top-down slots: %0d slots in a cycle, not W = %0d", td.slots, W);
+      end
+      if (td_error == "" && retiring != trace_retired + 64'(trace_retire_count)) begin
+        td_error <= $sformatf(
+            {
+              "top-down slots: %0d retiring slots after %0d cycles, the",
+              " commit trace retired %0d"
+            },
+            retiring,
+            td_cycles + 1,
+            trace_retired + 64'(trace_retire_count)
+        );
+      end
+    end
+  end
+
+  // Loads and stores as the ROB counts them: the LOAD opcode and the compressed loads;
+  // the STORE and AMO opcodes (LR, SC and AMOs take a store-queue entry) and the
+  // compressed stores
+  function automatic bit is_load_insn(logic [31:0] i);
+    if (i[1:0] == 2'b11) return i[6:0] == 7'h03;
+    return (i[1:0] == 2'b00 && i[15:13] inside {3'b010, 3'b011}) ||
+        (i[1:0] == 2'b10 && i[15:13] inside {3'b010, 3'b011} && i[11:7] != 5'd0);
+  endfunction
+
+  function automatic bit is_store_insn(logic [31:0] i);
+    if (i[1:0] == 2'b11) return i[6:0] == 7'h23 || i[6:0] == 7'h2F;
+    return (i[1:0] == 2'b00 && i[15:13] inside {3'b110, 3'b111}) ||
+        (i[1:0] == 2'b10 && i[15:13] inside {3'b110, 3'b111});
+  endfunction
+
+  always @(posedge clk) begin
+    if (!pmu_rst_n) begin
+      {tr_insns, tr_loads, tr_stores, tr_exc, tr_exc_dbg, tr_irq} <= '0;
+      {ev_insns, ev_loads, ev_stores, ev_exc, ev_irq} <= '0;
+      rob_q <= '0;
+    end else begin : trace_events
+      int unsigned n;
+      int unsigned l;
+      int unsigned s;
+      n = 0;
+      l = 0;
+      s = 0;
+      for (int k = 0; k < 4; k++) begin
+        if (trace_valid[k]) begin
+          n++;
+          if (is_load_insn(trace_insn[k])) l++;
+          if (is_store_insn(trace_insn[k])) s++;
+        end
+      end
+      tr_insns <= tr_insns + 64'(n);
+      tr_loads <= tr_loads + 64'(l);
+      tr_stores <= tr_stores + 64'(s);
+      if (trace_trap_valid && trace_trap_interrupt) tr_irq <= tr_irq + 1;
+      if (trace_trap_valid && !trace_trap_interrupt && !trace_trap_debug) tr_exc <= tr_exc + 1;
+      if (trace_trap_valid && trace_trap_debug) tr_exc_dbg <= tr_exc_dbg + 1;
+      // Retirement records one cycle later, so that they line up with the trace
+      rob_q <= rob;
+      ev_insns <= ev_insns + 64'(rob_q.insn_committed);
+      ev_loads <= ev_loads + 64'(rob_q.loads_committed);
+      ev_stores <= ev_stores + 64'(rob_q.stores_committed);
+      ev_exc <= ev_exc + 64'(rob.exception);
+      ev_irq <= ev_irq + 64'(rob.interrupt);
+    end
+  end
+
+  // First violation of the checks above, or of the restart cross-check; empty if none.
+  function automatic string check();
+    if (td_error != "") return td_error;
+    if (ev_insns != tr_insns || ev_loads != tr_loads || ev_stores != tr_stores ||
+        ev_irq != tr_irq || ev_exc < tr_exc || ev_exc > tr_exc + tr_exc_dbg) begin
+      return $sformatf(
+          {
+            "events against the commit trace: retired %0d/%0d, loads %0d/%0d,",
+            " stores %0d/%0d, interrupts %0d/%0d, exceptions %0d (trace %0d,",
+            " %0d more in debug mode)"
+          },
+          ev_insns,
+          tr_insns,
+          ev_loads,
+          tr_loads,
+          ev_stores,
+          tr_stores,
+          ev_irq,
+          tr_irq,
+          ev_exc,
+          tr_exc,
+          tr_exc_dbg
+      );
+    end
+    if (td_checks == 0) return "top-down slots: never checked";
+    if (hw_restarts[0] + hw_restarts[1] != restarts) begin
+      return $sformatf(
+          "restart counters: the monitor ended %0d restarts, the bench measured %0d",
+          hw_restarts[0] + hw_restarts[1],
+          restarts
+      );
+    end
+    if (hw_restart_sum[0] + hw_restart_sum[1] != restart_sum) begin
+      return $sformatf(
+          "restart counters: %0d cycles in the monitor, %0d measured by the bench",
+          hw_restart_sum[0] + hw_restart_sum[1],
+          restart_sum
+      );
+    end
+    if (hw_restart_over[0] + hw_restart_over[1] != restart_over) begin
+      return $sformatf(
+          "restart counters: %0d over %0d cycles in the monitor, %0d by the bench",
+          hw_restart_over[0] + hw_restart_over[1],
+          RESTART_TARGET,
+          restart_over
+      );
+    end
+    return "";
+  endfunction
+
   function automatic void report();
     $display("tb: events: %0d cycles, %0d committed (%0d loads, %0d stores), %0d issued", cycles,
              committed, loads_committed, stores_committed, issued);
@@ -174,6 +385,23 @@ module wh_tb_events #(
              itlb_walk, dtlb_miss, dtlb_walk);
     $display("tb: events: traps: %0d exceptions, %0d interrupts, %0d flushes", exceptions,
              interrupts, flushes);
+    $display("%s", $sformatf({"tb: events: against the commit trace: %0d retired, %0d loads,",
+                              " %0d stores, %0d interrupts, %0d exceptions (events 2, 68, 69,",
+                              " 66, 65)"}, tr_insns, tr_loads, tr_stores, tr_irq, tr_exc));
+    $display("%s", $sformatf({"tb: events: top-down slots (monitor, whole run): %0d slots,",
+                              " retiring %0d, bad speculation %0d, front end %0d, memory %0d,",
+                              " core %0d; identity checked %0d cycles (%0d with an empty ROB)"},
+                               td_slots, td_retiring, td_bad, td_fe, td_mem, td_core, td_checks,
+                               td_empty_checks));
+    for (int m = 0; m < 2; m++) begin
+      if (hw_restarts[m] > 0) begin
+        $display("%s", $sformatf({"tb: events: restart counters (monitor, whole run), fetch %s:",
+                                  " %0d restarts, mean %0.1f cycles, %0d over %0d"},
+                                   (m != 0) ? "missed" : "hit", hw_restarts[m],
+                                   real'(hw_restart_sum[m]) / real'(hw_restarts[m]),
+                                   hw_restart_over[m], RESTART_TARGET));
+      end
+    end
     if (restarts > 0) begin
       $display("%s", $sformatf({"tb: PERF mispredict restart: %0d kills measured, resolution to",
                                 " first correct-path select min %0d mean %0.1f max %0d cycles;",

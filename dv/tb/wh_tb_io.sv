@@ -1,6 +1,9 @@
 // wh_tb_io: the bench's devices in the I/O region of the memory map (the integration
 // chapter's memory map; QEMU virt addresses where QEMU has the device):
-//   0x0000_0700..0x0000_07FF  debug agent: resume flag at 0x7F0 (reads 1 to resume)
+//   0x0000_0700..0x0000_07FF  debug agent: resume flag at 0x7F0 (reads 1 to resume),
+//                             command at 0x7F4 (a 32-bit word; the ROM clears it),
+//                             the command's tselect 0x7E0, tdata2 0x7E8, tdata1 0x7F8;
+//                             the ROM reports dcsr at 0x7D0 and dpc at 0x7D8
 //   0x0000_0800..0x0000_08FF  debug module ROM (DM_HALT_ADDR 0x800, exception 0x808),
 //                             memory-backed, written by the debug agent
 //   0x0010_0000..0x0010_0FFF  test finisher: 32-bit write 0x5555 pass,
@@ -20,7 +23,12 @@
 class wh_tb_io;
   localparam bit [63:0] IO_LIMIT = 64'h8000_0000;
   localparam bit [63:0] DBG_BASE = 64'h0000_0700;
-  localparam bit [63:0] DBG_FLAG = 64'h0000_07F0;
+  localparam bit [63:0] DBG_FLAG = 64'h0000_07F0;  // resume flag, command word above
+  localparam bit [63:0] DBG_TSELECT = 64'h0000_07E0;
+  localparam bit [63:0] DBG_TDATA2 = 64'h0000_07E8;
+  localparam bit [63:0] DBG_TDATA1 = 64'h0000_07F8;
+  localparam bit [63:0] DBG_DCSR = 64'h0000_07D0;
+  localparam bit [63:0] DBG_DPC = 64'h0000_07D8;
   localparam bit [63:0] ROM_BASE = 64'h0000_0800;
   localparam bit [63:0] ROM_SIZE = 64'h100;
   localparam bit [63:0] FINISHER = 64'h0010_0000;
@@ -43,6 +51,15 @@ class wh_tb_io;
   bit [63:0]       mtime;          // updated by the mtime agent every system clock cycle
   bit [63:0]       irq_levels;     // interrupt agent's levels as mip bits
   bit              debug_resume;
+  // Debug agent command: the ROM writes tselect, tdata2, tdata1 from these and reports
+  // dcsr and dpc
+  bit              debug_cmd;
+  bit [63:0]       debug_tselect;
+  bit [63:0]       debug_tdata2;
+  bit [63:0]       debug_tdata1;
+  bit [63:0]       debug_dcsr;
+  bit [63:0]       debug_dpc;
+  bit              debug_reported;
   int unsigned     n_reads;
   int unsigned     n_writes;
 
@@ -61,6 +78,13 @@ class wh_tb_io;
     mtimecmp = '1;
     irq_levels = '0;
     debug_resume = 1'b0;
+    debug_cmd = 1'b0;
+    debug_tselect = '0;
+    debug_tdata2 = '0;
+    debug_tdata1 = '0;
+    debug_dcsr = '0;
+    debug_dpc = '0;
+    debug_reported = 1'b0;
     n_reads = 0;
     n_writes = 0;
   endfunction
@@ -118,7 +142,10 @@ class wh_tb_io;
   function bit [63:0] read_dw(bit [63:0] a);
     n_reads++;
     if (in(a, ROM_BASE, ROM_SIZE) || in(a, SCRATCH, SCRATCH_SIZE)) return mem.read(a, 8);
-    if (a == DBG_FLAG) return {63'd0, debug_resume};
+    if (a == DBG_FLAG) return {31'd0, debug_cmd, 31'd0, debug_resume};
+    if (a == DBG_TSELECT) return debug_tselect;
+    if (a == DBG_TDATA2) return debug_tdata2;
+    if (a == DBG_TDATA1) return debug_tdata1;
     if (a == CLINT) return {63'd0, msip};
     if (a == CLINT + CLINT_MTIMECMP) return mtimecmp;
     if (a == CLINT + CLINT_MTIME) return mtime;
@@ -135,6 +162,13 @@ class wh_tb_io;
     for (int b = 0; b < 8; b++) if (strb[b]) mask[8*b+:8] = 8'hFF;
     if (in(a, SCRATCH, SCRATCH_SIZE)) begin
       mem.write(a, (mem.read(a, 8) & ~mask) | (d & mask), 8);
+    end else if (a == DBG_FLAG && strb[7:4] == 4'hF) begin
+      debug_cmd = d[32];
+    end else if (a == DBG_DCSR && strb == 8'hFF) begin
+      debug_dcsr = d;
+    end else if (a == DBG_DPC && strb == 8'hFF) begin
+      debug_dpc = d;
+      debug_reported = 1'b1;
     end else if (a == FINISHER && strb[3:0] == 4'hF) begin
       finisher_written = 1'b1;
       finisher_value = d[31:0];

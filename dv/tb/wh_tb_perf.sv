@@ -4,7 +4,10 @@
 // scoreboard has passed to the reference model, so the figures are read from the
 // model's memory at the wh_perf symbol of the program's ELF. Targets are the
 // requirements' figures at vision-host with a 100-cycle memory; a target not met is
-// printed as such and does not fail the test.
+// printed as such and does not fail the test. crt0.S selects the events of
+// mhpmcounter3..10 (top-down slot classes 81..85, hit-restart events 88..90) and the
+// marks store them too, so report_counters() prints the region's CPI stack and its
+// misprediction restarts from the core's counters.
 class wh_tb_perf;
   localparam real ADD_CHAIN_GROUPED_TARGET = 0.9;
   localparam real ADD_CHAIN_UNGROUPED_FIGURE = 0.5;
@@ -21,6 +24,17 @@ class wh_tb_perf;
   real             ipc;
   longint unsigned chain_insns;
   real             chain_ipc;
+  // mhpmcounter3..10 over the region (end minus start)
+  longint unsigned hpm[8];
+  localparam int unsigned HPM_RETIRING = 0;
+  localparam int unsigned HPM_BAD_SPEC = 1;
+  localparam int unsigned HPM_FRONTEND = 2;
+  localparam int unsigned HPM_MEMORY = 3;
+  localparam int unsigned HPM_CORE = 4;
+  localparam int unsigned HPM_RESTARTS = 5;
+  localparam int unsigned HPM_RESTART_CYCLES = 6;
+  localparam int unsigned HPM_RESTART_OVER = 7;
+  localparam int unsigned RESTART_TARGET = 14;
 
   // Reads the region; returns an error message (empty if read or absent).
   function string measure(wh_model model, string elf_path, longint unsigned chain);
@@ -46,6 +60,9 @@ class wh_tb_perf;
     if (c1 == 0 && i1 == 0) return "";  // no measured region
     if (c1 <= c0 || i1 <= i0)
       return $sformatf("wh_perf marks do not increase: %0d %0d %0d %0d", c0, i0, c1, i1);
+    for (int k = 0; k < 8; k++) begin
+      hpm[k] = model.read_mem(a + 64'(8 * (12 + k)), 8) - model.read_mem(a + 64'(8 * (4 + k)), 8);
+    end
     valid = 1'b1;
     cycles = c1 - c0;
     insns = i1 - i0;
@@ -53,6 +70,33 @@ class wh_tb_perf;
     chain_insns = chain;
     chain_ipc = real'(chain) / real'(cycles);
     return "";
+  endfunction
+
+  // The region's CPI stack from the top-down counters (slots of each class per retired
+  // instruction, divided by the width W, so that the classes add up to the CPI), and the
+  // hit restarts of the misprediction restart counters against the 14-cycle bound.
+  function void report_counters(string name, int unsigned w, bit at_target);
+    longint unsigned slots;
+    real per;
+    if (!valid) return;
+    slots = hpm[HPM_RETIRING] + hpm[HPM_BAD_SPEC] + hpm[HPM_FRONTEND] + hpm[HPM_MEMORY] +
+        hpm[HPM_CORE];
+    per = real'(w) * real'(insns);
+    $display("%s", $sformatf({"tb: PERF %s: CPI stack (counters 81..85): CPI %0.3f = retiring",
+                              " %0.3f + bad speculation %0.3f + front end %0.3f + memory bound",
+                              " %0.3f + core bound %0.3f (%0.3f; %0d slots, W x cycles %0d)"},
+                               name, real'(cycles) / real'(insns), real'(hpm[HPM_RETIRING]) / per,
+                               real'(hpm[HPM_BAD_SPEC]) / per, real'(hpm[HPM_FRONTEND]) / per,
+                               real'(hpm[HPM_MEMORY]) / per, real'(hpm[HPM_CORE]) / per,
+                               real'(slots) / per, slots, longint'(w) * cycles));
+    if (hpm[HPM_RESTARTS] > 0) begin
+      $display("%s", $sformatf({"tb: PERF %s: mispredict restart counters (88..90), fetch hit:",
+                                " %0d restarts, mean %0.2f cycles from resolution to",
+                                " correct-path issue, %0d over %0d: %s"}, name, hpm[HPM_RESTARTS],
+                                 real'(hpm[HPM_RESTART_CYCLES]) / real'(hpm[HPM_RESTARTS]),
+                                 hpm[HPM_RESTART_OVER], RESTART_TARGET, verdict(
+                                 at_target, hpm[HPM_RESTART_OVER] == 0)));
+    end
   endfunction
 
   static function string verdict(bit applies, bit met);

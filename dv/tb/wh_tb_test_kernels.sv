@@ -49,6 +49,7 @@ class wh_tb_test_kernels extends wh_tb_test_base;
         return;
       end
       perf.report(names[i], at_target(), 1'b0, 1'b0, 1'b0);
+      perf.report_counters(names[i], cfg.commit_w, at_target());
       log_sum += $ln(perf.ipc);
       summary = {summary, $sformatf(" %s %0.3f", names[i], perf.ipc)};
     end

@@ -7,6 +7,10 @@ rtl/if/wh_csr_status_if.sv
 rtl/if/wh_sfence_if.sv
 rtl/if/wh_pmu_csr_if.sv
 rtl/if/wh_perf_if.sv
+rtl/if/wh_branch_if.sv
+rtl/if/wh_issue_if.sv
+rtl/if/wh_commit_if.sv
+rtl/if/wh_flush_if.sv
 -f rtl/csr/wh_csr.f
 -f rtl/pmu/wh_pmu.f
 dv/assert/wh_csr_chk.sv

@@ -19,6 +19,7 @@ module tb_csr;
 
   parameter int unsigned CONFIG = 0;
   localparam wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::cfg_select(CONFIG);
+  localparam int unsigned W = CFG.decode_width;
   localparam int unsigned OPS = 60000;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam longint unsigned SEED = 64'h0C5B_5EED_0000_0006;
@@ -43,6 +44,12 @@ module tb_csr;
   wh_sfence_if sfence ();
   wh_pmu_csr_if pmu ();
   wh_perf_if perf ();
+  // Kill, issue and commit inputs of the monitor (misprediction restarts): idle here; the
+  // restart measurement is checked at the top level against the bench's measurement
+  wh_branch_if branch ();
+  wh_issue_if issue ();
+  wh_commit_if #(.WIDTH(CFG.decode_width)) commit ();
+  wh_flush_if flush ();
 
   wh_csr #(
       .CFG              (CFG),
@@ -75,9 +82,33 @@ module tb_csr;
   ) u_pmu (
       .clk  (clk),
       .rst_n(rst_n),
-      .perf (perf),
-      .csr  (pmu)
+      .perf  (perf),
+      .csr   (pmu),
+      .branch(branch),
+      .issue (issue),
+      .commit(commit),
+      .flush (flush)
   );
+
+  initial begin
+    branch.resolve = '0;
+    branch.kill = '0;
+    branch.kill_resolve = '0;
+    issue.valid = '0;
+    issue.uop = '0;
+    commit.slot = '0;
+    commit.head = '0;
+    commit.head_valid = 1'b0;
+    commit.ftq_release = 1'b0;
+    commit.ftq_release_idx = '0;
+    flush.valid = 1'b0;
+    flush.kind = FLUSH_REFETCH;
+    flush.pc = '0;
+    flush.fence_i = 1'b0;
+    flush.icache_inval_done = 1'b0;
+    flush.dcache_clean_req = 1'b0;
+    flush.dcache_clean_done = 1'b0;
+  end
 
 
 
@@ -111,9 +142,24 @@ module tb_csr;
   // Counters
   xlen_t m_mcycle, m_minstret;
   xlen_t m_hpm[8];
-  logic [7:0] m_event[8];
+  xlen_t m_event[8];             // mhpmevent: OF, MINH, SINH, UINH, EVENT
   logic [10:0] m_inhibit;
   bit m_skip;
+  bit m_lcofip;                  // mip.LCOFIP
+  bit m_lcof_pend;               // an overflow of the last cycle: LCOFIP set at this one's end
+  bit of_check_pending;
+  int unsigned m_cpriv_q;        // counting privilege registered with the events
+  perf_frontend_t perf_frontend_q;
+  perf_lsu_t perf_lsu_q;
+  perf_dcache_t perf_dcache_q;
+  perf_execute_t perf_execute_q;
+  perf_mmu_t perf_mmu_q;
+  // Triggers (registers chapter, "Triggers"): tselect and the mcontrol6 fields kept
+  int unsigned m_tsel;
+  bit m_t_en[4], m_t_dmode[4], m_t_dbg[4], m_t_chain[4];
+  int unsigned m_t_match[4];
+  bit m_t_m[4], m_t_s[4], m_t_u[4], m_t_x[4], m_t_st[4], m_t_ld[4];
+  xlen_t m_tdata2[4];
   perf_rob_t perf_rob_q;         // the monitor's registered copy
   perf_issue_t perf_issue_q;
   perf_rename_t perf_rename_q;
@@ -127,7 +173,7 @@ module tb_csr;
 
   // Coverage
   int unsigned n_access, n_illegal, n_writes, n_traps_m, n_traps_s, n_vectored, n_debug;
-  int unsigned n_mret, n_sret, n_dret, n_sfence, n_sfence_illegal, n_be;
+  int unsigned n_mret, n_sret, n_dret, n_sfence, n_sfence_illegal, n_be, n_ovf;
   int unsigned n_cnt_denied, n_priv_low, n_ro_write, n_dbg_only, n_tvm;
   int unsigned n_priv_u_access, n_priv_s_access, n_dmode_access;
 
@@ -156,6 +202,8 @@ module tb_csr;
     if (a >= 12'h3A0 && a <= 12'h3AE && !a[0]) return 1'b1;  // even pmpcfg (RV64)
     if (a >= 12'h3B0 && a <= 12'h3EF) return 1'b1;  // pmpaddr0..63
     if (a inside {[12'h7B0 : 12'h7B3], 12'h7C0, 12'h7C1}) return 1'b1;
+    if (a == 12'hDA0) return 1'b1;  // scountovf
+    if (a >= 12'h7A0 && a <= 12'h7A4) return 1'b1;  // tselect, tdata1..3, tinfo
     if (a == 12'hB00 || (a >= 12'hB02 && a <= 12'hB1F)) return 1'b1;
     if (a >= 12'hC00 && a <= 12'hC1F) return 1'b1;
     if (a >= 12'hF11 && a <= 12'hF15) return 1'b1;
@@ -222,6 +270,7 @@ module tb_csr;
     v[7] = irq_m_timer;
     v[9] = m_seip || (!rmw && irq_s_ext);
     v[11] = irq_m_ext;
+    v[13] = m_lcofip;
     v[16] = m_be_valid;
     return v;
   endfunction
@@ -271,7 +320,15 @@ module tb_csr;
     if (a == 12'h305) return m_mtvec;
     if (a == 12'h306) return 64'(m_mcounteren);
     if (a == 12'h320) return 64'(m_inhibit);
-    if (a >= 12'h323 && a <= 12'h32A) return 64'(m_event[3'(a-12'h323)]);
+    if (a >= 12'h323 && a <= 12'h32A) return m_event[3'(a-12'h323)];
+    if (a == 12'hDA0) begin
+      // OF bits of mhpmevent3..10; in S-mode only those mcounteren gives to S
+      xlen_t v;
+      v = '0;
+      for (int k = 0; k < 8; k++) v[3+k] = m_event[k][63];
+      if (m_priv == 1 && !m_dmode) v = v & 64'(m_mcounteren);
+      return v;
+    end
     if (a == 12'h340) begin
       known = k_mscratch;
       return m_mscratch;
@@ -316,6 +373,10 @@ module tb_csr;
       return m_hpm[3'(a[4:0]-5'd3)];
     end
     if (a == 12'hF14) return HART_ID;
+    if (a == 12'h7A0) return 64'(m_tsel);
+    if (a == 12'h7A1) return m_tdata1(m_tsel);
+    if (a == 12'h7A2) return m_tdata2[m_tsel];
+    if (a == 12'h7A4) return 64'h0100_8040;
     return '0;  // other implemented addresses read 0
   endfunction
 
@@ -324,7 +385,82 @@ module tb_csr;
   csr_addr_t cnt_wr_addr;
   xlen_t cnt_wr_data;
 
+  function automatic xlen_t m_tdata1(int unsigned t);
+    xlen_t v;
+    v = '0;
+    v[59] = m_t_dmode[t];
+    if (!m_t_en[t]) begin
+      v[63:60] = 4'd15;
+      return v;
+    end
+    v[63:60] = 4'd6;
+    v[15:12] = m_t_dbg[t] ? 4'd1 : 4'd0;
+    v[11] = m_t_chain[t];
+    v[10:7] = 4'(m_t_match[t]);
+    v[6] = m_t_m[t];
+    v[4] = m_t_s[t];
+    v[3] = m_t_u[t];
+    v[2] = m_t_x[t];
+    v[1] = m_t_st[t];
+    v[0] = m_t_ld[t];
+    return v;
+  endfunction
+
+  // Writes of the trigger registers; a dmode trigger is written only in debug mode
+  task automatic m_write_trig(csr_addr_t a, xlen_t v);
+    int unsigned t;
+    bit ok;
+    t = m_tsel;
+    ok = m_dmode || !m_t_dmode[t];
+    if (a == 12'h7A0 && v < 4) m_tsel = int'(v[1:0]);
+    if (a == 12'h7A2 && ok) m_tdata2[t] = v;
+    if (a == 12'h7A1 && ok) begin
+      m_t_dmode[t] = m_dmode && v[59];
+      m_t_en[t] = v[63:60] == 4'd6;
+      m_t_dbg[t] = m_t_en[t] && m_t_dmode[t] && v[15:12] == 4'd1;
+      m_t_chain[t] = m_t_en[t] && (t == 0 || t == 2) && v[11];
+      m_t_match[t] = (m_t_en[t] && v[10:7] <= 4'd3) ? int'(v[10:7]) : 0;
+      m_t_m[t] = m_t_en[t] && v[6];
+      m_t_s[t] = m_t_en[t] && v[4];
+      m_t_u[t] = m_t_en[t] && v[3];
+      m_t_x[t] = m_t_en[t] && v[2];
+      m_t_st[t] = m_t_en[t] && v[1];
+      m_t_ld[t] = m_t_en[t] && v[0];
+    end
+  endtask
+
+  // The configuration the units see: qualified by the mode, debug mode and, for an
+  // M-mode breakpoint, mstatus.MIE; the compare mask of equal and NAPOT
+  task automatic check_trig_status();
+    for (int t = 0; t < 4; t++) begin
+      bit mode_ok;
+      xlen_t mask;
+      trig_cfg_t c;
+      mode_ok = (m_priv == 3) ? (m_t_m[t] && (m_t_dbg[t] || m_mie)) :
+          (m_priv == 1) ? m_t_s[t] : m_t_u[t];
+      mode_ok = mode_ok && m_t_en[t] && !m_dmode;
+      mask = '1;
+      if (m_t_match[t] == 1) begin
+        int lz;
+        lz = 64;
+        for (int b = 63; b >= 0; b--) if (!m_tdata2[t][b]) lz = b;
+        mask = (lz >= 63) ? '0 : ~((64'd2 << lz) - 64'd1);
+      end
+      c = status.trig[t];
+      if (c.exec != (mode_ok && m_t_x[t]) || c.load != (mode_ok && m_t_ld[t]) ||
+          c.store != (mode_ok && m_t_st[t]) || int'(c.match) != m_t_match[t] ||
+          c.chain != m_t_chain[t] || c.action_debug != m_t_dbg[t] ||
+          c.tdata2 != m_tdata2[t] || c.mask != mask) begin
+        fail($sformatf("trigger %0d configuration differs from the model", t));
+      end
+    end
+  endtask
+
   task automatic m_write(csr_addr_t a, xlen_t v);
+    if (a >= 12'h7A0 && a <= 12'h7A4) begin
+      m_write_trig(a, v);
+      return;
+    end
     unique case (a)
       12'h300, 12'h100: begin
         bit m;
@@ -345,7 +481,7 @@ module tb_csr;
         end
       end
       12'h104: m_mie_r = (m_mie_r & ~m_mideleg) | (v & m_mideleg);
-      12'h304: m_mie_r = v & 64'h1_0AAA;
+      12'h304: m_mie_r = v & 64'h1_2AAA;
       12'h105: m_stvec = {v[63:2], 1'b0, v[0]};
       12'h305: m_mtvec = {v[63:2], 1'b0, v[0]};
       12'h106: m_scounteren = v[10:0];
@@ -376,14 +512,18 @@ module tb_csr;
         m_mtval = v;
         k_mtval = 1'b1;
       end
-      12'h144: if (m_mideleg[1]) m_ssip = v[1];
+      12'h144: begin
+        if (m_mideleg[1]) m_ssip = v[1];
+        if (m_mideleg[13]) m_lcofip = v[13];
+      end
       12'h344: begin
         m_ssip = v[1];
         m_stip = v[5];
         m_seip = v[9];
+        m_lcofip = v[13];
       end
       12'h302: m_medeleg = v & 64'hB3FF;
-      12'h303: m_mideleg = v & 64'h222;
+      12'h303: m_mideleg = v & 64'h2222;
       12'h180: if (v[63:60] == 4'd0 || v[63:60] == 4'd8) m_satp = v & 64'hFFFF_F000_0FFF_FFFF;
       12'h7B0: begin
         m_ebm = v[15];
@@ -415,7 +555,9 @@ module tb_csr;
       end
       12'h320: m_inhibit = v[10:0] & 11'h7FD;
       default: begin
-        if ((a >= 12'h323 && a <= 12'h32A)) m_event[3'(a-12'h323)] = v[7:0];
+        if ((a >= 12'h323 && a <= 12'h32A)) begin
+          m_event[3'(a-12'h323)] = v & 64'hF000_0000_0000_00FF;
+        end
         if (a == 12'hB00 || a == 12'hB02 || (a >= 12'hB03 && a <= 12'hB0A)) begin
           cnt_wr = 1'b1;
           cnt_wr_addr = a;
@@ -433,8 +575,8 @@ module tb_csr;
   function automatic void m_irq(output bit take, output logic [4:0] cause, output bit wake);
     xlen_t pend, mset, sset;
     bit m_ok, s_ok;
-    int unsigned order[7];
-    order = '{16, 11, 3, 7, 9, 1, 5};
+    int unsigned order[8];
+    order = '{16, 11, 3, 7, 9, 1, 5, 13};
     pend = m_mip(1'b0) & m_mie_r;
     wake = (pend != 0) || debug_req;
     m_ok = m_priv != 3 || m_mie;
@@ -472,15 +614,51 @@ module tb_csr;
       8'd16: return int'(perf_rename_q.pointers_rejected);
       8'd17: return int'(perf_issue_q.pair_split);
       8'd20: return int'(perf_issue_q.replay_dcache_miss);
+      8'd24: return int'(perf_execute_q.replay_squashed);
+      8'd31: return int'(perf_dcache_q.secondary_miss);
+      8'd36: return int'(perf_lsu_q.io_access);
+      8'd50: return int'(perf_frontend_q.if2_redirect);
       8'd56: return int'(perf_rename_q.dispatch_stall_rob);
+      8'd58: return int'(perf_rename_q.dispatch_stall_lq);
+      8'd59: return int'(perf_rename_q.dispatch_stall_sq);
+      8'd60: return int'(perf_rename_q.dispatch_stall_preg);
+      8'd61: return int'(perf_rename_q.dispatch_stall_checkpoint);
       8'd64: return int'(perf_rob_q.order_violation_flush);
       8'd65: return int'(perf_rob_q.exception);
       8'd66: return int'(perf_rob_q.interrupt);
       8'd67: return int'(perf_rob_q.flush);
       8'd68: return int'(perf_rob_q.loads_committed);
       8'd69: return int'(perf_rob_q.stores_committed);
+      8'd80: return W;
+      8'd81: return int'(perf_rob_q.insn_committed);
+      8'd82: return int'(perf_rob_q.removed) + (perf_rob_q.recovery ? td_empty() : 0);
+      8'd83: return (!perf_rob_q.recovery && !td_backend()) ? td_empty() : 0;
+      8'd84: return (!perf_rob_q.recovery && td_backend() && td_memory()) ? td_empty() : 0;
+      8'd85: return (!perf_rob_q.recovery && td_backend() && !td_memory()) ? td_empty() : 0;
       default: return 0;
     endcase
+  endfunction
+
+  // Top-down slots (registers chapter, "Top-down slots"): the empty dispatch slots of the
+  // cycle, whether a back-end resource stopped dispatch, and whether that is memory bound
+  function automatic int unsigned td_empty();
+    return W - int'(perf_rob_q.dispatched);
+  endfunction
+
+  function automatic bit td_backend();
+    return perf_rename_q.dispatch_stall_rob || perf_rename_q.dispatch_stall_iq ||
+        perf_rename_q.dispatch_stall_lq || perf_rename_q.dispatch_stall_sq ||
+        perf_rename_q.dispatch_stall_preg || perf_rename_q.dispatch_stall_checkpoint;
+  endfunction
+
+  function automatic bit td_memory();
+    return perf_rob_q.head_mem_wait || perf_rename_q.dispatch_stall_lq ||
+        perf_rename_q.dispatch_stall_sq;
+  endfunction
+
+  // Mode filter of mhpmevent (Sscofpmf) for the registered counting privilege
+  function automatic bit mode_inhibited(xlen_t ev, int unsigned p);
+    return (p == 3 && ev[62]) || (p == 1 && ev[61]) || (p == 0 && ev[60]);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -488,6 +666,7 @@ module tb_csr;
   // from the state of the cycle) -> model updates of the cycle -> end_cycle
   // ---------------------------------------------------------------------------
   bit dmode_pre;
+  int unsigned priv_pre;
   bit ev_dbg_enter;
   bit ev_dret;
   bit entry_wait_q;
@@ -502,6 +681,7 @@ module tb_csr;
     exp_irq_cause = cause;
     exp_wfi_wakeup = wake;
     dmode_pre = m_dmode;
+    priv_pre = m_priv;
   endtask
 
   task automatic end_cycle();
@@ -538,21 +718,56 @@ module tb_csr;
     else if (!m_inhibit_pre[2] && !stop) m_minstret += 64'(inc);
     if (cnt_wr && cnt_wr_addr == 12'hB02) m_skip = 1'b1;
     else if (perf_rob_q.insn_committed != 0) m_skip = 1'b0;
+    // An overflow of the last cycle sets LCOFIP now, after this cycle's software write
+    if (m_lcof_pend) m_lcofip = 1'b1;
+    m_lcof_pend = 1'b0;
     for (int k = 0; k < 8; k++) begin
-      if (cnt_wr && cnt_wr_addr == 12'hB03 + 12'(k)) m_hpm[k] = cnt_wr_data;
-      else if (!m_inhibit_pre[3+k] && !stop) m_hpm[k] += 64'(m_event_count(m_event_pre[k]));
+      if (cnt_wr && cnt_wr_addr == 12'hB03 + 12'(k)) begin
+        m_hpm[k] = cnt_wr_data;
+      end else if (!m_inhibit_pre[3+k] && !stop && !mode_inhibited(m_event_pre[k], m_cpriv_q)) begin
+        logic [64:0] sum;
+        sum = {1'b0, m_hpm[k]} + 65'(m_event_count(m_event_pre[k][7:0]));
+        m_hpm[k] = sum[63:0];
+        if (sum[64]) begin
+          // Overflow: OF set (after a write of this cycle); an interrupt request if OF was 0
+          n_ovf++;
+          if (!m_event_pre[k][63]) m_lcof_pend = 1'b1;
+          m_event[k][63] = 1'b1;
+        end
+      end
     end
     cnt_wr = 1'b0;
+    m_cpriv_q = dmode_pre ? 3 : priv_pre;
+    // Overflow flags of the monitor after this cycle (seen at the next edge)
+    of_check_pending = 1'b1;
     // The monitor registers the records driven in this cycle
     perf_rob_q = perf.rob;
     perf_issue_q = perf.issue;
     perf_rename_q = perf.rename;
     perf_decode_q = perf.decode;
+    perf_frontend_q = perf.frontend;
+    perf_lsu_q = perf.lsu;
+    perf_dcache_q = perf.dcache;
+    perf_execute_q = perf.execute;
+    perf_mmu_q = perf.mmu;
     // Next cycle
     @(posedge clk);
     #0.2ns;
     cycle++;
     check_outputs();
+    if (of_check_pending) begin
+      for (int k = 0; k < 8; k++) begin
+        if (u_pmu.event_q[k].of != m_event[k][63]) begin
+          fail($sformatf(
+               "mhpmevent%0d.OF %0d, model %0d (counter %h)",
+               k + 3,
+               u_pmu.event_q[k].of,
+               m_event[k][63],
+               m_hpm[k]
+               ));
+        end
+      end
+    end
     irq_check_valid = 1'b1;
     m_inhibit_pre = m_inhibit;
     m_stopcount_pre = m_stopcount;
@@ -562,7 +777,7 @@ module tb_csr;
   // Selector and inhibit state of the cycle (writes take effect at its end)
   logic [10:0] m_inhibit_pre;
   bit m_stopcount_pre;
-  logic [7:0] m_event_pre[8];
+  xlen_t m_event_pre[8];
 
   // Outputs checked every cycle
   bit irq_check_valid;
@@ -580,6 +795,7 @@ module tb_csr;
     if (status.sum != m_sum || status.mxr != m_mxr) fail("sum / mxr differ");
     if (xlen_t'(status.satp) != m_satp) fail("satp status differs");
     if (status.mwhctl != mwhctl_t'(m_mwhctl)) fail("mwhctl status differs");
+    check_trig_status();
     if (pmu.stop_count != (m_dmode && m_stopcount)) fail("stop_count differs");
     if (debug_halted != m_halted) fail("debug_halted differs");
     if (irq_check_valid) begin
@@ -626,6 +842,10 @@ module tb_csr;
     perf_issue_t pi;
     perf_rename_t pn;
     perf_decode_t pd;
+    perf_frontend_t pf;
+    perf_lsu_t pl;
+    perf_dcache_t pc;
+    perf_execute_t px;
     if (chance(3)) irq_m_ext = !irq_m_ext;
     if (chance(3)) irq_s_ext = !irq_s_ext;
     if (chance(3)) irq_m_timer = !irq_m_timer;
@@ -658,6 +878,28 @@ module tb_csr;
     pn.dispatch_stall_rob = chance(20);
     pd.refuse_cycle = chance(20);
     pd.refuse_harmful = chance(10);
+    pr.dispatched = 3'(rnd(0, W));
+    pr.removed = (ROB_IDX_BITS + 1)'(chance(10) ? rnd(0, CFG.rob_entries) : 0);
+    pr.recovery = chance(20);
+    pr.head_mem_wait = chance(30);
+    pn.dispatch_stall_iq = chance(10);
+    pn.dispatch_stall_lq = chance(10);
+    pn.dispatch_stall_sq = chance(10);
+    pn.dispatch_stall_preg = chance(10);
+    pn.dispatch_stall_checkpoint = chance(5);
+    pf = '0;
+    pl = '0;
+    pc = '0;
+    px = '0;
+    pf.if2_redirect = chance(10);
+    pl.io_access = chance(10);
+    pc.secondary_miss = 2'(rnd(0, 2));
+    px.replay_squashed = 4'(rnd(0, 8));
+    perf.frontend = pf;
+    perf.lsu = pl;
+    perf.dcache = pc;
+    perf.execute = px;
+    perf.mmu = '0;
     perf.rob = pr;
     perf.issue = pi;
     perf.rename = pn;
@@ -677,7 +919,7 @@ module tb_csr;
         0, 5
     ))
       0: return csr_addr_t'(rnd(0, 4095));
-      1: return 12'h7A0 + csr_addr_t'(rnd(0, 15));     // triggers: not implemented
+      1: return 12'h7A5 + csr_addr_t'(rnd(0, 10));     // trigger and context CSRs not built
       2: return 12'h3A1 + csr_addr_t'(2 * rnd(0, 7));  // odd pmpcfg
       3: return csr_addr_t'(12'hB01);
       4: return 12'h321 + csr_addr_t'(rnd(0, 1));
@@ -706,6 +948,8 @@ module tb_csr;
     a = pick_addr();
     op = csr_op_e'(rnd(0, 2));
     wd = pick_data();
+    // tdata1: mostly mcontrol6 values, so that the fields are exercised
+    if (a == 12'h7A1 && chance(70)) wd = {4'd6, 60'(rng_next(rng))};
     write = (op == CSR_OP_RW) || chance(75);
     if (!write) wd = '0;
     // Cycle t: request
@@ -754,7 +998,15 @@ module tb_csr;
       old = m_read(a, 1'b0, known);
       old_rmw = m_read(a, 1'b1, known_rmw);
       if (known && access.resp_rdata != old) begin
-        fail($sformatf("csr %h read %h, model %h", a, access.resp_rdata, old));
+        fail($sformatf(
+             "csr %h read %h, model %h (priv %0d debug %0d mcounteren %h)",
+             a,
+             access.resp_rdata,
+             old,
+             m_priv,
+             m_dmode,
+             m_mcounteren
+             ));
       end
       if (write) begin
         unique case (op)
@@ -1026,7 +1278,23 @@ module tb_csr;
     m_minstret = '0;
     foreach (m_hpm[k]) m_hpm[k] = '0;
     foreach (m_event[k]) m_event[k] = '0;
+    m_tsel = 0;
+    foreach (m_t_en[t]) begin
+      {m_t_en[t], m_t_dmode[t], m_t_dbg[t], m_t_chain[t]} = '0;
+      {m_t_m[t], m_t_s[t], m_t_u[t], m_t_x[t], m_t_st[t], m_t_ld[t]} = '0;
+      m_t_match[t] = 0;
+      m_tdata2[t] = '0;
+    end
     m_inhibit = '0;
+    m_lcofip = 1'b0;
+    m_lcof_pend = 1'b0;
+    m_cpriv_q = 3;
+    n_ovf = 0;
+    perf_frontend_q = '0;
+    perf_lsu_q = '0;
+    perf_dcache_q = '0;
+    perf_execute_q = '0;
+    perf_mmu_q = '0;
     m_skip = 1'b0;
     perf_rob_q = '0;
     perf_issue_q = '0;
@@ -1045,7 +1313,9 @@ module tb_csr;
                  12'h3B0, 12'h3EF, 12'h7B0, 12'h7B1, 12'h7B2, 12'h7B3, 12'h7C0, 12'h7C1,
                  12'hB00, 12'hB02, 12'hB03, 12'hB06, 12'hB0A, 12'hB0B, 12'hB1F, 12'hC00,
                  12'hC01, 12'hC02, 12'hC03, 12'hC07, 12'hC0A, 12'hC0B, 12'hC1F, 12'hF11,
-                 12'hF12, 12'hF13, 12'hF14, 12'hF15, 12'h305, 12'h300, 12'h344, 12'h304};
+                 12'hF12, 12'hF13, 12'hF14, 12'hF15, 12'h305, 12'h300, 12'h344, 12'h304,
+                 12'hDA0, 12'h325, 12'h326, 12'hB04, 12'hB05, 12'h7A0, 12'h7A1, 12'h7A1,
+                 12'h7A2, 12'h7A2, 12'h7A3, 12'h7A4, 12'h7A0, 12'h7A1};
     repeat (4) @(posedge clk);
     #0.1ns rst_n = 1'b1;
     // The first cycle out of reset: the edge that ended it counted one cycle
@@ -1078,6 +1348,8 @@ module tb_csr;
              n_dmode_access, n_traps_m, n_traps_s, n_vectored, n_debug);
     $display("  mret %0d sret %0d dret %0d, sfence %0d (%0d illegal), %0d bus errors", n_mret,
              n_sret, n_dret, n_sfence, n_sfence_illegal, n_be);
+    $display("  %0d counter overflows", n_ovf);
+    if (n_ovf == 0) fail("no counter overflow was exercised");
     if (n_priv_low == 0 || n_ro_write == 0 || n_dbg_only == 0 || n_tvm == 0 ||
         n_cnt_denied == 0) begin
       fail("an access rule was never exercised");

@@ -210,6 +210,14 @@ module tb_rob;
   int unsigned n_irq_after_wfi;
   int unsigned n_debug;
   int unsigned n_step;
+  int unsigned n_trig;             // events of execute, load or store triggers
+  int unsigned n_reset_halt;       // halt requests taken before the first retirement
+  bit m_retired_any;               // an instruction has retired since reset
+  int unsigned m_removed_prev;     // entries removed without retiring last cycle
+  int unsigned m_dispatched_prev;  // entries dispatched last cycle
+  bit m_recov_q;                   // recovery continues into this cycle (top-down slots)
+  bit m_recovery_prev;             // last cycle was a recovery cycle
+  bit m_head_mem_prev;             // last cycle's head was an incomplete load or store
   int unsigned n_xret;
   int unsigned n_refetch;
   int unsigned n_ov;
@@ -357,14 +365,20 @@ module tb_rob;
     else if (is_fence_i) ser_ready = m_clean_done;
     else if (is_xret) ser_ready = xret_ok;
     else if (is_ecall || is_ebreak) ser_ready = 1'b0;
-    head_retire = head_active && !exc0 && !h.ov && (!ser0 || ser_ready);
+    head_retire = head_active && !exc0 && !h.ov && (!ser0 || ser_ready) && h.e.trig == TRIG_NONE;
     if (head_retire) begin
       nret = 1;
       if (!ser0 && !debug_step) begin
         for (int unsigned j = 1; j < W && j < q.size(); j++) begin
           inst_t x;
           x = q[j];
-          if (!(is_done(x) && !x.e.exc.valid && !x.exc_seen && !x.ov && !is_ser(x))) break;
+          if (!(is_done(
+                  x
+              ) && !x.e.exc.valid && !x.exc_seen && !x.ov && !is_ser(
+                  x
+              ) && x.e.trig == TRIG_NONE)) begin
+            break;
+          end
           nret = j + 1;
         end
       end
@@ -375,12 +389,31 @@ module tb_rob;
       ev.pc = h.pc;
       if (take_step || take_halt) begin
         ev.kind = EV_DEBUG;
-        ev.cause = take_step ? 5'(DBG_CAUSE_STEP) : 5'(DBG_CAUSE_HALTREQ);
+        if (take_step) ev.cause = 5'(DBG_CAUSE_STEP);
+        else ev.cause = m_retired_any ? 5'(DBG_CAUSE_HALTREQ) : 5'(DBG_CAUSE_RESETHALT);
       end else begin
         ev.kind = EV_TRAP;
         ev.irq = 1'b1;
         ev.cause = s_irq_cause;
       end
+    end else if (occ0 && h.e.trig != TRIG_NONE) begin
+      // Execute trigger: taken at the head, done or not, before its other exceptions
+      ev.valid = 1'b1;
+      ev.pc = h.pc;
+      if (h.e.trig == TRIG_DEBUG) begin
+        ev.kind = EV_DEBUG;
+        ev.cause = 5'(DBG_CAUSE_TRIGGER);
+      end else begin
+        ev.kind = EV_TRAP;
+        ev.cause = 5'(EXC_BREAKPOINT);
+        ev.tval = h.pc;
+      end
+    end else if (head_active && !early && done0 && h.exc_seen &&
+                 h.exec_code == EXC_TRIGGER_DEBUG) begin
+      ev.valid = 1'b1;
+      ev.pc = h.pc;
+      ev.kind = EV_DEBUG;
+      ev.cause = 5'(DBG_CAUSE_TRIGGER);
     end else if (head_active && exc0 && !is_ecall && !is_ebreak) begin
       ev.valid = 1'b1;
       ev.kind = EV_TRAP;
@@ -447,8 +480,9 @@ module tb_rob;
         ev.kind = EV_REFETCH;
       end
     end
-    wfi_wait_o = is_wfi && wfi_ok && !async_take;
-    clean_start = head_active && is_fence_i && !m_clean_req && !m_clean_done && s_sq_empty;
+    wfi_wait_o = is_wfi && wfi_ok && !async_take && !(occ0 && h.e.trig != TRIG_NONE);
+    clean_start = head_active && is_fence_i && !m_clean_req && !m_clean_done && s_sq_empty &&
+        h.e.trig == TRIG_NONE;
     stepped_set = debug_step && (head_retire || (ev.valid && ev.kind == EV_TRAP && !ev.irq));
     stepped_clear = !debug_step || (ev.valid && ev.kind == EV_DEBUG);
   endfunction
@@ -569,6 +603,8 @@ module tb_rob;
       x.e.exc.second_parcel = !x.e.is_rvc && chance(50);
       x.e.complete = 1'b1;
     end
+    // Execute trigger (decode found the PC in a trigger): the ROB takes it at the head
+    if (chance(2)) x.e.trig = chance(50) ? TRIG_BREAK : TRIG_DEBUG;
     // Execution
     x.comp_at = cycle + int'(rnd(1, max_lat));
     if (x.kind == K_MUL && x.e.fu == FU_DIV) x.comp_at += int'(rnd(0, 60));
@@ -577,7 +613,10 @@ module tb_rob;
     if (x.kind inside {K_LOAD, K_STORE, K_AMO} && chance(p_exec_exc)) begin
       x.exec_exc = 1'b1;
       x.exec_tval = rng_next(rng);
-      if (x.kind == K_LOAD) begin
+      if (chance(15)) begin
+        // Load or store trigger: breakpoint, or the internal code of a debug entry
+        x.exec_code = chance(50) ? EXC_BREAKPOINT : EXC_TRIGGER_DEBUG;
+      end else if (x.kind == K_LOAD) begin
         x.exec_code = chance(50) ?
             EXC_LOAD_PAGE_FAULT : (chance(50) ? EXC_LOAD_ACCESS : EXC_LOAD_MISALIGNED);
       end else begin
@@ -841,7 +880,8 @@ module tb_rob;
     // Head, tail, free count, wait and handshake outputs
     m_head_csr_now = q.size() > 0 && q[0].e.fu inside {FU_CSR, FU_AMO, FU_LOAD, FU_STORE};
     head_valid_exp = m_state == ROB_RUN && q.size() > 0 && !(s_step_en && !s_dmode && m_stepped) &&
-        !(m_head_csr_now && !m_head_offered && (trap.irq_pending || trap.debug_req));
+        !(m_head_csr_now && !m_head_offered && (trap.irq_pending || trap.debug_req)) &&
+        q[0].e.trig == TRIG_NONE;
     m_head_valid_now = head_valid_exp;
     if (commit.head_valid !== head_valid_exp) fail("head_valid differs from the model");
     if (q.size() > 0 && commit.head != q[0].ptr) fail("head pointer differs");
@@ -879,6 +919,12 @@ module tb_rob;
     end
     // Performance record of the previous cycle
     if (perf.rob.insn_committed != perf_nret_prev) fail("perf insn_committed differs");
+    if (int'(perf.rob.dispatched) != m_dispatched_prev) fail("perf dispatched differs");
+    if (int'(perf.rob.removed) != m_removed_prev) begin
+      fail($sformatf("perf removed %0d, model %0d", perf.rob.removed, m_removed_prev));
+    end
+    if (perf.rob.recovery != m_recovery_prev) fail("perf recovery differs");
+    if (perf.rob.head_mem_wait != m_head_mem_prev) fail("perf head_mem_wait differs");
     // Trap stage of the previous cycle's event
     if (ev_pend.valid) begin
       bit t_exp, x_exp, d_exp;
@@ -1001,6 +1047,10 @@ module tb_rob;
     mev_t flushed;
     st = m_state;
     flushed = ev_flush;
+    // Top-down record of this cycle: a recovery cycle refuses dispatch for a kill, an event
+    // or the fence.i invalidation, or follows one without a dispatch since
+    m_recovery_prev = !(st == ROB_RUN && kill_pos < 0 && !m_inval_wait) || m_recov_q;
+    m_head_mem_prev = q.size() > 0 && (q[0].e.is_load || q[0].e.is_store) && !is_done(q[0]);
     if (st == ROB_FLUSH || nret > 0) m_head_offered = 1'b0;
     else if (m_head_valid_now && m_head_csr_now) m_head_offered = 1'b1;
     // Retirement and its trace record
@@ -1028,6 +1078,9 @@ module tb_rob;
     end
     tr_pipe.push_back(rec);
     perf_nret_prev = 3'(nret);
+    if (nret > 0) m_retired_any = 1'b1;
+    m_removed_prev = 0;
+    m_dispatched_prev = 0;
     // Trap stage of the previous event: the stub's target becomes the flush pc, the trace
     // record of its commit cycle gets the trap fields, the stub state changes
     ev_flush = mev_none();
@@ -1058,12 +1111,15 @@ module tb_rob;
           end else begin
             n_exc++;
             if (ev_pend.cause == 5'(EXC_ILLEGAL_INSN)) n_illegal_sys++;
+            if (ev_pend.cause == 5'(EXC_BREAKPOINT)) n_trig++;
           end
           if (!s_dmode) s_priv = PRIV_M;
         end
         EV_DEBUG: begin
           n_debug++;
           if (ev_pend.cause == 5'(DBG_CAUSE_STEP)) n_step++;
+          if (ev_pend.cause == 5'(DBG_CAUSE_TRIGGER)) n_trig++;
+          if (ev_pend.cause == 5'(DBG_CAUSE_RESETHALT)) n_reset_halt++;
           if (!s_dmode) begin
             s_saved_prv = s_priv;
             s_priv = PRIV_M;
@@ -1115,6 +1171,7 @@ module tb_rob;
     apply_completions();
     if (st == ROB_FLUSH) begin
       // Everything in flight is dropped
+      m_removed_prev = q.size();
       foreach (q[i]) begin
         if (q[i].e.rd_valid) preg_busy[q[i].e.pdst] = 1'b0;
       end
@@ -1140,6 +1197,7 @@ module tb_rob;
         while (q.size() > kp + 1) begin
           inst_t x;
           x = q.pop_back();
+          m_removed_prev++;
           if (x.e.rd_valid) preg_busy[x.e.pdst] = 1'b0;
         end
         m_tail = ptr_add(q[kp].ptr, rob_count_t'(1), rob_count_t'(N));
@@ -1150,11 +1208,13 @@ module tb_rob;
       end
       // Dispatch of this cycle (sent only while the ROB accepts)
       foreach (disp_list[i]) begin
+        m_dispatched_prev++;
         q.push_back(disp_list[i]);
         m_tail = ptr_add(m_tail, rob_count_t'(1), rob_count_t'(N));
       end
       if (q.size() == N) n_full++;
     end
+    m_recov_q = m_recovery_prev && m_dispatched_prev == 0;
     if (q.size() > N) fail("model holds more entries than the ROB");
   endtask
 
@@ -1195,6 +1255,7 @@ module tb_rob;
       fail("ordering violation, fence.i, kill, register tval or step never happened");
     end
     if (n_full == 0) fail("the ROB was never full");
+    if (n_trig == 0) fail("no trigger was taken");
     if (n_irq_after_wfi == 0) fail("no interrupt was taken after a wfi");
   endtask
 
@@ -1263,6 +1324,14 @@ module tb_rob;
     ev_flush = mev_none();
     ftq_rel_exp = 1'b0;
     perf_nret_prev = 0;
+    m_retired_any = 1'b0;
+    m_removed_prev = 0;
+    m_dispatched_prev = 0;
+    m_recov_q = 1'b0;
+    m_recovery_prev = 1'b0;
+    m_head_mem_prev = 1'b0;
+    n_trig = 0;
+    n_reset_halt = 0;
     stop_traffic = 1'b0;
     last_progress = 0;
     kill_pos = -1;
