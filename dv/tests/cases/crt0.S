@@ -2,7 +2,12 @@
  * Start-up code for the directed test programs (machine mode, no C library).
  * _start zeroes x1..x31, points mtvec at a handler that fails the test on any
  * unexpected trap,
- * sets the stack pointer, clears .bss and calls main; main's return value goes
+ * sets the stack pointer, clears .bss, selects the events of the programmable
+ * counters (mhpmevent3..10 = 81..85, the top-down slot classes retiring, bad
+ * speculation, front end, memory bound, core bound, and 88..90, the
+ * misprediction restarts whose correct-path fetch hit, their cycles and those
+ * over 14 cycles; registers chapter, "Event numbers"), and calls main; main's
+ * return value goes
  * to wh_exit. wh_exit(code): code 0 prints "PASS" on the UART and writes the
  * finisher pass value; any other code prints "FAIL xxxx" (16-bit code in hex)
  * and writes (code << 16) | 0x3333. QEMU's exit status is the low 8 bits of the
@@ -33,6 +38,22 @@ _start:
   addi t0, t0, 8
   j 1b
 2:
+  li t0, 81
+  csrw mhpmevent3, t0
+  li t0, 82
+  csrw mhpmevent4, t0
+  li t0, 83
+  csrw mhpmevent5, t0
+  li t0, 84
+  csrw mhpmevent6, t0
+  li t0, 85
+  csrw mhpmevent7, t0
+  li t0, 88
+  csrw mhpmevent8, t0
+  li t0, 89
+  csrw mhpmevent9, t0
+  li t0, 90
+  csrw mhpmevent10, t0
   call main
   j wh_exit
 
@@ -112,4 +133,4 @@ wh_hex_digits:
   .balign 8
   .globl wh_perf
 wh_perf:
-  .zero 32
+  .zero 160

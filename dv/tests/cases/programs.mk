@@ -29,9 +29,16 @@ PROG_COMMON := $(PROG_DIR)/crt0.S $(PROG_DIR)/link.ld $(PROG_DIR)/wh_test.h \
 # Programs run on QEMU and on the bench.
 PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
   misaligned fencei add_chain sort crc32 linked_list matmul \
-  smode_kernel interrupts pair_corners pmu_csr priv_mstatus load_use stream
+  smode_kernel interrupts pair_corners pmu_csr priv_mstatus load_use stream \
+  debug_triggers
 # Programs that use the core's custom CSRs: bench only (QEMU has no mwhctl).
-PROG_BENCH_ONLY := add_chain_nogroup
+# sscofpmf: QEMU 10's Sscofpmf (TCG) keeps mie.LCOFIE at 0 after a write of 1 and
+# reads sip.LCOFIP as 0 while mip.LCOFIP is set and delegated, so the delegated
+# counter-overflow interrupt cannot be taken there; the program is bench only.
+# triggers: QEMU 10 executes no further instruction (time-out) after the mret that
+# returns to an instruction whose execute trigger the M-mode handler has disabled;
+# the program is bench only.
+PROG_BENCH_ONLY := add_chain_nogroup sscofpmf triggers
 
 # Source and extra flags of a program whose source is not <name>.c or <name>.S.
 PROG_SRC_add_chain_nogroup := $(PROG_DIR)/add_chain.S
@@ -75,5 +82,5 @@ programs-qemu-check: programs
 	    fail=1; \
 	  fi; \
 	done; \
-	echo "not run on QEMU (use the core's custom CSRs): $(PROG_BENCH_ONLY)"; \
+	echo "not run on QEMU (custom CSRs, or a QEMU limit stated above): $(PROG_BENCH_ONLY)"; \
 	exit $$fail

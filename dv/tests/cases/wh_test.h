@@ -26,9 +26,13 @@
 void wh_exit(long code) __attribute__((noreturn));
 
 /* Raw counter values around a measured region: mcycle, minstret at the start
- * (slots 0, 1) and at the end (slots 2, 3). Stored without arithmetic so that
- * only the counter reads themselves differ between the core and QEMU. */
-extern volatile unsigned long wh_perf[4];
+ * (words 0, 1) and at the end (words 2, 3); mhpmcounter3..10 at the start
+ * (words 4..11) and at the end (words 12..19), read outside the mcycle and
+ * minstret pair (before it at the start, after it at the end). Stored without
+ * arithmetic so that only the counter reads themselves differ between the core
+ * and QEMU. */
+#define WH_PERF_WORDS 20
+extern volatile unsigned long wh_perf[WH_PERF_WORDS];
 
 static inline void wh_putc(char c)
 {
@@ -42,14 +46,39 @@ static inline void wh_puts(const char *s)
   }
 }
 
+#define WH_READ_HPM(n, base) \
+  do { \
+    unsigned long v_; \
+    __asm__ volatile("csrr %0, mhpmcounter" #n : "=r"(v_)); \
+    wh_perf[(base) + (n) - 3] = v_; \
+  } while (0)
+
+static inline void wh_perf_hpm(int base)
+{
+  WH_READ_HPM(3, base);
+  WH_READ_HPM(4, base);
+  WH_READ_HPM(5, base);
+  WH_READ_HPM(6, base);
+  WH_READ_HPM(7, base);
+  WH_READ_HPM(8, base);
+  WH_READ_HPM(9, base);
+  WH_READ_HPM(10, base);
+}
+
 static inline void wh_perf_mark(int slot)
 {
   unsigned long cycles;
   unsigned long insns;
+  if (slot == 0) {
+    wh_perf_hpm(4);
+  }
   __asm__ volatile("csrr %0, mcycle" : "=r"(cycles));
   __asm__ volatile("csrr %0, minstret" : "=r"(insns));
   wh_perf[2 * slot] = cycles;
   wh_perf[2 * slot + 1] = insns;
+  if (slot != 0) {
+    wh_perf_hpm(12);
+  }
 }
 
 #define WH_CHECK(code, cond) \
@@ -91,19 +120,47 @@ static inline void wh_perf_mark(int slot)
   j wh_exit
 .endm
 
+/* Enter the mode whose mstatus.MPP value is mpp (0 U, 0x800 S, 0x1800 M) at label,
+ * with mret. Uses t0. */
+.macro WH_ENTER mpp, label
+  li t0, 0x1800
+  csrc mstatus, t0
+  li t0, \mpp
+  csrs mstatus, t0
+  la t0, \label
+  csrw mepc, t0
+  mret
+.endm
+
 /* Pass: end the test with code 0. */
 .macro WH_PASS
   li a0, 0
   j wh_exit
 .endm
 
-/* Store mcycle and minstret into wh_perf slot (0 = start, 1 = end). */
+/* Store mhpmcounter3..10 into wh_perf words base..base+7. */
+.macro WH_PERF_HPM base
+  la t4, wh_perf
+  .irp n, 3, 4, 5, 6, 7, 8, 9, 10
+  csrr t5, mhpmcounter\n
+  sd t5, (8 * (\base + \n - 3))(t4)
+  .endr
+.endm
+
+/* Store mcycle and minstret into wh_perf slot (0 = start, 1 = end), and the
+ * programmable counters outside that pair. */
 .macro WH_PERF_MARK slot
+  .if \slot == 0
+  WH_PERF_HPM 4
+  .endif
   csrr t5, mcycle
   csrr t6, minstret
   la t4, wh_perf
   sd t5, (16 * \slot)(t4)
   sd t6, (16 * \slot + 8)(t4)
+  .if \slot != 0
+  WH_PERF_HPM 12
+  .endif
 .endm
 
 #endif /* __ASSEMBLER__ */
