@@ -1170,12 +1170,13 @@ bringup-min) and N the number of ROB entries.
      - rob
      -
    * - 68
-     - Loads retired (LR included)
+     - Loads retired (LOAD-opcode and compressed loads; LR is counted by 69)
      - W
      - rob
      -
    * - 69
-     - Stores retired (SC and AMOs included)
+     - Stores retired, with LR, SC and the AMOs (every instruction that takes a
+       store-queue entry)
      - W
      - rob
      -
@@ -1299,7 +1300,8 @@ select cycle of the first correct-path instruction minus the resolution
 cycle r: the requirement's figure "from resolution to correct-path issue".
 
 A restart is abandoned, and counts in no event, when another kill begins a
-new restart before it ends, or when a flush at commit comes before it ends.
+new restart before it ends, or when a flush at commit comes before it ends or
+in the cycle it would end; a kill in the cycle of a flush begins no restart.
 A restart is a miss restart (91 to 93) when an I-cache demand miss (event 28)
 or an ITLB miss (event 40) is reported during it, from its begin cycle to its
 end cycle; otherwise it is a hit restart (88 to 90). The architecture's bound

@@ -812,11 +812,25 @@ ROB, commit and trap
        ``csr`` (debug entry, ``dret``, debug-mode accesses),
        ``model_lockstep`` (halt and debug-ROM code on the model),
        ``top_vision_host_random_irq_debug`` (halt requests through the debug
-       agent). Halt at reset and an exception in debug mode at the top level
-       are planned (``top:debug_halt``, ``top:debug_step``,
-       ``top:debug_ebreak``).
-     - passing (unit; ``random_irq_debug``: both configurations); no test
-       (the planned programs)
+       agent). Halt at reset (``dcsr.cause`` 5): ``rob_*`` (a halt before the
+       first retirement) and ``top_<config>_debug_triggers`` (halt request
+       held through reset by the debug agent). An exception in debug mode at
+       the top level is planned (``top:debug_step``, ``top:debug_ebreak``).
+     - passing (unit; ``random_irq_debug``: both configurations); failing
+       (``top_*_debug_triggers``: the reference model does not produce cause 5
+       yet; known failure); no test (the planned programs)
+   * - RB-09
+     - Triggers (Sdtrig ``mcontrol6``): registers and legalization; execute,
+       load and store matches (equal, greater or equal, less than, NAPOT,
+       chains of two); breakpoint exception in M and S handlers; debug-mode
+       entry (cause 2) through the debug agent; a pair's head and tail;
+       M-mode breakpoints only with MIE
+     - ``csr`` (every access to the trigger registers against its model, and
+       every cycle the configuration the units see), ``rob_*`` (execute
+       triggers and load/store trigger codes at the head against the cycle
+       model), ``top_<config>_triggers``, ``top_<config>_debug_triggers``
+     - passing (unit); failing (top level: the reference model does not
+       implement triggers yet; known failures)
    * - RB-08
      - ``debug_mode`` and ``debug_halted`` timing
      - The debug agent fails a halt or resume that does not happen in time
@@ -917,9 +931,41 @@ Performance monitor and trace
      - The units' event pulses are checked against their models in
        ``decode_mop_vision_host``, ``rename``, ``execute_vision_host``,
        ``lsu``, ``lsu_order``, ``dcache_vision_host`` and ``rob_vision_host``;
-       ``csr`` counts them. No program with a known count per event exists
+       ``csr`` counts every event of the table (including 24, 31, 36, 50, 59
+       and 80 to 85) with its model of the monitor. In every top-level test
+       ``wh_tb_events`` checks events 2, 68, 69, 65 and 66 against the commit
+       trace. No program reads each event against a figure the bench computes
        (planned: ``top:pmu_events``).
-     - passing (unit); no test (program per event)
+     - passing (unit, trace check); no test (program per event)
+   * - PM-06
+     - Sscofpmf: OF, MINH, SINH, UINH of ``mhpmevent``, ``scountovf`` (S-mode
+       mask, U-mode illegal), overflow sets OF and LCOFIP (once while OF is
+       set), interrupt 13 delegated to S
+     - ``csr`` (every cycle the OF bits and the counters against its model,
+       overflows from counters written near all ones, mode filter by the
+       registered privilege, LCOFIP timing, priority last);
+       ``top_<config>_sscofpmf`` (S-mode handler takes the overflow of a
+       counter preset 20 below, reads ``scountovf``; MINH and SINH count
+       exactly the 101 U-mode instructions of a loop)
+     - passing (``csr``); failing (``top_*_sscofpmf``: the reference model does
+       not implement Sscofpmf yet; known failure)
+   * - PM-07
+     - Top-down slots: retiring, bad speculation, front end, memory bound,
+       core bound add up to W x cycles
+     - Every top-level test (``wh_tb_events``): every cycle the monitor's
+       classes summed since reset plus the ROB's occupancy equal W x cycles,
+       and the retiring slots equal the commit trace's retire count;
+       ``rob_*`` (``dispatched``, ``removed``, ``recovery``,
+       ``head_mem_wait`` against the cycle model); ``csr`` (the classes from
+       the records); ``top_vision_host_kernels_ipc`` prints the CPI stack of
+       each kernel
+     - passing (both configurations)
+   * - PM-08
+     - Misprediction restart counters (events 88 to 93)
+     - Every top-level test: the monitor's restarts, total cycles and
+       restarts over 14 agree with the bench's measurement
+       (``wh_tb_events``); the figure of T-04 from the counters
+     - passing (both configurations)
    * - PM-03
      - Counter write semantics (``minstret`` writer not counted)
      - ``top_vision_host_pmu_csr`` (written values held, exact instruction
@@ -1214,15 +1260,16 @@ to results.
    * - T-04
      - A mispredicted branch restarts correct-path fetch the cycle after it
        resolves, with at most 14 cycles from resolution to correct-path issue
-     - The bench (``wh_tb_events``) measures, in the top-level runs, the
-       cycles from a branch's resolution to the select of the first
-       instruction dispatched after the kill: minimum 9 cycles; on the four
-       kernels the mean is 9.2 to 10.2 with 2 to 3 restarts per kernel over
-       14 cycles (up to 240). ``frontend_vision_host`` (kill to first
-       decode slot: 4 cycles). No checker asserts the bound
-       (``wh_core_timing_chk`` and ``top:perf_mispredict`` are planned).
-     - failing: most restarts meet the target, a few per kernel do not; no
-       test (the checker)
+     - The restart counters (events 88 to 90, read by the kernels around
+       their measured regions, ``top_vision_host_kernels_ipc``): 1,158 hit
+       restarts, mean 9.00 to 11.78 cycles per kernel, 1 over 14 (crc32). The
+       bench's own measurement (``wh_tb_events``, resolution to the select
+       of the first instruction dispatched after the kill) agrees with the
+       counters in every top-level test. ``frontend_vision_host`` (kill to
+       first decode slot: 4 cycles). No checker asserts the bound
+       (``wh_core_timing_chk`` is planned).
+     - failing: one hit restart of crc32's region takes longer than 14
+       cycles; no test (the checker)
    * - T-05
      - Geometric-mean IPC of at least 1.5 on sort, CRC, linked-list walk and
        integer matrix multiply, L1-resident data

@@ -699,7 +699,7 @@ Performance events
        for a group when it leaves RN2 (pointers that formed nothing, pointers
        of claimed tails, and a pending candidate dropped at that time), plus 1
        for a pending candidate released in DS; at most W + 1.
-   * - ``dispatch_stall_rob``, ``dispatch_stall_iq``, ``dispatch_stall_lsq``
+   * - ``dispatch_stall_rob``, ``dispatch_stall_iq``, ``dispatch_stall_lq``, ``dispatch_stall_sq``
      - DS holds a group, no kill or flush, and the group is not written
        because of that resource: the first short one in the order ROB, IQ,
        LQ or SQ, checked for the group alone, or for A and B together when A

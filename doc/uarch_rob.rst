@@ -12,8 +12,9 @@ This chapter describes three units that meet at commit:
   lane 0, selects interrupts, applies trap entry, ``mret``, ``sret``,
   ``dret`` and debug entry, and publishes the privilege and translation state;
 * the performance monitor (``rtl/pmu``, top ``wh_pmu``), which holds
-  ``mcycle``, ``minstret``, eight programmable counters and their event
-  selectors.
+  ``mcycle``, ``minstret``, eight programmable counters with their event
+  selectors, overflow flags and mode filters (Sscofpmf), and computes the
+  top-down slot classes and the misprediction-restart measurement.
 
 The registers chapter defines every CSR field and every trap rule seen by
 software; this chapter says how the hardware implements them and with which
@@ -585,7 +586,23 @@ Performance events of the ROB
 the trap events): ``insn_committed`` (``nret``), ``pairs_committed`` (retired
 pair tails, 0..2), ``loads_committed``, ``stores_committed``, ``exception``
 (exception trap taken in X1), ``interrupt`` (interrupt taken in X1), ``flush``
-(flush cycle, every kind), ``order_violation_flush``.
+(flush cycle, every kind), ``order_violation_flush``, and the fields of the
+top-down accounting (registers chapter, "Top-down slots"):
+
+* ``dispatched``: entries written at DS in the cycle (``nalloc``);
+* ``removed``: entries removed without retiring: ``count - kill_dist`` in the
+  cycle a kill is applied (the group dispatched in that cycle is not written
+  and not counted), ``count`` in the flush cycle;
+* ``recovery``: the ROB refuses dispatch in the cycle (``alloc_ok`` low: trap
+  stage, flush cycle, kill, wait for the I-cache invalidation of a
+  ``fence.i``), or such a cycle came before with no dispatch since; a register
+  ``recovery_q`` holds "recovery and nothing dispatched";
+* ``head_mem_wait``: the ROB holds an entry and slot 0 is a load or store
+  (LR, SC and AMOs included) whose ``done`` is not set.
+
+So that the identity of the registers chapter holds exactly, every instruction
+written at DS leaves the ROB once, either in ``insn_committed`` or in
+``removed``, and the record of a cycle describes that one cycle.
 
 Trap and CSR unit
 -----------------
@@ -772,32 +789,87 @@ Counter stop: ``pmu.stop_count`` = debug mode and ``dcsr.stopcount``.
 Performance monitor
 -------------------
 
-``wh_pmu`` registers every ``wh_perf_if`` record each cycle (events of cycle e
-are in the counters at the end of e+1). Counters (``wh_pmu_counter``, 64 bits):
-``mcycle`` adds 1 a cycle; ``minstret`` adds ``insn_committed``;
-``mhpmcounter3..10`` add the count of the event their ``mhpmevent`` selects.
-A counter does not count while its ``mcountinhibit`` bit is set or while
-``stop_count`` is high. A CSR write sets the value and wins over the increment
-of that cycle. After a write to ``minstret`` the next nonzero retire count is
-reduced by one: the writing instruction is serializing and retires alone after
-the write, so that count is its own retirement, which the registers chapter
-says is not counted. Each counter adds a 3-bit count to a 64-bit value: the low
-8 bits are added, and the carry selects between the upper bits and the upper
-bits plus one, which is formed from the register in parallel.
+Modules: ``wh_pmu`` (registers of the inputs, event table, control registers,
+counters, CSR read decode), ``wh_pmu_counter`` (one 64-bit counter),
+``wh_pmu_topdown`` (top-down classes of one cycle) and ``wh_pmu_restart``
+(misprediction restarts). Ports: ``wh_perf_if.pmu``, ``wh_pmu_csr_if.pmu``,
+``wh_branch_if.sink`` (the kill), ``wh_issue_if.mon`` (valid and ROB index of
+the six issue ports, RF stage) and ``wh_commit_if.sink`` (ROB head, retired
+slots).
+
+Input registers. Every cycle ``wh_pmu`` registers every ``wh_perf_if`` record,
+the counting privilege ``csr.count_priv`` (the privilege, M in debug mode), the
+kill, the issue ports' valid bits and ROB indices, the ROB head index and the
+retire count. Events of cycle e are therefore counted at the end of e+1 (e+2
+for the units that register their records, which all do except the front
+end's fetch bubble, I-cache and BTB fields and the LSU's ordering-violation
+field). The privilege is registered with the records, so an event is
+filtered by the privilege of the cycle after it; see the registers chapter for
+why that is the privilege of the retiring instruction.
+
+Counters (``wh_pmu_counter``, 64 bits): ``mcycle`` adds 1 a cycle;
+``minstret`` adds ``insn_committed``; ``mhpmcounter3..10`` add the count of
+the event their ``mhpmevent`` selects. A counter does not count while its
+``mcountinhibit`` bit is set or while ``stop_count`` is high; an
+``mhpmcounter`` also not while the registered privilege is M with MINH, S
+with SINH or U with UINH. A CSR write sets the value and wins over the
+increment of that cycle. After a write to ``minstret`` the next nonzero
+retire count is reduced by one: the writing instruction is serializing and
+retires alone after the write, so that count is its own retirement, which the
+registers chapter says is not counted. Each counter adds a 16-bit count to a
+64-bit value: the low 16 bits are added, and the carry selects between the
+upper 48 bits and the upper bits plus one, which is formed from the register
+in parallel. The counter flags an overflow when that carry leaves bit 63
+(the upper bits all ones); a write is never an overflow.
+
+Overflow (Sscofpmf). An overflow of ``mhpmcounterN`` sets ``mhpmeventN.OF``
+(after a CSR write of the same cycle); when OF was 0 the monitor raises
+``ovf_irq`` in the next cycle (a register), and the CSR unit sets
+``mip.LCOFIP`` at the end of that cycle (after a software write of the same
+cycle). ``mhpmeventN`` holds OF, MINH, SINH, UINH and the 8-bit event number
+(write mask 0xF000_0000_0000_00FF). ``scountovf`` (0xDA0) is decoded here
+(bit N = OF of counter N); the CSR unit masks it with ``mcounteren`` for an
+S-mode read.
 
 ``wh_pmu_csr_if``: ``rd_addr`` decoded combinationally (``rd_hit``,
 ``rd_data``) for 0xB00, 0xB02 to 0xB1F, 0xC00, 0xC02 to 0xC1F (0xB0B to 0xB1F
-and 0xC0B to 0xC1F read 0), 0x320 (``mcountinhibit``, mask 0x7FD) and 0x323 to
-0x33F (``mhpmevent3..10`` bits 7:0; 0x32B to 0x33F read 0); ``wr_valid`` writes
-the addressed register.
+and 0xC0B to 0xC1F read 0), 0x320 (``mcountinhibit``, mask 0x7FD), 0x323 to
+0x33F (``mhpmevent3..10``; 0x32B to 0x33F read 0) and 0xDA0 (``scountovf``);
+``wr_valid`` writes the addressed register; ``stop_count`` and
+``count_priv`` from the CSR unit, ``ovf_irq`` to it.
+
+Top-down slots (``wh_pmu_topdown``, combinational from the registered ROB and
+rename records of one cycle, both registered once by their units, so the two
+describe the same cycle): ``empty = W - dispatched``; retiring =
+``insn_committed``; bad speculation = ``removed`` plus ``empty`` in a
+recovery cycle; otherwise ``empty`` goes to back-end bound when any
+``dispatch_stall_*`` field of rename is set (memory bound when
+``head_mem_wait`` or the LQ or SQ stall is set, else core bound), or to
+front-end bound. Slots = W. The classes of a cycle sum to ``empty +
+insn_committed + removed``; summed over a run they give W x cycles minus the
+entries in the ROB, which the top-level bench checks every cycle.
+
+Misprediction restarts (``wh_pmu_restart``, from the registered kill, issue
+ports, ROB head and retire count): a kill starts a restart and records
+``older = dist(head, kill.rob_idx) + 1 - nret``, the entries of the ROB older
+than the correct path that are still there in the next cycle; every further
+cycle subtracts that cycle's retire count (saturating at 0). The restart ends
+in the first cycle in which an issue port is valid with ``dist(head,
+rob_idx) >= older`` (an instruction younger than the branch, hence dispatched
+after the kill; ``dist`` is the distance from the head modulo N, by compare
+and subtract), and not in a cycle with a new kill or with the registered
+flush; a flush abandons it, a new kill replaces it. The length counter starts
+at 1 in the cycle after the kill and saturates at 65,535, so the ended
+restart's length is (issue-record cycle) - (kill cycle) = select - resolve. A
+demand I-cache miss or an ITLB miss in the registered records of any cycle of
+the restart makes it a miss restart. The result (``restart_t``: valid, miss,
+cycles) is registered and feeds events 88 to 93.
 
 Event numbers
 ~~~~~~~~~~~~~
 
-Numbers are those of the registers chapter's table; the source is the field of
-``wh_perf_if`` counted. Numbers 19, 37 and 51 are added here for the three
-fields of ``wh_perf_if`` that the registers chapter's table does not list. A
-number without a source counts nothing.
+The numbers and their definitions are the registers chapter's table; this
+table gives the source of each.
 
 .. list-table::
    :header-rows: 1
@@ -822,7 +894,7 @@ number without a source counts nothing.
    * - 3
      - instructions issued
      - ``issue.issued``
-     - 6
+     - 7
    * - 4
      - fetch bubbles
      - ``frontend.fetch_bubble``
@@ -835,29 +907,9 @@ number without a source counts nothing.
      - pairs retired (tails)
      - ``rob.pairs_committed``
      - 2
-   * - 10
-     - refused: cycle heuristic
-     - ``decode.refuse_cycle``
-     - 1
-   * - 11
-     - refused: store and later load between
-     - ``decode.refuse_store_load``
-     - 1
-   * - 12
-     - refused: serializing instruction between
-     - ``decode.refuse_serializing``
-     - 1
-   * - 13
-     - refused: indirect jump between
-     - ``decode.refuse_indirect``
-     - 1
-   * - 14
-     - refused: more than one taken transfer
-     - ``decode.refuse_two_taken``
-     - 1
-   * - 15
-     - refused: pointer marked harmful
-     - ``decode.refuse_harmful``
+   * - 10 to 15
+     - refusals by rule
+     - ``decode.refuse_*``
      - 1
    * - 16
      - MOP pointers not confirmed at formation
@@ -872,40 +924,25 @@ number without a source counts nothing.
      - ``issue.pair_harmful_feedback``
      - 1
    * - 19
-     - MOP pointers found stale by decode (added here)
+     - MOP pointers found stale by decode
      - ``decode.mpt_pointer_stale``
      - 1
-   * - 20
-     - replays: L1 miss
-     - ``issue.replay_dcache_miss``
-     - 1
-   * - 21
-     - replays: bank conflict
-     - ``issue.replay_bank_conflict``
-     - 1
-   * - 22
-     - replays: DTLB miss
-     - ``issue.replay_dtlb_miss``
-     - 1
-   * - 23
-     - replays: forwarding failure
-     - ``issue.replay_forward_fail``
+   * - 20 to 23
+     - replays by cause
+     - ``issue.replay_*``
      - 1
    * - 24
-     - instructions squashed by load replays
-     - none in ``perf_issue_t``: counts nothing
-     - 
+     - issued instructions squashed by load replays
+     - ``execute.replay_squashed`` (per issue port in RF: valid and a load of
+       its ``ld_spec`` replays; 2 for an ALU port with a pair)
+     - 8
    * - 25
      - loads held by the store-set predictor
      - ``lsu.load_wait_store``
      - 1
-   * - 28
-     - I-cache demand misses
-     - ``frontend.icache_miss``
-     - 1
-   * - 29
-     - I-cache prefetches issued
-     - ``frontend.icache_prefetch``
+   * - 28, 29
+     - I-cache demand misses, prefetches
+     - ``frontend.icache_miss``, ``frontend.icache_prefetch``
      - 1
    * - 30
      - D-cache primary misses
@@ -913,19 +950,14 @@ number without a source counts nothing.
      - 1
    * - 31
      - D-cache secondary misses
-     - none in ``perf_dcache_t``: counts nothing
-     -
-   * - 32
-     - D-cache write-backs
-     - ``dcache.dcache_writeback``
-     - 1
-   * - 33
-     - MSHR-full cycles
-     - ``dcache.mshr_full_cycle``
-     - 1
-   * - 34
-     - D-cache bank conflicts
-     - ``dcache.bank_conflict``
+     - ``dcache.secondary_miss`` (P4 load or walker access that finds its line
+       held by an MSHR and waits for it; store-drain access that merges into a
+       held MSHR)
+     - 2
+   * - 32 to 34
+     - write-backs, MSHR-full cycles, bank conflicts
+     - ``dcache.dcache_writeback``, ``dcache.mshr_full_cycle``,
+       ``dcache.bank_conflict``
      - 1
    * - 35
      - store-to-load forwards
@@ -933,94 +965,48 @@ number without a source counts nothing.
      - 1
    * - 36
      - uncached accesses performed
-     - none in ``perf_lsu_t``: counts nothing
-     -
+     - ``lsu.io_access`` (``wh_dcache_head_if`` request accepted with
+       ``req_io``)
+     - 1
    * - 37
-     - ordering violations detected (added here)
+     - ordering violations detected
      - ``lsu.order_violation``
      - 1
-   * - 40
-     - ITLB misses
-     - ``mmu.itlb_miss``
+   * - 40 to 43
+     - TLB misses and walks
+     - ``mmu.*``
      - 1
-   * - 41
-     - DTLB misses
-     - ``mmu.dtlb_miss``
-     - 1
-   * - 42
-     - page walks for fetch
-     - ``mmu.itlb_walk``
-     - 1
-   * - 43
-     - page walks for loads and stores
-     - ``mmu.dtlb_walk``
-     - 1
-   * - 48
-     - branches resolved
-     - ``execute.br_resolved``
-     - 1
-   * - 49
-     - branch mispredicts
-     - ``execute.br_mispredict``
+   * - 48, 49
+     - branches resolved, mispredicts
+     - ``execute.br_resolved``, ``execute.br_mispredict``
      - 1
    * - 50
      - front-end redirects from IF2
-     - none in ``perf_frontend_t``: counts nothing
-     -
+     - ``frontend.if2_redirect`` (the aligner's fix: a block delivered as
+       fall-through)
+     - 1
    * - 51
-     - taken transfers found only at resolution (added here)
+     - taken transfers found only at resolution
      - ``frontend.btb_miss_taken``
      - 1
-   * - 56
-     - dispatch stalls: ROB full
-     - ``rename.dispatch_stall_rob``
+   * - 56 to 61
+     - dispatch and rename stalls
+     - ``rename.dispatch_stall_rob``, ``_iq``, ``_lq``, ``_sq``, ``_preg``,
+       ``_checkpoint``
      - 1
-   * - 57
-     - dispatch stalls: IQ full
-     - ``rename.dispatch_stall_iq``
-     - 1
-   * - 58
-     - dispatch stalls: LQ full
-     - ``rename.dispatch_stall_lsq`` (LQ or SQ: one field for both)
-     - 1
-   * - 59
-     - dispatch stalls: SQ full
-     - none separate: counts nothing
-     -
-   * - 60
-     - rename stalls: no physical register
-     - ``rename.dispatch_stall_preg``
-     - 1
-   * - 61
-     - rename stalls: no checkpoint
-     - ``rename.dispatch_stall_checkpoint``
-     - 1
-   * - 64
-     - ordering-violation flushes
-     - ``rob.order_violation_flush``
-     - 1
-   * - 65
-     - exceptions taken
-     - ``rob.exception``
-     - 1
-   * - 66
-     - interrupts taken
-     - ``rob.interrupt``
-     - 1
-   * - 67
-     - flushes at commit
-     - ``rob.flush``
-     - 1
-   * - 68
-     - loads retired
-     - ``rob.loads_committed``
-     - 4
-   * - 69
-     - stores retired
-     - ``rob.stores_committed``
-     - 4
-
-That is 47 events with a source, above the 24 the requirements ask for.
+   * - 64 to 69
+     - commit events, loads and stores retired
+     - ``rob.order_violation_flush``, ``exception``, ``interrupt``, ``flush``,
+       ``loads_committed``, ``stores_committed``
+     - 1, 4
+   * - 80 to 85
+     - top-down slots
+     - ``wh_pmu_topdown``
+     - W, N + W
+   * - 88 to 93
+     - misprediction restarts
+     - ``wh_pmu_restart``
+     - 1, 65,535
 
 Timing
 ------
@@ -1040,7 +1026,16 @@ Paths that set the cycle, all starting at flops:
 * CSR access: request register -> address decode and read multiplexer ->
   RMW -> legalization -> CSR registers; ``resp_rdata`` leaves the unit after
   the read multiplexer;
-* counters: event register -> event multiplexer -> 8-bit add -> carry select.
+* counters: event register -> event multiplexer -> 16-bit add -> carry select
+  (and the overflow flag from the carry and the all-ones upper bits);
+* top-down: record registers -> small adders of ``wh_pmu_topdown`` (up to
+  N + W) -> event multiplexer;
+* restarts: issue-index registers -> distance from the head (compare and
+  subtract) -> compare with the older count -> end of the restart;
+* triggers: decode compares each slot's PC with four ``tdata2`` values (equal
+  or NAPOT through a precomputed mask, or a 64-bit magnitude compare) in the
+  ID cycle; the LSU compares the TR-stage virtual address in the same way,
+  before the DTLB request.
 
 No path searches the N entries; completions write the flags through a decoder
 per source.
@@ -1129,10 +1124,21 @@ Interface additions used by these units
 
 * ``wh_trap_if``: ``tsr``, ``tw``, ``ebreak_debug`` (CSR unit to ROB),
   ``sq_empty`` (ROB to CSR unit, the LSU's ``sq_empty`` forwarded).
-* ``wh_pmu_csr_if``: ``stop_count``.
+* ``wh_pmu_csr_if``: ``stop_count``, ``count_priv``, ``ovf_irq``.
 * ``wh_prf_read_if`` (new): W register-file read ports for the trace.
 * ``perf_rob_t``: ``pairs_committed`` two bits wide; ``order_violation_flush``,
-  ``loads_committed``, ``stores_committed``.
+  ``loads_committed``, ``stores_committed``; ``dispatched``, ``removed``,
+  ``recovery``, ``head_mem_wait``.
+* Event fields added in the producing units: ``perf_execute_t.replay_squashed``,
+  ``perf_dcache_t.secondary_miss``, ``perf_lsu_t.io_access``,
+  ``perf_frontend_t.if2_redirect``; ``perf_rename_t.dispatch_stall_lsq`` split
+  into ``dispatch_stall_lq`` and ``dispatch_stall_sq``.
+* ``wh_issue_if.mon`` and the ``wh_branch_if.sink``/``wh_commit_if.sink``
+  ports of ``wh_pmu`` (restart measurement).
+* ``wh_csr_status_if.trig`` (trigger configuration to decode and the LSU);
+  ``dec_uop_t.trig``, ``rob_entry_t.trig`` (execute trigger action to the ROB);
+  ``EXC_TRIGGER_DEBUG`` (internal exception code of a load or store trigger
+  with the debug-mode action); ``DBG_CAUSE_RESETHALT``.
 
 Limits of this design
 ---------------------
@@ -1153,8 +1159,9 @@ Limits of this design
 Not implemented
 ---------------
 
-* Triggers (``tselect`` and the trigger CSRs) and ``dcsr.cause`` 2 and 5, as the
-  registers chapter states.
-* Events 24, 31, 36, 50 and 59 of the registers chapter count nothing until the
-  producing units' ``wh_perf_if`` records carry them.
-* No Sscofpmf overflow interrupt or mode filtering of the counters.
+* Trigger hit bits, ``tcontrol``, context matching (``tdata3``), data
+  (value) matching, sizes other than "any", and trigger types other than 6,
+  as the registers chapter states.
+* The restart classification "fetch hit / fetch missed" uses the I-cache and
+  ITLB miss events reported while the restart is open; a miss of a later
+  correct-path block before the first issue also counts as a miss restart.

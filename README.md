@@ -60,9 +60,18 @@ known-issues list at the end.
   through the D-cache, sfence.vma by address and ASID.
 - 128-bit AXI4 master with 8 read and 8 write IDs, out-of-order completion, bus errors
   as access faults, asynchronous bridge to the system clock.
-- 8 programmable hpmcounters over the event list of the registers chapter; commit trace
-  port; custom CSRs `mwhctl` (feature enables, including macro-op grouping) and
-  `mwhbuserr`.
+- Observability: 8 programmable hpmcounters over the event list of the registers chapter
+  (every event defined exactly there), with Sscofpmf overflow flags, mode inhibits
+  (MINH, SINH, UINH), `scountovf` and the local counter-overflow interrupt (13, delegable
+  to S); top-down accounting of the dispatch slots (retiring, bad speculation, front-end
+  bound, memory bound, core bound; events 80 to 85, adding up to width x cycles); and
+  misprediction-restart counters (restarts, their cycles and those over 14 cycles, split
+  by whether the correct-path fetch hit in the I-cache and ITLB; events 88 to 93).
+  Four Sdtrig `mcontrol6` triggers (`tselect`, `tdata1` to `tdata3`, `tinfo`) on
+  execute, load and store addresses (equal, greater or equal, less than, NAPOT, chains
+  of two) with breakpoint or debug-mode action; `dcsr.cause` 2 (trigger) and 5 (halt
+  out of reset). Commit trace port; custom CSRs `mwhctl` (feature enables, including
+  macro-op grouping) and `mwhbuserr`.
 
 ## Configurations
 
@@ -122,7 +131,7 @@ measured it.
 | the same with grouping off (0.5 expected) | 0.498 | `top_vision_host_add_chain_nogroup` |
 | L1-hit load to its consumer: 3 cycles | 3.04 cycles per dependent load | `top_vision_host_load_use` |
 | streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.25 (whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
-| mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 9 cycles at best; mean 9.2 over the four kernels, 2 of 635 restarts over 14 (up to 128) | bench measurement printed by every top-level test (`tb: PERF mispredict restart`), here `top_vision_host_kernels_ipc` |
+| mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 1,158 hit restarts, mean 9.94 (sort), 11.78 (crc32), 9.16 (linked list), 9.00 (matrix multiply) cycles; 1 over 14, in crc32: not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.44 (sort 1.70, crc32 0.93, linked list 1.49, matrix multiply 1.82): not met | `top_vision_host_kernels_ipc` |
 | 400 MHz core clock on ASAP7 | not met for the scheduler; full core not synthesized (see the known issues) | `make synth` (`syn/README.rst`) |
 
@@ -131,11 +140,16 @@ measured it.
 - Integer kernels reach a geometric-mean IPC of 1.44 against the 1.5 target (figures
   above). The table-driven CRC is bound by its serial dependence through a load
   (0.93; the issue queue is full for about 40% of its cycles).
-- Misprediction restart: the bench measures from resolution to the first select of an
-  instruction dispatched after the kill. Most restarts take 9 cycles, but a few take
-  longer than the 14-cycle target (2 of 635 on the kernels, up to 128 cycles; a larger
-  share in the short directed programs); their causes (correct-path I-cache misses and
-  operand waits are included in the figure) have not been analysed.
+- Misprediction restart: the restart counters (events 88 to 93) measure from resolution
+  to the first issue of an instruction younger than the killed branch; the bench's
+  independent measurement agrees with them in every top-level test. Most restarts take 9
+  cycles, but one hit restart in crc32's measured region is longer than the 14-cycle
+  target (the whole kernels run: 1 of 626 hit restarts, up to 108 cycles), so the target
+  is not met; its cause (an operand wait of the first correct-path instruction is
+  included in the figure) has not been analysed. A restart counts as a miss restart when
+  an I-cache demand miss or an ITLB miss is reported while it is open, which also counts
+  a miss of a later correct-path block before the first issue (registers chapter,
+  "Misprediction restarts").
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
@@ -160,7 +174,23 @@ measured it.
 - CI does not yet run the coverage and mutant checks of the requirements; the formal
   proofs run only in `make formal`. `make ci` took 13 to 15 minutes with 8 processors,
   above the ten-minute aim; it has not been timed on 2.
-- Performance events 24, 31, 36, 50 and 59 of the registers chapter count nothing yet
-  (their units' event records do not carry them; ROB chapter, "Not implemented"); no
-  debug triggers.
+- The reference model does not implement Sscofpmf, the trigger registers, trigger
+  debug entries or `dcsr.cause` 5 yet, so the new top-level tests `top_*_sscofpmf`,
+  `top_*_triggers` and `top_*_debug_triggers` fail at the first such instruction and are
+  listed known failures; the programs' own checks beyond that point have been run only
+  with the model comparison switched off outside the project (not a project check).
+- QEMU cannot run `sscofpmf` (QEMU 10 keeps `mie.LCOFIE` at 0 and hides a delegated
+  LCOFIP from `sip`) nor `triggers` (it stops after returning to an instruction whose
+  trigger was disabled); both are bench-only programs. `debug_triggers` runs on QEMU
+  without the debug agent, so its bench test has no QEMU log comparison.
+- Each event of the registers chapter is checked against a figure the bench computes
+  independently only for events 2, 68, 69, 65 and 66 (from the commit trace, every
+  top-level test), 80 and 81 (the top-down identity and the trace's retire count) and
+  88 to 93 (against the bench's restart measurement); the others are checked against
+  the unit benches' models (and the counter logic in `csr`), not by a top-level test
+  that reads each event (planned: `top:pmu_events`).
+- Top-down accounting: the front-end-bound class also holds the slots that rename leaves
+  empty while it waits for a pair's tail; the CPI stack printed for a kernel comes from
+  counters read around the mcycle/minstret pair, so its slots exceed W x cycles of the
+  region by the few hundred slots of those reads.
 - The unit chapters list further items not built under "Not implemented".
