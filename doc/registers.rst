@@ -1501,7 +1501,8 @@ chapter "Core Debug".
      - Reason of the last debug entry: 1 ``ebreak``, 2 trigger (a trigger
        with ``action`` = 1 fired), 3 halt request, 4 step, 5 halt request
        taken before any instruction has retired since reset (``debug_req``
-       held through reset: resethaltreq).
+       held through reset: resethaltreq; an instruction of the debug module's
+       code counts as retired).
    * - 5
      - v
      - 0
@@ -1711,8 +1712,10 @@ same access), and the action is that of trigger i + 1. So an address range
 i + 1 "less than E".
 
 Actions, taken when the instruction reaches the ROB head, before it retires
-and before it performs any access (an execute match is found at decode, a
-load or store match at the LSU's address stage, before translation):
+and before it performs any access that software can observe (an execute
+match is found at decode, a load or store match at the LSU's address stage,
+before translation; an instruction with an execute match may still have
+read the cache speculatively, but makes no I/O access, store or AMO):
 
 * 0: breakpoint exception (code 3) on the instruction, with ``xepc`` = its PC
   and ``xtval`` = the PC (execute) or the access's virtual address (load,
@@ -1720,8 +1723,10 @@ load or store match at the LSU's address stage, before translation):
 * 1: debug-mode entry with ``dcsr.cause`` = 2 and ``dpc`` = the PC of the
   instruction.
 
-When several triggers fire on one instruction, a debug-mode entry is taken
-before a breakpoint exception. Priority against other exceptions of the same
+When several triggers fire on one address of an instruction, a debug-mode
+entry is taken before a breakpoint exception; an execute match of an
+instruction is taken before any load or store match of the same instruction,
+whatever their actions. Priority against other exceptions of the same
 instruction: an execute match precedes the fetch faults and every other
 exception of the instruction; a load or store match precedes the address
 misaligned, page-fault and access-fault exceptions of the access (the

@@ -168,9 +168,9 @@ class wh_tb_debug_agent;
     script_reset_halt = plan_reset_halt;
     n_script_done = 0;
     cmd_wait = 0;
-    // Called with the resets asserted: the halt request is then held through the reset
+    // Called with the resets asserted: the halt request (driven in S_REQ through the
+    // clocking block, like every other drive of it) is then held through the reset
     if (plan_reset_halt) begin
-      vif.debug_req = 1'b1;
       state = S_REQ;
     end
   endfunction
@@ -197,6 +197,7 @@ class wh_tb_debug_agent;
         count = 0;
       end
       S_REQ: begin
+        vif.cb.debug_req <= 1'b1;
         if (vif.cb.debug_halted) begin
           n_halts++;
           vif.cb.debug_req <= 1'b0;

@@ -17,11 +17,15 @@
  *     traps without writing memory;
  *   - an M-mode execute trigger fires only while mstatus.MIE = 1;
  *   - an execute trigger on the tail of a macro-op pair (the loop trains the
- *     pair first): the head has retired, the tail has not; and on the head:
- *     neither has.
+ *     pair first, and at least 8 of its 16 passes retire a pair, event 9): the
+ *     head has retired, the tail has not; and on the head: neither has.
  * Translation is off. QEMU cannot run this program (see programs.mk).
  */
 #include "wh_test.h"
+
+/* 32-bit instructions only: the S-mode handler skips a breakpoint's instruction by 4
+ * bytes. */
+  .option norvc
 
 #define MSTATUS_MIE 0x8
 #define MSTATUS_MPP 0x1800
@@ -236,9 +240,19 @@ m5_done:
   li a0, 0
   li a2, 100
   li t3, 16
+  li t0, 9
+  csrw mhpmevent3, t0
+  csrr s5, mhpmcounter3
   call pair_loop
+  csrr s6, mhpmcounter3
   WH_EXPECT a0, 16
   WH_EXPECT a1, 116
+  # The loop's pair formed: at least 8 pairs retired (event 9) in its 16 passes
+  sub s6, s6, s5
+  li t0, 8
+  bgeu s6, t0, 1f
+  WH_FAIL_HERE
+1:
   csrsi mstatus, MSTATUS_MIE
   ARM 0, T_MC6 | T_M | T_EXEC, pair_tail, 0
   la t0, pair_probe
@@ -325,7 +339,8 @@ m_ecall:
   mret
 
 /* S-mode handler of delegated breakpoints: record, skip the instruction (4
- * bytes); the triggers stay armed (S cannot write them). */
+ * bytes, the program has no compressed instruction); the triggers stay armed (S
+ * cannot write them). */
   .balign 4
 s_handler:
   la t2, s_rec

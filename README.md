@@ -177,8 +177,10 @@ measured it.
 - The reference model does not implement Sscofpmf, the trigger registers, trigger
   debug entries or `dcsr.cause` 5 yet, so the new top-level tests `top_*_sscofpmf`,
   `top_*_triggers` and `top_*_debug_triggers` fail at the first such instruction and are
-  listed known failures; the programs' own checks beyond that point have been run only
-  with the model comparison switched off outside the project (not a project check).
+  listed known failures. Beyond that point the three programs' own checks (and the
+  agent's checks of `dcsr.cause` and `dpc`) have passed only in vision-host runs with the
+  model comparison switched off in a scratch copy of the bench outside the project,
+  which is not a project check; bringup-min has not been run that way.
 - QEMU cannot run `sscofpmf` (QEMU 10 keeps `mie.LCOFIE` at 0 and hides a delegated
   LCOFIP from `sip`) nor `triggers` (it stops after returning to an instruction whose
   trigger was disabled); both are bench-only programs. `debug_triggers` runs on QEMU
