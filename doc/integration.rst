@@ -140,7 +140,7 @@ held constant while the core is out of reset.
      - out
      - 2
      - sys
-     - Always INCR (01).
+     - Always INCR (01): write-backs start at the line address.
    * - ``m_axi_awlock``
      - out
      - 1
@@ -150,7 +150,8 @@ held constant while the core is out of reset.
      - out
      - 4
      - sys
-     - 1111 for write-backs; 0000 for uncached stores.
+     - 1111 (write-back, read and write allocate) for write-backs; 0000
+       (device, non-bufferable) for uncached stores.
    * - ``m_axi_awprot``
      - out
      - 3
@@ -196,7 +197,9 @@ held constant while the core is out of reset.
      - in
      - 2
      - sys
-     - OKAY, EXOKAY (treated as OKAY), SLVERR, DECERR.
+     - OKAY, EXOKAY (treated as OKAY), SLVERR, DECERR. A response before the
+       write's last data beat or for an ID with no write outstanding is a
+       protocol violation (see `Errors`_).
    * - ``m_axi_bvalid``, ``m_axi_bready``
      - in, out
      - 1, 1
@@ -211,7 +214,8 @@ held constant while the core is out of reset.
      - out
      - 40
      - sys
-     - Read address (physical).
+     - Read address (physical); for a line refill the 16-byte aligned address
+       of the critical beat.
    * - ``m_axi_arlen``
      - out
      - 8
@@ -227,7 +231,8 @@ held constant while the core is out of reset.
      - out
      - 2
      - sys
-     - Always INCR (01).
+     - WRAP (10) for a line refill (critical beat first), INCR (01) for an
+       uncached access.
    * - ``m_axi_arlock``
      - out
      - 1
@@ -237,7 +242,8 @@ held constant while the core is out of reset.
      - out
      - 4
      - sys
-     - 1111 for line refills; 0000 for uncached accesses.
+     - 1111 (write-back, read and write allocate) for line refills; 0000
+       (device, non-bufferable) for uncached accesses.
    * - ``m_axi_arprot``
      - out
      - 3
@@ -272,7 +278,8 @@ held constant while the core is out of reset.
      - in
      - 1
      - sys
-     - Last beat of a burst.
+     - Last beat of a burst; early or missing is a protocol violation (see
+       `Errors`_).
    * - ``m_axi_rvalid``, ``m_axi_rready``
      - in, out
      - 1, 1
@@ -489,9 +496,10 @@ Reset sequence
    chapter (``mstatus.MIE`` = 0, ``mwhctl`` = 0x1F, ``satp`` Bare), every
    cache, TLB, predictor and the MOP pointer table empty (their valid bits are
    reset flops), and fetches its first instruction from ``boot_addr``. With
-   the bench's ``boot_addr`` the first bus transaction is a 4-beat line refill
-   of the line that holds 0x8000_0000 (``ARID`` 0, ``ARCACHE`` 1111,
-   ``ARPROT`` instruction).
+   the bench's ``boot_addr`` the first bus transaction is a 4-beat wrapping
+   line refill of the line that holds 0x8000_0000 (``ARID`` 0, ``ARADDR``
+   0x8000_0000, ``ARBURST`` WRAP, ``ARCACHE`` 1111, ``ARPROT`` 101:
+   instruction, secure, privileged).
 5. If ``debug_req`` is high when the core leaves reset, the core enters debug
    mode before the first instruction (``dpc`` = ``boot_addr``, cause halt
    request).
@@ -676,9 +684,16 @@ I-cache is idle, which the streaming target needs.
 Bursts and sizes
 ~~~~~~~~~~~~~~~~
 
-* Line transfers: INCR, 4 beats of 16 bytes (``AxLEN`` 3, ``AxSIZE`` 4),
-  line-aligned address, beats in address order (no critical-word-first);
-  write-backs with all strobes set. A line never crosses a 4 KiB boundary.
+* Line refills (reads): WRAP, 4 beats of 16 bytes (``ARLEN`` 3, ``ARSIZE``
+  4), at the 16-byte aligned address of the critical beat (the beat that holds
+  the doubleword of the load, store or walk that missed, or the fetch block of
+  the demand fetch; 0 for a next-line prefetch). The beats come in the AXI4
+  wrapping order: from the critical beat to the end of the line, then from the
+  start of the line. The caches restart the waiting load or fetch from the
+  critical beat and fill the rest of the line behind it (the D-cache and
+  I-cache chapters).
+* Write-backs: INCR, 4 beats of 16 bytes at the line address, in address
+  order, all strobes set. A line never crosses a 4 KiB boundary.
 * Uncached load and store: one beat (``AxLEN`` 0) of the access size (1, 2, 4
   or 8 bytes, naturally aligned since misaligned accesses trap), at the
   access address; store data and strobes in the byte lanes of address bits
@@ -688,9 +703,6 @@ Bursts and sizes
   once its AW has been presented (``AWVALID`` high, or already accepted); W
   never waits for ``AWREADY``, which the AXI4 handshake dependency rules
   forbid. W beats are in AW order without interleaving.
-* ``AxPROT`` bit 0 is 1 on every transaction in this build: the memory port
-  between the caches and the bus interface carries no privilege, so uncached
-  accesses from U-mode are issued as privileged.
 
 Attributes
 ~~~~~~~~~~
@@ -702,18 +714,38 @@ Attributes
    * - Transaction
      - ``AxCACHE``
      - ``AxPROT`` (bit 2 instruction, bit 1 non-secure, bit 0 privileged)
-   * - Line refill, write-back, prefetch, PTE read
+   * - I-cache refill, next-line prefetch
      - 1111
-     - bit 2 = 1 for I-cache refills and prefetches, else 0; bit 1 = 0;
-       bit 0 = 1.
+     - bit 2 = 1; bit 1 = 0; bit 0 = 1 if the demand fetch that started it
+       ran in S, M or debug mode, 0 for U (a prefetch takes the privilege of
+       the fetch whose miss or prefetch hit queued it).
+   * - D-cache refill for a load, a committed store, LR, SC or an AMO
+     - 1111
+     - bit 2 = 0; bit 1 = 0; bit 0 = 1 if the effective privilege of the
+       access that allocated the MSHR (with MPRV, also in debug mode) is S or
+       M, 0 for U. Later accesses that merge into the MSHR do not change it.
+   * - D-cache refill for a page-table walk (PTE read, A/D update)
+     - 1111
+     - bit 2 = 0; bit 1 = 0; bit 0 = 1 (walks are privileged).
+   * - Write-back of a dirty line (eviction, ``fence.i`` clean)
+     - 1111
+     - bit 2 = 0; bit 1 = 0; bit 0 = 1 (the cache's own transfer; the line
+       may hold data of several privileges).
    * - Uncached load, store
      - 0000
      - bit 2 = 0; bit 1 = 0; bit 0 = 1 if the effective privilege (with
        MPRV) is S or M, 0 for U.
-   * - Uncached fetch
+   * - Uncached fetch (debug module page)
      - 0000
      - bit 2 = 1; bit 1 = 0; bit 0 = 1 if fetching in S, M or debug mode,
        0 for U.
+
+``AxCACHE`` follows the memory map: every line transfer is to cacheable
+memory and every single beat to the I/O region, so the bus interface sets
+``AxCACHE`` from the transfer kind (line: 1111, single: 0000). The privilege
+of a committed store's refill is the effective privilege in force when the
+store drains from the store queue into the D-cache; a store that drains after
+a trap or an xRET changed the privilege takes the new one (known issue).
 
 The core has no security state and issues every access as secure
 (``AxPROT`` bit 1 = 0); an SoC that needs non-secure accesses sets the bit in
@@ -747,6 +779,47 @@ architecture chapter's section on errors: as the matching access fault on the
 instruction that needed the access (fetch, load, page walk, uncached load or
 store, LR/SC/AMO), or, for a write-back or a refill needed only by committed
 stores, in ``mwhbuserr`` with local interrupt 16. EXOKAY is treated as OKAY.
-A response with an ID that has no outstanding transaction is a protocol
-violation; the bench's AXI checker flags it and the core's behaviour is
-undefined.
+Protocol violations of the slave corrupt no state. The bus interface checks
+every response against its outstanding transactions: per read ID the number
+of beats of the burst, per write ID whether the write's last data beat has
+been transferred at the port (on the system side of the bridge, through
+``wh_axi_wr_track``). A violating response is dropped, recorded in
+``mwhbuserr`` with a cause of its own (the AXI ID in ``LINE`` bits 3:0) and
+raises local interrupt 16:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Violation
+     - CAUSE
+     - Effect
+   * - Read data with an ID that has no read outstanding (or ID bit 3 set)
+     - 2
+     - The beat is dropped.
+   * - ``RLAST`` on a beat before the burst's last one
+     - 3
+     - The transaction ends failed: its requester gets the beat as its last
+       one with the error flag (no data of it is used, the line is not
+       installed, a waiting access takes an access fault as for SLVERR),
+       and the ID is free again.
+   * - The burst's last beat without ``RLAST``
+     - 4
+     - The transaction ends failed for its requester as above; the ID stays
+       out of use, and its further beats are dropped, until a beat with
+       ``RLAST`` ends the slave's burst.
+   * - Write response with an ID that has no write outstanding
+     - 5
+     - The response is dropped.
+   * - Write response before the write's last data beat was transferred
+     - 6
+     - The response is dropped; the write stays outstanding and completes
+       with the slave's next response for that ID once its data has been
+       sent.
+
+One violation is recorded a cycle; a second one of the same cycle, or any
+while ``mwhbuserr.VALID`` is set, sets ``OVERFLOW``. A slave that never ends a
+burst whose ``RLAST`` was missing, or never answers a write whose early
+response was dropped, keeps that ID in use: the pool then has one ID less,
+and a write that never completes stalls the write-back or the uncached store
+that waits for it.

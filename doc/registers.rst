@@ -1074,7 +1074,8 @@ The write is serializing, so a new setting applies from the next instruction.
 
 Records the first bus error that cannot be reported as an exception: an error
 response to the write-back of a dirty line, or to a refill needed only by
-committed stores.
+committed stores, or an AXI protocol violation of the slave (integration
+chapter, section "Errors").
 
 .. list-table::
    :header-rows: 1
@@ -1093,19 +1094,25 @@ committed stores.
      - RO/clear
      - Another such error occurred while VALID was set; the fields keep the
        first error.
-   * - 2
+   * - 4:2
      - CAUSE
      - RO/clear
      - 0: write-back of a dirty line; 1: refill for committed stores, whose
-       bytes were lost.
-   * - 5:3
+       bytes were lost; 2: read data with an ID that has no read outstanding;
+       3: ``RLAST`` before the last beat of a burst; 4: the last beat of a
+       burst without ``RLAST``; 5: write response with an ID that has no write
+       outstanding; 6: write response before the write's last data beat was
+       sent. 7 is not used.
+   * - 5
      -
      - 0
      - Read 0.
    * - 39:6
      - LINE
      - RO/clear
-     - Physical line address (address bits 39:6) of the failed transaction.
+     - CAUSE 0 and 1: physical line address (address bits 39:6) of the failed
+       transaction. CAUSE 2 to 6: the AXI ID of the response in bits 9:6
+       (LINE bits 3:0), the other bits 0.
    * - 63:40
      -
      - 0

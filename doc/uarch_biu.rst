@@ -23,23 +23,39 @@ Read path
   over a busy mask) is taken when the request is accepted. The owner table
   records the requester and the requester's id per AXI ID.
 * **AR register.** The accepted request is registered and presented on AR in
-  the next cycle: line requests as ``ARLEN`` 3, ``ARSIZE`` 4 at the line
-  address, ``ARCACHE`` 1111; single requests as ``ARLEN`` 0 with the
-  requester's size at its address, ``ARCACHE`` 0000. ``ARPROT`` bit 2 is set for
-  the I-cache. The register holds its content until ``ARREADY``.
+  the next cycle: line requests as ``ARLEN`` 3, ``ARSIZE`` 4, ``ARBURST``
+  WRAP at the 16-byte aligned requested address (the requester's critical
+  beat), ``ARCACHE`` 1111; single requests as ``ARLEN`` 0, ``ARBURST`` INCR
+  with the requester's size at its address, ``ARCACHE`` 0000. ``ARPROT`` is
+  {I-cache, 0, ``rd_req_priv``}. The register holds its content until
+  ``ARREADY``.
 * **R routing.** ``RREADY`` is always high (the bridge FIFO provides the
   back-pressure towards the slave). Each beat is routed by ``RID`` to the owner
-  and registered: the requester sees it one cycle later with its own id. A
-  per-ID error bit makes ``rd_resp_err`` sticky over the remaining beats of a
-  transaction once one beat had SLVERR or DECERR, so the last beat carries the
-  status of the whole transaction. The ID is freed with ``RLAST``.
+  and registered: the requester sees it one cycle later with its own id, in
+  the order the slave sent it (for a line: the wrapping order). A per-ID error
+  bit makes ``rd_resp_err`` sticky over the remaining beats of a transaction
+  once one beat had SLVERR or DECERR, so the last beat carries the status of
+  the whole transaction. The ID is freed with ``RLAST``.
+* **Burst checks.** Per read ID the unit keeps the burst length (line or
+  single), the count of beats received, whether its AR has been transferred
+  at the port and a drain bit. A beat is a violation when its ID is not
+  outstanding (no AR transferred at this port, or, behind the bridge, at the
+  system port: ``r_unknown``; or ID bit 3 set: cause 2, the beat is dropped), when it has ``RLAST`` before the burst's last beat (cause
+  3) or when the burst's last beat has no ``RLAST`` (cause 4). In the last two
+  cases the beat goes to the requester as its last beat with ``rd_resp_err``
+  set, so the requester neither waits for beats that will not come nor takes
+  beats of another burst, and treats the transaction as failed; after an
+  early ``RLAST`` the ID is free, after a missing one it stays busy with its
+  drain bit set and every further beat on it is dropped until one with
+  ``RLAST`` frees it.
 
 Write path
 ~~~~~~~~~~
 
 * **Arbitration and IDs** as for reads, with the write pool (IDs 0 to 7), and
   one more condition: a free entry in the W-order FIFO.
-* **AW register** as for AR; ``AWPROT`` is 001.
+* **AW register** as for AR, always ``AWBURST`` INCR at the line address for
+  a line; ``AWPROT`` is {0, 0, ``wr_req_priv``}.
 * **W order.** Every accepted write pushes its source into the W-order FIFO
   (``wh_fifo_sync``, 8 entries). The W channel takes beats only from the source
   at the FIFO head, through a W output register, and pops the FIFO with the
@@ -47,6 +63,20 @@ Write path
   are never interleaved.
 * **B routing.** ``BREADY`` is always high; each response is routed by ``BID``
   and registered; ``wr_resp_err`` is ``BRESP[1]``. The ID is freed.
+* **Write response check.** ``wh_axi_wr_track`` watches the AW and W
+  handshakes of the unit's own AXI port: an AW marks its ID outstanding and
+  queues it, the handshake of a burst's last W beat marks the queue head as
+  sent. A response is the write's completion only if its ID is busy, the
+  tracker has its AW and its data as sent and the bridge marked it neither
+  ``b_unknown`` nor ``b_unsent``; otherwise it is dropped and reported (cause
+  5 when no AW of the ID is outstanding at the port, 6 when its data is not
+  complete there). Behind the bridge the unit's own W handshakes are the FIFO
+  pushes, which come before the port's, so there the bridge's check at the
+  system port decides; attached to a slave directly, the unit's own.
+* **Violation report.** ``proto_err_valid`` with the cause and the AXI ID,
+  registered (one cycle after the response), read channel first;
+  ``proto_err_more`` when a read and a write violation came in the same
+  cycle. The CSR unit records it in ``mwhbuserr`` (registers chapter).
 
 Timing
 ~~~~~~
@@ -71,6 +101,16 @@ has been presented: a counter of writes whose address was accepted and whose
 data is not complete, or an AW valid at the head of the AW FIFO, enables W.
 W never waits for ``AWREADY``, as the AXI4 handshake rules require.
 
+A ``wh_axi_wr_track`` on the system side follows the port's AW and W
+handshakes; a write response for an ID with no write outstanding at the port
+crosses with its ``b_unknown`` bit set, one that comes before the write's last
+data beat has been transferred there with ``b_unsent`` (two more bits in the B
+FIFO), and the bus interface drops it. ``b_unknown`` and ``b_unsent`` are
+signals of ``wh_axi_if`` between the bridge and the bus interface only; the
+top level ties them to 0 on the port side. Likewise a read beat for an ID
+with no read outstanding at the port (from the AR handshake to the beat with
+``RLAST``) crosses with ``r_unknown``.
+
 Each side of each FIFO is reset by the reset of its own domain; both resets are
 asserted together by the integration.
 
@@ -88,11 +128,10 @@ the D-cache and the LSU. These figures are counted from the RTL, not measured.
 Not implemented
 ---------------
 
-* ``AxPROT`` bit 0 is 1 on every transaction: ``wh_mem_if`` carries no
-  privilege, so uncached accesses from U-mode are marked privileged.
-* There is no check of an AXI response with an ID that has no outstanding
-  transaction (a protocol violation by the slave); the owner table is read
-  regardless.
+* A burst whose ``RLAST`` was missing keeps its ID until the slave ends it,
+  and a write whose early response was dropped waits for the slave's next
+  response: a slave that sends neither takes an ID out of the pool for good
+  (integration chapter, "Errors").
 
 Tests
 -----

@@ -247,9 +247,19 @@ load, killed or not), in priority order:
    * - a valid way matches
      - ``resp_hit``, ``resp_data`` = the doubleword at ``s4_paddr & ~7``
        (bytes in their lanes); pseudo-LRU touch unless ``s4_kill``
+   * - MSHR ``m`` holds the line, not in ``M_WRITE``, no beat of its refill
+       has failed, and the beat of the doubleword has arrived (LSU loads
+       only; see `Early restart`_)
+     - ``resp_hit``, ``resp_data`` = the doubleword from ``m``'s line buffer
+       (refill beat with the merged store bytes over it); no pseudo-LRU
+       touch
    * - MSHR ``m`` holds the line and is writing it into the array (R2)
      - ``resp_replay``, ``REPLAY_BANK_CONFLICT`` (the line is in the array
        from the next cycle)
+   * - MSHR ``m`` holds the line and ``refill_valid`` for ``m`` pulses in
+       this cycle (an early-restart pulse)
+     - ``resp_replay``, ``REPLAY_BANK_CONFLICT`` (the load would miss the
+       pulse)
    * - MSHR ``m`` holds the line (any other busy state), or the store
        pipeline allocates ``m`` for the line in this cycle
      - ``resp_miss``, ``resp_mshr`` = ``m`` (secondary miss, nothing
@@ -273,15 +283,60 @@ its MSHR is allocated in ``M_WAIT_WB`` and asks the bus only after that
 entry's write response (AXI does not order a read after a write on another
 id).
 
-Refill notification: ``refill_valid`` with ``refill_mshr`` = ``m`` pulses in
-the cycle in which MSHR ``m``'s line is written into the array (R2, two cycles
-after the last beat at the earliest), or, for a refill that ended with a bus
-error, in the cycle after the sequencer took it;
-in both cases MSHR ``m`` is free from the next cycle. Every allocated MSHR
-gives exactly one pulse. At most one pulse a cycle. A load replayed from the
-cycle after the pulse hits (or, after an error, gets ``resp_err`` until MSHR
-``m`` is allocated again). ``resp_miss`` for ``m`` and ``refill_valid`` for
-``m`` are never in the same cycle.
+Refill notification: ``refill_valid`` with ``refill_mshr`` = ``m`` pulses
+
+* once the critical beat of ``m``'s refill has arrived without error (the
+  early-restart pulse, from the cycle after the beat, when no final pulse
+  takes the cycle; not for a refill whose first beat failed or is its last);
+* and finally in the cycle in which MSHR ``m``'s line is written into the
+  array (R2, two cycles after the last beat at the earliest), or, for a
+  refill that ended with a bus error, in the cycle after the sequencer took
+  it; MSHR ``m`` is free from the next cycle.
+
+Every allocated MSHR gives exactly one final pulse and at most one
+early-restart pulse before it. At most one pulse a cycle: a final pulse
+first, the lowest pending early-restart pulse otherwise. A load replayed from
+the cycle after an early-restart pulse hits the line buffer if its beat has
+arrived, and otherwise misses on ``m`` again and waits for the next pulse; a
+load replayed from the cycle after the final pulse hits (or, after an error,
+gets ``resp_err`` until MSHR ``m`` is allocated again). ``resp_miss`` for
+``m`` and ``refill_valid`` for ``m`` are never in the same cycle. The
+auxiliary engine waits for the final pulse only (the wake-up of an auxiliary
+access is ``refill_valid`` of the MSHR sequencer, not the LSU's).
+
+Early restart
+~~~~~~~~~~~~~
+
+A line is requested critical beat first: the MSHR records the beat (address
+bits 5:4) of the access that allocated it and asks for the line at that beat's
+address; the bus interface makes it an AXI WRAP burst, so the beats arrive
+from the critical beat to the end of the line and then from its start. The
+MSHR counts beats from the critical one and keeps a bit per beat received
+without error. P4 serves an LSU load whose line an MSHR holds from the line
+buffer when the load's beat has arrived and no beat of the refill failed, in
+``M_WAIT_WB`` to ``M_INSTALL`` (not in ``M_WRITE``, where the load replays
+and hits the array in the next cycle). The buffer holds the refill beats with
+the bytes of merged committed stores over them, so the value is the one the
+install will write. So the load that missed restarts from the first beat of
+its refill: its early-restart pulse wakes it, its replay reads the buffer,
+and the rest of the line fills behind it. Loads of other beats woken by the
+same pulse hit if their beat has arrived by their replay, otherwise they wait
+for the final pulse. Auxiliary accesses (page walks, LR, SC, AMOs) are not
+served from the buffer: they need the line in the array (the atomic write)
+and wait for the install.
+
+Timing of the buffer answer in P4: the MSHR lookup on ``s4_paddr[39:6]`` is
+already in P4; the doubleword of each MSHR buffer is selected by the
+registered word bits (flops, beside the DTLB), so the answer adds a one-hot
+AND-OR of the MSHRs' words after the lookup and one 2:1 multiplexer after the
+way select.
+
+Bus attributes: the MSHR also records the privilege of the access that
+allocated it (``rd_req_priv``): a page walk is privileged; a load, LR, SC,
+AMO or committed store takes the MPRV-effective privilege of the status
+interface (``ld_st_priv``) as the access is made (for a committed store, as
+it drains). Write-backs are privileged; an uncached access takes
+``ld_st_priv`` (it is made at the ROB head).
 
 MSHRs
 -----
@@ -303,14 +358,14 @@ mask of write-back-buffer entries it waits for.
        every such entry's write response.
    * - ``M_REQ``
      - ``rd_req`` with ``rd_req_line`` = 1, ``rd_req_size`` = 4, id ``m``,
-       the line address. The lowest-numbered MSHR in ``M_REQ`` is presented,
+       the address of the critical beat. The lowest-numbered MSHR in ``M_REQ`` is presented,
        after an uncached read; a request presented and not taken stays
        presented, unchanged, until it is taken (an uncached read then waits).
        Requests issue back to back.
    * - ``M_FILL``
-     - Beats return in address order; beat ``k`` fills bytes ``16k`` to
-       ``16k+15`` except those in ``st_mask``. ``rd_resp_err`` on any beat
-       sets the error flag. The last beat moves to ``M_READY``; the
+     - Beats return in wrapping order from the critical beat; beat ``k`` of
+       the line fills bytes ``16k`` to ``16k+15`` except those in
+       ``st_mask``. ``rd_resp_err`` on any beat sets the error flag. The last beat moves to ``M_READY``; the
        MSHR already counts as ready in the cycle of its last beat, so an idle
        sequencer takes it then (R1 in the next cycle, R2, which reads the
        buffer, in the one after).

@@ -92,6 +92,10 @@ IF1: one of three exclusive outcomes, in this priority:
    * - a valid way's tag equals ``paddr[39:TAG_LSB]``
      - ``resp_valid``, the block in ``resp_data``; the way is made most
        recently used
+   * - the refill under way is for ``paddr[39:6]`` and its buffer holds the
+       block (see `Early restart`_)
+     - ``resp_valid``, the block from the refill buffer; no replacement
+       update
    * - the line is the recorded error line
      - ``resp_exc_valid``, ``EXC_INSN_ACCESS``
    * - otherwise
@@ -120,9 +124,11 @@ A demand miss of physical line ``L`` (virtual set ``s``):
    ends lets the fetch unit ask again.
 
 Refill engine: ``IDLE`` -> ``REQ`` (``rd_req_valid`` with ``rd_req_line``, id
-0, held until ``rd_req_ready``) -> ``DATA`` (beats collected in address order
-into a 64-byte line buffer; any ``rd_resp_err`` marks the line) -> ``INSTALL``
--> ``IDLE``. In ``INSTALL`` the victim way is chosen (the lowest invalid way,
+0, at the demand's block address ``{L, blk, 0000}``, held until
+``rd_req_ready``) -> ``DATA`` (beats collected into a 64-byte line buffer in
+the bus's wrapping order: the demand's block first, then the following ones,
+wrapping at the end of the line; any ``rd_resp_err`` marks the line) ->
+``INSTALL`` -> ``IDLE``. In ``INSTALL`` the victim way is chosen (the lowest invalid way,
 else the pseudo-LRU way), the four data banks and the tag are written, the way
 is made valid and most recently used. A line with an error is not installed;
 it becomes the error line. A refill that was under way at a fence.i is not
@@ -130,6 +136,8 @@ installed either.
 
 ``retry`` is a one-cycle pulse, registered, in the cycle after:
 
+* every beat of a refill (so that a fetch of a block of the line under way
+  asks again as soon as the block may be there);
 * an install (refill or prefetch buffer);
 * the end of any refill (with an error, or one not installed after fence.i), or
   of a waited-for prefetch with an error;
@@ -138,6 +146,26 @@ installed either.
 A miss answered in cycle t is always followed by a ``retry`` after t: the
 refill or walk it waits for ends later. A ``retry`` in the cycle of the miss
 response is for an earlier event.
+
+Early restart
+~~~~~~~~~~~~~
+
+The refill engine keeps a bit per block of its buffer, set by a beat without
+``rd_resp_err``. From the first beat to the install cycle, a fetch in IF1
+whose physical line is the refill's and whose block has arrived is answered
+from the buffer (``resp_valid``), in parallel with the tag compare, as one more
+input of the response multiplexer. The demand fetch that missed is thus
+answered from the critical beat: its ``retry`` follows the first beat, and its
+re-request hits the buffer; the fetch unit then requests the next blocks,
+which hit the buffer as their beats arrive (or miss and ask again after the
+next beat's ``retry``), while the rest of the line fills behind them. The line
+is installed after its last beat as before. The buffer answers nothing once a
+beat had an error (the line becomes the error line at the end), for an
+uncached read, or after a ``fence.i`` (the refill is marked not to be
+installed). The prefetch buffer does not answer fetches: a demand claims it as
+before. The requests carry the fetch privilege (``rd_req_priv``: the current
+privilege of the status interface is S or M; debug mode runs in M); a
+prefetch takes the privilege of the demand that queued it.
 
 Error line
 ~~~~~~~~~~
@@ -166,7 +194,7 @@ fetch is answered from it; otherwise it misses and, when the refill engine is
 idle, the engine makes one single-beat read: ``REQ`` with ``rd_req_line`` 0, the
 16-byte aligned block address, ``rd_req_size`` 4, id 0 -> ``DATA`` (one beat) ->
 ``IDLE``. The beat goes to the uncached block (valid, block address, error flag;
-the data sits in the first word of the refill buffer), and ``retry`` is pulsed
+the data sits in the refill buffer's word of that block), and ``retry`` is pulsed
 as at the end of a refill. The engine being busy gives a miss and a later
 ``retry``, as for a cacheable miss.
 
@@ -248,8 +276,11 @@ Timing
 
 IF1 holds the path from the RAM's registered outputs and the MMU's response to
 ``resp_data``: a 28-bit tag compare per way, the hit one-hot rotated by the
-block number to a bank select, and a 4:1 multiplexer of 128 bits. The fetch
-unit registers the response.
+block number to a bank select, and a 4:1 multiplexer of 128 bits. The refill
+buffer's answer runs beside it: a 34-bit line compare against the same
+physical address and a 4:1 block multiplexer from flops selected by the
+untranslated block bits, ORed into the response. The fetch unit registers the
+response.
 
 Verification
 ------------

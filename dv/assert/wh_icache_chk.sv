@@ -101,10 +101,11 @@ module wh_icache_chk #(
   a_rd_req_line :
   assert property (@(posedge clk) disable iff (!rst_n)
       mem_o.rd_req_valid && mem_o.rd_req_line |-> rd_req_cacheable &&
-      mem_o.rd_req_addr[5:0] == '0 && 32'(mem_o.rd_req_id) < 2)
+      mem_o.rd_req_addr[3:0] == '0 && 32'(mem_o.rd_req_id) < 2 &&
+      (mem_o.rd_req_id[0] == 1'(REFILL_ID) || mem_o.rd_req_addr[5:4] == '0))
   else
     $error(
-        "wh_icache_chk: line read not cacheable, aligned and with id 0 or 1 (%h %h)",
+        "wh_icache_chk: line read not cacheable, at a block, id 0 or 1 (%h %h)",
         mem_o.rd_req_addr,
         mem_o.rd_req_id
     );

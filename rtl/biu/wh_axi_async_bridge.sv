@@ -7,6 +7,10 @@
 //   beat per sys_clk cycle). On the system side a W beat is presented only once the AW of
 //   its transaction has been presented (accepted, or valid now): W never leads its
 //   address, and W never waits for AWREADY, which the AXI4 dependency rules forbid.
+//   The system side checks each write response against the port's AW and W handshakes
+//   (wh_axi_wr_track) and marks one for an ID with no write outstanding with b_unknown,
+//   one that came before the write's last data beat with b_unsent, on the core side; a
+//   read beat for an ID with no read outstanding at the port gets r_unknown.
 // Latency: SYNC_STAGES to SYNC_STAGES+1 destination-clock cycles per channel.
 // Handshakes: AXI4 valid/ready on both sides; rready/bready on the system side are low
 //   only while the R/B FIFO is full.
@@ -55,6 +59,8 @@ module wh_axi_async_bridge #(
   typedef struct packed {
     logic [AXI_ID_BITS-1:0] id;
     logic [1:0] resp;
+    logic unknown;
+    logic unsent;
   } b_beat_t;
 
   typedef struct packed {
@@ -62,6 +68,7 @@ module wh_axi_async_bridge #(
     bus_data_t data;
     logic [1:0] resp;
     logic last;
+    logic unknown;
   } r_beat_t;
 
   addr_beat_t aw_core;
@@ -209,8 +216,62 @@ module wh_axi_async_bridge #(
   // ---------------------------------------------------------------------------
   // System to core: B, R
   // ---------------------------------------------------------------------------
-  assign b_sys = '{id: sys.b_id, resp: sys.b_resp};
-  assign r_sys = '{id: sys.r_id, data: sys.r_data, resp: sys.r_resp, last: sys.r_last};
+  // Write responses against the port's handshakes: at most 8 writes outstanding (the bus
+  // interface's write ID pool)
+  localparam int unsigned WRITES_MAX = 8;
+  logic b_sys_known;
+  logic b_sys_sent;
+
+  wh_axi_wr_track #(
+      .ID_BITS(AXI_ID_BITS),
+      .DEPTH  (WRITES_MAX)
+  ) u_wr_track (
+      .clk        (sys_clk),
+      .rst_n      (sys_rst_n),
+      .aw_fire    (aw_accept),
+      .aw_id      (sys.aw_id),
+      .w_last_fire(w_last_accept),
+      .b_fire     (sys.b_valid && sys.b_ready),
+      .b_id       (sys.b_id),
+      .b_known    (b_sys_known),
+      .b_sent     (b_sys_sent),
+      .b_ok       ()
+  );
+
+  assign b_sys = '{
+          id: sys.b_id,
+          resp: sys.b_resp,
+          unknown: !b_sys_known,
+          unsent: b_sys_known && !b_sys_sent
+      };
+  // Reads outstanding at the port, per ID: from the AR handshake to the beat with RLAST
+  localparam int unsigned NUM_AXI_IDS = 1 << AXI_ID_BITS;
+  logic [NUM_AXI_IDS-1:0] rd_out_q;
+  logic r_sys_fire;
+
+  assign r_sys_fire = sys.r_valid && sys.r_ready;
+
+  always_ff @(posedge sys_clk) begin
+    if (!sys_rst_n) begin
+      rd_out_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < NUM_AXI_IDS; i++) begin
+        if (sys.ar_valid && sys.ar_ready && sys.ar_id == AXI_ID_BITS'(i)) begin
+          rd_out_q[i] <= 1'b1;
+        end else if (r_sys_fire && sys.r_last && sys.r_id == AXI_ID_BITS'(i)) begin
+          rd_out_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign r_sys = '{
+          id: sys.r_id,
+          data: sys.r_data,
+          resp: sys.r_resp,
+          last: sys.r_last,
+          unknown: !rd_out_q[sys.r_id]
+      };
 
   wh_fifo_async #(
       .WIDTH      ($bits(b_beat_t)),
@@ -248,9 +309,12 @@ module wh_axi_async_bridge #(
 
   assign core.b_id = b_core.id;
   assign core.b_resp = b_core.resp;
+  assign core.b_unknown = b_core.unknown;
+  assign core.b_unsent = b_core.unsent;
   assign core.r_id = r_core.id;
   assign core.r_data = r_core.data;
   assign core.r_resp = r_core.resp;
   assign core.r_last = r_core.last;
+  assign core.r_unknown = r_core.unknown;
 
 endmodule

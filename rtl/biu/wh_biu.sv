@@ -4,14 +4,20 @@
 // Function: round-robin arbitration per channel between the two requesters; AXI IDs from
 //   two pools (reads 0..7, writes 0..7), the lowest free ID per transaction, returned with
 //   RLAST or the write response; responses are routed back by ID through an owner table,
-//   so the slave may complete and interleave them in any order. Line requests become
-//   INCR bursts of LINE_BEATS beats of 16 bytes at the line address; single requests one
-//   beat of the given size. W beats follow AW order without interleaving (a FIFO of the
+//   so the slave may complete and interleave them in any order. Line reads become WRAP
+//   bursts of LINE_BEATS beats of 16 bytes from the requested (critical) beat, line writes
+//   INCR bursts at the line address; single requests one beat of the given size. AxPROT
+//   from the requester and the access's privilege, AxCACHE from the kind (line: write-back
+//   allocate; single: device). W beats follow AW order without interleaving (a FIFO of the
 //   granted writes selects the W source). SLVERR/DECERR: rd_resp_err is set on a beat if
-//   it or an earlier beat of the same transaction failed, so the last beat carries the
-//   transaction's status; wr_resp_err from BRESP.
+//   it or an earlier beat of the same transaction failed; wr_resp_err from BRESP.
+//   Protocol violations of the slave (read data or write response for an ID with nothing
+//   outstanding, RLAST early or missing, a write response before the write's data was
+//   sent) are dropped and reported on proto_err_*; a burst with a wrong RLAST ends for its
+//   requester with an error beat.
 // Latency: a request granted in cycle t is on the AXI channel (AR/AW output registers) in
-//   t+1; a response beat on the AXI side in cycle t is on the requester's port in t+1.
+//   t+1; a response beat on the AXI side in cycle t is on the requester's port in t+1, and
+//   a violation in t is reported in t+1.
 // Handshakes: wh_mem_if valid/ready on requests (ready needs a free ID, a free output
 //   register and sys_ready); read beats and write responses are never back-pressured.
 module wh_biu #(
@@ -25,7 +31,13 @@ module wh_biu #(
   wh_mem_if.biu          icache,
   wh_mem_if.biu          dcache,
   // AXI4 master, core clock
-  wh_axi_if.master       axi
+  wh_axi_if.master       axi,
+  // Protocol violation of the slave (mwhbuserr): one report a cycle, `more` when another
+  // violation of the same cycle is not reported
+  output logic           proto_err_valid,
+  output wh_core_pkg::buserr_cause_e proto_err_cause,
+  output logic [wh_core_pkg::AXI_ID_BITS-1:0] proto_err_id,
+  output logic           proto_err_more
 );
   import wh_core_pkg::*;
 
@@ -41,6 +53,9 @@ module wh_biu #(
   localparam logic [2:0] SIZE_BUS = 3'($clog2(BUS_DATA_BITS / 8));
   localparam logic [7:0] LEN_LINE = 8'(LINE_BEATS - 1);
   localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [1:0] BURST_WRAP = 2'b10;
+  localparam int unsigned BEAT_BITS = $clog2(LINE_BEATS);
+  localparam int unsigned BEAT_OFFSET_BITS = $clog2(BUS_DATA_BITS / 8);
   localparam logic [3:0] CACHE_WB_ALLOC = 4'b1111;
   localparam logic [3:0] CACHE_DEVICE = 4'b0000;
 
@@ -70,6 +85,7 @@ module wh_biu #(
     paddr_t addr;
     logic line;
     logic [2:0] size;
+    logic priv;
     src_id_t src_id;
   } mem_req_t;
 
@@ -85,24 +101,28 @@ module wh_biu #(
         addr: icache.rd_req_addr,
         line: icache.rd_req_line,
         size: icache.rd_req_size,
+        priv: icache.rd_req_priv,
         src_id: src_id_t'(icache.rd_req_id)
     };
     rd_req[SRC_DCACHE] = '{
         addr: dcache.rd_req_addr,
         line: dcache.rd_req_line,
         size: dcache.rd_req_size,
+        priv: dcache.rd_req_priv,
         src_id: src_id_t'(dcache.rd_req_id)
     };
     wr_req[SRC_ICACHE] = '{
         addr: icache.wr_req_addr,
         line: icache.wr_req_line,
         size: icache.wr_req_size,
+        priv: icache.wr_req_priv,
         src_id: src_id_t'(icache.wr_req_id)
     };
     wr_req[SRC_DCACHE] = '{
         addr: dcache.wr_req_addr,
         line: dcache.wr_req_line,
         size: dcache.wr_req_size,
+        priv: dcache.wr_req_priv,
         src_id: src_id_t'(dcache.wr_req_id)
     };
   end
@@ -176,34 +196,62 @@ module wh_biu #(
   always_ff @(posedge clk) begin
     if (ar_take) begin
       axi.ar_id <= AXI_ID_BITS'(rd_id_free);
-      axi.ar_addr <= ar_req_sel.line ? {ar_req_sel.addr[PADDR_BITS-1:6], 6'b0}
-                                     : ar_req_sel.addr;
+      // A line starts at its critical beat and wraps at the line boundary
+      axi.ar_addr <= ar_req_sel.line ?
+          {ar_req_sel.addr[PADDR_BITS-1:BEAT_OFFSET_BITS], BEAT_OFFSET_BITS'(0)} :
+          ar_req_sel.addr;
       axi.ar_len <= ar_req_sel.line ? LEN_LINE : 8'd0;
       axi.ar_size <= ar_req_sel.line ? SIZE_BUS : ar_req_sel.size;
+      axi.ar_burst <= ar_req_sel.line ? BURST_WRAP : BURST_INCR;
       axi.ar_cache <= ar_req_sel.line ? CACHE_WB_ALLOC : CACHE_DEVICE;
-      axi.ar_prot <= {rd_grant_src == 1'(SRC_ICACHE), 1'b0, 1'b1};
+      // Instruction, secure, privileged
+      axi.ar_prot <= {rd_grant_src == 1'(SRC_ICACHE), 1'b0, ar_req_sel.priv};
     end
   end
 
   assign axi.ar_valid = ar_out_valid_q;
-  assign axi.ar_burst = BURST_INCR;
   assign axi.ar_lock = 1'b0;
   assign axi.ar_qos = '0;
 
   // ---------------------------------------------------------------------------
-  // Read owner table and response routing
+  // Read owner table, burst checks and response routing
   // ---------------------------------------------------------------------------
   owner_t rd_owner_q [NUM_IDS];
-  logic [NUM_IDS-1:0] rd_err_q;  // an earlier beat of the transaction failed
+  logic [NUM_IDS-1:0] rd_err_q;    // an earlier beat of the transaction failed
+  logic [NUM_IDS-1:0] rd_line_q;   // the burst has LINE_BEATS beats (else one)
+  logic [NUM_IDS-1:0] rd_drain_q;  // RLAST was missing: beats are dropped until RLAST
+  logic [NUM_IDS-1:0] rd_sent_q;   // the AR was transferred at this port
+  logic [BEAT_BITS-1:0] rd_beat_q [NUM_IDS];  // beats received
   pool_idx_t r_idx;
   logic r_beat;
+  logic r_known;      // the ID has a read outstanding
+  logic r_last_due;   // this beat is the burst's last one
+  logic r_early;      // RLAST before the last beat
+  logic r_missing;    // the last beat without RLAST
+  logic r_drop;       // not delivered: unknown ID, or a beat after a missing RLAST
+  logic r_deliver;
+  logic r_end;        // the transaction ends for its requester
+  logic r_free;       // the ID is returned to the pool
   logic r_beat_err;
   owner_t r_owner;
 
   assign r_idx = pool_idx_t'(axi.r_id);
   assign r_beat = axi.r_valid;
   assign r_owner = rd_owner_q[r_idx];
-  assign r_beat_err = axi.r_resp[1] || rd_err_q[r_idx];
+  // Outstanding from the AR handshake (at this port, and at the system port behind the
+  // bridge); IDs of the pool have bit 3 (and any bit above the index) clear
+  assign r_known = rd_id_busy_q[r_idx] && rd_sent_q[r_idx] && !axi.r_unknown &&
+      (axi.r_id >> ID_IDX_BITS) == '0;
+  assign r_last_due = !rd_line_q[r_idx] || rd_beat_q[r_idx] == BEAT_BITS'(LINE_BEATS - 1);
+  assign r_early = r_beat && r_known && !rd_drain_q[r_idx] && axi.r_last && !r_last_due;
+  assign r_missing = r_beat && r_known && !rd_drain_q[r_idx] && !axi.r_last && r_last_due;
+  assign r_drop = !r_known || rd_drain_q[r_idx];
+  assign r_deliver = r_beat && !r_drop;
+  // A wrong RLAST ends the transaction with an error beat, so that its requester neither
+  // waits for beats that will not come nor takes beats of another burst
+  assign r_end = axi.r_last || r_missing;
+  assign r_free = r_beat && r_known && axi.r_last;
+  assign r_beat_err = axi.r_resp[1] || rd_err_q[r_idx] || r_early || r_missing;
   assign axi.r_ready = 1'b1;
 
   always_ff @(posedge clk) begin
@@ -216,14 +264,30 @@ module wh_biu #(
     if (!rst_n) begin
       rd_id_busy_q <= '0;
       rd_err_q <= '0;
+      rd_line_q <= '0;
+      rd_drain_q <= '0;
+      rd_sent_q <= '0;
+      for (int unsigned i = 0; i < NUM_IDS; i++) begin
+        rd_beat_q[i] <= '0;
+      end
     end else begin
       for (int unsigned i = 0; i < NUM_IDS; i++) begin
+        if (axi.ar_valid && axi.ar_ready && axi.ar_id == AXI_ID_BITS'(i)) begin
+          rd_sent_q[i] <= 1'b1;
+        end else if (r_free && r_idx == pool_idx_t'(i)) begin
+          rd_sent_q[i] <= 1'b0;
+        end
         if (ar_take && rd_id_free_onehot[i]) begin
           rd_id_busy_q[i] <= 1'b1;
           rd_err_q[i] <= 1'b0;
-        end else if (r_beat && r_idx == pool_idx_t'(i)) begin
-          rd_id_busy_q[i] <= !axi.r_last;
-          rd_err_q[i] <= r_beat_err && !axi.r_last;
+          rd_line_q[i] <= ar_req_sel.line;
+          rd_drain_q[i] <= 1'b0;
+          rd_beat_q[i] <= '0;
+        end else if (r_beat && r_known && r_idx == pool_idx_t'(i)) begin
+          rd_id_busy_q[i] <= !r_free;
+          rd_err_q[i] <= r_beat_err && !r_end;
+          rd_drain_q[i] <= (rd_drain_q[i] || r_missing) && !axi.r_last;
+          rd_beat_q[i] <= rd_beat_q[i] + 1'b1;
         end
       end
     end
@@ -240,16 +304,16 @@ module wh_biu #(
     if (!rst_n) begin
       rd_resp_valid_q <= '0;
     end else begin
-      rd_resp_valid_q[SRC_ICACHE] <= r_beat && (r_owner.src == 1'(SRC_ICACHE));
-      rd_resp_valid_q[SRC_DCACHE] <= r_beat && (r_owner.src == 1'(SRC_DCACHE));
+      rd_resp_valid_q[SRC_ICACHE] <= r_deliver && (r_owner.src == 1'(SRC_ICACHE));
+      rd_resp_valid_q[SRC_DCACHE] <= r_deliver && (r_owner.src == 1'(SRC_DCACHE));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (r_beat) begin
+    if (r_deliver) begin
       rd_resp_id_q <= r_owner.src_id;
       rd_resp_data_q <= axi.r_data;
-      rd_resp_last_q <= axi.r_last;
+      rd_resp_last_q <= r_end;
       rd_resp_err_q <= r_beat_err;
     end
   end
@@ -320,7 +384,8 @@ module wh_biu #(
       axi.aw_len <= aw_req_sel.line ? LEN_LINE : 8'd0;
       axi.aw_size <= aw_req_sel.line ? SIZE_BUS : aw_req_sel.size;
       axi.aw_cache <= aw_req_sel.line ? CACHE_WB_ALLOC : CACHE_DEVICE;
-      axi.aw_prot <= 3'b001;
+      // Data, secure, privileged
+      axi.aw_prot <= {1'b0, 1'b0, aw_req_sel.priv};
     end
   end
 
@@ -382,15 +447,42 @@ module wh_biu #(
   assign axi.w_valid = w_out_valid_q;
 
   // ---------------------------------------------------------------------------
-  // Write owner table and response routing
+  // Write owner table, response check and routing
   // ---------------------------------------------------------------------------
   owner_t wr_owner_q [NUM_IDS];
   pool_idx_t b_idx;
   owner_t b_owner;
+  logic b_known;      // the ID has a write outstanding at this port and the system port
+  logic b_known_here; // an AW of the ID was transferred at this port
+  logic b_sent_here;  // its last W beat left this port
+  logic b_ok;         // a response to a write whose data was sent: the completion
+  logic b_resp_valid;
 
   assign b_idx = pool_idx_t'(axi.b_id);
   assign b_owner = wr_owner_q[b_idx];
+  // Behind the bridge the system side checks the response against the port's handshakes
+  // (b_unknown, b_unsent); attached to a slave directly, this port's own record does
+  assign b_known = wr_id_busy_q[b_idx] && (axi.b_id >> ID_IDX_BITS) == '0 && b_known_here &&
+      !axi.b_unknown;
+  assign b_ok = b_known && b_sent_here && !axi.b_unsent;
+  assign b_resp_valid = axi.b_valid && b_ok;
   assign axi.b_ready = 1'b1;
+
+  wh_axi_wr_track #(
+      .ID_BITS(AXI_ID_BITS),
+      .DEPTH  (NUM_IDS)
+  ) u_wr_track (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .aw_fire    (axi.aw_valid && axi.aw_ready),
+      .aw_id      (axi.aw_id),
+      .w_last_fire(axi.w_valid && axi.w_ready && axi.w_last),
+      .b_fire     (axi.b_valid && b_ok),
+      .b_id       (axi.b_id),
+      .b_known    (b_known_here),
+      .b_sent     (b_sent_here),
+      .b_ok       ()
+  );
 
   always_ff @(posedge clk) begin
     if (aw_take) begin
@@ -405,7 +497,7 @@ module wh_biu #(
       for (int unsigned i = 0; i < NUM_IDS; i++) begin
         if (aw_take && wr_id_free_onehot[i]) begin
           wr_id_busy_q[i] <= 1'b1;
-        end else if (axi.b_valid && b_idx == pool_idx_t'(i)) begin
+        end else if (b_resp_valid && b_idx == pool_idx_t'(i)) begin
           wr_id_busy_q[i] <= 1'b0;
         end
       end
@@ -420,13 +512,13 @@ module wh_biu #(
     if (!rst_n) begin
       wr_resp_valid_q <= '0;
     end else begin
-      wr_resp_valid_q[SRC_ICACHE] <= axi.b_valid && (b_owner.src == 1'(SRC_ICACHE));
-      wr_resp_valid_q[SRC_DCACHE] <= axi.b_valid && (b_owner.src == 1'(SRC_DCACHE));
+      wr_resp_valid_q[SRC_ICACHE] <= b_resp_valid && (b_owner.src == 1'(SRC_ICACHE));
+      wr_resp_valid_q[SRC_DCACHE] <= b_resp_valid && (b_owner.src == 1'(SRC_DCACHE));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (axi.b_valid) begin
+    if (b_resp_valid) begin
       wr_resp_id_q <= b_owner.src_id;
       wr_resp_err_q <= axi.b_resp[1];
     end
@@ -438,5 +530,45 @@ module wh_biu #(
   assign dcache.wr_resp_valid = wr_resp_valid_q[SRC_DCACHE];
   assign dcache.wr_resp_id = wr_resp_id_q[dcache.ID_BITS-1:0];
   assign dcache.wr_resp_err = wr_resp_err_q;
+
+  // ---------------------------------------------------------------------------
+  // Protocol violations of the slave: registered report, read channel first
+  // ---------------------------------------------------------------------------
+  logic r_violation;
+  logic b_violation;
+  buserr_cause_e r_cause;
+  buserr_cause_e b_cause;
+  logic proto_valid_q;
+  logic proto_more_q;
+  buserr_cause_e proto_cause_q;
+  logic [AXI_ID_BITS-1:0] proto_id_q;
+
+  assign r_violation = r_beat && (!r_known || r_early || r_missing);
+  assign r_cause = !r_known ? BUSERR_R_NO_TXN : (r_early ? BUSERR_RLAST_EARLY :
+                                                           BUSERR_RLAST_MISSING);
+  assign b_violation = axi.b_valid && !b_ok;
+  assign b_cause = b_known ? BUSERR_B_EARLY : BUSERR_B_NO_TXN;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      proto_valid_q <= 1'b0;
+      proto_more_q <= 1'b0;
+    end else begin
+      proto_valid_q <= r_violation || b_violation;
+      proto_more_q <= r_violation && b_violation;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_violation || b_violation) begin
+      proto_cause_q <= r_violation ? r_cause : b_cause;
+      proto_id_q <= r_violation ? axi.r_id : axi.b_id;
+    end
+  end
+
+  assign proto_err_valid = proto_valid_q;
+  assign proto_err_more = proto_more_q;
+  assign proto_err_cause = proto_cause_q;
+  assign proto_err_id = proto_id_q;
 
 endmodule

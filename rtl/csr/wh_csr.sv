@@ -36,6 +36,11 @@ module wh_csr
   input  logic             bus_err_valid,
   input  logic             bus_err_refill,
   input  line_addr_t       bus_err_line,
+  // AXI protocol violation of the slave (pulse), from the bus interface unit
+  input  logic             proto_err_valid,
+  input  buserr_cause_e    proto_err_cause,
+  input  logic [AXI_ID_BITS-1:0] proto_err_id,
+  input  logic             proto_err_more,
   // Debug status
   output logic             debug_mode,
   output logic             debug_halted,
@@ -141,6 +146,10 @@ module wh_csr
       .bus_err_valid (bus_err_valid),
       .bus_err_refill(bus_err_refill),
       .bus_err_line  (bus_err_line),
+      .proto_err_valid(proto_err_valid),
+      .proto_err_cause(proto_err_cause),
+      .proto_err_id  (proto_err_id),
+      .proto_err_more(proto_err_more),
       .rd_addr       (rd_addr),
       .rd_hit        (rd_hit),
       .rd_value      (rd_value),

@@ -27,6 +27,11 @@ module wh_csr_file
   input  logic       bus_err_valid,
   input  logic       bus_err_refill,
   input  line_addr_t bus_err_line,
+  // AXI protocol violation of the slave (pulse), from the bus interface unit
+  input  logic       proto_err_valid,
+  input  buserr_cause_e proto_err_cause,
+  input  logic [AXI_ID_BITS-1:0] proto_err_id,
+  input  logic       proto_err_more,
   // Read port
   input  csr_addr_t  rd_addr,
   output logic       rd_hit,
@@ -115,7 +120,7 @@ module wh_csr_file
     buserr_value = '0;
     buserr_value[0] = s_q.buserr_valid;
     buserr_value[1] = s_q.buserr_overflow;
-    buserr_value[2] = s_q.buserr_refill;
+    buserr_value[4:2] = s_q.buserr_cause;
     buserr_value[PADDR_BITS-1:6] = s_q.buserr_line;
   end
 
@@ -273,7 +278,7 @@ module wh_csr_file
           if (!v[0]) begin
             s_d.buserr_valid = 1'b0;
             s_d.buserr_overflow = 1'b0;
-            s_d.buserr_refill = 1'b0;
+            s_d.buserr_cause = BUSERR_WRITEBACK;
           end
         end
         default: ;
@@ -328,14 +333,19 @@ module wh_csr_file
       s_d.debug_mode = 1'b0;
     end
 
-    // Imprecise bus error: recorded after a clearing write of the same cycle
-    if (bus_err_valid) begin
+    // Imprecise bus error: recorded after a clearing write of the same cycle; the D-cache's
+    // before a protocol violation of the same cycle, whose AXI ID goes to LINE bits 3:0
+    if (bus_err_valid || proto_err_valid) begin
       if (s_d.buserr_valid) begin
         s_d.buserr_overflow = 1'b1;
       end else begin
         s_d.buserr_valid = 1'b1;
-        s_d.buserr_refill = bus_err_refill;
-        s_d.buserr_line = bus_err_line;
+        s_d.buserr_cause = !bus_err_valid ? proto_err_cause :
+            (bus_err_refill ? BUSERR_STORE_FILL : BUSERR_WRITEBACK);
+        s_d.buserr_line = bus_err_valid ? bus_err_line : line_addr_t'(proto_err_id);
+      end
+      if ((bus_err_valid && proto_err_valid) || (proto_err_valid && proto_err_more)) begin
+        s_d.buserr_overflow = 1'b1;
       end
     end
   end
@@ -390,7 +400,7 @@ module wh_csr_file
       s_q.mwhctl <= '1;
       s_q.buserr_valid <= 1'b0;
       s_q.buserr_overflow <= 1'b0;
-      s_q.buserr_refill <= 1'b0;
+      s_q.buserr_cause <= BUSERR_WRITEBACK;
       s_q.buserr_line <= '0;
     end else begin
       s_q <= s_d;

@@ -92,7 +92,7 @@ package wh_csr_pkg;
     mwhctl_t mwhctl;
     logic buserr_valid;
     logic buserr_overflow;
-    logic buserr_refill;
+    buserr_cause_e buserr_cause;
     line_addr_t buserr_line;
   } csr_state_t;
 

@@ -32,6 +32,8 @@ module wh_dcache #(
   wh_flush_if.dcache              flush_i,
   // Bus interface unit (ID_BITS = 4)
   wh_mem_if.requester             mem_o,
+  // Effective privilege of loads and stores (AxPROT bit 0 of the bus accesses)
+  wh_csr_status_if.sink           csr_i,
   // Performance events
   wh_perf_if.dcache_src           perf_o,
   // Imprecise bus errors (mwhbuserr)
@@ -113,6 +115,7 @@ module wh_dcache #(
   logic aux_grant;
   logic [BANKS-1:0] p3_need;
   logic [BANKS-1:0] fixed_banks;
+  logic p4_aux;
   logic p4_hit;
   logic [WAY_BITS-1:0] p4_way;
   logic [SET_BITS-1:0] p4_set;
@@ -164,6 +167,16 @@ module wh_dcache #(
   logic b_free;
   logic [IDX_BITS-1:0] b_free_idx;
   logic b_alloc;
+  logic [2:0] b_word;
+  logic b_buf_hit;
+  logic [63:0] b_buf_word;
+  logic b_priv;
+  logic data_priv;
+  logic aux_walk;
+  logic wake_valid;
+  logic [IDX_BITS-1:0] wake_idx;
+  logic [BEAT_BITS-1:0] mshr_rd_beat;
+  logic mshr_rd_priv;
   logic mshr_rd_valid;
   logic [IDX_BITS-1:0] mshr_rd_idx;
   line_addr_t mshr_rd_line;
@@ -341,9 +354,12 @@ module wh_dcache #(
       .b_free            (b_free),
       .b_free_idx        (b_free_idx),
       .b_alloc           (b_alloc),
-      .refill_now        (refill_valid),
-      .refill_idx        (refill_idx),
-      .p4_aux            (),
+      .b_word            (b_word),
+      .b_buf_hit         (b_buf_hit),
+      .b_buf_word        (b_buf_word),
+      .wake_now          (wake_valid),
+      .wake_idx          (wake_idx),
+      .p4_aux            (p4_aux),
       .p4_hit            (p4_hit),
       .p4_way            (p4_way),
       .p4_set            (p4_set),
@@ -416,6 +432,12 @@ module wh_dcache #(
   // ---------------------------------------------------------------------------
   // MSHRs
   // ---------------------------------------------------------------------------
+  // Privilege of a line read (AxPROT bit 0): the MPRV-effective privilege of the load, the
+  // head access or the draining store (the status as the access is made); a page walk is
+  // privileged
+  assign data_priv = csr_i.ld_st_priv != wh_isa_pkg::PRIV_U;
+  assign b_priv = (p4_aux && aux_walk) || data_priv;
+
   assign mshr_beat = mem_o.rd_resp_valid && (32'(mem_o.rd_resp_id) < NM);
 
   wh_dcache_mshr #(
@@ -430,6 +452,7 @@ module wh_dcache #(
       .a_word             (a_word),
       .a_data             (a_data),
       .a_mask             (a_mask),
+      .a_priv             (data_priv),
       .a_alloc            (a_alloc),
       .b_line             (b_line),
       .b_match            (b_match),
@@ -439,12 +462,18 @@ module wh_dcache #(
       .b_free             (b_free),
       .b_free_idx         (b_free_idx),
       .b_alloc            (b_alloc),
+      .b_word             (b_word),
+      .b_priv             (b_priv),
+      .b_buf_hit          (b_buf_hit),
+      .b_buf_word         (b_buf_word),
       .wbb_valid          (wbb_valid),
       .wbb_line           (wbb_line),
       .wbb_free_now       (wbb_free_now),
       .rd_valid           (mshr_rd_valid),
       .rd_idx             (mshr_rd_idx),
       .rd_line            (mshr_rd_line),
+      .rd_beat            (mshr_rd_beat),
+      .rd_priv            (mshr_rd_priv),
       .rd_take            (mshr_rd_take),
       .rd_shown           (mshr_rd_shown),
       .beat_valid         (mshr_beat),
@@ -463,6 +492,8 @@ module wh_dcache #(
       .inst_dirty         (inst_dirty),
       .refill_valid       (refill_valid),
       .refill_idx         (refill_idx),
+      .wake_valid         (wake_valid),
+      .wake_idx           (wake_idx),
       .lost_store_err     (lost_store_err),
       .lost_store_line    (lost_store_line),
       .all_busy           (mshr_all_busy),
@@ -650,7 +681,8 @@ module wh_dcache #(
       .dw_wr_way      (aux_dw_wr_way),
       .dw_wr_word     (aux_dw_wr_word),
       .dw_wr_data     (aux_dw_wr_data),
-      .wr_banks       (aux_wr_banks)
+      .wr_banks       (aux_wr_banks),
+      .walk_op        (aux_walk)
   );
 
   assign io_beat = mem_o.rd_resp_valid && (mem_o.rd_resp_id == ID_BITS'(UNC_ID));
@@ -690,7 +722,12 @@ module wh_dcache #(
   // ---------------------------------------------------------------------------
   assign rd_sel_io = io_rd_valid && !rd_mshr_hold_q;
   assign mem_o.rd_req_valid = rd_sel_io || mshr_rd_valid;
-  assign mem_o.rd_req_addr = rd_sel_io ? io_rd_addr : {mshr_rd_line, 6'b0};
+  // A line from its critical beat (the BIU makes it a wrapping burst)
+  assign mem_o.rd_req_addr = rd_sel_io ? io_rd_addr :
+      {mshr_rd_line, mshr_rd_beat, 4'b0};
+  assign mem_o.rd_req_priv = rd_sel_io ? data_priv : mshr_rd_priv;
+  // Write-backs are the cache's own (privileged); an uncached store has the head's privilege
+  assign mem_o.wr_req_priv = mem_o.wr_req_line || data_priv;
   assign mem_o.rd_req_line = !rd_sel_io;
   assign mem_o.rd_req_size = rd_sel_io ? io_rd_size : SIZE_BEAT;
   assign mem_o.rd_req_id = rd_sel_io ? ID_BITS'(UNC_ID) : ID_BITS'(mshr_rd_idx);

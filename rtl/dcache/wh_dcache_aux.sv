@@ -61,7 +61,9 @@ module wh_dcache_aux #(
   output logic [WAY_BITS-1:0]         dw_wr_way,
   output logic [2:0]                  dw_wr_word,
   output logic [63:0]                 dw_wr_data,
-  output logic [wh_dcache_pkg::BANKS-1:0] wr_banks
+  output logic [wh_dcache_pkg::BANKS-1:0] wr_banks,
+  // The operation under way came from the page walkers (privileged bus accesses)
+  output logic                        walk_op
 );
 
   import wh_core_pkg::*;
@@ -144,6 +146,7 @@ module wh_dcache_aux #(
   // Responses (registered: A_RESP)
   // ---------------------------------------------------------------------------
   assign ptw_i.resp_valid = (state_q == A_RESP) && src_ptw_q;
+  assign walk_op = src_ptw_q;
   assign ptw_i.resp_walker = walker_q;
   assign ptw_i.resp_data = data_q;
   assign ptw_i.resp_err = err_q;

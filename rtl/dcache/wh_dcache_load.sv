@@ -5,9 +5,10 @@
 //   bank conflicts with the cycle's fixed users (sequencer, store WR, atomic write, a
 //   starved store RD) and reads the load tag copy and the word's banks. P4 compares the
 //   tags with the physical address, selects the hit way's doubleword, and otherwise looks
-//   the line up in the MSHRs: secondary miss, error record, primary miss (allocation) or
-//   replay. The LSU's answer is combinational in P4; the auxiliary engine gets the same
-//   outcome.
+//   the line up in the MSHRs: an LSU load whose doubleword has arrived in the MSHR's line
+//   buffer is served from it (early restart), else secondary miss, error record, primary
+//   miss (allocation) or replay. The LSU's answer is combinational in P4; the auxiliary
+//   engine gets the same outcome without the line-buffer answer.
 // Latency: P3 request, P4 answer (one cycle).
 // Handshakes: none on ld_i (every P3 request is answered in P4); aux_grant to the
 //   auxiliary engine.
@@ -50,8 +51,12 @@ module wh_dcache_load #(
   input  logic                          b_free,
   input  logic [IDX_BITS-1:0]           b_free_idx,
   output logic                          b_alloc,
-  input  logic                          refill_now,
-  input  logic [IDX_BITS-1:0]           refill_idx,
+  output logic [2:0]                    b_word,
+  input  logic                          b_buf_hit,
+  input  logic [63:0]                   b_buf_word,
+  // LSU refill notification (install or early restart) of this cycle
+  input  logic                          wake_now,
+  input  logic [IDX_BITS-1:0]           wake_idx,
   // P4 outcome of an auxiliary access
   output logic                          p4_aux,
   output logic                          p4_hit,
@@ -168,6 +173,7 @@ module wh_dcache_load #(
   // was neither bumped nor in conflict)
   // ---------------------------------------------------------------------------
   assign b_line = p4_paddr[PADDR_BITS-1:LINE_OFFSET_BITS];
+  assign b_word = p4_paddr[5:3];
   assign miss_wait = b_match ? !b_match_writing : (!b_err && b_free);
   assign miss_retry = b_match ? b_match_writing : (!b_err && !b_free);
 
@@ -189,15 +195,18 @@ module wh_dcache_load #(
     ld_i.resp_err = 1'b0;
     ld_i.resp_cause = REPLAY_BANK_CONFLICT;
     ld_i.resp_mshr = b_match ? mshr_idx_t'(b_match_idx) : mshr_idx_t'(b_free_idx);
-    ld_i.resp_data = hit_data;
+    ld_i.resp_data = hit ? hit_data : b_buf_word;
     if (p4_ld_q) begin
       if (p4_replay_q) begin
         ld_i.resp_replay = 1'b1;
       end else if (hit) begin
         ld_i.resp_hit = 1'b1;
+      end else if (b_match && b_buf_hit) begin
+        ld_i.resp_hit = 1'b1;
       end else if (b_match) begin
-        ld_i.resp_replay = b_match_writing;
-        ld_i.resp_miss = !b_match_writing;
+        // Never a miss in the cycle of the MSHR's notification: the load would not see it
+        ld_i.resp_replay = b_match_writing || (wake_now && wake_idx == b_match_idx);
+        ld_i.resp_miss = !ld_i.resp_replay;
       end else if (b_err) begin
         ld_i.resp_err = 1'b1;
       end else if (b_free) begin
@@ -206,7 +215,7 @@ module wh_dcache_load #(
         // No MSHR free: the LSU waits for the next refill_valid; in a cycle with one the
         // load is sent back as a conflict, so that it cannot miss its wake-up
         ld_i.resp_replay = 1'b1;
-        ld_i.resp_cause = refill_now ? REPLAY_BANK_CONFLICT : REPLAY_DCACHE_MISS;
+        ld_i.resp_cause = wake_now ? REPLAY_BANK_CONFLICT : REPLAY_DCACHE_MISS;
       end
     end
   end
@@ -228,8 +237,9 @@ module wh_dcache_load #(
   assign touch_en = hit && (p4_aux_q || (p4_ld_q && !p4_replay_q && !ld_i.s4_kill));
   assign touch_way = hit_way;
 
-  // Refill notification to the LSU (the MSHR whose line was written this cycle)
-  assign ld_i.refill_valid = refill_now;
-  assign ld_i.refill_mshr = wh_core_pkg::mshr_idx_t'(refill_idx);
+  // Refill notification to the LSU: an MSHR's line was written, or its critical beat is in
+  // its line buffer
+  assign ld_i.refill_valid = wake_now;
+  assign ld_i.refill_mshr = wh_core_pkg::mshr_idx_t'(wake_idx);
 
 endmodule

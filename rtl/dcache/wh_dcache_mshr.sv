@@ -5,10 +5,16 @@
 //   Lookup port A (store ST1) merges a missing store's bytes into the MSHR holding the line,
 //   or allocates one; lookup port B (P4) finds the MSHR holding a load's line, the error
 //   record of a failed refill, and allocates for a primary miss. Line reads go to the bus
-//   with id = MSHR index; beats fill the buffer except the store bytes. The sequencer takes
-//   ready MSHRs (install, or notify after an error) and frees them with refill_valid.
+//   with id = MSHR index, critical beat first (the beat of the allocating access; the bus
+//   wraps the burst); beats fill the buffer except the store bytes, and port B reports the
+//   beats that have arrived (b_buf_hit, b_buf_word) so that a load is served from the
+//   buffer before the install (early restart). The sequencer takes ready MSHRs (install,
+//   or notify after an error) and frees them with refill_valid. wake_* is the refill
+//   notification of the LSU: refill_valid, or else a pending early-restart pulse of an
+//   MSHR whose critical beat has arrived.
 // Latency: an allocation in cycle t presents its read request in t+1 (or after the
-//   write-back it waits for); the last beat in t makes the MSHR ready in t+1.
+//   write-back it waits for); the last beat in t makes the MSHR ready in t+1; the critical
+//   beat in t is in the buffer and its wake pulse pending from t+1.
 // Handshakes: rd_take accepts the presented read request; beats have no back-pressure.
 module wh_dcache_mshr #(
   parameter int unsigned NM = 8,
@@ -24,6 +30,7 @@ module wh_dcache_mshr #(
   input  logic [2:0]                  a_word,
   input  logic [63:0]                 a_data,
   input  logic [7:0]                  a_mask,
+  input  logic                        a_priv,      // the store is privileged (AxPROT bit 0)
   output logic                        a_alloc,     // a_valid and a new MSHR is taken
   // Port B (P4): lookup, allocation when b_alloc
   input  wh_core_pkg::line_addr_t     b_line,
@@ -34,6 +41,10 @@ module wh_dcache_mshr #(
   output logic                        b_free,
   output logic [IDX_BITS-1:0]         b_free_idx,
   input  logic                        b_alloc,
+  input  logic [2:0]                  b_word,      // doubleword of the access (bits 5:3)
+  input  logic                        b_priv,      // the access is privileged
+  output logic                        b_buf_hit,   // held, its doubleword's beat arrived
+  output logic [63:0]                 b_buf_word,  // and failed in no beat so far
   // Write-back buffer entries (hazard of a read after a write on another id)
   input  logic [NWB-1:0]              wbb_valid,
   input  wh_core_pkg::line_addr_t     wbb_line[NWB],
@@ -42,6 +53,8 @@ module wh_dcache_mshr #(
   output logic                        rd_valid,
   output logic [IDX_BITS-1:0]         rd_idx,
   output wh_core_pkg::line_addr_t     rd_line,
+  output logic [wh_dcache_pkg::BEAT_BITS-1:0] rd_beat,  // critical beat
+  output logic                        rd_priv,
   input  logic                        rd_take,
   input  logic                        rd_shown,    // the request is on the bus this cycle
   input  logic                        beat_valid,
@@ -62,6 +75,8 @@ module wh_dcache_mshr #(
   // Refill notification and status
   output logic                        refill_valid,
   output logic [IDX_BITS-1:0]         refill_idx,
+  output logic                        wake_valid,
+  output logic [IDX_BITS-1:0]         wake_idx,
   output logic                        lost_store_err,  // failed refill with store bytes
   output wh_core_pkg::line_addr_t     lost_store_line,
   output logic                        all_busy,
@@ -79,7 +94,12 @@ module wh_dcache_mshr #(
   logic [LINE_BYTES-1:0] st_mask_q[NM];
   logic [NM-1:0] err_q;        // refill failed (while busy)
   logic [NM-1:0] err_rec_q;    // error record (while idle)
-  logic [1:0] beat_cnt_q[NM];
+  logic [BEAT_BITS-1:0] beat_cnt_q[NM];  // buffer beat of the next bus beat (wrapping)
+  logic [BEAT_BITS-1:0] crit_q[NM];      // first beat of the burst
+  logic [LINE_BEATS-1:0] have_q[NM];     // beats received without error
+  logic [NM-1:0] priv_q;
+  logic [NM-1:0] wake_pend_q;            // early-restart pulse not yet given
+  logic [NM-1:0] wake_take;
   logic [NWB-1:0] wb_wait_q[NM];
 
   logic [NM-1:0] is_busy;
@@ -199,6 +219,21 @@ module wh_dcache_mshr #(
     end
   end
 
+  // Early restart: the doubleword of the MSHR holding the line, once its beat has arrived
+  // and no beat has failed. One-hot on the lookup (at most one MSHR holds a line); the
+  // word select does not depend on the lookup. Not in M_WRITE (the load replays then, and
+  // hits the array in the next cycle).
+  always_comb begin : p_buf_hit
+    b_buf_hit = 1'b0;
+    b_buf_word = '0;
+    for (int unsigned m = 0; m < NM; m++) begin
+      if (b_hit[m] && state_q[m] != M_WRITE && !err_q[m] && have_q[m][b_word[2:1]]) begin
+        b_buf_hit = 1'b1;
+      end
+      b_buf_word |= b_hit[m] ? buf_q[m][{b_word, 6'b000000}+:64] : '0;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Read requests, sequencer choice, notification
   // ---------------------------------------------------------------------------
@@ -256,7 +291,28 @@ module wh_dcache_mshr #(
   end
 
   assign rd_line = line_q[rd_idx];
+  assign rd_beat = crit_q[rd_idx];
+  assign rd_priv = priv_q[rd_idx];
   assign rdy_line = line_q[rdy_idx];
+
+  // LSU notification: the install or error notify first (a hard cycle), else the lowest
+  // pending early-restart pulse
+  always_comb begin : p_wake
+    wake_valid = refill_valid;
+    wake_idx = refill_idx;
+    wake_take = '0;
+    if (!refill_valid) begin
+      for (int m = NM - 1; m >= 0; m--) begin
+        if (wake_pend_q[m]) begin
+          wake_valid = 1'b1;
+          wake_idx = IDX_BITS'(m);
+        end
+      end
+      for (int unsigned m = 0; m < NM; m++) begin
+        wake_take[m] = wake_pend_q[m] && wake_idx == IDX_BITS'(m);
+      end
+    end
+  end
   assign rdy_err = err_q[rdy_idx] || ((state_q[rdy_idx] == M_FILL) && beat_err);
   assign inst_data = bank_words_t'(buf_q[inst_idx]);
   assign inst_dirty = (st_mask_q[inst_idx] != '0);
@@ -288,8 +344,13 @@ module wh_dcache_mshr #(
     logic [LINE_BYTES-1:0] st_bytes;
     logic [LINE_BYTES-1:0] beat_bytes;
     line_addr_t new_line;
+    logic [BEAT_BITS-1:0] new_crit;
+    logic first_beat;
 
     assign alloc_now = a_free_pick[gm] || b_sel[gm];
+    assign new_crit = a_free_pick[gm] ? a_word[2:1] : b_word[2:1];
+    // The first beat of the burst is the critical one (the only beat with that index)
+    assign first_beat = beat_now && beat_cnt_q[gm] == crit_q[gm];
     assign merge_now = a_sel[gm];
     assign beat_now = beat_valid && (beat_idx == M) && (state_q[gm] == M_FILL);
     assign new_line = a_free_pick[gm] ? a_line : b_line;
@@ -309,9 +370,20 @@ module wh_dcache_mshr #(
         err_q[gm] <= 1'b0;
         err_rec_q[gm] <= 1'b0;
         beat_cnt_q[gm] <= '0;
+        crit_q[gm] <= '0;
+        have_q[gm] <= '0;
+        priv_q[gm] <= 1'b0;
+        wake_pend_q[gm] <= 1'b0;
         wb_wait_q[gm] <= '0;
         st_mask_q[gm] <= '0;
       end else begin
+        // Early-restart pulse: pending from the critical beat (unless it failed or is the
+        // last, whose install pulses anyway) until given or superseded by refill_valid
+        if (alloc_now || wake_take[gm] || notify_mask[gm]) begin
+          wake_pend_q[gm] <= 1'b0;
+        end else if (first_beat && !beat_err && !beat_last) begin
+          wake_pend_q[gm] <= 1'b1;
+        end
         case (state_q[gm])
           M_IDLE: begin
             if (alloc_now) begin
@@ -319,7 +391,10 @@ module wh_dcache_mshr #(
               wb_wait_q[gm] <= wb_match;
               err_q[gm] <= 1'b0;
               err_rec_q[gm] <= 1'b0;
-              beat_cnt_q[gm] <= '0;
+              beat_cnt_q[gm] <= new_crit;
+              crit_q[gm] <= new_crit;
+              have_q[gm] <= '0;
+              priv_q[gm] <= a_free_pick[gm] ? a_priv : b_priv;
             end
           end
           M_WAIT_WB: begin
@@ -331,7 +406,8 @@ module wh_dcache_mshr #(
           end
           M_FILL: begin
             if (beat_now) begin
-              beat_cnt_q[gm] <= beat_cnt_q[gm] + 2'd1;
+              beat_cnt_q[gm] <= beat_cnt_q[gm] + 1'b1;
+              if (!beat_err) have_q[gm][beat_cnt_q[gm]] <= 1'b1;
               if (beat_err) err_q[gm] <= 1'b1;
               if (beat_last) begin
                 if (seq_take && rdy_idx == M) begin

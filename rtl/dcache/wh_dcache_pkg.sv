@@ -25,6 +25,8 @@ package wh_dcache_pkg;
   // Bus id of the uncached read and write (MSHRs use read ids 0..NM-1, the write-back
   // buffer write ids 0..NWB-1)
   localparam int unsigned UNC_ID = 8;
+  // Beats of a line on the bus
+  localparam int unsigned BEAT_BITS = $clog2(LINE_BEATS);
   // AXI size of a line beat (16 bytes)
   localparam logic [2:0] SIZE_BEAT = 3'($clog2(BUS_DATA_BITS / 8));
 

@@ -108,6 +108,12 @@ module wh_icache #(
   logic ub_err;
   fetch_block_t ub_data;
   logic ub_clear;
+  logic rb_valid;
+  line_addr_t rb_line;
+  logic [BANKS-1:0] rb_blocks;
+  fetch_block_t rb_data;
+  logic [BANK_BITS-1:0] if1_blk;
+  logic rb_hit;
   logic retry_event;
   logic perf_miss;
   logic perf_prefetch;
@@ -189,8 +195,14 @@ module wh_icache #(
   assign ub_hit = ub_valid && ub_line == if1_line &&
       ub_blk == tlb_o.resp_paddr[BLOCK_OFFSET_BITS+:BANK_BITS];
 
+  // A block of the refill under way that has arrived (early restart); the array cannot
+  // hold that line yet, so this is one more input of the response multiplexer
+  assign if1_blk = tlb_o.resp_paddr[BLOCK_OFFSET_BITS+:BANK_BITS];
+  assign rb_hit = rb_valid && rb_line == if1_line && rb_blocks[if1_blk];
+
   always_comb begin : p_resp_data
     fetch_i.resp_data = (tlb_o.resp_io && ub_hit) ? ub_data : '0;
+    fetch_i.resp_data |= (!tlb_o.resp_io && !hit && rb_hit) ? rb_data : '0;
     for (int unsigned w = 0; w < WAYS; w++) begin
       fetch_i.resp_data |= hit_onehot[w] ? way_data[w] : '0;
     end
@@ -206,19 +218,20 @@ module wh_icache #(
   // An uncached fetch (I/O region: only the debug module's page passes the MMU) bypasses
   // the ways and the error line: the uncached block answers it, else it misses
   assign io_fetch = !tlb_miss && !tlb_exc && tlb_o.resp_io;
-  assign cached_hit = !tlb_miss && !tlb_exc && !tlb_o.resp_io && hit;
-  assign err_hit = !hit && err_valid && (err_line == if1_line);
+  assign cached_hit = !tlb_miss && !tlb_exc && !tlb_o.resp_io && (hit || rb_hit);
+  assign err_hit = !hit && !rb_hit && err_valid && (err_line == if1_line);
 
   assign fetch_i.resp_valid = if1_valid_q && (cached_hit || (io_fetch && ub_hit && !ub_err));
   assign fetch_i.resp_exc_valid = if1_valid_q && (tlb_exc || (io_fetch && ub_hit && ub_err) ||
                                                   (!tlb_miss && !tlb_o.resp_io && err_hit));
   assign fetch_i.resp_exc_code = tlb_exc ? tlb_o.resp_exc_code : EXC_INSN_ACCESS;
   assign fetch_i.resp_miss = if1_valid_q && (tlb_miss || (io_fetch && !ub_hit) ||
-                                             (!tlb_exc && !tlb_o.resp_io && !hit && !err_hit));
+                                             (!tlb_exc && !tlb_o.resp_io && !hit && !rb_hit &&
+                                              !err_hit));
 
   assign dm_valid = if1_valid_q && !killed && !tlb_miss && !tlb_exc &&
-      (tlb_o.resp_io ? !ub_hit : (!hit && !err_hit));
-  assign touch_en = if1_valid_q && !killed && cached_hit;
+      (tlb_o.resp_io ? !ub_hit : (!hit && !rb_hit && !err_hit));
+  assign touch_en = if1_valid_q && !killed && cached_hit && hit;
   // Every fetch that reaches IF1 unkilled ends the uncached block's life
   assign ub_clear = if1_valid_q && !killed;
   assign probe_present = if1_probe_q && hit;
@@ -254,11 +267,17 @@ module wh_icache #(
       .ub_err       (ub_err),
       .ub_data      (ub_data),
       .ub_clear     (ub_clear),
+      .rb_valid     (rb_valid),
+      .rb_line      (rb_line),
+      .rb_blocks    (rb_blocks),
+      .rb_sel       (if1_blk),
+      .rb_data      (rb_data),
       .retry_event  (retry_event),
       .perf_miss    (perf_miss),
       .perf_prefetch(perf_prefetch),
       .prefetch_en  (csr_i.mwhctl.prefetch_en),
       .inval        (inval_now),
+      .fetch_priv   (csr_i.priv != PRIV_U),
       .mem_o        (mem_o)
   );
 

@@ -3,7 +3,9 @@
 // Function: a demand miss (IF1) claims the prefetch buffer when it holds or is fetching
 //   the line, else starts a refill when the refill engine is idle (and queues a probe of
 //   the next line in the same page), else waits. Refill (bus id 0) and prefetch (id 1)
-//   each collect four beats into their own line buffer. A completed refill, or a claimed
+//   each collect four beats into their own line buffer; a refill asks for the demand's
+//   block first (wrapping burst) and its buffer answers fetches of the blocks that have
+//   arrived (rb_*) until the line is installed (early restart). A completed refill, or a claimed
 //   prefetch, is installed through install_req (always taken in its cycle). A refill that
 //   ends with a bus error, or a claimed prefetch with an error, sets the error line that
 //   the cache answers with an access fault. An uncached demand (I/O region) uses the idle
@@ -15,8 +17,9 @@
 //   in the cycle after its beat; a probe reads the tags in a free cycle and decides in the
 //   next one.
 // Handshakes: rd_req valid/ready (payload held until taken; a presented request is kept
-//   until taken); read beats are always accepted. retry_event marks the end of a refill,
-//   an install, or an error claim; the cache turns it into the registered retry pulse.
+//   until taken); read beats are always accepted. retry_event marks a refill beat, the end
+//   of a refill, an install, or an error claim; the cache turns it into the registered
+//   retry pulse.
 module wh_icache_miss #(
   parameter int unsigned SETS = 128,
   parameter int unsigned TAG_BITS = 28,
@@ -53,6 +56,12 @@ module wh_icache_miss #(
   output logic                            ub_err,
   output wh_core_pkg::fetch_block_t       ub_data,
   input  logic                            ub_clear,
+  // Refill buffer: the line of the refill under way and the blocks it already holds
+  output logic                            rb_valid,
+  output wh_core_pkg::line_addr_t         rb_line,
+  output logic                   [wh_icache_pkg::BANKS-1:0] rb_blocks,
+  input  logic                   [wh_icache_pkg::BANK_BITS-1:0] rb_sel,
+  output wh_core_pkg::fetch_block_t       rb_data,
   // Events
   output logic                            retry_event,
   output logic                            perf_miss,
@@ -60,6 +69,8 @@ module wh_icache_miss #(
   // Control
   input  logic                            prefetch_en,
   input  logic                            inval,
+  // Privilege of the fetches (AxPROT bit 0)
+  input  logic                            fetch_priv,
   // Bus port
   wh_mem_if.requester                     mem_o
 );
@@ -87,6 +98,8 @@ module wh_icache_miss #(
   logic rf_discard_q;
   logic rf_uc_q;  // the refill engine serves an uncached single-beat read
   logic [BANK_BITS-1:0] rf_blk_q;
+  logic [LINE_BEATS-1:0] rf_have_q;  // beats of the refill received without error
+  logic rf_priv_q;
   bus_data_t rf_buf_q[LINE_BEATS];
 
   prefetch_state_e pf_state_q;
@@ -104,6 +117,7 @@ module wh_icache_miss #(
   logic err_valid_q;
   line_addr_t err_line_q;
   logic pf_presented_q;  // the prefetch request was presented and not yet taken
+  logic pf_priv_q;
   logic ub_valid_q;
   logic ub_err_q;
 
@@ -168,8 +182,12 @@ module wh_icache_miss #(
     mem_o.rd_req_id = '0;
     mem_o.rd_req_id[0] = sel_pf_req ? 1'(PREFETCH_ID) : 1'(REFILL_ID);
   end
+  // A refill starts at the demand's block (the BIU wraps the burst); the prefetch at block 0
   assign mem_o.rd_req_addr = sel_pf_req ? {pf_line_q, 6'b0} :
-      {rf_line_q, rf_uc_q ? rf_blk_q : BANK_BITS'(0), BLOCK_OFFSET_BITS'(0)};
+      {rf_line_q, rf_blk_q, BLOCK_OFFSET_BITS'(0)};
+  // Both engines serve fetches of the privilege the demand had (the prefetch follows the
+  // demand that queued it)
+  assign mem_o.rd_req_priv = sel_pf_req ? pf_priv_q : rf_priv_q;
   assign req_fire = mem_o.rd_req_valid && mem_o.rd_req_ready;
   assign rf_req_fire = req_fire && !sel_pf_req;
   assign pf_req_fire = req_fire && sel_pf_req;
@@ -180,6 +198,7 @@ module wh_icache_miss #(
   assign mem_o.wr_req_line = 1'b0;
   assign mem_o.wr_req_size = '0;
   assign mem_o.wr_req_id = '0;
+  assign mem_o.wr_req_priv = 1'b0;
   assign mem_o.wr_data_valid = 1'b0;
   assign mem_o.wr_data = '0;
   assign mem_o.wr_strb = '0;
@@ -286,8 +305,17 @@ module wh_icache_miss #(
   assign ub_line = rf_line_q;
   assign ub_blk = rf_blk_q;
   assign ub_err = ub_err_q;
-  assign ub_data = rf_buf_q[0];
-  assign retry_event = rf_last || rf_install || pf_install || pf_err_claim;
+  assign ub_data = rf_buf_q[rf_blk_q];
+  // Every refill beat: a fetch that missed on a block of the line under way asks again
+  assign retry_event = rf_beat || rf_install || pf_install || pf_err_claim;
+
+  // Refill buffer answers: a cacheable refill that is neither failed nor discarded, from
+  // its first beat to its install cycle
+  assign rb_valid = (rf_state_q == RF_DATA || rf_state_q == RF_INSTALL) && !rf_uc_q &&
+      !rf_discard_q && !rf_err_q;
+  assign rb_line = rf_line_q;
+  assign rb_blocks = rf_have_q;
+  assign rb_data = rf_buf_q[rb_sel];
   assign perf_miss = start_rf || claim_done || (claim_wait && !pf_demand_q);
   assign perf_prefetch = pf_req_fire;
 
@@ -313,6 +341,7 @@ module wh_icache_miss #(
       rf_discard_q <= 1'b0;
       rf_err_q <= 1'b0;
       rf_uc_q <= 1'b0;
+      rf_have_q <= '0;
     end else begin
       if (start_any) begin
         rf_uc_q <= dm_io;
@@ -321,6 +350,11 @@ module wh_icache_miss #(
         rf_err_q <= 1'b0;
       end else if (rf_beat && mem_o.rd_resp_err) begin
         rf_err_q <= 1'b1;
+      end
+      if (rf_req_fire) begin
+        rf_have_q <= '0;
+      end else if (rf_beat && !mem_o.rd_resp_err) begin
+        rf_have_q[rf_beat_q] <= 1'b1;
       end
       if (start_any) begin
         rf_discard_q <= 1'b0;
@@ -407,9 +441,11 @@ module wh_icache_miss #(
       rf_line_q <= dm_line;
       rf_set_q  <= dm_set;
       rf_blk_q  <= dm_blk;
+      rf_priv_q <= fetch_priv;
     end
+    // Beats come in wrapping order from the demand's block
     if (rf_req_fire) begin
-      rf_beat_q <= '0;
+      rf_beat_q <= rf_blk_q;
     end else if (rf_beat) begin
       rf_beat_q <= rf_beat_q + 1'b1;
     end
@@ -422,6 +458,7 @@ module wh_icache_miss #(
     if (cand_valid) begin
       pf_line_q <= cand_line;
       pf_set_q  <= cand_set;
+      pf_priv_q <= fetch_priv;
     end
     if (pf_req_fire) begin
       pf_beat_q <= '0;

@@ -79,6 +79,18 @@ package wh_core_pkg;
   typedef logic [MSHR_IDX_BITS-1:0] mshr_idx_t;
   typedef logic [LD_SPEC_SLOTS-1:0] ld_spec_t;  // speculative load dependence set
 
+  // Cause of an imprecise bus error recorded in mwhbuserr (registers chapter). Causes 2 to
+  // 6 are AXI protocol violations of the slave, found by the bus interface unit.
+  typedef enum logic [2:0] {
+    BUSERR_WRITEBACK = 3'd0,     // error response to a dirty-line write-back
+    BUSERR_STORE_FILL = 3'd1,    // error response to a refill holding committed store bytes
+    BUSERR_R_NO_TXN = 3'd2,      // read data with an ID that has no outstanding read
+    BUSERR_RLAST_EARLY = 3'd3,   // RLAST before the last beat of the burst
+    BUSERR_RLAST_MISSING = 3'd4, // the last beat of the burst without RLAST
+    BUSERR_B_NO_TXN = 3'd5,      // write response with an ID that has no outstanding write
+    BUSERR_B_EARLY = 3'd6        // write response before the write's last data beat was sent
+  } buserr_cause_e;
+
   // ---------------------------------------------------------------------------
   // Micro-op encoding
   // ---------------------------------------------------------------------------

@@ -259,6 +259,10 @@ module wh_core #(
   logic bus_err_valid;
   logic bus_err_refill;
   wh_core_pkg::line_addr_t bus_err_line;
+  logic proto_err_valid;
+  wh_core_pkg::buserr_cause_e proto_err_cause;
+  logic [wh_core_pkg::AXI_ID_BITS-1:0] proto_err_id;
+  logic proto_err_more;
 
   // ---------------------------------------------------------------------------
   // Front end: branch prediction, FTQ, fetch, alignment (BP .. IF2)
@@ -409,6 +413,7 @@ module wh_core #(
       .ptw_i         (ptw),
       .flush_i       (flush),
       .mem_o         (dcache_mem),
+      .csr_i         (csr_status),
       .perf_o        (perf),
       .bus_err_valid (bus_err_valid),
       .bus_err_refill(bus_err_refill),
@@ -466,6 +471,10 @@ module wh_core #(
       .bus_err_valid (bus_err_valid),
       .bus_err_refill(bus_err_refill),
       .bus_err_line  (bus_err_line),
+      .proto_err_valid(proto_err_valid),
+      .proto_err_cause(proto_err_cause),
+      .proto_err_id  (proto_err_id),
+      .proto_err_more(proto_err_more),
       .debug_mode    (debug_mode),
       .debug_halted  (debug_halted),
       .trap          (trap),
@@ -495,7 +504,11 @@ module wh_core #(
       .sys_ready(sys_ready),
       .icache   (icache_mem),
       .dcache   (dcache_mem),
-      .axi      (core_axi)
+      .axi      (core_axi),
+      .proto_err_valid(proto_err_valid),
+      .proto_err_cause(proto_err_cause),
+      .proto_err_id   (proto_err_id),
+      .proto_err_more (proto_err_more)
   );
 
   wh_axi_async_bridge u_axi_bridge (
@@ -528,6 +541,10 @@ module wh_core #(
   assign sys_axi.w_ready = m_axi_wready;
   assign sys_axi.b_id = m_axi_bid;
   assign sys_axi.b_resp = m_axi_bresp;
+  // Not AXI signals: the bridge makes them on its core side; nothing drives them at the ports
+  assign sys_axi.b_unknown = 1'b0;
+  assign sys_axi.r_unknown = 1'b0;
+  assign sys_axi.b_unsent = 1'b0;
   assign sys_axi.b_valid = m_axi_bvalid;
   assign m_axi_bready = sys_axi.b_ready;
   assign m_axi_arid = sys_axi.ar_id;

@@ -9,8 +9,12 @@
 // answered in AR order; different IDs complete in any order. A write is performed when
 // its last W beat arrives, and its B comes lat_min..lat_max cycles later, in any order
 // across IDs and in AW order within an ID. Responses follow the error map of the
-// package. Protocol checks on the master's side: AR, AW and W hold valid and payload
-// until ready, WLAST on exactly the last beat of each burst, INCR bursts only.
+// package; protocol violations on purpose as the package's viol_* settings say (r_inj_q
+// and b_inj_q mark an injected beat or response on the channel). Protocol checks on the
+// master's side: AR, AW and W hold valid and payload
+// until ready, WLAST on exactly the last beat of each burst, INCR bursts but for 4-beat
+// reads, which are WRAP bursts (beat addresses as the AXI4 specification's burst address
+// rules give them: from the start beat to the end of the line, then from its start).
 // Counters (stat_*) are read by the benches.
 module tb_axi_mem #(
   parameter longint unsigned SEED = 64'h0A11_0000_0000_0001
@@ -28,6 +32,7 @@ module tb_axi_mem #(
     paddr_t addr;
     int unsigned len;
     int unsigned size;
+    bit wrap;
     int unsigned beat;
     longint unsigned due;
   } rd_txn_t;
@@ -58,8 +63,12 @@ module tb_axi_mem #(
   wr_txn_t wr_q[$];  // AW taken, data not complete, in AW order
   w_beat_t w_early[$];  // W beats taken before their AW
   b_txn_t b_q[$];
-  int r_sel;  // index in rd_q of the beat on R, -1 when none
-  int b_sel;
+  int r_sel;  // index in rd_q of the beat on R, -1 when none, -2 an injected beat
+  int b_sel;  // likewise; -2 an injected response for an idle ID, -3 one before the data
+  logic r_inj_q;
+  logic b_inj_q;
+  logic [AXI_ID_BITS-1:0] inj_r_id;
+  logic [AXI_ID_BITS-1:0] inj_b_id;
 
   // Counters
   longint unsigned stat_ar;
@@ -99,6 +108,17 @@ module tb_axi_mem #(
     return aligned + (paddr_t'(beat) << size);
   endfunction
 
+  // Beat of a read burst: a WRAP burst of len + 1 beats wraps at its aligned block
+  function automatic paddr_t rd_beat_addr(rd_txn_t t);
+    paddr_t block;
+    paddr_t lower;
+    if (!t.wrap) return beat_addr(t.addr, t.size, t.beat);
+    block = paddr_t'(t.len + 1) << t.size;
+    lower = t.addr & ~(block - 1);
+    return lower + (((t.addr & ~((paddr_t'(1) << t.size) - 1)) - lower +
+                     (paddr_t'(t.beat) << t.size)) & (block - 1));
+  endfunction
+
   // Index of an answerable read: due, and no older read of the same ID outstanding
   function automatic bit rd_answerable(int i);
     if (rd_q[i].due > now) return 1'b0;
@@ -130,6 +150,22 @@ module tb_axi_mem #(
     for (int i = 0; i < b_q.size(); i++) begin
       if (b_answerable(i)) cand.push_back(i);
     end
+    if (cand.size() == 0) return -1;
+    return cand[rng_range(rng, 0, cand.size()-1)];
+  endfunction
+
+  // A read or write ID of 0..7 with nothing outstanding, or -1
+  function automatic int idle_id(bit is_write);
+    bit used[8];
+    int cand[$];
+    foreach (used[i]) used[i] = 1'b0;
+    if (is_write) begin
+      foreach (wr_q[i]) if (wr_q[i].id < 8) used[wr_q[i].id] = 1'b1;
+      foreach (b_q[i]) if (b_q[i].id < 8) used[b_q[i].id] = 1'b1;
+    end else begin
+      foreach (rd_q[i]) if (rd_q[i].id < 8) used[rd_q[i].id] = 1'b1;
+    end
+    foreach (used[i]) if (!used[i]) cand.push_back(i);
     if (cand.size() == 0) return -1;
     return cand[rng_range(rng, 0, cand.size()-1)];
   endfunction
@@ -183,6 +219,11 @@ module tb_axi_mem #(
       axi.w_ready <= 1'b0;
       axi.r_valid <= 1'b0;
       axi.b_valid <= 1'b0;
+      axi.b_unknown <= 1'b0;
+      axi.r_unknown <= 1'b0;
+      axi.b_unsent <= 1'b0;
+      r_inj_q <= 1'b0;
+      b_inj_q <= 1'b0;
       ar_stall_q <= 1'b0;
       aw_stall_q <= 1'b0;
       w_stall_q <= 1'b0;
@@ -210,11 +251,17 @@ module tb_axi_mem #(
 
       // AR
       if (axi.ar_valid && axi.ar_ready) begin
-        if (axi.ar_burst != 2'b01) tb_fail("axi slave: AR burst is not INCR");
+        if (axi.ar_len == 8'd3 ? axi.ar_burst != 2'b10 : axi.ar_burst != 2'b01) begin
+          tb_fail($sformatf("axi slave: AR burst %0d with length %0d", axi.ar_burst, axi.ar_len));
+        end
+        if (axi.ar_burst == 2'b10 && axi.ar_addr[3:0] != 4'd0) begin
+          tb_fail("axi slave: WRAP burst not aligned to its size");
+        end
         rt.id = axi.ar_id;
         rt.addr = axi.ar_addr;
         rt.len = int'(axi.ar_len);
         rt.size = int'(axi.ar_size);
+        rt.wrap = axi.ar_burst == 2'b10;
         rt.beat = 0;
         rt.due = due_after();
         rd_q.push_back(rt);
@@ -245,11 +292,23 @@ module tb_axi_mem #(
         else w_early.push_back(wb);
       end
       // R: the beat on the channel was taken
-      if (axi.r_valid && axi.r_ready) begin
+      if (axi.r_valid && axi.r_ready && r_sel == -2) begin
+        viol_note(CAUSE_R_NO_TXN, inj_r_id);
+        r_sel = -1;
+      end else if (axi.r_valid && axi.r_ready) begin
         stat_r_beats++;
         if (last_r_mid_q && last_r_id_q != rd_q[r_sel].id) stat_interleaved++;
         rd_q[r_sel].beat = rd_q[r_sel].beat + 1;
-        if (rd_q[r_sel].beat > rd_q[r_sel].len) begin
+        // A broken RLAST counts with its violating beat: the early RLAST, or the fourth
+        // beat without it
+        if (rd_q[r_sel].len == 3 && line_break(
+                rd_q[r_sel].addr
+            ) != 0 && rd_q[r_sel].beat == ((line_break(
+                rd_q[r_sel].addr
+            ) == CAUSE_RLAST_EARLY) ? 2 : 4)) begin
+          viol_note(line_break(rd_q[r_sel].addr), rd_q[r_sel].id);
+        end
+        if (rd_q[r_sel].beat > rlast_beat(rd_q[r_sel].addr, rd_q[r_sel].len)) begin
           rd_q.delete(r_sel);
           r_sel = -1;
           last_r_mid_q <= 1'b0;
@@ -258,7 +317,23 @@ module tb_axi_mem #(
           last_r_id_q <= rd_q[r_sel].id;
         end
       end
-      if (!(axi.r_valid && !axi.r_ready)) begin
+      if (!(axi.r_valid && !axi.r_ready)) r_inj_q <= 1'b0;
+      if (!(axi.r_valid && !axi.r_ready) && r_sel < 0 && viol_on && rng_chance(
+              rng, viol_pct
+          ) && idle_id(
+              1'b0
+          ) >= 0) begin
+        // An injected beat for an ID with nothing outstanding
+        k = idle_id(1'b0);
+        r_sel = -2;
+        inj_r_id <= AXI_ID_BITS'(k);
+        axi.r_valid <= 1'b1;
+        axi.r_id <= AXI_ID_BITS'(k);
+        axi.r_data <= {rng_next(rng), rng_next(rng)};
+        axi.r_resp <= RESP_OKAY;
+        axi.r_last <= 1'b1;
+        r_inj_q <= 1'b1;
+      end else if (!(axi.r_valid && !axi.r_ready)) begin
         // Choose the next beat: continue the current burst or switch
         if (r_sel < 0 || rng_chance(rng, r_switch_pct)) begin
           k = pick_read();
@@ -268,20 +343,53 @@ module tb_axi_mem #(
           rt = rd_q[r_sel];
           axi.r_valid <= 1'b1;
           axi.r_id <= rt.id;
-          axi.r_data <= read_beat(beat_addr(rt.addr, rt.size, rt.beat));
-          axi.r_resp <= beat_resp(beat_addr(rt.addr, rt.size, rt.beat));
-          axi.r_last <= (rt.beat == rt.len);
+          axi.r_data <= read_beat(rd_beat_addr(rt));
+          axi.r_resp <= beat_resp(rd_beat_addr(rt));
+          axi.r_last <= (rt.beat == rlast_beat(rt.addr, rt.len));
         end else begin
           axi.r_valid <= 1'b0;
         end
       end
       // B
-      if (axi.b_valid && axi.b_ready) begin
+      if (axi.b_valid && axi.b_ready && b_sel < -1) begin
+        viol_note(b_sel == -2 ? CAUSE_B_NO_TXN : CAUSE_B_EARLY, inj_b_id);
+        if (viol_trace)
+          $display(
+              "[%0t] slave: injected B cause %0d id %0d",
+              $time,
+              b_sel == -2 ? CAUSE_B_NO_TXN : CAUSE_B_EARLY,
+              inj_b_id
+          );
+        b_sel = -1;
+      end else if (axi.b_valid && axi.b_ready) begin
         stat_b++;
         b_q.delete(b_sel);
         b_sel = -1;
       end
-      if (!(axi.b_valid && !axi.b_ready)) begin
+      b_inj_q <= 1'b0;
+      if (!(axi.b_valid && !axi.b_ready) && viol_on && rng_chance(
+              rng, viol_pct
+          ) && (rng_chance(
+              rng, 50
+          ) ? idle_id(
+              1'b1
+          ) >= 0 : wr_q.size() != 0)) begin
+        // An injected response: for an idle ID, or before the oldest write's data
+        if (wr_q.size() != 0 && (idle_id(1'b1) < 0 || rng_chance(rng, 50))) begin
+          k = int'(wr_q[0].id);
+          b_sel = -3;
+        end else begin
+          k = idle_id(1'b1);
+          b_sel = -2;
+        end
+        inj_b_id <= AXI_ID_BITS'(k);
+        axi.b_valid <= 1'b1;
+        axi.b_id <= AXI_ID_BITS'(k);
+        axi.b_resp <= RESP_OKAY;
+        b_inj_q <= 1'b1;
+      end else if (axi.b_valid && !axi.b_ready) begin
+        b_inj_q <= b_inj_q;
+      end else begin
         b_sel = pick_b();
         if (b_sel >= 0 && !rng_chance(rng, b_gap_pct)) begin
           axi.b_valid <= 1'b1;
@@ -294,7 +402,8 @@ module tb_axi_mem #(
       end
       axi.ar_ready <= rng_chance(rng, ar_ready_pct);
       axi.aw_ready <= rng_chance(rng, aw_ready_pct);
-      axi.w_ready <= rng_chance(rng, w_ready_pct);
+      // An injected early response is taken before its write's data can complete
+      axi.w_ready <= rng_chance(rng, w_ready_pct) && b_sel != -3;
     end
   end
 

@@ -43,6 +43,35 @@ package tb_axi_mem_pkg;
   paddr_t wr_err_base = '1;
   paddr_t wr_err_limit = '0;
 
+  // AXI protocol violations on purpose (viol_on): with viol_pct a cycle in which the
+  // channel is free, an extra R beat for a read ID with nothing outstanding, an extra B
+  // for such a write ID, or an extra B for the oldest write whose data is incomplete
+  // (WREADY low until it is taken); every line read in [brk_base, brk_limit] breaks
+  // RLAST, early (on its second beat) or missing (a fifth beat ends the burst), by hash.
+  // Each injection counts under its mwhbuserr cause (viol_injected) with its ID.
+  localparam int unsigned CAUSE_R_NO_TXN = 2;
+  localparam int unsigned CAUSE_RLAST_EARLY = 3;
+  localparam int unsigned CAUSE_RLAST_MISSING = 4;
+  localparam int unsigned CAUSE_B_NO_TXN = 5;
+  localparam int unsigned CAUSE_B_EARLY = 6;
+  bit viol_on = 1'b0;
+  bit viol_trace = 1'b0;
+  int unsigned viol_pct = 1;
+  paddr_t brk_base = '1;
+  paddr_t brk_limit = '0;
+  longint unsigned viol_injected[8];
+  bit viol_ids[8][16];
+
+  function automatic void viol_clear();
+    foreach (viol_injected[i]) viol_injected[i] = 0;
+    foreach (viol_ids[i, j]) viol_ids[i][j] = 1'b0;
+  endfunction
+
+  function automatic void viol_note(int unsigned cause, logic [3:0] id);
+    viol_injected[cause]++;
+    viol_ids[cause][id] = 1'b1;
+  endfunction
+
   bus_data_t mem[longint unsigned];
 
   function automatic longint unsigned mix64(longint unsigned x);
@@ -88,6 +117,26 @@ package tb_axi_mem_pkg;
       0: return ERR_SLV_ALL;
       1: return ERR_DEC_ALL;
       default: return ERR_SLV_BEAT;
+    endcase
+  endfunction
+
+  // RLAST violation of a line read at addr: 0 none, else its mwhbuserr cause
+  function automatic int unsigned line_break(paddr_t addr);
+    if (!viol_on || !(addr >= brk_base && addr <= brk_limit)) return 0;
+    return (mix64(
+        64'(addr >> 6) ^ 64'hB2EA_0000_0000_0000
+    ) & 64'd1) != 0 ? CAUSE_RLAST_MISSING : CAUSE_RLAST_EARLY;
+  endfunction
+
+  // Index of the beat that carries RLAST in a read of len + 1 beats at addr
+  function automatic int unsigned rlast_beat(paddr_t addr, int unsigned len);
+    if (len != 3) return len;
+    case (line_break(
+        addr
+    ))
+      CAUSE_RLAST_EARLY: return 1;
+      CAUSE_RLAST_MISSING: return len + 1;
+      default: return len;
     endcase
   endfunction
 

@@ -19,6 +19,12 @@
 // traffic; deep latency (8 reads and 8 writes outstanding); read and write throughput
 // (at least 0.9 beat per cycle of the slower clock); drain. RESETS resets of both
 // domains are applied in the middle of traffic; the bench then restarts its models.
+// Line reads are WRAP bursts from the requested beat, and the requesters check the
+// wrapping order. In the random phase the slave also breaks the protocol on purpose
+// (tb_axi_mem_pkg viol_*): every injected beat or response must be dropped (no
+// requester sees it), each violation reported on proto_err_* with its cause and AXI ID
+// (every cause at least once), and a burst with RLAST early or missing must end for its
+// requester at that beat with rd_resp_err, the later beats of a missing RLAST dropped.
 module tb_biu;
   import wh_core_pkg::*;
   import tb_common_pkg::*;
@@ -58,6 +64,7 @@ module tb_biu;
     paddr_t addr;
     logic line;
     logic [2:0] size;
+    logic priv;
     logic [LINE_BEATS-1:0][BUS_DATA_BITS-1:0] wdata;
     logic [LINE_BEATS-1:0][BUS_STRB_BITS-1:0] wstrb;
     logic [2:0] beat;  // next response beat
@@ -107,6 +114,11 @@ module tb_biu;
 
   assign sys_ready = (ASYNC != 0) ? sys_ready_sync : sys_ready_tb;
 
+  logic proto_err_valid;
+  buserr_cause_e proto_err_cause;
+  logic [AXI_ID_BITS-1:0] proto_err_id;
+  logic proto_err_more;
+
   wh_biu #(
       .CFG(wh_cfg_pkg::VISION_HOST)
   ) u_dut (
@@ -115,7 +127,11 @@ module tb_biu;
       .sys_ready(sys_ready),
       .icache   (ic_if),
       .dcache   (dc_if),
-      .axi      (axi_core)
+      .axi      (axi_core),
+      .proto_err_valid(proto_err_valid),
+      .proto_err_cause(proto_err_cause),
+      .proto_err_id   (proto_err_id),
+      .proto_err_more (proto_err_more)
   );
 
   if (ASYNC != 0) begin : g_bridge
@@ -158,6 +174,9 @@ module tb_biu;
     assign axi_core.w_ready = axi_sys.w_ready;
     assign axi_core.b_id = axi_sys.b_id;
     assign axi_core.b_resp = axi_sys.b_resp;
+    assign axi_core.b_unknown = axi_sys.b_unknown;
+    assign axi_core.r_unknown = axi_sys.r_unknown;
+    assign axi_core.b_unsent = axi_sys.b_unsent;
     assign axi_core.b_valid = axi_sys.b_valid;
     assign axi_sys.b_ready = axi_core.b_ready;
     assign axi_sys.ar_id = axi_core.ar_id;
@@ -243,9 +262,13 @@ module tb_biu;
     else rd_lock[line_key(a)] = rd_lock[line_key(a)] - 1;
   endfunction
 
-  // Beat address of beat b of a transaction (the aligned 16 bytes of a single access)
+  // Beat address of beat b of a transaction (the aligned 16 bytes of a single access). A
+  // line read returns the beat of its address first and wraps at the end of the line; a
+  // line write goes in address order from the line address.
   function automatic paddr_t txn_beat_addr(txn_t t, int unsigned b);
-    if (t.line) return {t.addr[PADDR_BITS-1:6], 6'b0} + paddr_t'(b * 16);
+    logic [1:0] k;
+    k = t.is_wr ? 2'(b) : t.addr[5:4] + 2'(b);
+    if (t.line) return {t.addr[PADDR_BITS-1:6], 6'b0} + paddr_t'(k) * 16;
     return {t.addr[PADDR_BITS-1:4], 4'b0};
   endfunction
 
@@ -256,6 +279,12 @@ module tb_biu;
   // ---------------------------------------------------------------------------
   // Bench state: outstanding requests per requester id, expected AXI order
   // ---------------------------------------------------------------------------
+  longint unsigned viol_reported[8];
+  longint unsigned viol_more;
+  longint unsigned st_viol_seen;  // injected beats and responses seen on the AXI port
+  longint unsigned st_viol_total[8];
+  initial foreach (st_viol_total[i]) st_viol_total[i] = 0;
+  initial st_viol_seen = 0;
   phase_e phase;
   longint unsigned rng_ic;
   longint unsigned rng_dc;
@@ -398,13 +427,18 @@ module tb_biu;
     paddr_t ba;
     bit exp_err;
     bit busy;
+    int unsigned brk_last;
     busy = src ? dc_rd_busy[id] : ic_rd_busy[id];
     if (!busy)
       tb_fail($sformatf(
               "read beat for %s id %0d with nothing outstanding", src ? "D-cache" : "I-cache", id));
     t = src ? dc_rd[id] : ic_rd[id];
     ba = txn_beat_addr(t, int'(t.beat));
-    exp_err = t.err_seen || beat_resp(ba)[1];
+    // A burst with a broken RLAST ends for the requester at that beat, with an error
+    brk_last = t.line ? rlast_beat(t.addr, 3) : 0;
+    if (brk_last > 3) brk_last = 3;
+    exp_err = t.err_seen || beat_resp(ba) [1] ||
+        (t.line && line_break(t.addr) != 0 && int'(t.beat) == brk_last);
     if (err != exp_err) begin
       tb_fail($sformatf(
               "%s id %0d beat %0d at %h: rd_resp_err %0b, expected %0b",
@@ -429,7 +463,7 @@ module tb_biu;
               )
               ));
     end
-    if (last != (int'(t.beat) == txn_beats(t) - 1)) begin
+    if (last != (int'(t.beat) == (t.line ? brk_last : 0))) begin
       tb_fail($sformatf(
               "%s id %0d beat %0d: rd_resp_last %0b", src ? "D-cache" : "I-cache", id, t.beat, last
               ));
@@ -486,6 +520,7 @@ module tb_biu;
             t.addr = a + paddr_t'(rng_range(rng_ic, 0, 3) * 16);  // any address in the line
             t.line = 1'b1;
             t.size = 3'd4;
+            t.priv = rng_chance(rng_ic, 50);
             t.t_req = cycle;
             ic_rd[id] = t;
             ic_rd_busy[id] = 1'b1;
@@ -495,6 +530,7 @@ module tb_biu;
             ic_if.rd_req_line <= 1'b1;
             ic_if.rd_req_size <= 3'd4;
             ic_if.rd_req_id <= 1'(id);
+            ic_if.rd_req_priv <= t.priv;
           end
         end
       end
@@ -603,6 +639,7 @@ module tb_biu;
               t.size = 3'(s);
               t.addr = a + (paddr_t'(rng_range(rng_dc, 0, 63)) & ~((paddr_t'(1) << s) - 1));
             end
+            t.priv = rng_chance(rng_dc, 50);
             t.t_req = cycle;
             dc_rd[id] = t;
             dc_rd_busy[id] = 1'b1;
@@ -612,6 +649,7 @@ module tb_biu;
             dc_if.rd_req_line <= t.line;
             dc_if.rd_req_size <= t.size;
             dc_if.rd_req_id <= 4'(id);
+            dc_if.rd_req_priv <= t.priv;
           end
         end
       end
@@ -641,6 +679,7 @@ module tb_biu;
               t.wdata[0] = {rng_next(rng_dc), rng_next(rng_dc)};
               t.wstrb[0] = bus_strb_t'(((32'(1) << (1 << s)) - 1) << t.addr[3:0]);
             end
+            t.priv = rng_chance(rng_dc, 50);
             t.t_req = cycle;
             dc_wr[id] = t;
             dc_wr_busy[id] = 1'b1;
@@ -650,6 +689,7 @@ module tb_biu;
             dc_if.wr_req_line <= t.line;
             dc_if.wr_req_size <= t.size;
             dc_if.wr_req_id <= 4'(id);
+            dc_if.wr_req_priv <= t.priv;
           end
         end
       end
@@ -683,11 +723,11 @@ module tb_biu;
         id = int'(axi_sys.ar_id);
         if (id >= NUM_AXI_IDS) tb_fail($sformatf("AXI: ARID %0d outside the pool", id));
         if (axi_rd_busy[id]) tb_fail($sformatf("AXI: ARID %0d reused while outstanding", id));
-        if (axi_sys.ar_addr != (t.line ? {t.addr[PADDR_BITS-1:6], 6'b0} : t.addr)
+        if (axi_sys.ar_addr != (t.line ? {t.addr[PADDR_BITS-1:4], 4'b0} : t.addr)
             || axi_sys.ar_len != (t.line ? 8'd3 : 8'd0) || axi_sys.ar_size != t.size
-            || axi_sys.ar_burst != 2'b01 || axi_sys.ar_lock != 1'b0 || axi_sys.ar_qos != '0
-            || axi_sys.ar_cache != (t.line ? 4'b1111 : 4'b0000)
-            || axi_sys.ar_prot != {!t.src, 2'b01}) begin
+            || axi_sys.ar_burst != (t.line ? 2'b10 : 2'b01) || axi_sys.ar_lock != 1'b0
+            || axi_sys.ar_qos != '0 || axi_sys.ar_cache != (t.line ? 4'b1111 : 4'b0000)
+            || axi_sys.ar_prot != {!t.src, 1'b0, t.priv}) begin
           $display("AR %h len %0d size %0d burst %0d lock %0b cache %b prot %b qos %0d",
                    axi_sys.ar_addr, axi_sys.ar_len, axi_sys.ar_size, axi_sys.ar_burst,
                    axi_sys.ar_lock, axi_sys.ar_cache, axi_sys.ar_prot, axi_sys.ar_qos);
@@ -704,7 +744,9 @@ module tb_biu;
         st_rd_id_used[id]++;
         if (axi_rd_count > st_rd_max) st_rd_max = axi_rd_count;
       end
-      if (axi_sys.r_valid && axi_sys.r_ready) begin
+      if (axi_sys.r_valid && axi_sys.r_ready && u_mem.r_inj_q) begin
+        st_viol_seen++;
+      end else if (axi_sys.r_valid && axi_sys.r_ready) begin
         id = int'(axi_sys.r_id);
         if (!axi_rd_busy[id]) tb_fail($sformatf("AXI: R beat of idle ID %0d", id));
         if (axi_sys.r_last) begin
@@ -722,7 +764,7 @@ module tb_biu;
             || axi_sys.aw_size != t.size || axi_sys.aw_burst != 2'b01
             || axi_sys.aw_lock != 1'b0 || axi_sys.aw_qos != '0
             || axi_sys.aw_cache != (t.line ? 4'b1111 : 4'b0000)
-            || axi_sys.aw_prot != 3'b001) begin
+            || axi_sys.aw_prot != {2'b00, t.priv}) begin
           $display("AW %h len %0d size %0d burst %0d lock %0b cache %b prot %b qos %0d",
                    axi_sys.aw_addr, axi_sys.aw_len, axi_sys.aw_size, axi_sys.aw_burst,
                    axi_sys.aw_lock, axi_sys.aw_cache, axi_sys.aw_prot, axi_sys.aw_qos);
@@ -758,7 +800,9 @@ module tb_biu;
         end
         if (axi_sys.w_last) axi_aw_ahead--;
       end
-      if (axi_sys.b_valid && axi_sys.b_ready) begin
+      if (axi_sys.b_valid && axi_sys.b_ready && u_mem.b_inj_q) begin
+        st_viol_seen++;
+      end else if (axi_sys.b_valid && axi_sys.b_ready) begin
         id = int'(axi_sys.b_id);
         if (!axi_wr_busy[id]) tb_fail($sformatf("AXI: B of idle ID %0d", id));
         axi_wr_busy[id] = 1'b0;
@@ -766,6 +810,59 @@ module tb_biu;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Protocol violation reports against the slave's injections: each report names a cause
+  // and an AXI ID that were injected; at the end of a phase every injection was reported
+  // (a second violation of one cycle only as proto_err_more)
+  // ---------------------------------------------------------------------------
+  function automatic void viol_reports_clear();
+    foreach (st_viol_total[i]) st_viol_total[i] += viol_injected[i];
+    foreach (viol_reported[i]) viol_reported[i] = 0;
+    viol_more = 0;
+    viol_clear();
+  endfunction
+
+  always @(posedge core_clk) begin : p_viol_reports
+    int unsigned c;
+    if (core_rst_n && !in_reset && proto_err_valid) begin
+      c = int'(proto_err_cause);
+      if (viol_trace) $display("[%0t] report cause %0d id %0d", $time, c, proto_err_id);
+      if (c < CAUSE_R_NO_TXN || c > CAUSE_B_EARLY || !viol_ids[c][proto_err_id]) begin
+        tb_fail($sformatf(
+                "protocol violation reported, cause %0d ID %0d, none injected", c, proto_err_id));
+      end
+      viol_reported[c]++;
+      if (proto_err_more) viol_more++;
+    end
+  end
+
+  function automatic void viol_check(string what);
+    longint unsigned inj;
+    longint unsigned rep;
+    inj = 0;
+    rep = viol_more;
+    for (int c = CAUSE_R_NO_TXN; c <= CAUSE_B_EARLY; c++) begin
+      if (viol_reported[c] > viol_injected[c]) begin
+        tb_fail($sformatf(
+                "%s: cause %0d reported %0d times, injected %0d",
+                what,
+                c,
+                viol_reported[c],
+                viol_injected[c]
+                ));
+      end
+      inj += viol_injected[c];
+      rep += viol_reported[c];
+    end
+    if (rep != inj) tb_fail($sformatf("%s: %0d violations injected, %0d reported", what, inj, rep));
+    $display(
+        "%s: violations injected (cause 2..6) %0d %0d %0d %0d %0d, reported %0d %0d %0d %0d %0d",
+        what, viol_injected[2], viol_injected[3], viol_injected[4], viol_injected[5],
+        viol_injected[6], viol_reported[2], viol_reported[3], viol_reported[4], viol_reported[5],
+        viol_reported[6]);
+    for (int c = CAUSE_R_NO_TXN; c <= CAUSE_B_EARLY; c++) st_viol_total[c] += viol_injected[c];
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Hang check: every transaction completes within TXN_TIMEOUT cycles
@@ -839,6 +936,7 @@ module tb_biu;
     sys_rst_n <= 1'b0;
     repeat (hold) @(posedge core_clk);
     models_reset();
+    viol_reports_clear();
     if (rng_chance(rng_ctl, 50)) begin
       @(posedge slave_clk);
       sys_rst_n <= 1'b1;
@@ -904,6 +1002,12 @@ module tb_biu;
     r_gap_pct = 20;
     b_gap_pct = 20;
     r_switch_pct = 40;
+    // Protocol violations: extra beats and responses, and RLAST broken on 16 lines
+    viol_on = 1'b1;
+    viol_pct = 1;
+    viol_trace = $test$plusargs("viol_trace");
+    brk_base = MEM_BASE + 40'h400;
+    brk_limit = MEM_BASE + 40'h7FF;
     reset_both(10);
     for (int unsigned c = 0; c < RANDOM_CYCLES; c++) begin
       if (c % 2000 == 0) begin
@@ -919,6 +1023,12 @@ module tb_biu;
       @(posedge core_clk);
     end
     wait_idle("random traffic");
+    repeat (20) @(posedge core_clk);
+    viol_check("random traffic");
+    viol_on = 1'b0;
+    for (int c = CAUSE_R_NO_TXN; c <= CAUSE_B_EARLY; c++) begin
+      if (st_viol_total[c] == 0) tb_fail($sformatf("no protocol violation of cause %0d", c));
+    end
     // Phase 2: deep latency, every ID in use
     phase = PH_DEEP;
     err_permille = 0;

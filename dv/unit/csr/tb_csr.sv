@@ -61,6 +61,11 @@ module tb_csr;
       .bus_err_valid (bus_err_valid),
       .bus_err_refill(bus_err_refill),
       .bus_err_line  (bus_err_line),
+      // AXI protocol violations are not driven by this bench (bus interface benches)
+      .proto_err_valid(1'b0),
+      .proto_err_cause(wh_core_pkg::BUSERR_WRITEBACK),
+      .proto_err_id  ('0),
+      .proto_err_more(1'b0),
       .debug_mode    (debug_mode),
       .debug_halted  (debug_halted),
       .trap          (trap),

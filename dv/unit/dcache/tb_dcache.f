@@ -9,6 +9,7 @@ rtl/if/wh_flush_if.sv
 rtl/if/wh_mem_if.sv
 rtl/if/wh_axi_if.sv
 rtl/if/wh_perf_if.sv
+rtl/if/wh_csr_status_if.sv
 -f rtl/common/wh_common.f
 -f rtl/dcache/wh_dcache.f
 -f rtl/biu/wh_biu.f

@@ -38,7 +38,9 @@ module tb_dcache;
   localparam int unsigned MAX_TRIES = 2000;
   localparam int unsigned STREAM_WINDOW = 4000;
   localparam real STREAM_TARGET = 4.0;
-  localparam int unsigned MEM_LAT_SYS = 63;  // 252 ns: 100 core cycles and a fraction
+  localparam int unsigned MEM_LAT_SYS = 63;
+  localparam int unsigned LAT_LOADS = 32;
+  localparam paddr_t LAT_BASE = STREAM_BASE + 40'h8_0000;  // 252 ns: 100 core cycles and a fraction
 
   typedef enum int unsigned {
     LS_FREE,
@@ -55,6 +57,7 @@ module tb_dcache;
     int unsigned mshr;
     int unsigned tries;
     longint unsigned t0;
+    longint unsigned t_issue;  // cycle of the first S+3 request
   } lslot_t;
 
   typedef struct {
@@ -91,11 +94,13 @@ module tb_dcache;
   wh_mem_if #(.ID_BITS(4)) dmem_if ();
   wh_mem_if #(.ID_BITS(1)) imem_if ();
   wh_perf_if perf_if ();
+  wh_csr_status_if csr_if ();
   wh_axi_if axi_core ();
   wh_axi_if axi_sys ();
   logic bus_err_valid;
   logic bus_err_refill;
   line_addr_t bus_err_line;
+  logic proto_err_valid;
 
   wh_dcache #(
       .CFG(CFG)
@@ -108,6 +113,7 @@ module tb_dcache;
       .ptw_i         (ptw_if),
       .flush_i       (fl_if),
       .mem_o         (dmem_if),
+      .csr_i         (csr_if),
       .perf_o        (perf_if),
       .bus_err_valid (bus_err_valid),
       .bus_err_refill(bus_err_refill),
@@ -122,8 +128,31 @@ module tb_dcache;
       .sys_ready(sys_ready),
       .icache   (imem_if),
       .dcache   (dmem_if),
-      .axi      (axi_core)
+      .axi      (axi_core),
+      .proto_err_valid(proto_err_valid),
+      .proto_err_cause(),
+      .proto_err_id   (),
+      .proto_err_more ()
   );
+
+  // The slave keeps to the protocol: no violation may be reported
+  always @(posedge core_clk) begin : p_proto_check
+    if (core_rst_n && proto_err_valid) tb_fail("bus interface reports a protocol violation");
+  end
+
+  // The privilege of the accesses changes now and then (AxPROT only; not checked here)
+  initial begin : p_status
+    csr_if.mwhctl = '1;
+    csr_if.priv = PRIV_M;
+    csr_if.ld_st_priv = PRIV_M;
+    csr_if.sum = 1'b0;
+    csr_if.mxr = 1'b0;
+    csr_if.satp = '0;
+    forever begin
+      repeat (997) @(posedge core_clk);
+      csr_if.ld_st_priv = (csr_if.ld_st_priv == PRIV_M) ? PRIV_U : PRIV_M;
+    end
+  end
 
   wh_axi_async_bridge u_bridge (
       .core_clk  (core_clk),
@@ -181,6 +210,12 @@ module tb_dcache;
   int unsigned sclaim[longint unsigned];  // stores in the SQ or the drain, per doubleword
   int unsigned xclaim[longint unsigned];  // atomics (head, walker OR) in flight
   int unsigned rclaim[longint unsigned];  // walker reads in flight
+
+  function automatic xlen_t bus_rd64(paddr_t pa);
+    bus_data_t b;
+    b = read_beat(pa);
+    return pa[3] ? b[127:64] : b[63:0];
+  endfunction
 
   function automatic xlen_t ref_rd64(paddr_t pa);
     bus_data_t b;
@@ -281,6 +316,7 @@ module tb_dcache;
   int unsigned n_wbb_hazard;
   int unsigned n_perf[4];  // miss, writeback, mshr full cycles, bank conflicts
   longint unsigned n_rd_beats;
+  longint unsigned lat_last;  // cycles from the first S+3 request to the data of the last hit
 
   initial begin
     rng_ld = SEED ^ 64'h11;
@@ -407,13 +443,32 @@ module tb_dcache;
       return;
     end
     if (ld_if.resp_hit) begin
-      if (area_of(l.pa) == AREA_RD_ERR) tb_fail($sformatf("load hit on failed line %h", l.pa));
-      if (ld_if.resp_data != ref_rd64(l.pa)) begin
+      // Early restart serves a beat that arrived without error: only a line whose one
+      // failing beat is another may answer a load
+      if (area_of(
+              l.pa
+          ) == AREA_RD_ERR && !(line_err(
+              l.pa
+          ) == ERR_SLV_BEAT && int'(l.pa[5:4]) != err_beat(
+              l.pa
+          ))) begin
+        tb_fail($sformatf("load hit on failed line %h", l.pa));
+      end
+      // Stores into a failing line are lost with its refill (reported as bus_err): its
+      // buffer then holds the bus memory's bytes, which a load served early may read
+      if (ld_if.resp_data != ref_rd64(
+              l.pa
+          ) && !(area_of(
+              l.pa
+          ) == AREA_RD_ERR && ld_if.resp_data == bus_rd64(
+              l.pa
+          ))) begin
         find_value(ld_if.resp_data);
         tb_fail($sformatf("load at %h: data %h, expected %h", l.pa, ld_if.resp_data, ref_rd64(l.pa)
                 ));
       end
       n_hit++;
+      lat_last = cycle - l.t_issue;
       ls[p4_slot].st = LS_FREE;
     end else if (ld_if.resp_err) begin
       if (area_of(l.pa) != AREA_RD_ERR) tb_fail($sformatf("load at %h: resp_err", l.pa));
@@ -500,6 +555,7 @@ module tb_dcache;
         p3_valid = 1'b1;
         p3_slot = k;
         p3_kill = load_kill(ls[k].pa);
+        if (ls[k].tries == 0) ls[k].t_issue = cycle;
         ls[k].st = LS_ISSUED;
       end
       ld_if.req_valid <= p3_valid;
@@ -1139,6 +1195,46 @@ module tb_dcache;
     end
   endtask
 
+  // Miss latency: isolated loads (nothing else in flight) to cold lines at a random
+  // doubleword, from the load's first S+3 request to its data (resp_hit), with the
+  // 100-cycle memory; then a load of another doubleword of the same line (an L1 hit) for
+  // reference. Printed, not checked against a target.
+  task automatic run_latency();
+    longint unsigned sum_miss;
+    longint unsigned min_miss;
+    longint unsigned max_miss;
+    longint unsigned sum_hit;
+    paddr_t line;
+    sum_miss = 0;
+    min_miss = '1;
+    max_miss = 0;
+    sum_hit = 0;
+    for (int unsigned n = 0; n < LAT_LOADS; n++) begin
+      line = LAT_BASE + paddr_t'(n * 64);
+      for (int unsigned k = 0; k < 2; k++) begin
+        wait_until_idle(1'b1, "latency");
+        ls[0].pa = line + paddr_t'(rng_range(rng_ld, 0, 7) * 8);
+        ls[0].size = MEM_SIZE_D;
+        ls[0].tries = 0;
+        ls[0].t0 = cycle;
+        ls[0].st = LS_READY;
+        @(posedge core_clk);
+        while (ls[0].st != LS_FREE) @(posedge core_clk);
+        if (k == 0) begin
+          sum_miss += lat_last;
+          if (lat_last < min_miss) min_miss = lat_last;
+          if (lat_last > max_miss) max_miss = lat_last;
+        end else begin
+          sum_hit += lat_last;
+        end
+      end
+    end
+    $display("miss latency: %0.1f core cycles from the first S+3 request to the data (%0d..%0d, %s",
+             real'(sum_miss) / real'(LAT_LOADS), min_miss, max_miss,
+             $sformatf("%0d isolated loads at a random doubleword; an L1 hit measures %0.1f)",
+                       LAT_LOADS, real'(sum_hit) / real'(LAT_LOADS)));
+  endtask
+
   task automatic run_stream();
     real rate;
     string where;
@@ -1155,6 +1251,8 @@ module tb_dcache;
     r_switch_pct = 0;
     kill_pct = 0;
     reset_all(20);
+    set_rates(0, 0, 0, 0);
+    run_latency();
     stream_mode = 1'b1;
     set_rates(100, 0, 0, 0);
     repeat (1000) @(posedge core_clk);

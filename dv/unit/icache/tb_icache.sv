@@ -278,6 +278,11 @@ module tb_icache;
   logic resp_err_q;
   int unsigned refill_reqs;
   initial refill_reqs = 0;
+  // Blocks of the last refill (id 0) of each line sent without error, and the hits on
+  // error lines they gave (early restart before the failing beat)
+  logic [3:0] rf_good[logic [PADDR_BITS-1:6]];
+  int unsigned n_err_early;
+  initial n_err_early = 0;
   int unsigned prefetch_reqs;
   initial prefetch_reqs = 0;
 
@@ -327,8 +332,13 @@ module tb_icache;
         single_q[id] <= !mem_if.rd_req_line;
         serial_q[id] <= dbg_serial_next;
         if (!mem_if.rd_req_line) dbg_serial_next <= dbg_serial_next + 1;
-        line_q[id] <= mem_if.rd_req_line ? mem_if.rd_req_addr : mem_if.rd_req_addr & ~40'hF;
+        // A line read starts at the beat of its address and wraps at the end of the line
+        if (mem_if.rd_req_line && mem_if.rd_req_addr[3:0] != 4'd0) begin
+          tb_fail($sformatf("line read at %h: not a beat address", mem_if.rd_req_addr));
+        end
+        line_q[id] <= mem_if.rd_req_addr & ~40'hF;
         line_epoch_q[id] <= epoch_q;
+        if (mem_if.rd_req_line && id == 0) rf_good[mem_if.rd_req_addr[PADDR_BITS-1:6]] = '0;
         wait_q[id] <= rng_range(mem_rng, lat_min, lat_max);
         beat_q[id] <= 0;
         if (!mem_if.rd_req_line) begin
@@ -363,9 +373,14 @@ module tb_icache;
             dbg_err_q[line_q[id][11:4]] <= err_beats_q[id][0];
           end
         end else begin
-          resp_data_q <= mem_block(line_q[id] + paddr_t'(16 * beat_q[id]), line_epoch_q[id]);
+          resp_data_q <= mem_block({line_q[id][PADDR_BITS-1:6], 6'b0} +
+                                   paddr_t'(2'(line_q[id][5:4] + 2'(beat_q[id]))) * 16,
+                                   line_epoch_q[id]);
           resp_last_q <= beat_q[id] == 3;
           if (beat_q[id] == 3) busy[id] <= 1'b0;
+          if (id == 0 && !err_beats_q[id][beat_q[id]]) begin
+            rf_good[line_q[id][PADDR_BITS-1:6]][2'(line_q[id][5:4]+2'(beat_q[id]))] = 1'b1;
+          end
         end
       end
     end
@@ -512,9 +527,15 @@ module tb_icache;
     end else begin
       pa = tlb_paddr_q;
       if (v) begin
-        if (line_err(pa, epoch_q)) begin
+        // Early restart: an error line answers only blocks its refill sent without error
+        if (line_err(
+                pa, epoch_q
+            ) && !(rf_good.exists(
+                pa[PADDR_BITS-1:6]
+            ) && rf_good[pa[PADDR_BITS-1:6]][pa[5:4]])) begin
           tb_fail($sformatf("cycle %0d: hit on an error line %h", cycle, pa));
         end
+        if (line_err(pa, epoch_q)) n_err_early++;
         if (icache_if.resp_data != mem_block(pa, epoch_q)) begin
           tb_fail($sformatf(
                   "cycle %0d: data of va %h pa %h is %h, expected %h",
@@ -787,6 +808,7 @@ module tb_icache;
              n_retry_wait, n_fault_pf, n_fault_io, n_fault_bus);
     $display("debug page: hits %0d misses %0d faults %0d single reads %0d", n_dbg_hit, n_dbg_miss,
              n_dbg_fault, single_reqs);
+    $display("hits on error lines from the refill buffer before the failing beat %0d", n_err_early);
     $display("fence.i %0d kills %0d refills %0d prefetches %0d", n_fence, n_kill, refill_reqs,
              prefetch_reqs);
     if (n_hit < 4000 || n_miss < 500 || n_fault_pf == 0 || n_fault_io == 0 ||
