@@ -294,7 +294,13 @@ Refill notification: ``refill_valid`` with ``refill_mshr`` = ``m`` pulses
   it; MSHR ``m`` is free from the next cycle.
 
 Every allocated MSHR gives exactly one final pulse and at most one
-early-restart pulse before it. At most one pulse a cycle: a final pulse
+early-restart pulse before it. Early-restart pulses are held back while an
+LSU load may wait for a free MSHR (a ``REPLAY_DCACHE_MISS`` answer since the
+last final pulse): such loads wake on any pulse, and an early-restart pulse
+frees none, so they would replay for nothing; a held pulse stays pending and
+is given after the next final pulse, or dropped by its own MSHR's final pulse.
+So when all MSHRs are busy (streaming), loads wait for the install as before
+and early restart serves the isolated misses. At most one pulse a cycle: a final pulse
 first, the lowest pending early-restart pulse otherwise. A load replayed from
 the cycle after an early-restart pulse hits the line buffer if its beat has
 arrived, and otherwise misses on ``m`` again and waits for the next pulse; a
@@ -732,6 +738,18 @@ What the designer ran at this landing:
   both configurations (including its reset under traffic and error pages);
   the stream test measured 4.26 bytes per core cycle at vision-host (target
   4.0) and 1.06 at bringup-min (two MSHRs; no target there).
+
+* Critical beat first with early restart (this landing): ``dcache_vision_host``,
+  ``dcache_bringup_min``, ``dcache_stream_vision_host`` and
+  ``dcache_stream_bringup_min`` passed; the stream test measured 4.26 bytes per
+  core cycle at vision-host, as before. The miss latency of an isolated load
+  (first S+3 request to the data, 100-cycle memory, through the bus interface
+  and the bridge, printed by ``dcache_stream_vision_host``) went from 122.9
+  core cycles (122 to 125) with the line installed before the replay to 116.6
+  (116 to 118) with early restart; at bringup-min from 122.6 to 116.8. The
+  bench's hit checks accept a load served early from a good beat of a line
+  whose other beat fails, and, for a failing line, the bus memory's bytes
+  when the committed stores merged into an earlier failed refill were lost.
 
 * One-line faults applied by hand to copies of the unit and run with the smoke
   bench in a one-hot-set mode (stores and loads crowded into one set): caught

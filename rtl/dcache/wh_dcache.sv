@@ -174,6 +174,7 @@ module wh_dcache #(
   logic data_priv;
   logic aux_walk;
   logic wake_valid;
+  logic full_wait;
   logic [IDX_BITS-1:0] wake_idx;
   logic [BEAT_BITS-1:0] mshr_rd_beat;
   logic mshr_rd_priv;
@@ -359,6 +360,8 @@ module wh_dcache #(
       .b_buf_word        (b_buf_word),
       .wake_now          (wake_valid),
       .wake_idx          (wake_idx),
+      .refill_now        (refill_valid),
+      .full_wait         (full_wait),
       .p4_aux            (p4_aux),
       .p4_hit            (p4_hit),
       .p4_way            (p4_way),
@@ -494,6 +497,7 @@ module wh_dcache #(
       .refill_idx         (refill_idx),
       .wake_valid         (wake_valid),
       .wake_idx           (wake_idx),
+      .wake_hold          (full_wait),
       .lost_store_err     (lost_store_err),
       .lost_store_line    (lost_store_line),
       .all_busy           (mshr_all_busy),

@@ -54,9 +54,13 @@ module wh_dcache_load #(
   output logic [2:0]                    b_word,
   input  logic                          b_buf_hit,
   input  logic [63:0]                   b_buf_word,
-  // LSU refill notification (install or early restart) of this cycle
+  // LSU refill notification (install or early restart) of this cycle; the final pulse of
+  // an MSHR (it is free from the next cycle)
   input  logic                          wake_now,
   input  logic [IDX_BITS-1:0]           wake_idx,
+  input  logic                          refill_now,
+  // LSU loads may wait for any refill (an MSHR-full replay since the last final pulse)
+  output logic                          full_wait,
   // P4 outcome of an auxiliary access
   output logic                          p4_aux,
   output logic                          p4_hit,
@@ -222,6 +226,22 @@ module wh_dcache_load #(
 
   assign perf_bank_conflict = p4_ld_q && !ld_i.s4_kill && ld_i.resp_replay &&
       (ld_i.resp_cause == REPLAY_BANK_CONFLICT);
+
+  // A load sent back for want of an MSHR waits for any notification; early-restart pulses
+  // free no MSHR, so they are held back until the next final pulse has woken such loads
+  logic full_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full_wait_q <= 1'b0;
+    end else if (p4_ld_q && ld_i.resp_replay && ld_i.resp_cause == REPLAY_DCACHE_MISS) begin
+      full_wait_q <= 1'b1;
+    end else if (refill_now) begin
+      full_wait_q <= 1'b0;
+    end
+  end
+
+  assign full_wait = full_wait_q;
 
   // Auxiliary outcome
   assign p4_aux = p4_aux_q;

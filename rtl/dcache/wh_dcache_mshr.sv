@@ -77,6 +77,7 @@ module wh_dcache_mshr #(
   output logic [IDX_BITS-1:0]         refill_idx,
   output logic                        wake_valid,
   output logic [IDX_BITS-1:0]         wake_idx,
+  input  logic                        wake_hold,   // give no early-restart pulse now
   output logic                        lost_store_err,  // failed refill with store bytes
   output wh_core_pkg::line_addr_t     lost_store_line,
   output logic                        all_busy,
@@ -296,12 +297,12 @@ module wh_dcache_mshr #(
   assign rdy_line = line_q[rdy_idx];
 
   // LSU notification: the install or error notify first (a hard cycle), else the lowest
-  // pending early-restart pulse
+  // pending early-restart pulse unless held (loads wait for a free MSHR)
   always_comb begin : p_wake
     wake_valid = refill_valid;
     wake_idx = refill_idx;
     wake_take = '0;
-    if (!refill_valid) begin
+    if (!refill_valid && !wake_hold) begin
       for (int m = NM - 1; m >= 0; m--) begin
         if (wake_pend_q[m]) begin
           wake_valid = 1'b1;

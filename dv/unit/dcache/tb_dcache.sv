@@ -15,8 +15,9 @@
 // write-backs fail; every error answer and bus_err report is checked against them. After
 // each clean the bus memory must equal the reference. A reset of both domains is
 // applied under traffic. AXI: no read of a line while a write of it is outstanding.
-// +test=stream measures streaming misses (one load per line, the 100-cycle memory) in
-// bytes per core cycle from AXI; under 4 at vision-host it fails.
+// +test=stream first measures the miss latency of isolated loads (printed, no target),
+// then streaming misses (one load per line, the 100-cycle memory) in bytes per core
+// cycle from AXI; under 4 at vision-host it fails.
 module tb_dcache;
   import wh_isa_pkg::*;
   import wh_core_pkg::*;
@@ -1229,10 +1230,10 @@ module tb_dcache;
         end
       end
     end
-    $display("miss latency: %0.1f core cycles from the first S+3 request to the data (%0d..%0d, %s",
-             real'(sum_miss) / real'(LAT_LOADS), min_miss, max_miss,
-             $sformatf("%0d isolated loads at a random doubleword; an L1 hit measures %0.1f)",
-                       LAT_LOADS, real'(sum_hit) / real'(LAT_LOADS)));
+    $display("miss latency: %0.1f core cycles from the first S+3 request to the data (%0d..%0d,",
+             real'(sum_miss) / real'(LAT_LOADS), min_miss, max_miss);
+    $display("  %0d isolated loads at a random doubleword); a second load of the line %s %0.1f",
+             LAT_LOADS, "right after it measures", real'(sum_hit) / real'(LAT_LOADS));
   endtask
 
   task automatic run_stream();
