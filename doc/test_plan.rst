@@ -879,10 +879,33 @@ memory.
    * - BI-06
      - Bursts, sizes, strobes, AxCACHE, AxPROT, AxLOCK, AxQOS as in the
        integration chapter
-     - ``biu`` (every AR and AW checked: address, length, size, burst, cache,
-       protection, lock, QoS; strobes), the AXI agent's protocol checks in
-       every top-level test
-     - passing
+     - ``biu`` (every AR and AW checked: address, length, size, WRAP for line
+       reads, cache, protection from the requester's privilege, lock, QoS;
+       strobes), the AXI agent's protocol checks and its attribute check
+       (``wh_tb_axi_attr``: AxCACHE from the memory map, AxPROT against the
+       reference model's fetch and data privilege, page-table lines from satp)
+       in every top-level test
+     - passing (see the README for the runs)
+   * - BI-08
+     - AXI protocol violations of the slave (read data or write response for
+       an ID with nothing outstanding, RLAST early or missing, a write
+       response before the data): dropped, ``mwhbuserr`` cause, interrupt 16
+     - ``biu``, ``biu_async``, ``biu_async_reset`` (every kind injected by the
+       slave model; each report checked against the injections; broken bursts
+       end with an error beat), ``top_vision_host_axi_violations``,
+       ``top_bringup_min_axi_violations`` (the AXI agent injects every kind;
+       the program takes the interrupt and its reads of ``mwhbuserr`` must name
+       injected kinds and IDs, every kind at least once; the model checks every
+       record)
+     - see the README for the runs
+   * - BI-09
+     - Critical-beat-first line refills (WRAP) with early restart
+     - ``biu`` (wrapping order checked per beat), ``icache_vision_host``
+       (refill buffer answers, also on error lines before the failing beat),
+       ``dcache_vision_host`` (line-buffer hits checked against the reference),
+       ``dcache_stream_vision_host`` (miss latency printed, streaming target),
+       ``axi_mem_check`` (the agent's WRAP read)
+     - see the README for the runs
    * - BI-07
      - Back-pressure on every channel (random ready)
      - ``biu``, ``dcache_vision_host``, ``axi_mem_check``,

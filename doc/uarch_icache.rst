@@ -307,7 +307,12 @@ the third time. The I-cache also runs under ``tb_frontend`` (front-end
 chapter). In the top-level random test with debug halts (vision-host, seed 5)
 the core entered debug mode four times, fetched and retired the debug ROM at
 0x800 through single-beat reads and resumed with ``dret`` each time; that test
-then stops at an assertion of another unit (a known failure). Checker: ``wh_icache_chk`` in ``dv/assert``. Hand-applied faults on
+then stops at an assertion of another unit (a known failure). Checker: ``wh_icache_chk`` in ``dv/assert`` (line reads at a block address, a
+prefetch at block 0). With critical-block-first refills and early restart the
+bench's memory wraps each line read from its requested block, and a hit on an
+error line is accepted only for a block that its refill sent without error
+(its data still checked); ``icache_vision_host`` and ``icache_bringup_min``
+passed at this landing. Hand-applied faults on
 copies (refill installed after fence.i, wrong bank rotation; for the uncached
 path: the uncached block not cleared by later fetches, a read error dropped,
 a prefetch started by an uncached fetch) were caught; one (the

@@ -109,7 +109,9 @@ region from the sparse memory and the I/O region from the devices.
   exceeded by up to two core cycles; the memory agent's own check measures 100
   for 100. ``+mem_jitter=N`` adds 0..N cycles per transaction. A write's B
   response follows its last W beat after ``+mem_write_latency`` (default 20).
-  Further beats of a burst follow one per ``sys_clk`` cycle.
+  Further beats of a burst follow one per ``sys_clk`` cycle. A WRAP burst
+  returns its beats in the AXI4 wrapping order (from its start address to the
+  end of its aligned block, then from the block's start).
 * **Back-pressure** on every channel: ``+bp_ar``, ``+bp_aw``, ``+bp_w`` give
   the chance (percent) that ARREADY, AWREADY or WREADY is low in a cycle;
   ``+gap_r`` and ``+gap_b`` the chance that an R beat or B response that could
@@ -124,11 +126,32 @@ region from the sparse memory and the I/O region from the devices.
   declared to the reference model as access-fault regions, so the model
   expects the access faults the core must raise.
 * **Protocol checks** against the Integration chapter, section AXI4 usage
-  (each fails the test): a read or write ID reused while outstanding, a burst
-  type other than INCR, a 4-beat burst that is not a 64-byte aligned line of
-  16-byte beats in cacheable memory, a single beat not aligned to its size, a
+  (each fails the test): a read or write ID reused while outstanding, a line
+  read that is not WRAP or another burst that is not INCR, a 4-beat burst that
+  is not a line of 16-byte beats in cacheable memory (a write at the line
+  address, a read at a beat address), a single beat not aligned to its size, a
   length other than 1 or 4 beats, a burst crossing 4 KiB, AxLOCK or AxQOS
   set, a W beat with no AW accepted before it, a wrong WLAST.
+* **Attributes** (``wh_tb_axi_attr``): every AR and AW against the access that
+  caused it, from the memory map and the reference model's state, not from
+  the RTL: ``AxCACHE`` 1111 for lines of cacheable memory and 0000 for single
+  beats of the I/O region, ``AxPROT`` bit 1 clear, write-backs privileged
+  data, uncached stores and loads with the model's effective data privilege
+  (MPRV), uncached fetches only from the debug module page, instruction lines
+  with the fetch privilege, data lines with the data privilege or, for a
+  privileged line of a page-table page (walked from ``satp`` in the bench's
+  memory), a walk. The model's privilege after the last retired record is the
+  context of the instructions in flight; the context before the last change
+  is also accepted for 400 core cycles after it (an access made before a
+  change and transferred after it); the summary line counts those.
+* **Protocol violations on purpose** (``wh_tb_axi_violation``,
+  ``+axi_violations=1``): an extra R beat or B response for an ID with nothing
+  outstanding, an extra B before a write's data (WREADY held low until it is
+  taken), in turn every 2,500 core cycles, and RLAST early or missing on the
+  line reads of violation regions that the random test declares (with SLVERR,
+  and as access-fault regions to the model). The random test's trap handler
+  reads and clears ``mwhbuserr``; every kind must have been injected and
+  reported, and every report must name an injected kind and ID.
 * **Reset**: all transactions are dropped while ``sys_rst_n`` is low; ready
   and valid outputs are low.
 

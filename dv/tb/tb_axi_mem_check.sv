@@ -3,7 +3,8 @@
 // - latency: with no back-pressure, the first beat of a line read arrives 100 to 102
 //   core cycles after its AR handshake (the latency counts core cycles; the system clock
 //   grid adds at most two), and a 4-beat line reads the preloaded memory in address
-//   order with RLAST on the fourth beat;
+//   order with RLAST on the fourth beat; a WRAP read from the third beat returns beats
+//   2, 3, 0, 1 of its line;
 // - out-of-order completion: eight line reads on IDs 0..7 with latency jitter, random
 //   completion order and beat interleaving complete out of AR order, with interleaved
 //   beats, and each returns its own data;
@@ -117,20 +118,25 @@ module tb_axi_mem_check;
     return {a[31:0] ^ 32'hA5A5_0003, a[31:0] ^ 32'h5A5A_0002, a[31:0] ^ 32'h1234_0001, a[31:0]};
   endfunction
 
+  function automatic bit [63:0] wrap_beat(bit [39:0] a, int unsigned k);
+    return {24'd0, a[39:6], 6'd0} + 64'(2'(a[5:4] + 2'(k))) * 16;
+  endfunction
+
   task automatic read_line_check(bit [3:0] id, bit [39:0] a, string what);
     bit ok;
     master.wait_read(id, TIMEOUT, ok);
     check(ok, {what, ": read did not complete"});
     if (!ok) return;
     check(master.rdata[int'(id)].size() == 4, {what, ": not 4 beats"});
+    // Beats of the wrapping burst: from a's beat to the end of the line, then from its start
     for (int k = 0; k < 4 && k < master.rdata[int'(id)].size(); k++) begin
-      check(master.rdata[int'(id)][k] == ref_mem.read_beat(64'(a) + 64'(16 * k)), $sformatf(
+      check(master.rdata[int'(id)][k] == ref_mem.read_beat(wrap_beat(a, k)), $sformatf(
             "%s: beat %0d data 0x%032h, expected 0x%032h",
             what,
             k,
             master.rdata[int'(id)][k],
             ref_mem.read_beat(
-                64'(a) + 64'(16 * k)
+                wrap_beat(a, k)
             )
             ));
       check(master.rresp[int'(id)][k] == 2'b00, $sformatf(
@@ -143,6 +149,8 @@ module tb_axi_mem_check;
     cfg.mem_latency = 100;
     master.read(4'd0, 40'h80_0000_0040, 8'd3, 3'd4);
     read_line_check(4'd0, 40'h80_0000_0040, "latency read");
+    master.read(4'd1, 40'h80_0000_00A0, 8'd3, 3'd4);
+    read_line_check(4'd1, 40'h80_0000_00A0, "wrapping read from beat 2");
     lat = master.r_first_cycle[0] - master.ar_cycle[0];
     $display("tb: first beat %0d core cycles after the AR handshake (latency 100)", lat);
     check(lat >= 100 && lat <= 102, $sformatf("first-beat latency %0d, expected 100..102", lat));

@@ -99,7 +99,8 @@ class wh_tb_axi_master;
     vif.mcb.araddr <= addr;
     vif.mcb.arlen <= len;
     vif.mcb.arsize <= size;
-    vif.mcb.arburst <= 2'b01;
+    // A line read wraps from its first beat, as the core issues it
+    vif.mcb.arburst <= len == 3 ? 2'b10 : 2'b01;
     vif.mcb.arlock <= 1'b0;
     vif.mcb.arcache <= len == 0 ? 4'b0000 : 4'b1111;
     vif.mcb.arprot <= 3'b001;

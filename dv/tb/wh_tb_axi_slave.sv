@@ -18,6 +18,13 @@
 //   4 beats of 16 bytes aligned to 64 bytes in cacheable memory, a single beat not
 //   aligned to its size, a burst crossing 4 KiB, a W beat without its AW, a wrong
 //   WLAST.
+// - Attributes: every AR and AW goes to wh_tb_axi_attr (AxCACHE and AxPROT against the
+//   access that caused it).
+// - Protocol violations on purpose (wh_tb_axi_violation, +axi_violations): extra R
+//   beats and B responses for IDs with nothing outstanding, an extra B before a write's
+//   data, and RLAST early or missing on the line reads of violation regions.
+typedef class wh_tb_axi_attr;
+
 class wh_tb_axi_slave;
   virtual wh_tb_axi_if vif;
   wh_tb_cfg            cfg;
@@ -27,6 +34,8 @@ class wh_tb_axi_slave;
   wh_tb_clock_count    clk;
   wh_tb_rng            rng;
   wh_tb_err_region     regions[$];
+  wh_tb_axi_attr       attr;  // attribute checks (set by the environment)
+  wh_tb_axi_violation  viol;  // violations to inject (set by the environment)
 
   protected wh_tb_axi_txn reads[$];    // outstanding reads, AR order
   protected wh_tb_axi_txn aw_wait[$];  // writes waiting for data, AW order
@@ -143,7 +152,7 @@ class wh_tb_axi_slave;
   // I/O, else OKAY.
   protected function bit [1:0] resp_of(wh_tb_axi_txn t);
     foreach (regions[i]) begin
-      if (regions[i].overlaps(64'(t.addr), t.bytes())) return regions[i].resp;
+      if (regions[i].overlaps(64'(t.start_addr()), t.bytes())) return regions[i].resp;
     end
     if (wh_tb_io::is_io(64'(t.addr)) && !wh_tb_io::mapped(64'(t.addr), t.bytes())) begin
       return wh_tb_err_region::RESP_DECERR;
@@ -154,11 +163,19 @@ class wh_tb_axi_slave;
   protected function void check_addr_channel(wh_tb_axi_txn t);
     bit        io_access;
     bit [39:0] end_addr;
+    bit [39:0] start_addr;
     io_access = wh_tb_io::is_io(64'(t.addr));
-    if (t.burst != 2'b01)
+    // Line reads wrap from their critical beat; line writes and single beats are INCR
+    if (t.len == 8'd3 && !t.is_write) begin
+      if (t.burst != 2'b10)
+        protocol_error($sformatf(
+                       "line read with burst type %0d, not WRAP: %s", t.burst, t.to_string()));
+    end else if (t.burst != 2'b01) begin
       protocol_error($sformatf("burst type %0d, not INCR: %s", t.burst, t.to_string()));
+    end
     if (t.len == 8'd3) begin
-      if (t.size != 3'd4 || t.addr[5:0] != 6'd0 || io_access) begin
+      if (t.size != 3'd4 || t.addr[3:0] != 4'd0 || (t.is_write && t.addr[5:4] != 2'd0) ||
+          io_access) begin
         protocol_error({"a 4-beat burst that is not a cacheable 64-byte line: ", t.to_string()});
       end
     end else if (t.len == 8'd0) begin
@@ -168,8 +185,10 @@ class wh_tb_axi_slave;
     end else begin
       protocol_error({"burst length is neither 1 nor 4 beats: ", t.to_string()});
     end
-    end_addr = t.addr + 40'(t.bytes()) - 40'd1;
-    if (((end_addr ^ t.addr) >> 12) != 40'd0)
+    // A WRAP burst covers the aligned block of its bytes
+    start_addr = t.start_addr();
+    end_addr = start_addr + 40'(t.bytes()) - 40'd1;
+    if (((end_addr ^ start_addr) >> 12) != 40'd0)
       protocol_error({"burst crosses 4 KiB: ", t.to_string()});
   endfunction
 
@@ -193,8 +212,17 @@ class wh_tb_axi_slave;
     if (vif.cb.arlock || vif.cb.arqos != 4'd0)
       protocol_error({"ARLOCK or ARQOS set: ", t.to_string()});
     check_addr_channel(t);
+    if (attr != null) attr.check(t);
     t.resp = resp_of(t);
     if (t.resp != 2'b00) n_err_reads++;
+    // A line read of a violation region answers its error with its RLAST broken as well
+    foreach (regions[i]) begin
+      if (regions[i].rlast_break != 3'd0 && t.len == 8'd3 && regions[i].overlaps(
+              64'(t.start_addr()), t.bytes()
+          )) begin
+        t.violation = regions[i].rlast_break;
+      end
+    end
     n_reads++;
     reads.push_back(t);
     if (reads.size() > max_outstanding_reads) max_outstanding_reads = reads.size();
@@ -223,6 +251,7 @@ class wh_tb_axi_slave;
     if (vif.cb.awlock || vif.cb.awqos != 4'd0)
       protocol_error({"AWLOCK or AWQOS set: ", t.to_string()});
     check_addr_channel(t);
+    if (attr != null) attr.check(t);
     t.resp = resp_of(t);
     if (t.resp != 2'b00) n_err_writes++;
     n_writes++;
@@ -280,6 +309,10 @@ class wh_tb_axi_slave;
     wh_tb_axi_txn t;
     longint unsigned lat;
     t = r_cur;
+    if (t.spurious) begin
+      r_cur = null;
+      return;
+    end
     if (t.beat == 0) begin
       lat = clk.core - t.addr_cycle;
       if (lat < lat_min) lat_min = lat;
@@ -288,7 +321,8 @@ class wh_tb_axi_slave;
     t.beat++;
     n_read_beats++;
     r_cur = null;
-    if (t.beat <= int'(t.len)) return;
+    if (t.beat < t.beats_sent()) return;
+    if (t.violation != 3'd0 && viol != null) viol.injected(t.violation, t.id, clk.core);
     foreach (reads[i]) begin
       if (reads[i] == t) begin
         if (i != 0) n_out_of_order++;
@@ -299,6 +333,10 @@ class wh_tb_axi_slave;
   endfunction
 
   protected function void write_resp_done();
+    if (b_cur.spurious) begin
+      b_cur = null;
+      return;
+    end
     foreach (writes[i]) begin
       if (writes[i] == b_cur) begin
         if (i != 0) n_out_of_order++;
@@ -324,6 +362,8 @@ class wh_tb_axi_slave;
     // AXI4 lets a master present W before AW; this slave takes write data only for an
     // address it has accepted (a slave may wait for AWVALID before asserting WREADY).
     wready_q = !rng.chance(cfg.bp_w) && aw_wait.size() > 0;
+    // Injected extra beat or response, before the regular choice
+    if (viol != null) inject();
     // Read data channel
     if (r_cur == null) begin
       mid = null;
@@ -358,6 +398,61 @@ class wh_tb_axi_slave;
         n_b_withheld++;
       end
     end
+    // An injected early response is taken before its write's data can complete
+    if (b_cur != null && b_cur.violation == wh_tb_axi_violation::C_B_EARLY) wready_q = 1'b0;
+  endfunction
+
+  // An ID of 0..7 with nothing outstanding on the read (or write) side, or -1
+  protected function int free_id(bit is_write);
+    bit used[8];
+    int cand[$];
+    foreach (used[i]) used[i] = 1'b0;
+    if (is_write) begin
+      foreach (aw_wait[i]) if (aw_wait[i].id < 8) used[aw_wait[i].id] = 1'b1;
+      foreach (writes[i]) if (writes[i].id < 8) used[writes[i].id] = 1'b1;
+    end else begin
+      foreach (reads[i]) if (reads[i].id < 8) used[reads[i].id] = 1'b1;
+    end
+    foreach (used[i]) if (!used[i]) cand.push_back(i);
+    if (cand.size() == 0) return -1;
+    return cand[rng.range(0, 64'(cand.size()-1))];
+  endfunction
+
+  // The extra beat or response of wh_tb_axi_violation that is due, when its channel is
+  // free: it is offered like a regular one and held until its handshake
+  protected function void inject();
+    bit [2:0] cause;
+    int id;
+    wh_tb_axi_txn t;
+    cause = viol.due(clk.core);
+    if (cause == 3'd0) return;
+    if (cause == wh_tb_axi_violation::C_R_NO_TXN) begin
+      if (r_cur != null) return;
+      id = free_id(1'b0);
+    end else begin
+      if (b_cur != null) return;
+      // An early response waits for a write whose address is taken and data is not
+      if (cause == wh_tb_axi_violation::C_B_EARLY && aw_wait.size() == 0) return;
+      if (cause == wh_tb_axi_violation::C_B_NO_TXN) id = free_id(1'b1);
+      else id = int'(aw_wait[0].id);
+    end
+    if (id < 0) begin
+      viol.skip();
+      return;
+    end
+    t = new(cause != wh_tb_axi_violation::C_R_NO_TXN);
+    t.id = 4'(id);
+    t.len = 8'd0;
+    t.spurious = 1'b1;
+    t.violation = cause;
+    t.resp = 2'b00;
+    if (cause == wh_tb_axi_violation::C_R_NO_TXN) begin
+      r_cur = t;
+      r_data_q = {rng.next(), rng.next()};
+    end else begin
+      b_cur = t;
+    end
+    viol.injected(cause, 4'(id), clk.core);
   endfunction
 
   protected function void drive();
@@ -369,7 +464,7 @@ class wh_tb_axi_slave;
       vif.cb.rid <= r_cur.id;
       vif.cb.rdata <= r_data_q;
       vif.cb.rresp <= r_cur.resp;
-      vif.cb.rlast <= r_cur.beat == int'(r_cur.len);
+      vif.cb.rlast <= r_cur.beat == r_cur.beats_sent() - 1;
     end else begin
       vif.cb.rvalid <= 1'b0;
       vif.cb.rid <= '0;

@@ -17,21 +17,48 @@ class wh_tb_axi_txn;
   bit [127:0]      wdata[$];
   bit [15:0]       wstrb[$];
   longint unsigned seq;          // order of the address handshakes
+  bit              spurious;     // an injected response with no transaction behind it
+  bit [2:0]        violation;    // injected violation (mwhbuserr cause 2 to 6), or 0
 
   function new(bit is_write_arg);
     is_write = is_write_arg;
     beat = 0;
     resp = 2'b00;
+    spurious = 1'b0;
+    violation = 3'd0;
+  endfunction
+
+  // Beats the slave sends: one more than the burst when RLAST is withheld, two when it
+  // comes early (on the second beat)
+  function int unsigned beats_sent();
+    if (violation == 3'd3) return 2;
+    if (violation == 3'd4) return int'(len) + 2;
+    return int'(len) + 1;
   endfunction
 
   function bit [63:0] bytes();
     return 64'(len + 1) << size;
   endfunction
 
-  // Address of beat k of an INCR burst (the only kind the core issues).
+  // Lowest address of the bytes the burst covers (a WRAP burst: its aligned block)
+  function bit [39:0] start_addr();
+    if (burst == 2'b10) return addr & ~(40'(bytes()) - 40'd1);
+    return addr;
+  endfunction
+
+  // Address of beat k of an INCR or WRAP burst (AXI4 specification, "Burst address"): a
+  // WRAP burst counts up from its aligned start address and wraps at the boundary of
+  // (len + 1) << size bytes.
   function bit [39:0] beat_addr(int unsigned k);
     bit [39:0] a;
+    bit [39:0] wrap_bytes;
+    bit [39:0] lower;
     a = addr & ~((40'd1 << size) - 40'd1);
+    if (burst == 2'b10) begin
+      wrap_bytes = 40'(len + 1) << size;
+      lower = addr & ~(wrap_bytes - 40'd1);
+      return lower + ((a - lower + (40'(k) << size)) & (wrap_bytes - 40'd1));
+    end
     return k == 0 ? addr : a + (40'(k) << size);
   endfunction
 

@@ -22,6 +22,8 @@
 //   +seed=<n> [1]           seed of the random stimulus (generator, agents)
 //   +rand_insns=<n> [4000]  instructions of a random stream
 //   +rand_stress=<0|1>, +rand_irq=<0|1>, +rand_debug=<0|1>, +rand_traps=<0|1> [0]
+//   +axi_violations=<0|1> [0]  the AXI slave agent breaks the protocol on purpose
+//                           (wh_tb_axi_violation); the random test checks the reports
 //   +perf_chain_rd=<reg>    register of the measured dependent chain (add_chain)
 //   +perf_load_use=<0|1> [0]  the chain of +perf_chain_rd is a chain of dependent L1-hit
 //                           loads (load_use): cycles per load against the load-to-use target
@@ -58,6 +60,7 @@ class wh_tb_cfg;
   bit              rand_irq;
   bit              rand_debug;
   bit              rand_traps;
+  bit              axi_violations;
   int              perf_chain_rd;
   bit              perf_grouping_off;
   bit              perf_load_use;
@@ -92,6 +95,7 @@ class wh_tb_cfg;
     rand_irq = 1'b0;
     rand_debug = 1'b0;
     rand_traps = 1'b0;
+    axi_violations = 1'b0;
     perf_chain_rd = -1;
     perf_grouping_off = 1'b0;
     perf_load_use = 1'b0;
@@ -152,6 +156,7 @@ class wh_tb_cfg;
     flag("rand_irq", rand_irq);
     flag("rand_debug", rand_debug);
     flag("rand_traps", rand_traps);
+    flag("axi_violations", axi_violations);
     flag("perf_grouping_off", perf_grouping_off);
     flag("perf_load_use", perf_load_use);
     flag("perf_stream", perf_stream);

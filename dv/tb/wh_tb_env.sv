@@ -62,6 +62,9 @@ class wh_tb_env;
     cov = new(model);
     sb = new(model, cfg, io, status, cov, mbx);
     watchdog = new(cfg, status, sb, clk);
+    slave.attr = new(sb, mem, status, clk);
+    slave.viol = new(cfg.axi_violations);
+    sb.viol = slave.viol;
     foreach (cfg.err_regions[i]) add_error_region(cfg.err_regions[i]);
     n_runs = 0;
     reset_vif.core_rst_n = 1'b0;
@@ -98,6 +101,7 @@ class wh_tb_env;
     forever begin
       @(axi_vif.cb);
       clk.sys++;
+      slave.attr.sample();
       mtime.tick();
       slave.tick();
     end
@@ -118,6 +122,7 @@ class wh_tb_env;
     foreach (rom_addr[i]) model.write_mem(rom_addr[i], 64'(rom_word[i]), 4);
     cov.model = model;
     sb.model = model;
+    slave.attr.restart();
   endfunction
 
   // The debug ROM in the memory agent.
@@ -230,6 +235,8 @@ class wh_tb_env;
   function void report();
     io.uart_flush();
     slave.report();
+    slave.attr.report();
+    slave.viol.report();
     irq.report();
     if (debug.n_halts > 0) $display("tb: halt requests honoured: %0d", debug.n_halts);
     cov.report();

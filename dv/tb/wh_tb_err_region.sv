@@ -8,11 +8,15 @@ class wh_tb_err_region;
   bit [63:0] base;
   bit [63:0] size;
   bit [1:0]  resp;
+  // Line reads of the region also break RLAST, early (3) or missing (4), an AXI protocol
+  // violation (wh_tb_axi_violation); 0: errors only
+  bit [2:0]  rlast_break;
 
   function new(bit [63:0] base_arg, bit [63:0] size_arg, bit [1:0] resp_arg);
     base = base_arg;
     size = size_arg;
     resp = resp_arg;
+    rlast_break = 3'd0;
   endfunction
 
   // True if [addr, addr + bytes) overlaps the region.

@@ -6,7 +6,8 @@
 //   0x8000_0040  trap handler (mtvec): an exception resumes after the faulting
 //                instruction (mepc + 2 or 4 from its first parcel); an interrupt is
 //                acknowledged at the interrupt-acknowledge device (and mwhbuserr
-//                cleared for the bus-error interrupt); mret. Uses x30 and x31 only.
+//                read into x31 and cleared for the bus-error interrupt); mret. Uses
+//                x30 and x31 only.
 //   0x8000_0100  prologue: base registers, registers loaded from the data region,
 //                mtvec, interrupt enables if asked
 //   then         the stream, then an epilogue that loads every doubleword of the data
@@ -51,6 +52,7 @@ class wh_tb_rand_stream;
   bit               err_loads;
   bit               traps;
   bit               irq;
+  bit               buserr_irq;  // enable the bus-error interrupt (mie bit 16)
 
   rand int unsigned w_alu;
   rand int unsigned w_alu_imm;
@@ -111,6 +113,7 @@ class wh_tb_rand_stream;
     err_loads = 1'b0;
     traps = 1'b0;
     irq = 1'b0;
+    buserr_irq = 1'b0;
     free_regs = '{5'd1, 5'd3, 5'd4, 5'd5, 5'd6, 5'd7, 5'd9, 5'd10, 5'd11, 5'd12, 5'd13, 5'd14,
                   5'd15, 5'd16, 5'd17, 5'd18, 5'd19, 5'd20, 5'd21, 5'd22, 5'd23, 5'd24, 5'd25,
                   5'd28};
@@ -457,7 +460,7 @@ class wh_tb_rand_stream;
     h.push_back(wh_tb_rv_asm::store(3'd2, X_ACK, X_T0, 12'd0));  // 38 acknowledge
     h.push_back(wh_tb_rv_asm::addi(X_T0, X_T1, -12'sd16));  // 3c
     h.push_back(wh_tb_rv_asm::b_type(3'd1, X_T0, 5'd0, 13'd8));  // 40 bne: not MBEI
-    h.push_back(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h7C1, 5'd0));  // 44 csrw mwhbuserr, x0
+    h.push_back(wh_tb_rv_asm::csr(3'd1, X_T1, 12'h7C1, 5'd0));  // 44 csrrw x31, mwhbuserr, x0
     h.push_back(wh_tb_rv_asm::mret());  // 48
   endfunction
 
@@ -492,8 +495,9 @@ class wh_tb_rand_stream;
     w.push_back(wh_tb_rv_asm::load(3'd3, free_regs[i], X_BASE, 12'(8 * i) - 12'd2048));
     li32(w, X_T1, 32'(HANDLER));
     w.push_back(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h305, X_T1));  // csrw mtvec
-    if (irq) begin
-      li32(w, X_T1, 32'h0000_0A88);  // MEIE, SEIE, MTIE, MSIE
+    if (irq || buserr_irq) begin
+      // MEIE, SEIE, MTIE, MSIE; MBEI (bit 16)
+      li32(w, X_T1, (irq ? 32'h0000_0A88 : 32'h0) | (buserr_irq ? 32'h0001_0000 : 32'h0));
       w.push_back(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h304, X_T1));  // csrw mie
       w.push_back(wh_tb_rv_asm::csr(3'd6, 5'd0, 12'h300, 5'd8));  // csrsi mstatus, MIE
     end

@@ -20,6 +20,7 @@ class wh_tb_scoreboard;
   wh_tb_coverage               cov;
   mailbox #(wh_tb_trace_cycle) mbx;
   wh_tb_qemu_log               qemu;
+  wh_tb_axi_violation          viol;  // sees the mwhbuserr reads (set by the environment)
   // The finisher device must have received the finisher store's value (off only in
   // the replay check of a commit log, which has no bus).
   bit                          check_finisher_device = 1'b1;
@@ -128,6 +129,7 @@ class wh_tb_scoreboard;
       last_priv = c.recs[i].priv;
       cov.sample_retire(c.recs[i], c.cycle);
       perf_count(c.recs[i]);
+      if (viol != null) viol.observe(c.recs[i].insn, c.recs[i].rd_valid, c.recs[i].rd_data);
       if (model.finished()) begin
         finish(c.cycle);
         return;

@@ -8,7 +8,9 @@
 // agent; +rand_debug halt requests. At the end the data region in memory (after the
 // epilogue's fence.i has cleaned the D-cache) must equal the model's. +dump_hex=<file>
 // writes the generated image (objcopy -O verilog format), e.g. for the model's
-// standalone harness.
+// standalone harness. +axi_violations: the slave agent breaks the AXI protocol on purpose
+// (wh_tb_axi_violation), the program takes the bus-error interrupt, and every kind must
+// have been injected and reported in mwhbuserr.
 class wh_tb_test_random extends wh_tb_test_base;
   wh_tb_rand_cfg    rc;
   wh_tb_rand_stream st;
@@ -38,7 +40,8 @@ class wh_tb_test_random extends wh_tb_test_base;
     st = new();
     st.n_insns = cfg.rand_insns;
     st.io_access = 1'b1;
-    st.err_loads = cfg.rand_stress;
+    st.err_loads = cfg.rand_stress || cfg.axi_violations;
+    st.buserr_irq = cfg.axi_violations;
     st.traps = cfg.rand_traps || cfg.rand_stress;
     st.irq = cfg.rand_irq;
     if (st.randomize() == 0) begin
@@ -69,6 +72,17 @@ class wh_tb_test_random extends wh_tb_test_base;
       );
       env.add_error_region(r);
       cfg.print();
+    end
+    if (cfg.axi_violations) begin
+      // Lines of the error area whose reads break RLAST (early or missing): the reads
+      // fail, so the model takes access faults there
+      for (int i = 0; i < 8; i++) begin
+        line = wh_tb_rand_stream::ERR_BASE + 64'($urandom_range(63, 0)) * 64;
+        r = new(line, 64, wh_tb_err_region::RESP_SLVERR);
+        r.rlast_break = (i % 2 == 0) ? wh_tb_axi_violation::C_RLAST_EARLY :
+            wh_tb_axi_violation::C_RLAST_MISSING;
+        env.add_error_region(r);
+      end
     end
     env.mem.clear();
     env.install_rom();
@@ -124,5 +138,8 @@ class wh_tb_test_random extends wh_tb_test_base;
     start_agents();
     env.wait_end();
     if (!env.status.failed) check_memory();
+    if (!env.status.failed && env.slave.viol.check() != "") begin
+      fail({"AXI violations: ", env.slave.viol.check()});
+    end
   endtask
 endclass

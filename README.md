@@ -122,6 +122,7 @@ measured it.
 | the same with grouping off (0.5 expected) | 0.498 | `top_vision_host_add_chain_nogroup` |
 | L1-hit load to its consumer: 3 cycles | 3.04 cycles per dependent load | `top_vision_host_load_use` |
 | streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.25 (whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
+| (no target) miss latency of an isolated load, S+3 request to data, critical beat first with early restart | 116.6 cycles (122.9 with the line installed before the replay) | `dcache_stream_vision_host` (D-cache, BIU and bridge) |
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 9 cycles at best; mean 9.2 over the four kernels, 2 of 635 restarts over 14 (up to 128) | bench measurement printed by every top-level test (`tb: PERF mispredict restart`), here `top_vision_host_kernels_ipc` |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.44 (sort 1.70, crc32 0.93, linked list 1.49, matrix multiply 1.82): not met | `top_vision_host_kernels_ipc` |
 | 400 MHz core clock on ASAP7 | not met for the scheduler; full core not synthesized (see the known issues) | `make synth` (`syn/README.rst`) |
@@ -156,7 +157,15 @@ measured it.
   carries no PC).
 - Instruction fetch from the debug module page is uncached, one 16-byte block per bus
   round trip: debug-mode code runs slowly.
-- `AxPROT` bit 0 (privileged) is 1 on every transaction.
+- `AxPROT` bit 0 of a D-cache refill for a committed store is the privilege in force when
+  the store drains from the store queue, not the one it committed in: a store that drains
+  after a trap or an xRET changed the privilege refills with the new one (the store drain
+  interface carries no privilege). The top-level attribute check accepts that.
+- A slave that drops the end of a burst whose `RLAST` was missing, or never answers a write
+  whose early response was dropped, takes that AXI ID out of use for good (integration
+  chapter, "Errors").
+- Early restart serves LSU loads only: page walks, LR, SC and AMOs wait for the install of
+  the line; the I-cache prefetch buffer answers no fetch before a demand claims it.
 - CI does not yet run the coverage and mutant checks of the requirements; the formal
   proofs run only in `make formal`. `make ci` took 13 to 15 minutes with 8 processors,
   above the ten-minute aim; it has not been timed on 2.
