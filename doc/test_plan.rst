@@ -885,7 +885,10 @@ memory.
        (``wh_tb_axi_attr``: AxCACHE from the memory map, AxPROT against the
        reference model's fetch and data privilege, page-table lines from satp)
        in every top-level test
-     - passing (see the README for the runs)
+     - passing (both configurations; the privilege cases come from
+       ``top_*_smode_kernel``; a copy of the bus interface with ``ARPROT``
+       bit 0 always set fails ``top_vision_host_smode_kernel``, see the bus
+       interface chapter)
    * - BI-08
      - AXI protocol violations of the slave (read data or write response for
        an ID with nothing outstanding, RLAST early or missing, a write
@@ -897,7 +900,7 @@ memory.
        the program takes the interrupt and its reads of ``mwhbuserr`` must name
        injected kinds and IDs, every kind at least once; the model checks every
        record)
-     - see the README for the runs
+     - passing (both configurations)
    * - BI-09
      - Critical-beat-first line refills (WRAP) with early restart
      - ``biu`` (wrapping order checked per beat), ``icache_vision_host``
@@ -905,7 +908,8 @@ memory.
        ``dcache_vision_host`` (line-buffer hits checked against the reference),
        ``dcache_stream_vision_host`` (miss latency printed, streaming target),
        ``axi_mem_check`` (the agent's WRAP read)
-     - see the README for the runs
+     - passing (both configurations); miss latency 122.9 to 116.6 cycles at
+       vision-host (``dcache_stream_vision_host``)
    * - BI-07
      - Back-pressure on every channel (random ready)
      - ``biu``, ``dcache_vision_host``, ``axi_mem_check``,

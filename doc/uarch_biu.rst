@@ -143,3 +143,18 @@ I-cache-like and a D-cache-like requester against an AXI4 slave memory model
 DECERR by address), alone, through the asynchronous bridge at 400/250 MHz, and
 with resets of both domains under traffic. The D-cache bench
 (``dv/unit/dcache``) runs the D-cache through this unit and the bridge.
+
+At this landing the three tests check line reads as WRAP bursts (the
+requesters check the wrapping order of every beat), ``ARPROT``/``AWPROT`` from
+the requests' random privilege, and, in the random phase, protocol violations
+injected by the slave model: every kind was injected (``biu``: 56, 103, 263,
+77 and 74 of causes 2 to 6) and every report named an injected kind and ID,
+with all injections reported (behind the bridge, the few read and write
+violations of one cycle as ``proto_err_more``). At the top level
+``top_vision_host_axi_violations`` and ``top_bringup_min_axi_violations``
+passed with every kind injected and reported through ``mwhbuserr``, and the
+AXI agent's attribute check passed in every top-level test run. A hand-made
+copy of this unit with ``ARPROT`` bit 0 always set (the behaviour before this
+landing; a deliberate test fault, not in the product) failed
+``top_vision_host_smode_kernel`` at the attribute check (a user-mode data line
+read marked privileged).

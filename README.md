@@ -58,8 +58,10 @@ known-issues list at the end.
   AMO ALU, walker port.
 - MMU: 32-entry ITLB and DTLB with ASIDs, 1024-entry L2 TLB in RAM, two page walkers
   through the D-cache, sfence.vma by address and ASID.
-- 128-bit AXI4 master with 8 read and 8 write IDs, out-of-order completion, bus errors
-  as access faults, asynchronous bridge to the system clock.
+- 128-bit AXI4 master with 8 read and 8 write IDs, out-of-order completion, line refills
+  critical beat first (WRAP) with early restart of the waiting load or fetch, AxPROT from
+  the access's privilege, bus errors as access faults, protocol violations of the slave
+  dropped and recorded in `mwhbuserr`, asynchronous bridge to the system clock.
 - 8 programmable hpmcounters over the event list of the registers chapter; commit trace
   port; custom CSRs `mwhctl` (feature enables, including macro-op grouping) and
   `mwhbuserr`.
@@ -121,7 +123,7 @@ measured it.
 | dependent single-cycle adds, grouping on: at least 0.9 per cycle per chain | 0.972 | `top_vision_host_add_chain` |
 | the same with grouping off (0.5 expected) | 0.498 | `top_vision_host_add_chain_nogroup` |
 | L1-hit load to its consumer: 3 cycles | 3.04 cycles per dependent load | `top_vision_host_load_use` |
-| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.25 (whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
+| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.22 (whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
 | (no target) miss latency of an isolated load, S+3 request to data, critical beat first with early restart | 116.6 cycles (122.9 with the line installed before the replay) | `dcache_stream_vision_host` (D-cache, BIU and bridge) |
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 9 cycles at best; mean 9.2 over the four kernels, 2 of 635 restarts over 14 (up to 128) | bench measurement printed by every top-level test (`tb: PERF mispredict restart`), here `top_vision_host_kernels_ipc` |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.44 (sort 1.70, crc32 0.93, linked list 1.49, matrix multiply 1.82): not met | `top_vision_host_kernels_ipc` |
