@@ -774,7 +774,9 @@ Errors
 ~~~~~~
 
 SLVERR and DECERR on any beat of a read mark the whole transaction failed; a
-failed line is not allocated. The core reports them as listed in the
+failed line is not allocated. A load or fetch that was already answered from
+an earlier beat without error (early restart) keeps that data; the accesses
+that need the failing beat or a later one take the access fault. The core reports them as listed in the
 architecture chapter's section on errors: as the matching access fault on the
 instruction that needed the access (fetch, load, page walk, uncached load or
 store, LR/SC/AMO), or, for a write-back or a refill needed only by committed

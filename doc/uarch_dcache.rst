@@ -405,6 +405,10 @@ woken by ``refill_valid`` and get ``resp_err`` (the record matches) until
 that MSHR is allocated again. If store bytes were merged (``st_mask`` not
 zero), they are lost: ``bus_err_valid`` pulses with ``bus_err_refill`` = 1
 and the line (``mwhbuserr`` CAUSE 1), in the cycle of ``refill_valid``.
+A load served from the line buffer before a later beat of the same refill
+failed (early restart) keeps its data: its own beat came without error. Loads
+of the failing beat, and every load after the first error, wait and get
+``resp_err``.
 
 Store drain
 -----------
