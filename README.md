@@ -58,8 +58,10 @@ known-issues list at the end.
   AMO ALU, walker port.
 - MMU: 32-entry ITLB and DTLB with ASIDs, 1024-entry L2 TLB in RAM, two page walkers
   through the D-cache, sfence.vma by address and ASID.
-- 128-bit AXI4 master with 8 read and 8 write IDs, out-of-order completion, bus errors
-  as access faults, asynchronous bridge to the system clock.
+- 128-bit AXI4 master with 8 read and 8 write IDs, out-of-order completion, line refills
+  critical beat first (WRAP) with early restart of the waiting load or fetch, AxPROT from
+  the access's privilege, bus errors as access faults, protocol violations of the slave
+  dropped and recorded in `mwhbuserr`, asynchronous bridge to the system clock.
 - Observability: 8 programmable hpmcounters over the event list of the registers chapter
   (every event defined exactly there), with Sscofpmf overflow flags, mode inhibits
   (MINH, SINH, UINH), `scountovf` and the local counter-overflow interrupt (13, delegable
@@ -130,8 +132,9 @@ measured it.
 | dependent single-cycle adds, grouping on: at least 0.9 per cycle per chain | 0.972 | `top_vision_host_add_chain` |
 | the same with grouping off (0.5 expected) | 0.498 | `top_vision_host_add_chain_nogroup` |
 | L1-hit load to its consumer: 3 cycles | 3.04 cycles per dependent load | `top_vision_host_load_use` |
-| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.25 (whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
-| mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 1,158 hit restarts, mean 9.94 (sort), 11.78 (crc32), 9.16 (linked list), 9.00 (matrix multiply) cycles; 1 over 14, in crc32: not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
+| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.22 (whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
+| (no target) miss latency of an isolated load, S+3 request to data, critical beat first with early restart | 116.6 cycles (122.9 with the line installed before the replay) | `dcache_stream_vision_host` (D-cache, BIU and bridge) |
+| mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 1,158 hit restarts, mean 9.94 (sort), 11.78 (crc32), 9.16 (linked list), 9.00 (matrix multiply) cycles; 1 over 14, in crc32: not met. Measured before the merge of the critical-beat refills (to be run again). The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.44 (sort 1.70, crc32 0.93, linked list 1.49, matrix multiply 1.82): not met | `top_vision_host_kernels_ipc` |
 | 400 MHz core clock on ASAP7 | not met for the scheduler; full core not synthesized (see the known issues) | `make synth` (`syn/README.rst`) |
 
@@ -170,7 +173,15 @@ measured it.
   carries no PC).
 - Instruction fetch from the debug module page is uncached, one 16-byte block per bus
   round trip: debug-mode code runs slowly.
-- `AxPROT` bit 0 (privileged) is 1 on every transaction.
+- `AxPROT` bit 0 of a D-cache refill for a committed store is the privilege in force when
+  the store drains from the store queue, not the one it committed in: a store that drains
+  after a trap or an xRET changed the privilege refills with the new one (the store drain
+  interface carries no privilege). The top-level attribute check accepts that.
+- A slave that drops the end of a burst whose `RLAST` was missing, or never answers a write
+  whose early response was dropped, takes that AXI ID out of use for good (integration
+  chapter, "Errors").
+- Early restart serves LSU loads only: page walks, LR, SC and AMOs wait for the install of
+  the line; the I-cache prefetch buffer answers no fetch before a demand claims it.
 - CI does not yet run the coverage and mutant checks of the requirements; the formal
   proofs run only in `make formal`. `make ci` took 13 to 15 minutes with 8 processors,
   above the ten-minute aim; it has not been timed on 2.
