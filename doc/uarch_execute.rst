@@ -640,7 +640,8 @@ Divider
 -------
 
 ``wh_execute_div``: one divide at a time: DIV, DIVU, REM, REMU, DIVW, DIVUW,
-REMW, REMUW. Radix 2, one quotient bit a cycle, on magnitudes.
+REMW, REMUW. Radix 4, two quotient bits a cycle, on magnitudes, with early
+termination on the operands' leading zeros. No divide operator is used.
 
 .. list-table::
    :header-rows: 1
@@ -657,14 +658,20 @@ REMW, REMUW. Radix 2, one quotient bit a cycle, on magnitudes.
        extended dividend are registered. State NORM.
    * - NORM
      - Leading-zero counts ``za`` and ``zb`` of the magnitudes (tree of
-       six levels; zero counts 64). If divide-by-zero or ``za > zb`` (the
-       dividend is smaller than the divisor): quotient 0, remainder = the
-       dividend magnitude, state FIN. Otherwise the divisor is shifted left by
-       ``s = zb - za``, the iteration counter is ``s``, state ITER.
+       six levels; zero counts 64) and, in parallel, three times the divisor
+       (one 66-bit add). If divide-by-zero or ``za > zb`` (the dividend is
+       smaller than the divisor): quotient 0, remainder = the dividend
+       magnitude, state FIN. Otherwise the divisor and its triple are shifted
+       left by ``s = zb - za`` with bit 0 cleared (an even shift, so that the
+       last step has the divisor itself), the step counter is ``s / 2``,
+       state ITER.
    * - ITER
-     - ``d = rem - divisor``; if no borrow, ``rem = d`` and quotient bit 1,
-       else bit 0; the quotient shifts left, the divisor right. After the
-       iteration with counter 0 state FIN; otherwise the counter decrements.
+     - Three trial subtractions in parallel: ``rem - d``, ``rem - 2d``,
+       ``rem - 3d`` (67 bits). The largest multiple without a borrow gives
+       the quotient digit (0 to 3) and the new remainder; the quotient
+       shifts left by two, the divisor and its triple right by two (exact:
+       the bits shifted out are the alignment's zeros). After the step with
+       counter 0 state FIN; otherwise the counter decrements.
    * - FIN
      - Result: divide-by-zero: quotient all ones, remainder the extended
        dividend; otherwise the quotient and the remainder negated when
@@ -683,12 +690,23 @@ quotient of all ones (-1 signed, 2**64 - 1 unsigned; the W forms the
 sign-extended 32-bit all ones) and the dividend as remainder (the W forms:
 ``sext32`` of its low 32 bits), as the ISA manual specifies.
 
-Latency. With ``n = zb - za + 1`` iterations (0 for divide-by-zero and for a
-dividend smaller than the divisor), FIN is in ``e + 2 + n`` for the accept
-cycle e = t+2, and the result is in ``R_MDU`` in ``t + 5 + n`` when the
-multiplier does not hold the port: from 5 cycles after the grant (quotient 0)
-to 69 (``n`` = 64). Small quotients finish early: ``n`` is the number of
-quotient bits that can be non-zero.
+Why one digit is enough: the quotient has at most ``n = zb - za + 1`` bits;
+with the even shift ``s`` the ``s / 2 + 1`` digits cover ``s + 2 >= n`` bits,
+and the dividend is below four times the aligned divisor
+(``2**(64 - za) <= 4 * 2**(63 - zb + s)`` because ``s >= zb - za - 1``); after
+each step the remainder is below the divisor of that step, which is four
+times the next one.
+
+Latency. With ``m = (zb - za) / 2 + 1`` steps (``ceil(n / 2)``; 0 for
+divide-by-zero and for a dividend smaller than the divisor), FIN is in
+``e + 2 + m`` for the accept cycle e = t+2, and the result is in ``R_MDU`` in
+``t + 5 + m`` when the multiplier does not hold the port: from 5 cycles after
+the grant (quotient 0) to 37 (``m`` = 32). Small quotients finish early: ``n``
+is the number of quotient bits that can be non-zero. Measured by
+``execute_fu`` (``make test TESTS=execute_fu``), accept to result in ``R_MDU``
+for DIVU by a one-bit divisor: 4 cycles for a 1- or 2-bit dividend, 7 for 8
+bits, 11 for 16, 19 for 32 (also DIVUW), 27 for 48, 35 for 64; by a divisor of
+half the dividend's bits: 11 cycles for 32 bits, 19 for 64.
 
 Back-pressure. ``div_ready`` = the divider is idle (a register). The divider
 takes a divide granted in t in t+2 and is busy from t+3; the scheduler grants
@@ -878,5 +896,3 @@ Not implemented
   (M1..M4, broadcast t+3); this unit has three stages (``MUL_LATENCY`` = 3,
   broadcast t+2, first consumer in t+5). The top passes
   ``wh_execute_pkg::MUL_LATENCY`` to the scheduler.
-* The divider is radix 2 (one quotient bit a cycle); a higher radix is not
-  built.

@@ -1,15 +1,17 @@
-// wh_execute_div: iterative radix-2 divider for DIV, DIVU, REM, REMU and their W forms.
+// wh_execute_div: iterative radix-4 divider for DIV, DIVU, REM, REMU and their W forms.
 //
 // Function: accept (EX): operands extended (W forms from bit 31, signed or unsigned), their
-//   magnitudes and signs registered; NORM: leading-zero counts za, zb of the magnitudes; a
-//   zero divisor or za > zb goes to FIN directly, otherwise the divisor is aligned to the
-//   dividend (shifted by zb - za) and ITER runs zb - za + 1 restoring steps, one quotient bit a
-//   cycle; FIN forms the result (divide by zero: quotient all ones, remainder the dividend;
-//   otherwise signs applied; W forms sign-extend bit 31) and hands it to R_MDU when the
-//   multiplier's M3 stage is empty (port_free), sending div_wakeup in the same cycle. Kill and
-//   flush abort the divide in any state; cleared mask bits are removed every cycle.
-// Latency: accept in e, FIN in e + 2 + n (n = iterations, 0 when the quotient is 0), result in
-//   R_MDU one cycle after the FIN cycle in which the port is free. At most e + 67 for n = 64.
+//   magnitudes and signs registered; NORM: leading-zero counts za, zb of the magnitudes and
+//   three times the divisor; a zero divisor or za > zb goes to FIN directly, otherwise the
+//   divisor and its triple are aligned to the dividend (shifted by zb - za rounded down to
+//   even) and ITER runs (zb - za) / 2 + 1 restoring steps of two quotient bits, comparing the
+//   remainder with 1, 2 and 3 times the divisor in parallel; FIN forms the result (divide by
+//   zero: quotient all ones, remainder the dividend; otherwise signs applied; W forms
+//   sign-extend bit 31) and hands it to R_MDU when the multiplier's M3 stage is empty
+//   (port_free), sending div_wakeup in the same cycle. Kill and flush abort the divide in any
+//   state; cleared mask bits are removed every cycle.
+// Latency: accept in e, FIN in e + 2 + m (m = steps, 0 when the quotient is 0), result in
+//   R_MDU one cycle after the FIN cycle in which the port is free. At most e + 35 (m = 32).
 // Handshakes: idle (div_ready) high when a divide can be accepted; start only when idle.
 module wh_execute_div (
   // Clock and synchronous reset
@@ -42,6 +44,13 @@ module wh_execute_div (
   import wh_isa_pkg::*;
   import wh_core_pkg::*;
   import wh_execute_pkg::*;
+
+  // Width of three times a 64-bit divisor, and of the step counter (at most 31 after the
+  // first step)
+  localparam int unsigned DIV3_BITS = XLEN + 2;
+  localparam int unsigned STEP_COUNT_BITS = 5;
+  // One radix-4 step compares with the divisor times 1, 2, 3: one bit beyond the triple
+  localparam int unsigned CMP_BITS = DIV3_BITS + 1;
 
   typedef enum logic [1:0] {
     DIV_IDLE,
@@ -89,8 +98,10 @@ module wh_execute_div (
   xlen_t dividend_q;  // extended dividend (remainder of a divide by zero)
   xlen_t rem_q;
   xlen_t divisor_q;
+  // Three times the aligned divisor: up to 66 bits
+  logic [DIV3_BITS-1:0] divisor3_q;
   xlen_t quot_q;
-  logic [5:0] count_q;
+  logic [STEP_COUNT_BITS-1:0] count_q;
   preg_t pdst_q;
   logic pdst_valid_q;
   rob_idx_t rob_idx_q;
@@ -137,21 +148,53 @@ module wh_execute_div (
   // ---------------------------------------------------------------------------
   logic [6:0] za;
   logic [6:0] zb;
+  logic [5:0] diff;
   logic [5:0] shift;
   logic short_cut;
-  logic [64:0] step;
-  logic step_ge;
+  logic [DIV3_BITS-1:0] triple;
+  logic [CMP_BITS-1:0] step1;
+  logic [CMP_BITS-1:0] step2;
+  logic [CMP_BITS-1:0] step3;
+  logic [1:0] digit;
+  xlen_t rem_next;
   xlen_t q_final;
   xlen_t r_final;
   xlen_t result;
 
-  always_comb begin : p_datapath
+  // NORM: the quotient has at most zb - za + 1 bits; an even shift of the divisor gives
+  // (zb - za) / 2 + 1 two-bit digits, and the remainder stays below four times the aligned
+  // divisor (so one digit of 0..3 is enough at each step)
+  always_comb begin : p_norm
     za = clz64(rem_q);
     zb = clz64(divisor_q);
     short_cut = div_zero_q || (za > zb);
-    shift = 6'(zb - za);  // za <= zb <= 63 here
-    step = {1'b0, rem_q} - {1'b0, divisor_q};
-    step_ge = !step[64];
+    diff = 6'(zb - za);  // za <= zb <= 63 here
+    shift = {diff[5:1], 1'b0};
+    triple = {2'b0, divisor_q} + {1'b0, divisor_q, 1'b0};
+  end
+
+  // ITER: the three trial subtractions in parallel; the largest multiple that fits is the
+  // digit, and its difference the new remainder
+  always_comb begin : p_step
+    step1 = {(CMP_BITS - XLEN)'(0), rem_q} - {(CMP_BITS - XLEN)'(0), divisor_q};
+    step2 = {(CMP_BITS - XLEN)'(0), rem_q} - {(CMP_BITS - XLEN - 1)'(0), divisor_q, 1'b0};
+    step3 = {(CMP_BITS - XLEN)'(0), rem_q} - {1'b0, divisor3_q};
+    if (!step3[CMP_BITS-1]) begin
+      digit = 2'd3;
+      rem_next = step3[XLEN-1:0];
+    end else if (!step2[CMP_BITS-1]) begin
+      digit = 2'd2;
+      rem_next = step2[XLEN-1:0];
+    end else if (!step1[CMP_BITS-1]) begin
+      digit = 2'd1;
+      rem_next = step1[XLEN-1:0];
+    end else begin
+      digit = 2'd0;
+      rem_next = rem_q;
+    end
+  end
+
+  always_comb begin : p_result_form
     q_final = div_zero_q ? '1 : (q_neg_q ? -quot_q : quot_q);
     r_final = div_zero_q ? dividend_q : (r_neg_q ? -rem_q : rem_q);
     result = want_rem_q ? r_final : q_final;
@@ -203,16 +246,17 @@ module wh_execute_div (
           quot_q <= '0;
           if (!short_cut) begin
             divisor_q <= divisor_q << shift;
-            count_q <= shift;
+            divisor3_q <= triple << shift;
+            count_q <= shift[5:1];
           end
         end
         DIV_ITER: begin
-          quot_q <= {quot_q[62:0], step_ge};
-          if (step_ge) begin
-            rem_q <= step[63:0];
-          end
-          divisor_q <= divisor_q >> 1;
-          count_q <= count_q - 6'd1;
+          quot_q <= {quot_q[XLEN-3:0], digit};
+          rem_q <= rem_next;
+          // Exact: the low bits shifted out are the zeros of the alignment
+          divisor_q <= divisor_q >> 2;
+          divisor3_q <= divisor3_q >> 2;
+          count_q <= count_q - 1'b1;
         end
         DIV_IDLE, DIV_FIN: ;
         default: ;

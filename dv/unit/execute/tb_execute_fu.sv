@@ -7,7 +7,8 @@
 //     branch mask, flushes and mask clears; every result must leave M3 two cycles after M1;
 // (4) wh_execute_div: divides with corner operands (division by zero, overflow, W forms),
 //     random port availability, kills and flushes; every result and its cycle (FIN in
-//     e + 2 + n, taken in the first cycle with the port free) are checked.
+//     e + 2 + m for m radix-4 steps, taken in the first cycle with the port free) are
+//     checked; then the latency against the operand width is measured and printed.
 module tb_execute_fu;
   import wh_isa_pkg::*;
   import wh_core_pkg::*;
@@ -462,7 +463,7 @@ module tb_execute_fu;
       div_start = 1'b1;
       expected = ref_div(div_op, div_op32, div_a, div_b);
       iters = ref_div_iterations(div_op, div_op32, div_a, div_b);
-      iter_hist[(iters==0)?0 : ((iters<33)?1 : 2)]++;
+      iter_hist[(iters==0)?0 : ((iters<17)?1 : 2)]++;
       mask = div_mask;
       port_busy_mode = ($urandom_range(0, 3) == 0);
       kill_mode = ($urandom_range(0, 7) == 0);
@@ -529,12 +530,76 @@ module tb_execute_fu;
       #1;
       if (!div_idle) fail("divider not idle after its result or abort");
     end
-    $display("DIV: %0d results, %0d aborted; iterations 0: %0d, 1-32: %0d, 33-64: %0d; %s %0d",
+    $display("DIV: %0d results, %0d aborted; steps 0: %0d, 1-16: %0d, 17-32: %0d; %s %0d",
              done_count, killed_count, iter_hist[0], iter_hist[1], iter_hist[2],
              "longest result cycle after accept", max_latency);
     if (killed_count == 0 || iter_hist[0] == 0 || iter_hist[2] == 0) begin
       fail("divider cases not covered");
     end
+  endtask
+
+  // Latency against operand width: DIVU of a dividend of w significant bits by a divisor of
+  // one significant bit (the longest quotient for that width) and of w/2 bits, from the
+  // accept cycle e to the FIN cycle with the port free (the result is in R_MDU one cycle
+  // later). Each figure is checked against the execute chapter's step count.
+  task automatic div_latency_one(xlen_t a, xlen_t b, logic op32, output int unsigned t);
+    @(negedge clk);
+    kill = '0;
+    cleared = '0;
+    div_port_free = 1'b1;
+    div_op = MDU_DIVU;
+    div_op32 = op32;
+    div_a = a;
+    div_b = b;
+    div_pdst = '0;
+    div_pdst_valid = 1'b1;
+    div_rob_idx = '0;
+    div_mask = '0;
+    div_start = 1'b1;
+    t = 0;
+    do begin
+      @(negedge clk);
+      div_start = 1'b0;
+      t++;
+      #1;
+    end while (!div_res_valid && t < 200);
+    if (div_res_data !== ref_div(MDU_DIVU, op32, a, b)) begin
+      fail($sformatf("DIV latency sweep: DIVU %h / %h wrong result", a, b));
+    end
+    if (t != 2 + ref_div_iterations(MDU_DIVU, op32, a, b)) begin
+      fail($sformatf(
+           "DIV latency sweep: DIVU %h / %h FIN in e+%0d, expected e+%0d",
+           a,
+           b,
+           t,
+           2 + ref_div_iterations(
+               MDU_DIVU, op32, a, b
+           )
+           ));
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic run_div_latency();
+    localparam int unsigned WIDTHS[10] = '{1, 2, 8, 16, 24, 32, 40, 48, 56, 64};
+    string line;
+    int unsigned t_long;
+    int unsigned t_half;
+    int unsigned t_w;
+    line = "";
+    foreach (WIDTHS[i]) begin
+      xlen_t a;
+      xlen_t b_half;
+      a = (WIDTHS[i] == 64) ? '1 : ((xlen_t'(1) << WIDTHS[i]) - 1);
+      b_half = (xlen_t'(1) << (WIDTHS[i] / 2)) | 64'd1;
+      div_latency_one(a, 64'd1, 1'b0, t_long);
+      div_latency_one(a, b_half, 1'b0, t_half);
+      line = {line, $sformatf(" %0d:%0d/%0d", WIDTHS[i], t_long + 1, t_half + 1)};
+    end
+    div_latency_one(64'h0000_0000_ffff_ffff, 64'd1, 1'b1, t_w);
+    $display("DIV latency, accept to result in R_MDU (cycles), dividend bits: %s %s%s", line,
+             "(divisor of 1 bit / of half the bits); DIVUW of 32 bits by 1:", $sformatf(" %0d",
+                                                                                        t_w + 1));
   endtask
 
   initial begin
@@ -552,6 +617,7 @@ module tb_execute_fu;
     run_branch();
     run_mul();
     run_div();
+    run_div_latency();
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);

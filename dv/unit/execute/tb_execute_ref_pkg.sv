@@ -105,9 +105,10 @@ package tb_execute_ref_pkg;
     return 64;
   endfunction
 
-  // Divider iterations from the execute chapter: n = zb - za + 1 on the operand magnitudes
-  // (after the W-form extension), 0 for a zero divisor or a dividend below the divisor's
-  // leading one (za > zb).
+  // Divider steps from the execute chapter: the quotient has at most n = zb - za + 1
+  // non-zero bits on the operand magnitudes (after the W-form extension), and the radix-4
+  // divider makes ceil(n / 2) = (zb - za) / 2 + 1 steps of two bits; 0 for a zero divisor or
+  // a dividend below the divisor's leading one (za > zb).
   function automatic int unsigned ref_div_iterations(mdu_op_e op, logic op32, xlen_t a, xlen_t b);
     logic is_signed;
     xlen_t ea;
@@ -123,7 +124,7 @@ package tb_execute_ref_pkg;
     za = leading_zeros(ea);
     zb = leading_zeros(eb);
     if (za > zb) return 0;
-    return zb - za + 1;
+    return ((zb - za) >> 1) + 1;
   endfunction
 
   // Branch evaluation: the execute chapter's rules.
