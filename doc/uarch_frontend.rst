@@ -102,10 +102,15 @@ Pipeline
           to 8 instructions into the instruction buffer
    ID     the instruction buffer presents up to W instructions to decode
 
-On a sequential path the BPU predicts one block a cycle. A block predicted
-taken costs one bubble: the BP0 lookup made in the same cycle as BP1 (of the
-sequential block) is dropped and the target is looked up in the next cycle.
-The fetch side also takes one block a cycle while it hits in the I-cache.
+The BPU predicts one block a cycle. BP0 assumes that the block it looks up
+falls through, unless the level-0 BTB (`Level-0 BTB`_) holds a next pc for
+its lookup address; the next cycle's lookup is made at that assumed address.
+When BP1 predicts something else (taken where fall-through was assumed, or a
+different target, or fall-through where taken was assumed), the lookup made
+behind the block is dropped and BP1's next pc is looked up in the next cycle:
+one bubble. So a taken block costs no bubble when the level-0 BTB knew it,
+one otherwise. The fetch side also takes one block a cycle while it hits in
+the I-cache.
 
 Redirect timing, counted from the resolving cycle r of a mispredicted branch
 (``wh_branch_if.kill`` arrives in r+1):
@@ -135,7 +140,7 @@ flush also waits for ``icache_inval_done`` before IF0 requests again.
 Branch prediction unit
 ----------------------
 
-Modules ``wh_bpu`` (stages BP0 and BP1), ``wh_btb``, ``wh_bht``, ``wh_ras``
+Modules ``wh_bpu`` (stages BP0 and BP1), ``wh_btb``, ``wh_btb_l0``, ``wh_bht``, ``wh_ras``
 and ``wh_bp_train`` (training).
 
 BP0: lookup address
@@ -144,13 +149,18 @@ BP0: lookup address
 Each cycle BP0 picks the lookup address ``pc0`` and the history ``h0``, in this
 priority:
 
-1. commit flush: ``flush.pc``; history and return-stack pointer from the
-   checkpoint of the oldest FTQ entry (the current ones when the FTQ is empty);
+1. commit flush: ``flush.pc``; history and return stack from the checkpoints
+   of the flushed instruction's FTQ entry (`Flush recovery`_; the current ones
+   when the FTQ is empty);
 2. branch kill: the resolved target (taken) or ``pc + 2`` / ``pc + 4`` (not
    taken), history and return stack repaired as in `Repair`_;
-3. IF2 prediction fix (`Prediction check in IF2`_): the base of the fixed
-   entry plus 16, history ``{h_k, 0}``, return-stack pointer ``ckpt_k``;
-4. otherwise the registered next lookup address ``bp_pc`` and ``bp_hist``.
+3. IF2 redirect (`Prediction check in IF2`_, `Jumps and returns in IF2`_):
+   the base of the entry plus 16 (fall-through fix), the jump target or the
+   checkpointed return-stack top; history ``{h_k, taken}``, return stack from
+   entry ``k``'s checkpoints;
+4. otherwise the registered next lookup address ``bp_pc`` and ``bp_hist``
+   (BP1's next pc after a correction, else the address assumed behind the
+   previous lookup).
 
 The lookup is made (``lookup_go``) when the FTQ will have room for it: the
 number of entries after this cycle's redirect plus a block in BP1 is below
@@ -160,9 +170,11 @@ When the lookup is not made, ``bp_pc``/``bp_hist`` keep ``pc0``/``h0``.
 
 A lookup reads the BTB set ``pc0[4 +: SET_BITS]`` (all ways, valid bits from
 flops), and row ``pc0[4 +: ROW_BITS] ^ fold(h0)`` of the direction counters.
-After a lookup, ``bp_pc`` becomes the next block base (``pc0[63:4] + 1``) and
-``bp_hist`` becomes ``{h0[14:0], 0}``: the sequential successor is looked up in
-the next cycle, on the assumption that the block falls through.
+After a lookup without a redirect, the level-0 BTB is searched with
+``bp_pc``: on a hit ``bp_pc`` becomes its next pc and ``bp_hist`` becomes
+``{h0[30:0], 1}``; otherwise (and after a redirect's lookup) ``bp_pc``
+becomes the next block base (``pc0[63:4] + 1``) and ``bp_hist``
+``{h0[30:0], 0}``: the assumed successor is looked up in the next cycle.
 
 BP1: prediction
 ~~~~~~~~~~~~~~~
@@ -191,13 +203,32 @@ two ways with the same position the lower way wins. With
      - ``{pc1[63:40], target_w, 1'b0}``
 
 BP1 writes the FTQ entry at the tail every cycle it holds a block that no
-redirect drops. If the block is taken, the lookup made by BP0 in this cycle
-(the sequential successor) is dropped, ``bp_pc`` becomes the next pc and
-``bp_hist`` becomes ``{h1[14:0], 1}``. A taken ``CFI_CALL`` pushes the return
+redirect drops. BP1 *agrees* with the assumption made behind the block when
+it predicts taken and the level-0 BTB gave the same next pc (compared per way
+with the way's target, and with the return-stack top for a return, in
+parallel with the way select), or when it predicts fall-through and the
+level-0 BTB missed. If it does not agree, the lookup made by BP0 in this
+cycle is dropped, ``bp_pc`` becomes the next pc and ``bp_hist`` becomes
+``{h1[30:0], taken}``. A taken ``CFI_CALL`` pushes the return
 address ``base + 2 * pos + (len32 ? 4 : 2)``; a taken ``CFI_RET`` pops.
 A taken CFI whose ``len32`` is set at position 7 *straddles*: the fetch side
 fetches the next block (the *continuation*) for its second parcel before it
 follows the target, and the continuation belongs to the same FTQ entry.
+
+Level-0 BTB
+~~~~~~~~~~~
+
+``wh_btb_l0``: ``btb_entries / 32`` entries (vision-host 16, bringup-min 2),
+fully associative in flops; each holds a 24-bit partial tag of a lookup pc
+(pc bits 24:1 XOR bits 48:25 XOR bits 63:49: the start position is part of
+it) and the next pc BP1 predicted the last time that lookup was taken. BP0
+searches it with the registered lookup address (not with a redirect's,
+which arrives late in the cycle), so the search is a compare of registers.
+BP1 updates it when it does not agree: predicted taken, it writes the next pc
+into the entry of the tag (searched again with BP1's pc), else into the
+round-robin victim (valid bits and victim pointer reset); predicted
+fall-through after a hit, it invalidates that entry. The content is a hint: a
+stale or aliased entry costs the one-bubble correction, never a result.
 
 BTB
 ~~~
@@ -243,15 +274,21 @@ of eight, one counter per parcel position: one ``wh_ram_1r1w`` of
 Contents after reset are undefined (the predictor is a hint). The row index is
 ``pc[4 +: ROW_BITS] ^ fold(h)`` where ``h`` is the 16-bit global history and
 ``fold`` XORs the consecutive ``ROW_BITS``-bit pieces of the newest
-``HIST_LEN = min(16, 2 * ROW_BITS)`` history bits (the last piece
-zero-padded): vision-host (``ROW_BITS`` 9, 16 bits) ``h[8:0] ^ {2'b0,
-h[15:9]}``, bringup-min (``ROW_BITS`` 6, 12 bits) ``h[5:0] ^ h[11:6]``. A
-history longer than twice the index would alias more histories into the small
-table than it separates.
+``HIST_LEN`` history bits (the last piece zero-padded), ``HIST_LEN =
+min(32, 4 * ROW_BITS)`` for 512 rows or more and ``2 * ROW_BITS`` below:
+vision-host (``ROW_BITS`` 9, 32 bits) ``h[8:0] ^ h[17:9] ^ h[26:18] ^ {4'b0,
+h[31:27]}``, bringup-min (``ROW_BITS`` 6, 12 bits) ``h[5:0] ^ h[11:6]``. A
+loop whose body takes two blocks needs twice its trip count in history bits
+before its exit branch sees a history that differs from the iterations
+before: the 16-iteration inner loop of the matrix-multiply kernel needs about
+30 (with 16 bits its exit was mispredicted on every pass of the loop). In the
+64-row table of bringup-min 24 bits aliased more than they separated
+(``bpu_bringup_min``: a loop-of-four branch 12.5 % mispredicted, against at
+most 2 % with 12 bits).
 
-Global history: one bit per predicted block, 1 when the block ends in a taken
-CFI, 0 when it falls through; the newest bit is bit 0. The history used for
-a block's lookup is kept in its FTQ entry (``hist``).
+Global history: 32 bits, one bit per predicted block, 1 when the block ends in
+a taken CFI, 0 when it falls through; the newest bit is bit 0. The history
+used for a block's lookup is kept in its FTQ entry (``hist``).
 
 Return stack
 ~~~~~~~~~~~~
@@ -259,8 +296,15 @@ Return stack
 ``ras_entries`` return addresses (64-bit, flops, not reset) and a top pointer
 (reset 0). Push: ``ptr + 1`` (wrapping), then write the address there. Pop:
 ``ptr - 1``. The top is ``ras[ptr]``. Overflow overwrites the oldest entry;
-underflow wraps. Every FTQ entry keeps the pointer from before its block's own
-push or pop (``ras_ptr``).
+underflow wraps. Every FTQ entry keeps the pointer and the top entry from
+before its block's own push or pop (``ras_ptr``, ``ras_top``): the checkpoint.
+
+A restore (every redirect but a flush into an empty FTQ) writes the
+checkpointed top back at the checkpointed pointer, loads the repaired pointer
+and, for a call, writes its return address at the repaired pointer (one
+above): two writes to different entries in one cycle. So a wrong path that
+popped and pushed over the top entry cannot leave a wrong return address on
+top; entries below the top that a wrong path overwrote are not restored.
 
 Repair
 ~~~~~~
@@ -270,16 +314,39 @@ resolved ``taken``, ``cfi_type`` and ``target``:
 
 * ``pc = base_k + 2o``; ``fall = pc + (is_rvc ? 2 : 4)``;
   next lookup ``taken ? target : fall``;
-* history ``{hist_k[14:0], taken}``;
-* return stack pointer ``ras_ptr_k``, then ``+ 1`` with a write of ``fall``
-  for ``CFI_CALL``, ``- 1`` for ``CFI_RET``;
+* history ``{hist_k[30:0], taken}``;
+* return stack: entry ``ras_ptr_k`` rewritten with ``ras_top_k``, pointer
+  ``ras_ptr_k``, then ``+ 1`` with a write of ``fall`` for ``CFI_CALL``,
+  ``- 1`` for ``CFI_RET``;
 * FTQ entry ``k``: ``taken``, ``pos = o``, ``len32 = !is_rvc``, ``cfi``,
   ``next_pc`` := next lookup; the tail moves to ``k + 1``.
 
 The entries after ``k`` are dropped; entry ``k`` now ends at the resolved
-instruction. A commit flush restores the history and pointer of the oldest
-entry and empties the FTQ. Return-stack entries overwritten on a wrong path are
-not restored (only the pointer is checkpointed).
+instruction.
+
+Flush recovery
+~~~~~~~~~~~~~~
+
+A commit flush empties the FTQ and restarts at ``flush.pc`` with the
+checkpoints of the flushed instruction's entry ``e``: history ``hist_e``,
+return stack as in a restore (entry ``ras_ptr_e`` rewritten with
+``ras_top_e``, pointer ``ras_ptr_e``). The ROB chooses an event in cycle c for
+the instruction at its head and flushes in c+2 (ROB chapter); in c its commit
+read port's slot 0 names the head's FTQ entry. The FTQ keeps that index and
+``commit.head_valid`` of each cycle for two cycles and uses the pair of c:
+
+* ``e`` is that index when ``head_valid`` was set in c and the entry is still
+  held; otherwise (an interrupt taken on an empty ROB, a head withheld for an
+  interrupt or a debug step) ``e`` is the oldest entry, which on an empty ROB
+  is the block of the last retired instruction;
+* a ``FLUSH_REFETCH`` whose pc is in the block after ``e``'s block (bit 4
+  differs: a serializing instruction that ended its block) takes history
+  ``{hist_e[30:0], 0}``: the entry fell through to that block.
+
+For a trap, xRET or debug entry the new path is unrelated to ``e``; its
+checkpoints keep the return stack as it was at the flushed instruction, so
+the returns after an ``mret`` back into the interrupted code find their
+addresses.
 
 Training
 ~~~~~~~~
@@ -295,8 +362,9 @@ dropped (age: distance of ``ftq_idx`` from the FTQ head, then
 * **BTB write** when the CFI is taken and either it was not in the BTB (no
   ``match_w`` with ``pos_w == ftq_offset`` at prediction time: allocate) or it
   was mispredicted (overwrite that way, the lowest such way), except a
-  ``CFI_RET`` that was predicted taken at that position (the return stack, not
-  the BTB, was wrong). The entry written is ``{tag, ftq_offset, !is_rvc,
+  ``CFI_RET`` that was predicted taken at that position as a return (the
+  return stack, not the BTB, was wrong; a way of another type at that
+  position is rewritten). The entry written is ``{tag, ftq_offset, !is_rvc,
   cfi_type, target[39:1]}``, indexed by the block of the first parcel.
 * ``perf.btb_miss_taken`` for a taken resolution that was not in the BTB.
 
@@ -315,8 +383,8 @@ Fetch target queue
 ``head`` (oldest held), ``tail`` (next to write) and, in ``wh_fetch``, the
 fetch pointer. Per entry: ``start_pc`` (64 bits), ``next_pc`` (64 bits) and
 ``ftq_pred_t``: ``taken``, ``pos``, ``len32``, ``cfi``, ``btb_way``, ``hist``,
-``ras_ptr``, the eight counters read (``bht_ctr``), ``btb_match`` and the
-position of each way (``btb_pos``).
+``ras_ptr``, ``ras_top``, the eight counters read (``bht_ctr``), ``btb_match``
+and the position of each way (``btb_pos``).
 
 * Write: BP1, one entry a cycle at the tail.
 * Release: ``commit.ftq_release`` moves ``head`` to ``ftq_release_idx``, which
@@ -325,11 +393,15 @@ position of each way (``btb_pos``).
 * Kill: entry ``k`` updated as in `Repair`_, tail to ``k + 1``.
 * IF2 fix of entry ``k``: ``taken`` := 0, ``next_pc`` := base + 16, tail to
   ``k + 1``.
+* Flush recovery sample: the commit read port's slot 0 index and
+  ``commit.head_valid``, kept two cycles (`Flush recovery`_).
 * Flush: ``head`` := ``tail`` (empty); the storage is untouched, so reads in
   the flush cycle and the next cycles still return the old content until new
   entries overwrite it.
 
-Priority in a cycle: flush, kill, fix, BP1 write.
+* IF2 redirect of entry ``k``: as in `Jumps and returns in IF2`_.
+
+Priority in a cycle: flush, kill, IF2 redirect, BP1 write.
 
 FTQ read ports
 ~~~~~~~~~~~~~~
@@ -420,7 +492,44 @@ with no ``pred_taken``; the FBQ is cleared in the same cycle, and in the next
 cycle the front end redirects to base + 16 (`BP0: lookup address`_), the FTQ
 entry is fixed, the fetch pointer moves to the entry after it and the BTB way
 that predicted is invalidated. Instructions already in the instruction buffer
-stay.
+stay. A jump found in IF2 (next section) takes precedence over this
+fall-through; the BTB way is invalidated then too.
+
+Jumps and returns in IF2
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Predecode also finds, at every boundary, the unconditional transfers whose
+target IF2 knows:
+
+* direct jumps: ``JAL`` (a call when ``rd`` is ``ra`` or ``t0``, else
+  ``CFI_JAL``) and ``C.J``, with their offsets (the ISA manual's J and CJ
+  immediates, 21 bits);
+* returns: ``JALR`` with ``rs1`` ``ra`` or ``t0``, ``rd`` neither, offset 0;
+  ``C.JR`` with ``rs1`` ``ra`` or ``t0``.
+
+A 32-bit one starting at position 7 (its second parcel is in the next block)
+and the pending instruction completed at position 0 are not considered. The
+first such instruction at a delivered position before the predicted-taken CFI
+(any position up to 7 when the item is not predicted taken or fails the
+check above; the predicted position itself is the BTB's hit) is a BTB miss:
+the item is delivered up to it, it carries ``pred_taken``, the FBQ is cleared,
+and the registered IF2 redirect (``if2_redirect_t``: entry, kind, position,
+length, type, offset, BTB invalidation) is applied by the FTQ in the next
+cycle:
+
+* entry ``k``: ``taken``, ``pos``, ``len32``, ``cfi``, ``next_pc`` := target;
+  tail to ``k + 1``; fetch pointer to ``k + 1``;
+* target: jump ``{base_k, pos, 0} + offset`` (two adders in parallel give the
+  target and its next block base); return ``ras_top_k``, the checkpointed top;
+* history ``{hist_k[30:0], 1}``; return stack from entry ``k``'s checkpoints,
+  then for a call ``+ 1`` with a write of the return address
+  (``{base_k, pos, 0} + 2`` or ``+ 4``), for a return ``- 1``.
+
+The branch unit then finds the jump predicted taken with the right target;
+training allocates it in the BTB at its resolution (it was not a BTB hit at
+its position), so the next fetch of the block predicts it in BP1. A redirect
+costs the fetch of three blocks (IF2 in t, BP0 in t+1, the target in IF2 in
+t+4) instead of a misprediction at execution.
 
 Instruction buffer
 ~~~~~~~~~~~~~~~~~~
@@ -455,10 +564,11 @@ Interfaces
    * - ``wh_branch_if.sink``
      - ``resolve[]`` trains; ``kill``/``kill_resolve`` redirect in r+1
    * - ``wh_flush_if.sink``
-     - ``valid``, ``pc`` redirect; ``fence_i`` and ``icache_inval_done`` hold
-       IF0
+     - ``valid``, ``pc`` redirect, ``kind`` (refetch in the next block);
+       ``fence_i`` and ``icache_inval_done`` hold IF0
    * - ``wh_commit_if.sink``
-     - ``ftq_release``, ``ftq_release_idx``
+     - ``ftq_release``, ``ftq_release_idx``; ``head_valid`` for the flush
+       recovery sample
    * - ``wh_csr_status_if.sink``
      - ``mwhctl.branch_pred_en``
    * - ``wh_perf_if.frontend_src``
@@ -478,8 +588,12 @@ Hazards and ordering
 
 * BP1 and a redirect in one cycle: the redirect wins; BP1 writes nothing and
   does not touch the return stack.
-* Kill and IF2 fix in one cycle, or kill while a fix is registered: the kill
-  wins (the fixed block is younger than every instruction in the back end).
+* Kill and IF2 redirect in one cycle, or kill while a redirect is
+  registered: the kill wins (the redirected block is younger than every
+  instruction in the back end).
+* The flush recovery sample relies on the ROB's event timing (event in c,
+  flush in c+2, the head's entry on the commit read port in c). A change of
+  that timing breaks only the exactness of the history, never a result.
 * Training and prediction share the RAMs; a redirect lookup has priority, and
   a training operation costs one BP0 cycle. A counter row read by BP0 in the
   cycle T3 writes it returns the old row (a hint).
@@ -500,8 +614,14 @@ Paths that set the cycle, as designed (no layout has been run on the unit):
   the way select to the target multiplexer; every path ends in a register (FTQ
   storage, next lookup address, return stack).
 * IF2: from the FBQ head through the parcel predecode, the eight-parcel
-  boundary chain, the prediction check, the delivery mask and the instruction
-  count to the room compare and the instruction-buffer write enables.
+  boundary chain, the prediction check, the jump mask and its prefix OR, the
+  delivery mask and the instruction count to the room compare and the
+  instruction-buffer write enables. The jump's offset and position go only
+  to the IF2 redirect register.
+* IF2 redirect cycle: from the registered redirect through the 32:1 read of
+  the entry's base (or its checkpointed top) and the target add to the BP0
+  pc multiplexer; the RAM index needs only the add's low bits, the next block
+  base comes from a second adder in parallel.
 
 Verification
 ------------
@@ -548,17 +668,14 @@ Limitations
 * The global history has one bit per block (taken or not). Where every block of
   a path ends taken, different paths to a branch give the same history, so such
   a branch is predicted by its block address alone.
-* The return stack checkpoints only its pointer; entries overwritten on a
-  wrong path are not restored. On the random programs of ``tb_frontend`` about
-  28 % (vision-host) of the returns that had a matching call were mispredicted;
-  with a 64-entry BTB (bringup-min) most returns are not in the BTB at all.
+* The return stack checkpoints its pointer and top entry; deeper entries
+  overwritten on a wrong path are not restored.
 
 Not implemented
 ---------------
 
-* No early redirect in IF2 for direct jumps that miss in the BTB; they are
-  found at execution.
-* The return stack checkpoints only its pointer; entries overwritten on a
-  wrong path are not restored.
-* A commit flush restores history and return-stack pointer from the oldest FTQ
-  entry, which is exact only when the flushed instruction is in that entry.
+* Indirect jumps and calls (``JALR`` other than a return, ``C.JALR``,
+  ``C.JR`` through other registers) that miss in the BTB are found at
+  execution; so are jumps and returns that straddle a block.
+* A commit flush on an empty ROB or with a withheld head uses the oldest
+  entry's checkpoints (`Flush recovery`_).

@@ -30,10 +30,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/wh_lsu_head.sv" -match "*'cap_q'*"
 // Front end (rtl/frontend). Index types of wh_core_pkg are sized for the largest
 // configuration; in a smaller one the high bits of these FTQ indices and of the return-stack
 // pointer are zero and not read.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_ftq.sv" -match "*'fix_idx_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_ftq.sv" -match "*'fix_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_ftq.sv" -match "*'release_idx_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_bp_train.sv" -match "*'ftq_head_idx_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_ras.sv" -match "*'restore_ptr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_ras.sv" -match "*'restore_ckpt_ptr'*"
 // The FTQ reads entries by index; the fetch pointer's wrap bit serves only wh_fetch.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/frontend/wh_ftq.sv" -match "*'fetch_ptr_i'*"
 // A kill record carries the checkpoint and ROB fields for rename and the ROB; the FTQ and

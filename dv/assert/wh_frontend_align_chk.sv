@@ -5,8 +5,10 @@
 //   instructions a block; a pending first half continues only with the next sequential
 //   block (start position 0, next base) or with the continuation of its entry; a
 //   continuation is taken only behind a pending first half; a faulting block writes one
-//   instruction; a fix is only for a normal block predicted taken, and its registered
-//   request follows it in the next cycle; nothing is taken in a redirect cycle.
+//   instruction; a fall-through fix is only for a normal block predicted taken, a jump or
+//   return redirect only for a normal block, and the registered request follows in the
+//   next cycle; a jump or return redirect invalidates the BTB way only after a wrong
+//   prediction (a block predicted taken); nothing is taken in a redirect cycle.
 // Bind:
 //   bind wh_aligner wh_frontend_align_chk u_chk (.*);
 module wh_frontend_align_chk (
@@ -19,7 +21,7 @@ module wh_frontend_align_chk (
   input logic                       [ 4:0] ibuf_free_i,
   input logic                       [ 3:0] wr_count_o,
   input logic                              fix_now_o,
-  input logic                              fix_valid_o,
+  input wh_frontend_pkg::if2_redirect_t    fix_o,
   input logic                              pend_valid_q,
   input wh_core_pkg::ftq_idx_t             pend_idx_q,
   input wh_frontend_pkg::block_base_t      pend_base_q
@@ -56,11 +58,24 @@ module wh_frontend_align_chk (
 
   a_fix_normal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fix_now_o |-> item_ready_o && item_i.taken && !item_i.cont && !item_i.exc_valid)
-  else $error("wh_frontend_align_chk: fix of a block that was not predicted taken");
+      fix_now_o |-> item_ready_o && !item_i.cont && !item_i.exc_valid)
+  else $error("wh_frontend_align_chk: IF2 redirect of a continuation or faulting block");
+
+  a_fall_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fix_now_o ##1 fix_o.kind == wh_frontend_pkg::IF2_FALL |-> $past(
+      item_i.taken
+  ))
+  else $error("wh_frontend_align_chk: fall-through fix of a block not predicted taken");
+
+  a_inv_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) fix_now_o ##1 fix_o.btb_inv |-> $past(
+      item_i.taken
+  ))
+  else $error("wh_frontend_align_chk: BTB invalidation for a block not predicted taken");
 
   a_fix_request :
-  assert property (@(posedge clk) disable iff (!rst_n) fix_valid_o == $past(fix_now_o))
+  assert property (@(posedge clk) disable iff (!rst_n) fix_o.valid == $past(fix_now_o))
   else $error("wh_frontend_align_chk: fix request not in the cycle after the fix");
 
 endmodule

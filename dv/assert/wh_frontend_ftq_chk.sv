@@ -17,7 +17,7 @@ module wh_frontend_ftq_chk #(
   input logic                                 wr_valid_i,
   input logic                                 flush_valid_i,
   input logic                                 kill_valid_i,
-  input logic                                 fix_valid_i,
+  input wh_frontend_pkg::if2_redirect_t       fix_i,
   input logic                                 release_valid_i,
   input logic                  [PTR_BITS-1:0] kill_ptr,
   input logic                  [PTR_BITS-1:0] fix_ptr,
@@ -33,7 +33,7 @@ module wh_frontend_ftq_chk #(
 
   a_write_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid_i && !(flush_valid_i || kill_valid_i || fix_valid_i) |->
+      wr_valid_i && !(flush_valid_i || kill_valid_i || fix_i.valid) |->
       32'(count) < CFG.ftq_entries)
   else $error("wh_frontend_ftq_chk: BP1 write into a full queue");
 
@@ -44,7 +44,7 @@ module wh_frontend_ftq_chk #(
 
   a_fix_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fix_valid_i && !flush_valid_i && !kill_valid_i |-> PTR_BITS'(fix_ptr - head_q) < count)
+      fix_i.valid && !flush_valid_i && !kill_valid_i |-> PTR_BITS'(fix_ptr - head_q) < count)
   else $error("wh_frontend_ftq_chk: fix of an entry the queue does not hold");
 
   a_release_in_range :

@@ -6,9 +6,12 @@
 //   or the end of the block. A 32-bit instruction starting at position 7 stays pending
 //   until the next block, or the continuation block of a taken straddling CFI, brings its
 //   second parcel. A block whose predicted-taken position is not the start of a CFI of the
-//   predicted length is delivered as a fall-through block (fix): the FBQ is cleared in the
-//   same cycle and fix_valid_o asks the FTQ for a redirect in the next cycle. A faulting
-//   block delivers one instruction carrying the fault.
+//   predicted length is delivered as a fall-through block (fix). A direct jump or call
+//   (JAL, C.J) or a return (JALR or C.JR through ra or t0) before the predicted-taken CFI
+//   ends the block there, marked predicted taken (the BTB missed it). For both the FBQ is
+//   cleared in the same cycle and fix_o asks the FTQ for a redirect in the next cycle (to
+//   the next block, the jump target or the return-stack top). A faulting block delivers
+//   one instruction carrying the fault.
 // Latency: combinational from the FBQ head to the instruction buffer write; the fix
 //   request is registered.
 // Handshakes: the block is taken (item_ready_o) when the buffer has room for all its
@@ -28,12 +31,12 @@ module wh_aligner (
   input  logic                       [ 4:0] ibuf_free_i,
   output logic                       [ 3:0] wr_count_o,
   output wh_core_pkg::fetch_slot_t          wr_slot_o   [wh_core_pkg::FETCH_PARCELS],
-  // Prediction fix: clear the FBQ now, redirect in the next cycle
+  // IF2 redirect: clear the FBQ now, redirect in the next cycle
   output logic                              fix_now_o,
-  output logic                              fix_valid_o,
-  output wh_core_pkg::ftq_idx_t             fix_idx_o
+  output wh_frontend_pkg::if2_redirect_t    fix_o
 );
 
+  import wh_isa_pkg::*;
   import wh_core_pkg::*;
   import wh_frontend_pkg::*;
 
@@ -44,6 +47,20 @@ module wh_aligner (
   logic [15:0] parcel[NP];
   logic [NP-1:0] is_rvc;
   logic [NP-1:0] is_cfi;
+  // Direct jumps and returns found by predecode
+  logic [NP-1:0] is_jump;
+  logic [NP-1:0] is_ret;
+  logic [NP-1:0] is_call;
+  logic [JUMP_IMM_BITS-1:0] jump_imm[NP];
+  logic [NP-1:0] jump_at;
+  logic [NP-1:0] jump_before;
+  logic [NP-1:0] jump_first;
+  logic early;
+  pos_t early_pos;
+  logic early_ret;
+  logic early_call;
+  logic [JUMP_IMM_BITS-1:0] early_imm;
+  if2_redirect_t fix_d;
   logic normal;
   logic has_pend;
   pos_t first_pos;
@@ -70,8 +87,7 @@ module wh_aligner (
   block_base_t pend_base_q;
   logic pend_pred_q;
   mop_ptr_t pend_mop_q;
-  logic fix_valid_q;
-  ftq_idx_t fix_idx_q;
+  if2_redirect_t fix_q;
 
   // ---------------------------------------------------------------------------
   // Predecode
@@ -80,6 +96,37 @@ module wh_aligner (
     assign parcel[p] = item_i.data[16*p+:16];
     assign is_rvc[p] = parcel[p][1:0] != 2'b11;
     assign is_cfi[p] = parcel_is_cfi(parcel[p]);
+  end
+
+  // Direct jumps (JAL, C.J; a JAL with rd = ra or t0 is a call) and returns (JALR with
+  // rs1 = ra or t0, rd not a link register and offset 0; C.JR ra or t0). A 32-bit one at
+  // position 7 straddles into the next block and is left to the BTB and execution.
+  for (genvar p = 0; p < NP; p++) begin : g_jump
+    logic [31:0] word;
+    logic jal32;
+    logic ret32;
+    logic cj;
+    logic cret;
+    if (p + 1 < int'(NP)) begin : g_word
+      assign word = {parcel[p+1], parcel[p]};
+    end else begin : g_no_word
+      assign word = '0;
+    end
+    assign jal32 = !is_rvc[p] && p + 1 < int'(NP) && word[6:0] == OPC_JAL;
+    assign ret32 = !is_rvc[p] && p + 1 < int'(NP) && word[6:0] == OPC_JALR &&
+        word[14:12] == 3'b000 && !is_link_reg(word[11:7]) && is_link_reg(word[19:15]) &&
+        word[31:20] == 12'd0;
+    assign cj = parcel[p][1:0] == 2'b01 && parcel[p][15:13] == 3'b101;
+    assign cret = parcel[p][1:0] == 2'b10 && parcel[p][15:12] == 4'b1000 &&
+        parcel[p][6:2] == 5'd0 && is_link_reg(parcel[p][11:7]);
+    assign is_jump[p] = jal32 || cj;
+    assign is_ret[p] = ret32 || cret;
+    assign is_call[p] = jal32 && is_link_reg(word[11:7]);
+    assign jump_imm[p] = cj ?
+        JUMP_IMM_BITS'($signed({parcel[p][12], parcel[p][8], parcel[p][10:9], parcel[p][6],
+                                parcel[p][7], parcel[p][2], parcel[p][11], parcel[p][5:3],
+                                1'b0})) :
+        {word[31], word[19:12], word[20], word[30:21], 1'b0};
   end
 
   assign normal = !item_i.cont && !item_i.exc_valid;
@@ -115,10 +162,45 @@ module wh_aligner (
 
   // Positions up to end_pos; a 32-bit instruction starting at 7 is not complete here
   assign upto_end = {NP{1'b1}} >> (pos_t'(LAST_POS) - end_pos);
-  assign deliver = {NP{normal}} & starts & upto_end & (is_rvc | {1'b0, {(NP - 1) {1'b1}}});
+
+  // A jump or return delivered before the predicted-taken CFI (which the BTB predicted,
+  // so it is not a miss there) ends the block: the positions after the first one are not
+  // delivered
+  for (genvar p = 0; p < NP; p++) begin : g_jump_at
+    assign jump_at[p] = normal && starts[p] && upto_end[p] && (is_jump[p] || is_ret[p]) &&
+        !(eff_taken && item_i.taken_pos == pos_t'(p));
+  end
+
+  always_comb begin : p_jump_before
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned p = 0; p < NP; p++) begin
+      jump_before[p] = seen;
+      seen = seen || jump_at[p];
+    end
+  end
+
+  assign jump_first = jump_at & ~jump_before;
+  assign early = jump_at != '0;
+  assign deliver = {NP{normal}} & starts & upto_end & ~jump_before &
+      (is_rvc | {1'b0, {(NP - 1) {1'b1}}});
+
+  // The first jump's position, kind and offset (one-hot AND-OR select)
+  always_comb begin : p_early_sel
+    early_pos = '0;
+    early_ret = 1'b0;
+    early_call = 1'b0;
+    early_imm = '0;
+    for (int unsigned p = 0; p < NP; p++) begin
+      early_pos |= {POS_BITS{jump_first[p]}} & pos_t'(p);
+      early_ret |= jump_first[p] && is_ret[p];
+      early_call |= jump_first[p] && is_call[p];
+      early_imm |= {JUMP_IMM_BITS{jump_first[p]}} & jump_imm[p];
+    end
+  end
 
   assign new_pend = normal && starts[LAST_POS] && !is_rvc[LAST_POS] &&
-      end_pos == pos_t'(LAST_POS);
+      end_pos == pos_t'(LAST_POS) && !early;
   assign complete_pend = has_pend;
   assign exc_single = item_i.exc_valid && !has_pend && !item_i.cont;
 
@@ -150,7 +232,7 @@ module wh_aligner (
       rec[p].pc = {item_i.base, pos_t'(p), 1'b0};
       rec[p].ftq_idx = item_i.ftq_idx;
       rec[p].ftq_offset = ftq_offset_t'(p);
-      rec[p].pred_taken = eff_taken && item_i.taken_pos == pos_t'(p);
+      rec[p].pred_taken = (eff_taken && item_i.taken_pos == pos_t'(p)) || jump_first[p];
       rec[p].mop_ptr = item_i.mop[p];
     end
   end
@@ -206,9 +288,20 @@ module wh_aligner (
   assign accept = item_valid_i && !redirect_i && (5'(count) <= ibuf_free_i);
   assign item_ready_o = accept;
   assign wr_count_o = accept ? count : 4'd0;
-  assign fix_now_o = accept && fix;
-  assign fix_valid_o = fix_valid_q;
-  assign fix_idx_o = fix_idx_q;
+  assign fix_now_o = accept && (fix || early);
+  assign fix_o = fix_q;
+
+  always_comb begin : p_fix_d
+    fix_d = '0;
+    fix_d.valid = fix_now_o;
+    fix_d.ftq_idx = item_i.ftq_idx;
+    fix_d.kind = !early ? IF2_FALL : (early_ret ? IF2_RET : IF2_JUMP);
+    fix_d.btb_inv = fix;
+    fix_d.pos = early_pos;
+    fix_d.len32 = !is_rvc[early_pos];
+    fix_d.cfi = early_ret ? CFI_RET : (early_call ? CFI_CALL : CFI_JAL);
+    fix_d.imm = early_imm;
+  end
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -216,14 +309,14 @@ module wh_aligner (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pend_valid_q <= 1'b0;
-      fix_valid_q  <= 1'b0;
+      fix_q.valid  <= 1'b0;
     end else begin
       if (redirect_i && redirect_clear_i) begin
         pend_valid_q <= 1'b0;
       end else if (accept) begin
         pend_valid_q <= new_pend;
       end
-      fix_valid_q <= fix_now_o;
+      fix_q.valid <= fix_d.valid;
     end
   end
 
@@ -236,7 +329,13 @@ module wh_aligner (
       pend_mop_q <= item_i.mop[LAST_POS];
     end
     if (fix_now_o) begin
-      fix_idx_q <= item_i.ftq_idx;
+      fix_q.ftq_idx <= fix_d.ftq_idx;
+      fix_q.kind <= fix_d.kind;
+      fix_q.btb_inv <= fix_d.btb_inv;
+      fix_q.pos <= fix_d.pos;
+      fix_q.len32 <= fix_d.len32;
+      fix_q.cfi <= fix_d.cfi;
+      fix_q.imm <= fix_d.imm;
     end
   end
 

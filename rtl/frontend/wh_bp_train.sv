@@ -43,7 +43,7 @@ module wh_bp_train #(
   localparam int unsigned ROW_BITS = $clog2(BHT_ROWS);
   localparam int unsigned FTQ_BITS = $clog2(FTQ_ENTRIES);
   localparam int unsigned TAG_LSB = BLOCK_OFFSET_BITS + SET_BITS;
-  localparam int unsigned HIST_LEN = (2 * ROW_BITS < GHIST_BITS) ? 2 * ROW_BITS : GHIST_BITS;
+  localparam int unsigned HIST_LEN = hist_len(ROW_BITS);
   localparam int unsigned Q_BITS = $clog2(TRAIN_QUEUE_DEPTH);
   localparam int unsigned Q_COUNT_BITS = $clog2(TRAIN_QUEUE_DEPTH + 1);
 
@@ -132,8 +132,10 @@ module wh_bp_train #(
     assign ctr = pred.bht_ctr[res.ftq_offset];
     assign pred_here = pred.taken && pred.pos == res.ftq_offset;
     assign bht_update = res.cfi_type == CFI_BRANCH && ctr_step(ctr, res.taken) != ctr;
-    assign btb_write = res.taken &&
-        (!in_btb || (res.mispredict && !(res.cfi_type == CFI_RET && pred_here)));
+    // A return predicted as a return at its position was mispredicted by the return stack,
+    // not by the BTB; any other mispredicted taken CFI rewrites its way
+    assign btb_write = res.taken && (!in_btb || (res.mispredict &&
+        !(res.cfi_type == CFI_RET && pred_here && pred.cfi == CFI_RET)));
 
     assign push[i] = keep && (bht_update || btb_write);
     assign miss_taken[i] = keep && res.taken && !in_btb;

@@ -5,9 +5,13 @@
 //   finds the first predicted-taken CFI at or after the block's start position, forms the
 //   next pc (BTB target, or the return stack for a return, or the next block) and writes
 //   the block into the FTQ; calls push and returns pop the return stack. BP0 assumes the
-//   block in BP1 falls through; a taken block drops that lookup (one bubble). Training
-//   (wh_bp_train) takes the RAMs in a cycle without a redirect.
-// Latency: lookup in c, FTQ write in c+1; a redirect is looked up in its own cycle.
+//   block it looks up falls through, unless the level-0 BTB (wh_btb_l0) holds a next pc
+//   for its address: then the next lookup is that pc. When BP1's prediction differs from
+//   that assumption, the lookup made behind the block is dropped and BP1's next pc is
+//   looked up (one bubble), and BP1 updates the level-0 BTB. Training (wh_bp_train) takes
+//   the RAMs in a cycle without a redirect.
+// Latency: lookup in c, FTQ write in c+1; a redirect is looked up in its own cycle. A
+//   taken block whose next pc the level-0 BTB gave costs no bubble.
 // Handshakes: a lookup is made only when the FTQ will have room for it (ftq_space_i),
 //   so BP1 never waits; a redirect drops BP1's block.
 module wh_bpu #(
@@ -52,8 +56,10 @@ module wh_bpu #(
   localparam int unsigned ROWS = CFG.bht_entries / FETCH_PARCELS;
   localparam int unsigned ROW_BITS = $clog2(ROWS);
   localparam int unsigned TAG_LSB = BLOCK_OFFSET_BITS + SET_BITS;
-  // History bits in the counter index: twice the row index, at most GHIST_BITS
-  localparam int unsigned HIST_LEN = (2 * ROW_BITS < GHIST_BITS) ? 2 * ROW_BITS : GHIST_BITS;
+  // Level-0 BTB: one entry per 32 BTB entries
+  localparam int unsigned L0_ENTRIES = (CFG.btb_entries >= 64) ? CFG.btb_entries / 32 : 2;
+  // History bits in the counter index
+  localparam int unsigned HIST_LEN = hist_len(ROW_BITS);
 
   // ---------------------------------------------------------------------------
   // Parameter checks
@@ -112,6 +118,17 @@ module wh_bpu #(
   ghist_t bp_hist_q;
   ghist_t bp_hist_d;
   logic bp1_valid_d;
+  // Level-0 BTB: the next lookup assumed behind a block, and BP1's check of it
+  logic l0_hit;
+  vaddr_t l0_next_pc;
+  logic guess_taken;
+  logic bp1_guess_taken_q;
+  vaddr_t bp1_guess_pc_q;
+  logic [WAYS-1:0] way_target_eq;
+  logic ras_eq;
+  logic target_eq;
+  logic agree;
+  logic override;
 
   // Fold the newest HIST_LEN history bits into ROW_BITS by XOR of consecutive ROW_BITS-bit
   // pieces (the last piece zero-padded)
@@ -258,12 +275,43 @@ module wh_bpu #(
     pred.btb_way = btb_way_t'(sel_way);
     pred.hist = bp1_hist_q;
     pred.ras_ptr = ras_ptr;
+    pred.ras_top = ras_top;
     pred.bht_ctr = bht_row;
     for (int unsigned w = 0; w < WAYS; w++) begin
       pred.btb_match[w] = way_match[w];
       pred.btb_pos[w] = btb_entry[w].pos;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Level-0 BTB: BP0 looks up its registered address (not a redirect's, which comes late
+  // in the cycle); BP1 checks the assumed next lookup against its own next pc. The target
+  // compares are made per way in parallel with the way select.
+  // ---------------------------------------------------------------------------
+  wh_btb_l0 #(
+      .ENTRIES(L0_ENTRIES)
+  ) u_btb_l0 (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lookup_pc  (bp_pc_q[63:1]),
+      .hit        (l0_hit),
+      .hit_next_pc(l0_next_pc),
+      .upd_write  (bp1_fire && taken && !(bp1_guess_taken_q && target_eq)),
+      .upd_inval  (bp1_fire && !taken && bp1_guess_taken_q),
+      .upd_pc     (bp1_pc_q[63:1]),
+      .upd_next_pc(next_pc)
+  );
+
+  assign guess_taken = !redirect && l0_hit;
+
+  for (genvar w = 0; w < WAYS; w++) begin : g_target_eq
+    assign way_target_eq[w] = {bp1_pc_q[63:BTB_TARGET_MSB+1], btb_entry[w].target, 1'b0} ==
+        bp1_guess_pc_q;
+  end
+  assign ras_eq = ras_top == bp1_guess_pc_q;
+  assign target_eq = (sel_cfi == CFI_RET) ? ras_eq : way_target_eq[sel_way];
+  assign agree = taken ? (bp1_guess_taken_q && target_eq) : !bp1_guess_taken_q;
+  assign override = bp1_fire && !agree;
 
   assign bp1_fire = bp1_valid_q && !redirect;
   assign ftq_wr_valid_o = bp1_fire;
@@ -280,21 +328,24 @@ module wh_bpu #(
       .push_addr   (return_addr),
       .pop         (bp1_fire && taken && sel_cfi == CFI_RET),
       .restore     (redirect && !redirect_i.keep_state),
+      .restore_ckpt_ptr(redirect_i.ras_ckpt_ptr),
+      .restore_ckpt_top(redirect_i.ras_ckpt_top),
       .restore_ptr (redirect_i.ras_ptr),
       .restore_push(redirect_i.ras_push),
       .restore_addr(redirect_i.ras_push_addr)
   );
 
   // ---------------------------------------------------------------------------
-  // Next lookup: the target of a taken block, else the block after this lookup
+  // Next lookup: BP1's next pc when it differs from what was assumed behind its block,
+  // else the level-0 BTB's next pc or the block after this lookup
   // ---------------------------------------------------------------------------
   always_comb begin : p_next_lookup
-    if (bp1_fire && taken) begin
+    if (override) begin
       bp_pc_d   = next_pc;
-      bp_hist_d = {bp1_hist_q[GHIST_BITS-2:0], 1'b1};
+      bp_hist_d = {bp1_hist_q[GHIST_BITS-2:0], taken};
     end else if (lookup_go) begin
-      bp_pc_d   = seq_next;
-      bp_hist_d = {h0[GHIST_BITS-2:0], 1'b0};
+      bp_pc_d   = guess_taken ? l0_next_pc : seq_next;
+      bp_hist_d = {h0[GHIST_BITS-2:0], guess_taken};
     end else begin
       bp_pc_d   = pc0;
       bp_hist_d = h0;
@@ -305,7 +356,7 @@ module wh_bpu #(
   // or from the registered next lookup address
   assign seq_next = redirect ? redirect_i.next_block :
       {bp_pc_q[63:BLOCK_OFFSET_BITS] + 1'b1, BLOCK_OFFSET_BITS'(0)};
-  assign bp1_valid_d = lookup_go && !(bp1_fire && taken);
+  assign bp1_valid_d = lookup_go && !override;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -315,17 +366,22 @@ module wh_bpu #(
       bp_pc_q <= boot_addr;
       bp_hist_q <= '0;
       bp1_valid_q <= 1'b0;
+      bp1_guess_taken_q <= 1'b0;
     end else begin
       bp_pc_q <= bp_pc_d;
       bp_hist_q <= bp_hist_d;
       bp1_valid_q <= bp1_valid_d;
+      if (lookup_go) begin
+        bp1_guess_taken_q <= guess_taken;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (lookup_go) begin
-      bp1_pc_q   <= pc0;
+      bp1_pc_q <= pc0;
       bp1_hist_q <= h0;
+      bp1_guess_pc_q <= l0_next_pc;
     end
   end
 

@@ -75,8 +75,7 @@ module wh_frontend #(
   fbq_item_t fbq_item;
   logic fbq_ready;
   logic fix_now;
-  logic fix_valid;
-  ftq_idx_t fix_idx;
+  if2_redirect_t fix;
   logic [4:0] ibuf_free;
   logic [3:0] ibuf_wr_count;
   fetch_slot_t ibuf_wr_slot[FETCH_PARCELS];
@@ -97,12 +96,13 @@ module wh_frontend #(
       .wr_block_i      (ftq_wr_block),
       .space_o         (ftq_space),
       .flush_valid_i   (flush_i.valid),
+      .flush_kind_i    (flush_i.kind),
       .flush_pc_i      (flush_i.pc),
       .flush_fence_i_i (flush_i.fence_i),
       .kill_valid_i    (branch_i.kill.valid),
       .kill_resolve_i  (branch_i.kill_resolve),
-      .fix_valid_i     (fix_valid),
-      .fix_idx_i       (fix_idx),
+      .cm_head_valid_i (commit_i.head_valid),
+      .fix_i           (fix),
       .release_valid_i (commit_i.ftq_release),
       .release_idx_i   (commit_i.ftq_release_idx),
       .bp_redirect_o   (bp_redirect),
@@ -189,8 +189,7 @@ module wh_frontend #(
       .wr_count_o  (ibuf_wr_count),
       .wr_slot_o   (ibuf_wr_slot),
       .fix_now_o   (fix_now),
-      .fix_valid_o (fix_valid),
-      .fix_idx_o   (fix_idx)
+      .fix_o       (fix)
   );
 
   wh_ibuf #(

@@ -9,7 +9,7 @@ package wh_frontend_pkg;
   import wh_core_pkg::*;
 
   // Global history: one bit per predicted block, newest in bit 0
-  localparam int unsigned GHIST_BITS = 16;
+  localparam int unsigned GHIST_BITS = 32;
   // BTB entry fields
   localparam int unsigned BTB_TAG_BITS = 12;
   localparam int unsigned BTB_TARGET_LSB = 1;
@@ -55,6 +55,7 @@ package wh_frontend_pkg;
     btb_way_t btb_way;                       // way that predicted it
     ghist_t hist;                            // history used for the block's lookup
     ras_ptr_t ras_ptr;                       // return-stack pointer before the block
+    vaddr_t ras_top;                         // return-stack top entry before the block
     bht_row_t bht_ctr;                       // counters read for the block
     logic [MAX_BTB_WAYS-1:0] btb_match;      // valid way with a matching tag
     pos_t [MAX_BTB_WAYS-1:0] btb_pos;        // position held by each way
@@ -67,17 +68,41 @@ package wh_frontend_pkg;
     ftq_pred_t pred;
   } ftq_block_t;
 
-  // Restart of the BPU (flush, kill, IF2 fix)
+  // Restart of the BPU (flush, kill, IF2 redirect)
   typedef struct packed {
     logic valid;
     vaddr_t pc;
     vaddr_t next_block;                      // base of the block after pc's block
-    logic keep_state;                        // keep the BPU's history and RAS pointer
+    logic keep_state;                        // keep the BPU's history and return stack
     ghist_t hist;
-    ras_ptr_t ras_ptr;
+    ras_ptr_t ras_ptr;                       // pointer after the repair
+    ras_ptr_t ras_ckpt_ptr;                  // checkpointed pointer: its entry is
+    vaddr_t ras_ckpt_top;                    // rewritten with the checkpointed top
     logic ras_push;                          // write ras_push_addr at ras_ptr
     vaddr_t ras_push_addr;
   } bp_redirect_t;
+
+  // Kind of an IF2 redirect
+  typedef enum logic [1:0] {
+    IF2_FALL,                                // the predicted CFI is not there: fall through
+    IF2_JUMP,                                // a direct jump or call missed by the BTB
+    IF2_RET                                  // a return missed by the BTB
+  } if2_kind_e;
+
+  // Immediate of a direct jump (JAL: 21 bits with bit 0; C.J fits)
+  localparam int unsigned JUMP_IMM_BITS = 21;
+
+  // IF2 redirect (registered by the aligner, applied by the FTQ in the next cycle)
+  typedef struct packed {
+    logic valid;
+    ftq_idx_t ftq_idx;
+    if2_kind_e kind;
+    logic btb_inv;                           // invalidate the way that predicted the block
+    pos_t pos;                               // the jump's first parcel
+    logic len32;
+    cfi_type_e cfi;                          // CFI_JAL, CFI_CALL or CFI_RET
+    logic [JUMP_IMM_BITS-1:0] imm;           // jump offset from the jump's pc
+  } if2_redirect_t;
 
   // One training operation (a BTB write and/or a direction-counter update)
   typedef struct packed {
@@ -116,12 +141,27 @@ package wh_frontend_pkg;
     logic fence_i;                           // wait for icache_inval_done
   } fetch_redirect_t;
 
+  // History bits folded into the direction-counter row index of ROW_BITS bits: four
+  // times the index, at most GHIST_BITS, for a table of 512 rows or more (a loop of two
+  // blocks a pass needs twice its trip count in history bits to see its exit); twice the
+  // index for a smaller table, where longer histories alias more than they separate
+  localparam int unsigned HIST_WIDE_ROW_BITS = 9;
+  function automatic int unsigned hist_len(int unsigned row_bits);
+    if (row_bits < HIST_WIDE_ROW_BITS) return 2 * row_bits;
+    return (4 * row_bits < GHIST_BITS) ? 4 * row_bits : GHIST_BITS;
+  endfunction
+
   // Saturating step of a 2-bit counter towards the outcome
   function automatic ctr_t ctr_step(ctr_t ctr, logic taken);
     if (taken) begin
       return (ctr == '1) ? ctr : ctr + 1'b1;
     end
     return (ctr == '0) ? ctr : ctr - 1'b1;
+  endfunction
+
+  // ra or t0: the link registers of the return-address hints of the ISA manual
+  function automatic logic is_link_reg(logic [4:0] r);
+    return r == 5'd1 || r == 5'd5;
   endfunction
 
   // Instruction starting with this parcel is a control transfer (RV64C and RV64I)

@@ -5,9 +5,12 @@
 //   state) with head and tail pointers carrying a wrap bit. BP1 writes at the tail; commit
 //   releases entries older than ftq_release_idx. A kill truncates the queue after the
 //   killed instruction's entry and rewrites that entry's prediction with the resolution;
-//   an IF2 fix truncates after the fixed entry and makes it fall through; a flush empties
-//   the queue (storage kept). For each of these the FTQ forms the BPU restart (pc, history
-//   and return-stack repair from the entry's checkpoints) and the fetch restart pointer.
+//   an IF2 redirect truncates after its entry and makes it fall through or end at the
+//   jump or return that IF2 found; a flush empties the queue (storage kept). For each of
+//   these the FTQ forms the BPU restart (pc, history and return-stack pointer and top
+//   entry from the checkpoints of the entry of the instruction that caused it) and the
+//   fetch restart pointer. The flushed instruction's entry is the ROB head's (commit read
+//   port slot 0) in the ROB's event cycle, two cycles before the flush.
 //   Read ports return the block base (pc of offset 0) and the next pc, combinationally.
 // Latency: redirects and reads are combinational; updates take effect in the next cycle.
 // Handshakes: priority flush, kill, fix, BP1 write. space_o tells the BPU whether a lookup
@@ -29,14 +32,16 @@ module wh_ftq #(
   output logic                                  space_o,
   // Flush from commit
   input  logic                                  flush_valid_i,
+  input  wh_core_pkg::flush_kind_e              flush_kind_i,
   input  wh_core_pkg::vaddr_t                   flush_pc_i,
   input  logic                                  flush_fence_i_i,
+  // The ROB head is valid (commit read port slot 0 names its entry)
+  input  logic                                  cm_head_valid_i,
   // Kill from branch resolution
   input  logic                                  kill_valid_i,
   input  wh_core_pkg::br_resolve_t              kill_resolve_i,
-  // IF2 prediction fix (registered by the aligner)
-  input  logic                                  fix_valid_i,
-  input  wh_core_pkg::ftq_idx_t                 fix_idx_i,
+  // IF2 redirect (registered by the aligner)
+  input  wh_frontend_pkg::if2_redirect_t        fix_i,
   // Release from commit
   input  logic                                  release_valid_i,
   input  wh_core_pkg::ftq_idx_t                 release_idx_i,
@@ -115,12 +120,32 @@ module wh_ftq #(
   vaddr_t kill_next;
   vaddr_t kill_next_block;
   ras_ptr_t kill_ras_ptr;
-  // Fix
+  // IF2 redirect
   logic [GHIST_BITS-2:0] fix_hist;
   ras_ptr_t fix_ras_ckpt;
+  vaddr_t fix_ras_top;
   block_base_t fix_base;
+  block_base_t fix_base_1;
   vaddr_t fix_next;
   vaddr_t fix_next_block;
+  vaddr_t jump_pc;
+  vaddr_t jump_imm;
+  vaddr_t jump_target;
+  block_base_t jump_target_next;
+  vaddr_t jump_target_block;
+  logic [BLOCK_OFFSET_BITS:0] fix_link_low;
+  vaddr_t fix_link;
+  logic fix_taken;
+  vaddr_t fix_target;
+  vaddr_t fix_target_block;
+  ras_ptr_t fix_ras_ptr;
+  // Flush
+  logic [1:0] cm_head_valid_q;
+  logic [IDX_BITS-1:0] cm_head_idx_q[2];
+  logic [IDX_BITS-1:0] flush_idx;
+  logic [IDX_BITS-1:0] flush_dist;
+  logic flush_next_seq;
+  ghist_t flush_hist;
   vaddr_t flush_next_block;
 
   // Full pointer of an entry index held in the queue: the head plus the distance from
@@ -139,14 +164,14 @@ module wh_ftq #(
   assign head_idx = head_q[IDX_BITS-1:0];
   assign tail_idx = tail_q[IDX_BITS-1:0];
   assign kill_idx = kill_resolve_i.ftq_idx[IDX_BITS-1:0];
-  assign fix_idx = fix_idx_i[IDX_BITS-1:0];
+  assign fix_idx = fix_i.ftq_idx[IDX_BITS-1:0];
   assign kill_ptr = ptr_of(kill_idx, head_q);
   assign fix_ptr = ptr_of(fix_idx, head_q);
   assign release_ptr = ptr_of(release_idx_i[IDX_BITS-1:0], head_q);
 
   assign do_kill = kill_valid_i && !flush_valid_i;
-  assign do_fix = fix_valid_i && !flush_valid_i && !kill_valid_i;
-  assign do_write = wr_valid_i && !flush_valid_i && !kill_valid_i && !fix_valid_i;
+  assign do_fix = fix_i.valid && !flush_valid_i && !kill_valid_i;
+  assign do_write = wr_valid_i && !flush_valid_i && !kill_valid_i && !fix_i.valid;
 
   // ---------------------------------------------------------------------------
   // Pointers and room for a lookup of this cycle (it writes in the next cycle)
@@ -207,48 +232,134 @@ module wh_ftq #(
   end
 
   // ---------------------------------------------------------------------------
-  // Fix: the entry falls through to the next block
+  // IF2 redirect: the entry falls through to the next block, or ends at the jump or
+  // return found in IF2 (target from the jump's offset or the checkpointed return-stack
+  // top; a call pushes its return address)
   // ---------------------------------------------------------------------------
   assign fix_hist = pred_q[fix_idx].hist[GHIST_BITS-2:0];
   assign fix_ras_ckpt = pred_q[fix_idx].ras_ptr;
+  assign fix_ras_top = pred_q[fix_idx].ras_top;
   assign fix_base = start_pc_q[fix_idx][63:BLOCK_OFFSET_BITS];
-  assign fix_next = {fix_base + 1'b1, BLOCK_OFFSET_BITS'(0)};
+  assign fix_base_1 = fix_base + 1'b1;
+  assign fix_next = {fix_base_1, BLOCK_OFFSET_BITS'(0)};
   assign fix_next_block = {fix_base + BASE_BITS'(2'd2), BLOCK_OFFSET_BITS'(0)};
-  assign flush_next_block = {flush_pc_i[63:BLOCK_OFFSET_BITS] + 1'b1, BLOCK_OFFSET_BITS'(0)};
+  assign jump_pc = {fix_base, fix_i.pos, 1'b0};
+  assign jump_imm = {{(64 - JUMP_IMM_BITS) {fix_i.imm[JUMP_IMM_BITS-1]}}, fix_i.imm};
+  // Two adds in parallel (the second with a third operand), so that the next block base
+  // does not wait for the target
+  assign jump_target = jump_pc + jump_imm;
+  assign jump_target_next = BASE_BITS'((jump_pc + jump_imm + vaddr_t'(FETCH_BYTES)) >>
+                                       BLOCK_OFFSET_BITS);
+  assign jump_target_block = {jump_target_next, BLOCK_OFFSET_BITS'(0)};
+  assign fix_link_low = {1'b0, fix_i.pos, 1'b0} + (fix_i.len32 ? 5'd4 : 5'd2);
+  assign fix_link = {fix_link_low[BLOCK_OFFSET_BITS] ? fix_base_1 : fix_base,
+                     fix_link_low[BLOCK_OFFSET_BITS-1:0]};
+  assign fix_taken = fix_i.kind != IF2_FALL;
 
-  assign btb_inv_valid_o = do_fix;
+  always_comb begin : p_fix_target
+    unique case (fix_i.kind)
+      IF2_JUMP: begin
+        fix_target = jump_target;
+        fix_target_block = jump_target_block;
+      end
+      IF2_RET: begin
+        fix_target = fix_ras_top;
+        fix_target_block = {fix_ras_top[63:BLOCK_OFFSET_BITS] + 1'b1, BLOCK_OFFSET_BITS'(0)};
+      end
+      default: begin
+        fix_target = fix_next;
+        fix_target_block = fix_next_block;
+      end
+    endcase
+  end
+
+  always_comb begin : p_fix_ras
+    fix_ras_ptr = fix_ras_ckpt;
+    if (fix_i.kind == IF2_RET) begin
+      fix_ras_ptr = fix_ras_ckpt - 1'b1;
+    end else if (fix_i.kind == IF2_JUMP && fix_i.cfi == CFI_CALL) begin
+      fix_ras_ptr = fix_ras_ckpt + 1'b1;
+    end
+  end
+
+  assign btb_inv_valid_o = do_fix && fix_i.btb_inv;
   assign btb_inv_set_o = start_pc_q[fix_idx][BLOCK_OFFSET_BITS+:BTB_SET_BITS];
   assign btb_inv_way_o = pred_q[fix_idx].btb_way[BTB_WAY_BITS-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Flush: the checkpoints of the flushed instruction's entry. The ROB chooses the event
+  // in cycle c with the instruction at its head, whose entry the ROB reads on the commit
+  // port's slot 0 in that cycle, and flushes in c+2 (ROB chapter); the FTQ keeps that
+  // read for two cycles. Without a head in c (an interrupt on an empty ROB, a withheld
+  // head) or when the sampled entry is no longer held, the oldest entry is used: on an
+  // empty ROB that is the block of the last retired instruction. A refetch that starts
+  // in the next block (after a serializing instruction at the end of its block) takes the
+  // history of that block: the entry fell through.
+  // ---------------------------------------------------------------------------
+  assign flush_dist = cm_head_idx_q[1] - head_idx;
+  assign flush_idx = (cm_head_valid_q[1] && PTR_BITS'(flush_dist) < (tail_q - head_q)) ?
+      cm_head_idx_q[1] : head_idx;
+  assign flush_next_seq = flush_kind_i == FLUSH_REFETCH &&
+      flush_pc_i[BLOCK_OFFSET_BITS] != start_pc_q[flush_idx][BLOCK_OFFSET_BITS];
+  assign flush_hist = flush_next_seq ? {pred_q[flush_idx].hist[GHIST_BITS-2:0], 1'b0} :
+      pred_q[flush_idx].hist;
+  assign flush_next_block = {flush_pc_i[63:BLOCK_OFFSET_BITS] + 1'b1, BLOCK_OFFSET_BITS'(0)};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cm_head_valid_q <= '0;
+    end else begin
+      cm_head_valid_q <= {cm_head_valid_q[0], cm_head_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cm_head_valid_i) begin
+      cm_head_idx_q[0] <= cm_rd.rd_idx[0][IDX_BITS-1:0];
+    end
+    if (cm_head_valid_q[0]) begin
+      cm_head_idx_q[1] <= cm_head_idx_q[0];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Restarts
   // ---------------------------------------------------------------------------
   always_comb begin : p_bp_redirect
     bp_redirect_o = '0;
-    bp_redirect_o.valid = flush_valid_i || kill_valid_i || fix_valid_i;
+    bp_redirect_o.valid = flush_valid_i || kill_valid_i || fix_i.valid;
     if (flush_valid_i) begin
-      // Checkpoint of the oldest entry; the BPU's own state when the queue is empty
+      // Checkpoints of the flushed instruction's entry; the BPU's own state when the
+      // queue is empty
       bp_redirect_o.pc = flush_pc_i;
       bp_redirect_o.next_block = flush_next_block;
       bp_redirect_o.keep_state = head_q == tail_q;
-      bp_redirect_o.hist = pred_q[head_idx].hist;
-      bp_redirect_o.ras_ptr = pred_q[head_idx].ras_ptr;
+      bp_redirect_o.hist = flush_hist;
+      bp_redirect_o.ras_ptr = pred_q[flush_idx].ras_ptr;
+      bp_redirect_o.ras_ckpt_ptr = pred_q[flush_idx].ras_ptr;
+      bp_redirect_o.ras_ckpt_top = pred_q[flush_idx].ras_top;
     end else if (kill_valid_i) begin
       bp_redirect_o.pc = kill_next;
       bp_redirect_o.next_block = kill_next_block;
       bp_redirect_o.hist = {kill_hist, kill_resolve_i.taken};
       bp_redirect_o.ras_ptr = kill_ras_ptr;
+      bp_redirect_o.ras_ckpt_ptr = kill_ras_ckpt;
+      bp_redirect_o.ras_ckpt_top = pred_q[kill_idx].ras_top;
       bp_redirect_o.ras_push = kill_resolve_i.cfi_type == CFI_CALL;
       bp_redirect_o.ras_push_addr = kill_fall;
     end else begin
-      bp_redirect_o.pc = fix_next;
-      bp_redirect_o.next_block = fix_next_block;
-      bp_redirect_o.hist = {fix_hist, 1'b0};
-      bp_redirect_o.ras_ptr = fix_ras_ckpt;
+      bp_redirect_o.pc = fix_target;
+      bp_redirect_o.next_block = fix_target_block;
+      bp_redirect_o.hist = {fix_hist, fix_taken};
+      bp_redirect_o.ras_ptr = fix_ras_ptr;
+      bp_redirect_o.ras_ckpt_ptr = fix_ras_ckpt;
+      bp_redirect_o.ras_ckpt_top = fix_ras_top;
+      bp_redirect_o.ras_push = fix_i.kind == IF2_JUMP && fix_i.cfi == CFI_CALL;
+      bp_redirect_o.ras_push_addr = fix_link;
     end
   end
 
-  assign fetch_redirect_o.valid = flush_valid_i || kill_valid_i || fix_valid_i;
+  assign fetch_redirect_o.valid = flush_valid_i || kill_valid_i || fix_i.valid;
   assign fetch_redirect_o.clear_all = flush_valid_i || kill_valid_i;
   assign fetch_redirect_o.fence_i = flush_valid_i && flush_fence_i_i;
   assign redirect_ptr_o = tail_d;
@@ -318,8 +429,13 @@ module wh_ftq #(
       pred_q[kill_idx].cfi      <= kill_resolve_i.cfi_type;
     end
     if (do_fix) begin
-      next_pc_q[fix_idx]    <= fix_next;
-      pred_q[fix_idx].taken <= 1'b0;
+      next_pc_q[fix_idx]    <= fix_target;
+      pred_q[fix_idx].taken <= fix_taken;
+      if (fix_taken) begin
+        pred_q[fix_idx].pos   <= fix_i.pos;
+        pred_q[fix_idx].len32 <= fix_i.len32;
+        pred_q[fix_idx].cfi   <= fix_i.cfi;
+      end
     end
   end
 

@@ -25,6 +25,8 @@ module wh_ras #(
   input  logic                              pop,
   // Repair
   input  logic                              restore,
+  input  wh_frontend_pkg::ras_ptr_t         restore_ckpt_ptr,
+  input  wh_core_pkg::vaddr_t               restore_ckpt_top,
   input  wh_frontend_pkg::ras_ptr_t         restore_ptr,
   input  logic                              restore_push,
   input  wh_core_pkg::vaddr_t               restore_addr
@@ -77,7 +79,12 @@ module wh_ras #(
     end
   end
 
+  // The push of a repaired call goes to the entry above the checkpointed one, so the two
+  // writes of a restore never meet (ENTRIES >= 2); the push is written last
   always_ff @(posedge clk) begin
+    if (restore) begin
+      stack_q[restore_ckpt_ptr[PTR_BITS-1:0]] <= restore_ckpt_top;
+    end
     if (write_en) begin
       stack_q[write_ptr] <= write_addr;
     end

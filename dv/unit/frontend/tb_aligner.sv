@@ -8,7 +8,11 @@
 // brings a continuation block. Some entries carry a wrong prediction (a position that is
 // not the start of a transfer of that length): the aligner must deliver the block as a
 // fall-through, clear the fetch block queue and request the fix; the bench then feeds the
-// wrong-path blocks it had queued only if the aligner failed to drop them. Blocks may
+// wrong-path blocks it had queued only if the aligner failed to drop them. A direct jump
+// (JAL, C.J) or a return (JALR x0, 0(ra or t0) with rd not a link register, C.JR ra or t0)
+// delivered before the predicted-taken transfer must end the entry, predicted taken, with
+// an IF2 redirect carrying its position, length, type and offset (the chapter's rules,
+// decoded here from the ISA manual's encodings). Blocks may
 // carry a fetch fault; kills and flushes come at random. Decode takes the slots under
 // random back-pressure; every slot (pc, bits, length, FTQ index and offset, prediction,
 // fault, MOP pointer) is compared in order with the instructions the model expects. A
@@ -57,8 +61,7 @@ module tb_aligner;
   logic [3:0] wr_count;
   fetch_slot_t wr_slot[FETCH_PARCELS];
   logic fix_now;
-  logic fix_valid;
-  ftq_idx_t fix_idx;
+  if2_redirect_t fix;
 
   wh_fetch_if #(.WIDTH(W)) fetch_if ();
 
@@ -74,8 +77,7 @@ module tb_aligner;
       .wr_count_o      (wr_count),
       .wr_slot_o       (wr_slot),
       .fix_now_o       (fix_now),
-      .fix_valid_o     (fix_valid),
-      .fix_idx_o       (fix_idx)
+      .fix_o           (fix)
   );
 
   wh_ibuf #(
@@ -204,6 +206,8 @@ module tb_aligner;
   bit fix_expected;
   int unsigned fix_due;  // cycle in which the FTQ redirect of the fix is driven
   int unsigned fix_req_ftq;  // entry of that fix
+  if2_redirect_t fix_expect_rec;  // the record the model expects (valid and entry apart)
+  if2_redirect_t fix_req_rec;
   // Pending straddling instruction of the model
   bit m_pend;
   fetch_slot_t m_pend_slot;
@@ -220,6 +224,8 @@ module tb_aligner;
   int unsigned n_straddle;
   int unsigned n_straddle_taken;
   int unsigned n_fix;
+  int unsigned n_jump;
+  int unsigned n_ret;
   int unsigned n_fault;
   int unsigned n_fault_second;
   int unsigned n_kill;
@@ -244,6 +250,54 @@ module tb_aligner;
     return m;
   endfunction
 
+  // IF2 redirect of the instruction at parcel q (position p of its block): JAL (a call
+  // when rd is ra or t0) and C.J with their offsets; JALR with rd not ra/t0, rs1 ra or t0
+  // and offset 0, and C.JR ra or t0, are returns. A 32-bit one at position 7 is not.
+  function automatic bit if2_jump(int unsigned q, int unsigned p, output if2_redirect_t r);
+    logic [31:0] x;
+    logic [15:0] h;
+    bit link_rd;
+    bit link_rs1;
+    r = '0;
+    r.pos = pos_t'(p);
+    if (is_len32[q]) begin
+      if (p == 7) return 1'b0;
+      x = {code[q+1], code[q]};
+      link_rd = x[11:7] == 5'd1 || x[11:7] == 5'd5;
+      link_rs1 = x[19:15] == 5'd1 || x[19:15] == 5'd5;
+      r.len32 = 1'b1;
+      if (x[6:0] == 7'b1101111) begin
+        r.kind = IF2_JUMP;
+        r.cfi = link_rd ? CFI_CALL : CFI_JAL;
+        r.imm = {x[31], x[19:12], x[20], x[30:21], 1'b0};
+        return 1'b1;
+      end
+      if (x[6:0] == 7'b1100111 && x[14:12] == 3'b000 && !link_rd && link_rs1 &&
+          x[31:20] == 12'd0) begin
+        r.kind = IF2_RET;
+        r.cfi = CFI_RET;
+        return 1'b1;
+      end
+      return 1'b0;
+    end
+    h = code[q];
+    if (h[1:0] == 2'b01 && h[15:13] == 3'b101) begin
+      logic [11:0] off;
+      off = {h[12], h[8], h[10:9], h[6], h[7], h[2], h[11], h[5:3], 1'b0};
+      r.kind = IF2_JUMP;
+      r.cfi = CFI_JAL;
+      r.imm = JUMP_IMM_BITS'(signed'(off));
+      return 1'b1;
+    end
+    if (h[1:0] == 2'b10 && h[15:12] == 4'b1000 && h[6:2] == 5'd0 &&
+        (h[11:7] == 5'd1 || h[11:7] == 5'd5)) begin
+      r.kind = IF2_RET;
+      r.cfi = CFI_RET;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Generate the items of one FTQ entry
   task automatic gen_entry();
     fbq_item_t it;
@@ -254,6 +308,8 @@ module tb_aligner;
     bit wrong;
     bit fault;
     int unsigned end_pos;
+    bit jump;
+    if2_redirect_t jrec;
     base = gen_parcel & ~32'd7;
     start = gen_parcel % 8;
     if (base + 16 > PARCELS) begin
@@ -329,9 +385,21 @@ module tb_aligner;
       gen_stopped = 1'b1;
       return;
     end
+    end_pos = (taken && !wrong) ? tpos : 7;
+    // A jump or return before the predicted-taken transfer ends the entry
+    jump = 1'b0;
+    for (int p = int'(start); p <= int'(end_pos); p++) begin
+      if2_redirect_t r;
+      if (jump || !is_start[base+p] || (m_pend && p == 0)) continue;
+      if (taken && !wrong && p == int'(tpos)) continue;
+      if (if2_jump(base + p, p, r)) begin
+        jump = 1'b1;
+        jrec = r;
+      end
+    end
+    if (jump) end_pos = jrec.pos;
     if (m_pend) expected.push_back(m_pend_slot);
     m_pend = 1'b0;
-    end_pos = (taken && !wrong) ? tpos : 7;
     for (int p = 0; p < 8; p++) begin
       int unsigned q;
       q = base + p;
@@ -343,11 +411,22 @@ module tb_aligner;
         m_pend_slot = slot_at(q, gen_ftq, it.mop[p], taken && !wrong && tpos == 7);
         n_straddle++;
       end else begin
-        expected.push_back(slot_at(q, gen_ftq, it.mop[p], taken && !wrong && p == tpos));
+        expected.push_back(
+            slot_at(q, gen_ftq, it.mop[p], (taken && !wrong && p == tpos) || (jump && p == end_pos)
+            ));
       end
     end
-    if (wrong) begin
-      n_fix++;
+    if (wrong || jump) begin
+      if (jump) begin
+        fix_expect_rec = jrec;
+        if (jrec.kind == IF2_RET) n_ret++;
+        else n_jump++;
+      end else begin
+        fix_expect_rec = '0;
+        fix_expect_rec.kind = IF2_FALL;
+        n_fix++;
+      end
+      fix_expect_rec.btb_inv = wrong;
       fix_expected = 1'b1;
       fix_expect_ftq = gen_ftq;
       gen_wrong_path = 1'b1;
@@ -432,9 +511,20 @@ module tb_aligner;
         if (fetch_if.valid[i] && fetch_if.ready) check_slot(fetch_if.slot[i]);
       end
       if (kill && fetch_if.valid != '0) tb_fail("valid slot in a kill cycle");
-      if (fix_valid != (fix_due == cycle)) tb_fail($sformatf("cycle %0d: fix request", cycle));
-      if (fix_valid && int'(fix_idx) != (fix_req_ftq & 32'h1F)) begin
+      if (fix.valid != (fix_due == cycle)) tb_fail($sformatf("cycle %0d: fix request", cycle));
+      if (fix.valid && int'(fix.ftq_idx) != (fix_req_ftq & 32'h1F)) begin
         tb_fail("fix request for the wrong entry");
+      end
+      if (fix.valid && (fix.kind !== fix_req_rec.kind || fix.btb_inv !== fix_req_rec.btb_inv ||
+                        (fix.kind != IF2_FALL && (fix.pos !== fix_req_rec.pos ||
+                         fix.len32 !== fix_req_rec.len32 || fix.cfi !== fix_req_rec.cfi ||
+                         (fix.kind == IF2_JUMP && fix.imm !== fix_req_rec.imm))))) begin
+        $display("got  kind %s inv %0d pos %0d len32 %0d cfi %s imm %h", fix.kind.name(),
+                 fix.btb_inv, fix.pos, fix.len32, fix.cfi.name(), fix.imm);
+        $display("want kind %s inv %0d pos %0d len32 %0d cfi %s imm %h", fix_req_rec.kind.name(),
+                 fix_req_rec.btb_inv, fix_req_rec.pos, fix_req_rec.len32, fix_req_rec.cfi.name(),
+                 fix_req_rec.imm);
+        tb_fail($sformatf("cycle %0d: IF2 redirect record differs from the model", cycle));
       end
       if (item_ready) begin
         fbq_item_t taken_item;
@@ -448,10 +538,14 @@ module tb_aligner;
           fix_expected = 1'b0;
           gen_wrong_path = 1'b0;
           gen_stopped = 1'b0;
-          gen_parcel = int'((taken_item.base << 3) - (CODE_BASE >> 1)) + 8;
+          // After a fall-through fix the next block, after a jump its target (any
+          // instruction: the target is the FTQ's business)
+          gen_parcel = (fix_expect_rec.kind == IF2_FALL) ?
+              int'((taken_item.base << 3) - (CODE_BASE >> 1)) + 8 : random_start();
           gen_ftq = fix_expect_ftq + 1;
           fix_due = cycle + 1;
           fix_req_ftq = fix_expect_ftq;
+          fix_req_rec = fix_expect_rec;
         end else if (fix_expected && int'(taken_item.ftq_idx) == (fix_expect_ftq & 32'h1F)) begin
           tb_fail($sformatf("cycle %0d: wrong prediction not fixed", cycle));
         end
@@ -480,6 +574,7 @@ module tb_aligner;
     real rate;
     rng = SEED;
     {n_insn, n_rvc, n_straddle, n_straddle_taken, n_fix, n_fault, n_fault_second, n_kill} = '0;
+    {n_jump, n_ret} = '0;
     m_pend = 1'b0;
     fix_expected = 1'b0;
     fix_due = 32'hFFFF_FFFF;
@@ -537,9 +632,10 @@ module tb_aligner;
 
     $display("instructions %0d (rvc %0d) straddles %0d taken %0d fixes %0d faults %0d (%0d on",
              n_insn, n_rvc, n_straddle, n_straddle_taken, n_fix, n_fault, n_fault_second);
-    $display("  a second half) kills %0d", n_kill);
+    $display("  a second half) kills %0d; IF2 redirects: %0d jumps, %0d returns", n_kill, n_jump,
+             n_ret);
     if (n_straddle < 500 || n_straddle_taken < 50 || n_fix < 50 || n_fault < 50 ||
-        n_fault_second < 5 || n_kill < 50) begin
+        n_fault_second < 5 || n_kill < 50 || n_jump < 50 || n_ret < 20) begin
       tb_fail("not every event class was reached");
     end
     $display("TEST PASSED");

@@ -5,6 +5,7 @@ rtl/if/wh_ftq_read_if.sv
 -f rtl/common/wh_common.f
 rtl/frontend/wh_frontend_pkg.sv
 rtl/frontend/wh_btb.sv
+rtl/frontend/wh_btb_l0.sv
 rtl/frontend/wh_bht.sv
 rtl/frontend/wh_ras.sv
 rtl/frontend/wh_bp_train.sv

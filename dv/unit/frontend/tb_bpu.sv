@@ -13,7 +13,12 @@
 // misprediction, and waits until training is done before the next release. So the model
 // applies predictions and training in the same order as the RTL. The power-up contents of
 // the counter RAM and the return stack are undefined; the model takes them from the arrays
-// at the start. Also: flushes, IF2 fixes after the program changes under a trained BTB,
+// at the start. IF2 is emulated: a direct jump, call or return of the program before the
+// predicted-taken position (or in a block predicted to fall through) gets the IF2 redirect
+// of the chapter, with its target from the offset or the checkpointed return-stack top.
+// Flushes name the flushed instruction's entry on the commit read port two cycles before
+// (or no head, for the oldest-entry fallback). Also: IF2 fixes after the program changes
+// under a trained BTB,
 // prediction disabled, and a reset in the middle. After each program phase the bench
 // requires low misprediction rates for the simple patterns.
 module tb_bpu;
@@ -102,9 +107,10 @@ module tb_bpu;
   logic kill_valid;
   br_resolve_t kill_resolve;
   logic flush_valid;
+  flush_kind_e flush_kind;
   vaddr_t flush_pc;
-  logic fix_valid;
-  ftq_idx_t fix_idx;
+  logic cm_head_valid;
+  if2_redirect_t if2_fix;
   logic release_valid;
   ftq_idx_t release_idx;
   logic pred_en;
@@ -123,12 +129,13 @@ module tb_bpu;
       .wr_block_i      (ftq_wr_block),
       .space_o         (ftq_space),
       .flush_valid_i   (flush_valid),
+      .flush_kind_i    (flush_kind),
       .flush_pc_i      (flush_pc),
       .flush_fence_i_i (1'b0),
+      .cm_head_valid_i (cm_head_valid),
       .kill_valid_i    (kill_valid),
       .kill_resolve_i  (kill_resolve),
-      .fix_valid_i     (fix_valid),
-      .fix_idx_i       (fix_idx),
+      .fix_i           (if2_fix),
       .release_valid_i (release_valid),
       .release_idx_i   (release_idx),
       .bp_redirect_o   (bp_redirect),
@@ -230,11 +237,12 @@ module tb_bpu;
     return pc[TAG_LSB+:BTB_TAG_BITS] ^ pc[TAG_LSB+BTB_TAG_BITS+:BTB_TAG_BITS];
   endfunction
 
-  // Row index: the newest min(16, 2 ROW_BITS) history bits folded by XOR into ROW_BITS
+  // Row index: the newest min(32, 4 ROW_BITS) history bits (2 ROW_BITS below 512 rows)
+  // folded by XOR into ROW_BITS
   function automatic int unsigned row_of(vaddr_t pc, ghist_t hist);
     logic [ROW_BITS-1:0] folded;
     int unsigned hist_len;
-    hist_len = (2 * ROW_BITS < GHIST_BITS) ? 2 * ROW_BITS : GHIST_BITS;
+    hist_len = (ROW_BITS < 9) ? 2 * ROW_BITS : ((4 * ROW_BITS < 32) ? 4 * ROW_BITS : 32);
     folded = '0;
     for (int unsigned i = 0; i < hist_len; i++) begin
       folded[i%ROW_BITS] ^= hist[i];
@@ -264,6 +272,7 @@ module tb_bpu;
     b.start_pc = pc;
     b.pred.hist = m_bp_hist;
     b.pred.ras_ptr = ras_ptr_t'(m_ras_ptr);
+    b.pred.ras_top = m_ras[m_ras_ptr];
     b.pred.bht_ctr = ctr;
     first = 8;
     for (int w = 0; w < WAYS; w++) begin
@@ -327,7 +336,8 @@ module tb_bpu;
       m_bht[row][r.ftq_offset] = ctr_step(m_bht[row][r.ftq_offset], r.taken);
     end
     pred_here = e.pred.taken && e.pred.pos == r.ftq_offset;
-    if (r.taken && (hit < 0 || (r.mispredict && !(r.cfi_type == CFI_RET && pred_here)))) begin
+    if (r.taken && (hit < 0 || (r.mispredict && !(r.cfi_type == CFI_RET && pred_here &&
+                                                   e.pred.cfi == CFI_RET)))) begin
       set = set_of(e.start_pc);
       if (hit >= 0) begin
         way = hit;
@@ -359,6 +369,7 @@ module tb_bpu;
     m_bp_pc = r.taken ? r.target : fall;
     m_bp_hist = {m_ftq[k].pred.hist[GHIST_BITS-2:0], r.taken};
     m_ras_ptr = int'(m_ftq[k].pred.ras_ptr) % RAS_N;
+    m_ras[m_ras_ptr] = m_ftq[k].pred.ras_top;
     if (r.cfi_type == CFI_CALL) begin
       m_ras_ptr = ras_wrap(int'(m_ras_ptr) + 1);
       m_ras[m_ras_ptr] = fall;
@@ -376,17 +387,74 @@ module tb_bpu;
     m_bp_pc = {m_ftq[k].start_pc[63:4] + 60'd1, 4'd0};
     m_bp_hist = {m_ftq[k].pred.hist[GHIST_BITS-2:0], 1'b0};
     m_ras_ptr = int'(m_ftq[k].pred.ras_ptr) % RAS_N;
+    m_ras[m_ras_ptr] = m_ftq[k].pred.ras_top;
     m_btb_valid[set_of(m_ftq[k].start_pc)][m_ftq[k].pred.btb_way] = 1'b0;
     m_ftq[k].next_pc = m_bp_pc;
     m_ftq[k].pred.taken = 1'b0;
   endfunction
 
-  function automatic void model_flush(vaddr_t pc);
+  // IF2 redirect of entry k at the direct jump, call or return r (a BTB miss there): the
+  // entry ends taken at it; calls push their return address, returns pop and go to the
+  // checkpointed top. A wrong prediction of the block also invalidates its BTB way.
+  function automatic void model_if2(int unsigned k, if2_redirect_t r);
+    vaddr_t pc;
+    pc = {m_ftq[k].start_pc[63:4], r.pos, 1'b0};
+    if (r.btb_inv) m_btb_valid[set_of(m_ftq[k].start_pc)][m_ftq[k].pred.btb_way] = 1'b0;
+    m_bp_pc = (r.kind == IF2_RET) ? m_ftq[k].pred.ras_top :
+        pc + {{(64 - JUMP_IMM_BITS) {r.imm[JUMP_IMM_BITS-1]}}, r.imm};
+    m_bp_hist = {m_ftq[k].pred.hist[GHIST_BITS-2:0], 1'b1};
+    m_ras_ptr = int'(m_ftq[k].pred.ras_ptr) % RAS_N;
+    m_ras[m_ras_ptr] = m_ftq[k].pred.ras_top;
+    if (r.kind == IF2_RET) begin
+      m_ras_ptr = ras_wrap(int'(m_ras_ptr) - 1);
+    end else if (r.cfi == CFI_CALL) begin
+      m_ras_ptr = ras_wrap(int'(m_ras_ptr) + 1);
+      m_ras[m_ras_ptr] = pc + (r.len32 ? 64'd4 : 64'd2);
+    end
+    m_ftq[k].next_pc = m_bp_pc;
+    m_ftq[k].pred.taken = 1'b1;
+    m_ftq[k].pred.pos = r.pos;
+    m_ftq[k].pred.len32 = r.len32;
+    m_ftq[k].pred.cfi = r.cfi;
+  endfunction
+
+  // Flush: history and return stack from the flushed instruction's entry e (head_ok: the
+  // commit port named it), else from the oldest entry; a refetch in the block after e's
+  // block shifts in a fall-through.
+  function automatic void model_flush(vaddr_t pc, flush_kind_e kind, bit head_ok,
+                                      int unsigned e_in);
+    int unsigned e;
+    e = head_ok ? e_in : m_head % FTQ_N;
     m_bp_pc = pc;
-    m_bp_hist = m_ftq[m_head % FTQ_N].pred.hist;
-    m_ras_ptr = int'(m_ftq[m_head % FTQ_N].pred.ras_ptr) % RAS_N;
+    m_bp_hist = m_ftq[e].pred.hist;
+    if (kind == FLUSH_REFETCH && pc[4] != m_ftq[e].start_pc[4]) begin
+      m_bp_hist = {m_ftq[e].pred.hist[GHIST_BITS-2:0], 1'b0};
+    end
+    m_ras_ptr = int'(m_ftq[e].pred.ras_ptr) % RAS_N;
+    m_ras[m_ras_ptr] = m_ftq[e].pred.ras_top;
     m_head = m_tail;
   endfunction
+
+  // Flush of this cycle (set up the commit port two cycles before)
+  task automatic do_flush(vaddr_t pc);
+    bit head_ok;
+    int unsigned e;
+    head_ok = rng_chance(rng, 80);
+    e = (m_head + rng_range(rng, 0, FTQ_N - 1)) % FTQ_N;
+    cm_head_valid = head_ok;
+    cm_rd.rd_idx[0] = ftq_idx_t'(e);
+    tick();
+    cm_head_valid = head_ok;
+    cm_rd.rd_idx[0] = ftq_idx_t'(e);
+    tick();
+    cm_head_valid = 1'b0;
+    flush_valid = 1'b1;
+    flush_kind = rng_chance(rng, 50) ? FLUSH_REFETCH : FLUSH_TRAP;
+    flush_pc = pc;
+    model_flush(pc, flush_kind, head_ok, e);
+    if (head_ok) n_flush_exact++;
+    tick();
+  endtask
 
   function automatic void model_reset();
     for (int s = 0; s < SETS; s++) begin
@@ -426,6 +494,9 @@ module tb_bpu;
   int unsigned n_mispredict;
   int unsigned n_kill;
   int unsigned n_fix;
+  int unsigned n_if2_jump;
+  int unsigned n_if2_ret;
+  int unsigned n_flush_exact;
   int unsigned n_pair;
   int unsigned n_dropped_younger;
   int unsigned n_taken_pred;
@@ -573,7 +644,7 @@ module tb_bpu;
     kill_valid = 1'b0;
     kill_resolve = '0;
     flush_valid = 1'b0;
-    fix_valid = 1'b0;
+    if2_fix = '0;
     release_valid = 1'b0;
   endtask
 
@@ -689,6 +760,7 @@ module tb_bpu;
     int unsigned k;
     vaddr_t next;
     logic fix;
+    int jump_at;
     logic has_ghost;
     br_resolve_t ghost;
     int i;
@@ -704,9 +776,45 @@ module tb_bpu;
     // IF2 check: the predicted-taken position must hold a CFI of the predicted length
     fix = b.pred.taken && (p_kind[blk][b.pred.pos] == K_NONE ||
                            p_len32[blk][b.pred.pos] != b.pred.len32);
-    if (fix) begin
-      fix_valid = 1'b1;
-      fix_idx = ftq_idx_t'(k);
+    // IF2 redirect: the first direct jump, call or return from the start position up to
+    // the predicted-taken one (a 32-bit one at position 7 straddles and is not taken there)
+    jump_at = -1;
+    for (int unsigned p = start; p < 8; p++) begin
+      if (b.pred.taken && !fix && p > int'(b.pred.pos)) break;
+      if (b.pred.taken && !fix && p == int'(b.pred.pos)) break;
+      if (!(p_kind[blk][p] inside {K_JAL, K_CALL, K_RET})) continue;
+      if (p == 7 && p_len32[blk][p]) continue;
+      if (blk > 0 && p == 0 && p_kind[blk-1][7] != K_NONE && p_len32[blk-1][7]) continue;
+      jump_at = p;
+      break;
+    end
+    if (jump_at >= 0) begin
+      if2_redirect_t jr;
+      jr = '0;
+      jr.valid = 1'b1;
+      jr.ftq_idx = ftq_idx_t'(k);
+      jr.kind = (p_kind[blk][jump_at] == K_RET) ? IF2_RET : IF2_JUMP;
+      jr.btb_inv = fix;
+      jr.pos = pos_t'(jump_at);
+      jr.len32 = p_len32[blk][jump_at];
+      jr.cfi = cfi_of(p_kind[blk][jump_at]);
+      jr.imm = JUMP_IMM_BITS'(p_target[blk][jump_at] - (CODE_BASE + vaddr_t'(16 * blk + 2 *
+                                                                        jump_at)));
+      if (jr.kind == IF2_RET) jr.imm = '0;
+      if2_fix = jr;
+      model_if2(k, jr);
+      b = m_ftq[k];
+      if (jr.kind == IF2_RET) n_if2_ret++;
+      else n_if2_jump++;
+      tick();
+    end else if (fix) begin
+      if2_redirect_t fr;
+      fr = '0;
+      fr.valid = 1'b1;
+      fr.ftq_idx = ftq_idx_t'(k);
+      fr.kind = IF2_FALL;
+      fr.btb_inv = 1'b1;
+      if2_fix = fr;
       model_fix(k);
       b = m_ftq[k];
       n_fix++;
@@ -821,10 +929,7 @@ module tb_bpu;
           arch_pc = random_target();
           arch_stack.delete();
         end
-        flush_valid = 1'b1;
-        flush_pc = arch_pc;
-        model_flush(arch_pc);
-        tick();
+        do_flush(arch_pc);
         refill_and_redirect();
       end
     end
@@ -877,10 +982,12 @@ module tb_bpu;
     exe_rd.rd_idx = '0;
     cm_rd.rd_idx = '0;
     dec_rd.rd_idx = '0;
-    fix_idx = '0;
     flush_pc = '0;
+    flush_kind = FLUSH_TRAP;
+    cm_head_valid = 1'b0;
     release_idx = '0;
     {n_blocks, n_mispredict, n_kill, n_fix, n_pair, n_dropped_younger} = '0;
+    {n_if2_jump, n_if2_ret, n_flush_exact} = '0;
     {n_taken_pred, n_ret_pred} = '0;
     clear_accuracy();
     // The random program is checked against the model only; a trained kernel must be
@@ -906,10 +1013,7 @@ module tb_bpu;
     for (int k = 0; k < 2; k++) begin
       make_kernel(k);
       arch_pc = CODE_BASE;
-      flush_valid = 1'b1;
-      flush_pc = arch_pc;
-      model_flush(arch_pc);
-      tick();
+      do_flush(arch_pc);
       refill_and_redirect();
       run_blocks(600);
       clear_accuracy();
@@ -936,7 +1040,10 @@ module tb_bpu;
     $display("blocks %0d mispredicts %0d kills %0d fixes %0d pairs %0d dropped %0d", n_blocks,
              n_mispredict, n_kill, n_fix, n_pair, n_dropped_younger);
     $display("taken predictions %0d return predictions %0d", n_taken_pred, n_ret_pred);
-    if (n_fix == 0 || n_pair < 100 || n_dropped_younger < 50 || n_ret_pred < 50) begin
+    $display("IF2 redirects: %0d jumps and calls, %0d returns; flushes from the named entry %0d",
+             n_if2_jump, n_if2_ret, n_flush_exact);
+    if (n_fix == 0 || n_pair < 100 || n_dropped_younger < 50 || n_ret_pred < 50 ||
+        n_if2_jump < 50 || n_if2_ret < 20 || n_flush_exact < 10) begin
       tb_fail("not every event class was reached");
     end
     $display("TEST PASSED");
