@@ -169,7 +169,7 @@ module wh_execute_div (
     zb = clz64(divisor_q);
     short_cut = div_zero_q || (za > zb);
     diff = 6'(zb - za);  // za <= zb <= 63 here
-    shift = {diff[5:1], 1'b0};
+    shift = diff & ~6'd1;
     triple = {2'b0, divisor_q} + {1'b0, divisor_q, 1'b0};
   end
 
