@@ -257,20 +257,16 @@ module wh_ftq #(
   assign fix_taken = fix_i.kind != IF2_FALL;
 
   always_comb begin : p_fix_target
-    unique case (fix_i.kind)
-      IF2_JUMP: begin
-        fix_target = jump_target;
-        fix_target_block = jump_target_block;
-      end
-      IF2_RET: begin
-        fix_target = fix_ras_top;
-        fix_target_block = {fix_ras_top[63:BLOCK_OFFSET_BITS] + 1'b1, BLOCK_OFFSET_BITS'(0)};
-      end
-      default: begin
-        fix_target = fix_next;
-        fix_target_block = fix_next_block;
-      end
-    endcase
+    if (fix_i.kind == IF2_JUMP) begin
+      fix_target = jump_target;
+      fix_target_block = jump_target_block;
+    end else if (fix_i.kind == IF2_RET) begin
+      fix_target = fix_ras_top;
+      fix_target_block = {fix_ras_top[63:BLOCK_OFFSET_BITS] + 1'b1, BLOCK_OFFSET_BITS'(0)};
+    end else begin
+      fix_target = fix_next;
+      fix_target_block = fix_next_block;
+    end
   end
 
   always_comb begin : p_fix_ras
