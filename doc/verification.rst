@@ -353,9 +353,13 @@ instructions, cycles and IPC:
 
 Targets are the requirements' figures at vision-host with a 100-cycle memory;
 in another configuration or with another latency the figure is printed with
-"target not compared". A target not met is printed as ``NOT MET (known
-issue, not a test failure)`` and does not fail the test. No figure has been
-measured yet: the core does not retire instructions.
+"target not compared". A target that the core meets is a check: the add
+chains, load to use (the slope between a long and a short run of the same
+walk, exactly 3 cycles), streaming and the kernels' geometric mean fail their
+test when the figure misses the target (``met (checked)`` / ``NOT MET: the test
+fails``); a target not yet met would be printed as ``NOT MET (known issue, not
+a test failure)``. The misprediction restart is measured by ``wh_tb_events``
+and reported, not checked.
 
 Checks of the environment
 -------------------------

@@ -166,8 +166,11 @@ module tb_wh_core #(
       .mmu     (u_dut.perf.mmu),
       .rob      (u_dut.perf.rob),
       .kill     (u_dut.branch.kill),
+      .fetch_miss(u_dut.icache_fetch.resp_miss && !u_dut.icache_fetch.req_kill),
       .iq_valid (u_dut.iq_alloc.valid),
       .iq_entry (u_dut.iq_alloc.entry),
+      .rob_valid(u_dut.rob_alloc.valid),
+      .rob_entry(u_dut.rob_alloc.entry),
       .iss_valid(u_dut.issue.valid),
       .iss_uop  (u_dut.issue.uop)
   );

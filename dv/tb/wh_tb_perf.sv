@@ -3,15 +3,24 @@
 // region into wh_perf (crt0.S); the stores carry the core's counter reads, which the
 // scoreboard has passed to the reference model, so the figures are read from the
 // model's memory at the wh_perf symbol of the program's ELF. Targets are the
-// requirements' figures at vision-host with a 100-cycle memory; a target not met is
-// printed as such and does not fail the test.
+// requirements' figures at vision-host with a 100-cycle memory. A target that the core
+// meets is a check: report() returns an error (the test fails) when the figure misses
+// it, so a regression fails its test. A target not yet met is printed as such and does
+// not fail the test (a known issue). Other configurations print their figures only.
+// load_use: the program also marks a shorter run of the same walk (wh_perf_short) and
+// gives both load counts (wh_perf_loads); the figure is the slope between the runs, so it
+// carries no setup overhead, and must be 3.0 cycles exactly.
 class wh_tb_perf;
   localparam real ADD_CHAIN_GROUPED_TARGET = 0.9;
+  // With grouping off the two-stage wakeup/select loop gives one dependent instruction
+  // every two cycles: the figure measured may not exceed it (architecture, pipeline).
   localparam real ADD_CHAIN_UNGROUPED_FIGURE = 0.5;
   localparam real KERNEL_GEOMEAN_TARGET = 1.5;
+  // The kernel geometric mean is a failing check once the core meets it.
+  localparam bit KERNEL_GEOMEAN_MET = 1'b1;
   // An L1-hit load reaches its consumer in 3 cycles; a chain of dependent loads then
   // takes 3 cycles per load (the consumer's address generation is the EX cycle).
-  localparam real LOAD_USE_TARGET = 3.0;
+  localparam int unsigned LOAD_USE_TARGET = 3;
   // Streaming loads that miss the L1 sustain at least 4 bytes a cycle from AXI.
   localparam real STREAM_TARGET = 4.0;
 
@@ -21,6 +30,11 @@ class wh_tb_perf;
   real             ipc;
   longint unsigned chain_insns;
   real             chain_ipc;
+  // Shorter run of the load-to-use walk and the load counts of both runs
+  bit              short_valid;
+  longint unsigned short_cycles;
+  longint unsigned loads_long;
+  longint unsigned loads_short;
 
   // Reads the region; returns an error message (empty if read or absent).
   function string measure(wh_model model, string elf_path, longint unsigned chain);
@@ -33,6 +47,7 @@ class wh_tb_perf;
     longint unsigned c1;
     longint unsigned i1;
     valid = 1'b0;
+    short_valid = 1'b0;
     if (elf_path == "") return "";
     elf = new();
     err = elf.load(elf_path);
@@ -52,6 +67,30 @@ class wh_tb_perf;
     ipc = real'(insns) / real'(cycles);
     chain_insns = chain;
     chain_ipc = real'(chain) / real'(cycles);
+    a = elf.symbol("wh_perf_short", found);
+    if (found) begin
+      longint unsigned l;
+      c0 = model.read_mem(a, 8);
+      c1 = model.read_mem(a + 16, 8);
+      l = elf.symbol("wh_perf_loads", found);
+      if (!found) return "wh_perf_short without wh_perf_loads";
+      loads_long = model.read_mem(l, 8);
+      loads_short = model.read_mem(l + 8, 8);
+      if (c1 <= c0 || loads_long <= loads_short) begin
+        return $sformatf(
+            "wh_perf_short marks or load counts do not increase: %0d %0d %0d %0d",
+            c0,
+            c1,
+            loads_long,
+            loads_short
+        );
+      end
+      short_cycles = c1 - c0;
+      if (short_cycles >= cycles) begin
+        return $sformatf("short run %0d cycles, long run %0d", short_cycles, cycles);
+      end
+      short_valid = 1'b1;
+    end
     return "";
   endfunction
 
@@ -60,37 +99,72 @@ class wh_tb_perf;
     return met ? "met" : "NOT MET (known issue, not a test failure)";
   endfunction
 
+  // Verdict of a target that the core meets: a miss fails the test
+  static function string check_verdict(bit applies, bit met);
+    if (!applies) return "target not compared (it applies at vision-host with a 100-cycle memory)";
+    return met ? "met (checked)" : "NOT MET: the test fails";
+  endfunction
+
   // Prints the region's figures; for the add chain also the per-chain figure against
-  // the target (grouping on) or the two-cycle-loop figure (grouping off).
-  function void report(string name, bit at_target, bit grouping_off, bit load_use, bit stream);
+  // the target (grouping on) or the two-stage-loop figure (grouping off), for load_use
+  // the slope against the load-to-use target, for stream the bytes a cycle. Returns an
+  // error when a checked target is missed at the target configuration.
+  function string report(string name, bit at_target, bit grouping_off, bit load_use, bit stream);
     real per_load;
+    real slope;
     real bytes;
-    if (!valid) return;
+    bit met;
+    if (!valid) return "";
     $display("tb: PERF %s: measured region %0d instructions in %0d cycles, IPC %0.3f", name, insns,
              cycles, ipc);
-    if (chain_insns == 0) return;
+    if (load_use) begin
+      if (!short_valid) return "load_use: no wh_perf_short run";
+      per_load = real'(cycles) / real'(chain_insns);
+      slope = real'(cycles - short_cycles) / real'(loads_long - loads_short);
+      // Exact: the cycle difference is LOAD_USE_TARGET cycles per load (a smaller one
+      // would be a measurement that does not hold, not a faster core)
+      met = (cycles - short_cycles) == LOAD_USE_TARGET * (loads_long - loads_short);
+      $display("%s", $sformatf({"tb: PERF %s: %0d dependent L1-hit loads in %0d cycles (%0.3f",
+                                " cycles per load with the region's setup), %0d in %0d cycles;",
+                                " slope %0.3f cycles per load; load-to-use target %0d: %s"}, name,
+                                 loads_long, cycles, per_load, loads_short, short_cycles, slope,
+                                 LOAD_USE_TARGET, check_verdict(at_target, met)));
+      if (at_target && !met) begin
+        return $sformatf("load to use %0.3f cycles per load, target %0d", slope, LOAD_USE_TARGET);
+      end
+      return "";
+    end
+    if (chain_insns == 0) return "";
     if (stream) begin
       bytes = 64.0 * real'(chain_insns) / real'(cycles);
+      met = bytes >= STREAM_TARGET;
       $display("%s", $sformatf({"tb: PERF %s: %0d loads to missing lines, %0.3f bytes a cycle",
                                 " from AXI; target at least %0.1f: %s"}, name, chain_insns, bytes,
-                                 STREAM_TARGET, verdict(at_target, bytes >= STREAM_TARGET)));
-    end else if (load_use) begin
-      per_load = real'(cycles) / real'(chain_insns);
-      $display("%s", $sformatf({"tb: PERF %s: %0d dependent L1-hit loads, %0.3f cycles per",
-                                " load; load-to-use target %0.1f cycles: %s"}, name, chain_insns,
-                                 per_load, LOAD_USE_TARGET, verdict(
-                                 at_target, per_load <= LOAD_USE_TARGET + 0.05)));
+                                 STREAM_TARGET, check_verdict(at_target, met)));
+      if (at_target && !met) begin
+        return $sformatf("streaming %0.3f bytes a cycle, target %0.1f", bytes, STREAM_TARGET);
+      end
     end else if (!grouping_off) begin
+      met = chain_ipc >= ADD_CHAIN_GROUPED_TARGET;
       $display("%s", $sformatf({"tb: PERF %s: dependent chain %0d instructions, %0.3f per cycle;",
                                 " target at least %0.1f with grouping on: %s"}, name, chain_insns,
-                                 chain_ipc, ADD_CHAIN_GROUPED_TARGET, verdict(
-                                 at_target, chain_ipc >= ADD_CHAIN_GROUPED_TARGET)));
+                                 chain_ipc, ADD_CHAIN_GROUPED_TARGET, check_verdict(at_target, met
+                                 )));
+      if (at_target && !met) begin
+        return $sformatf("grouped chain %0.3f per cycle, target %0.1f", chain_ipc,
+                         ADD_CHAIN_GROUPED_TARGET);
+      end
     end else begin
+      met = chain_ipc <= ADD_CHAIN_UNGROUPED_FIGURE;
       $display("%s", $sformatf({"tb: PERF %s: dependent chain %0d instructions, %0.3f per cycle;",
                                 " with grouping off the two-stage wakeup/select loop gives at",
                                 " most %0.1f: %s"}, name, chain_insns, chain_ipc,
-                                 ADD_CHAIN_UNGROUPED_FIGURE, verdict(
-                                 at_target, chain_ipc <= ADD_CHAIN_UNGROUPED_FIGURE)));
+                                 ADD_CHAIN_UNGROUPED_FIGURE, check_verdict(at_target, met)));
+      if (at_target && !met) begin
+        return $sformatf("ungrouped chain %0.3f per cycle, above %0.1f", chain_ipc,
+                         ADD_CHAIN_UNGROUPED_FIGURE);
+      end
     end
+    return "";
   endfunction
 endclass

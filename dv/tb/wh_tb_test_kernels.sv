@@ -2,7 +2,8 @@
 // after the other, each from reset and each checked by the model and against its QEMU
 // log, and prints each kernel's IPC over its measured region and their geometric mean
 // against the requirements' target (at least 1.5 at vision-host with a 100-cycle
-// memory). A target not met is printed as such; it does not fail the test.
+// memory). Once the core meets it (wh_tb_perf::KERNEL_GEOMEAN_MET) a lower mean fails the
+// test; until then a miss is printed as such and does not fail the test.
 class wh_tb_test_kernels extends wh_tb_test_base;
   function new(wh_tb_env env);
     super.new(env);
@@ -26,6 +27,8 @@ class wh_tb_test_kernels extends wh_tb_test_base;
     wh_tb_perf perf;
     string     err;
     real       log_sum;
+    real       geomean;
+    bit        met;
     string     summary;
     split(cfg.program_list, names);
     if (names.size() == 0) begin
@@ -48,13 +51,24 @@ class wh_tb_test_kernels extends wh_tb_test_base;
         fail(err);
         return;
       end
-      perf.report(names[i], at_target(), 1'b0, 1'b0, 1'b0);
+      void'(perf.report(names[i], at_target(), 1'b0, 1'b0, 1'b0));
       log_sum += $ln(perf.ipc);
       summary = {summary, $sformatf(" %s %0.3f", names[i], perf.ipc)};
     end
+    geomean = $exp(log_sum / names.size());
+    met = geomean >= wh_tb_perf::KERNEL_GEOMEAN_TARGET;
     $display("tb: PERF kernels:%s; geometric mean IPC %0.3f; target at least %0.1f: %s", summary,
-             $exp(log_sum / names.size()), wh_tb_perf::KERNEL_GEOMEAN_TARGET, wh_tb_perf::verdict(
-             at_target(), $exp(log_sum / names.size()) >= wh_tb_perf::KERNEL_GEOMEAN_TARGET));
+             geomean, wh_tb_perf::KERNEL_GEOMEAN_TARGET,
+             wh_tb_perf::KERNEL_GEOMEAN_MET ? wh_tb_perf::check_verdict(at_target(), met
+             ) : wh_tb_perf::verdict(at_target(), met));
+    if (wh_tb_perf::KERNEL_GEOMEAN_MET && at_target() && !met) begin
+      fail($sformatf(
+           "kernel geometric mean IPC %0.3f, target %0.1f",
+           geomean,
+           wh_tb_perf::KERNEL_GEOMEAN_TARGET
+           ));
+      return;
+    end
     env.status.finish();
   endtask
 endclass

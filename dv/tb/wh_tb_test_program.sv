@@ -2,7 +2,7 @@
 // region and +qemu_log for the QEMU reference) from reset to the finisher, checked by
 // the reference model on every record and, if given, against the QEMU log line by
 // line; then prints the measured region's IPC (add chain: per chain, against the
-// requirements' target).
+// requirements' target). A met target that the figure misses fails the test.
 class wh_tb_test_program extends wh_tb_test_base;
   function new(wh_tb_env env);
     super.new(env);
@@ -25,7 +25,8 @@ class wh_tb_test_program extends wh_tb_test_base;
       fail(err);
       return;
     end
-    perf.report(basename(cfg.hex), at_target(), cfg.perf_grouping_off, cfg.perf_load_use,
-                cfg.perf_stream);
+    err = perf.report(basename(cfg.hex), at_target(), cfg.perf_grouping_off, cfg.perf_load_use,
+                      cfg.perf_stream);
+    if (err != "") fail(err);
   endtask
 endclass
