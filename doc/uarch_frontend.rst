@@ -636,19 +636,31 @@ Unit benches, each run in both configurations (``dv/tests.list``):
   (about 12,000 blocks), two trained kernels that must then be predicted with at
   most 1-2 % mispredictions (they were predicted without one), a random program
   written over trained tables (IF2 fixes), prediction disabled, flushes and a
-  reset in the middle.
+  reset in the middle. The bench emulates IF2's jump and return redirects on its
+  program (vision-host: 455 jumps and calls, 58 returns; at least 50 and 20
+  required) and names the flushed instruction's entry on the commit read port
+  two cycles before 80 % of the flushes (75 such flushes). The level-0 BTB
+  changes only when lookups are made, so the model's block order is unchanged.
 * ``tb_aligner``: aligner and instruction buffer against the boundary rules with
   random RVC/32-bit streams, straddles, taken and wrong predictions,
-  continuations, faults (also on a second half), kills and back-pressure. With
-  full supply the delivery rate was 3.98 instructions a cycle (W = 4) and 1.87
-  (W = 2).
+  continuations, faults (also on a second half), kills and back-pressure, and
+  the IF2 redirect record of every direct jump and return (position, length,
+  type, offset) against the bench's own decoding of the ISA encodings. With
+  full supply the delivery rate was 3.58 instructions a cycle (W = 4) and 1.89
+  (W = 2): about one instruction in twelve of the random code is a jump that
+  ends its block.
 * ``tb_frontend``: the front end with the I-cache, a memory, an MMU model and a
   back end that executes the program: every correct-path slot checked (pc, bits,
   length, fault, MOP pointer, FTQ pc and next pc), kills with real resolution
   delays, traps on page faults (first and second parcel), refetch flushes,
   fence.i with the code rewritten at the pc, TLB misses. Measured: 4 cycles from
   the kill (r+1) to the first correct-path slot offered to decode, and 4.00
-  (W = 4) and 1.87 (W = 2) instructions a cycle on straight code.
+  (W = 4) and 1.87 (W = 2) instructions a cycle on straight code; 21.6 % of the
+  returns that had a matching call mispredicted (vision-host; 28 % before the
+  top entry was checkpointed). The bench's jump targets are not encoded in the
+  jumps' immediates, so an IF2 redirect there goes to the encoded target and is
+  corrected at execution; the target arithmetic is checked by ``tb_bpu`` and
+  the top-level programs.
 
 Checkers (``dv/assert``, bound by the benches): ``wh_frontend_chk`` (across the
 top), ``wh_frontend_ftq_chk``, ``wh_frontend_align_chk``,

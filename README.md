@@ -39,8 +39,11 @@ known-issues list at the end.
 - RV64IMAC with Zicsr and Zifencei; M, S and U modes with delegation, vectored and direct
   trap vectors, WFI, the four interrupt inputs and a bus-error interrupt; Sv39 with
   hardware A/D update; debug mode (execution-based: halt, resume, single step, dcsr/dpc).
-- Front end: decoupled fetch target queue, 512-entry BTB, 4K-entry global-history
-  direction predictor, 16-entry return stack, RVC alignment across 16-byte blocks.
+- Front end: decoupled fetch target queue, 512-entry BTB with a 16-entry level-0 BTB
+  (taken blocks without a bubble), 4K-entry global-history direction predictor (32-bit
+  history), 16-entry return stack with a checkpointed top entry, exact history and
+  return-stack recovery on kills and flushes, IF2 redirect of direct jumps, calls and
+  returns that miss in the BTB, RVC alignment across 16-byte blocks.
 - Decode with RVC expansion and illegal-instruction detection; macro-op detector over an
   8-instruction scope with the architecture's refusal rules, and the MOP pointer table.
 - Rename with 128 physical registers, 16 checkpoints restored in one cycle, macro-op
@@ -49,7 +52,7 @@ known-issues list at the end.
   select over 6 ports, speculative wakeup of load consumers with squash and replay,
   deadlock breaker, last-arriving-operand feedback.
 - Execute: two ALU lanes with waiting stations, branch unit, pipelined multiplier,
-  iterative divider, register file and bypass.
+  radix-4 iterative divider with early termination, register file and bypass.
 - Load-store unit: 32/24-entry load/store queues, forwarding with partial-overlap wait,
   speculation past unknown store addresses with ordering-violation flush, store-set
   predictor, LR/SC and AMOs at the ROB head, uncached I/O accesses.
@@ -114,28 +117,55 @@ runs on both.
 
 Vision-host, 100-cycle test memory, from the core's counters as read by the programs (the
 bench prints them as `tb: PERF` lines). Each figure names the test of `make test` that
-measured it.
+measured it (`make test TESTS=<test>`). A met target is a check: its test fails when the
+figure misses it.
 
 | target (requirements) | figure | test |
 |---|---|---|
-| dependent single-cycle adds, grouping on: at least 0.9 per cycle per chain | 0.972 | `top_vision_host_add_chain` |
-| the same with grouping off (0.5 expected) | 0.498 | `top_vision_host_add_chain_nogroup` |
-| L1-hit load to its consumer: 3 cycles | 3.04 cycles per dependent load | `top_vision_host_load_use` |
-| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.25 (whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
-| mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 9 cycles at best; mean 9.2 over the four kernels, 2 of 635 restarts over 14 (up to 128) | bench measurement printed by every top-level test (`tb: PERF mispredict restart`), here `top_vision_host_kernels_ipc` |
-| integer kernels, geometric-mean IPC at least 1.5 | 1.44 (sort 1.70, crc32 0.93, linked list 1.49, matrix multiply 1.82): not met | `top_vision_host_kernels_ipc` |
+| dependent single-cycle adds, grouping on: at least 0.9 per cycle per chain | 0.959 (checked) | `top_vision_host_add_chain` |
+| the same with grouping off (0.5 expected) | 0.495 (checked: at most 0.5) | `top_vision_host_add_chain_nogroup` |
+| L1-hit load to its consumer: 3 cycles | 3.000 cycles per dependent load, slope between a 1024- and a 512-load run (checked: exactly 3); 3.06 with the region's setup | `top_vision_host_load_use` |
+| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.23 (checked; whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
+| mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 9 cycles at best; restarts with I-cache and ITLB hits: kernels (run alone) 44 to 624 per run, mean 9.1 to 10.0, maximum 13, none over 14; none over 14 in the other top-level tests either. Restarts whose correct-path fetch missed, that older instructions held up or that a flush cut short are reported apart (known issues) | bench measurement printed by every top-level test (`tb: PERF mispredict restart`), here `top_vision_host_kernels_ipc`, `top_vision_host_sort`, `top_vision_host_crc32`, `top_vision_host_linked_list`, `top_vision_host_matmul` |
+| integer kernels, geometric-mean IPC at least 1.5 | 1.549 (sort 1.776, crc32 0.927, linked list 1.483, matrix multiply 2.360; checked, a margin of 3 %) | `top_vision_host_kernels_ipc` |
 | 400 MHz core clock on ASAP7 | not met for the scheduler; full core not synthesized (see the known issues) | `make synth` (`syn/README.rst`) |
+
+Before the front-end work of this release the kernels gave 1.436 (sort 1.695, crc32 0.925,
+linked list 1.485, matrix multiply 1.824), with the same test.
+
+Bringup-min prints the same figures (no targets are stated for it): add chain 0.972 per
+cycle (`top_bringup_min_add_chain`), 0.494 with grouping off
+(`top_bringup_min_add_chain_nogroup`), load to use 3.10 cycles per load for the long run with its setup
+(`top_bringup_min_load_use`; its slope, 2.75, is not a load-to-use figure: the short run
+carries 130 cycles more setup than the long one there, not analysed), streaming 1.07 bytes a cycle (2 MSHRs;
+`top_bringup_min_stream`), kernels sort 1.191, crc32 0.886, linked list 0.081 (its 8 KiB of
+nodes miss the 4 KiB D-cache), matrix multiply 1.260, geometric mean 0.573
+(`top_bringup_min_kernels_ipc`).
+
+The divider's latency against operand width (accept to result, `execute_fu`): 4 cycles for a
+1- or 2-bit dividend, 11 for 16 bits, 19 for 32, 27 for 48, 35 for 64 (divisor of one bit;
+radix 4, early termination on the leading zeros).
 
 ## Known issues
 
-- Integer kernels reach a geometric-mean IPC of 1.44 against the 1.5 target (figures
-  above). The table-driven CRC is bound by its serial dependence through a load
-  (0.93; the issue queue is full for about 40% of its cycles).
-- Misprediction restart: the bench measures from resolution to the first select of an
-  instruction dispatched after the kill. Most restarts take 9 cycles, but a few take
-  longer than the 14-cycle target (2 of 635 on the kernels, up to 128 cycles; a larger
-  share in the short directed programs); their causes (correct-path I-cache misses and
-  operand waits are included in the figure) have not been analysed.
+- Integer kernels: the geometric mean (1.549) meets the 1.5 target by 3 %. Measured
+  losses left in the back end: the CRC loop (0.93) runs 10 to 11 cycles an iteration
+  against its 9-cycle dependence chain, because a shift woken with the chain's pair is
+  bound to the same ALU port and issued first (one cycle an iteration), and because a
+  group split by a full issue queue (full for about 40 % of the cycles) dispatches a
+  pending pair's head alone; the linked-list walk (1.48) takes 4 cycles a node instead of
+  3 because the load of the node's value and the pointer load share the one load port and
+  the older is selected first; the sort (1.78) saturates the branch resolution port, and
+  about half of its loads replay on bank conflicts with the store drain.
+- Misprediction restart: the bench measures from resolution to the first select of a
+  correct-path instruction (or the dispatch of one that needs no execution). Restarts
+  whose correct-path fetch missed in the I-cache or ITLB, those that older instructions
+  held up (every correct-path instruction waiting for an older result or the ROB head,
+  or dispatch stalled on a full ROB, issue queue or load/store queue) and those cut short
+  by a flush are reported apart. At vision-host none of the rest is over 14 cycles in the
+  top-level tests run for this release (maximum 13); at bringup-min (no target) 6 are,
+  up to 485 cycles in `top_bringup_min_pair_corners`, not analysed. The separation is the
+  bench's; the PMU's restart counters do not make it. No test fails on the bound.
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
@@ -152,6 +182,9 @@ measured it.
   fails on it. No PMP.
 - The LR/SC reservation is not cleared when its line is evicted (the D-cache interfaces
   carry no eviction notice).
+- MOP detector: a harmful mark (last-arriving-operand feedback) stays until the MPT entry
+  is replaced, so one late operand refuses a pair for good: in the sort kernel 6 reports
+  gave 17,639 refusals (`top_vision_host_sort`).
 - The store-set predictor is indexed by FTQ position, not by PC (the LSQ allocation
   carries no PC).
 - Instruction fetch from the debug module page is uncached, one 16-byte block per bus
