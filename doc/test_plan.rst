@@ -1245,7 +1245,7 @@ to results.
        off
      - ``top_vision_host_add_chain`` (256 x 32 dependent adds; chain
        instructions, counted by the scoreboard, per cycle of the measured
-       region): 0.959. ``top_vision_host_add_chain_nogroup`` (``mwhctl`` bit 0
+       region): 0.960. ``top_vision_host_add_chain_nogroup`` (``mwhctl`` bit 0
        clear): 0.495. Both are checks: the first fails below 0.9, the second
        above 0.5.
      - passing
@@ -1261,7 +1261,7 @@ to results.
      - Streaming loads that miss the L1 sustain at least 4 bytes a cycle from
        AXI
      - ``top_vision_host_stream`` (the whole core, one load per new line over
-       128 KiB, 100-cycle memory): 4.228 bytes a core cycle, checked (fails
+       128 KiB, 100-cycle memory): 4.189 bytes a core cycle, checked (fails
        below 4); ``dcache_stream_vision_host`` (D-cache, bus interface and
        bridge alone): 4.26 bytes a core cycle
      - passing (both)

@@ -124,10 +124,10 @@ figure misses it.
 
 | target (requirements) | figure | test |
 |---|---|---|
-| dependent single-cycle adds, grouping on: at least 0.9 per cycle per chain | 0.959 (checked) | `top_vision_host_add_chain` |
+| dependent single-cycle adds, grouping on: at least 0.9 per cycle per chain | 0.960 (checked) | `top_vision_host_add_chain` |
 | the same with grouping off (0.5 expected) | 0.495 (checked: at most 0.5) | `top_vision_host_add_chain_nogroup` |
 | L1-hit load to its consumer: 3 cycles | 3.000 cycles per dependent load, slope between a 1024- and a 512-load run (checked: exactly 3); 3.06 with the region's setup | `top_vision_host_load_use` |
-| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.23 (checked; whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
+| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.19 (checked; whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
 | (no target) miss latency of an isolated load, S+3 request to data, critical beat first with early restart | 116.6 cycles (122.9 with the line installed before the replay) | `dcache_stream_vision_host` (D-cache, BIU and bridge) |
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 9 cycles at best; restarts with I-cache and ITLB hits: kernels (run alone) 44 to 624 per run, mean 9.1 to 10.0, maximum 13, none over 14; none over 14 in the other top-level tests either. Restarts whose correct-path fetch missed, that older instructions held up or that a flush cut short are reported apart (known issues) | bench measurement printed by every top-level test (`tb: PERF mispredict restart`), here `top_vision_host_kernels_ipc`, `top_vision_host_sort`, `top_vision_host_crc32`, `top_vision_host_linked_list`, `top_vision_host_matmul` |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.549 (sort 1.776, crc32 0.927, linked list 1.483, matrix multiply 2.360; checked, a margin of 3 %) | `top_vision_host_kernels_ipc` |
@@ -136,14 +136,14 @@ figure misses it.
 Before the front-end work of this release the kernels gave 1.436 (sort 1.695, crc32 0.925,
 linked list 1.485, matrix multiply 1.824), with the same test.
 
-Bringup-min prints the same figures (no targets are stated for it): add chain 0.972 per
-cycle (`top_bringup_min_add_chain`), 0.494 with grouping off
+Bringup-min prints the same figures (no targets are stated for it): add chain 0.973 per
+cycle (`top_bringup_min_add_chain`), 0.495 with grouping off
 (`top_bringup_min_add_chain_nogroup`), load to use 3.10 cycles per load for the long run with its setup
-(`top_bringup_min_load_use`; its slope, 2.75, is not a load-to-use figure: the short run
-carries 130 cycles more setup than the long one there, not analysed), streaming 1.07 bytes a cycle (2 MSHRs;
-`top_bringup_min_stream`), kernels sort 1.191, crc32 0.886, linked list 0.081 (its 8 KiB of
-nodes miss the 4 KiB D-cache), matrix multiply 1.260, geometric mean 0.573
-(`top_bringup_min_kernels_ipc`).
+(`top_bringup_min_load_use`; its slope, 2.76, is not a load-to-use figure: the short run
+carries about 120 cycles more setup than the long one there, not analysed), streaming 1.05
+bytes a cycle (2 MSHRs; `top_bringup_min_stream`), kernels sort 1.191, crc32 0.886, linked
+list 0.085 (its 8 KiB of nodes miss the 4 KiB D-cache), matrix multiply 1.260, geometric
+mean 0.580 (`top_bringup_min_kernels_ipc`).
 
 The divider's latency against operand width (accept to result, `execute_fu`): 4 cycles for a
 1- or 2-bit dividend, 11 for 16 bits, 19 for 32, 27 for 48, 35 for 64 (divisor of one bit;
