@@ -301,7 +301,9 @@ Front end and branch prediction
      - ``bpu_vision_host`` (the BPU with the FTQ held full),
        ``frontend_vision_host`` (FTQ released at commit),
        ``wh_frontend_ftq_chk``
-     - passing (both configurations)
+     - passing (both configurations), but ``frontend_vision_host`` and
+       ``frontend_bringup_min`` fail since the I-cache refills critical beat
+       first (known failures; this applies to every row naming them)
    * - FE-02
      - 512-entry BTB (64 in bringup-min): hit, miss, replacement, false hit
        corrected at IF2

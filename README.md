@@ -185,6 +185,11 @@ radix 4, early termination on the leading zeros).
   fails on it. No PMP.
 - The LR/SC reservation is not cleared when its line is evicted (the D-cache interfaces
   carry no eviction notice).
+- `frontend_vision_host` and `frontend_bringup_min` (the front end with the L1 I-cache and
+  a back end) fail since the I-cache refills critical beat first with early restart: a
+  slot carries wrong instruction bits (vision-host cycle 746, the second half of a
+  straddling instruction). They fail the same way on the tree with that I-cache change
+  alone; the cause has not been analysed.
 - MOP detector: a harmful mark (last-arriving-operand feedback) stays until the MPT entry
   is replaced, so one late operand refuses a pair for good: in the sort kernel 6 reports
   gave 17,639 refusals (`top_vision_host_sort`).
