@@ -2,11 +2,12 @@
 // region and +qemu_log for the QEMU reference) from reset to the finisher, checked by
 // the reference model on every record and, if given, against the QEMU log line by
 // line; then prints the measured region's IPC (add chain: per chain, against the
-// requirements' target). With +debug_script the debug agent holds a halt request through
-// reset and sets up debug-mode triggers (debug-mode entry action) on the program's
-// symbols dbg_exec_tgt (execute), dbg_data (load by dbg_load) and dbg_data + 8 (store by
-// dbg_store), expecting dcsr.cause 5, then 2 with dpc at each of the three; every
-// scripted entry must have happened by the end.
+// requirements' target). A met target that the figure misses fails the test. With
+// +debug_script the debug agent holds a halt request through reset and sets up
+// debug-mode triggers (debug-mode entry action) on the program's symbols dbg_exec_tgt
+// (execute), dbg_data (load by dbg_load) and dbg_data + 8 (store by dbg_store), expecting
+// dcsr.cause 5, then 2 with dpc at each of the three; every scripted entry must have
+// happened by the end.
 class wh_tb_test_program extends wh_tb_test_base;
   function new(wh_tb_env env);
     super.new(env);
@@ -73,8 +74,9 @@ class wh_tb_test_program extends wh_tb_test_base;
       fail(err);
       return;
     end
-    perf.report(basename(cfg.hex), at_target(), cfg.perf_grouping_off, cfg.perf_load_use,
-                cfg.perf_stream);
+    err = perf.report(basename(cfg.hex), at_target(), cfg.perf_grouping_off, cfg.perf_load_use,
+                      cfg.perf_stream);
+    if (err != "") fail(err);
     perf.report_counters(basename(cfg.hex), cfg.commit_w, at_target());
   endtask
 endclass

@@ -39,8 +39,11 @@ known-issues list at the end.
 - RV64IMAC with Zicsr and Zifencei; M, S and U modes with delegation, vectored and direct
   trap vectors, WFI, the four interrupt inputs and a bus-error interrupt; Sv39 with
   hardware A/D update; debug mode (execution-based: halt, resume, single step, dcsr/dpc).
-- Front end: decoupled fetch target queue, 512-entry BTB, 4K-entry global-history
-  direction predictor, 16-entry return stack, RVC alignment across 16-byte blocks.
+- Front end: decoupled fetch target queue, 512-entry BTB with a 16-entry level-0 BTB
+  (taken blocks without a bubble), 4K-entry global-history direction predictor (32-bit
+  history), 16-entry return stack with a checkpointed top entry, exact history and
+  return-stack recovery on kills and flushes, IF2 redirect of direct jumps, calls and
+  returns that miss in the BTB, RVC alignment across 16-byte blocks.
 - Decode with RVC expansion and illegal-instruction detection; macro-op detector over an
   8-instruction scope with the architecture's refusal rules, and the MOP pointer table.
 - Rename with 128 physical registers, 16 checkpoints restored in one cycle, macro-op
@@ -49,7 +52,7 @@ known-issues list at the end.
   select over 6 ports, speculative wakeup of load consumers with squash and replay,
   deadlock breaker, last-arriving-operand feedback.
 - Execute: two ALU lanes with waiting stations, branch unit, pipelined multiplier,
-  iterative divider, register file and bypass.
+  radix-4 iterative divider with early termination, register file and bypass.
 - Load-store unit: 32/24-entry load/store queues, forwarding with partial-overlap wait,
   speculation past unknown store addresses with ordering-violation flush, store-set
   predictor, LR/SC and AMOs at the ROB head, uncached I/O accesses.
@@ -125,24 +128,47 @@ runs on both.
 
 Vision-host, 100-cycle test memory, from the core's counters as read by the programs (the
 bench prints them as `tb: PERF` lines). Each figure names the test of `make test` that
-measured it.
+measured it (`make test TESTS=<test>`). A met target is a check: its test fails when the
+figure misses it.
 
 | target (requirements) | figure | test |
 |---|---|---|
-| dependent single-cycle adds, grouping on: at least 0.9 per cycle per chain | 0.972 | `top_vision_host_add_chain` |
-| the same with grouping off (0.5 expected) | 0.498 | `top_vision_host_add_chain_nogroup` |
-| L1-hit load to its consumer: 3 cycles | 3.04 cycles per dependent load | `top_vision_host_load_use` |
-| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.22 (whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
+| dependent single-cycle adds, grouping on: at least 0.9 per cycle per chain | 0.960 (checked) | `top_vision_host_add_chain` |
+| the same with grouping off (0.5 expected) | 0.495 (checked: at most 0.5) | `top_vision_host_add_chain_nogroup` |
+| L1-hit load to its consumer: 3 cycles | 3.000 cycles per dependent load, slope between a 1024- and a 512-load run (checked: exactly 3); 3.06 with the region's setup | `top_vision_host_load_use` |
+| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.19 (checked; whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
 | (no target) miss latency of an isolated load, S+3 request to data, critical beat first with early restart | 116.6 cycles (122.9 with the line installed before the replay) | `dcache_stream_vision_host` (D-cache, BIU and bridge) |
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 1,158 hit restarts, mean 9.94 (sort), 11.78 (crc32), 9.16 (linked list), 9.00 (matrix multiply) cycles; 1 over 14, in crc32: not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
-| integer kernels, geometric-mean IPC at least 1.5 | 1.44 (sort 1.70, crc32 0.93, linked list 1.49, matrix multiply 1.82): not met | `top_vision_host_kernels_ipc` |
+| integer kernels, geometric-mean IPC at least 1.5 | 1.549 (sort 1.776, crc32 0.927, linked list 1.483, matrix multiply 2.360; checked, a margin of 3 %) | `top_vision_host_kernels_ipc` |
 | 400 MHz core clock on ASAP7 | not met for the scheduler; full core not synthesized (see the known issues) | `make synth` (`syn/README.rst`) |
+
+Before the front-end work of this release the kernels gave 1.436 (sort 1.695, crc32 0.925,
+linked list 1.485, matrix multiply 1.824), with the same test.
+
+Bringup-min prints the same figures (no targets are stated for it): add chain 0.973 per
+cycle (`top_bringup_min_add_chain`), 0.495 with grouping off
+(`top_bringup_min_add_chain_nogroup`), load to use 3.10 cycles per load for the long run with its setup
+(`top_bringup_min_load_use`; its slope, 2.76, is not a load-to-use figure: the short run
+carries about 120 cycles more setup than the long one there, not analysed), streaming 1.05
+bytes a cycle (2 MSHRs; `top_bringup_min_stream`), kernels sort 1.191, crc32 0.886, linked
+list 0.085 (its 8 KiB of nodes miss the 4 KiB D-cache), matrix multiply 1.260, geometric
+mean 0.580 (`top_bringup_min_kernels_ipc`).
+
+The divider's latency against operand width (accept to result, `execute_fu`): 4 cycles for a
+1- or 2-bit dividend, 11 for 16 bits, 19 for 32, 27 for 48, 35 for 64 (divisor of one bit;
+radix 4, early termination on the leading zeros).
 
 ## Known issues
 
-- Integer kernels reach a geometric-mean IPC of 1.44 against the 1.5 target (figures
-  above). The table-driven CRC is bound by its serial dependence through a load
-  (0.93; the issue queue is full for about 40% of its cycles).
+- Integer kernels: the geometric mean (1.549) meets the 1.5 target by 3 %. Measured
+  losses left in the back end: the CRC loop (0.93) runs 10 to 11 cycles an iteration
+  against its 9-cycle dependence chain, because a shift woken with the chain's pair is
+  bound to the same ALU port and issued first (one cycle an iteration), and because a
+  group split by a full issue queue (full for about 40 % of the cycles) dispatches a
+  pending pair's head alone; the linked-list walk (1.48) takes 4 cycles a node instead of
+  3 because the load of the node's value and the pointer load share the one load port and
+  the older is selected first; the sort (1.78) saturates the branch resolution port, and
+  about half of its loads replay on bank conflicts with the store drain.
 - Misprediction restart: the restart counters (events 88 to 93) measure from resolution
   to the first issue of an instruction younger than the killed branch; the bench's
   independent measurement agrees with them in every top-level test. Most restarts take 9
@@ -169,6 +195,14 @@ measured it.
   fails on it. No PMP.
 - The LR/SC reservation is not cleared when its line is evicted (the D-cache interfaces
   carry no eviction notice).
+- `frontend_vision_host` and `frontend_bringup_min` (the front end with the L1 I-cache and
+  a back end) fail since the I-cache refills critical beat first with early restart: a
+  slot carries wrong instruction bits (vision-host cycle 746, the second half of a
+  straddling instruction). They fail the same way on the tree with that I-cache change
+  alone; the cause has not been analysed.
+- MOP detector: a harmful mark (last-arriving-operand feedback) stays until the MPT entry
+  is replaced, so one late operand refuses a pair for good: in the sort kernel 6 reports
+  gave 17,639 refusals (`top_vision_host_sort`).
 - The store-set predictor is indexed by FTQ position, not by PC (the LSQ allocation
   carries no PC).
 - Instruction fetch from the debug module page is uncached, one 16-byte block per bus
