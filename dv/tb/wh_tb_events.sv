@@ -153,7 +153,8 @@ module wh_tb_events #(
       restarts_flushed <= restarts_flushed + 1;
     end else if (restart_wait) begin
       if (fetch_miss) restart_fetch_miss <= 1'b1;
-      if (rename.dispatch_stall_rob || rename.dispatch_stall_iq || rename.dispatch_stall_lsq ||
+      if (rename.dispatch_stall_rob || rename.dispatch_stall_iq || rename.dispatch_stall_lq ||
+          rename.dispatch_stall_sq ||
           rename.dispatch_stall_preg || rename.dispatch_stall_checkpoint) begin
         restart_stalled <= 1'b1;
       end

@@ -321,7 +321,7 @@ module tb_frontend;
   end
 
   // ---------------------------------------------------------------------------
-  // Memory responder: line reads of the code
+  // Memory responder: line reads of the code, critical beat first
   // ---------------------------------------------------------------------------
   logic [1:0] busy;
   paddr_t line_q[2];
@@ -377,7 +377,10 @@ module tb_frontend;
         id = (can_send == 2'b11) ? rng_range(rng, 0, 1) : (can_send[1] ? 1 : 0);
         resp_valid_q <= 1'b1;
         resp_id_q <= id[0];
-        resp_data_q <= code_beat(line_q[id] + paddr_t'(16 * beat_q[id]));
+        // Critical beat first (the memory interface's line read): the beat of the request
+        // address, then the following ones, wrapping at the 64-byte line boundary
+        resp_data_q <= code_beat({line_q[id][$bits(paddr_t)-1:6],
+                                  2'(line_q[id][5:4] + 2'(beat_q[id])), 4'b0000});
         resp_last_q <= beat_q[id] == 3;
         beat_q[id] <= beat_q[id] + 1;
         if (beat_q[id] == 3) busy[id] <= 1'b0;
