@@ -213,14 +213,29 @@ The effective broadcast bus has 8 positions: P0 (1 or 2 cycles), P1, P2, P3
 cycle: P0's 2-cycle CSR broadcast cannot meet a 1-cycle broadcast because P0 is
 not granted in the cycle after a CSR (`Port blocks`_).
 
-A record is *effective* in its broadcast cycle unless, in that cycle, a flush
-is valid, the branch kill hits its branch mask, or its speculative load set
-holds a slot that ``ld_resolve`` replays. The set carried by an effective
-broadcast is the record's set without the slots that ``ld_resolve`` resolves
-in that cycle (hit or replay), and, for a load, with the load's own slot
-added. ``div_wakeup`` and ``lsu_wakeup`` are effective when valid and their
-set holds no slot replayed in that cycle (they carry no branch mask and are
-not cancelled by a kill or flush).
+Every record in its broadcast stage is *effective*: neither the flush, nor
+the branch kill, nor a replay of a slot of its set in that cycle cancels its
+broadcast (they drop the record from the delay line, so that it never
+broadcasts in a later cycle). The set carried by an effective broadcast is the
+record's set without the slot that ``ld_resolve`` resolves as a hit in that
+cycle, and, for a load, with the load's own slot added; a slot replayed in
+that cycle stays in it. ``div_wakeup`` and ``lsu_wakeup`` are effective when
+valid, with the same rule for their set.
+
+Why the late inputs stay out of the broadcast. A broadcast whose producer is
+flushed or killed in the same cycle can only wake instructions younger than
+the producer, which the same flush or kill removes (entries, dispatch slots,
+the pending tail), and it marks ready in the tag ready table a register that
+the flush or kill returns to rename's free list, whose next allocation clears
+it at DS. A source woken with a set that holds the slot replayed in that
+cycle keeps the slot, and every set that holds the slot replayed in the
+previous cycle is cleared (`Wakeup`_), so the source is not ready from the
+cycle after; a grant in that cycle does not issue (`Select`_). The slot is
+reused only by a load granted in the replay cycle, which broadcasts it two
+cycles later, after the clearing. So no flush, kill or ``ld_resolve`` input
+reaches the broadcast qualification; the receivers' tag compares see
+registers only, and the replay and the hit enter at the receivers' register
+inputs (`Timing`_).
 
 Interfaces
 ----------
@@ -276,8 +291,10 @@ Signal use
   write); ``tail_src`` is source 2.
 * ``pend_release``: the pending entry becomes a single instruction.
 * ``free_count``: registered; in cycle c it is the number of entries that are
-  free at the start of c (an entry freed in c-1 is counted in c). Reset value:
-  N. Dispatch writes at most ``free_count`` slots.
+  free at the start of c, except for entries freed in c-1 by the kill or the
+  flush alone and for dispatch slots of c-1 dropped by them, which are counted
+  from c+1 (`Free count`_): the count never exceeds the free entries. Reset
+  value: N. Dispatch writes at most ``free_count`` slots.
 
 ``wh_issue_if`` (RF stage, from registers)
 
@@ -417,9 +434,11 @@ Scheduling rules
 All rules are evaluated in a cycle t on the registered state at the start of
 t; their effects are registered at the end of t. "Resolved(t)" is the one-hot
 slot of a valid ``ld_resolve`` in t (empty otherwise), "replayed(t)" the same
-when ``replay`` is 1. "Cleared(t)" is the set of branch-mask bits of the valid,
-correct resolutions in t. "Kill(t)" hits a mask when ``kill.valid`` and the
-mask has bit ``kill.br_tag``.
+when ``replay`` is 1, "hit(t)" the same when ``replay`` is 0, and
+"replay_clr(t)" is replayed(t) together with replayed(t-1) (the slots whose
+sets are cleared in t, `Broadcast timing`_). "Cleared(t)" is the set of
+branch-mask bits of the valid, correct resolutions in t. "Kill(t)" hits a mask
+when ``kill.valid`` and the mask has bit ``kill.br_tag``.
 
 Requests
 ~~~~~~~~
@@ -445,7 +464,7 @@ order (the age matrix, ``wh_age_matrix`` with ``NUM_SEL`` = 6 and
 head's. Each entry requests at most one port, so no entry is granted twice.
 
 A grant of entry e in t *issues* unless in t a flush is valid, kill(t) hits
-``head_mask``, or ``spec(e)`` holds a slot of replayed(t). A grant that does
+``head_mask``, or ``spec(e)`` holds a slot of replay_clr(t). A grant that does
 not issue leaves the port idle in t+1 and has no other effect (the entry is
 handled by the kill, flush or replay rules). This differs from the
 architecture chapter's wording, in which an entry hit by a replay of the
@@ -464,13 +483,16 @@ register holds:
 * ``valid`` = 1; ``uop`` = the head payload (the single instruction, the
   pair's head, or the split tail) with ``br_mask`` = ``head_mask`` without
   cleared(t);
-* ``ld_spec`` = ``spec(e)`` without resolved(t);
+* ``ld_spec`` = ``spec(e)`` without resolved(t); when kill(t) hits
+  ``tail_mask`` of a pair, the head issues alone and carries the set of
+  sources 0 and 1 only;
 * lanes 0 and 1: ``is_pair`` = ``is_pair`` and the grant is normal and
   kill(t) does not hit ``tail_mask``; ``tail``, ``tail_link`` from the
   payload, ``tail.br_mask`` = ``tail_mask`` without cleared(t);
 * P4: ``ld_slot`` = t mod 4.
 
-The grant also starts a broadcast record when ``dst_valid`` and the wake kind
+The grant also starts a broadcast record (its set is ``ld_spec`` above) when
+``dst_valid`` and the wake kind
 is not ``WAKE_NONE``, except for a split grant (a split head does not
 broadcast), and except for a load when ``load_spec_en`` is 0. A split grant in
 a cycle in which kill(t) removes the tail is handled as a normal grant of a
@@ -494,7 +516,7 @@ Entry after its grant (in the same cycle's update):
   entry is freed; otherwise ``issued`` = 1.
 
 Issued entries: in every cycle, an issued entry whose ``spec(e)`` holds a slot
-of replayed(t) returns to waiting (``issued`` = 0; the sources concerned are
+of replay_clr(t) returns to waiting (``issued`` = 0; the sources concerned are
 cleared by the wakeup rules); otherwise, when ``spec(e)`` without resolved(t)
 is empty, it is freed. Because a consumer of a load is granted no earlier than
 S+3 and the load resolves in S+4, an issued entry waits at most one cycle.
@@ -526,11 +548,13 @@ Wakeup
 
 For every valid source that is not ready at the start of t: if an effective
 broadcast of t carries its tag, it becomes ready with the union of the sets of
-the matching broadcasts. Then, for every source (ready before or readied
-now): if its set holds a slot of replayed(t) it becomes not ready with an
-empty set; otherwise the slots of resolved(t) are removed from its set. A
-source that was ready keeps its set (a second broadcast of the same tag does
-not change it).
+the matching broadcasts (a slot of replayed(t) in them stays). For every
+source that was ready at the start of t: if its set holds a slot of
+replay_clr(t) it becomes not ready with an empty set. Then the slot of hit(t)
+is removed from every set. A source that was ready keeps its set (a second
+broadcast of the same tag does not change it). A source woken in t with the
+slot of replayed(t) in its set is therefore ready at the end of t and cleared
+at the end of t+1; a grant of its entry in t+1 does not issue (`Select`_).
 
 ``link_wait`` at the start of t makes source 0 ready (empty set) at the end of
 t and clears ``link_wait``.
@@ -556,9 +580,29 @@ write and pending completion of t, and clears every broadcast record. The
 speculative sets of the tag ready table are emptied (its ready bits stay: the
 registers of the committed map are ready).
 
+A broadcast of t is not cancelled by kill(t) or the flush (`Broadcast
+timing`_).
+
 Cleared(t) is removed from ``head_mask`` and ``tail_mask`` of every entry, of
 the dispatch writes and pending tail of t, of the issue registers at capture
 and of the delay-line records.
+
+Free count
+~~~~~~~~~~
+
+``free_count`` in t+1 is
+
+  N - (entries valid at the start of t) - (dispatch slots valid in t)
+  + (grants of t without a split request whose ``spec(e)`` without hit(t) is
+  empty and holds no slot of replay_clr(t))
+  + (when hit(t) is not empty: issued entries whose ``spec(e)`` is exactly the
+  slot of hit(t)).
+
+Each added entry is freed in t whatever kill(t) and the flush do. Entries freed
+only by the kill or the flush (including a split grant that the kill turns into
+a single), and the slots of t dropped by them, are counted from t+2, through the valid bits. The count is
+therefore never above the number of free entries; it is lower for one cycle
+after a kill or flush, when the front end is refilling anyway.
 
 Dispatch
 ~~~~~~~~
@@ -577,9 +621,11 @@ start of t. The source state written for a source with ``valid``:
 3. else if an effective broadcast of t carries the tag: ready with that
    broadcast's set;
 4. else the tag ready table's state at the start of t (ready with its set, or
-   not ready);
+   not ready), not ready with an empty set when that set holds a slot of
+   replay_clr(t);
 
-then replayed(t) and resolved(t) are applied as in `Wakeup`_. An invalid
+then hit(t) is removed from the set as in `Wakeup`_ (a slot of replayed(t)
+taken from a broadcast stays; the entry clears the source in t+1). An invalid
 source is ready with an empty set. For the pending tail (``pend_tail_valid``
 in t), step 2 compares ``tail_src`` with every valid slot of the group of t.
 
@@ -607,12 +653,14 @@ used only as "known ready without speculation" and every other source is
 looked up at DS, which also covers the broadcasts made between rename's map
 read and DS. Updates in t:
 
-* an effective broadcast sets the tag ready with its set (without
-  resolved(t));
-* a DS write with ``dst_valid`` (not dropped) clears ``dst_tag``: not ready,
-  empty set; this wins over a broadcast of the same cycle;
-* replayed(t) clears every tag whose set holds the slot; resolved(t) removes
-  the slot from every set;
+* replay_clr(t) clears every tag whose set held the slot at the start of t;
+  hit(t) removes the slot from every set;
+* an effective broadcast sets the tag ready with its set (without hit(t); a
+  slot of replayed(t) stays and is cleared in t+1);
+* a DS write with ``dst_valid`` clears ``dst_tag``: not ready, empty set,
+  also when the slot is dropped by kill(t) or the flush (its register is
+  returned to the free list and cleared again at its next allocation); this
+  wins over a broadcast of the same cycle;
 * flush empties every set.
 
 Reset: every tag ready with an empty set (the registers of the reset map are
@@ -651,10 +699,11 @@ Broadcast records
 A record carries the tag, the set, the head branch mask and the delay (1 for
 ``WAKE_FIXED1``, 2 for ``WAKE_LOAD`` and ``WAKE_CSR``, max(1,
 ``MUL_LATENCY`` - 1) for ``WAKE_MUL``). The issue register is stage 1; records
-with a longer delay move one stage a cycle through the port's delay line. In
-every cycle a record that is not effective (flush, kill hit, replayed slot)
-is dropped, and the record that moves on loses the slots of resolved(t) and
-the bits of cleared(t). A record broadcasts in the stage equal to its delay.
+with a longer delay move one stage a cycle through the port's delay line. A
+record broadcasts in the stage equal to its delay (`Broadcast timing`_). In
+every cycle a record before its broadcast stage is dropped by the flush, by
+kill(t) on its mask or by a slot of replayed(t) in its set, and the record
+that moves on loses the slots of resolved(t) and the bits of cleared(t).
 
 Payload
 -------
@@ -697,101 +746,76 @@ is written as packed vectors, not as an inferred memory).
 Timing
 ------
 
-The per-path figures below are estimates in levels of 2-input gates (an XOR
-counts as one level, a 2:1 multiplexer as two), read from the structure of the
-RTL; the unit has not been synthesized with the flow since. A generic Yosys
-and ABC mapping to 2-input gates of the whole unit (vision-host; cones cut
-between flops; no timing, buffering or placement) gave, old structure against
-this one: ``branch_i.kill`` to an entry's ``src_ready_q`` 35 and 22 levels,
-broadcast record ``spec_q`` of P4 to ``src_ready_q`` 28 and 19, and
-``branch_i.kill`` to ``free_count`` 42 for the old structure (the count kept
-now has the old formulation and was not measured again; see "Free count"). The
-synthesis notes (``syn/README.rst``, "Results") give the last measured results,
-taken before this structure: ``branch_i.kill`` to the free count failed by
-467 ps after buffering (45 cells), and ``branch_i.kill`` and the broadcast
-records to the entries' ready bits failed before buffering (-1,719 ps and
--301 ps).
+Target: 2.5 ns at the slow corner (WC) of ASAP7 (400 MHz). The unit is
+synthesized alone by ``make synth SYN_TOPS=wh_issue`` (unit ports with input
+and output delays of 30 % of the period, so a path from an input has 1.75 ns);
+the figures and the failing paths are in the synthesis notes
+(``syn/README.rst``, "Results"), which name the run that measured them.
+Before placement a net has no buffer tree, so a net of high fanout is timed as
+one driver into all its loads; where such a net dominates a path, the notes
+say so.
 
-The cycle behaviour described in `Scheduling rules`_ is unchanged by the
-structure below; the unit test's cycle-exact model checks it unchanged.
+Rule of the structure: no flush, kill or ``ld_resolve`` input passes a
+48-entry reduction, the age-matrix select or a high-fanout qualifier before
+reaching a register. The cycle behaviour of `Scheduling rules`_ follows from
+the structure below; the unit test's cycle-exact model is written from those
+rules.
 
 Kill decode. The kill bit is decoded once in ``wh_issue`` into ``kill_mask``
-(a one-hot ``br_mask_t``, empty without a kill; 3 levels). Every kill test (the
-head and tail masks of the entries, the dispatch slots, the pending tail, the
-broadcast records) is an AND of a mask with ``kill_mask`` and a 16-input OR
-(5 levels). Each decoded bit drives about 120 loads (48 entries times two
-masks, the slots, the records), instead of every kill-tag bit driving a 16:1
-multiplexer in each of them (about 1,000 select loads per bit).
+(a one-hot ``br_mask_t``, empty without a kill). Every kill test (the head and
+tail masks of the entries, the dispatch slots, the pending tail, the delay-line
+records, the captured grants) is an AND of a mask with ``kill_mask`` and a
+16-input OR.
 
-Broadcast bus. ``wh_issue_wake`` gives each bus position as a candidate (valid,
-tag, set) taken from registers only, and a separate qualifier ``wake_ok``
-(flush, kill of the record's mask, replay of a slot of its set, and the valid of
-``div_wakeup`` and ``lsu_wakeup``). A port's broadcast stage is chosen by the
-registered condition "valid and delay equal to the stage" alone: at most one
-record of a port is in its broadcast stage (P0 is not granted in the cycle
-after a CSR access; P3 holds only multiplies, P4 only loads; the bound checker
-asserts the last two, and the CSR rule), so the candidate does not depend on
-whether the record is effective. The receivers (the entries' source compares,
-the dispatch sources, the tag ready table) compare the candidate tags first and
-AND each match with its qualifier; the set of a broadcast loses the resolved
-slots at the receiver's register input. A source replayed in the cycle can only
-be one that was ready at its start (a set taken from a broadcast has lost the
-resolved slots, and a replayed slot is a resolved one), so the replay test of a
-source reads its set register, not the set just matched.
+Broadcast bus without late qualifiers. ``wh_issue_wake`` gives each bus
+position as a candidate (valid, tag, set) from registers only; the broadcast
+stage of a port is chosen by the registered condition "valid and delay equal
+to the stage" (at most one record of a port is in its broadcast stage: P0 is
+not granted in the cycle after a CSR access, P3 holds only multiplies and P4
+only loads; the bound checker asserts the last two). The flush, the kill and
+the replay do not cancel a broadcast (`Broadcast timing`_): the only qualifier
+left is the valid of ``div_wakeup`` and ``lsu_wakeup``. The receivers (144
+entry sources, the dispatch sources, the 128 tags of the tag ready table)
+compare registered tags; ``ld_resolve`` reaches them only at their register
+inputs: the hit removes its slot from the new set (one AND), and a replay
+clears a source or tag whose registered set holds the slot replayed in this or
+the previous cycle (``replay_clr``, one AND-OR and the clear). The kill and the
+flush reach the delay-line records only at their register inputs (the record
+does not move on).
 
-* ``branch_i.kill`` to an entry's ``src_ready_q``: decode 3, record kill test 5,
-  qualifier 2, stage choice 2, fan-out to about 290 loads (144 entry sources,
-  13 dispatch sources, 128 table tags) 3, AND with the tag match 1, OR over 8
-  positions 3, ready select 2, replay 1, the overrides of the entry's next state
-  (tail kill, split, pending completion, dispatch write) 8: about 30 levels
-  after the input. The structure it replaces had the 16:1 kill multiplexer on
-  each record (8), the bus tag multiplexed by the qualifier (2) and the 7-bit
-  tag compare (4) after the kill, and the replay test on the matched set: about
-  40 levels and the kill-tag fan-out above.
-* Broadcast record ``spec_q`` to ``src_ready_q`` (register to register): replay
-  test 3, qualifier 2, stage choice 2, fan-out 3, AND-OR 4, ready select and
-  replay 3, overrides 8: about 25 levels. The path through the matched set to
-  the replay test no longer exists.
-* ``lsu_wakeup.valid``: it enters only the qualifier: AND 1, fan-out 3, AND-OR 4
-  before the source's next state, as the interface chapter requires.
+Dispatch writes and the payload. The entry and payload write selects are
+formed without the kill and the flush (a dropped slot writes a free entry that
+stays free); the kill and the flush gate only each entry's valid bit. The age
+matrix and the tag ready table clear also take the unqualified slots. The
+kill therefore drives one AND per entry instead of the write enables of about
+300 payload and entry bits each.
 
-Free count (structure not changed, measured worse when changed). The count is
-``N - #(entries that stay valid) + #(entries freed by grants)``, where an entry
-stays valid when it survives the kill and the load resolution (its survive bit,
-formed in the entry) and no flush comes, or when it is written. A restructure
-as a balanced population count of the survive bits with the writes, the grant
-frees and the flush added after the tree was written and passed the unit test,
-but a generic Yosys and ABC mapping of the whole unit to 2-input gates
-(cones cut between flops, not a timing run) gave 51 levels from
-``branch_i.kill`` to ``free_count`` against 42 for the original structure: the
-longest path runs from the kill through each entry's ``free_ok``, the 48:1
-capture of select and the count of the grant frees into the adder, and the
-synthesis merges every addition of the count into one carry-save tree, so the
-late grant-free bits entered it deep. The original formulation is kept (with
-the shared kill decode). What would shorten this path while keeping the cycle
-behaviour: capture the registered parts of ``free_ok`` (the raw head and tail
-masks, the split request, the speculative set) with the grant and apply the
-kill, flush and ``ld_resolve`` to the six captured values after the capture,
-and keep the grant-free count out of the merged tree (a multiplexer, such as
-the flush select, between the tree and the final adder stops the merge). Both
-late inputs of the count (the kill and the load resolution) also pass through
-the count of the entries themselves; taking them out exactly needs the count
-precomputed from registers for every value of the late inputs (per kill tag
-and, for the issued entries whose set is one slot, per slot: about 85 counts of
-48 bits). Counting the entries freed by a kill or a load hit one cycle later
-would change ``free_count`` in the cycle after (lower by those entries) and
-with it the dispatch timing, so it is not done.
+Select and capture. Each entry's status for select comes from its registers
+only (``entry_stat_t``); the 48:1 capture of the granted entry's status is
+followed by the late qualification of the six captured values: ``issue`` (the
+flush, the kill of the captured head mask, ``replay_clr`` against the
+captured set), the tail kill, the split, the set without the resolved slot,
+the masks without the cleared bits. The kill and ``ld_resolve`` paths into the
+issue registers, the broadcast records and the port blocks are therefore a
+mask test and a few gates after the input, not the capture.
 
-Other paths (unchanged):
+Free count (`Free count`_). The count of the next cycle is N minus the valid
+entries minus the dispatch slots (registers and inputs only), plus the issued
+entries freed by the hit of this cycle (four per-slot population counts of
+the issued entries whose set is one slot, from registers; ``ld_resolve`` selects
+one of them), plus the grants that free their entry whatever the kill and the
+flush do (a 6-input count after the capture). The multiplexer of the
+resolution term keeps the population counts and the late terms apart, so the
+grant-free count enters only the final 7-bit adder. Entries freed by the kill
+or the flush alone are counted one cycle later, from their valid bits; the
+count stays conservative (the bound checker asserts that it never exceeds the
+free entries). The kill and the flush do not reach the count.
 
-* SL: ready flops, request (AND over 3 sources, port and block), age-matrix
-  grant (AND with an OR over N older requesters), grant fan-out to about 300
-  payload bits per ALU port, 48:1 AND-OR: about 17 gate levels. The grant
-  also feeds the entry next state (freed, issued, split), the issue control,
-  the port blocks and the free count (after the tree, see above).
-* DS: dispatch register outputs, 128:1 ready-table read, group tag compares,
-  broadcast compares, source next state: about 12 levels; free-entry choice
-  from the valid flops with a prefix count.
+Remaining long paths by construction: SL (ready flops, request, age-matrix
+grant, grant fan-out to the payload's 48:1 AND-OR into the issue registers);
+the grant into the free count (select, capture, count, final adder); DS
+(dispatch inputs, 128:1 tag ready table read, group tag compares, source next
+state, entry write).
 
 Relation to the architecture chapter
 ------------------------------------
@@ -841,13 +865,17 @@ whose tail waits on an I/O load between head and tail, and the divider
 back-pressure; random phases mix pairs, pending pairs, kills, flushes and load
 replays with load speculation on and off.
 
-Results are in the test's log; see the report of the last run in the
-repository's test output (``make test``). After the timing structure of
-`Timing`_ was introduced (kill decode, broadcast candidates with separate
-qualifiers; the free count keeps its formulation), the unit test was run and
-passed with a log identical to the run before the change, phase by phase and
-count by count; Verilator ``-Wall`` and slang lint of ``wh_core`` in both
-configurations are clean. The unit has not been synthesized since.
+Results are in the test's log (``make test TESTS=wh_issue``). Run with the
+timing structure of `Timing`_ (broadcasts without late qualifiers, replay
+clearing in the next cycle, conservative free count, late qualification after
+the capture): the unit test passes in both configurations, every cycle against
+the model; the bench's own check that an executing instruction carries only
+slots that resolve in its RF cycle found the head of a pair whose tail the
+kill removed in the grant cycle issuing with the tail's set, now fixed (the
+head carries its own set, `Issue`_). After a drain the bench waits two more
+cycles before it requires ``free_count`` = N (the count returns a flushed
+entry one cycle later). Top-level tests run with it: see the synthesis and
+test notes of the README.
 
 Not implemented
 ---------------

@@ -50,7 +50,7 @@ Overview
    DS         v  (DS registers)
    +----------------------+
    | wh_rename_ds         |--> wh_rob_alloc_if, wh_iq_alloc_if, wh_lsq_alloc_if
-   | resource check,      |--> wh_decode_if.ready (through the stage control)
+   | resource check,      |    (wh_decode_if.ready: the input skid buffer is empty)
    | pending-pair rule,   |--> wh_perf_if.rename
    | port binding         |
    +----------------------+
@@ -58,9 +58,9 @@ Overview
 The three stages move as one pipeline with bubbles collapsed: a stage takes a
 new group when it is empty or when its group moves on in the same cycle. RN1 is
 the cycle in which the group sits in decode's output registers
-(``wh_decode_if``); rename registers the RN1 results into the RN2 registers
-when the group is taken (``valid[0] && ready``). RN2 registers into the DS
-registers; the DS registers drive the three allocation interfaces.
+(``wh_decode_if``), or in rename's input skid buffer; rename registers the RN1
+results into the RN2 registers when RN1 takes the group. RN2 registers into the
+DS registers; the DS registers drive the three allocation interfaces.
 
 Parameters
 ----------
@@ -155,8 +155,22 @@ from ``wh_decode_if.valid``):
 * ``ds_go``: the DS group is written this cycle (`Dispatch`_).
 * ``ds_free = !ds_valid || ds_go``; ``rn2_adv = rn2_valid && rn2_ok &&
   ds_free``; ``rn2_free = !rn2_valid || rn2_adv``.
-* ``wh_decode_if.ready = rn2_free``; the group is taken (``rn1_adv``) when
-  ``valid[0]`` and ``ready`` and no kill or flush is valid.
+* ``wh_decode_if.ready`` is the registered "skid buffer empty". Decode hands
+  a group over when ``valid[0]`` and ``ready``.
+* RN1's group is the skid buffer's when it holds one, else decode's. RN1
+  takes it (``take``) when ``rn2_free`` and no kill or flush is valid. A group
+  handed over by decode in a cycle in which RN1 does not take it (``rn2_free``
+  low) is written into the skid buffer; the buffer empties when RN1 takes its
+  group or on a kill or flush (which also drops decode's content).
+
+The skid buffer (one group of W ``dec_uop_t`` and their valid bits) keeps the
+published free counts of the ROB, IQ, LQ and SQ out of decode's handshake: the
+counts reach only rename's registers in the cycle (RN2, DS, the skid buffer's
+load enable), never ``wh_decode_if.ready``. It does not change the throughput
+or the latency: with no stall, RN1 takes decode's group directly; after a stall,
+RN1 takes the buffered group in the first cycle ``rn2_free`` is high and
+decode's next group in the cycle after, which is the first cycle decode sees
+``ready`` again, so RN1 takes a group in every cycle in which it can.
 
 A kill (``wh_branch_if.kill.valid``) or a flush (``wh_flush_if.valid``)
 empties RN2 and DS in the cycle it is seen; nothing is taken from decode and
@@ -647,8 +661,8 @@ Interfaces
    * - ``clk``, ``rst_n``
      - Core clock; synchronous active-low reset.
    * - ``wh_decode_if.rename decode_i``
-     - ``valid``, ``uop`` (RN1); ``ready`` out = ``rn2_free``, independent of
-       ``valid``.
+     - ``valid``, ``uop`` (RN1); ``ready`` out, registered (skid buffer
+       empty).
    * - ``wh_rob_alloc_if.dispatch rob_o``
      - ``valid``, ``entry`` out (DS); ``tail``, ``free_count`` in.
    * - ``wh_iq_alloc_if.dispatch iq_o``
@@ -673,8 +687,7 @@ entries come from the DS registers; the ``valid`` bits are the registered slot
 valid bits gated by ``ds_go``; the ``br_mask`` fields have this cycle's correct
 resolutions removed; the IQ ``port`` and, for a pending head, ``pending``,
 ``pair_head`` and the port class follow the release decision of the cycle.
-``wh_decode_if.ready`` is combinational from registered state and the
-published counts.
+``wh_decode_if.ready`` is a register.
 
 The unit drives no wakeup: the architecture's "ready state read at rename"
 is the scheduler's tag ready table (scheduler chapter), and this unit's
@@ -713,7 +726,8 @@ Performance events
 Timing
 ------
 
-Estimates of logic depth (no synthesis of this unit has been run):
+Estimates of logic depth (the synthesized figures are in the synthesis notes,
+``syn/README.rst``, and in `Results`_):
 
 * RN1: decode registers -> 5-bit comparators (W x 3 against the older slots
   and the RN2 group), 31:1 map read (7 bits), pointer decode and the pair
@@ -730,8 +744,10 @@ Estimates of logic depth (no synthesis of this unit has been run):
   the tail slot: about 6 levels before them.
 * DS: small adders and comparators on registered counts, the port
   alternation over W entries, output gating.
-* ``wh_decode_if.ready``: counts compare, ``ds_go``, ``rn2_adv``: about 10
-  levels from registers.
+* Published counts (inputs) to the registers: counts compare, ``ds_go``,
+  ``rn2_adv``, ``take`` and the skid buffer's load enable: about 12 levels.
+  ``wh_decode_if.ready`` is a register; the skid buffer adds a 2:1
+  multiplexer in front of RN1.
 * Kill restore: 16:1 multiplexer of 225 bits from the registered ``kill``
   into the map and head registers.
 

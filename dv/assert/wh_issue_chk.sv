@@ -1,7 +1,8 @@
 // wh_issue_chk: assertions for wh_issue (bound; ports and a few internal nets).
 //
 // Checks: one-hot grants per port and no entry granted on two ports; grants only to
-//   valid entries; dispatch slots packed and within free_count; free_count within N; at
+//   valid entries; dispatch slots packed and within free_count; free_count within the
+//   free entries; at
 //   most one pending entry and a completion or release in the cycle after a pending write;
 //   pair outputs only on valid lanes, no branch tail on lane 1 and no store tail on lane 0;
 //   the port rules after a pair (its port idle, P2 idle after a branch tail, P5 idle after
@@ -120,6 +121,12 @@ module wh_issue_chk #(
   a_free_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) <= int'(N))
   else $error("wh_issue_chk: free_count above the number of entries");
+
+  // The free count is conservative: entries freed by a kill or flush are counted a cycle
+  // later, so it never exceeds the entries that are free.
+  a_free_count_safe :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) <= $countones(~entry_valid))
+  else $error("wh_issue_chk: free_count above the number of free entries");
 
   a_one_pending :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(entry_pending))

@@ -72,6 +72,9 @@ module wh_issue #(
   // ---------------------------------------------------------------------------
   ld_spec_t resolved;
   ld_spec_t replayed;
+  ld_spec_t replayed_q;
+  ld_spec_t hits;
+  ld_spec_t replay_clr;
   br_mask_t cleared;
   br_mask_t kill_mask;
   logic flush;
@@ -80,9 +83,13 @@ module wh_issue #(
 
   always_comb begin : p_inputs
     resolved = wakeup_i.ld_resolve.valid ? (ld_spec_t'(1) << wakeup_i.ld_resolve.slot) : '0;
-    // replayed is a subset of resolved: the receivers of the broadcasts rely on it (a set
-    // that loses the resolved slots holds no replayed slot).
     replayed = wakeup_i.ld_resolve.replay ? resolved : '0;
+    hits = resolved & ~replayed;
+    // The broadcasts are not qualified by the replay of their cycle, so a source woken in
+    // the replay cycle may hold the replayed slot: every set holding the slot replayed in
+    // this or in the previous cycle is cleared. The slot is not reused before the cycle
+    // after that (a load granted in S + 4 broadcasts it in S + 6).
+    replay_clr = replayed | replayed_q;
     cleared = '0;
     for (int unsigned i = 0; i < 2; i++) begin
       if (branch_i.resolve[i].valid && !branch_i.resolve[i].mispredict) begin
@@ -97,6 +104,14 @@ module wh_issue #(
     head_idx = commit_i.head[ROB_IDX_BITS-1:0];
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replayed_q <= '0;
+    end else begin
+      replayed_q <= replayed;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Internal nets
   // ---------------------------------------------------------------------------
@@ -104,12 +119,14 @@ module wh_issue #(
   logic [NUM_WAKE-1:0] wake_ok;
   logic [N-1:0] entry_valid;
   logic [N-1:0] entry_pending;
-  logic [N-1:0] entry_survive;
-  logic [N-1:0] split_now;
+  logic [N-1:0] entry_issued;
+  logic [N-1:0] split_copy;
   entry_stat_t [N-1:0] stat;
+  logic [N-1:0] wr_sel;
   logic [N-1:0] wr_en;
   entry_wr_t [N-1:0] wr_data;
   logic [W-1:0][N-1:0] wr_slot_onehot;
+  logic [N-1:0] pend_sel;
   logic [N-1:0] pend_cpl;
   logic [N-1:0] pend_rel;
   pend_wr_t pend_data;
@@ -120,6 +137,7 @@ module wh_issue #(
   preg_t [NUM_RD-1:0] rd_tag;
   logic [NUM_RD-1:0] rd_ready;
   ld_spec_t [NUM_RD-1:0] rd_spec;
+  ld_spec_t [N-1:0] entry_spec;
   logic [N-1:0] grant_port[NUM_PORTS];
   logic [N-1:0] grant_entry;
   logic [NUM_PORTS-1:0] capture_en;
@@ -149,22 +167,27 @@ module wh_issue #(
       .pend_release    (alloc_i.pend_release),
       .free_count      (alloc_i.free_count),
       .entry_valid     (entry_valid),
-      .entry_survive   (entry_survive),
+      .entry_issued    (entry_issued),
+      .entry_spec      (entry_spec),
       .entry_pending   (entry_pending),
       .grant_free_count(grant_free_count),
       .wake            (wake),
       .wake_ok         (wake_ok),
       .resolved        (resolved),
       .replayed        (replayed),
+      .hits            (hits),
+      .replay_clr      (replay_clr),
       .cleared         (cleared),
       .kill_mask       (kill_mask),
       .flush           (flush),
       .rd_tag          (rd_tag),
       .rd_ready        (rd_ready),
       .rd_spec         (rd_spec),
+      .wr_sel          (wr_sel),
       .wr_en           (wr_en),
       .wr_data         (wr_data),
       .wr_slot_onehot  (wr_slot_onehot),
+      .pend_sel        (pend_sel),
       .pend_cpl        (pend_cpl),
       .pend_rel        (pend_rel),
       .pend_data       (pend_data),
@@ -185,8 +208,8 @@ module wh_issue #(
       .wake_ok  (wake_ok),
       .clr_valid(clr_valid),
       .clr_tag  (clr_tag),
-      .resolved (resolved),
-      .replayed (replayed),
+      .hits     (hits),
+      .replay_clr(replay_clr),
       .flush    (flush),
       .rd_tag   (rd_tag),
       .rd_ready (rd_ready),
@@ -202,15 +225,18 @@ module wh_issue #(
     ) u_entry (
         .clk       (clk),
         .rst_n     (rst_n),
+        .wr_sel    (wr_sel[e]),
         .wr_en     (wr_en[e]),
         .wr        (wr_data[e]),
+        .pend_sel  (pend_sel[e]),
         .pend_cpl  (pend_cpl[e]),
         .pend_rel  (pend_rel[e]),
         .pend      (pend_data),
         .wake      (wake),
         .wake_ok   (wake_ok),
         .resolved  (resolved),
-        .replayed  (replayed),
+        .hits      (hits),
+        .replay_clr(replay_clr),
         .cleared   (cleared),
         .kill_mask (kill_mask),
         .flush     (flush),
@@ -219,10 +245,11 @@ module wh_issue #(
         .grant     (grant_entry[e]),
         .valid     (entry_valid[e]),
         .pending   (entry_pending[e]),
-        .survive   (entry_survive[e]),
-        .split_now (split_now[e]),
+        .issued    (entry_issued[e]),
+        .split_copy(split_copy[e]),
         .stat      (stat[e])
     );
+    assign entry_spec[e] = stat[e].spec;
   end
 
   // ---------------------------------------------------------------------------
@@ -239,6 +266,11 @@ module wh_issue #(
       .alloc_index     (alloc_index),
       .div_ready       (issue_o.div_ready),
       .load_spec_en    (csr_status_i.mwhctl.load_spec_en),
+      .resolved        (resolved),
+      .replay_clr      (replay_clr),
+      .cleared         (cleared),
+      .kill_mask       (kill_mask),
+      .flush           (flush),
       .grant_port      (grant_port),
       .grant_entry     (grant_entry),
       .capture_en      (capture_en),
@@ -248,17 +280,20 @@ module wh_issue #(
       .rec_start       (rec_start)
   );
 
+  // The payload is written on the entry selects, before this cycle's kill and flush: a
+  // dropped write or a split copy that does not split lands in an entry that is free or
+  // freed in this cycle.
   wh_issue_payload #(
       .CFG(CFG)
   ) u_payload (
       .clk           (clk),
       .disp_entry    (alloc_i.entry),
       .wr_slot_onehot(wr_slot_onehot),
-      .wr_en         (wr_en),
-      .pend_cpl      (pend_cpl),
+      .wr_en         (wr_sel),
+      .pend_cpl      (pend_sel),
       .pend_tail_uop (alloc_i.pend_tail.tail),
       .pend_tail_link(alloc_i.pend_tail.tail_link),
-      .split_now     (split_now),
+      .split_now     (split_copy),
       .grant_port    (grant_port),
       .capture_en    (capture_en),
       .iss_uop       (iss_uop),

@@ -5,10 +5,13 @@
 //   without this cycle's cleared bits, the tail removed when only it is killed) and the
 //   ready bit and speculative load set of every source from rename's ready bit, the other
 //   slots of the group, this cycle's effective broadcasts and the tag ready table, with
-//   this cycle's ld_resolve applied. Drops slots hit by a kill or flush. Completes or
-//   releases the pending entry. Counts free entries.
+//   this cycle's ld_resolve applied. Drops slots hit by a kill or flush (the entry's data is
+//   selected without them, only its valid bit waits for them). Completes or releases the
+//   pending entry. Counts free entries.
 // Latency: entries written in t take part in select from t+1. free_count is registered:
-//   in cycle c it is the number of entries free at the start of c.
+//   in cycle c it is the number of entries free at the start of c, except that an entry
+//   freed in c-1 only by a kill or flush, and an entry of a slot dropped in c-1, is
+//   counted from c+1 (the count never exceeds the free entries).
 // Handshakes: dispatch writes at most free_count slots (checked by wh_issue_chk); a
 //   pending completion refers to the entry written pending in the previous cycle.
 module wh_issue_alloc #(
@@ -33,7 +36,8 @@ module wh_issue_alloc #(
   output logic [wh_core_pkg::IQ_IDX_BITS:0] free_count,
   // Entry status
   input logic [N-1:0] entry_valid,
-  input logic [N-1:0] entry_survive,
+  input logic [N-1:0] entry_issued,
+  input wh_core_pkg::ld_spec_t [N-1:0] entry_spec,
   input logic [N-1:0] entry_pending,
   input logic [2:0] grant_free_count,
   // Broadcast candidates and qualifiers, load resolution, branch, flush
@@ -41,6 +45,8 @@ module wh_issue_alloc #(
   input logic [wh_issue_pkg::NUM_WAKE-1:0] wake_ok,
   input wh_core_pkg::ld_spec_t resolved,
   input wh_core_pkg::ld_spec_t replayed,
+  input wh_core_pkg::ld_spec_t hits,
+  input wh_core_pkg::ld_spec_t replay_clr,
   input wh_core_pkg::br_mask_t cleared,
   input wh_core_pkg::br_mask_t kill_mask,
   input logic flush,
@@ -48,10 +54,13 @@ module wh_issue_alloc #(
   output wh_core_pkg::preg_t [NUM_RD-1:0] rd_tag,
   input logic [NUM_RD-1:0] rd_ready,
   input wh_core_pkg::ld_spec_t [NUM_RD-1:0] rd_spec,
-  // Entry writes
+  // Entry writes: wr_sel and pend_sel select the entry without this cycle's kill and flush,
+  // wr_en and pend_cpl are qualified by them
+  output logic [N-1:0] wr_sel,
   output logic [N-1:0] wr_en,
   output wh_issue_pkg::entry_wr_t [N-1:0] wr_data,
   output logic [W-1:0][N-1:0] wr_slot_onehot,
+  output logic [N-1:0] pend_sel,
   output logic [N-1:0] pend_cpl,
   output logic [N-1:0] pend_rel,
   output wh_issue_pkg::pend_wr_t pend_data,
@@ -92,12 +101,13 @@ module wh_issue_alloc #(
   // ---------------------------------------------------------------------------
   // Source state of a tag that rename did not give as ready: not ready when an older slot
   // of the group produces it, else this cycle's broadcast, else the tag ready table; then
-  // this cycle's replay and hit resolution. The broadcast tags are compared first and
-  // qualified after (bus_ok); a set taken from a broadcast loses the resolved slots, so only
-  // a set from the table can hold a replayed slot.
+  // this cycle's hit resolution, and for a set from the table the replays (replay_clr).
+  // The broadcast tags are compared first and qualified after (bus_ok, the external
+  // valids); a set taken from a broadcast keeps a slot replayed now, and the entry clears
+  // that source in the next cycle (the slot is in replay_clr then).
   function automatic src_state_t dispatch_src(
       iq_src_t src, logic grp_match, wakeup_t [NUM_WAKE-1:0] bus, logic [NUM_WAKE-1:0] bus_ok,
-      logic tbl_ready, ld_spec_t tbl_spec, ld_spec_t res, ld_spec_t rep);
+      logic tbl_ready, ld_spec_t tbl_spec, ld_spec_t hit, ld_spec_t rep);
     src_state_t st;
     logic [NUM_WAKE-1:0] bus_hit;
     logic bus_match;
@@ -108,7 +118,7 @@ module wh_issue_alloc #(
     for (int unsigned b = 0; b < NUM_WAKE; b++) begin
       bus_hit[b] = bus[b].valid && (bus[b].tag == src.tag);
       if (bus_hit[b] && bus_ok[b]) begin
-        bus_spec |= bus[b].ld_spec & ~res;
+        bus_spec |= bus[b].ld_spec & ~hit;
       end
     end
     bus_match = (bus_hit & bus_ok) != '0;
@@ -126,7 +136,7 @@ module wh_issue_alloc #(
     end else begin
       tbl_live = tbl_ready && ((tbl_spec & rep) == '0);
       st.ready = tbl_live;
-      st.spec = tbl_live ? (tbl_spec & ~res) : '0;
+      st.spec = tbl_live ? (tbl_spec & ~hit) : '0;
     end
     return st;
   endfunction
@@ -173,6 +183,7 @@ module wh_issue_alloc #(
   // ---------------------------------------------------------------------------
   // Slot preparation
   // ---------------------------------------------------------------------------
+  logic [W-1:0] slot_sel;
   logic [W-1:0] slot_write;
   logic [W-1:0] slot_drop;
   logic [W-1:0] slot_pair_in;
@@ -209,7 +220,8 @@ module wh_issue_alloc #(
   always_comb begin : p_slot
     for (int unsigned i = 0; i < W; i++) begin
       slot_drop[i] = flush || ((disp_entry[i].head.br_mask & kill_mask) != '0);
-      slot_write[i] = disp_valid[i] && !slot_drop[i] && free_found[i];
+      slot_sel[i] = disp_valid[i] && free_found[i];
+      slot_write[i] = slot_sel[i] && !slot_drop[i];
       slot_pair_in[i] = disp_entry[i].is_pair && !disp_entry[i].pending;
       slot_tail_killed[i] = slot_pair_in[i] && ((disp_entry[i].tail.br_mask & kill_mask) != '0);
       slot_data[i].pending = disp_entry[i].pending;
@@ -234,8 +246,8 @@ module wh_issue_alloc #(
           wake_ok,
           rd_ready[i*IQ_SRCS+s],
           rd_spec[i*IQ_SRCS+s],
-          resolved,
-          replayed
+          hits,
+          replay_clr
         );
       end
       slot_data[i].dst_tag = disp_entry[i].dst_tag;
@@ -251,22 +263,29 @@ module wh_issue_alloc #(
   // ---------------------------------------------------------------------------
   // Entry writes and age-matrix allocation
   // ---------------------------------------------------------------------------
+  // The data, the payload, the age matrix and the tag ready table clear take the slots
+  // without this cycle's kill and flush: a dropped slot leaves a free entry (its data is
+  // never read, its age row is written again at the next allocation) and clears the tag
+  // of a register that the kill or flush returns to the free list, which its next
+  // allocation clears as well. Only the entry's valid bit waits for the kill and flush.
   always_comb begin : p_entry_write
     for (int unsigned e = 0; e < N; e++) begin
+      wr_sel[e] = 1'b0;
       wr_en[e] = 1'b0;
       wr_data[e] = slot_data[0];
       for (int unsigned i = 0; i < W; i++) begin
-        wr_slot_onehot[i][e] = slot_write[i] && free_onehot[i][e];
+        wr_slot_onehot[i][e] = slot_sel[i] && free_onehot[i][e];
         if (wr_slot_onehot[i][e]) begin
-          wr_en[e] = 1'b1;
+          wr_sel[e] = 1'b1;
+          wr_en[e] = slot_write[i];
           wr_data[e] = slot_data[i];
         end
       end
     end
     for (int unsigned i = 0; i < W; i++) begin
-      alloc_valid[i] = slot_write[i];
+      alloc_valid[i] = slot_sel[i];
       alloc_index[i] = free_index[i];
-      clr_valid[i] = slot_write[i] && disp_entry[i].dst_valid;
+      clr_valid[i] = slot_sel[i] && disp_entry[i].dst_valid;
       clr_tag[i] = disp_entry[i].dst_tag;
     end
   end
@@ -277,37 +296,75 @@ module wh_issue_alloc #(
   logic pend_tail_killed;
   logic pend_cpl_any;
   logic pend_rel_any;
+  iq_src_t pend_src_in;
 
   always_comb begin : p_pending
     pend_tail_killed = (pend_tail_mask & kill_mask) != '0;
     pend_cpl_any = pend_tail_valid && !pend_tail_killed && !flush;
     pend_rel_any = (pend_release || (pend_tail_valid && pend_tail_killed)) && !flush;
+    pend_sel = pend_tail_valid ? entry_pending : '0;
     pend_cpl = pend_cpl_any ? entry_pending : '0;
     pend_rel = pend_rel_any ? entry_pending : '0;
-    pend_data.src = dispatch_src(pend_tail_src, pend_group_match, wake, wake_ok,
-                                 rd_ready[NUM_RD-1], rd_spec[NUM_RD-1], resolved, replayed);
+    // A tail removed by the kill is written with an invalid source: the head goes alone.
+    pend_src_in = pend_tail_src;
+    pend_src_in.valid = pend_tail_src.valid && !pend_tail_killed;
+    pend_data.src = dispatch_src(pend_src_in, pend_group_match, wake, wake_ok,
+                                 rd_ready[NUM_RD-1], rd_spec[NUM_RD-1], hits, replay_clr);
     pend_data.tail_mask = pend_tail_mask & ~cleared;
     pend_data.tail_kind = tail_kind_of(pend_tail_fu);
     pend_data.tail_rob_idx = pend_tail_rob_idx;
   end
 
   // ---------------------------------------------------------------------------
-  // Free count: entries free at the start of the next cycle. An entry stays valid when it
-  // survives the kill and load resolution and no flush comes, or when it is written. The
-  // entries freed by this cycle's grants are added after select.
+  // Free count of the next cycle, from registers and three late terms, each the value of
+  // an entry freed whatever this cycle's kill and flush do:
+  //   N - (valid entries) - (dispatch slots, dropped or not)
+  //     + (issued entries whose set is the slot resolved now as a hit)
+  //     + (grant frees counted by select).
+  // Entries freed only by the kill or flush (and dropped slots) are counted one cycle
+  // later, from their valid bits. The per-slot counts of issued entries are formed from
+  // registers, so ld_resolve only selects one of them; the multiplexer between the sums
+  // keeps the grant-free count out of the population-count tree, at its final adder.
   // ---------------------------------------------------------------------------
   localparam int unsigned COUNT_BITS = IQ_IDX_BITS + 1;
-  logic [N-1:0] keep_bits;
-  logic [COUNT_BITS-1:0] keep_count;
+  logic [COUNT_BITS-1:0] occupied;
+  logic [COUNT_BITS-1:0] free_base;
+  logic [LD_SPEC_SLOTS-1:0][COUNT_BITS-1:0] issued_on_slot;
+  logic [COUNT_BITS-1:0] resolve_frees;
+  logic resolve_hit;
+  logic [COUNT_BITS-1:0] free_after_resolve;
   logic [COUNT_BITS-1:0] free_count_d;
 
-  always_comb begin : p_free_count
-    keep_bits = (entry_survive & {N{!flush}}) | wr_en;
-    keep_count = '0;
+  always_comb begin : p_free_base
+    occupied = '0;
     for (int unsigned e = 0; e < N; e++) begin
-      keep_count += COUNT_BITS'(keep_bits[e]);
+      occupied += COUNT_BITS'(entry_valid[e]);
     end
-    free_count_d = COUNT_BITS'(N) - keep_count + COUNT_BITS'(grant_free_count);
+    // Every dispatch slot, without the free-entry search (a slot finds a free entry, as
+    // dispatch writes at most free_count slots).
+    for (int unsigned i = 0; i < W; i++) begin
+      occupied += COUNT_BITS'(disp_valid[i]);
+    end
+    free_base = COUNT_BITS'(N) - occupied;
+  end
+
+  always_comb begin : p_issued_on_slot
+    for (int unsigned k = 0; k < LD_SPEC_SLOTS; k++) begin
+      issued_on_slot[k] = '0;
+      for (int unsigned e = 0; e < N; e++) begin
+        issued_on_slot[k] += COUNT_BITS'(entry_issued[e] && (entry_spec[e] == ld_spec_t'(1) << k));
+      end
+    end
+  end
+
+  always_comb begin : p_free_count
+    resolve_hit = (resolved & ~replayed) != '0;
+    resolve_frees = '0;
+    for (int unsigned k = 0; k < LD_SPEC_SLOTS; k++) begin
+      resolve_frees |= resolved[k] ? issued_on_slot[k] : '0;
+    end
+    free_after_resolve = resolve_hit ? (free_base + resolve_frees) : free_base;
+    free_count_d = free_after_resolve + COUNT_BITS'(grant_free_count);
   end
 
   always_ff @(posedge clk) begin

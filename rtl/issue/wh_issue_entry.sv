@@ -6,14 +6,17 @@
 //   and then applies each broadcast's qualifier; ready bits and speculative load sets are
 //   registered. Replays and hits of ld_resolve, branch kills, mask clears and flush act on
 //   the same registers. SL: the entry reports its request (normal or split) and, for the
-//   capture of a grant, what the grant issues; a grant frees the entry, marks it issued or
-//   splits the pair. survive (valid, not killed, not freed by ld_resolve) feeds the free
-//   count.
+//   capture of a grant, its status from registers only; a grant frees the entry, marks it
+//   issued or splits the pair. A dispatch write or pending completion selects the entry
+//   regardless of this cycle's kill and flush (wr_sel, pend_sel: the data is written into
+//   a free entry, or into the pending entry that the kill or flush removes anyway); only
+//   the valid, pending and pair bits and the tail's source depend on the late inputs.
 // Latency: a broadcast in cycle t makes the source ready from t+1; a DS write in t is
 //   visible from t+1.
-// Handshakes: wr_en only on a free entry, never with flush or a kill of the written
-//   instruction (the allocation logic drops those writes); pend_cpl / pend_rel only on
-//   the pending entry, never with flush or a kill of its head; grant only while req_*.
+// Handshakes: wr_sel only on a free entry; wr_en only with wr_sel, never with flush or a
+//   kill of the written instruction; pend_sel, pend_cpl and pend_rel only on the pending
+//   entry (pend_cpl with pend_sel, never with flush or a kill of the tail); grant only
+//   while req_*.
 module wh_issue_entry #(
   parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST
 ) (
@@ -21,16 +24,21 @@ module wh_issue_entry #(
   input logic clk,
   input logic rst_n,
   // DS write and pending completion (prepared by wh_issue_alloc)
+  input logic wr_sel,
   input logic wr_en,
   input wh_issue_pkg::entry_wr_t wr,
+  input logic pend_sel,
   input logic pend_cpl,
   input logic pend_rel,
   input wh_issue_pkg::pend_wr_t pend,
-  // Broadcast candidates and qualifiers, load resolution of this cycle
+  // Broadcast candidates and qualifiers; load resolution of this cycle: the slot resolved
+  // (hit or replay), the slot resolved as a hit, and the slots whose sets are cleared (the
+  // one replayed now and the one replayed in the previous cycle)
   input wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake,
   input logic [wh_issue_pkg::NUM_WAKE-1:0] wake_ok,
   input wh_core_pkg::ld_spec_t resolved,
-  input wh_core_pkg::ld_spec_t replayed,
+  input wh_core_pkg::ld_spec_t hits,
+  input wh_core_pkg::ld_spec_t replay_clr,
   // Branch mask clear, kill (one-hot bit, or empty), flush
   input wh_core_pkg::br_mask_t cleared,
   input wh_core_pkg::br_mask_t kill_mask,
@@ -43,8 +51,8 @@ module wh_issue_entry #(
   // Status
   output logic valid,
   output logic pending,
-  output logic survive,
-  output logic split_now,
+  output logic issued,
+  output logic split_copy,
   output wh_issue_pkg::entry_stat_t stat
 );
 
@@ -131,7 +139,7 @@ module wh_issue_entry #(
     for (int unsigned s = 0; s < IQ_SRCS; s++) begin
       spec_all |= src_spec_q[s];
     end
-    replay_hit = (spec_all & replayed) != '0;
+    replay_hit = (spec_all & replay_clr) != '0;
     spec_left = spec_all & ~resolved;
     issue_ok = valid_q && !flush && !kill_head && !replay_hit;
   end
@@ -158,11 +166,16 @@ module wh_issue_entry #(
   logic issued_set;
   logic issued_replay;
   logic issued_free;
+  logic split_now;
 
   always_comb begin : p_grant
     grant_issue = grant && issue_ok;
     // A split grant whose tail is removed by this cycle's kill issues a single head.
     split_now = grant_issue && req_split && !kill_tail;
+    // The payload copies the tail into the head on every split grant: when the grant does
+    // not split (flush, kill of the head or of the tail) the entry is freed in this cycle,
+    // so the copy is never read.
+    split_copy = grant && req_split;
     normal_now = grant_issue && !split_now;
     free_ok = issue_ok && !(req_split && !kill_tail) && (spec_left == '0);
     free_by_grant = grant && free_ok;
@@ -184,9 +197,9 @@ module wh_issue_entry #(
   logic [IQ_SRCS-1:0] src_replay;
   logic [IQ_SRCS-1:0] src_woken;   // not ready at the start of the cycle, ready at its end
 
-  // The tag compares use registers only; the qualifiers (flush, kill, replay, external
-  // valids) enter after them in an AND-OR. The set of a match still holds this cycle's
-  // resolved slots; they are removed at the register input (p_src_next).
+  // The tag compares use registers only; the qualifiers (the valids of the external
+  // wakeups) enter after them in an AND-OR. The set of a match still holds this cycle's
+  // resolved slots; the hits are removed at the register input (p_src_next).
   always_comb begin : p_wake_compare
     for (int unsigned s = 0; s < IQ_SRCS; s++) begin
       src_match_spec[s] = '0;
@@ -217,9 +230,12 @@ module wh_issue_entry #(
         src_ready_w[s] = src_match[s];
         src_spec_w[s] = src_match_spec[s];
       end
-      // Only a source that was ready can be replayed: a set taken from a broadcast now
-      // loses the resolved slots, and a replayed slot is a resolved one.
-      src_replay[s] = src_valid_q[s] && src_ready_q[s] && ((src_spec_q[s] & replayed) != '0);
+      // Only a source that was ready at the start of the cycle is cleared by a replay. A
+      // source woken now by a broadcast whose set holds the slot replayed now keeps that
+      // slot (the broadcast is not qualified by the replay of its cycle) and is cleared in
+      // the next cycle, when the slot is in replay_clr again.
+      src_replay[s] = src_valid_q[s] && src_ready_q[s] &&
+          ((src_spec_q[s] & replay_clr) != '0);
       src_woken[s] = src_valid_q[s] && !src_ready_q[s] && src_ready_w[s] && !src_replay[s];
     end
   end
@@ -228,7 +244,7 @@ module wh_issue_entry #(
     for (int unsigned s = 0; s < IQ_SRCS; s++) begin
       src_valid_n[s] = src_valid_q[s];
       src_ready_n[s] = src_ready_w[s] && !src_replay[s];
-      src_spec_n[s] = src_replay[s] ? '0 : (src_spec_w[s] & ~resolved);
+      src_spec_n[s] = src_replay[s] ? '0 : (src_spec_w[s] & ~hits);
       src_tag_n[s] = src_tag_q[s];
     end
     if (kill_tail) begin
@@ -247,13 +263,14 @@ module wh_issue_entry #(
       src_ready_n[1] = 1'b1;
       src_spec_n[1] = '0;
     end
-    if (pend_cpl) begin
+    if (pend_sel) begin
+      // A tail removed by this cycle's kill comes with an invalid source (release).
       src_valid_n[2] = pend.src.valid;
       src_ready_n[2] = pend.src.ready;
       src_spec_n[2] = pend.src.spec;
       src_tag_n[2] = pend.src.tag;
     end
-    if (wr_en) begin
+    if (wr_sel) begin
       for (int unsigned s = 0; s < IQ_SRCS; s++) begin
         src_valid_n[s] = wr.src[s].valid;
         src_ready_n[s] = wr.src[s].ready;
@@ -266,14 +283,11 @@ module wh_issue_entry #(
   // ---------------------------------------------------------------------------
   // Entry state next
   // ---------------------------------------------------------------------------
-  // survive leaves out the flush, the grant and the write, which the free count of the
-  // allocation logic adds after its population count.
-  logic valid_keep;
+  logic survive;
 
   always_comb begin : p_valid_next
-    survive = valid_q && !kill_head && !issued_free;
-    valid_keep = (survive && !flush) || wr_en;
-    valid_n = valid_keep && !free_by_grant;
+    survive = valid_q && !kill_head && !issued_free && !flush;
+    valid_n = (survive && !free_by_grant) || wr_en;
   end
 
   always_comb begin : p_state_next
@@ -281,7 +295,7 @@ module wh_issue_entry #(
     issued_n = (issued_q && !issued_replay) || issued_set;
     is_pair_n = (is_pair_q || pend_cpl) && !split_now && !kill_tail;
     link_wait_n = split_now;
-    if (wr_en) begin
+    if (wr_sel) begin
       pending_n = wr.pending;
       issued_n = 1'b0;
       is_pair_n = wr.is_pair && !wr.pending;
@@ -297,7 +311,7 @@ module wh_issue_entry #(
     at_head_only_n = at_head_only_q;
     tail_kind_n = tail_kind_q;
     dst_valid_n = dst_valid_q;
-    if (pend_cpl) begin
+    if (pend_sel) begin
       tail_kind_n = pend.tail_kind;
     end
     if (split_now) begin
@@ -313,7 +327,7 @@ module wh_issue_entry #(
       is_csr_n = 1'b0;
       at_head_only_n = 1'b0;
     end
-    if (wr_en) begin
+    if (wr_sel) begin
       port_n = wr.port;
       wake_kind_n = wr.wake_kind;
       is_div_n = wr.is_div;
@@ -326,8 +340,8 @@ module wh_issue_entry #(
 
   always_comb begin : p_mask_next
     head_mask_n = split_now ? tail_mask_q : head_mask_q;
-    tail_mask_n = pend_cpl ? pend.tail_mask : tail_mask_q;
-    if (wr_en) begin
+    tail_mask_n = pend_sel ? pend.tail_mask : tail_mask_q;
+    if (wr_sel) begin
       head_mask_n = wr.head_mask;
       tail_mask_n = wr.tail_mask;
     end
@@ -337,7 +351,7 @@ module wh_issue_entry #(
 
   always_comb begin : p_rob_next
     rob_idx_n = split_now ? tail_rob_idx_q : rob_idx_q;
-    if (wr_en) begin
+    if (wr_sel) begin
       rob_idx_n = wr.rob_idx;
     end
     at_head_n = head_valid && (rob_idx_n == head_idx);
@@ -351,7 +365,7 @@ module wh_issue_entry #(
     end else if (src_woken[2] && head_ready) begin
       tail_last_n = 1'b1;
     end
-    if (wr_en || pend_cpl || split_now || kill_tail) begin
+    if (wr_sel || pend_sel || split_now || kill_tail) begin
       tail_last_n = 1'b0;
     end
   end
@@ -404,18 +418,18 @@ module wh_issue_entry #(
   end
 
   always_ff @(posedge clk) begin
-    if (wr_en || pend_cpl) begin
+    if (wr_sel || pend_sel) begin
       src_tag_q <= src_tag_n;
     end
-    if (wr_en) begin
+    if (wr_sel) begin
       dst_tag_q <= wr.dst_tag;
     end
-    if (wr_en || split_now) begin
+    if (wr_sel || split_now) begin
       rob_idx_q <= rob_idx_n;
     end
-    if (wr_en) begin
+    if (wr_sel) begin
       tail_rob_idx_q <= wr.tail_rob_idx;
-    end else if (pend_cpl) begin
+    end else if (pend_sel) begin
       tail_rob_idx_q <= pend.tail_rob_idx;
     end
   end
@@ -426,23 +440,22 @@ module wh_issue_entry #(
   always_comb begin : p_status
     valid = valid_q;
     pending = pending_q;
+    issued = issued_q;
     stat.req_normal = req_normal;
     stat.req_split = req_split;
     stat.port = port_q;
     stat.is_div = is_div_q;
-    stat.issue_ok = issue_ok;
-    stat.free_ok = free_ok;
-    stat.spec_left = spec_left;
-    stat.cap_is_pair = is_pair_q && !kill_tail && !req_split;
-    stat.cap_split = req_split && !kill_tail;
-    stat.cap_wake = dst_valid_q && (wake_kind_q != WAKE_NONE) && !(req_split && !kill_tail);
+    stat.is_pair = is_pair_q;
+    stat.tail_last = tail_last_q;
+    stat.spec = spec_all;
+    stat.head_spec = src_spec_q[0] | src_spec_q[1];
+    stat.has_wake = dst_valid_q && (wake_kind_q != WAKE_NONE);
     stat.wake_kind = wake_kind_q;
     stat.dst_tag = dst_tag_q;
     stat.tail_kind = tail_kind_q;
     stat.is_csr = is_csr_q;
-    stat.cap_feedback = is_pair_q && !kill_tail && (req_split || tail_last_q);
-    stat.head_mask = head_mask_q & ~cleared;
-    stat.tail_mask = tail_mask_q & ~cleared;
+    stat.head_mask = head_mask_q;
+    stat.tail_mask = tail_mask_q;
   end
 
 endmodule

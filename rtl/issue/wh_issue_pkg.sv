@@ -80,25 +80,24 @@ package wh_issue_pkg;
     rob_idx_t tail_rob_idx;
   } pend_wr_t;
 
-  // Entry status towards select and the issue capture. The capture fields describe what
-  // a grant of this cycle issues.
+  // Entry status towards select and the issue capture, from the entry's registers only:
+  // select applies this cycle's kill, flush, replay, resolution and mask clears to the
+  // captured status of each port, after the capture.
   typedef struct packed {
     logic req_normal;       // all sources ready (and oldest in the ROB if head-only)
     logic req_split;        // deadlock breaker: head ready, tail source not
     port_e port;
     logic is_div;
-    logic issue_ok;         // not removed by this cycle's flush, kill or replay
-    logic free_ok;          // a normal grant that issues frees the entry now
-    ld_spec_t spec_left;    // speculative set without the slots resolved now
-    logic cap_is_pair;      // a grant issues a pair (head and tail)
-    logic cap_split;        // a grant issues a split head
-    logic cap_wake;         // a grant starts a broadcast record
+    logic is_pair;
+    logic tail_last;        // the tail's own source was the last to become ready
+    ld_spec_t spec;         // speculative load set (union of the sources' sets)
+    ld_spec_t head_spec;    // the same of sources 0 and 1 (the head's)
+    logic has_wake;         // a destination the scheduler broadcasts
     wake_kind_e wake_kind;
     preg_t dst_tag;
     tail_kind_e tail_kind;
     logic is_csr;
-    logic cap_feedback;     // a grant reports the pair to the MOP detector
-    br_mask_t head_mask;    // without the bits cleared now
+    br_mask_t head_mask;
     br_mask_t tail_mask;
   } entry_stat_t;
 

@@ -4,7 +4,8 @@
 //   effective broadcast (candidate tag decoded from registers, then its qualifier) sets
 //   its tag ready with its set; a dispatched destination clears
 //   its tag (this wins over a broadcast of the same cycle); a replayed slot clears every
-//   tag whose set holds it; a resolved slot leaves every set; a flush empties every set
+//   tag whose set holds it, in its cycle and in the next one (replay_clr: a broadcast of
+//   the replay cycle may have set it); a hit leaves every set; a flush empties every set
 //   and keeps the ready bits (the registers of the committed map are ready). Reset: every
 //   tag ready with an empty set.
 // Latency: reads are combinational and see the state at the start of the cycle; updates
@@ -25,8 +26,8 @@ module wh_issue_ready_table #(
   input logic [wh_issue_pkg::NUM_WAKE-1:0] wake_ok,
   input logic [NUM_CLR-1:0] clr_valid,
   input wh_core_pkg::preg_t [NUM_CLR-1:0] clr_tag,
-  input wh_core_pkg::ld_spec_t resolved,
-  input wh_core_pkg::ld_spec_t replayed,
+  input wh_core_pkg::ld_spec_t hits,
+  input wh_core_pkg::ld_spec_t replay_clr,
   input logic flush,
   // Read ports
   input wh_core_pkg::preg_t [NUM_RD-1:0] rd_tag,
@@ -49,8 +50,8 @@ module wh_issue_ready_table #(
   logic [NUM_TAGS-1:0] ready_d;
   ld_spec_t [NUM_TAGS-1:0] spec_d;
 
-  // A set taken from a broadcast loses the resolved slots, so only a set already held can
-  // hold a replayed slot; a later bus position wins for the set.
+  // A set taken from a broadcast loses the hits and keeps a slot replayed now (cleared in
+  // the next cycle); a later bus position wins for the set.
   logic [NUM_TAGS-1:0][NUM_WAKE-1:0] hit;
   logic [NUM_TAGS-1:0] match;
   ld_spec_t [NUM_TAGS-1:0] match_spec;
@@ -66,13 +67,13 @@ module wh_issue_ready_table #(
         end
       end
       match[t] = (hit[t] & wake_ok) != '0;
-      held_live[t] = (spec_q[t] & replayed) == '0;
+      held_live[t] = (spec_q[t] & replay_clr) == '0;
       if (match[t]) begin
         ready_d[t] = 1'b1;
-        spec_d[t] = match_spec[t] & ~resolved;
+        spec_d[t] = match_spec[t] & ~hits;
       end else begin
         ready_d[t] = ready_q[t] && held_live[t];
-        spec_d[t] = held_live[t] ? (spec_q[t] & ~resolved) : '0;
+        spec_d[t] = held_live[t] ? (spec_q[t] & ~hits) : '0;
       end
       for (int unsigned c = 0; c < NUM_CLR; c++) begin
         if (clr_valid[c] && (clr_tag[c] == preg_t'(t))) begin

@@ -2,10 +2,12 @@
 //
 // Function: forms each port's request vector from the entry status (normal or split
 //   request, bound port, port blocks, divider hold), selects the oldest requester of
-//   every port with the age matrix, qualifies the grant with this cycle's flush, kill and
-//   replay (entry issue_ok), and registers what every port issues (issue control, load
-//   slot) together with the port blocks of the next cycle. It also forms the broadcast
-//   record each issued grant starts and the count of entries its grants free.
+//   every port with the age matrix, captures the granted entry's status (registers only)
+//   and qualifies it after the capture with this cycle's flush, kill, replay, resolution
+//   and mask clears, and registers what every port issues (issue control, load slot)
+//   together with the port blocks of the next cycle. It also forms the broadcast record
+//   each issued grant starts and the count of entries its grants free whatever the kill
+//   and flush do (for the free count).
 // Latency: grant_port and grant_entry are combinational from registered state; the issue
 //   control is registered (RF stage, cycle t+1 for a grant in t).
 // Handshakes: div_ready is sampled in SL; the scheduler adds its own hold of
@@ -27,6 +29,12 @@ module wh_issue_select #(
   // Divider and load speculation
   input logic div_ready,
   input logic load_spec_en,
+  // Load resolution, mask clears, kill (one-hot bit, or empty), flush of this cycle
+  input wh_core_pkg::ld_spec_t resolved,
+  input wh_core_pkg::ld_spec_t replay_clr,
+  input wh_core_pkg::br_mask_t cleared,
+  input wh_core_pkg::br_mask_t kill_mask,
+  input logic flush,
   // Grants (SL, combinational)
   output logic [N-1:0] grant_port[wh_core_pkg::NUM_PORTS],
   output logic [N-1:0] grant_entry,
@@ -94,11 +102,17 @@ module wh_issue_select #(
   );
 
   // ---------------------------------------------------------------------------
-  // Capture: one-hot AND-OR of the granted entry's status per port
+  // Capture: one-hot AND-OR of the granted entry's status per port, then the late
+  // qualification of the captured status (the kill, flush and ld_resolve enter after the
+  // 48:1 capture, not in front of it)
   // ---------------------------------------------------------------------------
   entry_stat_t [NUM_PORTS-1:0] cap;
   logic [NUM_PORTS-1:0] issue;
   logic [NUM_PORTS-1:0] port_frees;
+  logic [NUM_PORTS-1:0] kill_tail;
+  logic [NUM_PORTS-1:0] split;
+  logic [NUM_PORTS-1:0] cap_pair;
+  ld_spec_t [NUM_PORTS-1:0] spec_left;
 
   always_comb begin : p_capture
     grant_entry = '0;
@@ -109,8 +123,23 @@ module wh_issue_select #(
       end
       grant_entry |= grant_port[p];
       capture_en[p] = grant_port[p] != '0;
-      issue[p] = capture_en[p] && cap[p].issue_ok;
-      port_frees[p] = capture_en[p] && cap[p].free_ok;
+    end
+  end
+
+  always_comb begin : p_qualify
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      issue[p] = capture_en[p] && !flush && ((cap[p].head_mask & kill_mask) == '0) &&
+          ((cap[p].spec & replay_clr) == '0);
+      kill_tail[p] = cap[p].is_pair && ((cap[p].tail_mask & kill_mask) != '0);
+      // A split grant whose tail the kill removes issues a single head.
+      split[p] = cap[p].req_split && !kill_tail[p];
+      cap_pair[p] = cap[p].is_pair && !kill_tail[p] && !cap[p].req_split;
+      // A head that issues without its tail (removed by the kill) carries its own set only.
+      spec_left[p] = (kill_tail[p] ? cap[p].head_spec : cap[p].spec) & ~resolved;
+      // Freed by the grant whatever the kill and flush do: not a split request, and the set
+      // fully resolved now as hits (a kill or flush frees such an entry as well).
+      port_frees[p] = capture_en[p] && !cap[p].req_split && ((cap[p].spec & ~resolved) == '0) &&
+          ((cap[p].spec & replay_clr) == '0);
     end
   end
 
@@ -139,27 +168,28 @@ module wh_issue_select #(
   always_comb begin : p_issue_ctrl
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       iss_ctrl_d[p].valid = issue[p];
-      iss_ctrl_d[p].spec = cap[p].spec_left;
-      iss_ctrl_d[p].is_pair = cap[p].cap_is_pair;
+      iss_ctrl_d[p].spec = spec_left[p];
+      iss_ctrl_d[p].is_pair = cap_pair[p];
       iss_ctrl_d[p].tail_kind = cap[p].tail_kind;
-      iss_ctrl_d[p].split = cap[p].cap_split;
-      iss_ctrl_d[p].feedback = cap[p].cap_feedback;
-      iss_ctrl_d[p].head_mask = cap[p].head_mask;
-      iss_ctrl_d[p].tail_mask = cap[p].tail_mask;
+      iss_ctrl_d[p].split = split[p];
+      iss_ctrl_d[p].feedback = cap[p].is_pair && !kill_tail[p] &&
+          (cap[p].req_split || cap[p].tail_last);
+      iss_ctrl_d[p].head_mask = cap[p].head_mask & ~cleared;
+      iss_ctrl_d[p].tail_mask = cap[p].tail_mask & ~cleared;
     end
   end
 
   always_comb begin : p_rec_start
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      rec_start[p].valid = issue[p] && cap[p].cap_wake &&
+      rec_start[p].valid = issue[p] && cap[p].has_wake && !split[p] &&
           ((cap[p].wake_kind != WAKE_LOAD) || load_spec_en);
       rec_start[p].tag = cap[p].dst_tag;
-      rec_start[p].spec = cap[p].spec_left;
+      rec_start[p].spec = spec_left[p];
       if (cap[p].wake_kind == WAKE_LOAD) begin
         // The load's own broadcast adds its slot.
         rec_start[p].spec |= ld_spec_t'(1) << slot_q;
       end
-      rec_start[p].mask = cap[p].head_mask;
+      rec_start[p].mask = cap[p].head_mask & ~cleared;
       rec_start[p].delay = wake_delay_of(cap[p].wake_kind);
     end
   end
@@ -167,7 +197,7 @@ module wh_issue_select #(
   always_comb begin : p_block_next
     block_d = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (issue[p] && cap[p].cap_is_pair) begin
+      if (issue[p] && cap_pair[p]) begin
         // The lane executes the tail in the EX cycle of a grant in the next cycle.
         block_d[p] = 1'b1;
         // A branch tail resolves through the branch unit's resolution path and a store

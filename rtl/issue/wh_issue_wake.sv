@@ -4,13 +4,17 @@
 //   (tag, speculative load set, branch mask, delay). Stage 1 of a port's delay line is the
 //   RF-stage issue register; a record moves one stage a cycle and broadcasts in the stage
 //   equal to its delay (1 for single-cycle producers, 2 for loads and CSR accesses,
-//   MUL_LATENCY - 1 for multiplies). In every cycle a record is dropped by a flush, by a
-//   kill of its branch mask or by a replay of a slot of its set; a record that moves on
-//   loses the slots resolved and the mask bits cleared in that cycle. The bus is the
-//   broadcast of each port (P0..P5) followed by div_wakeup and lsu_wakeup. It comes in two
-//   parts: wake, the candidates (valid, tag and set from registers only; the set still
-//   holds the slots resolved now) and wake_ok, the late qualifier (flush, kill, replay,
-//   and the valid of the external wakeups), so that receivers compare tags first.
+//   MUL_LATENCY - 1 for multiplies). A record in its broadcast stage broadcasts whatever
+//   this cycle's flush, kill and replay do: every receiver that a flushed or killed
+//   record can wake is removed by the same flush or kill, and a receiver woken with a set
+//   that holds the slot replayed now keeps the slot and is cleared in the next cycle
+//   (replay_clr of the receivers). The flush, a kill of the record's mask or a replay of
+//   a slot of its set drop a record from the delay line, so that it never broadcasts in a
+//   later cycle; a record that moves on loses the slots resolved and the mask bits
+//   cleared in that cycle. The bus is the broadcast of each port (P0..P5) followed by
+//   div_wakeup and lsu_wakeup. It comes in two parts: wake, the candidates (valid, tag and
+//   set from registers only; the set still holds the slots resolved now) and wake_ok, the
+//   qualifier (the valid of the external wakeups), so that receivers compare tags first.
 // Latency: a record started in SL of cycle t broadcasts in t + delay.
 // Handshakes: none. At most one record of a port is in its broadcast stage in a cycle (P0
 //   is not granted in the cycle after a CSR access, whose record takes 2 cycles).
@@ -67,23 +71,30 @@ module wh_issue_wake #(
     br_mask_t [DEPTH:1] mask_q;
     wake_delay_t [DEPTH:1] delay_q;
     logic [DEPTH:1] killed;
+    logic [DEPTH:1] live;
     logic [DEPTH:1] eff;
     logic [DEPTH:1] bcast;
     wakeup_t bus;
     logic bus_ok;
 
-    // A record is dropped by a flush, a kill of its mask or a replay of a slot of its set.
-    // kill_mask is the one-hot kill bit, so the kill test is an AND-OR with a register.
+    // A record moves on when it is live (no slot of its set replayed now) and neither
+    // flushed nor killed. A broadcast whose producer is killed or flushed in this cycle can
+    // only wake instructions younger than the producer, which the same kill or flush
+    // removes (entries, dispatch slots), and marks ready in the tag ready table a register
+    // that the kill or flush returns to the free list, whose next allocation clears it
+    // again; so the flush and the kill stay out of the bus qualifier, and so does the
+    // replay (see the header). kill_mask is the one-hot kill bit, so the kill test is an
+    // AND-OR with a register.
     always_comb begin : p_effective
       for (int unsigned s = 1; s <= DEPTH; s++) begin
         killed[s] = (mask_q[s] & kill_mask) != '0;
-        eff[s] = valid_q[s] && !flush && !killed[s] && ((spec_q[s] & replayed) == '0);
+        live[s] = (spec_q[s] & replayed) == '0;
+        eff[s] = valid_q[s] && !flush && !killed[s] && live[s];
       end
     end
 
     // The broadcast stage is chosen from registers alone (at most one record of the port is
-    // in its broadcast stage) and the record's qualifier is applied after it, so that tag
-    // compares do not wait for this cycle's flush, kill and replay.
+    // in its broadcast stage).
     always_comb begin : p_bus
       bus = '0;
       bus_ok = 1'b0;
@@ -93,7 +104,7 @@ module wh_issue_wake #(
           bus.valid = 1'b1;
           bus.tag = tag_q[s];
           bus.ld_spec = spec_q[s];
-          bus_ok = eff[s];
+          bus_ok = 1'b1;
         end
       end
     end
@@ -126,15 +137,16 @@ module wh_issue_wake #(
     assign wake_ok[p] = bus_ok;
   end
 
-  // Wakeups from the divider and the LSU carry no branch mask; a replay of a slot in
-  // their set drops them. Their valid is part of the qualifier (lsu_wakeup.valid is late).
+  // Wakeups from the divider and the LSU carry no branch mask and, like the records, are
+  // not qualified by the replay of their cycle. Their valid is the qualifier
+  // (lsu_wakeup.valid is late).
   always_comb begin : p_external
     wake[WAKE_POS_DIV] = div_wakeup;
     wake[WAKE_POS_DIV].valid = 1'b1;
-    wake_ok[WAKE_POS_DIV] = div_wakeup.valid && ((div_wakeup.ld_spec & replayed) == '0);
+    wake_ok[WAKE_POS_DIV] = div_wakeup.valid;
     wake[WAKE_POS_LSU] = lsu_wakeup;
     wake[WAKE_POS_LSU].valid = 1'b1;
-    wake_ok[WAKE_POS_LSU] = lsu_wakeup.valid && ((lsu_wakeup.ld_spec & replayed) == '0);
+    wake_ok[WAKE_POS_LSU] = lsu_wakeup.valid;
   end
 
 endmodule

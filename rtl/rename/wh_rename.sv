@@ -8,8 +8,10 @@
 //   bit), LQ and SQ entries. The three stages move as one pipeline with bubbles removed.
 // Latency: a group taken from decode in cycle c is written into the ROB, IQ, LQ and SQ
 //   in c+2 without a stall; a kill or flush in cycle r is repaired for a group taken in r+1.
-// Handshakes: decode_i.ready does not depend on decode_i.valid; a group is dispatched
-//   whole when every published free count covers it (rename chapter, "Dispatch").
+// Handshakes: decode_i.ready is a register (the input skid buffer is empty): a group
+//   accepted while RN1 cannot take it waits in the skid buffer, which RN1 takes first;
+//   a group is dispatched whole when every published free count covers it (rename
+//   chapter, "Dispatch").
 module wh_rename #(
   parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST
 ) (
@@ -101,8 +103,44 @@ module wh_rename #(
   assign rn2_ok = fl_ok && ck_ok;
   assign rn2_adv = rn2_valid && rn2_ok && (!ds_valid || ds_go) && !clear;
   assign rn2_free = !rn2_valid || rn2_adv;
-  assign decode_i.ready = rn2_free;
-  assign take = decode_i.valid[0] && rn2_free && !clear;
+
+  // ---------------------------------------------------------------------------
+  // Input skid buffer: decode's ready is the registered "buffer empty", so that the
+  // published free counts of the ROB, IQ, LQ and SQ reach only rename's registers in the
+  // cycle (no path through rename into decode). A group that decode hands over in a cycle
+  // in which RN1 cannot take it is held here and taken by RN1 before decode's next group;
+  // RN1 therefore takes a group in every cycle in which it can, as without the buffer.
+  // The buffer is dropped on a kill or flush, like decode's own content.
+  // ---------------------------------------------------------------------------
+  logic skid_valid_q;
+  logic [W-1:0] skid_slot_valid_q;
+  dec_uop_t [W-1:0] skid_uop_q;
+  logic [W-1:0] in_valid;
+  dec_uop_t [W-1:0] in_uop;
+  logic skid_load;
+
+  assign decode_i.ready = !skid_valid_q;
+  assign in_valid = skid_valid_q ? skid_slot_valid_q : decode_i.valid;
+  assign in_uop = skid_valid_q ? skid_uop_q : decode_i.uop;
+  assign take = in_valid[0] && rn2_free && !clear;
+  assign skid_load = !skid_valid_q && decode_i.valid[0] && !take && !clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+    end else if (clear || take) begin
+      skid_valid_q <= 1'b0;
+    end else if (skid_load) begin
+      skid_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (skid_load) begin
+      skid_slot_valid_q <= decode_i.valid;
+      skid_uop_q <= decode_i.uop;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // RN1 and the RN2 registers
@@ -114,8 +152,8 @@ module wh_rename #(
   ) u_rn1 (
       .clk           (clk),
       .rst_n         (rst_n),
-      .dec_valid     (decode_i.valid),
-      .dec_uop       (decode_i.uop),
+      .dec_valid     (in_valid),
+      .dec_uop       (in_uop),
       .group_en      (csr_status_i.mwhctl.mop_group_en),
       .map           (map),
       .take          (take),

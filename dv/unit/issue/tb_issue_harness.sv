@@ -240,12 +240,17 @@ module tb_issue_harness #(
     rst_n = 1'b1;
     foreach (phases[ph]) begin
       int unsigned cycles;
+      int unsigned settle;
       int unsigned splits_before;
       splits_before = model.n_split;
       env.start_phase(phases[ph]);
       cycles = 0;
+      settle = 0;
       reset_at = phases[ph].reset_mid ? 600 : 0;
-      while (!env.drained() || (cycles < 4)) begin
+      // After the drain, two more cycles: an entry freed by a flush or kill in the last
+      // cycle is counted in free_count one cycle later (scheduler chapter, "Free count").
+      while (!env.drained() || (cycles < 4) || (settle < 2)) begin
+        settle = env.drained() ? settle + 1 : 0;
         cycles++;
         d = sample();
         msg = model.compare(d);
@@ -267,6 +272,8 @@ module tb_issue_harness #(
             $display("%s c%0d ld_resolve slot %0d replay %0b", cfg_name, env.cyc,
                      in.ld_resolve.slot, in.ld_resolve.replay);
           end
+          if (in.kill.valid) $display("%s c%0d kill tag %0d", cfg_name, env.cyc, in.kill.br_tag);
+          if (in.flush) $display("%s c%0d flush", cfg_name, env.cyc);
           if (in.lsu_wakeup.valid)
             $display("%s c%0d lsu_wakeup %0d", cfg_name, env.cyc, in.lsu_wakeup.tag);
           for (int i = 0; i < int'(W); i++) begin

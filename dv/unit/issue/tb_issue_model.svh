@@ -28,6 +28,7 @@ class tb_issue_model;
   bit block[TB_PORTS];
   bit div_hist[2];  // a divide issued one and two cycles ago
   int unsigned slot_ctr;  // cycle number mod 4
+  logic [TB_SLOTS-1:0] replay_prev;  // slot replayed in the previous cycle
   tb_out_t rf;  // outputs expected in the next cycle (the current cycle after step)
   bit rf_split[2];  // split heads in rf (performance event)
 
@@ -63,6 +64,7 @@ class tb_issue_model;
     div_hist[0] = 1'b0;
     div_hist[1] = 1'b0;
     slot_ctr = 0;
+    replay_prev = '0;
     rf = '{default: '0};
     rf.free_count = (wh_core_pkg::IQ_IDX_BITS + 1)'(n_entries);
     rf_split[0] = 1'b0;
@@ -104,10 +106,10 @@ class tb_issue_model;
   endfunction
 
   // Dispatch source state (specification, "Dispatch", steps 1 to 4, then the resolution)
-  function void dispatch_src(
-      input wh_core_pkg::iq_src_t src, input bit group_match, ref tb_bcast_t bus[$],
-      input logic [TB_SLOTS-1:0] resolved, input logic [TB_SLOTS-1:0] replayed, output bit valid,
-      output bit ready, output logic [TB_SLOTS-1:0] spec, output int unsigned tag);
+  function void dispatch_src(input wh_core_pkg::iq_src_t src, input bit group_match,
+                             ref tb_bcast_t bus[$], input logic [TB_SLOTS-1:0] hit,
+                             input logic [TB_SLOTS-1:0] rep_clr, output bit valid, output bit ready,
+                             output logic [TB_SLOTS-1:0] spec, output int unsigned tag);
     bit bus_match;
     logic [TB_SLOTS-1:0] bus_spec;
     valid = src.valid;
@@ -130,19 +132,23 @@ class tb_issue_model;
       ready = 1;
       spec = bus_spec;
     end else begin
+      // A set of the table is cleared by the replay of this or the previous cycle; a set
+      // of this cycle's broadcast keeps a slot replayed now (the entry clears it next).
       ready = tbl_ready[src.tag];
       spec = ready ? tbl_spec[src.tag] : '0;
+      if ((spec & rep_clr) != '0) begin
+        ready = 0;
+        spec = '0;
+      end
     end
-    if ((spec & replayed) != '0) begin
-      ready = 0;
-      spec = '0;
-    end
-    spec &= ~resolved;
+    spec &= ~hit;
   endfunction
 
   function void step(tb_in_t in);
     logic [TB_SLOTS-1:0] resolved;
     logic [TB_SLOTS-1:0] replayed;
+    logic [TB_SLOTS-1:0] hit;
+    logic [TB_SLOTS-1:0] rep_clr;
     wh_core_pkg::br_mask_t cleared;
     bit killv;
     int unsigned killt;
@@ -160,9 +166,16 @@ class tb_issue_model;
     tb_issue_mentry survivors[$];
     tb_issue_mentry pend_e;
     bit tail_killed_in;
+    int unsigned n_start;
+    int unsigned n_disp;
+    int unsigned n_sure_free;
 
     resolved = in.ld_resolve.valid ? TB_SLOTS'(1) << in.ld_resolve.slot : '0;
     replayed = (in.ld_resolve.valid && in.ld_resolve.replay) ? resolved : '0;
+    hit = resolved & ~replayed;
+    // Sets are cleared by the replay of this and of the previous cycle (a broadcast of the
+    // replay cycle is not cancelled; what it wakes keeps the slot until the next cycle).
+    rep_clr = replayed | replay_prev;
     cleared = '0;
     for (int i = 0; i < 2; i++) begin
       if (in.resolve[i].valid && !in.resolve[i].mispredict) cleared[in.resolve[i].br_tag] = 1'b1;
@@ -171,25 +184,27 @@ class tb_issue_model;
     killt = in.kill.br_tag;
     flush = in.flush;
 
-    // ---- Broadcast records and the effective broadcasts of the cycle
+    // ---- Broadcast records and the effective broadcasts of the cycle: a record in its
+    // broadcast stage broadcasts whatever the flush, kill and replay of the cycle do; a
+    // flush, a kill of its mask or a replay of a slot of its set drops it from the delay
+    // line
     foreach (recs[r]) begin
       rec_t rec;
       rec = recs[r];
       rec.stage++;
-      if (flush || (killv && rec.mask[killt]) || ((rec.spec & replayed) != '0)) continue;
       if (rec.stage == rec.delay) begin
-        bus.push_back('{tag: rec.tag, spec: rec.spec & ~resolved});
-      end else begin
+        bus.push_back('{tag: rec.tag, spec: rec.spec & ~hit});
+      end else if (!flush && !(killv && rec.mask[killt]) && ((rec.spec & replayed) == '0)) begin
         rec.spec &= ~resolved;
         rec.mask &= ~cleared;
         keep.push_back(rec);
       end
     end
-    if (in.div_wakeup.valid && ((in.div_wakeup.ld_spec & replayed) == '0)) begin
-      bus.push_back('{tag: in.div_wakeup.tag, spec: in.div_wakeup.ld_spec & ~resolved});
+    if (in.div_wakeup.valid) begin
+      bus.push_back('{tag: in.div_wakeup.tag, spec: in.div_wakeup.ld_spec & ~hit});
     end
-    if (in.lsu_wakeup.valid && ((in.lsu_wakeup.ld_spec & replayed) == '0)) begin
-      bus.push_back('{tag: in.lsu_wakeup.tag, spec: in.lsu_wakeup.ld_spec & ~resolved});
+    if (in.lsu_wakeup.valid) begin
+      bus.push_back('{tag: in.lsu_wakeup.tag, spec: in.lsu_wakeup.ld_spec & ~hit});
     end
 
     // ---- Requests and select: per port the oldest requester
@@ -202,6 +217,28 @@ class tb_issue_model;
       if (e.is_div && !div_ok) continue;
       if (!req_normal(e) && !req_split(e)) continue;
       if (grant[e.port] == null) grant[e.port] = e;
+    end
+
+    // ---- Free count terms (specification, "Free count"): entries valid at the start, every
+    // dispatch slot, and the entries freed whatever the kill and flush do: grants without a
+    // split request whose set is empty after this cycle's hits, and issued entries whose
+    // set is the slot that hits now
+    n_start = q.size();
+    n_disp = 0;
+    for (int i = 0; i < int'(width); i++) n_disp += in.disp_valid[i];
+    n_sure_free = 0;
+    foreach (grant[p]) begin
+      if (grant[p] == null) continue;
+      if (!req_split(
+              grant[p]
+          ) && ((grant[p].spec() & ~resolved) == '0) && ((grant[p].spec() & rep_clr) == '0)) begin
+        n_sure_free++;
+      end
+    end
+    if ((resolved != '0) && (replayed == '0)) begin
+      foreach (q[i]) begin
+        if (q[i].issued && (q[i].spec() == resolved)) n_sure_free++;
+      end
     end
 
     // ---- Issue
@@ -222,12 +259,15 @@ class tb_issue_model;
       bit issue;
       bit e_split;
       logic [TB_SLOTS-1:0] sp;
+      logic [TB_SLOTS-1:0] isp;
       e = grant[p];
       if (e == null) continue;
       kill_head = killv && e.head_mask[killt];
       kill_tail = killv && e.is_pair && e.tail_mask[killt];
       sp = e.spec();
-      issue = !flush && !kill_head && ((sp & replayed) == '0);
+      // A head issued without its tail (removed by the kill) carries the head's set only
+      isp = kill_tail ? (e.src_spec[0] | e.src_spec[1]) : sp;
+      issue = !flush && !kill_head && ((sp & rep_clr) == '0);
       e_split = req_split(e);
       if (!issue) begin
         n_cancel++;
@@ -236,7 +276,7 @@ class tb_issue_model;
       nx.valid[p] = 1'b1;
       nx.uop[p] = e.head;
       nx.uop[p].br_mask = e.head_mask & ~cleared;
-      nx.ld_spec[p] = sp & ~resolved;
+      nx.ld_spec[p] = isp & ~resolved;
       if (p < 2) begin
         nx.is_pair[p] = e.is_pair && !kill_tail && !e_split;
         nx.tail[p] = e.tail;
@@ -250,7 +290,7 @@ class tb_issue_model;
           ((e.wake != TBW_LOAD) || in.load_spec_en)) begin
         rec_t rec;
         rec.tag = e.dst_tag;
-        rec.spec = sp & ~resolved;
+        rec.spec = isp & ~resolved;
         if (e.wake == TBW_LOAD) rec.spec |= TB_SLOTS'(1) << slot_ctr;
         rec.mask = e.head_mask & ~cleared;
         rec.delay = delay_of(e.wake);
@@ -325,11 +365,13 @@ class tb_issue_model;
             end
           end
         end
-        if ((ssp & replayed) != '0) begin
+        // A source ready at the start is cleared by the replays; one woken now keeps a slot
+        // replayed now and is cleared in the next cycle.
+        if (start_ready[s] && ((ssp & rep_clr) != '0)) begin
           rdy = 0;
           ssp = '0;
         end
-        ssp &= ~resolved;
+        ssp &= ~hit;
         woken[s] = !start_ready[s] && rdy;
         e.src_ready[s] = rdy;
         e.src_spec[s] = ssp;
@@ -338,7 +380,7 @@ class tb_issue_model;
       else if (woken[2] && head_ready_start) e.tail_last = 1;
       // Issued entries
       if (e.issued) begin
-        if ((sp & replayed) != '0) begin
+        if ((sp & rep_clr) != '0) begin
           e.issued = 0;
           n_replay_back++;
         end else if ((sp & ~resolved) == '0) begin
@@ -400,7 +442,7 @@ class tb_issue_model;
                 (in.disp_entry[j].dst_tag == in.pend_tail.tail_src.tag))
               gm = 1;
           end
-          dispatch_src(in.pend_tail.tail_src, gm, bus, resolved, replayed, v, r, ssp, tg);
+          dispatch_src(in.pend_tail.tail_src, gm, bus, hit, rep_clr, v, r, ssp, tg);
           e.src_valid[2] = v;
           e.src_ready[2] = r;
           e.src_spec[2] = ssp;
@@ -460,8 +502,8 @@ class tb_issue_model;
               in.disp_entry[j].dst_valid && (in.disp_entry[j].dst_tag == src.tag))
             gm = 1;
         end
-        dispatch_src(src, gm, bus, resolved, replayed, e.src_valid[s], e.src_ready[s],
-                     e.src_spec[s], e.src_tag[s]);
+        dispatch_src(src, gm, bus, hit, rep_clr, e.src_valid[s], e.src_ready[s], e.src_spec[s],
+                     e.src_tag[s]);
       end
       e.dst_tag = d.dst_tag;
       e.dst_valid = d.dst_valid;
@@ -479,24 +521,25 @@ class tb_issue_model;
 
     // ---- Tag ready table
     begin
-      bit set_now[];
-      set_now = new[phys_regs];
+      // Held sets: cleared by the replays of this and the previous cycle, the hits leave
+      // them; then this cycle's broadcasts set their tags (a set with a slot replayed now
+      // is kept and cleared in the next cycle)
+      foreach (tbl_ready[t]) begin
+        if ((tbl_spec[t] & rep_clr) != '0) begin
+          tbl_ready[t] = 0;
+          tbl_spec[t] = '0;
+        end
+        tbl_spec[t] &= ~hit;
+      end
       foreach (bus[b]) begin
         tbl_ready[bus[b].tag] = 1;
         tbl_spec[bus[b].tag] = bus[b].spec;
       end
-      foreach (tbl_ready[t]) begin
-        if ((tbl_spec[t] & replayed) != '0) begin
-          tbl_ready[t] = 0;
-          tbl_spec[t] = '0;
-        end
-        tbl_spec[t] &= ~resolved;
-      end
       for (int i = 0; i < int'(width); i++) begin
         wh_core_pkg::iq_entry_t d;
         d = in.disp_entry[i];
+        // A slot dropped by the kill or flush clears its destination too.
         if (!in.disp_valid[i] || !d.dst_valid) continue;
-        if (flush || (killv && d.head.br_mask[killt])) continue;
         tbl_ready[d.dst_tag] = 0;
         tbl_spec[d.dst_tag] = '0;
       end
@@ -512,9 +555,10 @@ class tb_issue_model;
     div_hist[1] = div_hist[0];
     div_hist[0] = div_now;
     slot_ctr = (slot_ctr + 1) % TB_SLOTS;
+    replay_prev = replayed;
 
     // ---- Outputs of the next cycle: free count and performance events
-    nx.free_count = (wh_core_pkg::IQ_IDX_BITS + 1)'(n_entries - q.size());
+    nx.free_count = (wh_core_pkg::IQ_IDX_BITS + 1)'(n_entries - n_start - n_disp + n_sure_free);
     begin
       int unsigned cnt;
       cnt = 0;

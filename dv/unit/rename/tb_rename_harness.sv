@@ -75,6 +75,9 @@ module tb_rename_harness #(
   int unsigned cyc;
   tb_rename_stream stream;
   dec_uop_t dec_grp[$];
+  // Rename's input skid buffer (rename chapter, "Stage control"): a group accepted from
+  // decode while RN1 cannot take it
+  dec_uop_t skid_grp[$];
   int unsigned grp_id;
   tb_rename_group rn2_grp;
   tb_rename_group ds_grp;
@@ -213,6 +216,7 @@ module tb_rename_harness #(
   // ---------------------------------------------------------------------------
   function automatic void model_reset();
     dec_grp.delete();
+    skid_grp.delete();
     rn2_grp = null;
     ds_grp = null;
     rob.delete();
@@ -869,12 +873,18 @@ module tb_rename_harness #(
   // ---------------------------------------------------------------------------
   function automatic void sample ();
     bit take;
+    bit xfer;
     bit adv;
     tb_rename_group prev_rn2;
     tb_rename_group g;
     bit any_write;
-    take = dec_if.valid[0] && dec_if.ready && !kill_now && !flush_now;
+    // Decode hands a group over when valid and ready; RN1 takes the buffered group first,
+    // and decode's group directly when the buffer is empty and RN2 is free or advances.
+    xfer = dec_if.valid[0] && dec_if.ready && !kill_now && !flush_now;
     adv = u_dut.rn2_adv;
+    if (dec_if.ready != (skid_grp.size() == 0)) fail("decode ready is not 'skid buffer empty'");
+    take = ((skid_grp.size() != 0) || xfer) && ((rn2_grp == null) || adv) && !kill_now &&
+        !flush_now;
     any_write = (rob_if.valid != '0) || (iq_if.valid != '0) || (lsq_if.valid != '0) ||
         iq_if.pend_tail_valid;
     // Performance events of the previous cycle
@@ -905,9 +915,16 @@ module tb_rename_harness #(
       end
       if (take) begin
         g = new(grp_id++, W, group_en, cyc);
-        foreach (dec_grp[i]) g.u.push_back(dec_grp[i]);
-        if ((prev_rn2 != null) && !adv) fail("group taken while RN2 holds a group that stays");
+        if (skid_grp.size() != 0) begin
+          foreach (skid_grp[i]) g.u.push_back(skid_grp[i]);
+          skid_grp.delete();
+        end else begin
+          foreach (dec_grp[i]) g.u.push_back(dec_grp[i]);
+          dec_grp.delete();
+        end
         g.form(adv ? prev_rn2 : null);
+      end else if (xfer) begin
+        foreach (dec_grp[i]) skid_grp.push_back(dec_grp[i]);
         dec_grp.delete();
       end
       if (adv) begin
@@ -1010,6 +1027,7 @@ module tb_rename_harness #(
     remove_from(0);
     iq_held.delete();
     dec_grp.delete();
+    skid_grp.delete();
     rn2_grp = null;
     ds_grp = null;
     kill_next = 0;
@@ -1025,6 +1043,7 @@ module tb_rename_harness #(
     rob[k].mispredicting = 0;
     rob_tail = rob_add(rob[k].ptr, 1);
     dec_grp.delete();
+    skid_grp.delete();
     rn2_grp = null;
     ds_grp = null;
   endfunction
@@ -1081,7 +1100,8 @@ module tb_rename_harness #(
     no_resolve = 0;
     set_knobs(0, 0, 100, 60, 100, 0, 0, 2);
     t = 0;
-    while ((rob.size() != 0) || (dec_grp.size() != 0) || (rn2_grp != null) || (ds_grp != null) ||
+    while ((rob.size() != 0) || (dec_grp.size() != 0) || (skid_grp.size() != 0) ||
+           (rn2_grp != null) || (ds_grp != null) ||
            kill_next || flush_next || (iq_held.size() != 0) || (sq_committed != 0)) begin
       step();
       if (++t > 5000) begin
