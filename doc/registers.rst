@@ -878,8 +878,9 @@ produces the event on ``wh_perf_if``.
      - issue
      -
    * - 25
-     - Loads held by the store-set predictor
-     - 4
+     - Loads held by the store-set predictor (holds sent to the scheduler, and
+       loads that issued before their hold and wait in the LQ)
+     - 5
      - lsu
      -
    * - 28
@@ -925,6 +926,12 @@ produces the event on ``wh_perf_if``.
      -
    * - 36
      - Uncached (I/O region) accesses performed
+     - 1
+     - lsu
+     -
+   * - 37
+     - Ordering violations (records of a load that read before an older store's
+       overlapping address write)
      - 1
      - lsu
      -

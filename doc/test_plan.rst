@@ -576,10 +576,15 @@ configurations. ``wh_lsu_chk`` is bound in both.
        violations behind a divide)
      - passing (both configurations)
    * - LS-05
-     - Store-set predictor: training on a violation, load held, periodic
-       clear, disable bit
-     - ``lsu_order`` (scenarios B, C, F: hold, enable bit, clear after
-       65,536 cycles), ``lsu`` (store-set waits required)
+     - Store-set predictor: PC-indexed training on a violation, load held in
+       the scheduler until its store's address, periodic clear, disable bit
+     - ``lsu_order`` (scenarios B, C, F, G: hold sent to the scheduler and
+       store address reported, enable bit, clear after 65,536 cycles, an
+       untrained PC not held), ``lsu`` (store-set waits required),
+       ``wh_issue`` (random store-set holds against the model),
+       ``top_vision_host_stset_alias`` and ``top_bringup_min_stset_alias``
+       (recurring store-to-load alias: fewer than 1 ordering violation per
+       1,000 iterations after warm-up, from the hpmcounters)
      - passing
    * - LS-06
      - LR/SC reservation: success, failure, loss by eviction and by trap

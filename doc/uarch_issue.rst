@@ -230,7 +230,7 @@ the flush or kill returns to rename's free list, whose next allocation clears
 it at DS. A source woken with a set that holds the slot replayed in that
 cycle keeps the slot, and every set that holds the slot replayed in the
 previous cycle is cleared (`Wakeup`_), so the source is not ready from the
-cycle after; a grant in that cycle does not issue (`Select`_). The slot is
+cycle after; its entry does not request in that cycle (`Requests`_). The slot is
 reused only by a load granted in the replay cycle, which broadcasts it two
 cycles later, after the clearing. So no flush, kill or ``ld_resolve`` input
 reaches the broadcast qualification; the receivers' tag compares see
@@ -323,6 +323,11 @@ Signal use
   (``replay`` = 0) or a replay (``replay`` = 1, ``cause``). It arrives at S+4
   of the load granted in S. It is used only in front of registers (at most a
   decode and two gate levels before a flop), never in front of select.
+* ``stset_hold[k]`` (k below ``decode_width``): the load at ROB index
+  ``rob_idx`` waits for the store at SQ index ``sq_idx`` (`Store-set hold`_).
+  Sent by the LSU's store-set predictor two cycles after the load's DS.
+* ``st_addr``: the store at ``sq_idx`` wrote its address (or its fault) into
+  the SQ in this cycle; it ends the holds that name it, in the same cycle.
 
 ``wh_branch_if``
 
@@ -392,6 +397,9 @@ Entry state
      - Registered "oldest in the ROB" flag (see ``wh_commit_if`` above).
    * - ``tail_last``
      - The tail's own source became ready after both head sources.
+   * - ``st_wait``, ``st_wait_idx``
+     - Store-set hold: the entry (a load) does not request until the store at
+       SQ index ``st_wait_idx`` has written its address.
    * - ``src[s]`` (s = 0..2)
      - ``valid``, ``ready``, ``spec`` (speculative load set of the
        broadcast that readied it; empty while not ready), ``tag``.
@@ -443,7 +451,10 @@ when ``kill.valid`` and the mask has bit ``kill.br_tag``.
 Requests
 ~~~~~~~~
 
-Entry e requests port p in t when it is valid, not pending, not issued, its
+Entry e requests port p in t when it is valid, not pending, not issued, not
+held (``st_wait``, `Store-set hold`_), ``spec(e)`` holds no slot of
+replayed(t-1) (a source woken with that slot in t-1 is cleared in t; the test
+uses registers only), its
 ``port`` is p, p is not blocked in t (`Port blocks`_), it is not a divide or
 the divider may be granted in t, and one of:
 
@@ -554,7 +565,7 @@ replay_clr(t) it becomes not ready with an empty set. Then the slot of hit(t)
 is removed from every set. A source that was ready keeps its set (a second
 broadcast of the same tag does not change it). A source woken in t with the
 slot of replayed(t) in its set is therefore ready at the end of t and cleared
-at the end of t+1; a grant of its entry in t+1 does not issue (`Select`_).
+at the end of t+1; its entry does not request in t+1 (`Requests`_).
 
 ``link_wait`` at the start of t makes source 0 ready (empty set) at the end of
 t and clears ``link_wait``.
@@ -586,6 +597,32 @@ timing`_).
 Cleared(t) is removed from ``head_mask`` and ``tail_mask`` of every entry, of
 the dispatch writes and pending tail of t, of the issue registers at capture
 and of the delay-line records.
+
+Store-set hold
+~~~~~~~~~~~~~~
+
+The architecture chapter's section "Decisions after the first integration"
+makes the store-set wait a scheduler dependence: a load that the predictor
+names waits out of select until the store of its set has issued its address,
+instead of issuing and being replayed. The LSU's predictor looks a load up
+two cycles after its DS (LSU chapter, "Store-set predictor") and sends
+``stset_hold`` with the load's ROB index and the store's SQ index. In t:
+
+* an entry (valid at the start of t) whose ``rob_idx`` equals the ``rob_idx``
+  of a valid ``stset_hold[k]`` takes ``st_wait`` = 1 and ``st_wait_idx`` =
+  its ``sq_idx``;
+* then ``st_wait`` becomes 0 when ``st_addr`` is valid with ``sq_idx`` equal
+  to ``st_wait_idx`` (also for a hold of the same cycle);
+* a DS write clears ``st_wait``; an entry freed in t loses it.
+
+The hold takes effect from t+1: a load granted in t (or before) has issued;
+the LSU's own wait test then keeps it from reading stale memory (it is
+replayed and waits in the LQ, LSU chapter, "Store-set predictor"). A held
+entry that has issued (``issued``) and returns to waiting on a replay stays
+held until the store's address. The hold cannot deadlock: the predictor names
+only a store dispatched before the load whose address is not written, so the
+store is older than the load and its address does not depend on it; a kill or
+flush that removes the store removes the load too.
 
 Free count
 ~~~~~~~~~~
@@ -863,7 +900,10 @@ dependent chain (expected 2 cycles), the instruction interval of a grouped
 chain (expected 1), the load-to-use distance, the deadlock breaker on a pair
 whose tail waits on an I/O load between head and tail, and the divider
 back-pressure; random phases mix pairs, pending pairs, kills, flushes and load
-replays with load speculation on and off.
+replays with load speculation on and off, and store-set holds: a load is held
+two cycles after its DS for one of four store numbers, and a store address
+write for a random number ends the holds on it (the model applies
+`Store-set hold`_; the bench fails if no hold was exercised).
 
 Results are in the test's log (``make test TESTS=wh_issue``). Run with the
 timing structure of `Timing`_ (broadcasts without late qualifiers, replay
@@ -880,7 +920,6 @@ test notes of the README.
 Not implemented
 ---------------
 
-* The store-set hold of loads (architecture chapter, "Memory ordering": the
-  LSU gives the scheduler the held load-queue entries): the interfaces have no
-  signal for it, and the scheduler does not hold loads. The LSU can hold such
-  a load itself by replaying it after issue.
+Nothing of the scope above is left out. A load granted in the first two
+cycles after its DS (before its hold arrives) is not held by the scheduler;
+the LSU holds it by replay, as described in `Store-set hold`_.

@@ -42,18 +42,6 @@ Not implemented in this release:
 
 * Clearing the reservation on the eviction of its line (the D-cache
   interfaces carry no eviction notice; see `LR/SC reservation`_).
-* A held-load indication to the scheduler (architecture chapter, "Memory
-  ordering"): a load that the predictor holds is not kept out of select; it
-  issues, is replayed in WB (``ld_resolve`` replay, cause forwarding failure)
-  and waits in the LQ, which re-executes it (`Store-set predictor`_). The
-  scheduler needs no change for this.
-* The SSIT is indexed by a hash of the load's or store's FTQ index and parcel
-  offset, the only PC information ``wh_lsq_alloc_if`` carries (the back end
-  holds no PC). An FTQ index names a fetch block in flight, not a static
-  block, so one instruction takes a new index on each pass through the FTQ;
-  the predictor learns a pair at the FTQ distance at which it violated, and
-  relearns it each time the FTQ index pattern changes. A PC hash needs a
-  field in ``lsq_alloc_t`` (an interface change, not made).
 
 Parameters
 ----------
@@ -91,8 +79,8 @@ Parameters
      - 4
      - ``NSQ``
    * - SSIT entries (valid bit, SSID)
-     - 256
-     - 32
+     - 1,024
+     - 64
      - ``CFG.ssit_entries``
    * - LFST entries (store sets)
      - 16
@@ -106,7 +94,7 @@ Parameters
 Elaboration checks (``$fatal``): ``cfg_check(CFG) == CFG_OK``; ``NLQ`` and
 ``NSQ`` at least ``2 W`` (the rename chapter's rule, also needed here so that
 an allocation group never wraps a whole queue) and at most 32; SSIT entries a
-power of two from 2 to 256, LFST entries a power of two from 2 to 16.
+power of two from 2 to 1,024, LFST entries a power of two from 2 to 16.
 
 Queue pointers carry a wrap bit above the index (``lq_ptr_t``, ``sq_ptr_t``
 of ``wh_lsu_pkg``); indices count from 0 to N-1 and wrap at N (N need not be a
@@ -216,8 +204,9 @@ Interfaces
    * - ``wh_dcache_head_if.lsu dcache_head_o``
      - Head accesses.
    * - ``wh_wakeup_if.lsu wakeup_o``
-     - ``ld_resolve`` (WB, combinational) and ``lsu_wakeup`` (WB,
-       combinational).
+     - ``ld_resolve`` (WB, combinational), ``lsu_wakeup`` (WB,
+       combinational), ``stset_hold`` (P2 of the predictor, combinational
+       from its registers) and ``st_addr`` (WB).
    * - ``wh_complete_if.lsu complete_o``
      - ``load``, ``store``, ``lsu_head`` (registered).
    * - ``wh_commit_if.lsu commit_i``
@@ -245,8 +234,9 @@ Signal use
   (LR, SC, AMOs) has ``is_amo`` and ``is_store`` set and ``is_load`` clear: it
   takes one SQ entry and no LQ entry. Fields used: ``is_load``,
   ``is_store``, ``is_amo``, ``mem_op``, ``mem_size``, ``mem_unsigned``,
-  ``rob_idx``, ``br_mask``, ``lq_idx``, ``sq_idx``, and ``ftq_idx`` with
-  ``ftq_offset`` for the SSIT index (`Store-set predictor`_).
+  ``rob_idx``, ``br_mask``, ``lq_idx``, ``sq_idx``, and ``ssp_pc`` (PC bits
+  20:1 of the instruction, read by rename from the FTQ) for the SSIT index
+  (`Store-set predictor`_).
 * ``br_mask`` is taken as written: dispatch removes the bits of the cycle's
   correct resolutions (rename chapter), so the LSU does not apply the
   cycle's mask clear to an allocation.
@@ -338,6 +328,15 @@ LR, SC or AMO (``req_io`` = 0). A failing SC is not sent.
   SC, AMO and uncached-load results. It is in the same cycle as ``ld_wb``,
   one cycle before the register-file write, so the consumer executes three
   cycles later.
+* ``stset_hold[k]`` (P2, DS+2): for a load of the group in P2 that the
+  predictor makes wait (``pred_valid``, ``store_set_en`` = 1), ``rob_idx`` of
+  the load and ``sq_idx`` of the predicted store; not sent when that store
+  writes its address in the same cycle. The scheduler holds the load out of
+  select until ``st_addr`` names the store (scheduler chapter, "Store-set
+  hold").
+* ``st_addr`` (WB): a store's address or fault written into the SQ
+  (``sq_upd`` of kind address or fault), with its SQ index; the same event
+  clears the LFST entries that name the store.
 
 ``wh_complete_if`` (all registered, one cycle after the WB decision)
 
@@ -410,9 +409,9 @@ have enables.
      - 6
      - the first SQ position younger than the load (``sq_idx`` with wrap)
    * - ``ssit_idx``
-     - 8 / 5
-     - SSIT index of the load (hash of ``ftq_idx``, ``ftq_offset``), from
-       allocation; for training
+     - 10 / 6
+     - SSIT index of the load (hash of ``ssp_pc``), from allocation; for
+       training
    * - ``pred``, ``pred_idx``
      - 1, 5
      - the store-set prediction: the SQ index of the store the load waits for;
@@ -560,8 +559,9 @@ after commit once its memory effect is done.
      - the store's translation is in TR or WB (granted, result not yet
        written); keeps the head engine from triggering a second pass
    * - ``ssit_idx``
-     - 8 / 5
-     - SSIT index of the store, from allocation; for training
+     - 10 / 6
+     - SSIT index of the store (hash of ``ssp_pc``), from allocation; for
+       training
    * - ``rob_idx``, ``br_mask``, ``size``, ``mem_op``
      - 7, 16, 2, 5
      - from allocation (``mem_op`` distinguishes stores, LR, SC, AMOs)
@@ -940,44 +940,65 @@ estimate by the rule of `Timing of S+4`_.
 Store-set predictor
 -------------------
 
-``wh_lsu_ssp`` holds, in flops (below the 4,096-bit RAM threshold):
+``wh_lsu_ssp`` holds, in flops:
 
-* SSIT: ``ssit_entries`` entries of a valid bit and an SSID (``log2
-  lfst_entries`` bits), indexed by ``ssit_hash(ftq_idx, ftq_offset)``: the 8
-  bits ``{ftq_idx, ftq_offset}`` folded by XOR into ``log2 ssit_entries`` bits
-  (see `Scope of this release`_ on what the FTQ index identifies);
-* LFST: ``lfst_entries`` entries of a valid bit and the SQ index of the
-  youngest dispatched store of the set.
+* SSIT: ``ssit_entries`` entries (1,024 at vision-host, 64 at bringup-min) of
+  a valid bit and an SSID (``log2 lfst_entries`` bits), indexed by
+  ``ssit_hash(ssp_pc)``: PC bits 20:1 of the load or store folded by XOR into
+  ``log2 ssit_entries`` bits (PC bit 1 + i into index bit i mod the index
+  width). The PC is a static property of the instruction, so a trained pair
+  is recognised on every later execution. The valid bits are a vector of
+  flops (cleared in one cycle); the SSIDs, 1,024 x 4 = 4,096 bits at
+  vision-host, are a flop array at the flow's 4,096-bit limit for inferred
+  arrays (not over it), read by ``decode_width`` slots a cycle, which no
+  one-port RAM macro could serve;
+* LFST: one entry per store set (``lfst_entries`` = 2 to the SSID width: 16
+  at vision-host, 4 at bringup-min), each a valid bit and the SQ index of the
+  youngest dispatched store of the set whose address is not yet written.
 
-Lookup, in two registered stages after DS, for every slot of the group:
+Lookup, in two registered stages after DS, for every load and store of the
+group (LR, SC and AMOs take part as stores: their address is written in the
+store pipeline's WB like a store's, which clears their LFST entry):
 
 #. DS: the slot's SSIT index is computed and registered (P1).
-#. P1 (DS+1): SSIT read (one 256:1 select of 5 bits per slot), registered
-   (P2).
+#. P1 (DS+1): SSIT read (one ``ssit_entries``:1 select of 5 bits per slot),
+   registered (P2).
 #. P2 (DS+2): a load with a valid SSID takes the LFST entry of its set, or the
    SQ index of the youngest older store of the same group in the same set; a
    store with a valid SSID writes its SQ index into the LFST entry of its set
    (the youngest of the group wins). The prediction of each load (valid and
-   SQ index) is written into its LQ entry at the end of P2.
+   SQ index) is written into its LQ entry at the end of P2, and sent to the
+   scheduler as ``stset_hold`` unless the store writes its address in that
+   cycle.
 
 A kill or a flush in P1 or P2 drops the groups in those stages (their loads
 carry no prediction, their stores do not update the LFST): a prediction is a
-hint, and speculation stays correct without it. A flush clears the LFST. A
-store's address write (or fault) clears the LFST entries that name its SQ
-index, so that later loads of the set do not wait for a store that has
-executed. A stale LFST index is harmless: the wait test looks at whatever
-entry is at that index, and waits only while it is older than the load and
-without an address (a false dependence, never a deadlock: the store is older
-and its translation does not depend on the load).
+hint, and speculation stays correct without it. A kill or a flush clears the
+LFST: a kill may remove a store that an entry names, whose SQ index is then
+given to a store younger than later loads, and a hold on such a store could
+wait for a store that depends on the load. With that clear, an LFST entry
+always names a store dispatched before every load that reads it and whose
+address is not written, so a hold always ends. A store's address write (or
+fault) clears the LFST entries that name its SQ index, so that later loads of
+the set do not wait for a store that has executed.
 
-Hold: a new load reads its prediction from the LQ in AG (with ``sq_ptr``), a
-re-executed load with its select; TR tests it (``stset_wait``, `TR stage`_);
-WB replays the load (``ld_resolve`` replay, ``REPLAY_FORWARD_FAIL``) into
-``WAIT_STSET``; the LQ re-executes it once the store's address is in the SQ,
-and it then forwards the store's data (the store's data is always written
-before its address: AG, or the next cycle on the late-data path, while the
-address is written in WB at the earliest one cycle later), or waits for it to
-drain on a partial overlap. The scheduler is not involved.
+Hold: the scheduler holds a predicted load out of select (scheduler chapter,
+"Store-set hold") until ``st_addr`` names the store. A load granted before its
+hold arrives (in the two cycles after its DS) is held by the LSU as before: it
+reads its prediction from the LQ in AG (with ``sq_ptr``), a re-executed load
+with its select; TR tests it (``stset_wait``, `TR stage`_); WB replays the
+load (``ld_resolve`` replay, ``REPLAY_FORWARD_FAIL``) into ``WAIT_STSET``; the
+LQ re-executes it once the store's address is in the SQ, and it then forwards
+the store's data (the store's data is always written before its address: AG,
+or the next cycle on the late-data path, while the address is written in WB
+at the earliest one cycle later), or waits for it to drain on a partial
+overlap. A load held by the scheduler reaches TR after the store's address
+write, so the TR test finds the address and it does not wait again.
+
+Event 25 ("loads held by the store-set predictor", ``perf_lsu_t.
+load_wait_store``) counts, per cycle, the holds sent to the scheduler and the
+loads that the TR test makes wait (0 to ``decode_width`` + 1). Event 37 counts
+the ordering-violation records.
 
 Prediction timing: a load whose AG is earlier than DS+3 reads no prediction
 (it speculates). In the core, AG is at DS+4 at the earliest (WK, SL, RF),
@@ -990,10 +1011,13 @@ is, else a new SSID from a round-robin counter. Not trained while
 ``store_set_en`` = 0.
 
 Periodic clear: a free-running 16-bit counter clears every SSIT valid bit
-once every 65,536 cycles (architecture chapter, "Memory ordering").
+once every 65,536 cycles (architecture chapter, "Memory ordering" and
+"Decisions after the first integration"), so that a pair that no longer
+conflicts stops delaying its load; a recurring alias is learnt again at its
+next violation.
 
 ``mwhctl.store_set_en`` (bit 2) = 0: no load waits on a prediction (the TR
-test is gated with it) and the predictor is not trained. The lookup still
+test is gated with it, and no hold is sent) and the predictor is not trained. The lookup still
 runs. ``load_spec_en`` does not concern the predictor (it selects the
 speculative wakeup of consumers).
 
@@ -1202,9 +1226,13 @@ Unit test ``lsu_order`` (``tb_lsu_order``, ``dv/unit/lsu``), both
 configurations, checker bound, deterministic DTLB and D-cache stand-ins. Its
 directed scenarios (header of ``tb_lsu_order_harness.sv``): a load that passed
 a store of unknown address gets its record no later than the store's
-completion, and the event pulses; the same pair is then held (store and load
-in two dispatch groups, and in one), replays, and forwards the store's data
-once the address is known; with ``store_set_en`` = 0 it violates again; no
+completion, and the event pulses; the same pair (the same static PCs) is then
+held (store and load in two dispatch groups, and in one): the LSU sends the
+scheduler a hold of the load naming the store's SQ index and reports the
+store's address write on ``st_addr`` (not before it), and, as the bench issues
+the load anyway, replays it and forwards the store's data once the address is
+known; a load at another PC with the same store is not held and violates;
+with ``store_set_en`` = 0 the pair violates again; no
 record for other bytes of the doubleword, for the same offset on another
 physical page, or for a load that forwarded from a store younger than the late
 store; a record when the source is older than it; a load in TR in the store's

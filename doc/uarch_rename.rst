@@ -671,6 +671,13 @@ Interfaces
    * - ``wh_lsq_alloc_if.dispatch lsq_o``
      - ``valid``, ``entry`` out; ``lq_tail``, ``sq_tail``, ``lq_free_count``,
        ``sq_free_count`` in.
+   * - ``wh_ftq_read_if.reader ftq_o`` (N = W)
+     - ``rd_idx[i]`` out = the FTQ index of RN2 slot i; ``rd_block_pc[i]`` in
+       (the block's start address). The LSQ entry of a load or store carries
+       ``ssp_pc`` = PC bits 20:1: the block start's bits 20:4 and the slot's
+       parcel offset (the block is 16-byte aligned), for the store-set
+       predictor's PC-indexed SSIT (architecture chapter, "Decisions after the
+       first integration"; LSU chapter, "Store-set predictor").
    * - ``wh_branch_if.sink branch_i``
      - ``resolve[1:0]`` (correct resolutions), ``kill``.
    * - ``wh_flush_if.sink flush_i``

@@ -68,3 +68,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_mem_if.sv" -match "*'wr_data_ready
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_mem_if.sv" -match "*'wr_resp_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_sfence_if.sv" -match "*'vaddr'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_ptw_if.sv" -match "*'req_paddr'*"
+// The store-set holds have one position per dispatch slot of the widest configuration;
+// the positions from decode_width on are driven zero and not read (bringup-min: 2 of 4).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_wakeup_if.sv" -match "*'stset_hold'*"

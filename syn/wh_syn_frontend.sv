@@ -4,8 +4,9 @@
 // Function: wh_frontend with each interface port brought out as the signals of that
 //   interface. The flow makes one port of each signal of an interface port, but builds
 //   the interface with its default parameters; the front end's FTQ read ports for
-//   execute (N = 3) and commit (N = 4 in vision-host) are not the default one, so those
-//   two interfaces are instantiated here and their signals are flat ports. No logic.
+//   execute (N = 3), commit and rename (N = 4 in vision-host) are not the default one, so
+//   those three interfaces are instantiated here and their signals are flat ports. No
+//   logic.
 // Latency and handshakes: those of wh_frontend.
 module wh_syn_frontend (
   // Clock and synchronous reset
@@ -30,11 +31,16 @@ module wh_syn_frontend (
   // FTQ PC reads of commit, one per commit slot
   input  wh_core_pkg::ftq_idx_t [3:0] ftq_cm_rd_idx,
   output wh_core_pkg::vaddr_t   [3:0] ftq_cm_rd_block_pc,
-  output wh_core_pkg::vaddr_t   [3:0] ftq_cm_rd_next_pc
+  output wh_core_pkg::vaddr_t   [3:0] ftq_cm_rd_next_pc,
+  // FTQ PC reads of rename, one per rename slot
+  input  wh_core_pkg::ftq_idx_t [3:0] ftq_rn_rd_idx,
+  output wh_core_pkg::vaddr_t   [3:0] ftq_rn_rd_block_pc,
+  output wh_core_pkg::vaddr_t   [3:0] ftq_rn_rd_next_pc
 );
 
   wh_ftq_read_if #(.N(3)) ftq_exe_rd ();
   wh_ftq_read_if #(.N(4)) ftq_cm_rd ();
+  wh_ftq_read_if #(.N(4)) ftq_rn_rd ();
 
   assign ftq_exe_rd.rd_idx = ftq_exe_rd_idx;
   assign ftq_exe_rd_block_pc = ftq_exe_rd.rd_block_pc;
@@ -42,6 +48,9 @@ module wh_syn_frontend (
   assign ftq_cm_rd.rd_idx = ftq_cm_rd_idx;
   assign ftq_cm_rd_block_pc = ftq_cm_rd.rd_block_pc;
   assign ftq_cm_rd_next_pc = ftq_cm_rd.rd_next_pc;
+  assign ftq_rn_rd.rd_idx = ftq_rn_rd_idx;
+  assign ftq_rn_rd_block_pc = ftq_rn_rd.rd_block_pc;
+  assign ftq_rn_rd_next_pc = ftq_rn_rd.rd_next_pc;
 
   wh_frontend u_frontend (
       .clk       (clk),
@@ -53,6 +62,7 @@ module wh_syn_frontend (
       .ftq_exe_rd(ftq_exe_rd),
       .ftq_cm_rd (ftq_cm_rd),
       .ftq_dec_rd(ftq_dec_rd),
+      .ftq_rn_rd (ftq_rn_rd),
       .branch_i  (branch_i),
       .flush_i   (flush_i),
       .commit_i  (commit_i),

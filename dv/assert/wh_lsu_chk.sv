@@ -386,5 +386,5 @@ bind wh_lsu wh_lsu_chk #(
     .ov_select    (u_order.sel_q),
     .lq_upd       (lq_upd),
     .perf_order_violation(perf_o.lsu.order_violation),
-    .perf_load_wait_store(perf_o.lsu.load_wait_store)
+    .perf_load_wait_store(perf_load_wait_store)
 );

@@ -14,6 +14,9 @@ class wh_tb_perf;
   localparam real LOAD_USE_TARGET = 3.0;
   // Streaming loads that miss the L1 sustain at least 4 bytes a cycle from AXI.
   localparam real STREAM_TARGET = 4.0;
+  // A recurring store-to-load alias after warm-up: fewer than one ordering violation per
+  // 1,000 iterations once the store-set predictor has learnt it (a regression check).
+  localparam real STSET_VIOLATION_LIMIT = 1.0;
 
   bit              valid;
   longint unsigned cycles;
@@ -52,6 +55,41 @@ class wh_tb_perf;
     ipc = real'(insns) / real'(cycles);
     chain_insns = chain;
     chain_ipc = real'(chain) / real'(cycles);
+    return "";
+  endfunction
+
+  // Store-set program: reads wh_stset (raw hpmcounter values of the ordering-violation and
+  // held-load events around the measured region, and its iteration count), prints the
+  // figures and returns an error when the violations reach the limit (empty if the
+  // program has no wh_stset).
+  function string stset(wh_model model, string elf_path, string name);
+    wh_tb_elf        elf;
+    string           err;
+    bit              found;
+    longint unsigned a;
+    longint unsigned ov;
+    longint unsigned held;
+    longint unsigned iters;
+    real             per_k;
+    if (elf_path == "") return "";
+    elf = new();
+    err = elf.load(elf_path);
+    if (err != "") return err;
+    a = elf.symbol("wh_stset", found);
+    if (!found) return "";
+    ov = model.read_mem(a + 16, 8) - model.read_mem(a, 8);
+    held = model.read_mem(a + 24, 8) - model.read_mem(a + 8, 8);
+    iters = model.read_mem(a + 32, 8);
+    if (iters == 0) return "wh_stset: no iteration count stored";
+    per_k = 1000.0 * real'(ov) / real'(iters);
+    $display("%s", $sformatf({"tb: PERF %s: %0d iterations after warm-up, %0d ordering",
+                              " violations (%0.3f per 1,000 iterations), %0d loads held by the",
+                              " store-set predictor; limit below %0.1f: %s"}, name, iters, ov,
+                               per_k, held, STSET_VIOLATION_LIMIT,
+                               (per_k < STSET_VIOLATION_LIMIT) ? "met" : "NOT MET"));
+    if (per_k >= STSET_VIOLATION_LIMIT) begin
+      return $sformatf("%s: %0.3f ordering violations per 1,000 iterations", name, per_k);
+    end
     return "";
   endfunction
 

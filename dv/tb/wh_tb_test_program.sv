@@ -27,5 +27,7 @@ class wh_tb_test_program extends wh_tb_test_base;
     end
     perf.report(basename(cfg.hex), at_target(), cfg.perf_grouping_off, cfg.perf_load_use,
                 cfg.perf_stream);
+    err = perf.stset(env.model, cfg.elf, basename(cfg.hex));
+    if (err != "") fail(err);
   endtask
 endclass

@@ -24,10 +24,12 @@ module wh_frontend #(
   wh_mpt_if.frontend         mpt_o,
   // Instructions to decode
   wh_fetch_if.frontend       fetch_o,
-  // PC read ports: execute (N = 3), commit (N = decode width), decode (N = 1)
+  // PC read ports: execute (N = 3), commit (N = decode width), decode (N = 1), rename
+  // (N = decode width)
   wh_ftq_read_if.ftq         ftq_exe_rd,
   wh_ftq_read_if.ftq         ftq_cm_rd,
   wh_ftq_read_if.ftq         ftq_dec_rd,
+  wh_ftq_read_if.ftq         ftq_rn_rd,
   // Branch resolution and kill
   wh_branch_if.sink          branch_i,
   // Flush from commit, fence.i
@@ -121,7 +123,8 @@ module wh_frontend #(
       .train_pred_o    (train_pred),
       .exe_rd          (ftq_exe_rd),
       .cm_rd           (ftq_cm_rd),
-      .dec_rd          (ftq_dec_rd)
+      .dec_rd          (ftq_dec_rd),
+      .rn_rd           (ftq_rn_rd)
   );
 
   // ---------------------------------------------------------------------------

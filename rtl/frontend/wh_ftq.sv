@@ -59,10 +59,11 @@ module wh_ftq #(
   input  wh_core_pkg::ftq_idx_t                 train_idx_i   [2],
   output wh_core_pkg::vaddr_t                   train_pc_o    [2],
   output wh_frontend_pkg::ftq_pred_t            train_pred_o  [2],
-  // PC read ports: execute, commit, decode
+  // PC read ports: execute, commit, decode, rename (store-set predictor index)
   wh_ftq_read_if.ftq                            exe_rd,
   wh_ftq_read_if.ftq                            cm_rd,
-  wh_ftq_read_if.ftq                            dec_rd
+  wh_ftq_read_if.ftq                            dec_rd,
+  wh_ftq_read_if.ftq                            rn_rd
 );
 
   import wh_core_pkg::*;
@@ -70,10 +71,11 @@ module wh_ftq #(
 
   localparam int unsigned ENTRIES = CFG.ftq_entries;
   localparam int unsigned IDX_PAD = FTQ_IDX_BITS - IDX_BITS;
-  // Read ports of the interfaces (wh_ftq_read_if N): execute, commit, decode
+  // Read ports of the interfaces (wh_ftq_read_if N): execute, commit, decode, rename
   localparam int unsigned EXE_N = 3;
   localparam int unsigned CM_N = CFG.decode_width;
   localparam int unsigned DEC_N = 1;
+  localparam int unsigned RN_N = CFG.decode_width;
 
   // ---------------------------------------------------------------------------
   // Parameter checks
@@ -280,6 +282,14 @@ module wh_ftq #(
     assign cm_rd.rd_block_pc[i] = {start_pc_q[idx][63:BLOCK_OFFSET_BITS],
                                    BLOCK_OFFSET_BITS'(0)};
     assign cm_rd.rd_next_pc[i] = next_pc_q[idx];
+  end
+
+  for (genvar i = 0; i < RN_N; i++) begin : g_rn_rd
+    logic [IDX_BITS-1:0] idx;
+    assign idx = rn_rd.rd_idx[i][IDX_BITS-1:0];
+    assign rn_rd.rd_block_pc[i] = {start_pc_q[idx][63:BLOCK_OFFSET_BITS],
+                                   BLOCK_OFFSET_BITS'(0)};
+    assign rn_rd.rd_next_pc[i] = next_pc_q[idx];
   end
 
   for (genvar i = 0; i < DEC_N; i++) begin : g_dec_rd

@@ -2,15 +2,15 @@
 //
 // Function: holds one single instruction or pair (valid, pending, issued, pair and split
 //   state, port, wake kind, masks, ROB index) and its three sources. WK: every not-ready
-//   source compares its tag with the broadcast candidates of the cycle (registers only)
-//   and then applies each broadcast's qualifier; ready bits and speculative load sets are
-//   registered. Replays and hits of ld_resolve, branch kills, mask clears and flush act on
-//   the same registers. SL: the entry reports its request (normal or split) and, for the
-//   capture of a grant, its status from registers only; a grant frees the entry, marks it
-//   issued or splits the pair. A dispatch write or pending completion selects the entry
-//   regardless of this cycle's kill and flush (wr_sel, pend_sel: the data is written into
-//   a free entry, or into the pending entry that the kill or flush removes anyway); only
-//   the valid, pending and pair bits and the tail's source depend on the late inputs.
+//   source compares its tag with the broadcast candidates of the cycle (registers only);
+//   ready bits and load sets are registered, with the hits, replays, kills, mask clears
+//   and flush at their register inputs. SL: the entry reports its request (normal or split)
+//   and its status for the capture of a grant from registers only; a grant frees the
+//   entry, marks it issued or splits the pair. A load named by a store-set hold waits out
+//   of select until its store writes its address (st_addr). Dispatch writes and pending
+//   completions select the entry before this cycle's kill and flush (wr_sel, pend_sel: a
+//   dropped write lands in a free entry, or in the pending entry the kill removes); only
+//   the valid, pending and pair bits and the tail's source wait for the late inputs.
 // Latency: a broadcast in cycle t makes the source ready from t+1; a DS write in t is
 //   visible from t+1.
 // Handshakes: wr_sel only on a free entry; wr_en only with wr_sel, never with flush or a
@@ -39,6 +39,9 @@ module wh_issue_entry #(
   input wh_core_pkg::ld_spec_t resolved,
   input wh_core_pkg::ld_spec_t hits,
   input wh_core_pkg::ld_spec_t replay_clr,
+  // The slot replayed in the previous cycle (a register): an entry whose set holds it is
+  // cleared in this cycle and does not request
+  input wh_core_pkg::ld_spec_t replay_prev,
   // Branch mask clear, kill (one-hot bit, or empty), flush
   input wh_core_pkg::br_mask_t cleared,
   input wh_core_pkg::br_mask_t kill_mask,
@@ -46,6 +49,9 @@ module wh_issue_entry #(
   // Oldest ROB entry
   input logic head_valid,
   input wh_core_pkg::rob_idx_t head_idx,
+  // Store-set holds (by ROB index) and store address writes of this cycle
+  input wh_core_pkg::stset_hold_t [CFG.decode_width-1:0] stset_hold,
+  input wh_core_pkg::st_addr_t st_addr,
   // Select
   input logic grant,
   // Status
@@ -73,6 +79,7 @@ module wh_issue_entry #(
   logic link_wait_q;
   logic at_head_q;
   logic tail_last_q;
+  logic st_wait_q;
   port_e port_q;
   wake_kind_e wake_kind_q;
   logic is_div_q;
@@ -90,6 +97,7 @@ module wh_issue_entry #(
   preg_t dst_tag_q;
   rob_idx_t rob_idx_q;
   rob_idx_t tail_rob_idx_q;
+  sq_idx_t st_wait_idx_q;
 
   logic valid_n;
   logic pending_n;
@@ -148,7 +156,10 @@ module wh_issue_entry #(
     head_ready = (src_ready_q[0] || !src_valid_q[0]) && (src_ready_q[1] || !src_valid_q[1]);
     head_spec_empty = (src_spec_q[0] | src_spec_q[1]) == '0;
     all_ready = head_ready && (src_ready_q[2] || !src_valid_q[2]);
-    req_base = valid_q && !pending_q && !issued_q;
+    // An entry woken in the previous cycle with the slot replayed then does not request: its
+    // sources are cleared now (registered inputs only, in parallel with the ready bits).
+    req_base = valid_q && !pending_q && !issued_q && !st_wait_q &&
+        ((spec_all & replay_prev) == '0);
     req_normal = req_base && all_ready && (!at_head_only_q || at_head_q);
     // Deadlock breaker: the pair's head is the oldest instruction in the ROB, its sources
     // are ready and confirmed, and the tail's own source is not ready.
@@ -371,6 +382,34 @@ module wh_issue_entry #(
   end
 
   // ---------------------------------------------------------------------------
+  // Store-set wait: set by a hold that names the entry's ROB index (a load), ended by the
+  // address write of the store it names, also in the cycle of the hold. The store is older
+  // than the load (the predictor names only stores dispatched before it whose address is
+  // not written), so its address write does not depend on the load: the wait ends.
+  // ---------------------------------------------------------------------------
+  logic hold_hit;
+  sq_idx_t hold_idx;
+  logic st_wait_n;
+  sq_idx_t st_wait_idx_n;
+
+  always_comb begin : p_st_wait
+    hold_hit = 1'b0;
+    hold_idx = st_wait_idx_q;
+    for (int unsigned k = 0; k < CFG.decode_width; k++) begin
+      if (stset_hold[k].valid && (stset_hold[k].rob_idx == rob_idx_q)) begin
+        hold_hit = 1'b1;
+        hold_idx = stset_hold[k].sq_idx;
+      end
+    end
+    st_wait_idx_n = hold_hit ? hold_idx : st_wait_idx_q;
+    st_wait_n = (st_wait_q || (valid_q && hold_hit)) &&
+        !(st_addr.valid && (st_addr.sq_idx == st_wait_idx_n));
+    if (wr_sel) begin
+      st_wait_n = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
@@ -382,6 +421,7 @@ module wh_issue_entry #(
       link_wait_q <= 1'b0;
       at_head_q <= 1'b0;
       tail_last_q <= 1'b0;
+      st_wait_q <= 1'b0;
       port_q <= PORT_ALU0;
       wake_kind_q <= WAKE_NONE;
       is_div_q <= 1'b0;
@@ -402,6 +442,7 @@ module wh_issue_entry #(
       link_wait_q <= link_wait_n;
       at_head_q <= at_head_n;
       tail_last_q <= tail_last_n;
+      st_wait_q <= st_wait_n && valid_n;
       port_q <= port_n;
       wake_kind_q <= wake_kind_n;
       is_div_q <= is_div_n;
@@ -426,6 +467,9 @@ module wh_issue_entry #(
     end
     if (wr_sel || split_now) begin
       rob_idx_q <= rob_idx_n;
+    end
+    if (hold_hit) begin
+      st_wait_idx_q <= st_wait_idx_n;
     end
     if (wr_sel) begin
       tail_rob_idx_q <= wr.tail_rob_idx;

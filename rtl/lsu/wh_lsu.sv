@@ -225,6 +225,8 @@ module wh_lsu #(
   qidx_t         pred_lq_idx [W];
   logic [W-1:0]  pred_valid;
   qidx_t         pred_sq_idx [W];
+  stset_hold_t [W-1:0] stset_hold;
+  logic [2:0]    stset_hold_count;
   st_key_t       st_key;
   logic [TB-1:0] st_ssit_idx;
   logic [$clog2(NLQ)-1:0] lq_head;
@@ -628,8 +630,20 @@ module wh_lsu #(
       .pred_sq_idx  (pred_sq_idx),
       .train_valid  (train_valid),
       .train_ld_idx (train_ld_idx),
-      .train_st_idx (train_st_idx)
+      .train_st_idx (train_st_idx),
+      .hold         (stset_hold),
+      .hold_count   (stset_hold_count)
   );
+
+  // Store-set holds and store address writes to the scheduler (slots from W on unused)
+  always_comb begin : p_stset_wakeup
+    wakeup_o.stset_hold = '0;
+    for (int unsigned k = 0; k < W; k++) begin
+      wakeup_o.stset_hold[k] = stset_hold[k];
+    end
+    wakeup_o.st_addr.valid = st_addr_written;
+    wakeup_o.st_addr.sq_idx = sq_idx_t'(sq_upd.idx);
+  end
 
   // The record of an ordering violation comes in the cycle after a store's WB, when the WB
   // stage sends no load completion
@@ -702,7 +716,9 @@ module wh_lsu #(
   always_comb begin : p_perf
     perf_o.lsu                 = '0;
     perf_o.lsu.store_forward   = perf_store_forward;
-    perf_o.lsu.load_wait_store = perf_load_wait_store;
+    // Loads held by the predictor: holds sent to the scheduler, and loads that issued before
+    // their hold arrived and wait in the LQ (TR stage)
+    perf_o.lsu.load_wait_store = stset_hold_count + 3'(perf_load_wait_store);
     perf_o.lsu.order_violation = ov_complete.valid;
   end
 

@@ -362,8 +362,7 @@ module wh_lsu_lq #(
         size_q[e] <= alloc_entry[alloc_slot[e]].mem_size;
         uns_q[e]  <= alloc_entry[alloc_slot[e]].mem_unsigned;
         sqp_q[e]  <= qptr_of(alloc_entry[alloc_slot[e]].sq_idx, sq_tail);
-        ssit_q[e] <= TB'(ssit_hash(alloc_entry[alloc_slot[e]].ftq_idx,
-                                   alloc_entry[alloc_slot[e]].ftq_offset, TB));
+        ssit_q[e] <= TB'(ssit_hash(alloc_entry[alloc_slot[e]].ssp_pc, TB));
       end
     end
   end

@@ -125,7 +125,7 @@ package wh_lsu_pkg;
 
   // Store-set predictor: widths of the largest tables (the configuration record gives the
   // sizes, checked at elaboration)
-  localparam int unsigned SSIT_IDX_BITS = 8;
+  localparam int unsigned SSIT_IDX_BITS = 10;
   localparam int unsigned SSID_BITS = 4;
   typedef logic [SSIT_IDX_BITS-1:0] ssit_idx_t;
   typedef logic [SSID_BITS-1:0] ssid_t;
@@ -285,18 +285,15 @@ package wh_lsu_pkg;
     return idx;
   endfunction
 
-  // SSIT index of a load or store: its FTQ index and parcel offset, folded by XOR into
-  // bits index bits (the back end carries no PC)
-  function automatic ssit_idx_t ssit_hash(ftq_idx_t ftq_idx, ftq_offset_t ftq_offset,
-                                          int unsigned bits);
-    logic [FTQ_IDX_BITS+FTQ_OFFSET_BITS-1:0] key;
+  // SSIT index of a load or store: its PC bits [SSP_PC_BITS:1] folded by XOR into bits
+  // index bits (PC bit 1 + i goes to index bit i mod bits)
+  function automatic ssit_idx_t ssit_hash(ssp_pc_t pc, int unsigned bits);
     ssit_idx_t h;
     int unsigned j;
-    key = {ftq_idx, ftq_offset};
     h   = '0;
     j   = 0;
-    for (int unsigned i = 0; i < FTQ_IDX_BITS + FTQ_OFFSET_BITS; i++) begin
-      h[j] = h[j] ^ key[i];
+    for (int unsigned i = 0; i < SSP_PC_BITS; i++) begin
+      h[j] = h[j] ^ pc[i];
       j    = (j + 1 == bits) ? 0 : j + 1;
     end
     return h;

@@ -436,8 +436,7 @@ module wh_lsu_sq #(
         rob_q[e]  <= alloc_entry[alloc_slot[e]].rob_idx;
         size_q[e] <= alloc_entry[alloc_slot[e]].mem_size;
         op_q[e]   <= alloc_entry[alloc_slot[e]].mem_op;
-        ssit_q[e] <= TB'(ssit_hash(alloc_entry[alloc_slot[e]].ftq_idx,
-                                   alloc_entry[alloc_slot[e]].ftq_offset, TB));
+        ssit_q[e] <= TB'(ssit_hash(alloc_entry[alloc_slot[e]].ssp_pc, TB));
       end
       if (ag_valid && ag_idx == QIDX_BITS'(e)) begin
         off_q[e]   <= ag_vaddr[PAGE_OFFSET_BITS-1:3];

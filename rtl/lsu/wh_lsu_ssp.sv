@@ -1,19 +1,20 @@
 // wh_lsu_ssp: store-set predictor of the LSU (SSIT and LFST, in flops).
 //
-// Function: the store-set identifier table (SSIT, CFG.ssit_entries) maps the hash of a load's
-//   or store's FTQ index and offset to a store-set identifier (SSID); the last fetched store
-//   table (LFST, CFG.lfst_entries) holds, per SSID, the SQ index of the youngest dispatched
-//   store of the set. A dispatched group is looked up in two registered stages after DS:
-//   P1 reads the SSIT for every slot, P2 reads the LFST for the loads (an older store of the
-//   same group and set takes precedence) and writes it for the stores. The prediction of
-//   each load (an SQ index, or none) goes to the LQ at the end of P2. A kill or flush drops
-//   the groups in P1 and P2 (their loads carry no prediction). A store's address write
-//   clears the LFST entries that name it; a flush clears the LFST. Training (an ordering
-//   violation) reads the load's and the store's SSIT entries and gives both one set: the
-//   smaller of their valid SSIDs, else a new SSID from a round-robin counter. Every SSIT
-//   valid bit is cleared every CLEAR_PERIOD cycles. store_set_en = 0 stops the training;
-//   the LSU then ignores the predictions.
-// Latency: prediction written into the LQ at the end of DS+2; SSIT written two cycles after
+// Function: the SSIT (CFG.ssit_entries) maps a hash of a load's or store's PC bits
+//   [SSP_PC_BITS:1] (from the LSQ allocation) to a store-set identifier (SSID); the LFST (one
+//   entry per SSID) holds the SQ index of the youngest dispatched store of the set whose
+//   address is not written. Two registered stages after DS: P1 reads the SSIT per slot,
+//   P2 reads the LFST for the loads (an older store of the same group and set first) and
+//   writes it for the stores. Each load's prediction goes to the
+//   LQ at the end of P2, and to the scheduler as a hold (stset_hold) unless the store
+//   writes its address in that cycle. A kill or flush drops P1 and P2 and clears the LFST,
+//   so an entry always names a store older than the loads that read it; a store's address
+//   write clears the entries naming it. Training (an ordering violation) gives the load's
+//   and the store's SSIT entries one set: the smaller valid SSID, else a new one from a
+//   round-robin counter. The SSIT valid bits are cleared once every 2**CLEAR_PERIOD_BITS
+//   cycles. store_set_en = 0 stops the training and the holds; the LSU then ignores the
+//   predictions.
+// Latency: prediction and hold at the end of DS+2; SSIT written two cycles after
 //   train_valid.
 // Handshakes: none.
 module wh_lsu_ssp #(
@@ -43,6 +44,9 @@ module wh_lsu_ssp #(
   output wh_lsu_pkg::qidx_t                    pred_lq_idx [W],
   output logic                  [W-1:0]        pred_valid,
   output wh_lsu_pkg::qidx_t                    pred_sq_idx [W],
+  // Holds of the loads of the group in P2 (to the scheduler), number of holds (event)
+  output wh_core_pkg::stset_hold_t [W-1:0]     hold,
+  output logic                  [2:0]          hold_count,
   // Training on an ordering violation
   input  logic                                 train_valid,
   input  logic                  [TB-1:0]       train_ld_idx,
@@ -52,6 +56,7 @@ module wh_lsu_ssp #(
   import wh_lsu_pkg::*;
 
   localparam int unsigned CLEAR_PERIOD_BITS = 16;  // SSIT cleared every 65,536 cycles
+  localparam int unsigned RB = wh_core_pkg::ROB_IDX_BITS;
 
   // ---------------------------------------------------------------------------
   // Parameter checks
@@ -82,6 +87,7 @@ module wh_lsu_ssp #(
   logic [TB-1:0] p1_tidx_q [W];
   qidx_t         p1_lq_q   [W];
   qidx_t         p1_sq_q   [W];
+  logic [RB-1:0] p1_rob_q  [W];
 
   always_ff @(posedge clk) begin : p_p1_ctrl
     if (!rst_n) begin
@@ -97,9 +103,10 @@ module wh_lsu_ssp #(
     for (int unsigned k = 0; k < W; k++) begin
       if (alloc_valid[k]) begin
         p1_load_q[k] <= alloc_entry[k].is_load;
-        p1_tidx_q[k] <= TB'(ssit_hash(alloc_entry[k].ftq_idx, alloc_entry[k].ftq_offset, TB));
+        p1_tidx_q[k] <= TB'(ssit_hash(alloc_entry[k].ssp_pc, TB));
         p1_lq_q[k]   <= alloc_entry[k].lq_idx;
         p1_sq_q[k]   <= alloc_entry[k].sq_idx;
+        p1_rob_q[k]  <= alloc_entry[k].rob_idx;
       end
     end
   end
@@ -113,6 +120,7 @@ module wh_lsu_ssp #(
   logic [LB-1:0] p2_ssid_q [W];
   qidx_t         p2_lq_q   [W];
   qidx_t         p2_sq_q   [W];
+  logic [RB-1:0] p2_rob_q  [W];
 
   always_ff @(posedge clk) begin : p_p2_ctrl
     if (!rst_n) begin
@@ -130,6 +138,7 @@ module wh_lsu_ssp #(
         p2_ssid_q[k]     <= ssit_id_q[p1_tidx_q[k]];
         p2_lq_q[k]       <= p1_lq_q[k];
         p2_sq_q[k]       <= p1_sq_q[k];
+        p2_rob_q[k]      <= p1_rob_q[k];
       end
     end
   end
@@ -154,9 +163,22 @@ module wh_lsu_ssp #(
     end
   end
 
+  // Holds: a predicted load waits in the scheduler for the store's address write. A store
+  // whose address is written in this cycle ends no later wait, so it holds nothing.
+  always_comb begin : p_hold
+    hold_count = '0;
+    for (int unsigned k = 0; k < W; k++) begin
+      hold[k].valid = pred_wr[k] && pred_valid[k] && store_set_en &&
+          !(st_addr_valid && (st_addr_idx == pred_sq_idx[k]));
+      hold[k].rob_idx = wh_core_pkg::rob_idx_t'(p2_rob_q[k]);
+      hold[k].sq_idx = wh_core_pkg::sq_idx_t'(pred_sq_idx[k]);
+      hold_count += 3'(hold[k].valid);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // LFST next state: stores of the group in P2 (the youngest of a set wins), clear of the
-  // entries naming a store whose address is now known, flush
+  // entries naming a store whose address is now known, kill and flush
   // ---------------------------------------------------------------------------
   logic [NLFST-1:0] lfst_valid_d;
   qidx_t            lfst_idx_d [NLFST];
@@ -174,7 +196,9 @@ module wh_lsu_ssp #(
           lfst_idx_d[s]   = p2_sq_q[k];
         end
       end
-      if (flush) begin
+      // A kill may remove the store an entry names (its SQ index is then reused by a store
+      // younger than later loads), so it clears the table like a flush.
+      if (flush || kill_valid) begin
         lfst_valid_d[s] = 1'b0;
       end
     end

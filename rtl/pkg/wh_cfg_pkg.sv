@@ -76,7 +76,7 @@ package wh_cfg_pkg;
       l2tlb_entries: 1024,
       l2tlb_ways: 4,
       page_walkers: 2,
-      ssit_entries: 256,
+      ssit_entries: 1024,
       lfst_entries: 16
   };
 
@@ -107,7 +107,7 @@ package wh_cfg_pkg;
       l2tlb_entries: 32,
       l2tlb_ways: 2,
       page_walkers: 1,
-      ssit_entries: 32,
+      ssit_entries: 64,
       lfst_entries: 4
   };
 

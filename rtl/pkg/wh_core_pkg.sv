@@ -76,6 +76,9 @@ package wh_core_pkg;
   typedef logic [MAX_BR_CHECKPOINTS-1:0] br_mask_t;
   typedef logic [FTQ_IDX_BITS-1:0] ftq_idx_t;
   typedef logic [FTQ_OFFSET_BITS-1:0] ftq_offset_t;  // parcel position inside the block
+  // PC bits [SSP_PC_BITS:1] of a load or store, the store-set predictor's index source
+  localparam int unsigned SSP_PC_BITS = 20;
+  typedef logic [SSP_PC_BITS-1:0] ssp_pc_t;
   typedef logic [MSHR_IDX_BITS-1:0] mshr_idx_t;
   typedef logic [LD_SPEC_SLOTS-1:0] ld_spec_t;  // speculative load dependence set
 
@@ -359,8 +362,7 @@ package wh_core_pkg;
     br_mask_t br_mask;
     lq_idx_t lq_idx;
     sq_idx_t sq_idx;
-    ftq_idx_t ftq_idx;      // store-set predictor index (load/store PC)
-    ftq_offset_t ftq_offset;
+    ssp_pc_t ssp_pc;        // PC bits [SSP_PC_BITS:1] (store-set predictor index)
   } lsq_alloc_t;
 
   // ---------------------------------------------------------------------------
@@ -448,6 +450,20 @@ package wh_core_pkg;
     replay_cause_e cause;
   } ld_resolve_t;
 
+  // Store-set hold of a load (LSU to scheduler, DS+2): the IQ entry of the load at rob_idx
+  // stays out of select until the store at sq_idx has written its address (st_addr_t)
+  typedef struct packed {
+    logic valid;
+    rob_idx_t rob_idx;
+    sq_idx_t sq_idx;
+  } stset_hold_t;
+
+  // A store's address (or its fault) written into the SQ in this cycle
+  typedef struct packed {
+    logic valid;
+    sq_idx_t sq_idx;
+  } st_addr_t;
+
   // ---------------------------------------------------------------------------
   // Front end to decode, commit records
   // ---------------------------------------------------------------------------
@@ -526,7 +542,7 @@ package wh_core_pkg;
   typedef struct packed {
     logic order_violation;
     logic store_forward;
-    logic load_wait_store;          // load held by the store-set predictor
+    logic [2:0] load_wait_store;    // loads held by the store-set predictor (0..5)
   } perf_lsu_t;
 
   typedef struct packed {

@@ -104,7 +104,7 @@ module wh_pmu
     ev_cnt[EV_REPLAY_BANK_CONFLICT] = 3'(is_q.replay_bank_conflict);
     ev_cnt[EV_REPLAY_DTLB_MISS] = 3'(is_q.replay_dtlb_miss);
     ev_cnt[EV_REPLAY_FORWARD_FAIL] = 3'(is_q.replay_forward_fail);
-    ev_cnt[EV_LOAD_WAIT_STORE] = 3'(ls_q.load_wait_store);
+    ev_cnt[EV_LOAD_WAIT_STORE] = ls_q.load_wait_store;
     ev_cnt[EV_ICACHE_MISS] = 3'(fe_q.icache_miss);
     ev_cnt[EV_ICACHE_PREFETCH] = 3'(fe_q.icache_prefetch);
     ev_cnt[EV_DCACHE_MISS] = 3'(dc_q.dcache_miss);

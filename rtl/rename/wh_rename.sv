@@ -24,6 +24,8 @@ module wh_rename #(
   wh_rob_alloc_if.dispatch rob_o,
   wh_iq_alloc_if.dispatch iq_o,
   wh_lsq_alloc_if.dispatch lsq_o,
+  // FTQ PC reads for the store-set predictor's PC bits of the LSQ allocation (RN2)
+  wh_ftq_read_if.reader ftq_o,
   // Branch resolution and kill, flush at commit, retirement
   wh_branch_if.sink branch_i,
   wh_flush_if.sink flush_i,
@@ -226,6 +228,8 @@ module wh_rename #(
       .pt_rd_preg    (pt_rd_preg),
       .pt_rd_written (pt_rd_written),
       .pt_rd_wake    (pt_rd_wake),
+      .ftq_rd_idx    (ftq_o.rd_idx),
+      .ftq_rd_block_pc(ftq_o.rd_block_pc),
       .rob_tail      (rob_o.tail),
       .lq_tail       (lsq_o.lq_tail),
       .sq_tail       (lsq_o.sq_tail),

@@ -6,8 +6,10 @@
 //   of each destination (the MOP tag for both instructions of a pair), gives the ROB, LQ
 //   and SQ indices, and builds the ROB entries, the compacted IQ entries (a pair is one;
 //   a confirmed pending tail goes to the pending completion record instead) and the
-//   compacted LSQ entries. Drives the map, wake-tag, checkpoint and free-list writes when
-//   the group leaves RN2. DS registers hold the group until it is written.
+//   compacted LSQ entries, with the PC bits of each load and store that the store-set
+//   predictor hashes (read from the FTQ with the slot's FTQ index). Drives the map,
+//   wake-tag, checkpoint and free-list writes when the group leaves RN2. DS registers hold
+//   the group until it is written.
 // Latency: a group leaving RN2 in cycle c is in the DS registers in c+1.
 // Handshakes: leave = rn2_adv (stage control); the DS registers are emptied by a kill or
 //   flush or when the DS group is written without a new one.
@@ -39,6 +41,9 @@ module wh_rename_rn2 #(
   output wh_core_pkg::preg_t [2*W-1:0] pt_rd_preg,
   input logic [2*W-1:0] pt_rd_written,
   input wh_core_pkg::preg_t [2*W-1:0] pt_rd_wake,
+  // FTQ PC reads, one per slot (block start address of the slot's FTQ entry)
+  output wh_core_pkg::ftq_idx_t [W-1:0] ftq_rd_idx,
+  input wh_core_pkg::vaddr_t [W-1:0] ftq_rd_block_pc,
   // Published tails
   input wh_core_pkg::rob_ptr_t rob_tail,
   input wh_core_pkg::lq_idx_t lq_tail,
@@ -281,6 +286,10 @@ module wh_rename_rn2 #(
 
   assign cand_kept = cand_claimed;
 
+  for (genvar i = 0; i < W; i++) begin : g_ftq_rd
+    assign ftq_rd_idx[i] = rn2_slot[i].uop.ftq_idx;
+  end
+
   always_comb begin : p_records
     for (int unsigned i = 0; i < W; i++) begin
       exe[i] = '0;
@@ -351,8 +360,10 @@ module wh_rename_rn2 #(
       lsq_e[i].br_mask = br_mask[i];
       lsq_e[i].lq_idx = lq_idx[i];
       lsq_e[i].sq_idx = sq_idx[i];
-      lsq_e[i].ftq_idx = rn2_slot[i].uop.ftq_idx;
-      lsq_e[i].ftq_offset = rn2_slot[i].uop.ftq_offset;
+      // PC = block start + 2 * parcel offset; the block is 16-byte aligned, so the offset
+      // gives PC bits 3:1 and the block start the bits above.
+      lsq_e[i].ssp_pc = ssp_pc_t'({ftq_rd_block_pc[i][SSP_PC_BITS:FTQ_OFFSET_BITS + 1],
+                                  rn2_slot[i].uop.ftq_offset});
     end
   end
 

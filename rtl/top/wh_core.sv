@@ -221,6 +221,7 @@ module wh_core #(
   wh_ftq_read_if #(.N(3)) ftq_exe ();
   wh_ftq_read_if #(.N(W)) ftq_commit ();
   wh_ftq_read_if #(.N(1)) ftq_decode ();
+  wh_ftq_read_if #(.N(W)) ftq_rename ();
   wh_mop_feedback_if mop_feedback ();
   wh_decode_if #(.WIDTH(W)) decode ();
   // Rename and dispatch
@@ -275,6 +276,7 @@ module wh_core #(
       .ftq_exe_rd(ftq_exe),
       .ftq_cm_rd (ftq_commit),
       .ftq_dec_rd(ftq_decode),
+      .ftq_rn_rd (ftq_rename),
       .branch_i  (branch),
       .flush_i   (flush),
       .commit_i  (commit),
@@ -326,6 +328,7 @@ module wh_core #(
       .rob_o       (rob_alloc),
       .iq_o        (iq_alloc),
       .lsq_o       (lsq_alloc),
+      .ftq_o       (ftq_rename),
       .branch_i    (branch),
       .flush_i     (flush),
       .commit_i    (commit),

@@ -29,7 +29,7 @@ PROG_COMMON := $(PROG_DIR)/crt0.S $(PROG_DIR)/link.ld $(PROG_DIR)/wh_test.h \
 # Programs run on QEMU and on the bench.
 PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
   misaligned fencei add_chain sort crc32 linked_list matmul \
-  smode_kernel interrupts pair_corners pmu_csr priv_mstatus load_use stream
+  smode_kernel interrupts pair_corners pmu_csr priv_mstatus load_use stream stset_alias
 # Programs that use the core's custom CSRs: bench only (QEMU has no mwhctl).
 PROG_BENCH_ONLY := add_chain_nogroup
 

@@ -113,6 +113,7 @@ module tb_bpu;
   wh_ftq_read_if #(.N(3)) exe_rd ();
   wh_ftq_read_if #(.N(W)) cm_rd ();
   wh_ftq_read_if #(.N(1)) dec_rd ();
+  wh_ftq_read_if #(.N(W)) rn_rd ();
 
   wh_ftq #(
       .CFG(CFG)
@@ -147,7 +148,8 @@ module tb_bpu;
       .train_pred_o    (train_pred),
       .exe_rd          (exe_rd),
       .cm_rd           (cm_rd),
-      .dec_rd          (dec_rd)
+      .dec_rd          (dec_rd),
+      .rn_rd           (rn_rd)
   );
 
   wh_bpu #(
@@ -877,6 +879,7 @@ module tb_bpu;
     exe_rd.rd_idx = '0;
     cm_rd.rd_idx = '0;
     dec_rd.rd_idx = '0;
+    rn_rd.rd_idx = '0;
     fix_idx = '0;
     flush_pc = '0;
     release_idx = '0;

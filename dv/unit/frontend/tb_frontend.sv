@@ -67,6 +67,7 @@ module tb_frontend;
   wh_ftq_read_if #(.N(3)) exe_rd ();
   wh_ftq_read_if #(.N(W)) cm_rd ();
   wh_ftq_read_if #(.N(1)) dec_rd ();
+  wh_ftq_read_if #(.N(W)) rn_rd ();
   wh_branch_if branch_if ();
   wh_flush_if flush_if ();
   wh_commit_if #(.WIDTH(W)) commit_if ();
@@ -85,6 +86,7 @@ module tb_frontend;
       .ftq_exe_rd(exe_rd),
       .ftq_cm_rd (cm_rd),
       .ftq_dec_rd(dec_rd),
+      .ftq_rn_rd (rn_rd),
       .branch_i  (branch_if),
       .flush_i   (flush_if),
       .commit_i  (commit_if),
@@ -714,6 +716,7 @@ module tb_frontend;
     csr_if.satp = '0;
     exe_rd.rd_idx = '0;
     dec_rd.rd_idx = '0;
+    rn_rd.rd_idx = '0;
     cm_rd.rd_idx = '0;
     commit_if.slot = '0;
     commit_if.head = '0;

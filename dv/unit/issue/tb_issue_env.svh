@@ -101,6 +101,7 @@ class tb_issue_env;
   int unsigned n_ld_replays;
   int unsigned n_divs;
   int unsigned n_io;
+  int unsigned n_holds;
 
   function new(string nm, int unsigned w, int unsigned n, int unsigned pr, int unsigned rb,
                int unsigned ck, int unsigned ml, longint unsigned seed);
@@ -610,6 +611,7 @@ class tb_issue_env;
     x.rob_idx = rob_alloc;
     rob_alloc = (rob_alloc + 1) % rob_n;
     x.dispatched = 1;
+    x.disp_cycle = cyc;
     by_rob[x.rob_idx] = x;
     rob.push_back(x);
   endfunction
@@ -880,6 +882,28 @@ class tb_issue_env;
       div_insn = null;
     end
     in.div_ready = !((cyc >= div_busy_from) && (cyc <= div_busy_until));
+    // Store-set holds (random phases): a load dispatched two cycles ago may be held for one
+    // of four store numbers; a random store address write ends the holds on its number
+    if (ph.directed == 0) begin
+      int unsigned nh;
+      nh = 0;
+      foreach (rob[i]) begin
+        if ((rob[i].kind != K_LOAD) || !rob[i].dispatched || (rob[i].disp_cycle != cyc - 2)) begin
+          continue;
+        end
+        if ((nh < width) && tb_rng_chance(rng, 30)) begin
+          in.stset_hold[nh].valid = 1;
+          in.stset_hold[nh].rob_idx = wh_core_pkg::rob_idx_t'(rob[i].rob_idx);
+          in.stset_hold[nh].sq_idx = wh_core_pkg::sq_idx_t'(tb_rng_range(rng, 0, 3));
+          nh++;
+          n_holds++;
+        end
+      end
+      if (tb_rng_chance(rng, 30)) begin
+        in.st_addr.valid = 1;
+        in.st_addr.sq_idx = wh_core_pkg::sq_idx_t'(tb_rng_range(rng, 0, 3));
+      end
+    end
     // ROB head
     if (rob.size() > 0) begin
       in.head_valid = 1;

@@ -65,6 +65,9 @@ module tb_issue_harness #(
     wakeup_if.div_wakeup = in.div_wakeup;
     wakeup_if.lsu_wakeup = in.lsu_wakeup;
     wakeup_if.ld_resolve = in.ld_resolve;
+    wakeup_if.stset_hold = '0;
+    for (int k = 0; k < int'(W); k++) wakeup_if.stset_hold[k] = in.stset_hold[k];
+    wakeup_if.st_addr = in.st_addr;
     branch_if.resolve[0] = in.resolve[0];
     branch_if.resolve[1] = in.resolve[1];
     branch_if.kill = in.kill;
@@ -367,6 +370,11 @@ module tb_issue_harness #(
              env.n_exec, env.n_squash, env.n_killed_rf, env.n_retired);
     $display("%s: %0d kills, %0d flushes, %0d load replays, %0d I/O loads, %0d divides", cfg_name,
              env.n_kills, env.n_flushes, env.n_ld_replays, env.n_io, env.n_divs);
+    $display("%s: %0d store-set holds", cfg_name, env.n_holds);
+    if (env.n_holds == 0) begin
+      $display("TEST FAILED: %s: no store-set hold was exercised", cfg_name);
+      $fatal(1);
+    end
     $display({"%s: %0d pairs, %0d pending pairs, %0d releases dispatched; model: %0d ",
               "splits, %0d feedback reports, %0d pending completions, %0d releases"}, cfg_name,
                env.n_pairs_disp, env.n_pend_disp, env.n_rel_disp, model.n_split, model.n_feedback,

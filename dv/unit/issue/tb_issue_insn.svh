@@ -42,6 +42,7 @@ class tb_issue_insn;
   int unsigned ftq_offset;
   // Execution record
   bit dispatched;
+  int disp_cycle;
   bit executed;                   // executed without squash
   int rf_cycle;
   int avail;                      // first EX cycle that can use its result (-1 unknown)

@@ -8,6 +8,8 @@ class tb_issue_mentry;
   bit link_wait;
   bit at_head;
   bit tail_last;
+  bit st_wait;                    // store-set hold: waits for the address of st_wait_idx
+  int unsigned st_wait_idx;
   int unsigned port;
   tb_wake_e wake;
   bit is_div;

@@ -213,7 +213,9 @@ class tb_issue_model;
     foreach (q[i]) begin
       tb_issue_mentry e;
       e = q[i];
-      if (e.pending || e.issued || block[e.port]) continue;
+      if (e.pending || e.issued || e.st_wait || block[e.port]) continue;
+      // Woken in the previous cycle with the slot replayed then: cleared now, no request
+      if ((e.spec() & replay_prev) != '0) continue;
       if (e.is_div && !div_ok) continue;
       if (!req_normal(e) && !req_split(e)) continue;
       if (grant[e.port] == null) grant[e.port] = e;
@@ -335,9 +337,21 @@ class tb_issue_model;
       bit head_ready_start;
       logic [TB_SLOTS-1:0] sp;
       bit remove;
+      bit hold_hit;
+      int unsigned hold_idx;
       e = q[i];
       kill_head = killv && e.head_mask[killt];
       if (flush || kill_head) continue;
+      // Store-set hold by the ROB index at the start of the cycle (specification,
+      // "Store-set hold")
+      hold_hit = 0;
+      hold_idx = e.st_wait_idx;
+      for (int k = 0; k < int'(width); k++) begin
+        if (in.stset_hold[k].valid && (int'(in.stset_hold[k].rob_idx) == int'(e.rob_idx))) begin
+          hold_hit = 1;
+          hold_idx = in.stset_hold[k].sq_idx;
+        end
+      end
       kill_tail = killv && e.is_pair && e.tail_mask[killt];
       sp = e.spec();
       head_ready_start = e.head_ready();
@@ -462,6 +476,9 @@ class tb_issue_model;
         end
       end
       e.at_head = in.head_valid && (e.rob_idx == in.head[wh_core_pkg::ROB_IDX_BITS-1:0]);
+      e.st_wait_idx = hold_idx;
+      e.st_wait = (e.st_wait || hold_hit) &&
+          !(in.st_addr.valid && (int'(in.st_addr.sq_idx) == int'(hold_idx)));
       survivors.push_back(e);
     end
 
@@ -514,6 +531,7 @@ class tb_issue_model;
       e.head = d.head;
       e.tail = d.tail;
       e.link = d.tail_link;
+      e.st_wait = 0;
       e.at_head = in.head_valid && (e.rob_idx == in.head[wh_core_pkg::ROB_IDX_BITS-1:0]);
       survivors.push_back(e);
     end

@@ -29,6 +29,8 @@ typedef struct {
   wh_core_pkg::rob_ptr_t head;
   logic head_valid;
   logic load_spec_en;
+  wh_core_pkg::stset_hold_t stset_hold[TB_MAX_W];
+  wh_core_pkg::st_addr_t st_addr;
 } tb_in_t;
 
 // Outputs of wh_issue in one cycle

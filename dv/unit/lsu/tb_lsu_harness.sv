@@ -128,7 +128,7 @@ module tb_lsu_harness #(
     bit br_mispredict;
     int head_since;
     bit ov;           // ordering-violation record received: flush from here at commit
-    int pc_id;        // static instruction of a small pool (its FTQ index for the LSU)
+    int pc_id;        // static instruction of a small pool (PC = 4 x pc_id for the LSU)
   } insn_t;
 
   typedef struct {
@@ -894,8 +894,7 @@ module tb_lsu_harness #(
           a_entry[k].br_mask = i.mask;
           a_entry[k].lq_idx = lq_idx_t'(lq_tail_m);
           a_entry[k].sq_idx = sq_idx_t'(sq_tail_m);
-          a_entry[k].ftq_idx = ftq_idx_t'(i.pc_id);
-          a_entry[k].ftq_offset = '0;
+          a_entry[k].ssp_pc = ssp_pc_t'(2 * i.pc_id);  // PC bits 20:1
           k++;
         end
         if (i.kind == K_LOAD) begin

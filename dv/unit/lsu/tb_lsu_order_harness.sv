@@ -9,10 +9,12 @@
 //   A a load that passed an older store of unknown address and read the cache gets an
 //     ordering-violation record when the store writes an overlapping address, no later
 //     than the store's completion; perf order_violation pulses; refetch flush.
-//   B the same load and store (same FTQ index and offset) again, in two dispatch groups and
-//     in one: the load is held by the store-set predictor (no value, ld_resolve replay, perf
-//     load_wait_store) until the store's address is known, then forwards the store's data;
-//     no record.
+//   B the same load and store (the same static PCs; the predictor is indexed by PC) again,
+//     in two dispatch groups and in one: the LSU sends the scheduler a hold of the load
+//     (stset_hold naming the store's SQ index, DS + 2) and, as this bench issues the load
+//     anyway, holds it itself (no value, ld_resolve replay) until the store's address is
+//     known (st_addr to the scheduler), then forwards the store's data; no record; perf
+//     load_wait_store counts both holds.
 //   C with mwhctl.store_set_en = 0 the pair violates again (no hold).
 //   D no record for: other bytes of the doubleword, the same page offset on another
 //     physical page, forwarding from a store younger than the late store; a record for
@@ -148,6 +150,8 @@ module tb_lsu_order_harness #(
   int ov_cycle[int];  // ROB index -> cycle of its ordering-violation record
   int n_ov_event;
   int n_wait_event;
+  int hold_sq[int];        // store-set holds sent: load ROB index -> store SQ index
+  int st_addr_seen[int];   // store address writes reported: SQ index -> cycle
   int n_replay;
 
   always @(posedge clk) begin : p_observe
@@ -182,7 +186,14 @@ module tb_lsu_order_harness #(
       c = complete_if.store;
       if (c.valid && !comp_cycle.exists(int'(c.rob_idx))) comp_cycle[int'(c.rob_idx)] = cycle;
       if (perf_if.lsu.order_violation) n_ov_event <= n_ov_event + 1;
-      if (perf_if.lsu.load_wait_store) n_wait_event <= n_wait_event + 1;
+      n_wait_event <= n_wait_event + int'(perf_if.lsu.load_wait_store);
+      // Scheduler-side store-set interface
+      for (int k = 0; k < W; k++) begin
+        if (wakeup_if.stset_hold[k].valid) begin
+          hold_sq[int'(wakeup_if.stset_hold[k].rob_idx)] = int'(wakeup_if.stset_hold[k].sq_idx);
+        end
+      end
+      if (wakeup_if.st_addr.valid) st_addr_seen[int'(wakeup_if.st_addr.sq_idx)] = cycle;
     end
   end
 
@@ -199,8 +210,7 @@ module tb_lsu_order_harness #(
     int rob;
     int lq;
     int sq;         // load: SQ index of the next store; store: its SQ entry
-    int ftq;
-    int off;
+    longint unsigned pc;  // static PC (store-set predictor index)
     longint unsigned va;
     mem_size_e size;
     longint unsigned data;
@@ -217,15 +227,17 @@ module tb_lsu_order_harness #(
     repeat (n) @(negedge clk);
   endtask
 
-  function automatic op_t new_op(bit is_load, int ftq, int off, longint unsigned va,
+  // blk and off name a static instruction: PC = CODE_BASE + 16 * blk + 2 * off
+  localparam longint unsigned CODE_BASE = 64'h8000_4000;
+
+  function automatic op_t new_op(bit is_load, int blk, int off, longint unsigned va,
                                  mem_size_e size, longint unsigned data);
     op_t o;
     o.is_load = is_load;
     o.rob = rob_tail;
     o.lq = lq_tail;
     o.sq = sq_tail;
-    o.ftq = ftq;
-    o.off = off;
+    o.pc = CODE_BASE + 64'(16 * blk) + 64'(2 * off);
     o.va = va;
     o.size = size;
     o.data = data;
@@ -251,8 +263,7 @@ module tb_lsu_order_harness #(
       e[k].rob_idx = rob_idx_t'(ops[k].rob);
       e[k].lq_idx = lq_idx_t'(ops[k].lq);
       e[k].sq_idx = sq_idx_t'(ops[k].sq);
-      e[k].ftq_idx = ftq_idx_t'(ops[k].ftq);
-      e[k].ftq_offset = ftq_offset_t'(ops[k].off);
+      e[k].ssp_pc = ssp_pc_t'(ops[k].pc >> 1);
     end
     alloc_if.valid = v;
     alloc_if.entry = e;
@@ -404,6 +415,8 @@ module tb_lsu_order_harness #(
     wakeup_count.delete();
     comp_cycle.delete();
     ov_cycle.delete();
+    hold_sq.delete();
+    st_addr_seen.delete();
   endtask
 
   // Wait until every committed store has drained
@@ -474,13 +487,18 @@ module tb_lsu_order_harness #(
       issue_load(l);
       idle(8);
       if (wb_count.exists(l.rob)) fail($sformatf("B%0d: a held load wrote its register", g + 1));
-      if (n_wait_event != g + 1) begin
+      if (n_wait_event != 2 * (g + 1)) begin
         fail($sformatf("B%0d: %0d load_wait_store events", g + 1, n_wait_event));
       end
+      if (!hold_sq.exists(l.rob) || (hold_sq[l.rob] != s.sq)) begin
+        fail($sformatf("B%0d: no store-set hold of the load naming the store", g + 1));
+      end
+      if (st_addr_seen.exists(s.sq)) fail($sformatf("B%0d: store address reported early", g + 1));
       if (n_replay != w0 + 1)
         fail($sformatf("B%0d: no ld_resolve replay for the held load", g + 1));
       issue_store(s);
       idle(8);
+      if (!st_addr_seen.exists(s.sq)) fail($sformatf("B%0d: store address not reported", g + 1));
       expect_value(l, fwd_value(l, s), "B");
       if (!wakeup_count.exists(l.rob)) fail("B: no lsu_wakeup for the re-executed load");
       expect_no_ov(l, "B");
@@ -489,12 +507,23 @@ module tb_lsu_order_harness #(
       drain();
     end
 
+    // --- G: a load at another static PC (not trained) with the same store is not held
+    clear_records();
+    w0 = n_wait_event;
+    pair_load_first(5, 11, 64'h2222_4444_6666_8888, s, l);
+    if (n_wait_event != w0) fail("G: a load at an untrained PC was held");
+    if (hold_sq.exists(l.rob)) fail("G: a store-set hold of a load at an untrained PC");
+    expect_ov(l, s, "G");
+    commit('{s});
+    flush_refetch();
+    drain();
+
     // --- C: predictor disabled: the same pair violates again
     set_store_set(0);
     clear_records();
     pair_load_first(5, 9, 64'h9999_AAAA_BBBB_CCCC, s, l);
     expect_ov(l, s, "C");
-    if (n_wait_event != 2) fail("C: a load was held with the predictor disabled");
+    if (n_wait_event != 4) fail("C: a load was held with the predictor disabled");
     commit('{s});
     flush_refetch();
     drain();

@@ -10,6 +10,7 @@ rtl/if/wh_flush_if.sv
 rtl/if/wh_commit_if.sv
 rtl/if/wh_csr_status_if.sv
 rtl/if/wh_perf_if.sv
+rtl/if/wh_ftq_read_if.sv
 rtl/common/wh_prio_enc_multi.sv
 -f rtl/rename/wh_rename.f
 dv/assert/wh_rename_chk.sv

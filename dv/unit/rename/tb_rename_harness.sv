@@ -52,6 +52,21 @@ module tb_rename_harness #(
   wh_commit_if #(.WIDTH(W)) cm_if ();
   wh_csr_status_if cs_if ();
   wh_perf_if pf_if ();
+  wh_ftq_read_if #(.N(W)) ftq_if ();
+
+  // FTQ stand-in: the block start address of FTQ entry i is a fixed function of i (16-byte
+  // aligned, with varied bits up to 20); the LSQ entries carry PC bits 20:1 of each load and
+  // store, the block's bits above the parcel offset and the offset itself.
+  function automatic vaddr_t block_pc_of(ftq_idx_t i);
+    return vaddr_t'(64'h8000_0000 + 64'(i) * 64'h0001_2340);
+  endfunction
+
+  always_comb begin : p_ftq
+    for (int i = 0; i < int'(W); i++) begin
+      ftq_if.rd_block_pc[i] = block_pc_of(ftq_if.rd_idx[i]);
+      ftq_if.rd_next_pc[i] = '0;
+    end
+  end
 
   wh_rename #(
       .CFG(CFG)
@@ -62,6 +77,7 @@ module tb_rename_harness #(
       .rob_o       (rob_if),
       .iq_o        (iq_if),
       .lsq_o       (lsq_if),
+      .ftq_o       (ftq_if),
       .branch_i    (br_if),
       .flush_i     (fl_if),
       .commit_i    (cm_if),
@@ -856,7 +872,9 @@ module tb_rename_harness #(
             (le.mem_size != g.u[i].mem_size) || (le.mem_unsigned != g.u[i].mem_unsigned) ||
             (le.rob_idx != ex[i].ptr[ROB_IDX_BITS-1:0]) || (le.br_mask != ex[i].mask) ||
             (32'(le.lq_idx) != ex[i].lqi) || (32'(le.sq_idx) != ex[i].sqi) ||
-            (le.ftq_idx != g.u[i].ftq_idx) || (le.ftq_offset != g.u[i].ftq_offset)) begin
+            (le.ssp_pc != ssp_pc_t'((block_pc_of(
+                g.u[i].ftq_idx
+            ) + 64'(2 * int'(g.u[i].ftq_offset))) >> 1))) begin
           fail($sformatf("seq %0d: LSQ entry differs", g.u[i].insn));
         end
       end

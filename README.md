@@ -52,7 +52,8 @@ known-issues list at the end.
   iterative divider, register file and bypass.
 - Load-store unit: 32/24-entry load/store queues, forwarding with partial-overlap wait,
   speculation past unknown store addresses with ordering-violation flush, store-set
-  predictor, LR/SC and AMOs at the ROB head, uncached I/O accesses.
+  predictor indexed by PC (1,024-entry SSIT) whose predicted loads wait in the scheduler
+  for their store's address, LR/SC and AMOs at the ROB head, uncached I/O accesses.
 - L1 caches: 32 KiB 4-way I-cache with next-line prefetch; 32 KiB 8-way write-back
   D-cache with word-skewed banks, 8 MSHRs with secondary-miss merging, write-back buffer,
   AMO ALU, walker port.
@@ -124,7 +125,7 @@ measured it.
 | streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.25 (whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 9 cycles at best; mean 9.2 over the four kernels, 2 of 635 restarts over 14 (up to 128) | bench measurement printed by every top-level test (`tb: PERF mispredict restart`), here `top_vision_host_kernels_ipc` |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.44 (sort 1.70, crc32 0.93, linked list 1.49, matrix multiply 1.82): not met | `top_vision_host_kernels_ipc` |
-| 400 MHz core clock on ASAP7 | not met for the scheduler; full core not synthesized (see the known issues) | `make synth` (`syn/README.rst`) |
+| 400 MHz core clock on ASAP7 | scheduler +363 ps, rename +438 ps at WC after synthesis alone; full core not synthesized (see the known issues) | `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_rename` (`syn/README.rst`) |
 
 ## Known issues
 
@@ -139,9 +140,9 @@ measured it.
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
-- Timing: `wh_issue` missed 2.5 ns at the slow corner after synthesis (-467 ps after
-  buffering, syn/README.rst); its kill and broadcast paths were restructured since
-  (without cycle changes) and have not been synthesized again;
+- Timing: `wh_issue` (+363 ps) and `wh_rename` (+438 ps) meet 2.5 ns at the slow corner
+  after synthesis alone (`make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_rename`, before the
+  store-set hold and rename's FTQ read port; syn/README.rst);
   the whole core has not been synthesized (the execute register file, 128 x 64 bits with
   11 read and 5 write ports, is a flop array over the 4,096-bit limit of the flow, as is
   the scheduler's payload RAM; no one-port macro provides their ports). `make pnr` has not
@@ -152,8 +153,6 @@ measured it.
   fails on it. No PMP.
 - The LR/SC reservation is not cleared when its line is evicted (the D-cache interfaces
   carry no eviction notice).
-- The store-set predictor is indexed by FTQ position, not by PC (the LSQ allocation
-  carries no PC).
 - Instruction fetch from the debug module page is uncached, one 16-byte block per bus
   round trip: debug-mode code runs slowly.
 - `AxPROT` bit 0 (privileged) is 1 on every transaction.
