@@ -1238,15 +1238,18 @@ physical page, or for a load that forwarded from a store younger than the late
 store; a record when the source is older than it; a load in TR in the store's
 WB cycle replays and forwards; after the periodic clear the pair is not held.
 
-Run for this release (``dv/run_tests.sh lsu lsu_order``, seed 1): both pass.
-``lsu``: vision-host 52,242 cycles, 5,877 instructions retired, 982
-ordering-violation records (57 refetch flushes from them; most marked loads
-were removed first by a kill, trap or other flush), 2,456 store-set waits;
-bringup-min 44,972 cycles, 6,791 retired, 108 records (41 flushes), 95
-store-set waits. Three faults planted in a copy of the RTL were each caught by
+Run for this release (``make test TESTS="lsu lsu_order"``, seed 1, with the
+PC-indexed predictor and the scheduler hold): both pass. ``lsu``: vision-host
+53,764 cycles, 5,958 instructions retired, 849 ordering-violation records (61
+refetch flushes from them; most marked loads were removed first by a kill, trap
+or other flush), 3,564 store-set waits, 1 SC success; bringup-min 44,729
+cycles, 6,760 retired, 108 records (44 flushes), 132 store-set waits.
+``lsu_order``: scenarios A to G pass in both configurations. Three faults
+planted in a copy of the RTL of the previous release were each caught by
 ``lsu_order``: no late-conflict replay (scenario E: stale value), no
 prediction from the LFST (B1: the load is not held), no store older than any
-load in the search (A: no record).
+load in the search (A: no record); they were not applied again to this
+release's RTL.
 
 The bump case of the slot arbiter is required only where the LQ has more than
 ``STARVE_LIMIT`` entries: a bump needs new loads in five consecutive cycles,

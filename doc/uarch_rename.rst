@@ -767,7 +767,14 @@ Bound checker ``wh_rename_chk`` (``dv/assert``) and unit test ``tb_rename``
 Results
 ~~~~~~~
 
-Not run yet.
+``make test TESTS=rename`` (both configurations in one bench, seed 1): passes.
+Vision-host 32,058 instructions dispatched (1,870 pairs, 587 of them pending,
+28 released), 160 kills, 40 flushes; bringup-min 16,931 dispatched, 99 kills,
+48 flushes; 0 errors. The throughput phase gives 4.00 instructions a cycle at
+vision-host (2.00 at bringup-min) with a latency of 2 cycles from decode to
+DS, with the input skid buffer and decode's registered ready checked against
+the bench's model of the buffer; the LSQ entries' PC bits are checked against
+the bench's FTQ stand-in. Synthesis: ``syn/README.rst``.
 
 Differences from the specification
 ----------------------------------

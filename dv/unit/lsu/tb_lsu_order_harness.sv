@@ -663,7 +663,7 @@ module tb_lsu_order_harness #(
     rst_n = 1'b1;
     idle(2);
     run();
-    $display("tb_lsu_order config %0d: scenarios A-F passed, %0d records, %0d held loads", CONFIG,
+    $display("tb_lsu_order config %0d: scenarios A-G passed, %0d records, %0d held loads", CONFIG,
              n_ov_event, n_wait_event);
     done = 1'b1;
   end
