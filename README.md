@@ -127,14 +127,18 @@ measured it.
 | streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.22 (whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
 | (no target) miss latency of an isolated load, S+3 request to data, critical beat first with early restart | 116.6 cycles (122.9 with the line installed before the replay) | `dcache_stream_vision_host` (D-cache, BIU and bridge) |
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 9 cycles at best; mean 9.2 over the four kernels, 2 of 635 restarts over 14 (up to 128) | bench measurement printed by every top-level test (`tb: PERF mispredict restart`), here `top_vision_host_kernels_ipc` |
-| integer kernels, geometric-mean IPC at least 1.5 | 1.44 (sort 1.70, crc32 0.93, linked list 1.49, matrix multiply 1.82): not met | `top_vision_host_kernels_ipc` |
-| 400 MHz core clock on ASAP7 | scheduler +363 ps, rename +438 ps at WC after synthesis alone; full core not synthesized (see the known issues) | `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_rename` (`syn/README.rst`) |
+| integer kernels, geometric-mean IPC at least 1.5 | 1.434 (sort 1.695, crc32 0.920, linked list 1.485, matrix multiply 1.824): not met | `top_vision_host_kernels_ipc` |
+| store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.488 at vision-host (2 in 4,096 iterations, 4,087 loads held), 0.488 at bringup-min | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
+| 400 MHz core clock on ASAP7 | scheduler +352 ps, rename +487 ps at WC after synthesis alone; full core not synthesized (see the known issues) | `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
 
 ## Known issues
 
-- Integer kernels reach a geometric-mean IPC of 1.44 against the 1.5 target (figures
+- Integer kernels reach a geometric-mean IPC of 1.434 against the 1.5 target (figures
   above). The table-driven CRC is bound by its serial dependence through a load
-  (0.93; the issue queue is full for about 40% of its cycles).
+  (0.920; the issue queue is full for about 40% of its cycles). With the scheduler's
+  400 MHz structure the CRC kernel takes 240 more cycles (44,544 against 44,304, IPC
+  0.920 against 0.925; geometric mean 1.434 against 1.436, same test on the previous
+  RTL); the cause has not been found.
 - Misprediction restart: the bench measures from resolution to the first select of an
   instruction dispatched after the kill. Most restarts take 9 cycles, but a few take
   longer than the 14-cycle target (2 of 635 on the kernels, up to 128 cycles; a larger
@@ -143,9 +147,10 @@ measured it.
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
-- Timing: `wh_issue` (+363 ps) and `wh_rename` (+438 ps) meet 2.5 ns at the slow corner
-  after synthesis alone (`make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_rename`, before the
-  store-set hold and rename's FTQ read port; syn/README.rst);
+- Timing: `wh_issue` (+352 ps) and rename (+487 ps) meet 2.5 ns at the slow corner after
+  synthesis alone (`make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_rename`; before
+  placement, the worst scheduler path is dominated by unbuffered high-fanout nets;
+  syn/README.rst);
   the whole core has not been synthesized (the execute register file, 128 x 64 bits with
   11 read and 5 write ports, is a flop array over the 4,096-bit limit of the flow, as is
   the scheduler's payload RAM; no one-port macro provides their ports). `make pnr` has not
