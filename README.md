@@ -136,18 +136,18 @@ measured it.
 | streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.22 (whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
 | (no target) miss latency of an isolated load, S+3 request to data, critical beat first with early restart | 116.6 cycles (122.9 with the line installed before the replay) | `dcache_stream_vision_host` (D-cache, BIU and bridge) |
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 1,158 hit restarts, mean 9.94 (sort), 11.78 (crc32), 9.16 (linked list), 9.00 (matrix multiply) cycles; 1 over 14, in crc32: not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
-| integer kernels, geometric-mean IPC at least 1.5 | 1.434 (sort 1.695, crc32 0.920, linked list 1.485, matrix multiply 1.824): not met | `top_vision_host_kernels_ipc` |
-| store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.488 at vision-host (2 in 4,096 iterations, 4,087 loads held), 0.488 at bringup-min | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
+| integer kernels, geometric-mean IPC at least 1.5 | 1.435 (sort 1.697, crc32 0.921, linked list 1.487, matrix multiply 1.825): not met | `top_vision_host_kernels_ipc` |
+| store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.244 at vision-host (1 in 4,096 iterations, 4,078 loads held), 0.488 at bringup-min (2; 2,880 held) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
 | 400 MHz core clock on ASAP7 | scheduler +352 ps, rename +487 ps at WC after synthesis alone; full core not synthesized (see the known issues) | `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
 
 ## Known issues
 
-- Integer kernels reach a geometric-mean IPC of 1.434 against the 1.5 target (figures
+- Integer kernels reach a geometric-mean IPC of 1.435 against the 1.5 target (figures
   above). The table-driven CRC is bound by its serial dependence through a load
-  (0.920; the issue queue is full for about 40% of its cycles). With the scheduler's
-  400 MHz structure the CRC kernel takes 240 more cycles (44,544 against 44,304, IPC
-  0.920 against 0.925; geometric mean 1.434 against 1.436, same test on the previous
-  RTL); the cause has not been found.
+  (0.921; the issue queue is full for about 40% of its cycles). With the scheduler's
+  400 MHz structure the CRC kernel fell from 0.925 to 0.920 (44,544 against 44,304
+  cycles; geometric mean 1.434 against 1.436, the same test on the RTL before and after
+  that change); the cause has not been found.
 - Misprediction restart: the restart counters (events 88 to 93) measure from resolution
   to the first issue of an instruction younger than the killed branch; the bench's
   independent measurement agrees with them in every top-level test. Most restarts take 9
