@@ -1013,8 +1013,9 @@ bringup-min) and N the number of ROB entries.
      - execute
      -
    * - 25
-     - Loads held by the store-set predictor
-     - 4
+     - Loads held by the store-set predictor (holds sent to the scheduler, and
+       loads that issued before their hold and wait in the LQ)
+     - 5
      - lsu
      -
    * - 28

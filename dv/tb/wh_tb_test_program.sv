@@ -78,5 +78,7 @@ class wh_tb_test_program extends wh_tb_test_base;
                       cfg.perf_stream);
     if (err != "") fail(err);
     perf.report_counters(basename(cfg.hex), cfg.commit_w, at_target());
+    err = perf.stset(env.model, cfg.elf, basename(cfg.hex));
+    if (err != "") fail(err);
   endtask
 endclass

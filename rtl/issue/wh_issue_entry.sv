@@ -2,18 +2,21 @@
 //
 // Function: holds one single instruction or pair (valid, pending, issued, pair and split
 //   state, port, wake kind, masks, ROB index) and its three sources. WK: every not-ready
-//   source compares its tag with the broadcast candidates of the cycle (registers only)
-//   and then applies each broadcast's qualifier; ready bits and speculative load sets are
-//   registered. Replays and hits of ld_resolve, branch kills, mask clears and flush act on
-//   the same registers. SL: the entry reports its request (normal or split) and, for the
-//   capture of a grant, what the grant issues; a grant frees the entry, marks it issued or
-//   splits the pair. survive (valid, not killed, not freed by ld_resolve) feeds the free
-//   count.
+//   source compares its tag with the broadcast candidates of the cycle (registers only);
+//   ready bits and load sets are registered, with the hits, replays, kills, mask clears
+//   and flush at their register inputs. SL: the entry reports its request (normal or split)
+//   and its status for the capture of a grant from registers only; a grant frees the
+//   entry, marks it issued or splits the pair. A load named by a store-set hold waits out
+//   of select until its store writes its address (st_addr). Dispatch writes and pending
+//   completions select the entry before this cycle's kill and flush (wr_sel, pend_sel: a
+//   dropped write lands in a free entry, or in the pending entry the kill removes); only
+//   the valid, pending and pair bits and the tail's source wait for the late inputs.
 // Latency: a broadcast in cycle t makes the source ready from t+1; a DS write in t is
 //   visible from t+1.
-// Handshakes: wr_en only on a free entry, never with flush or a kill of the written
-//   instruction (the allocation logic drops those writes); pend_cpl / pend_rel only on
-//   the pending entry, never with flush or a kill of its head; grant only while req_*.
+// Handshakes: wr_sel only on a free entry; wr_en only with wr_sel, never with flush or a
+//   kill of the written instruction; pend_sel, pend_cpl and pend_rel only on the pending
+//   entry (pend_cpl with pend_sel, never with flush or a kill of the tail); grant only
+//   while req_*.
 module wh_issue_entry #(
   parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST
 ) (
@@ -21,16 +24,24 @@ module wh_issue_entry #(
   input logic clk,
   input logic rst_n,
   // DS write and pending completion (prepared by wh_issue_alloc)
+  input logic wr_sel,
   input logic wr_en,
   input wh_issue_pkg::entry_wr_t wr,
+  input logic pend_sel,
   input logic pend_cpl,
   input logic pend_rel,
   input wh_issue_pkg::pend_wr_t pend,
-  // Broadcast candidates and qualifiers, load resolution of this cycle
+  // Broadcast candidates and qualifiers; load resolution of this cycle: the slot resolved
+  // (hit or replay), the slot resolved as a hit, and the slots whose sets are cleared (the
+  // one replayed now and the one replayed in the previous cycle)
   input wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake,
   input logic [wh_issue_pkg::NUM_WAKE-1:0] wake_ok,
   input wh_core_pkg::ld_spec_t resolved,
-  input wh_core_pkg::ld_spec_t replayed,
+  input wh_core_pkg::ld_spec_t hits,
+  input wh_core_pkg::ld_spec_t replay_clr,
+  // The slot replayed in the previous cycle (a register): an entry whose set holds it is
+  // cleared in this cycle and does not request
+  input wh_core_pkg::ld_spec_t replay_prev,
   // Branch mask clear, kill (one-hot bit, or empty), flush
   input wh_core_pkg::br_mask_t cleared,
   input wh_core_pkg::br_mask_t kill_mask,
@@ -38,13 +49,16 @@ module wh_issue_entry #(
   // Oldest ROB entry
   input logic head_valid,
   input wh_core_pkg::rob_idx_t head_idx,
+  // Store-set holds (by ROB index) and store address writes of this cycle
+  input wh_core_pkg::stset_hold_t [CFG.decode_width-1:0] stset_hold,
+  input wh_core_pkg::st_addr_t st_addr,
   // Select
   input logic grant,
   // Status
   output logic valid,
   output logic pending,
-  output logic survive,
-  output logic split_now,
+  output logic issued,
+  output logic split_copy,
   output wh_issue_pkg::entry_stat_t stat
 );
 
@@ -65,6 +79,7 @@ module wh_issue_entry #(
   logic link_wait_q;
   logic at_head_q;
   logic tail_last_q;
+  logic st_wait_q;
   port_e port_q;
   wake_kind_e wake_kind_q;
   logic is_div_q;
@@ -82,6 +97,7 @@ module wh_issue_entry #(
   preg_t dst_tag_q;
   rob_idx_t rob_idx_q;
   rob_idx_t tail_rob_idx_q;
+  sq_idx_t st_wait_idx_q;
 
   logic valid_n;
   logic pending_n;
@@ -131,7 +147,7 @@ module wh_issue_entry #(
     for (int unsigned s = 0; s < IQ_SRCS; s++) begin
       spec_all |= src_spec_q[s];
     end
-    replay_hit = (spec_all & replayed) != '0;
+    replay_hit = (spec_all & replay_clr) != '0;
     spec_left = spec_all & ~resolved;
     issue_ok = valid_q && !flush && !kill_head && !replay_hit;
   end
@@ -140,7 +156,10 @@ module wh_issue_entry #(
     head_ready = (src_ready_q[0] || !src_valid_q[0]) && (src_ready_q[1] || !src_valid_q[1]);
     head_spec_empty = (src_spec_q[0] | src_spec_q[1]) == '0;
     all_ready = head_ready && (src_ready_q[2] || !src_valid_q[2]);
-    req_base = valid_q && !pending_q && !issued_q;
+    // An entry woken in the previous cycle with the slot replayed then does not request: its
+    // sources are cleared now (registered inputs only, in parallel with the ready bits).
+    req_base = valid_q && !pending_q && !issued_q && !st_wait_q &&
+        ((spec_all & replay_prev) == '0);
     req_normal = req_base && all_ready && (!at_head_only_q || at_head_q);
     // Deadlock breaker: the pair's head is the oldest instruction in the ROB, its sources
     // are ready and confirmed, and the tail's own source is not ready.
@@ -158,11 +177,16 @@ module wh_issue_entry #(
   logic issued_set;
   logic issued_replay;
   logic issued_free;
+  logic split_now;
 
   always_comb begin : p_grant
     grant_issue = grant && issue_ok;
     // A split grant whose tail is removed by this cycle's kill issues a single head.
     split_now = grant_issue && req_split && !kill_tail;
+    // The payload copies the tail into the head on every split grant: when the grant does
+    // not split (flush, kill of the head or of the tail) the entry is freed in this cycle,
+    // so the copy is never read.
+    split_copy = grant && req_split;
     normal_now = grant_issue && !split_now;
     free_ok = issue_ok && !(req_split && !kill_tail) && (spec_left == '0);
     free_by_grant = grant && free_ok;
@@ -184,9 +208,9 @@ module wh_issue_entry #(
   logic [IQ_SRCS-1:0] src_replay;
   logic [IQ_SRCS-1:0] src_woken;   // not ready at the start of the cycle, ready at its end
 
-  // The tag compares use registers only; the qualifiers (flush, kill, replay, external
-  // valids) enter after them in an AND-OR. The set of a match still holds this cycle's
-  // resolved slots; they are removed at the register input (p_src_next).
+  // The tag compares use registers only; the qualifiers (the valids of the external
+  // wakeups) enter after them in an AND-OR. The set of a match still holds this cycle's
+  // resolved slots; the hits are removed at the register input (p_src_next).
   always_comb begin : p_wake_compare
     for (int unsigned s = 0; s < IQ_SRCS; s++) begin
       src_match_spec[s] = '0;
@@ -217,9 +241,12 @@ module wh_issue_entry #(
         src_ready_w[s] = src_match[s];
         src_spec_w[s] = src_match_spec[s];
       end
-      // Only a source that was ready can be replayed: a set taken from a broadcast now
-      // loses the resolved slots, and a replayed slot is a resolved one.
-      src_replay[s] = src_valid_q[s] && src_ready_q[s] && ((src_spec_q[s] & replayed) != '0);
+      // Only a source that was ready at the start of the cycle is cleared by a replay. A
+      // source woken now by a broadcast whose set holds the slot replayed now keeps that
+      // slot (the broadcast is not qualified by the replay of its cycle) and is cleared in
+      // the next cycle, when the slot is in replay_clr again.
+      src_replay[s] = src_valid_q[s] && src_ready_q[s] &&
+          ((src_spec_q[s] & replay_clr) != '0);
       src_woken[s] = src_valid_q[s] && !src_ready_q[s] && src_ready_w[s] && !src_replay[s];
     end
   end
@@ -228,7 +255,7 @@ module wh_issue_entry #(
     for (int unsigned s = 0; s < IQ_SRCS; s++) begin
       src_valid_n[s] = src_valid_q[s];
       src_ready_n[s] = src_ready_w[s] && !src_replay[s];
-      src_spec_n[s] = src_replay[s] ? '0 : (src_spec_w[s] & ~resolved);
+      src_spec_n[s] = src_replay[s] ? '0 : (src_spec_w[s] & ~hits);
       src_tag_n[s] = src_tag_q[s];
     end
     if (kill_tail) begin
@@ -247,13 +274,14 @@ module wh_issue_entry #(
       src_ready_n[1] = 1'b1;
       src_spec_n[1] = '0;
     end
-    if (pend_cpl) begin
+    if (pend_sel) begin
+      // A tail removed by this cycle's kill comes with an invalid source (release).
       src_valid_n[2] = pend.src.valid;
       src_ready_n[2] = pend.src.ready;
       src_spec_n[2] = pend.src.spec;
       src_tag_n[2] = pend.src.tag;
     end
-    if (wr_en) begin
+    if (wr_sel) begin
       for (int unsigned s = 0; s < IQ_SRCS; s++) begin
         src_valid_n[s] = wr.src[s].valid;
         src_ready_n[s] = wr.src[s].ready;
@@ -266,14 +294,11 @@ module wh_issue_entry #(
   // ---------------------------------------------------------------------------
   // Entry state next
   // ---------------------------------------------------------------------------
-  // survive leaves out the flush, the grant and the write, which the free count of the
-  // allocation logic adds after its population count.
-  logic valid_keep;
+  logic survive;
 
   always_comb begin : p_valid_next
-    survive = valid_q && !kill_head && !issued_free;
-    valid_keep = (survive && !flush) || wr_en;
-    valid_n = valid_keep && !free_by_grant;
+    survive = valid_q && !kill_head && !issued_free && !flush;
+    valid_n = (survive && !free_by_grant) || wr_en;
   end
 
   always_comb begin : p_state_next
@@ -281,7 +306,7 @@ module wh_issue_entry #(
     issued_n = (issued_q && !issued_replay) || issued_set;
     is_pair_n = (is_pair_q || pend_cpl) && !split_now && !kill_tail;
     link_wait_n = split_now;
-    if (wr_en) begin
+    if (wr_sel) begin
       pending_n = wr.pending;
       issued_n = 1'b0;
       is_pair_n = wr.is_pair && !wr.pending;
@@ -297,7 +322,7 @@ module wh_issue_entry #(
     at_head_only_n = at_head_only_q;
     tail_kind_n = tail_kind_q;
     dst_valid_n = dst_valid_q;
-    if (pend_cpl) begin
+    if (pend_sel) begin
       tail_kind_n = pend.tail_kind;
     end
     if (split_now) begin
@@ -313,7 +338,7 @@ module wh_issue_entry #(
       is_csr_n = 1'b0;
       at_head_only_n = 1'b0;
     end
-    if (wr_en) begin
+    if (wr_sel) begin
       port_n = wr.port;
       wake_kind_n = wr.wake_kind;
       is_div_n = wr.is_div;
@@ -326,8 +351,8 @@ module wh_issue_entry #(
 
   always_comb begin : p_mask_next
     head_mask_n = split_now ? tail_mask_q : head_mask_q;
-    tail_mask_n = pend_cpl ? pend.tail_mask : tail_mask_q;
-    if (wr_en) begin
+    tail_mask_n = pend_sel ? pend.tail_mask : tail_mask_q;
+    if (wr_sel) begin
       head_mask_n = wr.head_mask;
       tail_mask_n = wr.tail_mask;
     end
@@ -337,7 +362,7 @@ module wh_issue_entry #(
 
   always_comb begin : p_rob_next
     rob_idx_n = split_now ? tail_rob_idx_q : rob_idx_q;
-    if (wr_en) begin
+    if (wr_sel) begin
       rob_idx_n = wr.rob_idx;
     end
     at_head_n = head_valid && (rob_idx_n == head_idx);
@@ -351,8 +376,36 @@ module wh_issue_entry #(
     end else if (src_woken[2] && head_ready) begin
       tail_last_n = 1'b1;
     end
-    if (wr_en || pend_cpl || split_now || kill_tail) begin
+    if (wr_sel || pend_sel || split_now || kill_tail) begin
       tail_last_n = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store-set wait: set by a hold that names the entry's ROB index (a load), ended by the
+  // address write of the store it names, also in the cycle of the hold. The store is older
+  // than the load (the predictor names only stores dispatched before it whose address is
+  // not written), so its address write does not depend on the load: the wait ends.
+  // ---------------------------------------------------------------------------
+  logic hold_hit;
+  sq_idx_t hold_idx;
+  logic st_wait_n;
+  sq_idx_t st_wait_idx_n;
+
+  always_comb begin : p_st_wait
+    hold_hit = 1'b0;
+    hold_idx = st_wait_idx_q;
+    for (int unsigned k = 0; k < CFG.decode_width; k++) begin
+      if (stset_hold[k].valid && (stset_hold[k].rob_idx == rob_idx_q)) begin
+        hold_hit = 1'b1;
+        hold_idx = stset_hold[k].sq_idx;
+      end
+    end
+    st_wait_idx_n = hold_hit ? hold_idx : st_wait_idx_q;
+    st_wait_n = (st_wait_q || (valid_q && hold_hit)) &&
+        !(st_addr.valid && (st_addr.sq_idx == st_wait_idx_n));
+    if (wr_sel) begin
+      st_wait_n = 1'b0;
     end
   end
 
@@ -368,6 +421,7 @@ module wh_issue_entry #(
       link_wait_q <= 1'b0;
       at_head_q <= 1'b0;
       tail_last_q <= 1'b0;
+      st_wait_q <= 1'b0;
       port_q <= PORT_ALU0;
       wake_kind_q <= WAKE_NONE;
       is_div_q <= 1'b0;
@@ -388,6 +442,7 @@ module wh_issue_entry #(
       link_wait_q <= link_wait_n;
       at_head_q <= at_head_n;
       tail_last_q <= tail_last_n;
+      st_wait_q <= st_wait_n && valid_n;
       port_q <= port_n;
       wake_kind_q <= wake_kind_n;
       is_div_q <= is_div_n;
@@ -404,18 +459,21 @@ module wh_issue_entry #(
   end
 
   always_ff @(posedge clk) begin
-    if (wr_en || pend_cpl) begin
+    if (wr_sel || pend_sel) begin
       src_tag_q <= src_tag_n;
     end
-    if (wr_en) begin
+    if (wr_sel) begin
       dst_tag_q <= wr.dst_tag;
     end
-    if (wr_en || split_now) begin
+    if (wr_sel || split_now) begin
       rob_idx_q <= rob_idx_n;
     end
-    if (wr_en) begin
+    if (hold_hit) begin
+      st_wait_idx_q <= st_wait_idx_n;
+    end
+    if (wr_sel) begin
       tail_rob_idx_q <= wr.tail_rob_idx;
-    end else if (pend_cpl) begin
+    end else if (pend_sel) begin
       tail_rob_idx_q <= pend.tail_rob_idx;
     end
   end
@@ -426,23 +484,22 @@ module wh_issue_entry #(
   always_comb begin : p_status
     valid = valid_q;
     pending = pending_q;
+    issued = issued_q;
     stat.req_normal = req_normal;
     stat.req_split = req_split;
     stat.port = port_q;
     stat.is_div = is_div_q;
-    stat.issue_ok = issue_ok;
-    stat.free_ok = free_ok;
-    stat.spec_left = spec_left;
-    stat.cap_is_pair = is_pair_q && !kill_tail && !req_split;
-    stat.cap_split = req_split && !kill_tail;
-    stat.cap_wake = dst_valid_q && (wake_kind_q != WAKE_NONE) && !(req_split && !kill_tail);
+    stat.is_pair = is_pair_q;
+    stat.tail_last = tail_last_q;
+    stat.spec = spec_all;
+    stat.head_spec = src_spec_q[0] | src_spec_q[1];
+    stat.has_wake = dst_valid_q && (wake_kind_q != WAKE_NONE);
     stat.wake_kind = wake_kind_q;
     stat.dst_tag = dst_tag_q;
     stat.tail_kind = tail_kind_q;
     stat.is_csr = is_csr_q;
-    stat.cap_feedback = is_pair_q && !kill_tail && (req_split || tail_last_q);
-    stat.head_mask = head_mask_q & ~cleared;
-    stat.tail_mask = tail_mask_q & ~cleared;
+    stat.head_mask = head_mask_q;
+    stat.tail_mask = tail_mask_q;
   end
 
 endmodule

@@ -30,7 +30,7 @@ PROG_COMMON := $(PROG_DIR)/crt0.S $(PROG_DIR)/link.ld $(PROG_DIR)/wh_test.h \
 PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
   misaligned fencei add_chain sort crc32 linked_list matmul \
   smode_kernel interrupts pair_corners pmu_csr priv_mstatus load_use stream \
-  debug_triggers
+  debug_triggers stset_alias
 # Programs that use the core's custom CSRs: bench only (QEMU has no mwhctl).
 # sscofpmf: QEMU 10's Sscofpmf (TCG) keeps mie.LCOFIE at 0 after a write of 1 and
 # reads sip.LCOFIP as 0 while mip.LCOFIP is set and delegated, so the delegated

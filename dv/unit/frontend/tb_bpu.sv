@@ -119,6 +119,7 @@ module tb_bpu;
   wh_ftq_read_if #(.N(3)) exe_rd ();
   wh_ftq_read_if #(.N(W)) cm_rd ();
   wh_ftq_read_if #(.N(1)) dec_rd ();
+  wh_ftq_read_if #(.N(W)) rn_rd ();
 
   wh_ftq #(
       .CFG(CFG)
@@ -154,7 +155,8 @@ module tb_bpu;
       .train_pred_o    (train_pred),
       .exe_rd          (exe_rd),
       .cm_rd           (cm_rd),
-      .dec_rd          (dec_rd)
+      .dec_rd          (dec_rd),
+      .rn_rd           (rn_rd)
   );
 
   wh_bpu #(
@@ -982,6 +984,7 @@ module tb_bpu;
     exe_rd.rd_idx = '0;
     cm_rd.rd_idx = '0;
     dec_rd.rd_idx = '0;
+    rn_rd.rd_idx = '0;
     flush_pc = '0;
     flush_kind = FLUSH_TRAP;
     cm_head_valid = 1'b0;

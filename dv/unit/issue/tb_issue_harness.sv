@@ -65,6 +65,9 @@ module tb_issue_harness #(
     wakeup_if.div_wakeup = in.div_wakeup;
     wakeup_if.lsu_wakeup = in.lsu_wakeup;
     wakeup_if.ld_resolve = in.ld_resolve;
+    wakeup_if.stset_hold = '0;
+    for (int k = 0; k < int'(W); k++) wakeup_if.stset_hold[k] = in.stset_hold[k];
+    wakeup_if.st_addr = in.st_addr;
     branch_if.resolve[0] = in.resolve[0];
     branch_if.resolve[1] = in.resolve[1];
     branch_if.kill = in.kill;
@@ -240,12 +243,17 @@ module tb_issue_harness #(
     rst_n = 1'b1;
     foreach (phases[ph]) begin
       int unsigned cycles;
+      int unsigned settle;
       int unsigned splits_before;
       splits_before = model.n_split;
       env.start_phase(phases[ph]);
       cycles = 0;
+      settle = 0;
       reset_at = phases[ph].reset_mid ? 600 : 0;
-      while (!env.drained() || (cycles < 4)) begin
+      // After the drain, two more cycles: an entry freed by a flush or kill in the last
+      // cycle is counted in free_count one cycle later (scheduler chapter, "Free count").
+      while (!env.drained() || (cycles < 4) || (settle < 2)) begin
+        settle = env.drained() ? settle + 1 : 0;
         cycles++;
         d = sample();
         msg = model.compare(d);
@@ -267,6 +275,8 @@ module tb_issue_harness #(
             $display("%s c%0d ld_resolve slot %0d replay %0b", cfg_name, env.cyc,
                      in.ld_resolve.slot, in.ld_resolve.replay);
           end
+          if (in.kill.valid) $display("%s c%0d kill tag %0d", cfg_name, env.cyc, in.kill.br_tag);
+          if (in.flush) $display("%s c%0d flush", cfg_name, env.cyc);
           if (in.lsu_wakeup.valid)
             $display("%s c%0d lsu_wakeup %0d", cfg_name, env.cyc, in.lsu_wakeup.tag);
           for (int i = 0; i < int'(W); i++) begin
@@ -360,6 +370,11 @@ module tb_issue_harness #(
              env.n_exec, env.n_squash, env.n_killed_rf, env.n_retired);
     $display("%s: %0d kills, %0d flushes, %0d load replays, %0d I/O loads, %0d divides", cfg_name,
              env.n_kills, env.n_flushes, env.n_ld_replays, env.n_io, env.n_divs);
+    $display("%s: %0d store-set holds", cfg_name, env.n_holds);
+    if (env.n_holds == 0) begin
+      $display("TEST FAILED: %s: no store-set hold was exercised", cfg_name);
+      $fatal(1);
+    end
     $display({"%s: %0d pairs, %0d pending pairs, %0d releases dispatched; model: %0d ",
               "splits, %0d feedback reports, %0d pending completions, %0d releases"}, cfg_name,
                env.n_pairs_disp, env.n_pend_disp, env.n_rel_disp, model.n_split, model.n_feedback,

@@ -55,7 +55,8 @@ known-issues list at the end.
   radix-4 iterative divider with early termination, register file and bypass.
 - Load-store unit: 32/24-entry load/store queues, forwarding with partial-overlap wait,
   speculation past unknown store addresses with ordering-violation flush, store-set
-  predictor, LR/SC and AMOs at the ROB head, uncached I/O accesses.
+  predictor indexed by PC (1,024-entry SSIT) whose predicted loads wait in the scheduler
+  for their store's address, LR/SC and AMOs at the ROB head, uncached I/O accesses.
 - L1 caches: 32 KiB 4-way I-cache with next-line prefetch; 32 KiB 8-way write-back
   D-cache with word-skewed banks, 8 MSHRs with secondary-miss merging, write-back buffer,
   AMO ALU, walker port.
@@ -140,7 +141,8 @@ figure misses it.
 | (no target) miss latency of an isolated load, S+3 request to data, critical beat first with early restart | 116.6 cycles (122.9 with the line installed before the replay) | `dcache_stream_vision_host` (D-cache, BIU and bridge) |
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 1,158 hit restarts, mean 9.94 (sort), 11.78 (crc32), 9.16 (linked list), 9.00 (matrix multiply) cycles; 1 over 14, in crc32: not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.549 (sort 1.776, crc32 0.927, linked list 1.483, matrix multiply 2.360; checked, a margin of 3 %) | `top_vision_host_kernels_ipc` |
-| 400 MHz core clock on ASAP7 | not met for the scheduler; full core not synthesized (see the known issues) | `make synth` (`syn/README.rst`) |
+| store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.244 at vision-host (1 in 4,096 iterations, 4,078 loads held), 0.488 at bringup-min (2; 2,880 held) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
+| 400 MHz core clock on ASAP7 | scheduler +352 ps, rename +487 ps at WC after synthesis alone; full core not synthesized (see the known issues) | `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
 
 Before the front-end work of this release the kernels gave 1.436 (sort 1.695, crc32 0.925,
 linked list 1.485, matrix multiply 1.824), with the same test.
@@ -169,6 +171,10 @@ radix 4, early termination on the leading zeros).
   3 because the load of the node's value and the pointer load share the one load port and
   the older is selected first; the sort (1.78) saturates the branch resolution port, and
   about half of its loads replay on bank conflicts with the store drain.
+- The scheduler's 400 MHz structure (broadcasts not qualified in their own cycle, a
+  conservative free count) cost the CRC kernel 0.5 % on its own (44,544 against 44,304
+  cycles, the same test on the RTL before and after that change); the cause has not been
+  found.
 - Misprediction restart: the restart counters (events 88 to 93) measure from resolution
   to the first issue of an instruction younger than the killed branch; the bench's
   independent measurement agrees with them in every top-level test. Most restarts take 9
@@ -182,9 +188,10 @@ radix 4, early termination on the leading zeros).
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
-- Timing: `wh_issue` missed 2.5 ns at the slow corner after synthesis (-467 ps after
-  buffering, syn/README.rst); its kill and broadcast paths were restructured since
-  (without cycle changes) and have not been synthesized again;
+- Timing: `wh_issue` (+352 ps) and rename (+487 ps) meet 2.5 ns at the slow corner after
+  synthesis alone (`make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_rename`; before
+  placement, the worst scheduler path is dominated by unbuffered high-fanout nets;
+  syn/README.rst);
   the whole core has not been synthesized (the execute register file, 128 x 64 bits with
   11 read and 5 write ports, is a flop array over the 4,096-bit limit of the flow, as is
   the scheduler's payload RAM; no one-port macro provides their ports). `make pnr` has not
@@ -195,16 +202,9 @@ radix 4, early termination on the leading zeros).
   fails on it. No PMP.
 - The LR/SC reservation is not cleared when its line is evicted (the D-cache interfaces
   carry no eviction notice).
-- `frontend_vision_host` and `frontend_bringup_min` (the front end with the L1 I-cache and
-  a back end) fail since the I-cache refills critical beat first with early restart: a
-  slot carries wrong instruction bits (vision-host cycle 746, the second half of a
-  straddling instruction). They fail the same way on the tree with that I-cache change
-  alone; the cause has not been analysed.
 - MOP detector: a harmful mark (last-arriving-operand feedback) stays until the MPT entry
   is replaced, so one late operand refuses a pair for good: in the sort kernel 6 reports
   gave 17,639 refusals (`top_vision_host_sort`).
-- The store-set predictor is indexed by FTQ position, not by PC (the LSQ allocation
-  carries no PC).
 - Instruction fetch from the debug module page is uncached, one 16-byte block per bus
   round trip: debug-mode code runs slowly.
 - `AxPROT` bit 0 of a D-cache refill for a committed store is the privilege in force when
