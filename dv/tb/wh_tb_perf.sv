@@ -162,6 +162,11 @@ class wh_tb_perf;
     slots = hpm[HPM_RETIRING] + hpm[HPM_BAD_SPEC] + hpm[HPM_FRONTEND] + hpm[HPM_MEMORY] +
         hpm[HPM_CORE];
     per = real'(w) * real'(insns);
+    if (slots == 0) begin
+      // A program with its own region marks (load_use) stores no counter snapshots
+      $display("tb: PERF %s: CPI stack: not recorded (the region's marks hold no counters)", name);
+      return;
+    end
     $display("%s", $sformatf({"tb: PERF %s: CPI stack (counters 81..85): CPI %0.3f = retiring",
                               " %0.3f + bad speculation %0.3f + front end %0.3f + memory bound",
                               " %0.3f + core bound %0.3f (%0.3f; %0d slots, W x cycles %0d)"},
