@@ -6,6 +6,9 @@
 #               combinational loop, an undriven or a multiply driven net (syn/elab.ys)
 #   make test   builds and runs every test of dv/tests.list (dv/run_tests.sh);
 #               make test TESTS="name ..." runs only those
+#   make regress SEEDS=N  the random top-level test on N more seeds in each configuration
+#               (seeds SEED0.. , default 1000; plain, traps, interrupts and halt requests,
+#               AXI stress in turn; privilege drawn from the seed); not part of make ci
 #   make ci     lint, test and elab; ends with the line "N passed, N failed" summed over
 #               the checks (each lint or elab configuration, the program build and each
 #               test is one check)
@@ -45,7 +48,7 @@ LINT_CHECKS := $(CONFIGS:%=lint-verilator-%) $(CONFIGS:%=lint-slang-%) lint-veri
 ELAB_CHECKS := $(CONFIGS:%=elab-yosys-%)
 SV_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 
-.PHONY: all lint elab test ci clean $(LINT_CHECKS) $(ELAB_CHECKS)
+.PHONY: all lint elab test regress ci clean $(LINT_CHECKS) $(ELAB_CHECKS)
 all: ci
 
 # $(call check,NAME,COMMAND): runs COMMAND with its output in build/log/NAME.log, prints
@@ -201,6 +204,24 @@ include dv/tests/cases/programs.mk
 test:
 	$(call check,programs,$(MAKE) --no-print-directory -j$(JOBS) programs-qemu-check)
 	@CHECK_RESULTS=$(RES)/programs dv/run_tests.sh $(TESTS)
+
+# make regress: a generated test list in build/regress (the CI builds' file list and
+# arguments, so the simulations are the same) and an empty known-failures list. A seed
+# that fails is added to dv/tests.list (and dv/known_failures.list while it fails).
+SEEDS ?= 32
+SEED0 ?= 1000
+regress:
+	@mkdir -p build/regress; l=build/regress/tests.list; : > $$l; \
+	opts=("" "+rand_traps=1" "+rand_irq=1 +rand_debug=1 +rand_traps=1" "+rand_stress=1"); \
+	for c in 0 1; do \
+	  n=$$([ $$c -eq 0 ] && echo vision_host || echo bringup_min); \
+	  for ((i = 0; i < $(SEEDS); i++)); do \
+	    echo "regress_$${n}_s$$(($(SEED0) + i)) dv/tb/tb_wh_core.f --top-module tb_wh_core" \
+	      "-GCONFIG=$$c -- +test=random +seed=$$(($(SEED0) + i)) $${opts[$$((i % 4))]}" >> $$l; \
+	  done; \
+	done; \
+	: > build/regress/known_failures.list; \
+	TESTS_LIST=$$l KNOWN_LIST=build/regress/known_failures.list dv/run_tests.sh
 
 # The last "N passed, N failed" of each target is added up; a target that fails without
 # counting a failure, or prints no such line, counts as one failure.

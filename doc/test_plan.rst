@@ -79,9 +79,12 @@ Naming
   random instruction streams on fixed seeds (``top_<config>_random_s1`` and
   ``top_<config>_random_s2``; ``top_<config>_random_axi_errors`` with AXI
   stress and errors; ``top_<config>_random_reset`` for reset under traffic;
-  ``top_<config>_random_irq_debug`` with interrupts and halt requests) and the kernels' IPC
+  ``top_<config>_random_irq_debug`` with interrupts and halt requests;
+  ``top_<config>_random_deep_s11`` to ``_s21`` with M-, S- and U-mode and the
+  options in turn; see `Random streams`_) and the kernels' IPC
   (``top_vision_host_kernels_ipc``). The rows name the vision-host test for
-  both configurations.
+  both configurations. ``make regress SEEDS=N`` runs further seeds outside
+  ``make ci``.
 * Bench-only checks of the environment, which run without the core:
   ``axi_mem_check``, ``sb_replay_model``, ``sb_replay_qemu``,
   ``sb_replay_corrupt``, ``sb_replay_random`` and ``model_lockstep``.
@@ -93,10 +96,15 @@ Naming
   the commit trace in every top-level test. These are ``cg_pair`` (candidate
   pairs by tail kind, distance 1 to 7, refusal condition, split retirement),
   ``cg_trap`` (exception, interrupt and debug causes, entered privilege),
-  ``cg_irq_pair`` (an interrupt between a candidate head and its tail) and
-  ``cg_retire`` (instructions retired per cycle). Whether the core formed a
-  pair, and replays, cannot be seen on the trace, so these covergroups do not
-  cover them. The unit benches count their own event classes and fail when a
+  ``cg_irq_pair`` (an interrupt between a candidate head and its tail),
+  ``cg_fault_pair`` (a load or store fault on a candidate tail whose head
+  retired) and ``cg_retire`` (instructions retired per cycle); with the model's
+  record of each instruction, ``wh_tb_cov_mem``'s ``cg_alias`` (store-to-load
+  overlap by distance and kind), ``cg_atomic`` and ``cg_priv`` (privilege,
+  translation, uncached accesses). Whether the core formed a pair, and
+  replays, cannot be seen on the trace; ``wh_tb_cov_events`` samples the
+  core's performance-event records for them (``cg_pairing``, ``cg_replay``,
+  ``cg_order``, ``cg_mmu``). Hit counts of a run are in `Random streams`_. The unit benches count their own event classes and fail when a
   required class was never reached. Names of the form ``cov_<group>.<point>``
   are planned cover points.
 * Assertions: bound checkers ``wh_<module>_chk`` in ``dv/assert``, which bind
@@ -1083,20 +1091,26 @@ this specification adds.
      - A load-hit speculation fails while the woken consumer is a pair's head
      - ``top_vision_host_pair_corners`` (loads that miss the L1 feeding a
        pair's head), ``wh_issue`` (random pairs with load replays against the
-       cycle model). Pair formation cannot be seen on the trace, so the case
-       is not counted (planned: ``cov_replay.pair_head``).
+       cycle model). Pair formation cannot be seen on the trace; the random
+       streams count, from the core's event records, replays in a cycle in
+       which pairs are formed (``cg_replay``, `Random streams`_), which
+       approximates the case without identifying the head
+       (planned: ``cov_replay.pair_head``).
      - passing (both configurations)
    * - C-02
      - A page fault on a pair's tail after its head has completed
      - ``top_vision_host_pair_corners`` (S-mode, store tail to an unmapped
-       page; the head's result retires)
+       page; the head's result retires); the S- and U-mode random streams
+       (``cg_fault_pair``: store faults on a candidate tail after its head,
+       `Random streams`_)
      - passing (both configurations)
    * - C-03
      - An interrupt taken between the retirement of a pair's head and its
        tail
      - ``top_vision_host_random_irq_debug`` (interrupt agent on a random
        stream), ``cg_irq_pair`` (counts an interrupt between a candidate head
-       and its tail; no test requires a hit). The directed sweep
+       and its tail; no test requires a hit; hits of the random tests in
+       `Random streams`_). The directed sweep
        ``top:corner_irq_between_pair`` is planned.
      - passing (``random_irq_debug``: both configurations); whether the case
        was hit is not recorded (``cg_irq_pair``)
@@ -1104,7 +1118,9 @@ this specification adds.
      - An ordering-violation flush while a page walk is updating A/D bits
      - ``top_vision_host_pair_corners`` (store behind a divide and a younger
        load on a page with A and D clear), ``mmu_vision_host`` (kills during
-       walks, PTE changes during walks)
+       walks, PTE changes during walks); the S- and U-mode random streams
+       (ordering segments on pages with A or D clear; ``cg_order`` counts an
+       ordering-violation flush within 64 cycles of a DTLB walk)
      - passing (both configurations)
    * - C-05
      - ``sfence.vma`` or ``fence.i`` racing outstanding walks and stale MOP
@@ -1112,7 +1128,9 @@ this specification adds.
      - ``top_vision_host_pair_corners`` (PTE change and sfence.vma while
        another page is walked; rewrite of a trained pair and fence.i),
        ``mmu_vision_host`` (fences racing walks), ``decode_mop_vision_host``
-       (stale pointers required), ``mpt_vision_host``
+       (stale pointers required), ``mpt_vision_host``; the random streams
+       (code rewritten and ``fence.i`` inside trained loops; PTE swaps with
+       four ``sfence.vma`` forms and ``satp`` switches in S-mode)
      - passing (both configurations)
    * - C-06
      - Replay of a pair's tail operand in the waiting station; pair granted
@@ -1233,6 +1251,120 @@ to results.
      - failing: geometric mean 1.436, below 1.5 (``kernels_ipc`` passes its
        checks: a missed target does not fail it)
 
+Random streams
+--------------
+
+The random top-level tests run the generator of the chapter Verification
+environment, section Random instruction streams (``wh_tb_rand_priv`` and its
+parents) on fixed seeds, every instruction checked by the reference model,
+with the data region, the call stack and the conflict area compared with the
+model's memory at the end. Per configuration, ``make test`` runs 16 seeds:
+``top_<config>_random_s1`` and ``_s2`` (seeds 1 and 2), ``_random_axi_errors``
+(seed 3, AXI stress and errors, traps), ``_random_reset`` (seed 4, reset under
+traffic), ``_random_irq_debug`` (seed 5, interrupts, halt requests, traps),
+with the privilege drawn from the seed and 4000 slots; and
+``top_<config>_random_deep_s11`` to ``_s21`` (5000 slots, M-, S- and U-mode in
+turn, plain, traps, interrupts with halt requests and traps, AXI stress in
+turn). No commit log is written for the deep tests. ``make regress SEEDS=N``
+runs N further seeds in each configuration (not in ``make ci``); a seed that
+fails is added to ``dv/tests.list`` with its reason in
+``dv/known_failures.list``.
+
+Volume and run time, measured with ``dv/run_tests.sh`` (``make test``) on
+the 8-processor build machine while other jobs ran on it (load about 19), as
+Verilator's reported CPU time of each simulation. The instructions are those
+the core retired (for the reset test, of both runs), failing tests up to their
+stop; the streams of a seed are the same program in both configurations, but
+interrupts and halt requests arrive at other points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 32
+
+   * - Configuration
+     - Tests (seeds)
+     - Retired instructions
+     - Core cycles
+     - CPU time
+   * - vision-host
+     - 16
+     - 1,470,657
+     - 7.0 million
+     - 1,196 s for the 14 passing tests (30 to 225 s each); the two
+       failing runs stop by the watchdog within about 1 minute together
+   * - bringup-min
+     - 16
+     - 1,548,422
+     - 10.4 million
+     - 594 s for the 15 passing tests (11 to 127 s each); the failing
+       reset test stops by the watchdog within about 20 s
+
+Together about 31 CPU-minutes, so about 15 minutes of a two-processor
+machine's time; before these streams the ten random tests took under a
+minute. ``+rand_insns`` sizes a stream (4000 slots for the first five seeds,
+5000 for the deep ones).
+
+States: the 16 seeds of each configuration pass, except
+``top_<config>_random_reset`` (both configurations) and
+``top_vision_host_random_deep_s14``, which fail on a core hang that these
+streams found (a pair's head retires and its tail never does; README, Known
+issues; ``dv/known_failures.list``). Mismatches found on the way that were the
+model's or the bench's, now fixed: a ``csrrci`` with ``rd`` = x0 on the
+unreset ``sscratch`` (the model took the value as 0; seed 3); a halt request
+before the program had set ``s0``, whose value the debug ROM saves in
+``dscratch0`` (the model took the unreset ``s0`` as 0; seeds 13 and 17); the
+epilogue's finisher address held in a register that the machine trap handler
+uses, so an interrupt in between sent the finisher store elsewhere (the
+bench's generator; seed 21, bringup-min). The figures above are from one run of the 32
+tests; the four tests with interrupts whose epilogue the last fix touches
+(``_random_irq_debug`` and ``_random_deep_s21``, both configurations) were
+run again after it and pass; the other tests were not run again (the fix
+changes only the two registers of the epilogue's finisher store).
+
+Cover points of the random streams, with the hits summed over the 32 random
+tests of this run (cycles for the core events, records otherwise):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Covergroup
+     - Bins
+     - Hits (sum over the random tests)
+   * - ``cg_pair`` (trace)
+     - candidate pairs by tail kind and distance 1 to 7 (21 bins)
+     - ALU: 1: 224353, 2: 27186, 3: 21895, 4: 37664, 5: 45760, 6: 15484, 7: 29186; store: 1: 192820, 2: 7067, 3: 9873, 4: 1166, 5: 964, 6: 805, 7: 1204; branch: 1: 111052, 2: 3092, 3: 2222, 4: 104475, 5: 1597, 6: 1138, 7: 667
+   * - ``cg_pair`` refusal condition
+     - none, serializing, store and later load, two taken transfers, indirect jump, cycle heuristic; by tail kind
+     - ALU: none 296341, serializing 18540, store+load 27366, two taken 13821, indirect 45460, cycle 0; store: none 209182, serializing 0, store+load 279, two taken 0, indirect 0, cycle 4438; branch: none 222379, serializing 1327, store+load 276, two taken 98, indirect 163, cycle 0. The cycle heuristic is never hit for ALU and branch tails (a hole: the generator's second producer becomes the nearer head)
+   * - ``cg_pair`` split
+     - head and tail retired in different trace cycles
+     - 708518
+   * - ``cg_irq_pair`` (trace, M-mode)
+     - interrupt between a candidate head and its tail, by kind and distance
+     - ALU/1: 52; ALU/2: 10; ALU/3: 4; ALU/4: 6; ALU/5: 5; ALU/6: 7; ALU/7: 2; branch/1: 30; branch/2: 1; branch/5: 1; branch/6: 3; branch/7: 1; store/1: 34; store/2: 1; store/3: 7; store/4: 1; store/6: 2; store/7: 1
+   * - ``cg_fault_pair`` (trace)
+     - load or store fault on a candidate tail whose head retired (only store tails can fault; loads are not tails)
+     - store/1: 1315; store/5: 1
+   * - ``cg_trap`` (trace)
+     - exception causes, interrupt codes, debug-entry causes
+     - exception 12: 2589; exception 13: 983; exception 15: 1545; exception 2: 2054; exception 3: 1301; exception 4: 351; exception 5: 229; exception 7: 34; exception 9: 265; exception 8: 46; debug entry cause 3: 32; exception 11: 74; interrupt 11: 2573; interrupt 3: 2570; interrupt 7: 2571; interrupt 9: 2546; interrupt 1: 1690. Not hit: exceptions 1 (instruction access fault), 6 (store misaligned), interrupts 5 (STI: no source in the streams) and 16 (MBEI), debug causes 1 (ebreak) and 4 (single step)
+   * - ``cg_alias`` (model record)
+     - load overlapping one of the last 64 stores: distance 1, 2-4, 5-16, 17-64 by overlap exact, contained, partial; other virtual address
+     - 1/exact: 680; 1/contained: 898; 1/partial: 1968; 2-4/exact: 9727; 2-4/contained: 2873; 2-4/partial: 2544; 5-16/exact: 24435; 5-16/contained: 1986; 5-16/partial: 1087; 17-64/exact: 38018; 17-64/contained: 119; 17-64/partial: 100; other virtual address: 2848
+   * - ``cg_atomic`` (model record)
+     - LR, SC succeeded, SC failed, AMO by width
+     - lr.w: 2891; lr.d: 3489; sc ok.w: 2829; sc ok.d: 3444; sc failed.w: 1138; sc failed.d: 731; amo.w: 6924; amo.d: 6031
+   * - ``cg_priv`` (model record)
+     - retired instructions by privilege and translation; uncached accesses by privilege
+     - U: 0; U/Sv39: 604234; S: 0; S/Sv39: 949089; M: 1465756; M/Sv39: 0; uncached U: 1750, S: 6995, M: 13546
+   * - ``cg_pairing``, ``cg_replay``, ``cg_order``, ``cg_mmu`` (core event records, cycles)
+     - pairs formed, two or more formed, split, harmful, pointer rejected, stale; replays by cause; ordering violations and flushes, forwards, store-set waits; ITLB and DTLB walks; mispredicts; pair tails committed
+     - pair formed: 570822; two or more pairs formed: 48748; pair split: 375; pair harmful: 14629; pointer rejected: 184880; pointer stale: 5007; replay miss: 38150; replay bank conflict: 13766; replay DTLB miss: 15987; replay forward: 58017; ordering violation: 12385; ordering-violation flush: 7530; store forward: 39915; store-set wait: 39463; ITLB walk: 3165; DTLB walk: 8847; mispredict: 236485; pair tail committed: 239197
+   * - corner coincidences (core event records)
+     - ordering-violation flush within 64 cycles of a DTLB walk (C-04); replay in a cycle with pairs formed (C-01, approximated)
+     - 135; 13930
+
 Verification environment
 ------------------------
 
@@ -1264,10 +1396,12 @@ Verification environment
        configurations)
    * - VE-04
      - Constrained-random instruction-stream sequences on fixed seeds
-     - ``dv/tb`` (``wh_tb_rand_stream``); ``top_vision_host_random_s1``,
-       ``top_vision_host_random_s2``, ``top_vision_host_random_axi_errors``,
-       ``top_vision_host_random_reset``, ``sb_replay_random``
-     - passing (both configurations)
+     - ``dv/tb`` (``wh_tb_rand_stream``, ``wh_tb_rand_flow``,
+       ``wh_tb_rand_memory``, ``wh_tb_rand_priv``, ``wh_tb_rand_vm``); the 16
+       random tests of each configuration (`Random streams`_),
+       ``sb_replay_random``; ``make regress``
+     - passing (both configurations) except three tests failing on a core
+       hang (`Random streams`_)
    * - VE-05
      - Transaction-level RV64 reference model, written by someone other than
        the designers, checking every retired instruction from the trace port
@@ -1278,10 +1412,13 @@ Verification environment
      - Covergroups over pairing, replay and trap cases (the ``cov_*`` points
        of this plan)
      - ``dv/tb`` (``wh_tb_coverage``: ``cg_pair``, ``cg_trap``,
-       ``cg_irq_pair``, ``cg_retire``). Hits are printed but not recorded.
-       Replays cannot be seen on the trace, so there is no replay covergroup.
-     - test written (pairing, trap: sampled in every passing top-level test,
-       hits not recorded); no test (replay)
+       ``cg_irq_pair``, ``cg_fault_pair``, ``cg_retire``; ``wh_tb_cov_mem``:
+       ``cg_alias``, ``cg_atomic``, ``cg_priv``; ``wh_tb_cov_events`` on the
+       core's event records: ``cg_pairing``, ``cg_replay``, ``cg_order``,
+       ``cg_mmu``). Hits are printed by every top-level test, not recorded in a
+       coverage database; the sums of one run are in `Random streams`_.
+     - test written (sampled in every top-level test; hits of the random tests
+       in `Random streams`_, not recorded)
    * - VE-07
      - Programs built with riscv64-unknown-elf GCC, also run on the ISA
        simulator; commit logs compared

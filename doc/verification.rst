@@ -45,15 +45,20 @@ Files
    * - ``wh_tb_trace_cycle.sv``, ``wh_tb_trace_monitor.sv``
      - One core cycle of the trace; the monitor that makes one per cycle.
    * - ``wh_tb_scoreboard.sv``, ``wh_tb_qemu_log.sv``, ``wh_tb_coverage.sv``,
-       ``wh_tb_insn_info.sv``, ``wh_tb_watchdog.sv``
+       ``wh_tb_cov_mem.sv``, ``wh_tb_cov_events.sv``, ``wh_tb_insn_info.sv``,
+       ``wh_tb_watchdog.sv``
      - Scoreboard (reference model, QEMU log, commit log); the commit-log
        reader and comparator; covergroups and the instruction properties
        they need; the cycle watchdog.
    * - ``wh_tb_elf.sv``, ``wh_tb_perf.sv``
      - ELF symbol lookup (``wh_perf``); the IPC measurements and targets.
-   * - ``wh_tb_rv_asm.sv``, ``wh_tb_rand_cfg.sv``, ``wh_tb_rand_stream.sv``
-     - RV64IMC encoders; randomized agent settings; the constrained-random
-       instruction-stream generator.
+   * - ``wh_tb_rv_asm.sv``, ``wh_tb_rand_cfg.sv``, ``wh_tb_rand_code.sv``,
+       ``wh_tb_rand_region.sv``, ``wh_tb_rand_stream.sv``,
+       ``wh_tb_rand_flow.sv``, ``wh_tb_rand_memory.sv``, ``wh_tb_rand_vm.sv``,
+       ``wh_tb_rand_priv.sv``
+     - RV64IMAC encoders; randomized agent settings; the constrained-random
+       instruction-stream generator (code buffer, nesting regions, the
+       generator classes, Sv39 page tables).
    * - ``wh_tb_env.sv``
      - Builds and connects the components; reset and run sequences.
    * - ``wh_tb_test_base.sv``, ``wh_tb_test_program.sv``,
@@ -236,13 +241,28 @@ Coverage
   still to come (read from the model's memory at the interrupt's epc onward,
   straight-line code, machine mode only): the interrupt between head and
   tail, by kind and distance.
+* ``cg_fault_pair``: a load or store fault (misaligned, access, page) on a
+  candidate tail whose head has retired (the faulting instruction read from
+  the model's memory at the epc; code is identity-mapped in every stream).
 * ``cg_retire``: instructions retired per cycle.
 
-Not covered, because the trace does not show it: whether the core formed a
-pair (each instruction of a pair is its own slot, and consecutive retirement
-of head and tail looks the same as two single instructions), refusals by
-last-arriving-operand feedback or by MOP pointer state, replays, MSHR and
-TLB events. Those need the core's performance counters or bound checkers.
+``wh_tb_cov_mem`` samples the model's record of each retired instruction (its
+physical address and size, which the trace does not carry): ``cg_alias`` (a
+load overlapping one of the last 64 stores, by retired distance and overlap,
+and whether the two used different virtual addresses), ``cg_atomic`` (LR, SC
+that succeeded or failed, AMO, by width) and ``cg_priv`` (retired
+instructions by privilege and translation, uncached accesses).
+
+The trace does not show whether the core formed a pair (each instruction of a
+pair is its own slot), refusals by last-arriving-operand feedback or by MOP
+pointer state, replays, MSHR and TLB events. ``wh_tb_cov_events``, fed every
+cycle by ``wh_tb_events`` with the core's performance-event records (those the
+performance monitor counts), covers them: ``cg_pairing`` (pairs formed, two or
+more in a cycle, split, harmful, pointers rejected or stale, pair tails
+committed), ``cg_replay`` (replays by cause, a replay in a cycle with pairs
+formed), ``cg_order`` (ordering violations and their flushes, a flush within
+64 cycles of a DTLB walk, forwards, store-set waits) and ``cg_mmu`` (ITLB and
+DTLB walks, mispredicts).
 Verilator's ``get_coverage()`` returns 0, so the class also counts its own
 hits; every test prints them (``tb: coverage:`` lines). The coverage data
 file is written only by a build with ``--coverage-user``, which
@@ -251,47 +271,122 @@ file is written only by a build with ``--coverage-user``, which
 Random instruction streams
 --------------------------
 
-``wh_tb_rand_cfg`` (agent settings) and ``wh_tb_rand_stream`` (instruction
-mix) are randomized once each per test, after the test seeds the thread from
-``+seed``; ``post_randomize`` fills the stream with ``$urandom``, since
-Verilator's ``randomize()`` is slow and mishandles array sizes.
+``wh_tb_rand_cfg`` (agent settings) and the stream generator are randomized
+once each per test, after the test seeds the thread from ``+seed``;
+``post_randomize`` fills the stream with ``$urandom``, since Verilator's
+``randomize()`` is slow and mishandles array sizes. The generator is a chain of
+classes, one a file, each adding to its parent: ``wh_tb_rand_stream`` (single
+instructions, the handlers, prologue, epilogue and image), ``wh_tb_rand_flow``
+(control flow), ``wh_tb_rand_memory`` (dependences and memory) and
+``wh_tb_rand_priv`` (privilege and translation, with the page tables of
+``wh_tb_rand_vm``). Code goes into a buffer with labels and fix-ups
+(``wh_tb_rand_code``), so that backward branches, forward skips, calls, jump
+tables and constant pools are resolved when the image is laid out; an offset
+that its encoding cannot hold fails the test (the generator never truncates).
 ``write_image`` writes the program directly into the memory agent and the
-environment copies the image into the model. Layout:
+environment copies the image into the model.
 
-* 0x8000_0000 jumps to the prologue at 0x8000_0100; the trap handler at
-  0x8000_0040 resumes after a faulting instruction (``mepc`` plus 2 or 4 from
-  its first parcel) and acknowledges interrupts at the acknowledge device
-  (and clears ``mwhbuserr`` for interrupt 16); it uses x30 and x31 only.
-* The prologue sets the base registers (x8 and x2 into an 8 KiB data region
-  at 0x8010_0000, x26 into the scratch registers, x27 into a 4 KiB error area
-  at 0x8020_0000, x29 to the acknowledge device), loads the other registers
-  from the data region, sets ``mtvec`` and, for interrupts, ``mie`` and
-  ``mstatus.MIE``.
-* The stream: OP, OP-IMM and their word forms, LUI, AUIPC, multiply and
-  divide (division by zero included), loads and stores of every size to the
-  data region, address generation pairs (an ``addi`` base then a store or load
-  through it, 0 to 2 instructions between), forward branches, JAL and
-  AUIPC+JALR, RVC forms (no stack-pointer updates), CSR accesses to
-  ``mscratch``, ``mcycle``, ``minstret``, ``mhartid``, ``fence``, ``fence.i``,
-  uncached loads and stores to the scratch registers. A source is the last
-  destination with a randomized chance (dependent chains). Every branch and
-  jump goes forward, so the stream ends.
+The stream is a main region of ``+rand_insns`` slots (default 4000). A slot is
+one instruction or, with a randomized chance (15 to 35 %, 30 to 60 % inside a
+loop body), a segment; a segment takes one slot of its region, so a forward
+branch lands at the start of a slot and never inside a loop (which would skip
+its counter's initialisation). Conditional branches reach 1 to 12 slots ahead
+and no segment is generated before their target, so they stay within their
+encoding's reach; ``jal`` and ``auipc`` + ``jalr`` may skip over segments. A
+4000-slot stream retires about 40,000 to 100,000 instructions.
+
+Layout:
+
+* 0x8000_0000 jumps to the prologue at 0x8000_0200. The machine trap handler
+  at 0x8000_0040 resumes after a faulting instruction (``mepc`` plus 2 or 4
+  from its first parcel), after an instruction access or page fault at the
+  return address in x1 (the stream reaches such targets only by ``jalr x1``),
+  and acknowledges interrupts at the acknowledge device and in ``mip`` (and
+  clears ``mwhbuserr`` for interrupt 16); it uses x30 and x31 only. The
+  supervisor handler at 0x8000_0100 does the same with ``scause``, ``sepc``,
+  ``sip`` and ``sret``, with x21 and x22 (a machine interrupt may arrive
+  inside it).
+* Data: an 8 KiB region at 0x8010_0000 (x8 = +0x800, x2 = +0x1800), a 4 KiB
+  call stack at 0x8010_3000 (x3), a 4 KiB error area at 0x8020_0000 (x27), a
+  conflict area of 16 pages at 0x8030_0000 (x23), page tables from
+  0x8040_0000, the scratch registers (x26). x29 holds the acknowledge address,
+  x28 an alias base (x8 in M-mode, the alias window under translation), x4 and
+  x24 loop counters, x25 the recursion depth. The other registers are loaded
+  from the data region.
 * The epilogue loads every doubleword of the data region (store data is
   checked through the trace), executes ``fence.i`` (which cleans the D-cache)
-  and writes the finisher. After the run the data region in the memory agent
-  must equal the model's memory.
-* No instruction traps unless asked: ``+rand_traps`` adds ``ecall``,
-  ``ebreak``, ``c.ebreak``, the all-zero parcel, a reserved opcode and
-  misaligned loads; ``+rand_stress`` adds error lines in the error area
-  (SLVERR or DECERR; loads only, since an error on the refill of a committed
-  store is imprecise and reported through ``mwhbuserr``) and an error range in
-  the scratch registers (uncached loads and stores take precise access
-  faults), plus randomized back-pressure, jitter, out-of-order completion and
-  interleaving; ``+rand_irq`` interrupts on all four inputs; ``+rand_debug``
-  2 to 6 halt requests.
+  and writes the finisher. After the run the data region, the call stack and
+  the conflict area in the memory agent must equal the model's memory.
+
+Single instructions (``wh_tb_rand_stream``): OP, OP-IMM and their word forms,
+LUI, AUIPC, multiply and divide (division by zero included), loads and stores
+of every size to the data region, address generation pairs (an ``addi`` base
+then a store or load through it), forward branches, JAL and AUIPC+JALR, RVC
+forms (no stack-pointer updates), CSR accesses legal in the stream's mode
+(``mscratch``, ``mcycle``, ``minstret``, ``mhartid`` in M-mode; ``sscratch``,
+``cycle``, ``instret``, ``sstatus`` in S-mode; the user counters in U-mode),
+``fence``, ``fence.i``, uncached loads and stores to the scratch registers. A
+source is the last destination with a randomized chance (dependent chains).
+
+Segments:
+
+* ``wh_tb_rand_flow``: loops with trip counts of 2 to 12 (outer) and 2 to 6
+  (inner, at most one per outer body), a backward ``bne`` or ``blt`` latch and
+  a data-dependent early exit at random; calls to six functions (each may call
+  the later ones) and to a recursive function 1 to 24 deep, which overflows
+  the 16-entry return stack, each saving x1 on the stack and returning by
+  ``jalr`` or ``c.jr``; computed jumps into four 16-byte blocks chosen by two
+  bits of a loop counter or a data register, as a jump or as an indirect call
+  whose blocks return.
+* ``wh_tb_rand_memory``: candidate pairs of every tail kind (ALU, store
+  through the head's result, branch) at distance 1 to 7, with the head's
+  source loaded just before it at random and refusal conditions in the gap;
+  store-to-load aliasing at 0 to 12 instructions with the same, a contained,
+  a containing (partial-overlap) or a neighbouring address through the same
+  or another base; ordering violations (a store whose base waits for a divide
+  or multiply, a younger load of the same doubleword); loads and stores to
+  one D-cache set in 16 pages (more lines than ways in both configurations);
+  LR and SC with up to three ALU instructions between, a second SC that must
+  fail, and AMOs of every kind, width and ordering bit; code rewritten by a
+  store (the loop counter in its immediate inside loops), ``fence.i``, then
+  executed and at random consumed by a pair tail.
+* ``wh_tb_rand_priv`` (S- and U-mode): the prologue writes random
+  delegations (``medeleg`` from causes 2 to 5, 8, 9, 12, 13, 15; ``mideleg``
+  from SSI, STI, SEI), the counter enables, ``satp`` (after ``sfence.vma``),
+  ``mstatus`` (MPP, SUM for U-mode and at random for S-mode, MXR at random,
+  SIE with interrupts), ``mie`` and ``mepc``, and enters the stream by
+  ``mret``. Segments switch ``satp`` between the two address spaces (S-mode),
+  swap two alias PTEs in both address spaces and fence them with one of four
+  ``sfence.vma`` forms (all; by address; by address and ASID; by ASID) before
+  the next alias access (S-mode), raise ``sip.SSIP`` (S-mode with
+  interrupts), and, with traps, access the read-only, invalid and U-inverted
+  alias pages, non-canonical addresses, and jump to non-canonical, invalid and
+  non-executable pages.
+* ``wh_tb_rand_vm``: two Sv39 address spaces with random ASIDs share an
+  identity mapping of the memory (one 1 GiB page, or per 2 MiB chunk a 2 MiB
+  page or 512 4 KiB pages; I/O pages as 2 MiB or 4 KiB pages; U-mode streams
+  start on a page of their own after the supervisor page of the handlers),
+  with a global bit drawn once, and differ in an alias window at a random VA
+  in the low or high half (global bit clear): data page 0 and page 1 swapped
+  between the address spaces, a read-only page, an invalid page, a page with
+  the U bit inverted. Every leaf has A clear with 20 % and D clear with 20 %.
+
+Switches: ``+rand_priv=m|s|u|any`` (default ``any``: drawn from the seed);
+``+rand_traps`` adds ``ecall``, ``ebreak``, ``c.ebreak``, the all-zero
+parcel, a reserved opcode, misaligned loads and the fault segments;
+``+rand_stress`` adds error lines in the error area (SLVERR or DECERR; loads
+only, since an error on the refill of a committed store is imprecise and
+reported through ``mwhbuserr``) and an error range in the scratch registers
+(uncached loads and stores take precise access faults), plus randomized
+back-pressure, jitter, out-of-order completion and interleaving;
+``+rand_irq`` interrupts on all four inputs; ``+rand_debug`` 2 to 6 halt
+requests; ``+rand_flat`` the single-instruction stream alone (M-mode).
 
 ``+dump_hex=<file>`` writes the generated image, which the model's standalone
-harness also runs.
+harness also runs. ``make regress SEEDS=N`` runs N more seeds (from
+``SEED0``, default 1000) in each configuration, with the options of the list
+in turn; a seed that fails goes into ``dv/tests.list`` (and
+``dv/known_failures.list`` while it fails).
 
 Tests
 -----
@@ -319,8 +414,9 @@ program of ``dv/tests/cases`` (``add_chain_nogroup`` without a QEMU log, since
 QEMU has no ``mwhctl``); ``top_<cfg>_random_s1`` and ``_random_s2`` (seeds 1
 and 2); ``top_<cfg>_random_axi_errors`` (seed 3, back-pressure, errors,
 traps); ``top_<cfg>_random_reset`` (seed 4, reset under traffic);
-``top_<cfg>_random_irq_debug`` (seed 5, interrupts, halt requests, traps); and
-``top_vision_host_kernels_ipc``. The runner passes the words after ``--`` of a
+``top_<cfg>_random_irq_debug`` (seed 5, interrupts, halt requests, traps);
+``top_<cfg>_random_deep_s11`` to ``_s21`` (the modes and options in turn, see
+the test plan, section Random streams); and ``top_vision_host_kernels_ipc``. The runner passes the words after ``--`` of a
 line to the simulation. ``make test`` builds the programs and their QEMU logs
 (``programs-qemu-check``) before the tests; a missing image or log fails the
 test.
@@ -437,8 +533,9 @@ Not checked, or only indirectly:
   (the model accepts any pending and enabled one, as its chapter states).
 * Debug single-step and ``ebreak`` entry by ``dcsr`` are not exercised by the
   registered tests; halt requests are.
-* Sv39, S- and U-mode are exercised only where a directed program uses them
-  (none of the current ones does); the random streams run in M-mode.
+* Sv39, S- and U-mode are exercised by the directed programs that use them and
+  by the random streams in S- and U-mode (identity and alias mappings of the
+  random page tables; no stream places code at a non-identity address).
 * Verilator ``--lint-only -Wall`` on the bench reports, besides warnings of
   the core and the model, about 340 UNUSEDSIGNAL and UNDRIVEN warnings on class
   members that are read or written only through a handle from another class,

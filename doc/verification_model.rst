@@ -157,7 +157,14 @@ forms with 0 do not write), below the privilege in address bits 9:8, on a debug
 CSR outside debug mode, on ``satp`` in S-mode with TVM, and on a counter that
 ``mcounteren``/``scounteren`` do not enable. ``csrrw`` with ``rd`` = x0 does
 not read. CSRRS/CSRRC of ``mip``/``sip`` modify the software SEIP bit, not
-the value OR-ed with the input.
+the value OR-ed with the input. A CSRRS/CSRRC with ``rd`` = x0 of a register
+that the core does not reset and that nothing has written (``mscratch``,
+``sscratch``, the EPC and TVAL registers, ``dpc``, ``dscratch0/1``) leaves a
+value the model cannot know, so the register stays unwritten and its next read
+takes the core's value; so does a write to one of them from an integer
+register that has not been written since reset (x1 to x31 have no reset
+value: the debug ROM saving ``s0`` at a halt before the program has set it).
+An instruction that reads such an integer register takes the core's result.
 
 Traps: exceptions and interrupts are delegated to S by ``medeleg``/``mideleg``
 when they occur below M; trap entry and MRET/SRET update the status fields as

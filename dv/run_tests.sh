@@ -17,12 +17,13 @@
 # a crash, another last line or a time-out is a failure. A known failure is run and
 # reported but does not fail the target; a known failure that passes is reported. Up to
 # JOBS builds, then up to JOBS tests, run at once.
+# TESTS_LIST and KNOWN_LIST replace the two lists (make regress uses a generated list).
 # CHECK_RESULTS names result files (pass or fail) of checks made before the tests, such
 # as make test's program build; they count in the closing line.
 set -uo pipefail
 
-list=dv/tests.list
-known_list=dv/known_failures.list
+list=${TESTS_LIST:-dv/tests.list}
+known_list=${KNOWN_LIST:-dv/known_failures.list}
 out=build/tests
 jobs=${JOBS:-2}
 build_timeout=${BUILD_TIMEOUT:-1200}

@@ -343,6 +343,13 @@ class wh_model_csr;
     return unwritten.exists(a);
   endfunction
 
+  // True for the data registers the core does not reset (scratch, EPC, TVAL, dpc,
+  // dscratch): no effect on the hardware, a value the model may leave unknown.
+  function bit is_data_register(bit [11:0] a);
+    foreach (NOT_RESET[i]) if (NOT_RESET[i] == a) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function void write(bit [11:0] a, bit [63:0] v);
     int idx;
     unwritten.delete(a);

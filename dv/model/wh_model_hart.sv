@@ -7,6 +7,8 @@
 // Lockstep inputs: when hint holds the core's record of the instruction, I/O load
 // data, unpredicted counter values, time, the input-driven mip bits, mwhbuserr and
 // instructions fetched from the I/O region are taken from it.
+// Registers x1..x31 have no reset value: a result computed from one not yet written
+// takes the core's value.
 // LR/SC: the reservation is the 64-byte line of the LR's physical address; it is
 // cleared by every SC and by trap entry (exception, interrupt, debug entry); xRET,
 // stores and AMOs of this hart do not clear it (the core's line eviction, which
@@ -39,6 +41,7 @@ class wh_model_hart;
   wh_model_csr  csr;
   wh_model_mmu  mmu;
   bit [63:0]    x[32];
+  bit           x_known[32];  // written since reset (x1..x31 have no reset value)
   bit [63:0]    pc;
   bit           lockstep;
   wh_commit_rec hint;
@@ -55,6 +58,7 @@ class wh_model_hart;
   int unsigned  n_speculative_a_bits;
 
   // Instruction being executed.
+  protected bit           src_unknown;  // it reads a register not written since reset
   protected wh_commit_rec cur;
   protected wh_exc_t      exc;
 
@@ -70,7 +74,10 @@ class wh_model_hart;
   endfunction
 
   function void reset(bit [63:0] boot_addr, bit [63:0] hart_id);
-    foreach (x[i]) x[i] = '0;
+    foreach (x[i]) begin
+      x[i] = '0;
+      x_known[i] = i == 0;
+    end
     pc = boot_addr;
     csr.reset(hart_id);
     hint = null;
@@ -99,8 +106,13 @@ class wh_model_hart;
   endfunction
 
   protected function void wr(bit [4:0] rd, bit [63:0] v);
+    bit [63:0] cv;
     if (rd == 5'd0) return;
+    // A result computed from a register that has not been written since reset has
+    // no value the model knows: the core's is taken (in lockstep).
+    if (src_unknown && core_value(rd, cv)) v = cv;
     x[rd] = v;
+    x_known[rd] = 1'b1;
     cur.rd_valid = 1'b1;
     cur.rd = rd;
     cur.rd_data = v;
@@ -140,6 +152,7 @@ class wh_model_hart;
     bit [31:0]   insn;
     int unsigned ilen;
     cur = new();
+    src_unknown = 1'b0;
     cur.pc = pc;
     cur.priv = csr.priv;
     exc = '{default: '0};
@@ -246,6 +259,9 @@ class wh_model_hart;
     f3 = insn[14:12];
     rs1 = insn[19:15];
     rs2 = insn[24:20];
+    src_unknown = (!(opc inside {OPC_LUI, OPC_AUIPC, OPC_JAL}) && !x_known[rs1] &&
+                   !(opc == OPC_SYSTEM && f3[2])) ||
+        (opc inside {OPC_OP, OPC_OP_32, OPC_STORE, OPC_BRANCH, OPC_AMO} && !x_known[rs2]);
     f7 = insn[31:25];
     a = x[rs1];
     b = x[rs2];
@@ -690,6 +706,16 @@ class wh_model_hart;
       2'b10: nv = base | src;
       default: nv = base & ~src;
     endcase
+    // A CSRRS/CSRRC of a register that the core does not reset and that nothing has
+    // written, without its old value in the trace (rd = x0), leaves a value the model
+    // cannot know: the register stays unwritten, so its next read takes the core's.
+    if (do_write && f3[1:0] != 2'b01 && csr.is_unwritten(addr) && rd == 5'd0) do_write = 1'b0;
+    // The same for a write from a register not written since reset (the debug ROM
+    // saving s0 at a halt before the program has set s0).
+    if (do_write && !f3[2] && !x_known[rs1] && csr.is_data_register(addr)) begin
+      csr.unwritten[addr] = 1'b1;
+      do_write = 1'b0;
+    end
     if (do_write) csr.write(addr, nv);
     wr(rd, old);
   endfunction

@@ -20,8 +20,12 @@
 //   +max_cycles=<n> [20000000]  core cycles of the whole test
 //   +stall_cycles=<n> [20000]   core cycles without a retirement before the test fails
 //   +seed=<n> [1]           seed of the random stimulus (generator, agents)
-//   +rand_insns=<n> [4000]  instructions of a random stream
+//   +rand_insns=<n> [4000]  slots of a random stream's main region (a slot is one
+//                           instruction or, in a structured stream, a segment)
 //   +rand_stress=<0|1>, +rand_irq=<0|1>, +rand_debug=<0|1>, +rand_traps=<0|1> [0]
+//   +rand_priv=<m|s|u|any> [any]  privilege of a random stream (s and u: under Sv39;
+//                           any: drawn from the seed)
+//   +rand_flat=<0|1> [0]    the plain stream without loops, calls and segments
 //   +perf_chain_rd=<reg>    register of the measured dependent chain (add_chain)
 //   +perf_load_use=<0|1> [0]  the chain of +perf_chain_rd is a chain of dependent L1-hit
 //                           loads (load_use): cycles per load against the load-to-use target
@@ -58,6 +62,8 @@ class wh_tb_cfg;
   bit              rand_irq;
   bit              rand_debug;
   bit              rand_traps;
+  string           rand_priv;
+  bit              rand_flat;
   int              perf_chain_rd;
   bit              perf_grouping_off;
   bit              perf_load_use;
@@ -92,6 +98,8 @@ class wh_tb_cfg;
     rand_irq = 1'b0;
     rand_debug = 1'b0;
     rand_traps = 1'b0;
+    rand_priv = "any";
+    rand_flat = 1'b0;
     perf_chain_rd = -1;
     perf_grouping_off = 1'b0;
     perf_load_use = 1'b0;
@@ -152,6 +160,11 @@ class wh_tb_cfg;
     flag("rand_irq", rand_irq);
     flag("rand_debug", rand_debug);
     flag("rand_traps", rand_traps);
+    flag("rand_flat", rand_flat);
+    void'($value$plusargs("rand_priv=%s", rand_priv));
+    if (!(rand_priv inside {"m", "s", "u", "any"})) begin
+      errors.push_back($sformatf("+rand_priv=%s: expected m, s, u or any", rand_priv));
+    end
     flag("perf_grouping_off", perf_grouping_off);
     flag("perf_load_use", perf_load_use);
     flag("perf_stream", perf_stream);

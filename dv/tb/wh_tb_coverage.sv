@@ -11,7 +11,11 @@
 // - cg_irq_pair: an interrupt taken after a candidate head whose tail (read from the
 //   model's memory at the interrupt's epc onward, straight-line, M-mode only) is still
 //   to come: the interrupt between head and tail, by kind and distance.
+// - cg_fault_pair: a load or store fault (access, page, misaligned) on a candidate tail
+//   whose head has retired (the head is in the window, the faulting instruction read
+//   from the model's memory at epc): by tail kind and distance.
 // - cg_retire: instructions retired per cycle.
+// - wh_tb_cov_mem: store-to-load aliasing, atomics, privilege and translation.
 // Not visible on the trace and so not covered here: whether the core formed a pair
 // (the trace shows each instruction as its own slot), refusals by last-arriving-operand
 // feedback or MOP pointer state, replays. get_coverage() is not usable in Verilator,
@@ -35,13 +39,17 @@ class wh_tb_coverage;
   int trap_priv;
   bit [1:0] irq_pair_kind;
   bit [2:0] irq_pair_distance;
+  bit [1:0] fault_pair_kind;
+  bit [2:0] fault_pair_distance;
   int retire_n;
+  wh_tb_cov_mem mem_cov;
 
   // Own counts
   longint unsigned pair_hits[NUM_KINDS][SCOPE];
   longint unsigned cond_hits[NUM_KINDS][NUM_CONDS];
   longint unsigned split_hits;
   longint unsigned irq_pair_hits[NUM_KINDS][SCOPE];
+  longint unsigned fault_pair_hits[NUM_KINDS][SCOPE];
   longint unsigned retire_hits[5];
   longint unsigned trap_hits[string];
 
@@ -104,6 +112,11 @@ class wh_tb_coverage;
     cp_distance: coverpoint irq_pair_distance {bins d[] = {[1 : 7]};}
   endgroup
 
+  covergroup cg_fault_pair;
+    cp_kind: coverpoint fault_pair_kind {bins alu = {0}; bins store = {1}; bins branch = {2};}
+    cp_distance: coverpoint fault_pair_distance {bins d[] = {[1 : 7]};}
+  endgroup
+
   covergroup cg_retire;
     cp_n: coverpoint retire_n {bins n[] = {[1 : 4]};}
   endgroup
@@ -113,10 +126,13 @@ class wh_tb_coverage;
     cg_pair = new();
     cg_trap = new();
     cg_irq_pair = new();
+    cg_fault_pair = new();
     cg_retire = new();
+    mem_cov = new();
     foreach (pair_hits[k, d]) pair_hits[k][d] = 0;
     foreach (cond_hits[k, c]) cond_hits[k][c] = 0;
     foreach (irq_pair_hits[k, d]) irq_pair_hits[k][d] = 0;
+    foreach (fault_pair_hits[k, d]) fault_pair_hits[k][d] = 0;
     foreach (retire_hits[i]) retire_hits[i] = 0;
     split_hits = 0;
     clear_window();
@@ -191,10 +207,12 @@ class wh_tb_coverage;
     return -1;
   endfunction
 
-  function void sample_retire(wh_commit_rec r, longint unsigned cycle);
+  // r: the core's record; m: the model's record of the same instruction (or null).
+  function void sample_retire(wh_commit_rec r, longint unsigned cycle, wh_commit_rec m = null);
     wh_tb_insn_info t;
     int             h;
     int             last;
+    if (m != null) mem_cov.sample(m, model.hart.csr.satp[63:60]);
     t = new(r.insn);
     last = win_info.size() - 1;
     if (last >= 0) win_taken[last] = r.pc != win_pc[last] + 64'(win_info[last].len);
@@ -240,6 +258,8 @@ class wh_tb_coverage;
     else trap_hits[key] = 1;
     cg_trap.sample();
     if (tr.interrupt && from_priv == 2'd3) sample_irq_pair(tr.epc);
+    if (!tr.interrupt && !tr.debug && tr.cause inside {64'd4, 64'd5, 64'd6, 64'd7, 64'd13, 64'd15})
+      sample_fault_pair(tr.epc);
     clear_window();
   endfunction
 
@@ -272,6 +292,28 @@ class wh_tb_coverage;
         a += 64'(t.len);
         n++;
       end
+      return;
+    end
+  endfunction
+
+  // A fault on the instruction at epc that is the tail of an unclaimed head in the
+  // window (code is identity-mapped in every stream of the bench).
+  protected function void sample_fault_pair(bit [63:0] epc);
+    wh_tb_insn_info t;
+    bit [31:0]      bits;
+    if (epc < 64'h8000_0000 || epc >= 64'h0000_0100_0000_0000) return;
+    bits = 32'(model.read_mem(epc, 4));
+    t = new(bits[1:0] == 2'b11 ? bits : {16'd0, bits[15:0]});
+    if (!(t.kind inside {wh_tb_insn_info::K_ALU, wh_tb_insn_info::K_STORE,
+                         wh_tb_insn_info::K_BRANCH}))
+      return;
+    for (int j = win_info.size() - 1; j >= 0; j--) begin
+      if (!win_info[j].writes_rd() || !t.is_tail_of(win_info[j].rd)) continue;
+      if (!win_info[j].is_head() || win_claimed[j]) return;
+      fault_pair_kind = 2'(tail_kind(t));
+      fault_pair_distance = 3'(win_info.size() - j);
+      fault_pair_hits[fault_pair_kind][fault_pair_distance]++;
+      cg_fault_pair.sample();
       return;
     end
   endfunction
@@ -312,6 +354,16 @@ class wh_tb_coverage;
     end
     $display("tb: coverage: interrupt between a candidate head and its tail:%s",
              s == "" ? " none" : s);
+    s = "";
+    for (int k = 0; k < NUM_KINDS; k++) begin
+      for (int d = 1; d < SCOPE; d++) begin
+        if (fault_pair_hits[k][d] != 0)
+          s = {s, $sformatf(" %s/%0d:%0d", kinds[k], d, fault_pair_hits[k][d])};
+      end
+    end
+    $display("tb: coverage: load or store fault on a candidate tail after its head:%s",
+             s == "" ? " none" : s);
+    mem_cov.report();
     s = "";
     for (int i = 1; i <= 4; i++) s = {s, $sformatf(" %0d:%0d", i, retire_hits[i])};
     $display("tb: coverage: cycles by instructions retired:%s", s);

@@ -120,6 +120,16 @@ class wh_tb_env;
     sb.model = model;
   endfunction
 
+  // A write by another bus master (for example a PTE rewritten between a page walk's
+  // read and its A/D update): it goes into the memory agent's memory and into the
+  // reference model's, which otherwise holds its own copy of the image and sees only
+  // the core's stores. The model sees it at the point of the retired stream that the
+  // scoreboard has reached, a few cycles behind the core.
+  function void external_write(bit [63:0] paddr, bit [63:0] data, int unsigned size);
+    mem.write(paddr, data, size);
+    model.write_mem(paddr, data, size);
+  endfunction
+
   // The debug ROM in the memory agent.
   function void install_rom();
     bit [63:0] rom_addr[$];

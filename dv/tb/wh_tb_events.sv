@@ -6,7 +6,7 @@
 // It also measures the misprediction restart: from a branch's resolution (EX, cycle r;
 // the kill is seen in r+1) to the select cycle of the first instruction dispatched after
 // the kill (the issue record is seen one cycle after select), against the requirement
-// of at most 14 cycles.
+// of at most 14 cycles. The records also feed the covergroups of wh_tb_cov_events.
 module wh_tb_events #(
   parameter int unsigned W = 4
 ) (
@@ -29,6 +29,35 @@ module wh_tb_events #(
   input wh_core_pkg::exe_uop_t [wh_core_pkg::NUM_PORTS-1:0] iss_uop
 );
   localparam int unsigned RESTART_TARGET = 14;
+
+  // Covergroups over the same records (pairing, replay, ordering, MMU)
+  wh_tb_pkg::wh_tb_cov_events cov;
+  initial cov = new();
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cov.sample({
+                 rob.pairs_committed != 0,
+                 execute.br_mispredict,
+                 mmu.dtlb_walk,
+                 mmu.itlb_walk,
+                 lsu.load_wait_store,
+                 lsu.store_forward,
+                 rob.order_violation_flush,
+                 lsu.order_violation,
+                 issue.replay_forward_fail,
+                 issue.replay_dtlb_miss,
+                 issue.replay_bank_conflict,
+                 issue.replay_dcache_miss,
+                 decode.mpt_pointer_stale,
+                 rename.pointers_rejected != 0,
+                 issue.pair_harmful_feedback,
+                 issue.pair_split,
+                 rename.pairs_formed > 1,
+                 rename.pairs_formed != 0
+                 });
+    end
+  end
   localparam int unsigned NROB = 2 ** wh_core_pkg::ROB_IDX_BITS;
 
   longint unsigned cycles;
@@ -150,6 +179,7 @@ module wh_tb_events #(
   end
 
   function automatic void report();
+    cov.report();
     $display("tb: events: %0d cycles, %0d committed (%0d loads, %0d stores), %0d issued", cycles,
              committed, loads_committed, stores_committed, issued);
     $display("tb: events: front end: %0d fetch bubbles, %0d I-cache misses, %0d prefetches",

@@ -1,56 +1,77 @@
-// wh_tb_rand_stream: constrained-random RV64IMC instruction stream. randomize() picks
-// the instruction mix (weights, dependence bias, branch reach); post_randomize() fills
-// the stream with $urandom. write_image() lays the program and its data out in the
-// memory agent's memory:
-//   0x8000_0000  j 0x8000_0100
-//   0x8000_0040  trap handler (mtvec): an exception resumes after the faulting
-//                instruction (mepc + 2 or 4 from its first parcel); an interrupt is
-//                acknowledged at the interrupt-acknowledge device (and mwhbuserr
-//                cleared for the bus-error interrupt); mret. Uses x30 and x31 only.
-//   0x8000_0100  prologue: base registers, registers loaded from the data region,
-//                mtvec, interrupt enables if asked
-//   then         the stream, then an epilogue that loads every doubleword of the data
-//                region (store data checked through the trace), fence.i (the D-cache
-//                is cleaned, so the memory can be compared with the model's at the
-//                end) and the test finisher's pass store.
-// Data: 8 KiB at 0x8010_0000 (x8 = +0x800, x2 = +0x1800 as bases), an error area of
-// 4 KiB at 0x8020_0000 (x27 = +0x800; loads only, since a committed store's refill
-// error is imprecise), the scratch I/O registers at 0x2000_0000 (x26 = +0x800).
-// Branches and jumps only go forward, so every stream ends. No instruction traps
-// unless traps (ecall, ebreak, illegal encodings, misaligned loads) or error loads
-// are enabled. Reserved registers: x2, x8, x26, x27, x29 (acknowledge address), x30, x31.
+// wh_tb_rand_stream: constrained-random RV64IMC instruction stream, the base of the
+// generator classes (wh_tb_rand_flow adds loops, calls and indirect jumps,
+// wh_tb_rand_memory dependence and memory patterns, wh_tb_rand_priv privilege and
+// translation). randomize() picks the instruction mix (weights, dependence bias, branch
+// reach); post_randomize() fills the stream with $urandom, slot by slot, in nested
+// regions (wh_tb_rand_region) of a code buffer with labels (wh_tb_rand_code).
+// write_image() lays the program and its data out in the memory agent's memory:
+//   0x8000_0000  j prologue
+//   0x8000_0040  machine trap handler (mtvec): an exception resumes after the faulting
+//                instruction (mepc + 2 or 4 from its first parcel), an instruction
+//                access or page fault at the return address in x1 (the faulting
+//                target was reached by a jalr x1); an interrupt is acknowledged at the
+//                interrupt-acknowledge device and in mip (and mwhbuserr is cleared for
+//                the bus-error interrupt); mret. Uses x30 and x31 only.
+//   0x8000_0100  supervisor trap handler (stvec), the same with the S-mode registers and
+//                sret; uses x21 and x22 only (an M-mode interrupt may arrive inside it).
+//   0x8000_0200  prologue, then the stream, an epilogue that loads every doubleword of
+//                the data region (store data checked through the trace), fence.i (the
+//                D-cache is cleaned, so the memory can be compared with the model's at
+//                the end) and the test finisher's pass store; then the functions and
+//                the constant pool of the derived generators.
+// Data: 8 KiB at 0x8010_0000 (x8 = +0x800, x2 = +0x1800 as bases), the call stack
+// (4 KiB at 0x8010_3000, x3), an error area of 4 KiB at 0x8020_0000 (x27 = +0x800;
+// loads only, since a committed store's refill error is imprecise), a conflict area of
+// 16 pages at 0x8030_0000 (x23), page tables at 0x8040_0000, the scratch I/O
+// registers at 0x2000_0000 (x26 = +0x800).
+// No instruction traps unless traps (ecall, ebreak, illegal encodings, misaligned
+// loads) or error loads are enabled. Reserved registers: x2, x3, x4, x8, x23 to x29
+// (bases, loop and recursion counters, acknowledge address), x21, x22, x30, x31
+// (trap handlers).
 class wh_tb_rand_stream;
   localparam bit [63:0] CODE_BASE = 64'h8000_0000;
   localparam bit [63:0] HANDLER = CODE_BASE + 64'h40;
-  localparam bit [63:0] PROLOGUE = CODE_BASE + 64'h100;
+  localparam bit [63:0] S_HANDLER = CODE_BASE + 64'h100;
+  localparam bit [63:0] PROLOGUE = CODE_BASE + 64'h200;
+  localparam bit [63:0] CODE_LIMIT = 64'h8010_0000;
   localparam bit [63:0] DATA_BASE = 64'h8010_0000;
   localparam bit [63:0] DATA_SIZE = 64'h2000;
+  localparam bit [63:0] STACK_BASE = 64'h8010_3000;
+  localparam bit [63:0] STACK_SIZE = 64'h1000;
   localparam bit [63:0] ERR_BASE = 64'h8020_0000;
   localparam bit [63:0] ERR_SIZE = 64'h1000;
+  localparam bit [63:0] CONFLICT_BASE = 64'h8030_0000;
+  localparam int unsigned CONFLICT_PAGES = 16;
+  localparam bit [63:0] PT_BASE = 64'h8040_0000;
   localparam bit [63:0] IO_BASE = wh_tb_io::SCRATCH;
   localparam bit [63:0] IO_SIZE = wh_tb_io::SCRATCH_SIZE;
   localparam bit [63:0] IO_ERR_OFFSET = 64'hE00;  // last 512 bytes: errors in stress mode
+  localparam bit [4:0] X_RA = 5'd1;
   localparam bit [4:0] X_SP = 5'd2;
+  localparam bit [4:0] X_STACK = 5'd3;
+  localparam bit [4:0] X_LOOP0 = 5'd4;
   localparam bit [4:0] X_BASE = 5'd8;
+  localparam bit [4:0] X_ST0 = 5'd21;  // supervisor handler
+  localparam bit [4:0] X_ST1 = 5'd22;
+  localparam bit [4:0] X_CONFLICT = 5'd23;
+  localparam bit [4:0] X_LOOP1 = 5'd24;
+  localparam bit [4:0] X_DEPTH = 5'd25;
   localparam bit [4:0] X_IO = 5'd26;
   localparam bit [4:0] X_ERR = 5'd27;
+  localparam bit [4:0] X_ALIAS = 5'd28;
   localparam bit [4:0] X_ACK = 5'd29;
   localparam bit [4:0] X_T0 = 5'd30;
   localparam bit [4:0] X_T1 = 5'd31;
-  // Fix-ups of forward targets
-  localparam int FIX_NONE = 0;
-  localparam int FIX_BRANCH = 1;
-  localparam int FIX_JAL = 2;
-  localparam int FIX_C_BZ = 3;
-  localparam int FIX_C_J = 4;
-  localparam int FIX_JALR = 5;  // offset from the auipc item just before
+  // Basic instruction classes of gen_basic()
+  localparam int NUM_BASIC = 17;
 
   // Switches, set before randomize()
-  int unsigned      n_insns;
+  int unsigned      n_insns;     // slots of the main region
   bit               io_access;
   bit               err_loads;
   bit               traps;
   bit               irq;
+  bit [1:0]         priv;        // privilege of the stream (3 M, 1 S, 0 U)
 
   rand int unsigned w_alu;
   rand int unsigned w_alu_imm;
@@ -70,7 +91,7 @@ class wh_tb_rand_stream;
   rand int unsigned w_trap;
   rand int unsigned w_agen;     // address generation: addi t, base, imm; load or store via t
   rand int unsigned chain_pct;  // chance that the first source is the last destination
-  rand int unsigned skip_max;   // forward branch reach in instructions
+  rand int unsigned skip_max;   // forward branch reach in slots
 
   constraint c_weights {
     w_alu inside {[10 : 30]};
@@ -94,16 +115,16 @@ class wh_tb_rand_stream;
     skip_max inside {[1 : 12]};
   }
 
-  // The stream: one item per encoded instruction; slot_item[s] is the first item of
-  // generated instruction s (a slot may hold two items: auipc + jalr).
-  bit [31:0]        item_bits[$];
-  int               item_len[$];
-  int               item_fix[$];
-  int               item_target[$];  // slot index (n_insns = the epilogue)
-  int               slot_item[$];
+  wh_tb_rand_code   code;
+  bit [63:0]        code_end;
   bit [63:0]        err_lines[$];    // error lines of the error area (set by the test)
+  string            gen_error;       // a generator error (the test fails on it)
+  protected wh_tb_rand_region regions[$];
+  protected int     stream_label;    // start of the stream (after the prologue)
   protected bit [4:0] last_rd;
-  protected bit [4:0] free_regs[$];
+  bit [4:0]         free_regs[$];
+  protected int unsigned w_basic[NUM_BASIC];
+  protected int unsigned w_basic_total;
 
   function new();
     n_insns = 4000;
@@ -111,9 +132,11 @@ class wh_tb_rand_stream;
     err_loads = 1'b0;
     traps = 1'b0;
     irq = 1'b0;
-    free_regs = '{5'd1, 5'd3, 5'd4, 5'd5, 5'd6, 5'd7, 5'd9, 5'd10, 5'd11, 5'd12, 5'd13, 5'd14,
-                  5'd15, 5'd16, 5'd17, 5'd18, 5'd19, 5'd20, 5'd21, 5'd22, 5'd23, 5'd24, 5'd25,
-                  5'd28};
+    priv = 2'd3;
+    code = new();
+    gen_error = "";
+    free_regs = '{5'd1, 5'd5, 5'd6, 5'd7, 5'd9, 5'd10, 5'd11, 5'd12, 5'd13, 5'd14, 5'd15,
+                  5'd16, 5'd17, 5'd18, 5'd19, 5'd20};
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -123,34 +146,40 @@ class wh_tb_rand_stream;
     return $urandom_range(hi, lo);
   endfunction
 
-  protected function bit [4:0] rd_any();
-    if (urange(0, 99) < 4) return 5'd0;
+  protected function bit chance(int unsigned pct);
+    return urange(0, 99) < pct;
+  endfunction
+
+  protected function bit [4:0] any_free();
     return free_regs[urange(0, free_regs.size()-1)];
   endfunction
 
+  protected function bit [4:0] rd_any();
+    if (chance(4)) return 5'd0;
+    return any_free();
+  endfunction
+
   protected function bit [4:0] rs_any();
-    if (last_rd != 5'd0 && urange(0, 99) < chain_pct) return last_rd;
-    if (urange(0, 99) < 3) return 5'd0;
-    return free_regs[urange(0, free_regs.size()-1)];
+    if (last_rd != 5'd0 && chance(chain_pct)) return last_rd;
+    if (chance(3)) return 5'd0;
+    return any_free();
+  endfunction
+
+  // A free register other than the given ones.
+  protected function bit [4:0] free_except(bit [4:0] a, bit [4:0] b = 5'd0, bit [4:0] c = 5'd0);
+    bit [4:0] r;
+    do r = any_free(); while (r == a || r == b || r == c);
+    return r;
   endfunction
 
   // x9..x15 (x8 is a reserved base): RVC register fields.
   protected function bit [4:0] rc_any();
-    if (last_rd inside {[5'd9 : 5'd15]} && urange(0, 99) < chain_pct) return last_rd;
+    if (last_rd inside {[5'd9 : 5'd15]} && chance(chain_pct)) return last_rd;
     return 5'(urange(9, 15));
   endfunction
 
-  protected function void emit(bit [31:0] bits, int len, int fix = FIX_NONE, int target = -1);
-    item_bits.push_back(bits);
-    item_len.push_back(len);
-    item_fix.push_back(fix);
-    item_target.push_back(target);
-  endfunction
-
-  protected function int fwd_target(int slot);
-    int t;
-    t = slot + 1 + int'(urange(0, skip_max));
-    return t > int'(n_insns) ? int'(n_insns) : t;
+  protected function void emit(bit [31:0] bits, int len = 4);
+    void'(code.emit(bits, len));
   endfunction
 
   // Offset aligned to size within [-2048, 2047] (12-bit immediate of a base register).
@@ -161,58 +190,124 @@ class wh_tb_rand_stream;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Stream generation
+  // Regions and forward targets
   // ---------------------------------------------------------------------------
-  function void post_randomize();
-    int unsigned w[17];
-    int unsigned total;
-    int unsigned pick;
-    int          cls;
-    item_bits.delete();
-    item_len.delete();
-    item_fix.delete();
-    item_target.delete();
-    slot_item.delete();
-    last_rd = 5'd0;
-    w = '{w_alu, w_alu_imm, w_upper, w_mul, w_div, w_load, w_store, w_branch, w_jal, w_jalr, w_rvc,
-          w_csr, w_fence, w_io, w_err, w_trap, w_agen};
-    total = 0;
-    foreach (w[i]) total += w[i];
-    for (int s = 0; s < int'(n_insns); s++) begin
-      slot_item.push_back(item_bits.size());
-      pick = urange(0, total - 1);
-      cls = 0;
-      while (pick >= w[cls]) begin
-        pick -= w[cls];
-        cls++;
-      end
-      gen_one(cls, s);
-    end
+  protected function wh_tb_rand_region cur_region();
+    return regions[regions.size()-1];
   endfunction
 
-  protected function void gen_one(int cls, int slot);
+  // A label at the start of a slot 1..skip_max+1 ahead in the current region (at most its
+  // end). A conditional branch's label is short: no nested segment is generated before it.
+  protected function int fwd_label(bit short_reach);
+    wh_tb_rand_region r;
+    int               t;
+    int               l;
+    r = cur_region();
+    t = r.slot + 1 + int'(urange(0, skip_max));
+    if (t > r.n) t = r.n;
+    l = code.new_label();
+    r.add(t, l);
+    if (short_reach && t > r.short_until) r.short_until = t;
+    return l;
+  endfunction
+
+  // True when a nested segment may be generated in the current slot.
+  protected function bit segment_allowed();
+    wh_tb_rand_region r;
+    r = cur_region();
+    return r.slot >= r.short_until;
+  endfunction
+
+  protected function void bind_pending(wh_tb_rand_region r, int at);
+    if (!r.pending.exists(at)) return;
+    foreach (r.pending[at][i]) code.place(r.pending[at][i]);
+    r.pending.delete(at);
+  endfunction
+
+  // Generates a region of n slots; nested segments take one slot each.
+  protected function void gen_region(int n);
+    wh_tb_rand_region r;
+    r = new(n);
+    regions.push_back(r);
+    while (r.slot < n) begin
+      bind_pending(r, r.slot);
+      gen_slot();
+      r.slot++;
+    end
+    bind_pending(r, n);
+    void'(regions.pop_back());
+  endfunction
+
+  // One slot; derived generators add their segments.
+  protected virtual function void gen_slot();
+    gen_basic();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stream generation
+  // ---------------------------------------------------------------------------
+  // Chooses the weights of the derived generators (after randomize()).
+  protected virtual function void pick_weights();
+  endfunction
+
+  function void post_randomize();
+    code.clear();
+    regions.delete();
+    last_rd = 5'd0;
+    gen_error = "";
+    w_basic = '{w_alu, w_alu_imm, w_upper, w_mul, w_div, w_load, w_store, w_branch, w_jal,
+                w_jalr, w_rvc, w_csr, w_fence, w_io, w_err, w_trap, w_agen};
+    w_basic_total = 0;
+    foreach (w_basic[i]) w_basic_total += w_basic[i];
+    pick_weights();
+    stream_label = code.new_label();
+    gen_prologue();
+    code.place(stream_label);
+    gen_region(int'(n_insns));
+    gen_epilogue();
+    gen_appendix();
+  endfunction
+
+  // Code after the epilogue (functions, constant pool).
+  protected virtual function void gen_appendix();
+  endfunction
+
+  protected function void gen_basic();
+    int unsigned pick;
+    int          cls;
+    pick = urange(0, w_basic_total - 1);
+    cls  = 0;
+    while (pick >= w_basic[cls]) begin
+      pick -= w_basic[cls];
+      cls++;
+    end
+    gen_one(cls);
+  endfunction
+
+  protected function void gen_one(int cls);
     bit [4:0] rd;
     bit [4:0] rs1;
     bit [4:0] rs2;
     bit [2:0] f3;
+    int       a;
     rd  = rd_any();
     rs1 = rs_any();
-    rs2 = free_regs[urange(0, free_regs.size() - 1)];
+    rs2 = any_free();
     case (cls)
       0: gen_alu(rd, rs1, rs2);
       1: gen_alu_imm(rd, rs1);
-      2: emit(urange(0, 1) != 0 ? wh_tb_rv_asm::lui(rd, 20'($urandom())) :
-                  wh_tb_rv_asm::auipc(rd, 20'($urandom())), 4);
+      2: emit(chance(50) ? wh_tb_rv_asm::lui(rd, 20'($urandom())) :
+                  wh_tb_rv_asm::auipc(rd, 20'($urandom())));
       3: begin
-        if (urange(0, 3) == 0) emit(wh_tb_rv_asm::r_type(7'h3B, 3'd0, 7'd1, rd, rs1, rs2), 4);
-        else emit(wh_tb_rv_asm::r_type(7'h33, 3'(urange(0, 3)), 7'd1, rd, rs1, rs2), 4);
+        if (urange(0, 3) == 0) emit(wh_tb_rv_asm::r_type(7'h3B, 3'd0, 7'd1, rd, rs1, rs2));
+        else emit(wh_tb_rv_asm::r_type(7'h33, 3'(urange(0, 3)), 7'd1, rd, rs1, rs2));
       end
       4: begin
         if (urange(0, 9) == 0) rs2 = 5'd0;  // division by zero
         if (urange(0, 2) == 0) begin
-          emit(wh_tb_rv_asm::r_type(7'h3B, 3'(urange(4, 7)), 7'd1, rd, rs1, rs2), 4);
+          emit(wh_tb_rv_asm::r_type(7'h3B, 3'(urange(4, 7)), 7'd1, rd, rs1, rs2));
         end else begin
-          emit(wh_tb_rv_asm::r_type(7'h33, 3'(urange(4, 7)), 7'd1, rd, rs1, rs2), 4);
+          emit(wh_tb_rv_asm::r_type(7'h33, 3'(urange(4, 7)), 7'd1, rd, rs1, rs2));
         end
       end
       5: gen_load(rd);
@@ -220,25 +315,27 @@ class wh_tb_rand_stream;
       7: begin
         f3 = 3'(urange(0, 5));
         if (f3 >= 3'd2) f3 += 3'd2;  // 0, 1, 4, 5, 6, 7
-        emit(wh_tb_rv_asm::b_type(f3, rs1, rs2, 13'd0), 4, FIX_BRANCH, fwd_target(slot));
+        void'(code.emit(wh_tb_rv_asm::b_type(f3, rs1, rs2, 13'd0), 4, wh_tb_rand_code::FIX_BRANCH,
+                        fwd_label(1'b1)));
       end
       8: begin
-        emit(wh_tb_rv_asm::jal(urange(0, 1) != 0 ? 5'd1 : rd, 21'd0), 4, FIX_JAL,
-             fwd_target(slot));
+        void'(code.emit(wh_tb_rv_asm::jal(chance(50) ? X_RA : rd, 21'd0), 4,
+                        wh_tb_rand_code::FIX_JAL, fwd_label(1'b0)));
       end
       9: begin
-        rs2 = free_regs[urange(0, free_regs.size() - 1)];
-        emit(wh_tb_rv_asm::auipc(rs2, 20'd0), 4);
-        emit(wh_tb_rv_asm::jalr(urange(0, 1) != 0 ? 5'd0 : rd, rs2, 12'd0), 4, FIX_JALR,
-             fwd_target(slot));
+        rs2 = any_free();
+        a = code.emit(wh_tb_rv_asm::auipc(rs2, 20'd0), 4, wh_tb_rand_code::FIX_PCREL_HI,
+                      fwd_label(1'b0));
+        void'(code.emit(wh_tb_rv_asm::jalr(chance(50) ? 5'd0 : rd, rs2, 12'd0), 4,
+                        wh_tb_rand_code::FIX_PCREL_LO_I, code.target[a], a));
       end
-      10: gen_rvc(slot);
+      10: gen_rvc();
       11: gen_csr(rd, rs1);
-      12: emit(urange(0, 3) == 0 ? wh_tb_rv_asm::fence_i() : wh_tb_rv_asm::fence(), 4);
+      12: emit(urange(0, 3) == 0 ? wh_tb_rv_asm::fence_i() : wh_tb_rv_asm::fence());
       13: gen_io(rd, rs2);
       14: begin
-        f3 = urange(0, 1) != 0 ? 3'd3 : 3'd2;
-        emit(wh_tb_rv_asm::load(f3, rd, X_ERR, mem_off(8, 0, 4095)), 4);
+        f3 = chance(50) ? 3'd3 : 3'd2;
+        emit(wh_tb_rv_asm::load(f3, rd, X_ERR, mem_off(8, 0, 4095)));
       end
       15: gen_trap(rd);
       default: gen_agen();
@@ -250,14 +347,14 @@ class wh_tb_rand_stream;
     int unsigned k;
     k = urange(0, 14);
     case (k)
-      0: emit(wh_tb_rv_asm::r_type(7'h33, 3'd0, 7'h20, rd, rs1, rs2), 4);  // sub
-      1: emit(wh_tb_rv_asm::r_type(7'h33, 3'd5, 7'h20, rd, rs1, rs2), 4);  // sra
-      2: emit(wh_tb_rv_asm::r_type(7'h3B, 3'd0, 7'h00, rd, rs1, rs2), 4);  // addw
-      3: emit(wh_tb_rv_asm::r_type(7'h3B, 3'd0, 7'h20, rd, rs1, rs2), 4);  // subw
-      4: emit(wh_tb_rv_asm::r_type(7'h3B, 3'd1, 7'h00, rd, rs1, rs2), 4);  // sllw
-      5: emit(wh_tb_rv_asm::r_type(7'h3B, 3'd5, 7'h00, rd, rs1, rs2), 4);  // srlw
-      6: emit(wh_tb_rv_asm::r_type(7'h3B, 3'd5, 7'h20, rd, rs1, rs2), 4);  // sraw
-      default: emit(wh_tb_rv_asm::r_type(7'h33, 3'(k - 7), 7'h00, rd, rs1, rs2), 4);
+      0: emit(wh_tb_rv_asm::r_type(7'h33, 3'd0, 7'h20, rd, rs1, rs2));  // sub
+      1: emit(wh_tb_rv_asm::r_type(7'h33, 3'd5, 7'h20, rd, rs1, rs2));  // sra
+      2: emit(wh_tb_rv_asm::r_type(7'h3B, 3'd0, 7'h00, rd, rs1, rs2));  // addw
+      3: emit(wh_tb_rv_asm::r_type(7'h3B, 3'd0, 7'h20, rd, rs1, rs2));  // subw
+      4: emit(wh_tb_rv_asm::r_type(7'h3B, 3'd1, 7'h00, rd, rs1, rs2));  // sllw
+      5: emit(wh_tb_rv_asm::r_type(7'h3B, 3'd5, 7'h00, rd, rs1, rs2));  // srlw
+      6: emit(wh_tb_rv_asm::r_type(7'h3B, 3'd5, 7'h20, rd, rs1, rs2));  // sraw
+      default: emit(wh_tb_rv_asm::r_type(7'h33, 3'(k - 7), 7'h00, rd, rs1, rs2));
     endcase
   endfunction
 
@@ -270,15 +367,15 @@ class wh_tb_rand_stream;
     imm = 12'($urandom());
     k = urange(0, 11);
     case (k)
-      0, 1, 2, 3, 4, 5: emit(wh_tb_rv_asm::i_type(7'h13, IMM_F3[k], rd, rs1, imm), 4);
-      6: emit(wh_tb_rv_asm::i_type(7'h13, 3'd1, rd, rs1, {6'd0, imm[5:0]}), 4);  // slli
-      7: emit(wh_tb_rv_asm::i_type(7'h13, 3'd5, rd, rs1, {6'd0, imm[5:0]}), 4);  // srli
-      8: emit(wh_tb_rv_asm::i_type(7'h13, 3'd5, rd, rs1, {6'b010000, imm[5:0]}), 4);  // srai
-      9: emit(wh_tb_rv_asm::i_type(7'h1B, 3'd0, rd, rs1, imm), 4);  // addiw
-      10: emit(wh_tb_rv_asm::i_type(7'h1B, 3'd1, rd, rs1, {7'd0, imm[4:0]}), 4);  // slliw
+      0, 1, 2, 3, 4, 5: emit(wh_tb_rv_asm::i_type(7'h13, IMM_F3[k], rd, rs1, imm));
+      6: emit(wh_tb_rv_asm::i_type(7'h13, 3'd1, rd, rs1, {6'd0, imm[5:0]}));  // slli
+      7: emit(wh_tb_rv_asm::i_type(7'h13, 3'd5, rd, rs1, {6'd0, imm[5:0]}));  // srli
+      8: emit(wh_tb_rv_asm::i_type(7'h13, 3'd5, rd, rs1, {6'b010000, imm[5:0]}));  // srai
+      9: emit(wh_tb_rv_asm::i_type(7'h1B, 3'd0, rd, rs1, imm));  // addiw
+      10: emit(wh_tb_rv_asm::i_type(7'h1B, 3'd1, rd, rs1, {7'd0, imm[4:0]}));  // slliw
       default: begin
-        emit(wh_tb_rv_asm::i_type(7'h1B, 3'd5, rd, rs1, {imm[6] ? 7'b0100000 : 7'd0, imm[4:0]}),
-             4);  // srliw, sraiw
+        emit(wh_tb_rv_asm::i_type(7'h1B, 3'd5, rd, rs1, {imm[6] ? 7'b0100000 : 7'd0, imm[4:0]}
+             ));  // srliw, sraiw
       end
     endcase
   endfunction
@@ -292,24 +389,23 @@ class wh_tb_rand_stream;
     bit [2:0]    f3;
     int unsigned size;
     bit [11:0]   off;
-    t = free_regs[urange(0, free_regs.size()-1)];
-    emit(wh_tb_rv_asm::addi(t, urange(0, 1) != 0 ? X_BASE : X_SP, 12'(urange(0, 63) * 8) - 12'd256),
-         4);
+    t = any_free();
+    emit(wh_tb_rv_asm::addi(t, chance(50) ? X_BASE : X_SP, 12'(urange(0, 63) * 8) - 12'd256));
     for (int k = int'(urange(0, 2)); k > 0; k--) begin
-      do d = free_regs[urange(0, free_regs.size()-1)]; while (d == t);
-      gen_alu(d, rs_any(), free_regs[urange(0, free_regs.size()-1)]);
+      d = free_except(t);
+      gen_alu(d, rs_any(), any_free());
     end
     if (urange(0, 2) != 0) begin
       f3 = 3'(urange(0, 3));
       size = 1 << f3;
       off = 12'(urange(0, 511) & ~(size - 1)) - 12'd256;
-      emit(wh_tb_rv_asm::store(f3, t, free_regs[urange(0, free_regs.size()-1)], off), 4);
+      emit(wh_tb_rv_asm::store(f3, t, any_free(), off));
     end else begin
       f3 = 3'(urange(0, 6));
       size = 1 << f3[1:0];
       off = 12'(urange(0, 511) & ~(size - 1)) - 12'd256;
-      do d = free_regs[urange(0, free_regs.size()-1)]; while (d == t);
-      emit(wh_tb_rv_asm::load(f3, d, t, off), 4);
+      d = free_except(t);
+      emit(wh_tb_rv_asm::load(f3, d, t, off));
     end
   endfunction
 
@@ -319,7 +415,7 @@ class wh_tb_rand_stream;
     int unsigned size;
     f3 = 3'(urange(0, 6));
     size = 1 << f3[1:0];
-    emit(wh_tb_rv_asm::load(f3, rd, urange(0, 1) != 0 ? X_BASE : X_SP, mem_off(size, 0, 4095)), 4);
+    emit(wh_tb_rv_asm::load(f3, rd, chance(50) ? X_BASE : X_SP, mem_off(size, 0, 4095)));
   endfunction
 
   protected function void gen_store(bit [4:0] rs2);
@@ -327,20 +423,33 @@ class wh_tb_rand_stream;
     int unsigned size;
     f3 = 3'(urange(0, 3));
     size = 1 << f3;
-    emit(wh_tb_rv_asm::store(f3, urange(0, 1) != 0 ? X_BASE : X_SP, rs2, mem_off(size, 0, 4095)),
-         4);
+    emit(wh_tb_rv_asm::store(f3, chance(50) ? X_BASE : X_SP, rs2, mem_off(size, 0, 4095)));
   endfunction
 
+  // CSR accesses legal in the stream's privilege mode (M: mscratch and machine counters;
+  // S: sscratch and the user counters that mcounteren enables).
   protected function void gen_csr(bit [4:0] rd, bit [4:0] rs1);
+    bit [11:0] scratch;
+    scratch = priv == 2'd3 ? 12'h340 : 12'h140;
+    if (priv == 2'd0) begin
+      // U mode: the user counters (scounteren is set by the prologue) or, with traps, an
+      // illegal access to a supervisor register.
+      if (traps && chance(30)) emit(wh_tb_rv_asm::csr(3'd2, rd, 12'h140, 5'd0));
+      else emit(wh_tb_rv_asm::csr(3'd2, rd, chance(50) ? 12'hC02 : 12'hC00, 5'd0));
+      return;
+    end
     case (urange(
         0, 5
     ))
-      0: emit(wh_tb_rv_asm::csr(3'd1, rd, 12'h340, rs1), 4);  // csrrw mscratch
-      1: emit(wh_tb_rv_asm::csr(3'd2, rd, 12'h340, rs1), 4);  // csrrs mscratch
-      2: emit(wh_tb_rv_asm::csr(3'd7, rd, 12'h340, 5'(urange(0, 31))), 4);  // csrrci mscratch
-      3: emit(wh_tb_rv_asm::csr(3'd2, rd, 12'hB00, 5'd0), 4);  // csrr mcycle
-      4: emit(wh_tb_rv_asm::csr(3'd2, rd, 12'hB02, 5'd0), 4);  // csrr minstret
-      default: emit(wh_tb_rv_asm::csr(3'd2, rd, 12'hF14, 5'd0), 4);  // csrr mhartid
+      0: emit(wh_tb_rv_asm::csr(3'd1, rd, scratch, rs1));  // csrrw xscratch
+      1: emit(wh_tb_rv_asm::csr(3'd2, rd, scratch, rs1));  // csrrs xscratch
+      2: emit(wh_tb_rv_asm::csr(3'd7, rd, scratch, 5'(urange(0, 31))));  // csrrci xscratch
+      3: emit(wh_tb_rv_asm::csr(3'd2, rd, priv == 2'd3 ? 12'hB00 : 12'hC00, 5'd0));  // cycle
+      4: emit(wh_tb_rv_asm::csr(3'd2, rd, priv == 2'd3 ? 12'hB02 : 12'hC02, 5'd0));  // instret
+      default: begin
+        if (priv == 2'd3) emit(wh_tb_rv_asm::csr(3'd2, rd, 12'hF14, 5'd0));  // mhartid
+        else emit(wh_tb_rv_asm::csr(3'd2, rd, 12'h100, 5'd0));  // sstatus
+      end
     endcase
   endfunction
 
@@ -351,14 +460,14 @@ class wh_tb_rand_stream;
     int unsigned size;
     int unsigned hi;
     hi = err_loads ? 4095 : 4095 - 512;
-    if (urange(0, 1) == 0) begin
+    if (chance(50)) begin
       f3 = 3'(urange(0, 6));
       size = 1 << f3[1:0];
-      emit(wh_tb_rv_asm::load(f3, rd, X_IO, mem_off(size, 0, hi)), 4);
+      emit(wh_tb_rv_asm::load(f3, rd, X_IO, mem_off(size, 0, hi)));
     end else begin
       f3 = 3'(urange(0, 3));
       size = 1 << f3;
-      emit(wh_tb_rv_asm::store(f3, X_IO, rs2, mem_off(size, 0, hi)), 4);
+      emit(wh_tb_rv_asm::store(f3, X_IO, rs2, mem_off(size, 0, hi)));
     end
   endfunction
 
@@ -366,24 +475,24 @@ class wh_tb_rand_stream;
     case (urange(
         0, 5
     ))
-      0: emit(wh_tb_rv_asm::ecall(), 4);
-      1: emit(wh_tb_rv_asm::ebreak(), 4);
+      0: emit(wh_tb_rv_asm::ecall());
+      1: emit(wh_tb_rv_asm::ebreak());
       2: emit({16'd0, wh_tb_rv_asm::c_ebreak()}, 2);
       3: emit(32'd0, 2);  // the all-zero parcel is illegal
-      4: emit({20'($urandom()), 5'(urange(0, 31)), 7'h6B}, 4);  // reserved opcode
-      default: emit(wh_tb_rv_asm::load(3'd3, rd, X_BASE, mem_off(8, 0, 4088) + 12'(urange(1, 7))),
-                    4);  // misaligned ld
+      4: emit({20'($urandom()), 5'(urange(0, 31)), 7'h6B});  // reserved opcode
+      default: emit(wh_tb_rv_asm::load(3'd3, rd, X_BASE, mem_off(8, 0, 4088) + 12'(urange(1, 7))))
+          ;  // misaligned ld
     endcase
   endfunction
 
-  protected function void gen_rvc(int slot);
+  protected function void gen_rvc();
     bit [4:0] r;
     bit [4:0] r2;
     bit [5:0] imm;
-    r   = free_regs[urange(0, free_regs.size() - 1)];
-    r2  = free_regs[urange(0, free_regs.size() - 1)];
+    r   = any_free();
+    r2  = any_free();
     imm = 6'($urandom());
-    if (last_rd != 5'd0 && urange(0, 99) < chain_pct) r = last_rd;
+    if (last_rd != 5'd0 && chance(chain_pct)) r = last_rd;
     case (urange(
         0, 19
     ))
@@ -405,140 +514,219 @@ class wh_tb_rand_stream;
       15: emit({16'd0, wh_tb_rv_asm::c_swsp(r2, 8'(urange(0, 63) * 4))}, 2);
       16: emit({16'd0, wh_tb_rv_asm::c_sdsp(r2, 9'(urange(0, 63) * 8))}, 2);
       17: emit({16'd0, wh_tb_rv_asm::c_addi4spn(rc_any(), 10'(urange(1, 255) * 4))}, 2);
-      18: emit({16'd0, wh_tb_rv_asm::c_bz(1'(urange(0, 1)), rc_any(), 9'd0)}, 2, FIX_C_BZ,
-               fwd_target(slot));
-      default: emit({16'd0, wh_tb_rv_asm::c_j(12'd0)}, 2, FIX_C_J, fwd_target(slot));
+      18: begin
+        void'(code.emit16(
+            wh_tb_rv_asm::c_bz(
+                1'(urange(0, 1)), rc_any(), 9'd0
+            ),
+            wh_tb_rand_code::FIX_C_BZ,
+            fwd_label(
+                1'b1)
+        ));
+      end
+      default: begin
+        void'(code.emit16(wh_tb_rv_asm::c_j(12'd0), wh_tb_rand_code::FIX_C_J, fwd_label(1'b1)));
+      end
     endcase
   endfunction
 
   // The destination of the last item, for the dependence bias of the next one.
   protected function void set_last_rd();
     wh_tb_insn_info i;
-    i = new(item_bits[item_bits.size()-1]);
+    int             n;
+    n = code.size();
+    if (n == 0 || code.len[n-1] == 8) begin
+      last_rd = 5'd0;
+      return;
+    end
+    i = new(code.bits[n-1][31:0]);
     last_rd = i.writes_rd() && (i.rd inside {free_regs}) ? i.rd : 5'd0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Prologue, handlers, epilogue
+  // ---------------------------------------------------------------------------
+  // 32-bit unsigned constant into rd (lui, addi, then zero-extension).
+  static function void li32(wh_tb_rand_code c, bit [4:0] rd, bit [31:0] v);
+    bit [19:0] hi;
+    bit [11:0] lo;
+    hi = 20'((v + 32'h800) >> 12);
+    lo = v[11:0];
+    void'(c.emit(wh_tb_rv_asm::lui(rd, hi)));
+    void'(c.emit(wh_tb_rv_asm::addi(rd, rd, lo)));
+    void'(c.emit(wh_tb_rv_asm::slli(rd, rd, 6'd32)));
+    void'(c.emit(wh_tb_rv_asm::i_type(7'h13, 3'd5, rd, rd, 12'd32)));  // srli
+  endfunction
+
+  // rd = address of label l (auipc + addi).
+  static function void la(wh_tb_rand_code c, bit [4:0] rd, int l);
+    int a;
+    a = c.emit(wh_tb_rv_asm::auipc(rd, 20'd0), 4, wh_tb_rand_code::FIX_PCREL_HI, l);
+    void'(c.emit(wh_tb_rv_asm::addi(rd, rd, 12'd0), 4, wh_tb_rand_code::FIX_PCREL_LO_I, l, a));
+  endfunction
+
+  // rd = the doubleword at label l (auipc + ld).
+  static function void ld_label(wh_tb_rand_code c, bit [4:0] rd, int l);
+    int a;
+    a = c.emit(wh_tb_rv_asm::auipc(rd, 20'd0), 4, wh_tb_rand_code::FIX_PCREL_HI, l);
+    void'(c.emit(
+        wh_tb_rv_asm::load(3'd3, rd, rd, 12'd0), 4, wh_tb_rand_code::FIX_PCREL_LO_I, l, a
+    ));
+  endfunction
+
+  // A trap handler at its fixed address, for mode m (3: mtvec, 1: stvec), with the
+  // temporaries t0 and t1.
+  function void handler(wh_tb_rand_code h, bit [1:0] m);
+    bit [11:0] cause_csr;
+    bit [11:0] epc_csr;
+    bit [11:0] ip_csr;
+    bit [4:0]  t0;
+    bit [4:0]  t1;
+    int        l_irq;
+    int        l_fetch;
+    int        l_skip;
+    int        l_done;
+    bit [31:0] xret;
+    cause_csr = m == 2'd3 ? 12'h342 : 12'h142;
+    epc_csr = m == 2'd3 ? 12'h341 : 12'h141;
+    ip_csr = m == 2'd3 ? 12'h344 : 12'h144;
+    t0 = m == 2'd3 ? X_T0 : X_ST0;
+    t1 = m == 2'd3 ? X_T1 : X_ST1;
+    xret = m == 2'd3 ? wh_tb_rv_asm::mret() : wh_tb_rv_asm::sret();
+    h.clear();
+    l_irq = h.new_label();
+    l_fetch = h.new_label();
+    l_skip = h.new_label();
+    l_done = h.new_label();
+    void'(h.emit(wh_tb_rv_asm::csr(3'd2, t1, cause_csr, 5'd0)));
+    void'(h.emit(
+        wh_tb_rv_asm::b_type(3'd4, t1, 5'd0, 13'd0), 4, wh_tb_rand_code::FIX_BRANCH, l_irq
+    ));
+    void'(h.emit(wh_tb_rv_asm::addi(t0, t1, -12'sd1)));
+    void'(h.emit(
+        wh_tb_rv_asm::b_type(3'd0, t0, 5'd0, 13'd0), 4, wh_tb_rand_code::FIX_BRANCH, l_fetch
+    ));
+    void'(h.emit(wh_tb_rv_asm::addi(t0, t1, -12'sd12)));
+    void'(h.emit(
+        wh_tb_rv_asm::b_type(3'd0, t0, 5'd0, 13'd0), 4, wh_tb_rand_code::FIX_BRANCH, l_fetch
+    ));
+    void'(h.emit(wh_tb_rv_asm::csr(3'd2, t1, epc_csr, 5'd0)));
+    void'(h.emit(wh_tb_rv_asm::load(3'd5, t0, t1, 12'd0)));  // lhu: the first parcel
+    void'(h.emit(wh_tb_rv_asm::andi(t0, t0, 12'd3)));
+    void'(h.emit(wh_tb_rv_asm::addi(t1, t1, 12'd2)));
+    void'(h.emit(wh_tb_rv_asm::addi(t0, t0, -12'sd3)));
+    void'(h.emit(
+        wh_tb_rv_asm::b_type(3'd1, t0, 5'd0, 13'd0), 4, wh_tb_rand_code::FIX_BRANCH, l_skip
+    ));
+    void'(h.emit(wh_tb_rv_asm::addi(t1, t1, 12'd2)));
+    h.place(l_skip);
+    void'(h.emit(wh_tb_rv_asm::csr(3'd1, 5'd0, epc_csr, t1)));
+    void'(h.emit(xret));
+    h.place(l_fetch);
+    void'(h.emit(wh_tb_rv_asm::csr(3'd1, 5'd0, epc_csr, X_RA)));
+    void'(h.emit(xret));
+    h.place(l_irq);
+    void'(h.emit(wh_tb_rv_asm::andi(t1, t1, 12'd63)));  // interrupt code
+    void'(h.emit(wh_tb_rv_asm::addi(t0, 5'd0, 12'd1)));
+    void'(h.emit(wh_tb_rv_asm::sll(t0, t0, t1)));  // mip bit
+    void'(h.emit(wh_tb_rv_asm::store(3'd2, X_ACK, t0, 12'd0)));  // acknowledge
+    void'(h.emit(wh_tb_rv_asm::csr(3'd3, 5'd0, ip_csr, t0)));  // software-set bits
+    void'(h.emit(wh_tb_rv_asm::addi(t0, t1, -12'sd16)));
+    void'(h.emit(
+        wh_tb_rv_asm::b_type(3'd1, t0, 5'd0, 13'd0), 4, wh_tb_rand_code::FIX_BRANCH, l_done
+    ));
+    void'(h.emit(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h7C1, 5'd0)));  // csrw mwhbuserr, x0
+    h.place(l_done);
+    void'(h.emit(xret));
+  endfunction
+
+  // Base registers, registers loaded from the data region, trap vectors, interrupt
+  // enables; derived generators switch privilege and translation on.
+  protected virtual function void gen_prologue();
+    li32(code, X_BASE, 32'(DATA_BASE + 64'h800));
+    li32(code, X_SP, 32'(DATA_BASE + 64'h1800));
+    li32(code, X_STACK, 32'(STACK_BASE + STACK_SIZE));
+    li32(code, X_IO, 32'(IO_BASE + 64'h800));
+    li32(code, X_ERR, 32'(ERR_BASE + 64'h800));
+    li32(code, X_CONFLICT, 32'(CONFLICT_BASE + 64'h800));
+    li32(code, X_ALIAS, 32'(DATA_BASE + 64'h800));
+    li32(code, X_ACK, 32'(wh_tb_io::IRQ_ACK));
+    foreach (free_regs[i])
+    emit(wh_tb_rv_asm::load(3'd3, free_regs[i], X_BASE, 12'(8 * i) - 12'd2048));
+    li32(code, X_T1, 32'(HANDLER));
+    emit(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h305, X_T1));  // csrw mtvec
+    li32(code, X_T1, 32'(S_HANDLER));
+    emit(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h105, X_T1));  // csrw stvec
+    if (irq && priv == 2'd3) begin
+      li32(code, X_T1, 32'h0000_0A88);  // MEIE, SEIE, MTIE, MSIE
+      emit(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h304, X_T1));  // csrw mie
+      emit(wh_tb_rv_asm::csr(3'd6, 5'd0, 12'h300, 5'd8));  // csrsi mstatus, MIE
+    end
+  endfunction
+
+  protected virtual function void gen_epilogue();
+    for (int k = 0; k < 512; k++)
+    emit(wh_tb_rv_asm::load(3'd3, 5'd5, X_BASE, 12'(8 * k) - 12'd2048));
+    for (int k = 0; k < 512; k++) emit(wh_tb_rv_asm::load(3'd3, 5'd5, X_SP, 12'(8 * k) - 12'd2048));
+    emit(wh_tb_rv_asm::fence_i());
+    // Not x30/x31: an interrupt between these and the store would change them.
+    li32(code, 5'd6, 32'(wh_tb_io::FINISHER));
+    emit(wh_tb_rv_asm::lui(5'd7, 20'h5));
+    emit(wh_tb_rv_asm::addi(5'd7, 5'd7, 12'h555));
+    emit(wh_tb_rv_asm::store(3'd2, 5'd6, 5'd7, 12'd0));
+    emit(wh_tb_rv_asm::jal(5'd0, 21'd0));
   endfunction
 
   // ---------------------------------------------------------------------------
   // Image
   // ---------------------------------------------------------------------------
-  // 32-bit unsigned constant into rd (lui, addi, then zero-extension).
-  protected static function void li32(ref bit [31:0] out[$], input bit [4:0] rd,
-                                      input bit [31:0] v);
-    bit [19:0] hi;
-    bit [11:0] lo;
-    hi = 20'((v + 32'h800) >> 12);
-    lo = v[11:0];
-    out.push_back(wh_tb_rv_asm::lui(rd, hi));
-    out.push_back(wh_tb_rv_asm::addi(rd, rd, lo));
-    out.push_back(wh_tb_rv_asm::slli(rd, rd, 6'd32));
-    out.push_back(wh_tb_rv_asm::i_type(7'h13, 3'd5, rd, rd, 12'd32));  // srli
+  // Writes the tables of the derived generators (page tables) into mem.
+  protected virtual function void write_tables(wh_tb_mem mem);
   endfunction
 
-  protected static function void put_words(wh_tb_mem mem, bit [63:0] addr, bit [31:0] w[$]);
-    foreach (w[i]) mem.write(addr + 64'(4 * i), 64'(w[i]), 4);
-  endfunction
-
-  protected function void handler(ref bit [31:0] h[$]);
-    h.delete();
-    h.push_back(wh_tb_rv_asm::csr(3'd2, X_T1, 12'h342, 5'd0));  // 00 csrr x31, mcause
-    h.push_back(wh_tb_rv_asm::b_type(3'd4, X_T1, 5'd0, 13'd40));  // 04 blt x31, x0, 2c
-    h.push_back(wh_tb_rv_asm::csr(3'd2, X_T1, 12'h341, 5'd0));  // 08 csrr x31, mepc
-    h.push_back(wh_tb_rv_asm::load(3'd5, X_T0, X_T1, 12'd0));  // 0c lhu x30, 0(x31)
-    h.push_back(wh_tb_rv_asm::andi(X_T0, X_T0, 12'd3));  // 10
-    h.push_back(wh_tb_rv_asm::addi(X_T1, X_T1, 12'd2));  // 14
-    h.push_back(wh_tb_rv_asm::addi(X_T0, X_T0, -12'sd3));  // 18
-    h.push_back(wh_tb_rv_asm::b_type(3'd1, X_T0, 5'd0, 13'd8));  // 1c bne x30, x0, 24
-    h.push_back(wh_tb_rv_asm::addi(X_T1, X_T1, 12'd2));  // 20
-    h.push_back(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h341, X_T1));  // 24 csrw mepc, x31
-    h.push_back(wh_tb_rv_asm::mret());  // 28
-    h.push_back(wh_tb_rv_asm::andi(X_T1, X_T1, 12'd63));  // 2c interrupt code
-    h.push_back(wh_tb_rv_asm::addi(X_T0, 5'd0, 12'd1));  // 30
-    h.push_back(wh_tb_rv_asm::sll(X_T0, X_T0, X_T1));  // 34 mip bit
-    h.push_back(wh_tb_rv_asm::store(3'd2, X_ACK, X_T0, 12'd0));  // 38 acknowledge
-    h.push_back(wh_tb_rv_asm::addi(X_T0, X_T1, -12'sd16));  // 3c
-    h.push_back(wh_tb_rv_asm::b_type(3'd1, X_T0, 5'd0, 13'd8));  // 40 bne: not MBEI
-    h.push_back(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h7C1, 5'd0));  // 44 csrw mwhbuserr, x0
-    h.push_back(wh_tb_rv_asm::mret());  // 48
-  endfunction
-
-  // Writes the whole program and its data into mem.
-  function void write_image(wh_tb_mem mem);
-    bit [31:0] w[$];
-    bit [63:0] addr[$];
-    bit [63:0] a;
-    bit [63:0] tgt;
-    bit [20:0] off;
-    int        n;
+  // Writes the whole program and its data into mem. Returns 0 with gen_error set when
+  // the generated code cannot be laid out.
+  function bit write_image(wh_tb_mem mem);
+    wh_tb_rand_code h;
+    string          err;
+    bit [63:0]      e;
     // Data: random bytes
     for (bit [63:0] p = DATA_BASE; p < DATA_BASE + DATA_SIZE; p += 8)
+    mem.write(p, {$urandom(), $urandom()}, 8);
+    for (bit [63:0] p = STACK_BASE; p < STACK_BASE + STACK_SIZE; p += 8)
     mem.write(p, {$urandom(), $urandom()}, 8);
     for (bit [63:0] p = ERR_BASE; p < ERR_BASE + ERR_SIZE; p += 8)
     mem.write(p, {$urandom(), $urandom()}, 8);
     for (bit [63:0] p = IO_BASE; p < IO_BASE + IO_SIZE; p += 8)
     mem.write(p, {$urandom(), $urandom()}, 8);
-    // Entry jump and handler
-    w = '{wh_tb_rv_asm::jal(5'd0, 21'(PROLOGUE - CODE_BASE))};
-    put_words(mem, CODE_BASE, w);
-    handler(w);
-    put_words(mem, HANDLER, w);
-    // Prologue
-    w.delete();
-    li32(w, X_BASE, 32'(DATA_BASE + 64'h800));
-    li32(w, X_SP, 32'(DATA_BASE + 64'h1800));
-    li32(w, X_IO, 32'(IO_BASE + 64'h800));
-    li32(w, X_ERR, 32'(ERR_BASE + 64'h800));
-    li32(w, X_ACK, 32'(wh_tb_io::IRQ_ACK));
-    foreach (free_regs[i])
-    w.push_back(wh_tb_rv_asm::load(3'd3, free_regs[i], X_BASE, 12'(8 * i) - 12'd2048));
-    li32(w, X_T1, 32'(HANDLER));
-    w.push_back(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h305, X_T1));  // csrw mtvec
-    if (irq) begin
-      li32(w, X_T1, 32'h0000_0A88);  // MEIE, SEIE, MTIE, MSIE
-      w.push_back(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h304, X_T1));  // csrw mie
-      w.push_back(wh_tb_rv_asm::csr(3'd6, 5'd0, 12'h300, 5'd8));  // csrsi mstatus, MIE
+    for (bit [63:0] p = CONFLICT_BASE; p < CONFLICT_BASE + 64'(CONFLICT_PAGES) * 4096; p += 64)
+    mem.write(p, {$urandom(), $urandom()}, 8);
+    // Entry jump and handlers
+    mem.write(CODE_BASE, 64'(wh_tb_rv_asm::jal(5'd0, 21'(PROLOGUE - CODE_BASE))), 4);
+    h = new();
+    handler(h, 2'd3);
+    e = h.layout(HANDLER, err);
+    if (err == "" && e > S_HANDLER) err = "machine trap handler too long";
+    h.write(mem);
+    if (err == "") begin
+      handler(h, 2'd1);
+      e = h.layout(S_HANDLER, err);
+      if (err == "" && e > PROLOGUE) err = "supervisor trap handler too long";
+      h.write(mem);
     end
-    put_words(mem, PROLOGUE, w);
-    a = PROLOGUE + 64'(4 * w.size());
-    // Stream: addresses, then fix-ups
-    addr.delete();
-    foreach (item_bits[i]) begin
-      addr.push_back(a);
-      a += 64'(item_len[i]);
+    if (err == "") begin
+      code_end = code.layout(PROLOGUE, err);
+      if (err == "" && code_end > CODE_LIMIT) err = $sformatf("code ends at 0x%0h", code_end);
     end
-    foreach (item_bits[i]) begin
-      if (item_fix[i] == FIX_NONE) continue;
-      tgt = item_target[i] >= int'(n_insns) ? a : addr[slot_item[item_target[i]]];
-      off = 21'(tgt - addr[i]);
-      case (item_fix[i])
-        FIX_BRANCH: item_bits[i] = wh_tb_rv_asm::b_type(item_bits[i][14:12], item_bits[i][19:15],
-                                                        item_bits[i][24:20], off[12:0]);
-        FIX_JAL: item_bits[i] = wh_tb_rv_asm::jal(item_bits[i][11:7], off[20:0]);
-        FIX_C_BZ: item_bits[i] = {16'd0, wh_tb_rv_asm::c_bz(item_bits[i][13], {2'b01,
-                                                            item_bits[i][9:7]}, off[8:0])};
-        FIX_C_J: item_bits[i] = {16'd0, wh_tb_rv_asm::c_j(off[11:0])};
-        default: begin
-          off = 21'(tgt - addr[i-1]);
-          item_bits[i] = wh_tb_rv_asm::jalr(item_bits[i][11:7], item_bits[i][19:15], off[11:0]);
-        end
-      endcase
+    if (err != "") begin
+      gen_error = {"random stream: ", err};
+      return 1'b0;
     end
-    foreach (item_bits[i]) mem.write(addr[i], 64'(item_bits[i]), item_len[i]);
-    // Epilogue
-    w.delete();
-    for (int k = 0; k < 512; k++)
-    w.push_back(wh_tb_rv_asm::load(3'd3, 5'd5, X_BASE, 12'(8 * k) - 12'd2048));
-    for (int k = 0; k < 512; k++)
-    w.push_back(wh_tb_rv_asm::load(3'd3, 5'd5, X_SP, 12'(8 * k) - 12'd2048));
-    w.push_back(wh_tb_rv_asm::fence_i());
-    li32(w, X_T1, 32'(wh_tb_io::FINISHER));
-    w.push_back(wh_tb_rv_asm::lui(X_T0, 20'h5));
-    w.push_back(wh_tb_rv_asm::addi(X_T0, X_T0, 12'h555));
-    w.push_back(wh_tb_rv_asm::store(3'd2, X_T1, X_T0, 12'd0));
-    w.push_back(wh_tb_rv_asm::jal(5'd0, 21'd0));
-    put_words(mem, a, w);
-    n = item_bits.size();
-    $display("tb: random stream: %0d instructions (%0d encoded) at 0x%010h..0x%010h", n_insns, n,
-             PROLOGUE, a + 64'(4 * w.size()));
+    code.write(mem);
+    write_tables(mem);
+    $display("tb: random stream: %0d slots (%0d items) at 0x%010h..0x%010h", n_insns, code.size(),
+             PROLOGUE, code_end);
+    return 1'b1;
   endfunction
 
   function void print();

@@ -125,6 +125,23 @@ class wh_tb_rv_asm;
     return 32'h0000_100F;
   endfunction
 
+  static function bit [31:0] sret();
+    return 32'h1020_0073;
+  endfunction
+
+  // sfence.vma rs1 (address, x0: all), rs2 (ASID, x0: all)
+  static function bit [31:0] sfence_vma(bit [4:0] rs1, bit [4:0] rs2);
+    return r_type(OPC_SYSTEM, 3'd0, 7'b0001001, 5'd0, rs1, rs2);
+  endfunction
+
+  // A extension: funct5 (00010 LR, 00011 SC, 00001 AMOSWAP, 00000 AMOADD, 00100 AMOXOR,
+  // 01100 AMOAND, 01000 AMOOR, 10000 AMOMIN, 10100 AMOMAX, 11000 AMOMINU, 11100
+  // AMOMAXU), f3 2 (.W) or 3 (.D), aq, rl; address in rs1.
+  static function bit [31:0] amo(bit [4:0] f5, bit aq, bit rl, bit [2:0] f3, bit [4:0] rd,
+                                 bit [4:0] rs1, bit [4:0] rs2);
+    return r_type(7'h2F, f3, {f5, aq, rl}, rd, rs1, rs2);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // 16-bit (RVC) formats. Registers named rd'/rs1'/rs2' are x8..x15.
   // ---------------------------------------------------------------------------
@@ -226,6 +243,11 @@ class wh_tb_rv_asm;
   static function bit [15:0] c_bz(bit bnez, bit [4:0] rs1, bit [8:0] off);
     need_zero({2'd0, off[0]}, "c.beqz/c.bnez");
     return {2'b11, bnez, off[8], off[4:3], creg(rs1), off[7:6], off[2:1], off[5], 2'b01};
+  endfunction
+
+  // c.jr rs1 (rs1 != x0)
+  static function bit [15:0] c_jr(bit [4:0] rs1);
+    return {4'b1000, rs1, 5'd0, 2'b10};
   endfunction
 
   // c.j: offset -2048..2046, even.

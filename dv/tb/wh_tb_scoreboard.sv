@@ -126,7 +126,7 @@ class wh_tb_scoreboard;
       n_retired++;
       last_retire_cycle = c.cycle;
       last_priv = c.recs[i].priv;
-      cov.sample_retire(c.recs[i], c.cycle);
+      cov.sample_retire(c.recs[i], c.cycle, m);
       perf_count(c.recs[i]);
       if (model.finished()) begin
         finish(c.cycle);

@@ -1,17 +1,20 @@
-// wh_tb_test_random: a constrained-random RV64IMC stream on a fixed seed (+seed),
+// wh_tb_test_random: a constrained-random RV64IMAC stream on a fixed seed (+seed),
 // written as a program image into the memory agent and checked by the reference model
-// on every record. +rand_stress adds AXI back-pressure on every channel, latency
-// jitter, out-of-order completion with beat interleaving and error responses (error
-// lines in cacheable memory and in the scratch I/O registers, reached by loads and
-// uncached accesses that then take precise access faults); +rand_traps adds ecall,
-// ebreak, illegal and misaligned instructions; +rand_irq interrupts from the interrupt
-// agent; +rand_debug halt requests. At the end the data region in memory (after the
-// epilogue's fence.i has cleaned the D-cache) must equal the model's. +dump_hex=<file>
-// writes the generated image (objcopy -O verilog format), e.g. for the model's
-// standalone harness.
+// on every record. The stream (wh_tb_rand_priv and its parents) holds loops, calls,
+// indirect jumps, pairs, memory patterns, atomics and rewritten code, in M-, S- or
+// U-mode (+rand_priv; S and U under Sv39 with random page tables). +rand_stress adds
+// AXI back-pressure on every channel, latency jitter, out-of-order completion with
+// beat interleaving and error responses (error lines in cacheable memory and in the
+// scratch I/O registers, reached by loads and uncached accesses that then take precise
+// access faults); +rand_traps adds ecall, ebreak, illegal and misaligned instructions
+// and the fault segments; +rand_irq interrupts from the interrupt agent; +rand_debug
+// halt requests. At the end the data region, the call stack and the conflict area in
+// memory (after the epilogue's fence.i has cleaned the D-cache) must equal the model's.
+// +dump_hex=<file> writes the generated image (objcopy -O verilog format), e.g. for the
+// model's standalone harness.
 class wh_tb_test_random extends wh_tb_test_base;
   wh_tb_rand_cfg    rc;
-  wh_tb_rand_stream st;
+  wh_tb_rand_priv   st;
   wh_tb_mem         image;
 
   function new(wh_tb_env env);
@@ -41,6 +44,22 @@ class wh_tb_test_random extends wh_tb_test_base;
     st.err_loads = cfg.rand_stress;
     st.traps = cfg.rand_traps || cfg.rand_stress;
     st.irq = cfg.rand_irq;
+    st.structured = !cfg.rand_flat;
+    case (cfg.rand_priv)
+      "m": st.priv = 2'd3;
+      "s": st.priv = 2'd1;
+      "u": st.priv = 2'd0;
+      default: begin
+        case ($urandom_range(
+            2, 0
+        ))
+          0: st.priv = 2'd3;
+          1: st.priv = 2'd1;
+          default: st.priv = 2'd0;
+        endcase
+      end
+    endcase
+    if (cfg.rand_flat) st.priv = 2'd3;
     if (st.randomize() == 0) begin
       fail("randomize() of the instruction stream failed");
       return 1'b0;
@@ -72,7 +91,10 @@ class wh_tb_test_random extends wh_tb_test_base;
     end
     env.mem.clear();
     env.install_rom();
-    st.write_image(env.mem);
+    if (!st.write_image(env.mem)) begin
+      fail(st.gen_error);
+      return 1'b0;
+    end
     image = new();
     image.copy_from(env.mem);
     if ($value$plusargs("dump_hex=%s", path)) begin
@@ -85,26 +107,29 @@ class wh_tb_test_random extends wh_tb_test_base;
     return 1'b1;
   endfunction
 
-  // After a run: the data region in memory equals the model's.
+  // After a run: the data region, the call stack and the conflict area in memory equal
+  // the model's.
   protected function void check_memory();
-    bit [63:0] a;
-    bit [63:0] m;
+    bit [63:0] base[3];
+    bit [63:0] size[3];
     bit [63:0] d;
-    for (
-        a = wh_tb_rand_stream::DATA_BASE;
-        a < wh_tb_rand_stream::DATA_BASE + wh_tb_rand_stream::DATA_SIZE;
-        a += 8
-    ) begin
-      d = env.mem.read(a, 8);
-      m = env.model.read_mem(a, 8);
-      if (d != m) begin
-        fail($sformatf("memory at 0x%010h holds 0x%016h after the run, the model 0x%016h", a, d, m
-             ));
-        return;
+    bit [63:0] m;
+    base = '{wh_tb_rand_stream::DATA_BASE, wh_tb_rand_stream::STACK_BASE,
+             wh_tb_rand_stream::CONFLICT_BASE};
+    size = '{wh_tb_rand_stream::DATA_SIZE, wh_tb_rand_stream::STACK_SIZE,
+             64'(wh_tb_rand_stream::CONFLICT_PAGES) * 4096};
+    foreach (base[r]) begin
+      for (bit [63:0] a = base[r]; a < base[r] + size[r]; a += 8) begin
+        d = env.mem.read(a, 8);
+        m = env.model.read_mem(a, 8);
+        if (d != m) begin
+          fail($sformatf("memory at 0x%010h holds 0x%016h after the run, the model 0x%016h", a, d, m
+               ));
+          return;
+        end
       end
     end
-    $display("tb: data region (%0d bytes) in memory equals the model's",
-             wh_tb_rand_stream::DATA_SIZE);
+    $display("tb: data region, call stack and conflict area in memory equal the model's");
   endfunction
 
   function void start_agents();

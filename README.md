@@ -97,9 +97,11 @@ the packages it needs (`gcc-riscv64-unknown-elf`, `qemu-system-misc`, `python3`,
 with 8 processors it took 13 to 15 minutes, most of it building the simulations (tests
 with the same file list share one build).
 
-Outside `make ci`: `make formal` (SymbiYosys proofs of arbiters, FIFOs, credit counter,
-age matrix and encoders; `dv/formal/README.rst`), `make synth` and `make pnr` (OpenROAD
-flow for ASAP7; `syn/README.rst`).
+Outside `make ci`: `make regress SEEDS=N` (the random top-level test on N more seeds in
+each configuration, from seed 1000; test plan, section Random streams), `make formal`
+(SymbiYosys proofs of arbiters, FIFOs, credit counter, age matrix and encoders;
+`dv/formal/README.rst`), `make synth` and `make pnr` (OpenROAD flow for ASAP7;
+`syn/README.rst`).
 
 The top-level bench (`dv/tb`) checks every retired instruction of the commit trace
 against the transaction-level reference model (`dv/model`) and, for the directed
@@ -127,6 +129,15 @@ measured it.
 | 400 MHz core clock on ASAP7 | not met for the scheduler; full core not synthesized (see the known issues) | `make synth` (`syn/README.rst`) |
 
 ## Known issues
+
+- Core hang on a macro-op pair found by the random streams (`top_*_random_reset`, seed 4,
+  both configurations; `top_vision_host_random_deep_s14`): the head of an ALU pair retires
+  and its tail never does, and the core stops retiring (the bench's watchdog). Seed 4:
+  head `srl t0,a1,a0` at 0x8000e108, tail `xor t1,a4,t0` at 0x8000e10c, third iteration of
+  an inner loop (a trained MOP pointer); seed 14: head `addi ra,s0,-360`, `srlw a4,...`
+  between, tail `sllw s4,ra,a4` reading both, after an `mret`. Not analysed in the RTL;
+  the scheduler's pair sequencing (payload RAM, waiting station) or the ROB's completion
+  of the tail are suspected. Listed in `dv/known_failures.list`.
 
 - Integer kernels reach a geometric-mean IPC of 1.44 against the 1.5 target (figures
   above). The table-driven CRC is bound by its serial dependence through a load
@@ -164,3 +175,7 @@ measured it.
   (their units' event records do not carry them; ROB chapter, "Not implemented"); no
   debug triggers.
 - The unit chapters list further items not built under "Not implemented".
+- Random streams: the reference model keeps its own memory; a bench component acting as
+  another bus master must write through `wh_tb_env::external_write` to be seen by it.
+  Covergroup hits of the random streams are printed by each test, not recorded in a
+  coverage database (`make test` builds without `--coverage-user`).
