@@ -488,6 +488,14 @@ Registered tests that run without the core:
   itself in lockstep: clean runs (plain, a halt request with debug-ROM code
   and ``dret``, an ``ebreak`` in debug mode, a speculative A bit) are
   accepted; nine planted corruptions are reported.
+* ``model_trig`` (``dv/unit/model``): the reference model's triggers (Sdtrig)
+  and Sscofpmf registers against expected values typed in from the registers
+  chapter: reset values and write rules of ``tselect`` and ``tdata1`` to
+  ``tinfo``, equal, NAPOT, greater-or-equal and less-than matches, mode bits,
+  the M-mode rule for action 0, a chain, an execute trigger before the
+  instruction, a load trigger before the misaligned check, an action-1
+  trigger's debug entry (cause 2, ``dpc``), the ``mhpmevent`` write mask,
+  ``scountovf`` in M- and S-mode, ``mie``, ``mideleg`` and ``sip`` bit 13.
 
 How to run
 ----------

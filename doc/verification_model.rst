@@ -130,16 +130,19 @@ M, S and U modes; every CSR of the Registers chapter with its address, access
 rule, reset value and legal values: ``mstatus``/``sstatus`` (SIE, MIE, SPIE,
 MPIE, SPP, MPP with 2 keeping the old value, MPRV, SUM, MXR, TVM, TW, TSR,
 UXL/SXL = 2), ``misa`` (writes ignored), ``medeleg`` (mask 0xB3FF),
-``mideleg`` (mask 0x222), ``mie`` (mask 0x1_0AAA), ``mip`` (software bits
-SSIP, STIP, SEIP; MSIP, MTIP, MEIP and the external part of SEIP from the
-interrupt inputs; MBEI from ``mwhbuserr.VALID``), ``sie``/``sip`` through
-``mideleg``, ``mtvec``/``stvec`` (direct and vectored, bit 1 reads 0),
+``mideleg`` (mask 0x2222), ``mie`` (mask 0x1_2AAA), ``mip`` (software bits
+SSIP, STIP, SEIP, LCOFIP; MSIP, MTIP, MEIP and the external part of SEIP from
+the interrupt inputs; MBEI from ``mwhbuserr.VALID``), ``sie``/``sip`` through
+``mideleg`` (``sip`` writes SSIP and LCOFIP when delegated), ``mtvec``/``stvec`` (direct and vectored, bit 1 reads 0),
 ``mepc``/``sepc``/``dpc`` (bit 0 reads 0), ``mcause``/``scause`` (bits 63
 and 4:0), ``mtval``/``stval``, ``mscratch``/``sscratch``, ``satp`` (Bare and
 Sv39; any other MODE leaves the register unchanged; 16-bit ASID; PPN bits 27:0),
 ``mcounteren``/``scounteren`` (mask 0x7FF), ``mcountinhibit`` (mask 0x7FD),
-``mcycle``, ``minstret``, ``mhpmcounter3..10``, ``mhpmevent3..10`` (bits
-7:0), the read-only-zero ``mhpmcounter11..31``/``mhpmevent11..31``, the user
+``mcycle``, ``minstret``, ``mhpmcounter3..10``, ``mhpmevent3..10`` (EVENT,
+bits 7:0, and the Sscofpmf fields UINH, SINH, MINH, OF, bits 63:60: mask
+0xF000_0000_0000_00FF), ``scountovf`` (the OF bits 3 to 10; in S-mode only
+those that ``mcounteren`` enables), the triggers ``tselect``, ``tdata1``,
+``tdata2``, ``tdata3``, ``tinfo`` (below), the read-only-zero ``mhpmcounter11..31``/``mhpmevent11..31``, the user
 counters ``cycle``, ``time``, ``instret`` and ``hpmcounter3..31`` with the
 ``mcounteren``/``scounteren`` checks, ``mvendorid``/``marchid``/``mimpid``/
 ``mconfigptr`` = 0, ``mhartid`` from ``reset()``, ``menvcfg``/``senvcfg``
@@ -166,6 +169,31 @@ register that has not been written since reset (x1 to x31 have no reset
 value: the debug ROM saving ``s0`` at a halt before the program has set it).
 An instruction that reads such an integer register takes the core's result.
 
+Triggers (Sdtrig, ``wh_model_trig``, the registers chapter's section
+Triggers): four type-6 (``mcontrol6``) triggers, reset type 15; ``tselect``
+keeps a write of 4 or more unchanged; ``tdata1`` writes give type 6 or 15,
+``dmode`` only from debug mode (a trigger with ``dmode`` = 1 ignores writes to
+``tdata1`` and ``tdata2`` from M-mode), action 1 only with ``dmode``, ``chain``
+only on triggers 0 and 2, match 0 to 3 (equal, NAPOT, greater or equal, less
+than); ``tdata3`` reads 0, ``tinfo`` 0x0100_8040. An enabled trigger matches in
+a mode whose ``m``/``s``/``u`` bit is set, never in debug mode, in M-mode with
+action 0 only while ``mstatus.MIE`` = 1: ``execute`` against the PC before the
+fetch (before fetch faults), ``load``/``store`` against the virtual address of
+a load or LR, a store or SC, and an AMO for either, before the misaligned,
+page and access checks. A chained pair (0, 1) or (2, 3) fires through its
+second trigger when both match. Action 0 raises a breakpoint (tval = the PC or
+the address), action 1 a debug-mode entry with ``dcsr.cause`` = 2, taken
+before a breakpoint when both fire. In lockstep a debug entry of cause 2 is
+accepted only when the next instruction fires an action-1 trigger.
+
+Sscofpmf: the model does not predict counter values, so it cannot know when a
+counter overflows. The OF bits and ``mip.LCOFIP`` are therefore checked one
+way: a 1 that the model holds (written by software, or seen before) must be
+read as 1; a 1 that the core reads where the model has 0 is taken as an
+overflow and kept; an interrupt 13 taken by the core sets LCOFIP in the model
+and is checked for being enabled. The mode-inhibit bits are held and read back;
+their effect on counting is not checked (counters are not predicted).
+
 Traps: exceptions and interrupts are delegated to S by ``medeleg``/``mideleg``
 when they occur below M; trap entry and MRET/SRET update the status fields as
 the privileged architecture states (MRET and SRET to a mode below M clear
@@ -174,7 +202,7 @@ pending in ``mip`` and enabled in ``mie``; a non-delegated one is taken below M
 or in M with MIE, a delegated one in U or in S with SIE, never in M; none in
 debug mode or while single-stepping. When the model runs alone it takes the
 highest-priority takeable interrupt before each instruction, in the order of
-the Registers chapter (MBEI, MEI, MSI, MTI, SEI, SSI, STI; M before S).
+the Registers chapter (MBEI, MEI, MSI, MTI, SEI, SSI, STI, LCOFI; M before S).
 
 Counters: ``minstret`` counts retired instructions (an instruction that traps
 does not retire; the instruction that writes ``minstret`` is not counted; not
@@ -443,6 +471,14 @@ What the model does not implement
   the hart's own accesses, so constrained LR/SC sequences agree.
 * The values of ``mcycle`` and the programmable counters, and the core's
   write-back bus-error status, are not predicted.
-* PMP entries, triggers, the N, F, D, V and H extensions, Sstc, Sscofpmf,
-  PBMT and Svnapot: none is in the core.
+* PMP entries, the N, F, D, V and H extensions, Sstc, PBMT and Svnapot: none
+  is in the core. Triggers and Sscofpmf follow the registers chapter (above);
+  whether the core counts in an inhibited mode, and when a counter overflows,
+  are not predicted.
+* Writes by another bus master: the model keeps its own copy of memory and sees
+  only the core's stores. A bench component that changes memory as another
+  master would (a PTE rewritten between a walk's read and its update) must
+  write it through ``wh_tb_env::external_write``, which writes the memory
+  agent's and the model's memory; a write straight into the memory agent is
+  not seen by the model.
 * Misaligned accesses are never emulated.

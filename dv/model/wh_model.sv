@@ -93,6 +93,7 @@ class wh_model;
   endfunction
 
   static function string exc_string(wh_exc_t e, bit [63:0] epc);
+    if (e.debug_trigger) return $sformatf("a trigger's debug entry at 0x%016h", epc);
     if (e.debug_ebreak) return $sformatf("an ebreak debug entry at 0x%016h", epc);
     if (e.unknown) return $sformatf("an exception at 0x%016h (I/O fetch, bits unknown)", epc);
     return $sformatf("exception cause 0x%0h tval 0x%016h at 0x%016h", e.cause, e.tval, epc);
@@ -110,10 +111,11 @@ class wh_model;
     hart.notes.delete();
     hart.execute(m, e);
     hart.hint = null;
-    if (e.exc || e.debug_ebreak) begin
+    if (e.exc || e.debug_ebreak || e.debug_trigger) begin
       error = $sformatf("core retired [%s] but the model raises %s", core_rec.to_log_line(),
                         exc_string(e, m.pc));
-      if (e.debug_ebreak) hart.enter_debug(DCAUSE_EBREAK);
+      if (e.debug_trigger) hart.enter_debug(DCAUSE_TRIGGER);
+      else if (e.debug_ebreak) hart.enter_debug(DCAUSE_EBREAK);
       else if (!e.unknown) hart.take_trap(1'b0, e.cause, e.tval);
       return m;
     end
@@ -195,6 +197,13 @@ class wh_model;
     if (hart.csr.debug_mode) add(error, "a trap in debug mode is reported without the debug flag");
     m.priv = hart.csr.debug_mode ? PRV_M : hart.csr.trap_target(1'b0, core_trap.cause);
     hart.execute(r, e);
+    if (e.debug_trigger) begin
+      add(error, "core raises an exception but a trigger of the model enters debug mode");
+      m.debug = 1'b1;
+      m.cause = {61'd0, DCAUSE_TRIGGER};
+      hart.enter_debug(DCAUSE_TRIGGER);
+      return m;
+    end
     if (!e.exc && !e.debug_ebreak) begin
       add(error, $sformatf("core raises an exception but the model retires [%s]", r.to_log_line()));
       return m;
@@ -246,10 +255,14 @@ class wh_model;
     m.priv = hart.csr.trap_target(1'b1, code);
     if (!core_trap.cause[63]) add(error, "interrupt record with mcause bit 63 clear");
     if (code > 64'd63 ||
-        !(int'(code) inside {IRQ_SSI, IRQ_MSI, IRQ_STI, IRQ_MTI, IRQ_SEI, IRQ_MEI, IRQ_MBEI})) begin
+        !(int'(code) inside {IRQ_SSI, IRQ_MSI, IRQ_STI, IRQ_MTI, IRQ_SEI, IRQ_MEI, IRQ_LCOFI,
+                             IRQ_MBEI})) begin
       add(error, $sformatf("interrupt %0d is not implemented", code));
       return m;
     end
+    // LCOFIP is set by counter overflows, which the model does not predict: the core's
+    // interrupt 13 is taken as the hardware's setting of the bit.
+    if (int'(code) == IRQ_LCOFI) hart.csr.mip_sw[IRQ_LCOFI] = 1'b1;
     pend = hart.csr.mip_value(hart.csr.irq_levels_any());
     if (!pend[code[5:0]] && int'(code) != IRQ_MBEI) begin
       add(error, $sformatf("interrupt %0d taken but not pending (mip 0x%0h)", code, pend));
@@ -314,9 +327,20 @@ class wh_model;
         end
       end
       DCAUSE_HALTREQ: ;
+      DCAUSE_TRIGGER: begin
+        // The next instruction must fire an action-1 trigger before it does anything.
+        wh_commit_rec r;
+        wh_exc_t      e;
+        hart.execute(r, e);
+        if (!e.debug_trigger) begin
+          add(error, {
+              "debug entry by a trigger, but no trigger with action 1 fires on",
+              " the next instruction"
+              });
+        end
+      end
       default: begin
-        add(error, $sformatf(
-            "debug entry cause %0d is not produced (no triggers, no reset halt)", dcause));
+        add(error, $sformatf("debug entry cause %0d is not produced (no reset halt)", dcause));
       end
     endcase
     compare_trap(core_trap, m, error);
@@ -389,13 +413,13 @@ class wh_model;
       return;
     end
     hart.execute(r, e);
-    if (e.debug_ebreak) begin
+    if (e.debug_ebreak || e.debug_trigger) begin
       trap = new();
       trap.debug = 1'b1;
-      trap.cause = {61'd0, DCAUSE_EBREAK};
+      trap.cause = {61'd0, e.debug_trigger ? DCAUSE_TRIGGER : DCAUSE_EBREAK};
       trap.epc = r.pc;
       trap.priv = PRV_M;
-      hart.enter_debug(DCAUSE_EBREAK);
+      hart.enter_debug(e.debug_trigger ? DCAUSE_TRIGGER : DCAUSE_EBREAK);
       n_traps++;
       return;
     end

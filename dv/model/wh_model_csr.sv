@@ -25,8 +25,8 @@ class wh_model_csr;
   localparam bit [63:0] MSTATUS_XL = 64'h0000_000A_0000_0000;  // UXL = SXL = 2 (64 bits)
   localparam bit [63:0] MISA_VALUE = 64'h8000_0000_0014_1105;  // RV64 A C I M S U
   // Interrupt bits.
-  localparam bit [63:0] MIP_SW_WMASK = 64'h222;  // SSIP, STIP, SEIP written by software
-  localparam bit [63:0] MIE_WMASK = 64'h1_0AAA;
+  localparam bit [63:0] MIP_SW_WMASK = 64'h2222;  // SSIP, STIP, SEIP, LCOFIP by software
+  localparam bit [63:0] MIE_WMASK = 64'h1_2AAA;
   localparam bit [63:0] MIP_INPUT_MASK = 64'hA88;  // MEIP, SEIP, MTIP, MSIP from inputs
   // dcsr fields.
   localparam int DCSR_STEP = 2;
@@ -39,10 +39,11 @@ class wh_model_csr;
 
   // Legal-value choices of the Registers chapter of the specification.
   bit [63:0]   medeleg_wmask = 64'h0000_B3FF;
-  bit [63:0]   mideleg_wmask = 64'h0000_0222;
+  bit [63:0]   mideleg_wmask = 64'h0000_2222;
   bit [63:0]   counteren_wmask = 64'h0000_07FF;
   bit [63:0]   mcountinhibit_wmask = 64'h0000_07FD;
-  bit [63:0]   mhpmevent_wmask = 64'hFF;  // EVENT field, bits 7:0
+  // EVENT (7:0), UINH, SINH, MINH and OF (63:60) of Sscofpmf
+  bit [63:0]   mhpmevent_wmask = 64'hF000_0000_0000_00FF;
   bit [63:0]   xcause_wmask = 64'h8000_0000_0000_001F;  // interrupt bit and code 4:0
   bit [63:0]   mwhctl_wmask = 64'h1F;
   bit [63:0]   mwhctl_reset = 64'h1F;
@@ -61,6 +62,7 @@ class wh_model_csr;
   bit [63:0]   hart_id;
 
   // Registers.
+  wh_model_trig trig;
   bit [63:0]   mstatus;
   bit [63:0]   medeleg;
   bit [63:0]   mideleg;
@@ -102,6 +104,7 @@ class wh_model_csr;
   bit [63:0]   irq_history[$];
 
   function new();
+    trig = new();
     reset(64'd0);
   endfunction
 
@@ -140,6 +143,7 @@ class wh_model_csr;
     dpc = '0;
     dscratch0 = '0;
     dscratch1 = '0;
+    trig.reset();
     unwritten.delete();
     foreach (NOT_RESET[i]) unwritten[NOT_RESET[i]] = 1'b1;
     mtime = '0;
@@ -229,7 +233,8 @@ class wh_model_csr;
   // Highest-priority interrupt to take with the latest input levels, or -1.
   function int select_irq();
     bit [63:0] t;
-    int        order[7] = '{IRQ_MBEI, IRQ_MEI, IRQ_MSI, IRQ_MTI, IRQ_SEI, IRQ_SSI, IRQ_STI};
+    int        order[8] = '{IRQ_MBEI, IRQ_MEI, IRQ_MSI, IRQ_MTI, IRQ_SEI, IRQ_SSI, IRQ_STI,
+                            IRQ_LCOFI};
     t = irq_takeable(mip_value(irq_levels));
     // Interrupts for M mode are taken before interrupts delegated to S mode.
     foreach (order[i]) if (t[order[i]] && !mideleg[order[i]]) return order[i];
@@ -253,7 +258,8 @@ class wh_model_csr;
       CSR_MTVEC, CSR_MCOUNTEREN, CSR_MCOUNTINHIBIT, CSR_MSCRATCH, CSR_MEPC, CSR_MCAUSE,
       CSR_MTVAL, CSR_MIP, CSR_DCSR, CSR_DPC, CSR_DSCRATCH0, CSR_DSCRATCH1, CSR_MWHCTL,
       CSR_MWHBUSERR, CSR_MCYCLE, CSR_MINSTRET, CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID,
-      CSR_MHARTID, CSR_MCONFIGPTR, CSR_SENVCFG, CSR_MENVCFG:
+      CSR_MHARTID, CSR_MCONFIGPTR, CSR_SENVCFG, CSR_MENVCFG, CSR_TSELECT, CSR_TDATA1,
+      CSR_TDATA2, CSR_TDATA3, CSR_TINFO, CSR_SCOUNTOVF:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -332,6 +338,8 @@ class wh_model_csr;
       CSR_MINSTRET, CSR_INSTRET: return minstret;
       CSR_TIME: return mtime;
       CSR_MHARTID: return hart_id;
+      CSR_TSELECT, CSR_TDATA1, CSR_TDATA2, CSR_TDATA3, CSR_TINFO: return trig.read(a);
+      CSR_SCOUNTOVF: return scountovf();
       // mvendorid, marchid, mimpid, mconfigptr, menvcfg, senvcfg, PMP registers
       default: return 64'd0;
     endcase
@@ -374,6 +382,7 @@ class wh_model_csr;
       CSR_STVAL: stval = v;
       CSR_SIP: begin
         if (mideleg[IRQ_SSI]) mip_sw[IRQ_SSI] = v[IRQ_SSI];
+        if (mideleg[IRQ_LCOFI]) mip_sw[IRQ_LCOFI] = v[IRQ_LCOFI];
       end
       CSR_SATP: begin
         // An unsupported MODE leaves the whole register unchanged.
@@ -405,6 +414,7 @@ class wh_model_csr;
         // A write with bit 0 clear clears the record; software cannot create one.
         if (!v[0]) mwhbuserr = '0;
       end
+      CSR_TSELECT, CSR_TDATA1, CSR_TDATA2, CSR_TDATA3, CSR_TINFO: trig.write(a, v, debug_mode);
       CSR_MCYCLE: mcycle = v;
       CSR_MINSTRET: begin
         minstret = v;
@@ -413,6 +423,15 @@ class wh_model_csr;
       // misa, menvcfg, senvcfg, the PMP registers and the read-only-zero counters
       default: ;
     endcase
+  endfunction
+
+  // scountovf: the OF bits of mhpmevent3..10; in S-mode only where mcounteren allows.
+  function bit [63:0] scountovf();
+    bit [63:0] v;
+    v = '0;
+    for (int i = HPM_FIRST; i <= HPM_LAST; i++) v[i] = mhpmevent[i][63];
+    if (priv == PRV_S && !debug_mode) v &= mcounteren;
+    return v;
   endfunction
 
   // mstatus write; an MPP value of 2 (no hypervisor mode) keeps the old MPP.

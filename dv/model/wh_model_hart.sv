@@ -7,6 +7,9 @@
 // Lockstep inputs: when hint holds the core's record of the instruction, I/O load
 // data, unpredicted counter values, time, the input-driven mip bits, mwhbuserr and
 // instructions fetched from the I/O region are taken from it.
+// Triggers (Sdtrig, wh_model_trig) are checked before the fetch (execute address) and
+// before the address checks of a load, store or AMO; an action-1 trigger returns
+// debug_trigger for the caller to enter debug mode with cause 2.
 // Registers x1..x31 have no reset value: a result computed from one not yet written
 // takes the core's value.
 // LR/SC: the reservation is the 64-byte line of the LR's physical address; it is
@@ -158,7 +161,9 @@ class wh_model_hart;
     exc = '{default: '0};
     csr.minstret_written = 1'b0;
     rec = cur;
-    if (fetch(raw, ilen)) begin
+    if (trigger(wh_model_trig::K_EXECUTE, pc)) begin
+      cur.insn = fetch_bits_quiet();
+    end else if (fetch(raw, ilen)) begin
       cur.insn = raw;
       if (ilen == 2) begin
         if (!wh_model_rvc::expand(raw[15:0], insn)) illegal();
@@ -167,13 +172,42 @@ class wh_model_hart;
       end
       if (!exc.exc) exec32(insn, ilen);
     end
-    if (exc.exc || exc.debug_ebreak) begin
+    if (exc.exc || exc.debug_ebreak || exc.debug_trigger) begin
       cur.rd_valid = 1'b0;
       csr.minstret_written = 1'b0;
     end else begin
       csr.retire_count();
     end
     e = exc;
+  endfunction
+
+  // Sdtrig: checks the triggers for an execute address (the PC) or a load or store
+  // virtual address; a firing trigger raises a breakpoint (tval = addr) or asks for a
+  // debug-mode entry (exc.debug_trigger). Returns 1 when one fires. No trigger matches
+  // in debug mode.
+  protected function bit trigger(int kind, bit [63:0] addr);
+    int f;
+    if (csr.debug_mode) return 1'b0;
+    f = csr.trig.fire(kind, addr, csr.priv, csr.mstatus[wh_model_csr::MS_MIE]);
+    case (f)
+      wh_model_trig::FIRE_DEBUG: exc.debug_trigger = 1'b1;
+      wh_model_trig::FIRE_BREAKPOINT: raise(EXC_BREAKPOINT, addr);
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  // The instruction bits at pc for a record whose instruction did not execute (an
+  // execute trigger), without faults or A/D updates; 0 when they cannot be read.
+  protected function bit [31:0] fetch_bits_quiet();
+    bit [63:0] pa;
+    bit [63:0] cause;
+    bit [15:0] lo;
+    if (mmu.translate(pc, ACC_FETCH, 1'b0, pa, cause)) return 32'd0;
+    if (wh_model_mmu::is_io(pa) && !mem.is_written(pa)) return 32'd0;
+    lo = mem.read16(pa);
+    if (lo[1:0] != 2'b11 || pc[11:0] == 12'hFFE) return {16'd0, lo};
+    return {mem.read16(pa + 64'd2), lo};
   endfunction
 
   // Fetches the instruction at pc. Returns 0 with exc set on a fault.
@@ -323,7 +357,7 @@ class wh_model_hart;
       OPC_SYSTEM: exec_system(insn, rd, rs1, f3, a, npc);
       default: illegal();
     endcase
-    if (!exc.exc && !exc.debug_ebreak) pc = npc;
+    if (!exc.exc && !exc.debug_ebreak && !exc.debug_trigger) pc = npc;
   endfunction
 
   // i12 is instruction bits 31:20 (immediate, or funct6 and shift amount).
@@ -462,6 +496,7 @@ class wh_model_hart;
     bit [63:0] cause;
     bit [63:0] raw;
     v = '0;
+    if (trigger(wh_model_trig::K_LOAD, va)) return 1'b0;
     if ((va & 64'(size - 1)) != 64'd0) begin
       raise(EXC_LOAD_MISALIGNED, va);
       return 1'b0;
@@ -505,6 +540,7 @@ class wh_model_hart;
     bit [63:0] pa;
     bit [63:0] cause;
     bit [63:0] d;
+    if (trigger(wh_model_trig::K_STORE, va)) return 1'b0;
     if ((va & 64'(size - 1)) != 64'd0) begin
       raise(EXC_STORE_MISALIGNED, va);
       return 1'b0;
@@ -548,6 +584,9 @@ class wh_model_hart;
       return;
     end
     size = (f3 == 3'b010) ? 4 : 8;
+    if (f5 == 5'b00010 && rs2 == 5'd0 && trigger(wh_model_trig::K_LOAD, va)) return;
+    if (f5 == 5'b00011 && trigger(wh_model_trig::K_STORE, va)) return;
+    if (!(f5 inside {5'b00010, 5'b00011}) && trigger(wh_model_trig::K_AMO, va)) return;
     case (f5)
       5'b00010: begin  // LR
         if (rs2 != 5'd0) begin
@@ -757,7 +796,11 @@ class wh_model_hart;
       end
       CSR_MIP, CSR_SIP: begin
         // Bits driven by the interrupt inputs may be either level seen within the
-        // synchronizer history; MBEI follows the core's mwhbuserr.
+        // synchronizer history; MBEI follows the core's mwhbuserr. LCOFIP may have been
+        // set by a counter overflow (the model does not predict counters): a 1 the
+        // model does not have is taken as the hardware's.
+        if (cv[IRQ_LCOFI] && (addr == CSR_MIP || csr.mideleg[IRQ_LCOFI]))
+          csr.mip_sw[IRQ_LCOFI] = 1'b1;
         m_any = csr.mip_value(csr.irq_levels_any());
         m_all = csr.mip_value(csr.irq_levels_all());
         loose = (m_any ^ m_all) | (64'd1 << IRQ_MBEI);
@@ -768,7 +811,25 @@ class wh_model_hart;
         if (((cv ^ m_all) & ~loose) == 64'd0) return (m_all & ~loose) | (cv & loose);
         return v;
       end
-      default: return v;
+      CSR_SCOUNTOVF: begin
+        // The OF bits are set by counter overflows: a 1 the model does not have is
+        // the hardware's (bits it may not show stay checked).
+        for (int i = HPM_FIRST; i <= HPM_LAST; i++) begin
+          if (cv[i] && !v[i] && (csr.priv != PRV_S || csr.debug_mode || csr.mcounteren[i])) begin
+            csr.mhpmevent[i][63] = 1'b1;
+          end
+        end
+        return csr.scountovf();
+      end
+      default: begin
+        if (addr >= CSR_MHPMEVENT3 && addr <= CSR_MHPMEVENT3 + 12'(HPM_LAST - HPM_FIRST) &&
+            cv[63] && !v[63]) begin
+          // OF set by an overflow
+          csr.mhpmevent[addr[4:0]][63] = 1'b1;
+          return csr.read(addr, 1'b0);
+        end
+        return v;
+      end
     endcase
   endfunction
 

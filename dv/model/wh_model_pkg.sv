@@ -46,11 +46,13 @@ package wh_model_pkg;
   localparam int IRQ_MTI = 7;
   localparam int IRQ_SEI = 9;
   localparam int IRQ_MEI = 11;
+  localparam int IRQ_LCOFI = 13;
   localparam int IRQ_MBEI = 16;
 
-  // dcsr.cause values the core produces (debug specification; 2 trigger and 5
-  // reset-halt request are not produced).
+  // dcsr.cause values the core produces (debug specification; 5 reset-halt request
+  // is not checked).
   localparam bit [2:0] DCAUSE_EBREAK = 3'd1;
+  localparam bit [2:0] DCAUSE_TRIGGER = 3'd2;
   localparam bit [2:0] DCAUSE_HALTREQ = 3'd3;
   localparam bit [2:0] DCAUSE_STEP = 3'd4;
 
@@ -86,6 +88,12 @@ package wh_model_pkg;
   localparam bit [11:0] CSR_PMPCFG15 = 12'h3AF;
   localparam bit [11:0] CSR_PMPADDR0 = 12'h3B0;
   localparam bit [11:0] CSR_PMPADDR63 = 12'h3EF;
+  localparam bit [11:0] CSR_TSELECT = 12'h7A0;
+  localparam bit [11:0] CSR_TDATA1 = 12'h7A1;
+  localparam bit [11:0] CSR_TDATA2 = 12'h7A2;
+  localparam bit [11:0] CSR_TDATA3 = 12'h7A3;
+  localparam bit [11:0] CSR_TINFO = 12'h7A4;
+  localparam bit [11:0] CSR_SCOUNTOVF = 12'hDA0;
   localparam bit [11:0] CSR_DCSR = 12'h7B0;
   localparam bit [11:0] CSR_DPC = 12'h7B1;
   localparam bit [11:0] CSR_DSCRATCH0 = 12'h7B2;
@@ -136,6 +144,7 @@ package wh_model_pkg;
     bit [63:0] cause;         // exception cause code
     bit [63:0] tval;          // value for mtval/stval
     bit        debug_ebreak;  // an ebreak that enters (or re-enters) debug mode
+    bit        debug_trigger; // a trigger with action 1 fires: debug entry, cause 2
     bit        unknown;       // the instruction could not be fetched (I/O region, no trace bits)
   } wh_exc_t;
 
@@ -144,6 +153,7 @@ package wh_model_pkg;
   `include "wh_model_mem.sv"
   `include "wh_model_rvc.sv"
   `include "wh_model_alu.sv"
+  `include "wh_model_trig.sv"
   `include "wh_model_csr.sv"
   `include "wh_model_mmu.sv"
   `include "wh_model_hart.sv"

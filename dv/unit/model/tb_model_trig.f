@@ -1,0 +1,3 @@
+-f dv/model/wh_model_pkg.f
++incdir+dv/tb
+dv/unit/model/tb_model_trig.sv
