@@ -26,6 +26,8 @@
 //   +rand_priv=<m|s|u|any> [any]  privilege of a random stream (s and u: under Sv39;
 //                           any: drawn from the seed)
 //   +rand_flat=<0|1> [0]    the plain stream without loops, calls and segments
+//   +axi_violations=<0|1> [0]  the AXI slave agent breaks the protocol on purpose
+//                           (wh_tb_axi_violation); the random test checks the reports
 //   +perf_chain_rd=<reg>    register of the measured dependent chain (add_chain)
 //   +perf_load_use=<0|1> [0]  the chain of +perf_chain_rd is a chain of dependent L1-hit
 //                           loads (load_use): cycles per load against the load-to-use target
@@ -64,6 +66,7 @@ class wh_tb_cfg;
   bit              rand_traps;
   string           rand_priv;
   bit              rand_flat;
+  bit              axi_violations;
   int              perf_chain_rd;
   bit              perf_grouping_off;
   bit              perf_load_use;
@@ -100,6 +103,7 @@ class wh_tb_cfg;
     rand_traps = 1'b0;
     rand_priv = "any";
     rand_flat = 1'b0;
+    axi_violations = 1'b0;
     perf_chain_rd = -1;
     perf_grouping_off = 1'b0;
     perf_load_use = 1'b0;
@@ -165,6 +169,7 @@ class wh_tb_cfg;
     if (!(rand_priv inside {"m", "s", "u", "any"})) begin
       errors.push_back($sformatf("+rand_priv=%s: expected m, s, u or any", rand_priv));
     end
+    flag("axi_violations", axi_violations);
     flag("perf_grouping_off", perf_grouping_off);
     flag("perf_load_use", perf_load_use);
     flag("perf_stream", perf_stream);

@@ -83,8 +83,9 @@ class wh_tb_rand_priv extends wh_tb_rand_memory;
     emit(wh_tb_rv_asm::sfence_vma(5'd0, 5'd0));
     li32(code, X_T1, 32'(mstatus));
     emit(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h300, X_T1));
-    if (irq) begin
-      li32(code, X_T1, 32'h0000_0A8A);  // MEIE, SEIE, MTIE, MSIE, SSIE
+    if (irq || buserr_irq) begin
+      // MEIE, SEIE, MTIE, MSIE, SSIE; MBEI (bit 16)
+      li32(code, X_T1, (irq ? 32'h0000_0A8A : 32'h0) | (buserr_irq ? 32'h0001_0000 : 32'h0));
       emit(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h304, X_T1));
     end
     la(code, X_T1, stream_label);

@@ -10,8 +10,9 @@
 //                instruction (mepc + 2 or 4 from its first parcel), an instruction
 //                access or page fault at the return address in x1 (the faulting
 //                target was reached by a jalr x1); an interrupt is acknowledged at the
-//                interrupt-acknowledge device and in mip (and mwhbuserr is cleared for
-//                the bus-error interrupt); mret. Uses x30 and x31 only.
+//                interrupt-acknowledge device and in mip (and mwhbuserr is read into
+//                x31 and cleared for the bus-error interrupt); mret. Uses x30 and x31
+//                only.
 //   0x8000_0100  supervisor trap handler (stvec), the same with the S-mode registers and
 //                sret; uses x21 and x22 only (an M-mode interrupt may arrive inside it).
 //   0x8000_0200  prologue, then the stream, an epilogue that loads every doubleword of
@@ -72,6 +73,7 @@ class wh_tb_rand_stream;
   bit               traps;
   bit               irq;
   bit [1:0]         priv;        // privilege of the stream (3 M, 1 S, 0 U)
+  bit               buserr_irq;  // enable the bus-error interrupt (mie bit 16)
 
   rand int unsigned w_alu;
   rand int unsigned w_alu_imm;
@@ -133,6 +135,7 @@ class wh_tb_rand_stream;
     traps = 1'b0;
     irq = 1'b0;
     priv = 2'd3;
+    buserr_irq = 1'b0;
     code = new();
     gen_error = "";
     free_regs = '{5'd1, 5'd5, 5'd6, 5'd7, 5'd9, 5'd10, 5'd11, 5'd12, 5'd13, 5'd14, 5'd15,
@@ -635,7 +638,7 @@ class wh_tb_rand_stream;
     void'(h.emit(
         wh_tb_rv_asm::b_type(3'd1, t0, 5'd0, 13'd0), 4, wh_tb_rand_code::FIX_BRANCH, l_done
     ));
-    void'(h.emit(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h7C1, 5'd0)));  // csrw mwhbuserr, x0
+    void'(h.emit(wh_tb_rv_asm::csr(3'd1, t1, 12'h7C1, 5'd0)));  // csrrw t1, mwhbuserr, x0
     h.place(l_done);
     void'(h.emit(xret));
   endfunction
@@ -657,8 +660,9 @@ class wh_tb_rand_stream;
     emit(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h305, X_T1));  // csrw mtvec
     li32(code, X_T1, 32'(S_HANDLER));
     emit(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h105, X_T1));  // csrw stvec
-    if (irq && priv == 2'd3) begin
-      li32(code, X_T1, 32'h0000_0A88);  // MEIE, SEIE, MTIE, MSIE
+    if ((irq || buserr_irq) && priv == 2'd3) begin
+      // MEIE, SEIE, MTIE, MSIE; MBEI (bit 16)
+      li32(code, X_T1, (irq ? 32'h0000_0A88 : 32'h0) | (buserr_irq ? 32'h0001_0000 : 32'h0));
       emit(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h304, X_T1));  // csrw mie
       emit(wh_tb_rv_asm::csr(3'd6, 5'd0, 12'h300, 5'd8));  // csrsi mstatus, MIE
     end
