@@ -313,8 +313,10 @@ defined; the scoreboard stops at the first error.
 * Debug entry (``debug`` set, outside debug mode): ``cause`` is the
   ``dcsr.cause`` value (0 lets the model infer it). Cause 1 requires that the
   next instruction is an ``ebreak`` selected by ``dcsr``; cause 4 requires
-  ``dcsr.step``; cause 3 (halt request) is accepted at any boundary; 2 and 5
-  are errors, since the core has no triggers and no reset-halt request.
+  ``dcsr.step``; cause 3 (halt request) is accepted at any boundary; cause 2
+  requires that the next instruction fires a trigger with action 1; cause 5
+  (halt request before the first retirement since reset) is accepted only
+  while nothing has retired.
   ``epc`` must be the model's pc, ``tval`` 0, the privilege 3.
 * A trap in debug mode must carry the ``debug`` flag. The model's next
   instruction must be an ``ebreak`` (back to the halt address) or raise an

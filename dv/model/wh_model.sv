@@ -327,6 +327,13 @@ class wh_model;
         end
       end
       DCAUSE_HALTREQ: ;
+      DCAUSE_RESETHALT: begin
+        // A halt request taken before any instruction has retired since reset.
+        if (n_retired != 0) begin
+          add(error, $sformatf(
+              "debug entry cause 5 (reset halt) after %0d retired instructions", n_retired));
+        end
+      end
       DCAUSE_TRIGGER: begin
         // The next instruction must fire an action-1 trigger before it does anything.
         wh_commit_rec r;
@@ -340,7 +347,7 @@ class wh_model;
         end
       end
       default: begin
-        add(error, $sformatf("debug entry cause %0d is not produced (no reset halt)", dcause));
+        add(error, $sformatf("debug entry cause %0d is not a cause the core produces", dcause));
       end
     endcase
     compare_trap(core_trap, m, error);

@@ -49,12 +49,12 @@ package wh_model_pkg;
   localparam int IRQ_LCOFI = 13;
   localparam int IRQ_MBEI = 16;
 
-  // dcsr.cause values the core produces (debug specification; 5 reset-halt request
-  // is not checked).
+  // dcsr.cause values the core produces (debug specification).
   localparam bit [2:0] DCAUSE_EBREAK = 3'd1;
   localparam bit [2:0] DCAUSE_TRIGGER = 3'd2;
   localparam bit [2:0] DCAUSE_HALTREQ = 3'd3;
   localparam bit [2:0] DCAUSE_STEP = 3'd4;
+  localparam bit [2:0] DCAUSE_RESETHALT = 3'd5;  // halt before the first retirement
 
   // CSR addresses.
   localparam bit [11:0] CSR_SSTATUS = 12'h100;
