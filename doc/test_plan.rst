@@ -824,9 +824,8 @@ ROB, commit and trap
        first retirement) and ``top_<config>_debug_triggers`` (halt request
        held through reset by the debug agent). An exception in debug mode at
        the top level is planned (``top:debug_step``, ``top:debug_ebreak``).
-     - passing (unit; ``random_irq_debug``: both configurations); failing
-       (``top_*_debug_triggers``: the reference model does not produce cause 5
-       yet; known failure); no test (the planned programs)
+     - passing (unit; ``random_irq_debug`` and ``top_*_debug_triggers``: both
+       configurations); no test (the planned programs)
    * - RB-09
      - Triggers (Sdtrig ``mcontrol6``): registers and legalization; execute,
        load and store matches (equal, greater or equal, less than, NAPOT,
@@ -837,8 +836,8 @@ ROB, commit and trap
        every cycle the configuration the units see), ``rob_*`` (execute
        triggers and load/store trigger codes at the head against the cycle
        model), ``top_<config>_triggers``, ``top_<config>_debug_triggers``
-     - passing (unit); failing (top level: the reference model does not
-       implement triggers yet; known failures)
+     - passing (unit; ``top_*_triggers``, ``top_*_debug_triggers``: both
+       configurations, with the reference model's triggers; ``model_trig``)
    * - RB-08
      - ``debug_mode`` and ``debug_halted`` timing
      - The debug agent fails a halt or resume that does not happen in time
@@ -982,8 +981,8 @@ Performance monitor and trace
        ``top_<config>_sscofpmf`` (S-mode handler takes the overflow of a
        counter preset 20 below, reads ``scountovf``; MINH and SINH count
        exactly the 101 U-mode instructions of a loop)
-     - passing (``csr``); failing (``top_*_sscofpmf``: the reference model does
-       not implement Sscofpmf yet; known failure)
+     - passing (``csr``; ``top_*_sscofpmf``: both configurations, with the
+       reference model's Sscofpmf registers, which check OF and LCOFIP one way)
    * - PM-07
      - Top-down slots: retiring, bad speculation, front end, memory bound,
        core bound add up to W x cycles

@@ -196,13 +196,11 @@ measured it.
 - CI does not yet run the coverage and mutant checks of the requirements; the formal
   proofs run only in `make formal`. `make ci` took 13 to 15 minutes with 8 processors,
   above the ten-minute aim; it has not been timed on 2.
-- The reference model does not implement Sscofpmf, the trigger registers, trigger
-  debug entries or `dcsr.cause` 5 yet, so the new top-level tests `top_*_sscofpmf`,
-  `top_*_triggers` and `top_*_debug_triggers` fail at the first such instruction and are
-  listed known failures. Beyond that point the three programs' own checks (and the
-  agent's checks of `dcsr.cause` and `dpc`) have passed only in vision-host runs with the
-  model comparison switched off in a scratch copy of the bench outside the project,
-  which is not a project check; bringup-min has not been run that way.
+- The reference model follows Sscofpmf, the trigger registers, trigger debug entries and
+  `dcsr.cause` 5 from the registers chapter; `top_*_sscofpmf`, `top_*_triggers` and
+  `top_*_debug_triggers` pass with it in both configurations. Counter overflows are not
+  predicted by the model (it checks OF and LCOFIP one way, see the reference-model
+  chapter).
 - QEMU cannot run `sscofpmf` (QEMU 10 keeps `mie.LCOFIE` at 0 and hides a delegated
   LCOFIP from `sip`) nor `triggers` (it stops after returning to an instruction whose
   trigger was disabled); both are bench-only programs. `debug_triggers` runs on QEMU
