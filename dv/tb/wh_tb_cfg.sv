@@ -20,8 +20,12 @@
 //   +max_cycles=<n> [20000000]  core cycles of the whole test
 //   +stall_cycles=<n> [20000]   core cycles without a retirement before the test fails
 //   +seed=<n> [1]           seed of the random stimulus (generator, agents)
-//   +rand_insns=<n> [4000]  instructions of a random stream
+//   +rand_insns=<n> [4000]  slots of a random stream's main region (a slot is one
+//                           instruction or, in a structured stream, a segment)
 //   +rand_stress=<0|1>, +rand_irq=<0|1>, +rand_debug=<0|1>, +rand_traps=<0|1> [0]
+//   +rand_priv=<m|s|u|any> [any]  privilege of a random stream (s and u: under Sv39;
+//                           any: drawn from the seed)
+//   +rand_flat=<0|1> [0]    the plain stream without loops, calls and segments
 //   +axi_violations=<0|1> [0]  the AXI slave agent breaks the protocol on purpose
 //                           (wh_tb_axi_violation); the random test checks the reports
 //   +perf_chain_rd=<reg>    register of the measured dependent chain (add_chain)
@@ -63,6 +67,8 @@ class wh_tb_cfg;
   bit              rand_irq;
   bit              rand_debug;
   bit              rand_traps;
+  string           rand_priv;
+  bit              rand_flat;
   bit              axi_violations;
   int              perf_chain_rd;
   bit              perf_grouping_off;
@@ -99,6 +105,8 @@ class wh_tb_cfg;
     rand_irq = 1'b0;
     rand_debug = 1'b0;
     rand_traps = 1'b0;
+    rand_priv = "any";
+    rand_flat = 1'b0;
     axi_violations = 1'b0;
     perf_chain_rd = -1;
     perf_grouping_off = 1'b0;
@@ -161,6 +169,11 @@ class wh_tb_cfg;
     flag("rand_irq", rand_irq);
     flag("rand_debug", rand_debug);
     flag("rand_traps", rand_traps);
+    flag("rand_flat", rand_flat);
+    void'($value$plusargs("rand_priv=%s", rand_priv));
+    if (!(rand_priv inside {"m", "s", "u", "any"})) begin
+      errors.push_back($sformatf("+rand_priv=%s: expected m, s, u or any", rand_priv));
+    end
     flag("axi_violations", axi_violations);
     flag("perf_grouping_off", perf_grouping_off);
     flag("perf_load_use", perf_load_use);

@@ -127,7 +127,7 @@ class wh_tb_scoreboard;
       n_retired++;
       last_retire_cycle = c.cycle;
       last_priv = c.recs[i].priv;
-      cov.sample_retire(c.recs[i], c.cycle);
+      cov.sample_retire(c.recs[i], c.cycle, m);
       perf_count(c.recs[i]);
       if (viol != null) viol.observe(c.recs[i].insn, c.recs[i].rd_valid, c.recs[i].rd_data);
       if (model.finished()) begin
