@@ -112,9 +112,11 @@ the packages it needs (`gcc-riscv64-unknown-elf`, `qemu-system-misc`, `python3`,
 with 8 processors it took 13 to 15 minutes, most of it building the simulations (tests
 with the same file list share one build).
 
-Outside `make ci`: `make formal` (SymbiYosys proofs of arbiters, FIFOs, credit counter,
-age matrix and encoders; `dv/formal/README.rst`), `make synth` and `make pnr` (OpenROAD
-flow for ASAP7; `syn/README.rst`).
+Outside `make ci`: `make regress SEEDS=N` (the random top-level test on N more seeds in
+each configuration, from seed 1000; test plan, section Random streams), `make formal`
+(SymbiYosys proofs of arbiters, FIFOs, credit counter, age matrix and encoders;
+`dv/formal/README.rst`), `make synth` and `make pnr` (OpenROAD flow for ASAP7;
+`syn/README.rst`).
 
 The top-level bench (`dv/tb`) checks every retired instruction of the commit trace
 against the transaction-level reference model (`dv/model`) and, for the directed
@@ -162,6 +164,14 @@ radix 4, early termination on the leading zeros).
 
 ## Known issues
 
+- Core hang on a macro-op pair found by the random streams (`top_*_random_reset`, seed 4,
+  both configurations; `top_vision_host_random_deep_s14`): the head of an ALU pair retires
+  and its tail never does, and the core stops retiring (the bench's watchdog). Seed 4:
+  head `srl t0,a1,a0` at 0x8000e108, tail `xor t1,a4,t0` at 0x8000e10c, third iteration of
+  an inner loop (a trained MOP pointer); seed 14: head `addi ra,s0,-360`, `srlw a4,...`
+  between, tail `sllw s4,ra,a4` reading both, after an `mret`. Not analysed in the RTL;
+  the scheduler's pair sequencing (payload RAM, waiting station) or the ROB's completion
+  of the tail are suspected. Listed in `dv/known_failures.list`.
 - Integer kernels: the geometric mean (1.549) meets the 1.5 target by 3 %. Measured
   losses left in the back end: the CRC loop (0.93) runs 10 to 11 cycles an iteration
   against its 9-cycle dependence chain, because a shift woken with the chain's pair is
@@ -219,13 +229,11 @@ radix 4, early termination on the leading zeros).
 - CI does not yet run the coverage and mutant checks of the requirements; the formal
   proofs run only in `make formal`. `make ci` took 13 to 15 minutes with 8 processors,
   above the ten-minute aim; it has not been timed on 2.
-- The reference model does not implement Sscofpmf, the trigger registers, trigger
-  debug entries or `dcsr.cause` 5 yet, so the new top-level tests `top_*_sscofpmf`,
-  `top_*_triggers` and `top_*_debug_triggers` fail at the first such instruction and are
-  listed known failures. Beyond that point the three programs' own checks (and the
-  agent's checks of `dcsr.cause` and `dpc`) have passed only in vision-host runs with the
-  model comparison switched off in a scratch copy of the bench outside the project,
-  which is not a project check; bringup-min has not been run that way.
+- The reference model follows Sscofpmf, the trigger registers, trigger debug entries and
+  `dcsr.cause` 5 from the registers chapter; `top_*_sscofpmf`, `top_*_triggers` and
+  `top_*_debug_triggers` pass with it in both configurations. Counter overflows are not
+  predicted by the model (it checks OF and LCOFIP one way, see the reference-model
+  chapter).
 - QEMU cannot run `sscofpmf` (QEMU 10 keeps `mie.LCOFIE` at 0 and hides a delegated
   LCOFIP from `sip`) nor `triggers` (it stops after returning to an instruction whose
   trigger was disabled); both are bench-only programs. `debug_triggers` runs on QEMU
@@ -241,3 +249,7 @@ radix 4, early termination on the leading zeros).
   counters read around the mcycle/minstret pair, so its slots exceed W x cycles of the
   region by the few hundred slots of those reads.
 - The unit chapters list further items not built under "Not implemented".
+- Random streams: the reference model keeps its own memory; a bench component acting as
+  another bus master must write through `wh_tb_env::external_write` to be seen by it.
+  Covergroup hits of the random streams are printed by each test, not recorded in a
+  coverage database (`make test` builds without `--coverage-user`).
