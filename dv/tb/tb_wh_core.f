@@ -27,6 +27,10 @@ dv/tb/wh_tb_irq_if.sv
 dv/tb/wh_tb_debug_if.sv
 dv/tb/wh_tb_reset_if.sv
 dv/tb/wh_tb_mtime_if.sv
+dv/tb/wh_tb_cover_pkg.sv
 dv/tb/wh_tb_pkg.sv
+// Bench probes of cover points (each file binds its probe into every instance)
+dv/tb/wh_tb_probe_issue.sv
+dv/tb/wh_tb_probe_rob.sv
 dv/tb/wh_tb_events.sv
 dv/tb/tb_wh_core.sv

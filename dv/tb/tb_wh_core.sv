@@ -179,6 +179,7 @@ module tb_wh_core #(
     wh_tb_cfg       cfg;
     wh_tb_env       env;
     wh_tb_test_base t;
+    string          missed;    // first point of +require_cover that was not hit
     cfg = new(CONFIG, W);
     cfg.parse();
     cfg.print();
@@ -215,6 +216,9 @@ module tb_wh_core #(
     else t.run();
     env.report();
     u_events.report();
+    wh_tb_cover_pkg::report();
+    missed = wh_tb_cover_pkg::missing(cfg.require_cover);
+    if (!env.status.failed && missed != "") env.status.fail({"cover point not hit: ", missed});
     if (env.status.failed) begin
       $display("TEST FAILED: %s", env.status.msg);
       $fatal(1);

@@ -29,6 +29,7 @@
 //                           line (stream): bytes a cycle against the streaming target
 //   +perf_grouping_off=<0|1> [0]  the program clears the grouping enable around its
 //                           measured region (add_chain_nogroup)
+//   +require_cover=<a,b,..>  cover points (wh_tb_cover_pkg) the test must hit, or fail
 class wh_tb_cfg;
   int unsigned     config_id;
   int unsigned     commit_w;
@@ -62,6 +63,7 @@ class wh_tb_cfg;
   bit              perf_grouping_off;
   bit              perf_load_use;
   bit              perf_stream;
+  string           require_cover;
   string           errors[$];
 
   function new(int unsigned config_id_arg, int unsigned commit_w_arg);
@@ -96,6 +98,7 @@ class wh_tb_cfg;
     perf_grouping_off = 1'b0;
     perf_load_use = 1'b0;
     perf_stream = 1'b0;
+    require_cover = "";
   endfunction
 
   function string config_name();
@@ -155,6 +158,7 @@ class wh_tb_cfg;
     flag("perf_grouping_off", perf_grouping_off);
     flag("perf_load_use", perf_load_use);
     flag("perf_stream", perf_stream);
+    void'($value$plusargs("require_cover=%s", require_cover));
     if ($value$plusargs("perf_chain_rd=%d", x)) begin
       if (x == 0 || x > 31) errors.push_back("+perf_chain_rd must name x1..x31");
       else perf_chain_rd = int'(x);

@@ -318,5 +318,30 @@ class wh_tb_coverage;
     s = "";
     foreach (trap_hits[key]) s = {s, $sformatf(" [%s]:%0d", key, trap_hits[key])};
     $display("tb: coverage: traps:%s", s == "" ? " none" : s);
+    export_points();
+  endfunction
+
+  // The bins as named cover points of wh_tb_cover_pkg, which a test can require.
+  function void export_points();
+    string kinds[3] = '{"alu", "store", "branch"};
+    string conds[6] = '{"none", "serializing", "store_load", "two_taken", "indirect",
+                        "cycle"};
+    longint unsigned n;
+    for (int k = 0; k < NUM_KINDS; k++) begin
+      n = 0;
+      for (int d = 1; d < SCOPE; d++) n += pair_hits[k][d];
+      wh_tb_cover_pkg::hit($sformatf("cg_pair_%s_tail", kinds[k]), n);
+      n = 0;
+      for (int d = 1; d < SCOPE; d++) n += irq_pair_hits[k][d];
+      wh_tb_cover_pkg::hit($sformatf("cg_irq_pair_%s_tail", kinds[k]), n);
+    end
+    for (int c = 0; c < NUM_CONDS; c++) begin
+      n = 0;
+      for (int k = 0; k < NUM_KINDS; k++) n += cond_hits[k][c];
+      wh_tb_cover_pkg::hit($sformatf("cg_pair_cond_%s", conds[c]), n);
+    end
+    wh_tb_cover_pkg::hit("cg_pair_split", split_hits);
+    for (int i = 1; i <= 4; i++)
+    wh_tb_cover_pkg::hit($sformatf("cg_retire_%0d", i), retire_hits[i]);
   endfunction
 endclass

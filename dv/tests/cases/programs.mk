@@ -30,8 +30,9 @@ PROG_COMMON := $(PROG_DIR)/crt0.S $(PROG_DIR)/link.ld $(PROG_DIR)/wh_test.h \
 PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
   misaligned fencei add_chain sort crc32 linked_list matmul \
   smode_kernel interrupts pair_corners pmu_csr priv_mstatus load_use stream
-# Programs that use the core's custom CSRs: bench only (QEMU has no mwhctl).
-PROG_BENCH_ONLY := add_chain_nogroup
+# Bench only: programs that use the core's custom CSRs (QEMU has no mwhctl) or whose
+# interrupts depend on the core's timing.
+PROG_BENCH_ONLY := add_chain_nogroup corner_irq_between_pair
 
 # Source and extra flags of a program whose source is not <name>.c or <name>.S.
 PROG_SRC_add_chain_nogroup := $(PROG_DIR)/add_chain.S
