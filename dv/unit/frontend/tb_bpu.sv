@@ -320,6 +320,7 @@ module tb_bpu;
     for (int w = WAYS - 1; w >= 0; w--) begin
       if (e.pred.btb_match[w] && e.pred.btb_pos[w] == r.ftq_offset) hit = w;
     end
+    if (r.taken && hit < 0) n_miss_taken_model++;
     c = e.pred.bht_ctr[r.ftq_offset];
     if (r.cfi_type == CFI_BRANCH && ctr_step(c, r.taken) != c) begin
       int unsigned row;
@@ -433,6 +434,12 @@ module tb_bpu;
   int unsigned other_exec;
   int unsigned other_miss;
   int unsigned n_ret_pred;
+  // Taken control transfers trained while absent from the BTB: by the model, and cycles in
+  // which the BPU reports the event (two in one cycle count once there)
+  int unsigned n_miss_taken_model;
+  int unsigned n_miss_taken_cycles;
+  initial n_miss_taken_cycles = 0;
+  always @(posedge clk) if (rst_n && perf_btb_miss_taken) n_miss_taken_cycles++;
 
   function automatic vaddr_t random_target();
     return CODE_BASE + vaddr_t'(16 * rng_range(rng, 0, blocks - 1) + 2 * rng_range(rng, 0, 7));
@@ -881,7 +888,7 @@ module tb_bpu;
     flush_pc = '0;
     release_idx = '0;
     {n_blocks, n_mispredict, n_kill, n_fix, n_pair, n_dropped_younger} = '0;
-    {n_taken_pred, n_ret_pred} = '0;
+    {n_taken_pred, n_ret_pred, n_miss_taken_model} = '0;
     clear_accuracy();
     // The random program is checked against the model only; a trained kernel must be
     // predicted almost perfectly
@@ -938,6 +945,13 @@ module tb_bpu;
     $display("taken predictions %0d return predictions %0d", n_taken_pred, n_ret_pred);
     if (n_fix == 0 || n_pair < 100 || n_dropped_younger < 50 || n_ret_pred < 50) begin
       tb_fail("not every event class was reached");
+    end
+    // The performance event of taken BTB misses (registers chapter) against the model
+    $display("taken BTB misses %0d (model), event cycles %0d", n_miss_taken_model,
+             n_miss_taken_cycles);
+    if (n_miss_taken_model == 0 || n_miss_taken_cycles > n_miss_taken_model ||
+        2 * n_miss_taken_cycles < n_miss_taken_model) begin
+      tb_fail("taken-BTB-miss event cycles do not match the model's taken misses");
     end
     $display("TEST PASSED");
     $finish;
