@@ -6,13 +6,23 @@
 #               combinational loop, an undriven or a multiply driven net (syn/elab.ys)
 #   make test   builds and runs every test of dv/tests.list (dv/run_tests.sh);
 #               make test TESTS="name ..." runs only those
-#   make ci     lint, test and elab; ends with the line "N passed, N failed" summed over
-#               the checks (each lint or elab configuration, the program build and each
-#               test is one check)
+#   make coverage  line and branch coverage of rtl/ over the tests of dv/tests.list, at
+#               least 90% each, exclusions in dv/coverage/exclusions.list, and the cover
+#               points of dv/coverage/cover_points.list (dv/coverage/coverage.sh). It runs
+#               the tests built with coverage (make test COVERAGE=1) first, unless
+#               COVERAGE_REUSE=1 says that such a run has just been made
+#   make mutants   the deliberate test bugs of dv/mutants/mutants.list, each applied to a
+#               copy of the tree and run against its test (dv/mutants/run_mutant.sh); a
+#               mutant's check passes when its test kills it or eqy proves it equivalent
+#   make gl     gate-level check of bringup-min's synthesized netlist in Icarus (dv/gl)
+#   make ci     lint, test (built with coverage), elab, coverage, formal and mutants; ends
+#               with the line "N passed, N failed" summed over the checks (each lint or
+#               elab configuration, the program build, each test, each coverage figure and
+#               cover point, each proof and each mutant is one check)
 #   make formal SymbiYosys proofs of small control blocks, one check per dv/formal/*.sby;
 #               make formal-faults shows that each proof fails on the planted faults of
 #               dv/formal/faults.list, applied to copies of the cells (dv/formal/README.rst);
-#               neither is part of make ci
+#               make formal is part of make ci, make formal-faults is not
 #   make synth  the OpenROAD flow's synthesis of vision-host (syn/config.mk, syn/wh_core.sdc)
 #               and static timing at the slow corner (syn/timing.tcl): worst setup slack
 #               per clock, cell count and area, worst paths in build/synth/<config>/<top>/
@@ -36,7 +46,8 @@ SLANG ?= slang
 YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 VERIBLE_SYNTAX ?= verible-verilog-syntax
-export JOBS VERILATOR
+COVERAGE ?= 0
+export JOBS VERILATOR COVERAGE
 
 LOG := build/log
 RES := build/results
@@ -156,6 +167,23 @@ $(PNR_CHECKS): pnr-bringup_min-%:
 	    RUN_LOG_NAME_STEM=wh_signoff) && \
 	  grep -q '^wh_signoff: pass' $(call flow_logs,bringup_min,$*)/wh_signoff.log)
 
+# Gate-level check of bringup-min (dv/gl): the flow's synthesis netlist of wh_core (made
+# by the flow into build/synth/bringup_min/wh_core/ if it is not there, or GL_NETLIST),
+# simulated in Icarus from X with the ASAP7 cell models and the project's macro models.
+# Not part of make ci: synthesis and the gate-level simulation take too long for it.
+GL_NETLIST ?= $(SYN_BUILD)/bringup_min/$(TOP)/results/asap7/$(TOP)_bringup_min/base/1_2_yosys.v
+GL_PROGRAM ?= fencei
+.PHONY: gl gl-bringup_min
+gl:
+	@rm -f $(RES)/gl-bringup_min
+	@$(MAKE) --no-print-directory gl-bringup_min || true
+	@$(call summary,gl-bringup_min)
+
+gl-bringup_min:
+	$(call check,$@,{ [ -s $(GL_NETLIST) ] || $(call flow,bringup_min,$(TOP),NUM_CORES=1 synth); } && \
+	  $(MAKE) --no-print-directory programs && \
+	  dv/gl/run_gl.sh $(GL_NETLIST) $(GL_PROGRAM))
+
 # Formal proofs (dv/formal/README.rst). Each .sby runs from the repository root with its
 # work folders under build/formal/, one task after the other (--sequential) and outside
 # make's job server (sby would wait for job slots that the running checks hold); the
@@ -202,13 +230,40 @@ test:
 	$(call check,programs,$(MAKE) --no-print-directory -j$(JOBS) programs-qemu-check)
 	@CHECK_RESULTS=$(RES)/programs dv/run_tests.sh $(TESTS)
 
+# Code coverage (dv/coverage/coverage.sh) over the runs of the tests built with coverage.
+COVERAGE_REUSE ?= 0
+.PHONY: coverage
+coverage:
+	@if [ "$(COVERAGE_REUSE)" != 1 ]; then \
+	  $(MAKE) --no-print-directory test COVERAGE=1 TESTS= || true; fi
+	@dv/coverage/coverage.sh
+
+# Mutants (dv/mutants): one check per row of the table, up to JOBS at once.
+MUTANT_IDS := $(shell sed -n 's/^\(m[0-9][0-9]*\) | .*/\1/p' dv/mutants/mutants.list 2>/dev/null)
+MUTANT_CHECKS := $(MUTANT_IDS:%=mutant-%)
+.PHONY: mutants $(MUTANT_CHECKS)
+mutants:
+	@[ -n "$(MUTANT_CHECKS)" ] || { echo "FAIL  mutants  (no mutant in dv/mutants/mutants.list)"; exit 1; }
+	@rm -f $(addprefix $(RES)/,$(MUTANT_CHECKS))
+	@$(MAKE) --no-print-directory -O -j$(JOBS) $(MUTANT_CHECKS) || true
+	@$(call summary,$(MUTANT_CHECKS))
+
+$(MUTANT_CHECKS): mutant-%:
+	$(call check,$@,env -u MAKEFLAGS -u MFLAGS dv/mutants/run_mutant.sh $*)
+	@tail -n 1 $(LOG)/$@.log | sed 's/^/      /'
+
 # The last "N passed, N failed" of each target is added up; a target that fails without
-# counting a failure, or prints no such line, counts as one failure.
+# counting a failure, or prints no such line, counts as one failure. The tests are built
+# once, with coverage, and make coverage reads their runs. Each target's time is printed.
+CI_TARGETS := lint test elab coverage formal mutants
 ci:
 	@mkdir -p build; p=0; f=0; k=0; \
-	for t in lint test elab; do \
-	  echo "== make $$t"; \
-	  $(MAKE) --no-print-directory $$t 2>&1 | tee build/ci-$$t.log; rc=$${PIPESTATUS[0]}; \
+	for t in $(CI_TARGETS); do \
+	  echo "== make $$t"; args=; \
+	  [ $$t = test ] && args=COVERAGE=1; [ $$t = coverage ] && args=COVERAGE_REUSE=1; \
+	  s=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$t $$args 2>&1 | tee build/ci-$$t.log; rc=$${PIPESTATUS[0]}; \
+	  echo "== make $$t: $$(( $$(date +%s) - s )) s"; \
 	  last=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/ci-$$t.log | tail -n 1); \
 	  if [ -z "$$last" ]; then echo "FAIL  $$t  (no result line)"; f=$$((f + 1)); continue; fi; \
 	  set -- $$last; p=$$((p + $$1)); f=$$((f + $$3)); \
@@ -217,9 +272,10 @@ ci:
 	  kf=$$(sed -n 's/^\([0-9]*\) known failures$$/\1/p' build/ci-$$t.log | tail -n 1); \
 	  k=$$((k + $${kf:-0})); \
 	done; \
-	echo "== make ci: lint, test and elab"; \
+	echo "== make ci: $(CI_TARGETS)"; \
 	echo "$$k known failures"; \
 	echo "$$p passed, $$f failed"; [ $$f -eq 0 ]
 
 clean:
-	rm -rf build/log build/results build/tests build/ccache build/ci-*.log $(PROG_BUILD)
+	rm -rf build/log build/results build/tests build/ccache build/ci-*.log build/coverage \
+	  build/mutants $(PROG_BUILD)

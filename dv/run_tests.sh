@@ -19,6 +19,9 @@
 # JOBS builds, then up to JOBS tests, run at once.
 # CHECK_RESULTS names result files (pass or fail) of checks made before the tests, such
 # as make test's program build; they count in the closing line.
+# COVERAGE=1 builds every test with line and branch coverage (verilator --coverage-line;
+# the builds are kept apart from the plain ones) and each run writes
+# build/tests/<name>/coverage.dat, which make coverage merges.
 set -uo pipefail
 
 list=dv/tests.list
@@ -31,6 +34,8 @@ verilator=${VERILATOR:-verilator}
 vflags=(--binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
   --build-jobs 1)
 plusargs=(+verilator+seed+1 +verilator+rand+reset+2)
+coverage=${COVERAGE:-0}
+[ "$coverage" = 1 ] && vflags+=(--coverage-line)
 # Lines of the Verilator runtime, not of the test.
 runtime_lines='^- (S i m u l a t i o n   R e p o r t: |Verilator: |[^ ]+:[0-9]+: Verilog \$finish$)'
 
@@ -103,6 +108,7 @@ build_key() {
   done
   [[ " ${args[*]} " == *" --top-module "* || " ${args[*]} " == *" --top "* ]] && top=()
   key=$(md5sum <<< "${flist[$name]} ${top[*]} ${args[*]}" | cut -c1-12)
+  [ "$coverage" = 1 ] && key=cov-$key
   bdir[$name]=$out/build-$key
   bflist[$key]=${flist[$name]}
   bargs[$key]="${top[*]} ${args[*]}"
@@ -147,6 +153,7 @@ run_one() {
   if [ "$status" != OK ]; then
     result=$status
   else
+    [ "$coverage" = 1 ] && run_args+=("+verilator+coverage+file+$dir/coverage.dat")
     timeout -k 10 "$run_timeout" "${bdir[$name]}/sim" "${plusargs[@]}" "${run_args[@]}" \
       > "$dir/run.log" 2>&1
     rc=$?

@@ -1,0 +1,43 @@
+#!/usr/bin/env bash
+# Gate-level check of bringup-min (make gl): compiles the synthesized netlist of wh_core
+# with the ASAP7 standard-cell models (read from the flow's platform folder at run time,
+# never copied into the project), the project's RAM macro models (dv/macros) and the bench
+# dv/gl/tb_gl.sv in Icarus Verilog, and runs one directed program on it from X.
+# Usage: dv/gl/run_gl.sh <netlist.v> <program> [max core cycles]
+# The program's ELF comes from make programs (build/programs/<program>/<program>.elf); its
+# image is moved down to the bench memory's base. Passes when the bench's last line is
+# TEST PASSED (the X check held from reset and the program wrote the finisher's pass
+# value). Work folder: build/gl/.
+set -uo pipefail
+netlist=${1:?usage: run_gl.sh <netlist.v> <program> [max cycles]}
+prog=${2:?usage: run_gl.sh <netlist.v> <program> [max cycles]}
+max_cycles=${3:-400000}
+flow_home=${FLOW_HOME:-/opt/orfs/flow}
+cells=$flow_home/platforms/asap7/verilog/stdcell
+out=build/gl
+elf=build/programs/$prog/$prog.elf
+fail() {
+  echo "TEST FAILED: $*"
+  exit 1
+}
+command -v iverilog > /dev/null || fail "iverilog not on PATH"
+[ -s "$netlist" ] || fail "netlist $netlist not found (make gl synthesizes it first)"
+[ -f "$elf" ] || fail "$elf not found (make programs)"
+models=()
+for f in AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 SEQ_RVT_TT_220101 \
+  SIMPLE_RVT_TT_201020; do
+  [ -f "$cells/asap7sc7p5t_$f.v" ] || fail "$cells/asap7sc7p5t_$f.v not found"
+  models+=("$cells/asap7sc7p5t_$f.v")
+done
+mkdir -p "$out"
+riscv64-unknown-elf-objcopy -O verilog --change-addresses=-0x80000000 "$elf" "$out/$prog.hex" ||
+  fail "objcopy of $elf"
+macros=$(grep -v '^//' dv/macros/wh_macros.f)
+echo "gl: compiling $netlist"
+# "sorry: ifnone" notes are about the cells' timing paths, which the check does not use
+iverilog -g2012 -o "$out/sim" -s tb_gl "${models[@]}" $macros "$netlist" dv/gl/tb_gl.sv \
+  > "$out/compile.log" 2>&1 || { tail -n 5 "$out/compile.log"; fail "iverilog failed"; }
+echo "gl: running $prog (at most $max_cycles core cycles)"
+vvp -n "$out/sim" +hex="$out/$prog.hex" +max_cycles="$max_cycles" > "$out/run.log" 2>&1
+tail -n 3 "$out/run.log"
+[ "$(tail -n 1 "$out/run.log")" = "TEST PASSED" ]
