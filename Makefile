@@ -11,6 +11,12 @@
 #               points of dv/coverage/cover_points.list (dv/coverage/coverage.sh). It runs
 #               the tests built with coverage (make test COVERAGE=1) first, unless
 #               COVERAGE_REUSE=1 says that such a run has just been made
+#   make formal SymbiYosys proofs of small control blocks, one check per dv/formal/*.sby,
+#               and one that each proved property is also a concurrent assertion of the
+#               cell's bound checker, built by a test (dv/formal/check_twins.sh);
+#               make formal-faults shows that each proof fails on the planted faults of
+#               dv/formal/faults.list, applied to copies of the cells (dv/formal/README.rst);
+#               make formal is part of make ci, make formal-faults is not
 #   make mutants   the deliberate test bugs of dv/mutants/mutants.list, each applied to a
 #               copy of the tree and run against its test (dv/mutants/run_mutant.sh); a
 #               mutant's check passes when its test kills it or eqy proves it equivalent
@@ -19,10 +25,6 @@
 #               with the line "N passed, N failed" summed over the checks (each lint or
 #               elab configuration, the program build, each test, each coverage figure and
 #               cover point, each proof and each mutant is one check)
-#   make formal SymbiYosys proofs of small control blocks, one check per dv/formal/*.sby;
-#               make formal-faults shows that each proof fails on the planted faults of
-#               dv/formal/faults.list, applied to copies of the cells (dv/formal/README.rst);
-#               make formal is part of make ci, make formal-faults is not
 #   make synth  the OpenROAD flow's synthesis of vision-host (syn/config.mk, syn/wh_core.sdc)
 #               and static timing at the slow corner (syn/timing.tcl): worst setup slack
 #               per clock, cell count and area, worst paths in build/synth/<config>/<top>/
@@ -201,9 +203,15 @@ FAULT_CHECKS := $(FORMAL_FAULTS:%=formal-fault-%)
 
 formal:
 	@[ -n "$(FORMAL_CHECKS)" ] || { echo "FAIL  formal  (no dv/formal/*.sby)"; exit 1; }
-	@rm -f $(addprefix $(RES)/,$(FORMAL_CHECKS))
-	@$(MAKE) --no-print-directory -O -j$(JOBS) $(FORMAL_CHECKS) || true
-	@$(call summary,$(FORMAL_CHECKS))
+	@rm -f $(addprefix $(RES)/,$(FORMAL_CHECKS) formal-sva-twins)
+	@$(MAKE) --no-print-directory -O -j$(JOBS) formal-sva-twins $(FORMAL_CHECKS) || true
+	@$(call summary,formal-sva-twins $(FORMAL_CHECKS))
+
+# Each proved property also a concurrent assertion of the cell's checker, which a test of
+# dv/tests.list builds (dv/formal/check_twins.sh).
+.PHONY: formal-sva-twins
+formal-sva-twins:
+	$(call check,$@,dv/formal/check_twins.sh)
 
 $(FORMAL_CHECKS): formal-%:
 	$(call check,$@,env -u MAKEFLAGS -u MFLAGS $(SBY) -f --sequential --prefix $(FORMAL_BUILD)/$* \

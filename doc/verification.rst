@@ -460,3 +460,131 @@ on every directed program against its QEMU log (all match except
 QEMU logs were replayed through the scoreboard and accepted, and the random
 streams of seeds 1 to 5 were dumped and run on the model's standalone harness
 (each reaches the finisher; seeds 1, 2 and 4 take no trap).
+
+Sign-off checks
+---------------
+
+The requirements' sign-off checks that run in ``make ci`` besides lint, test
+and elab: ``make coverage``, ``make formal`` and ``make mutants``; and the
+gate-level check of bringup-min, ``make gl``, which runs outside ``make ci``.
+Each prints one PASS or FAIL line per check and ends with ``N passed, N
+failed``. A check that cannot run (missing tool, file, report line or data, a
+crash, a time-out, an undecided proof) fails.
+
+Code coverage
+~~~~~~~~~~~~~
+
+``make test COVERAGE=1`` builds every test of ``dv/tests.list`` with
+Verilator's ``--coverage-line`` (line and branch points; toggle coverage is
+not collected) in build folders of their own, and each run writes
+``build/tests/<name>/coverage.dat``. ``make ci`` builds and runs the tests
+this way once, so ``make test`` and ``make coverage`` share the same builds
+and runs; ``make coverage`` alone first runs ``make test COVERAGE=1``.
+
+``dv/coverage/coverage.sh`` reads the data of every test of the list: a test
+without a result, or a passing test without data, fails the check; a failing
+test's data is counted when it exists. It drops each point's hierarchy (so the
+instances of one source point, in every test and both configurations, add up:
+a line is covered when any test covered it in any instance), keeps the points
+of ``rtl/``, drops the exclusions of ``dv/coverage/exclusions.list`` (each
+rule a file pattern, a source-line pattern and its reason; the number of
+points each rule removed is printed), merges with ``verilator_coverage
+--write`` and takes the line and the branch figure from ``verilator_coverage
+--filter-type line|branch --annotate`` (annotated sources in
+``build/coverage/``). Each figure must be at least 90 %, the requirements'
+figure. An RTL file with no point left fails unless a whole-file rule with a
+reason excludes it. A figure below 90 % fails the check and is listed as a
+known miss with its value; the threshold is never lowered.
+
+Cost of the instrumentation, measured on the top-level bench of bringup-min
+(one core each, at the same time, on a loaded machine): build 342 s without
+coverage, 675 s with it; run of ``sort`` 15.7 s against 27.2 s, of
+``rv64i_alu`` 5.2 s against 5.4 s. Building the tests once with coverage
+costs less than building them twice, so CI builds them once, with coverage.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan that the trace cannot show are counted by
+bench probes, bound into the RTL modules from ``dv/tb`` (the RTL has none):
+``wh_tb_probe_issue`` in every issue-queue entry (C-01, C-06) and
+``wh_tb_probe_rob`` in the ROB (C-03). They and the covergroup class
+(``wh_tb_coverage``, whose bins are also exported) count named points in
+``wh_tb_cover_pkg``; every top-level test prints them as ``tb: cover: <point>
+<count>`` lines. A test given ``+require_cover=<point>,...`` fails when one of
+its points was not hit. ``dv/coverage/cover_points.list`` names each point with
+the test that requires it; ``make coverage`` checks that this test passed with
+the point's count above zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Point
+     - Counts
+     - Required by
+   * - ``c01_pair_head_replay``
+     - C-01: a pair entry whose head source (0 or 1) holds a speculative load
+       set with a slot of this cycle's replay
+     - ``top_bringup_min_pair_corners``
+   * - ``c06_pair_tail_replay``
+     - C-06: an issued pair entry whose tail source (2) has a slot of this
+       cycle's replay (the tail's operand replayed with the pair before the
+       waiting station)
+     - ``top_bringup_min_pair_corners``
+   * - ``c06_pair_grant_s3``
+     - C-06: an issued pair entry that returns to waiting in the cycle after
+       its grant (granted in S+3 of the replaying load, replayed in S+4)
+     - ``top_bringup_min_pair_corners``
+   * - ``c06_pair_grant_s4``
+     - C-06: a grant of a pair entry in the cycle of a replay of its load set
+       (granted in S+4; the grant does not issue)
+     - none (see the test plan, C-06)
+   * - ``c03_irq_between_pair``
+     - C-03: an interrupt taken while a formed pair's head has retired and
+       its tail has not (ROB entries' pair flags)
+     - ``top_<config>_corner_irq_between_pair``
+   * - ``cg_irq_pair_<kind>_tail``, ``cg_pair_<kind>_tail``,
+       ``cg_pair_cond_<condition>``, ``cg_pair_split``, ``cg_retire_<n>``
+     - The bins of ``cg_irq_pair``, ``cg_pair`` and ``cg_retire``
+     - ``cg_irq_pair_alu_tail``: ``top_<config>_corner_irq_between_pair``
+
+The interrupt sweep ``corner_irq_between_pair`` (``dv/tests/cases``) runs a
+loop of dependent single-cycle pairs (distances 1 to 3, a store tail and a
+branch tail) under the CLINT's machine timer interrupt; each handler entry
+moves ``mtimecmp`` to ``mtime`` + 100 + d with d stepping through 0..28, so
+120 interrupts fall on every phase of the loop; the program then checks the
+loop's sums against a computation without pairs. It has no QEMU log (its
+interrupts follow the core's timing); the reference model checks every
+instruction and trap.
+
+Formal
+~~~~~~
+
+``make formal`` (``dv/formal/README.rst``) proves the arbiters, FIFOs, credit
+counter, age matrix and encoders; an undecided proof (UNKNOWN, a time-out) or
+an error fails. Every property of the proof wrappers has a concurrent
+assertion of the same name in the cell's bound checker (``dv/assert``),
+checked by name for each wrapper, and every checker is bound by its cell's
+unit test in ``dv/unit/common``, which ``make test`` runs in Verilator.
+
+Mutants
+~~~~~~~
+
+``dv/mutants/mutants.list`` is the one table of the 30 mutants: deliberate
+test bugs, one-line RTL faults that are never a switch in the product. The
+lines were drawn once by ``dv/mutants/draw.sh`` (``shuf`` with a byte stream
+fixed by the seed 20261219): 15 from the control lines and 15 from the
+datapath lines of the units' RTL, as the script classifies them; the new text
+of each was then written by hand (an inverted condition or comparison, a
+swapped logical operator, a constant, a neighbouring field or an off-by-one).
+``make mutants`` runs ``dv/mutants/run_mutant.sh`` for each: it copies
+``rtl/`` and ``dv/`` to ``build/mutants/<id>/``, replaces the old text by the
+new one there (the occurrence nearest the drawn line, so a line that moved is
+still found; an old text no longer in the file fails the mutant, whose line is
+then drawn again) and runs the mutant's test in the copy. A failing test kills
+the mutant; a build error or a wall-clock time-out is no kill; the bench's
+cycle watchdog is one. A survivor gets a new test, or an equivalence proof with
+``eqy`` (the table's last column), which the runner runs when the test does
+not kill it. The catching tests are unit benches where one has the line, in
+the smallest configuration whose build has it.

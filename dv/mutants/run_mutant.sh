@@ -67,8 +67,9 @@ if [[ $proof == eqy\ * ]]; then
   eqdir=$work/eqy
   rm -rf "$eqdir"
   mkdir -p "$eqdir"
-  sed -e "s|@GOLD@|$PWD/$file|g" -e "s|@GATE@|$PWD/$work/tree/$file|g" "$cfg" > "$eqdir/run.eqy"
-  if (cd "$eqdir" && eqy -f run.eqy) > "$work/eqy.log" 2>&1 && grep -q 'PASS' "$work/eqy.log"; then
+  sed -e "s|@GOLD@|$PWD/$file|g" -e "s|@GATE@|$PWD/$work/tree/$file|g" -e "s|@ROOT@|$PWD|g" \
+    "$cfg" > "$eqdir/run.eqy"
+  if (cd "$eqdir" && eqy -f run.eqy) > "$work/eqy.log" 2>&1 && grep -q 'DONE (PASS' "$work/eqy.log"; then
     verdict "PROVED EQUIVALENT by eqy ($cfg); $test passed on it"
   fi
   verdict "SURVIVED $test, and eqy did not prove it equivalent ($work/eqy.log)"
