@@ -5,9 +5,9 @@
 # dv/gl/tb_gl.sv in Icarus Verilog, and runs one directed program on it from X.
 # Usage: dv/gl/run_gl.sh <netlist.v> <program> [max core cycles]
 # The program's ELF comes from make programs (build/programs/<program>/<program>.elf); its
-# image is moved down to the bench memory's base. Passes when the bench's last line is
-# TEST PASSED (the X check held from reset and the program wrote the finisher's pass
-# value). Work folder: build/gl/.
+# image is moved down to the bench memory's base. Passes when the bench's last line (vvp's
+# own $finish note aside) is TEST PASSED: the X check held from reset and the program
+# wrote the finisher's pass value. Work folder: build/gl/.
 set -uo pipefail
 netlist=${1:?usage: run_gl.sh <netlist.v> <program> [max cycles]}
 prog=${2:?usage: run_gl.sh <netlist.v> <program> [max cycles]}
@@ -40,4 +40,5 @@ iverilog -g2012 -o "$out/sim" -s tb_gl "${models[@]}" $macros "$netlist" dv/gl/t
 echo "gl: running $prog (at most $max_cycles core cycles)"
 vvp -n "$out/sim" +hex="$out/$prog.hex" +max_cycles="$max_cycles" > "$out/run.log" 2>&1
 tail -n 3 "$out/run.log"
-[ "$(tail -n 1 "$out/run.log")" = "TEST PASSED" ]
+# The last line of the bench, without the note vvp adds at $finish
+[ "$(grep -v -E '\$finish called at' "$out/run.log" | tail -n 1)" = "TEST PASSED" ]
