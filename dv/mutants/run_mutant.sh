@@ -27,8 +27,9 @@ verdict() {
 
 row=$(grep -E "^$id \| " "$table" || true)
 [ -n "$row" ] || verdict "ERROR $id is not in $table"
-# Fields: id | class | file | line | configuration | test | old text | new text [| proof]
-IFS=$'\037' read -r _ _ file line _ test old new proof <<< "$(sed 's/ | /\x1f/g' <<< "$row")"
+# Fields: id | class | file | line drawn | line now | configuration | test | old text |
+# new text [| proof]
+IFS=$'\037' read -r _ _ file line _ _ test old new proof <<< "$(sed 's/ | /\x1f/g' <<< "$row")"
 [ -f "$file" ] || verdict "ERROR $file not found"
 
 # The occurrence of the old text (the whole line without indentation) nearest the drawn
