@@ -28,7 +28,9 @@ list=dv/tests.list
 known_list=dv/known_failures.list
 out=build/tests
 jobs=${JOBS:-2}
-build_timeout=${BUILD_TIMEOUT:-1200}
+# Wall-clock limits of one build and one run; a build with coverage of the top-level bench
+# took more than 1200 s on a loaded machine
+build_timeout=${BUILD_TIMEOUT:-3600}
 run_timeout=${RUN_TIMEOUT:-600}
 verilator=${VERILATOR:-verilator}
 vflags=(--binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique

@@ -9,7 +9,9 @@
 # dropped; the exclusions of dv/coverage/exclusions.list are dropped, each rule with its
 # reason and the number of points it removed printed. verilator_coverage merges the data
 # and gives the figures; annotated sources go to build/coverage/annotate-{line,branch}/.
-# An RTL file with no point left must be excluded by a whole-file rule with its reason.
+# An RTL file with no point left must be named by a whole-file rule with its reason: "*"
+# removes the file's points, "none" removes nothing and only states why the file has
+# no point.
 # The check fails when line or branch coverage is below COVERAGE_MIN (90, the
 # requirements' figure), a test of the list has no result, a passing test has no data,
 # or a file is missing. Each figure and each cover point is one check of the closing
@@ -73,7 +75,7 @@ if [ $n_data -gt 0 ]; then
     err "verilator_coverage --write failed ($out/merge.log)"
 fi
 
-# Exclusions: "<file regex> | <source regex, or * for the whole file> | <reason>"
+# Exclusions: "<file regex> | <source regex, * for the whole file, or none> | <reason>"
 if [ -s "$out/merged_all.dat" ]; then
   : > "$out/exclusions.txt"
   awk -v excl="$excl" -v report="$out/exclusions.txt" '
@@ -91,6 +93,7 @@ if [ -s "$out/merged_all.dat" ]; then
       l = $0; sub(/.*\001l\002/, "", l); sub(/\001.*/, "", l)
       for (i = 1; i <= nr; i++) {
         if (f !~ rf[i]) continue
+        if (rs[i] == "none") continue
         if (rs[i] != "*") {
           if (!(f in loaded)) {
             loaded[f] = 1; k = 0
@@ -115,7 +118,7 @@ if [ -s "$out/merged_all.dat" ]; then
   grep -a -o $'\x01f\x02rtl/[^\x01]*' "$out/merged.dat" | cut -c4- | sort -u > "$out/files_hit"
   while read -r f; do
     grep -qxF "$f" "$out/files_hit" && continue
-    awk -v f="$f" -F ' [|] ' '!/^[[:space:]]*(#|$)/ && $2 == "*" && f ~ $1 { found = 1 }
+    awk -v f="$f" -F ' [|] ' '!/^[[:space:]]*(#|$)/ && ($2 == "*" || $2 == "none") && f ~ $1 { found = 1 }
       END { exit !found }' "$excl" ||
       err "$f: no coverage point in any test, and no whole-file exclusion with a reason"
   done < <(find rtl -name '*.sv' | sort)
