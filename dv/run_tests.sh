@@ -21,7 +21,8 @@
 # as make test's program build; they count in the closing line.
 # COVERAGE=1 builds every test with line and branch coverage (verilator --coverage-line;
 # the builds are kept apart from the plain ones) and each run writes
-# build/tests/<name>/coverage.dat, which make coverage merges.
+# build/tests/<name>/coverage.dat, which make coverage merges; the tests of
+# dv/coverage/plain_builds.list (`<name> <reason>` a line) are built without coverage.
 set -uo pipefail
 
 list=dv/tests.list
@@ -37,7 +38,7 @@ vflags=(--binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initia
   --build-jobs 1)
 plusargs=(+verilator+seed+1 +verilator+rand+reset+2)
 coverage=${COVERAGE:-0}
-[ "$coverage" = 1 ] && vflags+=(--coverage-line)
+plain_list=dv/coverage/plain_builds.list
 # Lines of the Verilator runtime, not of the test.
 runtime_lines='^- (S i m u l a t i o n   R e p o r t: |Verilator: |[^ ]+:[0-9]+: Verilog \$finish$)'
 
@@ -48,7 +49,7 @@ fi
 
 errors=()
 names=()
-declare -A flist extra known
+declare -A flist extra known plain covrun
 for f in "$list" "$known_list"; do
   [ -f "$f" ] || errors+=("$f: missing")
 done
@@ -85,6 +86,18 @@ while IFS= read -r line || [ -n "$line" ]; do
   fi
 done < <(cat "$known_list" 2> /dev/null)
 
+if [ "$coverage" = 1 ]; then
+  [ -f "$plain_list" ] || errors+=("$plain_list: missing")
+  while read -r name reason; do
+    [ -z "$name" ] && continue
+    if [ -z "$reason" ]; then
+      errors+=("$plain_list: $name has no reason")
+    else
+      plain[$name]=$reason
+    fi
+  done < <(sed 's/#.*//' "$plain_list" 2> /dev/null)
+fi
+
 selected=("$@")
 [ $# -eq 0 ] && selected=("${names[@]}")
 for name in "${selected[@]}"; do
@@ -109,8 +122,12 @@ build_key() {
     fi
   done
   [[ " ${args[*]} " == *" --top-module "* || " ${args[*]} " == *" --top "* ]] && top=()
+  if [ "$coverage" = 1 ] && [ -z "${plain[$name]+x}" ]; then
+    args+=(--coverage-line)
+    covrun[$name]=1
+  fi
   key=$(md5sum <<< "${flist[$name]} ${top[*]} ${args[*]}" | cut -c1-12)
-  [ "$coverage" = 1 ] && key=cov-$key
+  [ -n "${covrun[$name]+x}" ] && key=cov-$key
   bdir[$name]=$out/build-$key
   bflist[$key]=${flist[$name]}
   bargs[$key]="${top[*]} ${args[*]}"
@@ -155,7 +172,7 @@ run_one() {
   if [ "$status" != OK ]; then
     result=$status
   else
-    [ "$coverage" = 1 ] && run_args+=("+verilator+coverage+file+$dir/coverage.dat")
+    [ -n "${covrun[$name]+x}" ] && run_args+=("+verilator+coverage+file+$dir/coverage.dat")
     timeout -k 10 "$run_timeout" "${bdir[$name]}/sim" "${plusargs[@]}" "${run_args[@]}" \
       > "$dir/run.log" 2>&1
     rc=$?

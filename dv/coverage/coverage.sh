@@ -62,6 +62,8 @@ while read -r name _; do
       -e 's/(\x01page\x02v_[a-z]+\/[a-z0-9_]*[a-z0-9])__[^\x01]*/\1/' \
       -e '/^C /{/\x01f\x02rtl\//!d}' "$dat" > "$out/norm/$name.dat"
     n_data=$((n_data + 1))
+  elif grep -q "^$name " dv/coverage/plain_builds.list 2> /dev/null; then
+    echo "note  $name: built without coverage (dv/coverage/plain_builds.list): not counted"
   elif [ "$res" = PASS ]; then
     err "$name: passed without coverage data ($dat; was it built with COVERAGE=1?)"
   else
