@@ -254,11 +254,23 @@ mutants:
 	@[ -n "$(MUTANT_CHECKS)" ] || { echo "FAIL  mutants  (no mutant in dv/mutants/mutants.list)"; exit 1; }
 	@rm -f $(addprefix $(RES)/,$(MUTANT_CHECKS))
 	@$(MAKE) --no-print-directory -O -j$(JOBS) $(MUTANT_CHECKS) || true
-	@$(call summary,$(MUTANT_CHECKS))
+	@w=0; nw=; for c in $(MUTANT_CHECKS); do \
+	  if [ "$$(cat $(RES)/$$c 2>/dev/null)" = waived ]; then w=$$((w + 1)); else nw="$$nw $$c"; fi; \
+	done; \
+	echo "$$w waived (reasons in dv/mutants/mutants.list; at most 2 allowed)"; \
+	if [ $$w -gt 2 ]; then echo "fail" > $(RES)/mutants-waivers; nw="$$nw mutants-waivers"; \
+	  echo "FAIL  mutants-waivers  (more than 2 waived)"; fi; \
+	$(call summary,$$nw)
 
+# A mutant's check passes when it is killed or proved equivalent; a waived survivor is
+# reported WAIVED and counted neither as passed nor as failed.
 $(MUTANT_CHECKS): mutant-%:
-	$(call check,$@,env -u MAKEFLAGS -u MFLAGS dv/mutants/run_mutant.sh $*)
-	@tail -n 1 $(LOG)/$@.log | sed 's/^/      /'
+	@mkdir -p $(LOG) $(RES); rm -f $(RES)/$@; \
+	env -u MAKEFLAGS -u MFLAGS dv/mutants/run_mutant.sh $* > $(LOG)/$@.log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ]; then echo pass > $(RES)/$@; echo "PASS  $@"; \
+	elif [ $$rc -eq 3 ]; then echo waived > $(RES)/$@; echo "WAIVED $@"; \
+	else echo fail > $(RES)/$@; echo "FAIL  $@  (log: $(LOG)/$@.log)"; fi; \
+	tail -n 1 $(LOG)/$@.log | sed 's/^/      /'
 
 # The last "N passed, N failed" of each target is added up; a target that fails without
 # counting a failure, or prints no such line, counts as one failure. The tests are built

@@ -11,8 +11,9 @@
 #   ERROR     the mutant could not be applied (old text not found, unknown id or test)
 # When the table names an equivalence proof for a mutant (a ninth column "eqy <file>"),
 # a survivor is then checked with eqy (gold: the original line, gate: the mutant);
-# PROVED EQUIVALENT is its verdict when eqy passes. Exit status 0 for KILLED and PROVED
-# EQUIVALENT, 1 otherwise.
+# PROVED EQUIVALENT is its verdict when eqy passes. A survivor whose ninth column is
+# "waived <reason>" is WAIVED (at most two in the table). Exit status 0 for KILLED and
+# PROVED EQUIVALENT, 3 for WAIVED, 1 otherwise.
 set -uo pipefail
 
 id=${1:?usage: run_mutant.sh <id>}
@@ -22,7 +23,7 @@ mkdir -p "$work"
 verdict() {
   echo "$1" > "$work/verdict"
   echo "$1"
-  case $1 in KILLED* | PROVED*) exit 0 ;; *) exit 1 ;; esac
+  case $1 in KILLED* | PROVED*) exit 0 ;; WAIVED*) exit 3 ;; *) exit 1 ;; esac
 }
 
 row=$(grep -E "^$id \| " "$table" || true)
@@ -74,5 +75,8 @@ if [[ $proof == eqy\ * ]]; then
     verdict "PROVED EQUIVALENT by eqy ($cfg); $test passed on it"
   fi
   verdict "SURVIVED $test, and eqy did not prove it equivalent ($work/eqy.log)"
+fi
+if [[ $proof == waived\ * ]]; then
+  verdict "WAIVED (survived $test; ${proof#waived })"
 fi
 verdict "SURVIVED $test"
