@@ -23,8 +23,11 @@ measured figures of T-01, T-02 and T-05 were read from this run's logs, T-03's
 top-level figure from the run of ``top_vision_host_stream`` added after it; the
 others are from the runs their rows name. ``.ci/run`` took about 15 minutes
 with 8 processors. A state claims no more than those runs show.
-Cover points that the benches print are not recorded, so no state here depends
-on a cover point being hit. The states do not update themselves: a row changes
+The rows C-01, C-03, C-06, VE-06 and S-07 to S-12 come from the later
+sign-off runs their rows name (``make test COVERAGE=1``, ``make coverage``,
+``make mutants``, each with ``JOBS=2``); their cover points are checked by
+``make coverage``. Other cover points that the benches print are not recorded,
+so no other state here depends on a cover point being hit. The states do not update themselves: a row changes
 when its test lands or its result changes, and the output of ``make test`` is
 the record of the last run.
 
@@ -1083,9 +1086,12 @@ this specification adds.
      - A load-hit speculation fails while the woken consumer is a pair's head
      - ``top_vision_host_pair_corners`` (loads that miss the L1 feeding a
        pair's head), ``wh_issue`` (random pairs with load replays against the
-       cycle model). Pair formation cannot be seen on the trace, so the case
-       is not counted (planned: ``cov_replay.pair_head``).
-     - passing (both configurations)
+       cycle model). Cover point ``c01_pair_head_replay`` (bench probe of the
+       issue-queue entries), required by ``top_bringup_min_pair_corners``.
+     - passing (both configurations): ``c01_pair_head_replay`` hit 1,023
+       times in ``top_bringup_min_pair_corners`` and in
+       ``top_vision_host_pair_corners`` (``make coverage`` run of the
+       sign-off update)
    * - C-02
      - A page fault on a pair's tail after its head has completed
      - ``top_vision_host_pair_corners`` (S-mode, store tail to an unmapped
@@ -1094,12 +1100,16 @@ this specification adds.
    * - C-03
      - An interrupt taken between the retirement of a pair's head and its
        tail
-     - ``top_vision_host_random_irq_debug`` (interrupt agent on a random
-       stream), ``cg_irq_pair`` (counts an interrupt between a candidate head
-       and its tail; no test requires a hit). The directed sweep
-       ``top:corner_irq_between_pair`` is planned.
-     - passing (``random_irq_debug``: both configurations); whether the case
-       was hit is not recorded (``cg_irq_pair``)
+     - ``top_vision_host_corner_irq_between_pair`` (directed sweep: the timer
+       interrupt at every phase of a loop of pairs), which requires the cover
+       points ``c03_irq_between_pair`` (bench probe of the ROB: interrupt
+       taken after a formed pair's head retired and before its tail) and
+       ``cg_irq_pair_alu_tail``; ``top_vision_host_random_irq_debug``
+       (interrupt agent on a random stream)
+     - passing (both configurations): ``c03_irq_between_pair`` hit 69 times
+       (vision-host) and 21 times (bringup-min) in the sweep,
+       ``cg_irq_pair_alu_tail`` 22 and 46 times (``make coverage`` run of the
+       sign-off update)
    * - C-04
      - An ordering-violation flush while a page walk is updating A/D bits
      - ``top_vision_host_pair_corners`` (store behind a divide and a younger
@@ -1117,10 +1127,18 @@ this specification adds.
    * - C-06
      - Replay of a pair's tail operand in the waiting station; pair granted
        in S+3 and in S+4 of a replaying load
-     - ``wh_issue`` and ``execute_vision_host`` run random pairs with load
-       replays, but these positions are not counted (planned:
-       ``cov_replay.shadow_position``)
-     - no test
+     - Cover points of the bench probe of the issue-queue entries:
+       ``c06_pair_tail_replay`` (an issued pair's tail operand replayed before
+       it reaches the waiting station) and ``c06_pair_grant_s3`` (pair granted
+       in S+3, replayed in S+4), required by ``top_bringup_min_pair_corners``;
+       ``c06_pair_grant_s4`` (grant in the cycle of the replay) is counted and
+       required by no test. ``wh_issue`` and ``execute_vision_host`` run random
+       pairs with load replays.
+     - passing: ``c06_pair_tail_replay`` hit once in
+       ``top_bringup_min_pair_corners``; ``c06_pair_grant_s3`` 1,024 times
+       (bringup-min) and 738 times (vision-host); ``c06_pair_grant_s4`` 281
+       times in ``top_vision_host_pair_corners``. The vision-host
+       requirements were added after that run, in which they were hit
    * - C-07
      - Pending pair whose tail group stalls at DS; pending head released by
        a kill
@@ -1278,10 +1296,12 @@ Verification environment
      - Covergroups over pairing, replay and trap cases (the ``cov_*`` points
        of this plan)
      - ``dv/tb`` (``wh_tb_coverage``: ``cg_pair``, ``cg_trap``,
-       ``cg_irq_pair``, ``cg_retire``). Hits are printed but not recorded.
-       Replays cannot be seen on the trace, so there is no replay covergroup.
-     - test written (pairing, trap: sampled in every passing top-level test,
-       hits not recorded); no test (replay)
+       ``cg_irq_pair``, ``cg_retire``, exported as named points of
+       ``wh_tb_cover_pkg``); replay and pair-formation points from the bench
+       probes (C-01, C-03, C-06). ``make coverage`` checks the points of
+       ``dv/coverage/cover_points.list``, each required by a named test.
+     - passing: the points of ``dv/coverage/cover_points.list`` (``make
+       coverage``); the other bins are printed and not required
    * - VE-07
      - Programs built with riscv64-unknown-elf GCC, also run on the ISA
        simulator; commit logs compared
@@ -1341,9 +1361,18 @@ Sign-off checks
    * - S-07
      - Coverage: 90 % of RTL lines and branches, every exclusion with a
        reason, and the cover points of this plan
-     - ``make coverage``
-     - waived: the coverage target is not built; no line or branch figure
-       exists
+     - ``make coverage`` (chapter Verification environment, section
+       Sign-off checks)
+     - passing: line 96.8 % (1,601 of 1,654 points), branch 98.4 % (1,992
+       of 2,024 points), no point excluded (the exclusions list names only
+       files without a point, each with its reason); the 10 cover points of
+       the list hit by their tests. Verilator's line points are procedural
+       blocks: continuous assignments and conditional operators are not
+       counted. The ROB benches are built without coverage
+       (``dv/coverage/plain_builds.list``: they fail only in that build).
+       Run: ``make test COVERAGE=1 JOBS=2``, the bringup-min top-level tests
+       run again after their build exceeded the runner's former 1,200 s
+       limit, then ``dv/coverage/coverage.sh``
    * - S-08
      - Formal: SymbiYosys proves small control blocks (``wh_arb_rr``,
        ``wh_fifo_sync``, ``wh_credit_counter``, the AXI ID pool); each
@@ -1352,22 +1381,34 @@ Sign-off checks
        here, ``wh_arb_fixed``, ``wh_prio_enc``, ``wh_prio_enc_multi``,
        ``wh_age_matrix``, ``wh_fifo_async``), ``make formal-faults`` (21
        planted faults caught), ``dv/formal``; the same properties in the
-       bound checkers of CC-01 to CC-13. The AXI ID pool has no proof.
-     - passing (common cells); no test (AXI ID pool)
+       bound checkers of CC-01 to CC-13 (check ``formal-sva-twins``: every
+       proved property has a checker assertion of the same name in a
+       checker that a test builds). The AXI ID pool has no proof.
+     - passing (common cells: 8 proofs in the last ``make formal`` run,
+       not run again for the sign-off update, the cells unchanged since;
+       ``formal-sva-twins`` passing); no test (AXI ID pool)
    * - S-09
      - Mutants: 30 one-line RTL faults on lines drawn once with ``shuf``
        across the units, half in control logic, one table (old text, new
        text, catching test), each run on a copy in the smallest configuration
        that has the line; survivors get a new test or an ``eqy``/``mcy``
        equivalence proof; at most two waived with a reason
-     - ``make mutants``
-     - waived: the mutants target is not built; no mutant has been run
+     - ``make mutants`` (``dv/mutants/mutants.list``)
+     - passing: 28 killed by their tests, 1 proved equivalent by ``eqy``
+       (m14, an unreachable default branch), 1 waived (m21, the physical
+       register looked up for x0, which no output uses; reason in the table);
+       no other survivor. Two mutants had no catching test at first and got
+       new tests: m02 (no test built the ASAP7 macro tiling; now
+       ``ram_1r1w_macro``) and m05 (survived ``bpu_bringup_min``, which now
+       checks the taken-BTB-miss event against its model). ``make mutants JOBS=1``: 25.8 minutes
    * - S-10
      - CI with coverage, formal and mutants within half an hour once every
        unit runs at the top level
      - ``.ci/run``
-     - waived: coverage and mutants are not built, and formal is not part of
-       ``make ci``
+     - failing (time): measured in parts on the loaded shared machine, not as
+       one run; about 80 CPU-minutes in all, so at least 40 minutes on two
+       cores (README, Test command), above the half-hour aim and inside
+       120 minutes by that estimate. ``make formal`` was not run again for it
    * - S-11
      - Layout of bringup-min with the OpenROAD flow (whole, or unit by unit
        past 40,000 cells from one configuration and SDC): every net routed,
@@ -1378,8 +1419,12 @@ Sign-off checks
    * - S-12
      - bringup-min's synthesized netlist passes one top-level test and,
        started from X in Icarus, leaves reset with every control output known
-     - ``make pnr`` gate-level step
-     - waived: not run; no bringup-min netlist exists
+     - ``make gl`` (``dv/gl``; outside ``make ci``)
+     - failing: not run to completion. The bench, the macro models and the
+       target exist; the bringup-min netlist (685,189 cells, made by the
+       flow's synthesis from the same RTL) did not finish compiling in Icarus:
+       the compile was stopped at 6.7 GB of memory on the shared machine.
+       Neither the X check nor the program has run on the netlist
    * - S-13
      - vision-host synthesized and timed; failing paths fixed in the RTL;
        every timing exception with a reason

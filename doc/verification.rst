@@ -502,6 +502,22 @@ coverage, 675 s with it; run of ``sort`` 15.7 s against 27.2 s, of
 ``rv64i_alu`` 5.2 s against 5.4 s. Building the tests once with coverage
 costs less than building them twice, so CI builds them once, with coverage.
 
+Result of the sign-off run (``make test COVERAGE=1 JOBS=2``, the bringup-min
+top-level tests run again after their build exceeded the runner's former
+1,200 s build limit, then ``dv/coverage/coverage.sh``): line coverage of
+``rtl/`` 96.8 % (1,601 of 1,654 points), branch coverage 98.4 % (1,992 of 2,024
+points), from 111 tests; per source line, 98 % of the lines with line points
+(4,357 of 4,443) have all their points covered. No point is excluded: the
+exclusions list names only files without any point (interfaces, packages
+without functions run in simulation, the top level and the front-end wrapper,
+which hold instances and continuous assignments, and the fixed-priority
+arbiter, one continuous assignment), each with its reason. Verilator's line
+points are procedural blocks, so continuous assignments and conditional
+operators are not counted in either figure. Tests that fail produce no data
+(the three known failures); the ROB benches are built without coverage
+(``dv/coverage/plain_builds.list``): built with ``--coverage-line`` they fail
+at the same cycle for every seed and pass without it, which is not analysed.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -526,7 +542,7 @@ the point's count above zero.
    * - ``c01_pair_head_replay``
      - C-01: a pair entry whose head source (0 or 1) holds a speculative load
        set with a slot of this cycle's replay
-     - ``top_bringup_min_pair_corners``
+     - ``top_<config>_pair_corners``
    * - ``c06_pair_tail_replay``
      - C-06: an issued pair entry whose tail source (2) has a slot of this
        cycle's replay (the tail's operand replayed with the pair before the
@@ -535,11 +551,11 @@ the point's count above zero.
    * - ``c06_pair_grant_s3``
      - C-06: an issued pair entry that returns to waiting in the cycle after
        its grant (granted in S+3 of the replaying load, replayed in S+4)
-     - ``top_bringup_min_pair_corners``
+     - ``top_<config>_pair_corners``
    * - ``c06_pair_grant_s4``
      - C-06: a grant of a pair entry in the cycle of a replay of its load set
        (granted in S+4; the grant does not issue)
-     - none (see the test plan, C-06)
+     - ``top_vision_host_pair_corners``
    * - ``c03_irq_between_pair``
      - C-03: an interrupt taken while a formed pair's head has retired and
        its tail has not (ROB entries' pair flags)
@@ -548,6 +564,15 @@ the point's count above zero.
        ``cg_pair_cond_<condition>``, ``cg_pair_split``, ``cg_retire_<n>``
      - The bins of ``cg_irq_pair``, ``cg_pair`` and ``cg_retire``
      - ``cg_irq_pair_alu_tail``: ``top_<config>_corner_irq_between_pair``
+
+Counts in the sign-off run: ``c01_pair_head_replay`` 1,023 in each
+configuration's ``pair_corners``; ``c06_pair_tail_replay`` 1 in
+``top_bringup_min_pair_corners`` (0 in ``top_vision_host_pair_corners``; 1 or
+2 in eleven other top-level tests of both configurations: a rare position);
+``c06_pair_grant_s3`` 1,024 and 738;
+``c06_pair_grant_s4`` 281 at vision-host, 0 at bringup-min;
+``c03_irq_between_pair`` 69 (vision-host) and 21 (bringup-min) in the sweep,
+0 in every other test printed; ``cg_irq_pair_alu_tail`` 22 and 46.
 
 The interrupt sweep ``corner_irq_between_pair`` (``dv/tests/cases``) runs a
 loop of dependent single-cycle pairs (distances 1 to 3, a store tail and a
@@ -588,3 +613,45 @@ cycle watchdog is one. A survivor gets a new test, or an equivalence proof with
 ``eqy`` (the table's last column), which the runner runs when the test does
 not kill it. The catching tests are unit benches where one has the line, in
 the smallest configuration whose build has it.
+
+Result of ``make mutants JOBS=1`` (25.8 minutes; the kill messages are in
+``build/mutants/<id>/verdict``): 28 killed, m14 proved equivalent by ``eqy``
+(the default branch of the divider's state case, unreachable: four named
+states in two bits; the same ``eqy`` set-up reports a difference for a
+mutant that changes a reachable branch), m21 waived with its reason in the
+table (the physical register looked up for x0, which no output of the unit
+uses). Killed by unit benches: ``wh_issue`` (m01, m04, m06, m11), ``rename``
+(m09, m10 by the bound checker; m29), ``decode_bringup_min`` (m30),
+``decode_mop_bringup_min`` (m03), ``mpt_bringup_min`` (m23, m27),
+``bpu_bringup_min`` (m05, by its new check of the taken-BTB-miss event),
+``dcache_bringup_min`` (m07, m15, m26), ``mmu_bringup_min`` (m08, m16; m13 by
+the bench's walk watchdog), ``lsu`` (m20, m22, m28), ``lsu_order`` (m12),
+``csr`` (m17, m18), ``biu_async`` (m19), ``rob_bringup_min`` (m24, m25) and
+``ram_1r1w_macro`` (m02, the new test of the macro tiling with the project's
+macro models: no test built that tiling before).
+
+Gate-level check
+~~~~~~~~~~~~~~~~
+
+``make gl`` takes the flow's synthesis netlist of bringup-min (``wh_core``,
+``build/synth/bringup_min/wh_core/``, made by the flow's synthesis step when
+it is not there; ``GL_NETLIST`` names another) and runs ``dv/gl/run_gl.sh``:
+Icarus Verilog compiles the netlist with the ASAP7 standard-cell models, read
+from the flow's platform folder at run time (``$FLOW_HOME/platforms/asap7/
+verilog/stdcell``, never copied into the project), the project's own models of
+the RAM macros (``dv/macros``, also used by ``ram_1p_macro`` and
+``ram_1r1w_macro``) and the bench ``dv/gl/tb_gl.sv``, and runs one directed
+program (``GL_PROGRAM``, default ``fencei``, the shortest top-level program,
+305 instructions) from X: nothing is initialised, as Icarus starts every net
+and flop at X. From the first clock edge after each reset is released, every
+control output of the core must be known (AXI valid and ready outputs, and the
+channel's ID, address, length, size, burst and last while its valid is high;
+the trace port's valid, retire count, trap valid and privilege; the debug
+status); the program must write the finisher's pass value. The bench's AXI
+slave is minimal (one read and one write burst at a time, 4 system-clock
+cycles of latency) and checks no protocol rule. It does not compare the
+program's instructions with the model; the RTL tests do that.
+
+``make gl`` is not part of ``make ci``: the synthesis of bringup-min took
+17 minutes on one core of the loaded 8-core machine, the netlist has 685,189
+cells, and Icarus needed more than 6.7 GB of memory to compile it.

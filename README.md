@@ -89,17 +89,32 @@ make ci
 
 runs `lint` (Verilator `-Wall` and slang on each configuration, Verible's format check),
 `test` (the program build with its QEMU check, then every test of `dv/tests.list`: unit
-benches and top-level tests of both configurations) and `elab` (Yosys, no latch, loop,
-undriven or multiply driven net), and ends with a line `N passed, N failed`. Tests listed
-in `dv/known_failures.list` run and are reported but do not fail it. `.ci/run` installs
-the packages it needs (`gcc-riscv64-unknown-elf`, `qemu-system-misc`, `python3`, `make`,
-`ccache`) and runs the same command. It runs up to one job per processor (at most 8);
-with 8 processors it took 13 to 15 minutes, most of it building the simulations (tests
-with the same file list share one build).
+benches and top-level tests of both configurations, built once with line and branch
+coverage), `elab` (Yosys, no latch, loop, undriven or multiply driven net), `coverage`
+(line and branch coverage of `rtl/` from those runs, at least 90% each, and the test
+plan's cover points), `formal` (SymbiYosys proofs of arbiters, FIFOs, credit counter, age
+matrix and encoders, `dv/formal/README.rst`) and `mutants` (the 30 deliberate test bugs
+of `dv/mutants/mutants.list`, each on a copy of the tree), and ends with a line
+`N passed, N failed`. Tests listed in `dv/known_failures.list` run and are reported but
+do not fail it. `.ci/run` installs the packages it needs (`gcc-riscv64-unknown-elf`,
+`qemu-system-misc`, `python3`, `make`, `ccache`), checks the tools installed outside the
+package manager, and runs the same command. It runs up to one job per processor (at most
+8; `JOBS=2` for two). Run time: the parts were measured one
+by one on the shared 8-core machine under load (load average about 20), not as one `make
+ci` and not on a dedicated 2-core machine: `make lint` 1.4 min (JOBS=1), `make test
+COVERAGE=1 JOBS=2` 61 min wall for 44 + 4 CPU-minutes (55.7 min, then 5.6 min for the
+bringup-min top-level tests, whose coverage build had exceeded the runner's former
+20-minute build limit), `make elab` 2.1 min (JOBS=1), `make coverage` 17 s on those runs,
+`make mutants` 25.8 min wall for 15.8 CPU-minutes (JOBS=1, with the team's warm
+compiler cache), `make formal` not run again (last recorded: 12 min with JOBS=3). From
+the CPU time, about 80 CPU-minutes in all, `make ci` needs at least 40 minutes on two
+cores, and more with an empty compiler cache: inside 120 minutes by this estimate, above
+the half-hour aim.
 
-Outside `make ci`: `make formal` (SymbiYosys proofs of arbiters, FIFOs, credit counter,
-age matrix and encoders; `dv/formal/README.rst`), `make synth` and `make pnr` (OpenROAD
-flow for ASAP7; `syn/README.rst`).
+Outside `make ci`: `make gl` (the gate-level check of bringup-min's synthesized netlist in
+Icarus, `dv/gl`), `make formal-faults`, `make synth` and `make pnr` (OpenROAD flow for
+ASAP7; `syn/README.rst`). The chapter Verification environment, section Sign-off checks,
+describes coverage, cover points, formal, mutants and the gate-level check.
 
 The top-level bench (`dv/tb`) checks every retired instruction of the commit trace
 against the transaction-level reference model (`dv/model`) and, for the directed
@@ -157,9 +172,19 @@ measured it.
 - Instruction fetch from the debug module page is uncached, one 16-byte block per bus
   round trip: debug-mode code runs slowly.
 - `AxPROT` bit 0 (privileged) is 1 on every transaction.
-- CI does not yet run the coverage and mutant checks of the requirements; the formal
-  proofs run only in `make formal`. `make ci` took 13 to 15 minutes with 8 processors,
-  above the ten-minute aim; it has not been timed on 2.
+- CI time: `make ci` is estimated at 40 minutes or more on two cores from the CPU time of its
+  parts (above), against the half-hour aim; it has not been run end to end on two cores,
+  and the formal proofs were not run again for that figure.
+- The ROB unit benches (`rob_vision_host`, `rob_bringup_min`) fail when built with
+  coverage (deterministically, at the same cycle for every seed; they pass without it), so
+  `make test COVERAGE=1` builds them without coverage (`dv/coverage/plain_builds.list`);
+  the cause (a race between bench and design is suspected) has not been analysed.
+- The gate-level check (`make gl`) has not run to completion: Icarus was stopped while
+  compiling the 685,189-cell bringup-min netlist at 6.7 GB of memory on the shared
+  machine; neither its X check nor its program has run. It is outside `make ci`.
+- Coverage figures count Verilator's line points (procedural blocks) and branch points;
+  continuous assignments and conditional operators are not counted (`make coverage`:
+  line 96.8 %, branch 98.4 %).
 - Performance events 24, 31, 36, 50 and 59 of the registers chapter count nothing yet
   (their units' event records do not carry them; ROB chapter, "Not implemented"); no
   debug triggers.
