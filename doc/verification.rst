@@ -525,7 +525,9 @@ coverage, 675 s with it; run of ``sort`` 15.7 s against 27.2 s, of
 ``rv64i_alu`` 5.2 s against 5.4 s. Building the tests once with coverage
 costs less than building them twice, so CI builds them once, with coverage.
 
-Result of the sign-off run (``make test COVERAGE=1 JOBS=2``, the bringup-min
+Result of the sign-off run (on the tree before the merge of ``f382771``, which
+changed the D-cache, bus interface and I-cache; not repeated after it;
+``make test COVERAGE=1 JOBS=2``, the bringup-min
 top-level tests run again after their build exceeded the runner's former
 1,200 s build limit, then ``dv/coverage/coverage.sh``): line coverage of
 ``rtl/`` 96.8 % (1,601 of 1,654 points), branch coverage 98.4 % (1,992 of 2,024
@@ -637,8 +639,10 @@ cycle watchdog is one. A survivor gets a new test, or an equivalence proof with
 not kill it. The catching tests are unit benches where one has the line, in
 the smallest configuration whose build has it.
 
-Result of ``make mutants JOBS=1`` (25.8 minutes; the kill messages are in
-``build/mutants/<id>/verdict``): 28 killed, m14 proved equivalent by ``eqy``
+Result of ``make mutants JOBS=1`` (25.8 minutes, before the merge of
+``f382771``; after it every old text was found again, and m17, m18, m19 and
+m26, whose lines had moved, were run again and killed; the kill messages are
+in ``build/mutants/<id>/verdict``): 28 killed, m14 proved equivalent by ``eqy``
 (the default branch of the divider's state case, unreachable: four named
 states in two bits; the same ``eqy`` set-up reports a difference for a
 mutant that changes a reachable branch), m21 waived with its reason in the
