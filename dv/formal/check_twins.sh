@@ -25,7 +25,7 @@ for prop in dv/formal/*_prop.sv; do
   while read -r name flist _; do
     [ -f "$flist" ] || continue
     # The file list and the lists it includes with -f
-    if cat "$flist" $(sed -n 's/^-f[[:space:]]*//p' "$flist") 2> /dev/null | grep -qxF "$chk"; then
+    if cat "$flist" $(sed -n 's/^-f[[:space:]]*//p' "$flist") 2> /dev/null | grep -xF "$chk" > /dev/null; then
       tests="$tests $name"
     fi
   done < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' dv/tests.list)
