@@ -1413,9 +1413,9 @@ Sign-off checks
        bound checkers of CC-01 to CC-13 (check ``formal-sva-twins``: every
        proved property has a checker assertion of the same name in a
        checker that a test builds). The AXI ID pool has no proof.
-     - passing (common cells: 8 proofs in the last ``make formal`` run,
-       not run again for the sign-off update, the cells unchanged since;
-       ``formal-sva-twins`` passing); no test (AXI ID pool)
+     - passing (common cells: ``make formal JOBS=2`` after the merge of
+       ``f382771``, 9 of 9 checks: the 8 proofs and ``formal-sva-twins``, 5.9
+       minutes); no test (AXI ID pool)
    * - S-09
      - Mutants: 30 one-line RTL faults on lines drawn once with ``shuf``
        across the units, half in control logic, one table (old text, new
@@ -1435,9 +1435,9 @@ Sign-off checks
        unit runs at the top level
      - ``.ci/run``
      - failing (time): measured in parts on the loaded shared machine, not as
-       one run; about 80 CPU-minutes in all, so at least 40 minutes on two
+       one run; about 71 CPU-minutes in all, so at least 36 minutes on two
        cores (README, Test command), above the half-hour aim and inside
-       120 minutes by that estimate. ``make formal`` was not run again for it
+       120 minutes by that estimate
    * - S-11
      - Layout of bringup-min with the OpenROAD flow (whole, or unit by unit
        past 40,000 cells from one configuration and SDC): every net routed,

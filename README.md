@@ -108,10 +108,10 @@ COVERAGE=1 JOBS=2` 61 min wall for 44 + 4 CPU-minutes (55.7 min, then 5.6 min fo
 bringup-min top-level tests, whose coverage build had exceeded the runner's former
 20-minute build limit), `make elab` 2.1 min (JOBS=1), `make coverage` 17 s on those runs,
 `make mutants` 25.8 min wall for 15.8 CPU-minutes (JOBS=1, with the team's warm
-compiler cache), `make formal` not run again (last recorded: 12 min with JOBS=3). From
-the CPU time, about 80 CPU-minutes in all, `make ci` needs at least 40 minutes on two
-cores, and more with an empty compiler cache: inside 120 minutes by this estimate, above
-the half-hour aim.
+compiler cache), `make formal JOBS=2` 5.9 min (9 of 9 checks passed). From the CPU time,
+about 71 CPU-minutes in all, `make ci` needs at least 36 minutes on two cores, and more
+with an empty compiler cache: inside 120 minutes by this estimate, above the half-hour
+aim.
 
 Outside `make ci`: `make gl` (the gate-level check of bringup-min's synthesized netlist in
 Icarus, `dv/gl`), `make formal-faults`, `make synth` and `make pnr` (OpenROAD flow for
@@ -183,9 +183,8 @@ measured it.
   chapter, "Errors").
 - Early restart serves LSU loads only: page walks, LR, SC and AMOs wait for the install of
   the line; the I-cache prefetch buffer answers no fetch before a demand claims it.
-- CI time: `make ci` is estimated at 40 minutes or more on two cores from the CPU time of its
-  parts (above), against the half-hour aim; it has not been run end to end on two cores,
-  and the formal proofs were not run again for that figure.
+- CI time: `make ci` is estimated at 36 minutes or more on two cores from the CPU time of its
+  parts (above), against the half-hour aim; it has not been run end to end on two cores.
 - The ROB unit benches (`rob_vision_host`, `rob_bringup_min`) fail when built with
   coverage (deterministically, at the same cycle for every seed; they pass without it), so
   `make test COVERAGE=1` builds them without coverage (`dv/coverage/plain_builds.list`);
