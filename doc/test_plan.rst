@@ -26,9 +26,9 @@ with 8 processors. A state claims no more than those runs show.
 The rows C-01, C-03, C-06, VE-06 and S-07 to S-12 come from the later
 sign-off runs their rows name (``make test COVERAGE=1``, ``make coverage``,
 ``make mutants``) on the tree before the merge of the D-cache, bus-interface
-and I-cache changes at ``f382771``; after that merge the four mutants whose
-lines had moved were run again and killed, and the coverage run was not
-repeated. Their cover points are checked by ``make coverage``. Other cover points that the benches print are not recorded,
+and I-cache changes at ``f382771``; after that merge and the next one
+(``cfffde5``) the mutants whose lines had moved were run again (killed, m21
+waived as before), and the coverage run was not repeated. Their cover points are checked by ``make coverage``. Other cover points that the benches print are not recorded,
 so no other state here depends on a cover point being hit. The states do not update themselves: a row changes
 when its test lands or its result changes, and the output of ``make test`` is
 the record of the last run.

@@ -640,9 +640,10 @@ not kill it. The catching tests are unit benches where one has the line, in
 the smallest configuration whose build has it.
 
 Result of ``make mutants JOBS=1`` (25.8 minutes, before the merge of
-``f382771``; after it every old text was found again, and m17, m18, m19 and
-m26, whose lines had moved, were run again and killed; the kill messages are
-in ``build/mutants/<id>/verdict``): 28 killed, m14 proved equivalent by ``eqy``
+``f382771``; after it and after the merge of ``cfffde5`` every old text was
+found again, and the mutants whose lines had moved (m17, m18, m19, m26, then
+m09, m17, m18, m21, m24) were run again: killed, m21 waived as before; the
+kill messages are in ``build/mutants/<id>/verdict``): 28 killed, m14 proved equivalent by ``eqy``
 (the default branch of the divider's state case, unreachable: four named
 states in two bits; the same ``eqy`` set-up reports a difference for a
 mutant that changes a reachable branch), m21 waived with its reason in the
