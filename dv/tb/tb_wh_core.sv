@@ -193,6 +193,7 @@ module tb_wh_core #(
     wh_tb_cfg       cfg;
     wh_tb_env       env;
     wh_tb_test_base t;
+    string          missed;    // first point of +require_cover that was not hit
     cfg = new(CONFIG, W);
     cfg.parse();
     cfg.print();
@@ -231,6 +232,9 @@ module tb_wh_core #(
     u_events.report();
     // Top-down identity and the restart counters against the bench's measurement
     if (!env.status.failed && u_events.check() != "") env.status.fail(u_events.check());
+    wh_tb_cover_pkg::report();
+    missed = wh_tb_cover_pkg::missing(cfg.require_cover);
+    if (!env.status.failed && missed != "") env.status.fail({"cover point not hit: ", missed});
     if (env.status.failed) begin
       $display("TEST FAILED: %s", env.status.msg);
       $fatal(1);

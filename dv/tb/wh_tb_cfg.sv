@@ -38,6 +38,7 @@
 //   +debug_script=<0|1> [0]  the debug agent halts the core out of reset and sets up
 //                           debug-mode triggers on the program's dbg_* symbols
 //                           (debug_triggers; wh_tb_test_program)
+//   +require_cover=<a,b,..>  cover points (wh_tb_cover_pkg) the test must hit, or fail
 class wh_tb_cfg;
   int unsigned     config_id;
   int unsigned     commit_w;
@@ -75,6 +76,7 @@ class wh_tb_cfg;
   bit              perf_load_use;
   bit              perf_stream;
   bit              debug_script;
+  string           require_cover;
   string           errors[$];
 
   function new(int unsigned config_id_arg, int unsigned commit_w_arg);
@@ -113,6 +115,7 @@ class wh_tb_cfg;
     perf_load_use = 1'b0;
     perf_stream = 1'b0;
     debug_script = 1'b0;
+    require_cover = "";
   endfunction
 
   function string config_name();
@@ -179,6 +182,7 @@ class wh_tb_cfg;
     flag("perf_load_use", perf_load_use);
     flag("perf_stream", perf_stream);
     flag("debug_script", debug_script);
+    void'($value$plusargs("require_cover=%s", require_cover));
     if ($value$plusargs("perf_chain_rd=%d", x)) begin
       if (x == 0 || x > 31) errors.push_back("+perf_chain_rd must name x1..x31");
       else perf_chain_rd = int'(x);
