@@ -178,8 +178,12 @@ Load-store unit and caches
   ``req_vaddr``, ``req_access`` of type ``tlb_access_e``), response in c+1
   without handshake: ``resp_paddr``, ``resp_io`` (I/O region),
   ``resp_exc_valid/_code`` (access or page fault) or ``resp_miss`` (walk
-  started; ``walk_done`` pulses when a walk ends and the requester retries).
-  ``req_kill`` drops a pending walk request.
+  started; ``walk_done`` pulses when a walk ends and the requester retries)
+  or ``resp_dirty_wait``. ``req_kill`` drops a pending walk request.
+  ``req_nonspec`` marks a store that can no longer be squashed (the LSU sets
+  it for a store at the ROB head); only its walk may set D. A permitted store
+  without it to a page whose D bit is clear gets ``resp_dirty_wait`` (no walk
+  for D, no fault) and is translated again once it is the ROB head.
 
 ``wh_dcache_ld_if`` (LSU load pipeline to the D-cache)
   Modports ``lsu`` and ``dcache``. S+3: ``req_valid``, virtual address and
@@ -198,11 +202,18 @@ Load-store unit and caches
 ``wh_dcache_head_if`` (head-only accesses)
   Modports ``lsu`` and ``dcache``. AMOs, LR, SC and uncached I/O accesses, one
   at a time: request, then ``resp_valid`` with the data or ``resp_err`` (bus
-  error, reported as the instruction's access fault).
+  error, reported as the instruction's access fault). An SC answers 0 when it
+  wrote and 1 when it failed in the cache (its line was evicted since the LR).
+  ``evict_valid`` pulses with ``evict_line`` when a valid line leaves the
+  cache; the LSU clears a reservation of that line. An LR hit keeps its line
+  in the cache for ``RESV_HOLD_CYCLES`` (128) cycles (D-cache chapter,
+  "Reservation").
 
 ``wh_ptw_if`` (page walkers to the D-cache)
-  Modports ``walker`` and ``dcache``. PTE reads and the atomic OR of the A/D
-  update, answered in order per walker; accepted requests are never dropped.
+  Modports ``walker`` and ``dcache``. PTE reads and the compare-and-set of the
+  A/D update (``req_cas``: the doubleword is written with ``req_new_data``
+  only if it still equals ``req_cmp_data``; the old value is returned either
+  way), answered in order per walker; accepted requests are never dropped.
 
 ``wh_mem_if`` (a cache to the bus interface unit)
   Modports ``requester`` and ``biu``; parameter ``ID_BITS``. Read requests

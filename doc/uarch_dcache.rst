@@ -399,8 +399,8 @@ Serves one operation at a time from the page walkers (``ptw_i``) and the
 cacheable head accesses (``head_i`` with ``req_io`` = 0: ``MEM_LR``,
 ``MEM_SC``, ``MEM_AMO_*``). When both ask, they alternate. ``ptw_i.req_ready``
 and ``head_i.req_ready`` (for ``req_io`` = 0) are high in ``A_IDLE`` for the
-granted side. *Atomic* operations: SC, the AMOs and ``req_amo_or``. While
-``dcache_clean_req`` is high an A/D update (``req_amo_or``) is not taken (it
+granted side. *Atomic* operations: SC, the AMOs and ``req_cas``. While
+``dcache_clean_req`` is high an A/D update (``req_cas``) is not taken (it
 waits with ``req_ready`` low), so that the clean can end; PTE reads are still
 served. The walk that waits belongs to an instruction younger than the
 ``fence.i`` at the ROB head, so nothing the clean waits for depends on it.
@@ -413,7 +413,8 @@ served. The walk that waits belongs to an instruction younger than the
      - Meaning
    * - ``A_IDLE``
      - Takes a request: physical address, operation, size, operand
-       (``req_wdata`` in lanes, or ``req_or_mask``), walker.
+       (``req_wdata`` in lanes, or ``req_new_data`` and ``req_cmp_data``),
+       walker.
    * - ``A_ISSUE``
      - Asks for P3. Issues in a cycle without a bank conflict, and, when an
        LSU load is present, only after 2 cycles of waiting (bumping it).
@@ -422,13 +423,18 @@ served. The walk that waits belongs to an instruction younger than the
    * - ``A_P4``
      - P4 with the operation's address. Hit, read (PTE read, LR): response
        next cycle. Hit, atomic: the old doubleword and the way are kept, to
-       ``A_WRITE``. Miss: as for a load (error record: response with error;
+       ``A_WRITE``. Miss of an SC: response next cycle, the SC failed (no
+       write, no MSHR wait): its line was evicted since the LR, which hit.
+       Other misses: as for a load (error record: response with error;
        MSHR held or allocated: ``A_WAIT_REFILL``; MSHR in ``M_WRITE`` or no
        MSHR free: ``A_WAIT_FREE``).
    * - ``A_WRITE``
      - P5: the AMO ALU forms the new doubleword from the old one and the
-       operand (SC: the operand; OR: old OR mask); the bytes of the access
-       size are written into the bank; ``dirty`` set; response next cycle.
+       operand (SC: the operand); the bytes of the access size are written
+       into the bank; ``dirty`` set; response next cycle. A compare-and-set
+       writes ``req_new_data`` (all 8 bytes, ``dirty`` set) only if the old
+       doubleword equals ``req_cmp_data``; otherwise nothing is written and
+       the old value in the response tells the walker that the PTE changed.
    * - ``A_WAIT_REFILL``
      - Waits for ``refill_valid`` of its MSHR, then ``A_ISSUE``.
    * - ``A_WAIT_FREE``
@@ -437,8 +443,8 @@ served. The walk that waits belongs to an instruction younger than the
    * - ``A_RESP``
      - Response (registered): ``ptw_i.resp_valid`` with ``resp_walker``,
        ``resp_data`` (the old PTE) and ``resp_err``; or ``head_i.resp_valid``
-       with ``resp_rdata`` (the old doubleword, all lanes) and ``resp_err``.
-       Next: ``A_IDLE``.
+       with ``resp_rdata`` (the old doubleword, all lanes; for an SC 0 when it
+       wrote, 1 when it failed) and ``resp_err``. Next: ``A_IDLE``.
 
 AMO ALU: ``MEM_AMO_SWAP``, ``ADD``, ``XOR``, ``AND``, ``OR``, ``MIN``,
 ``MAX``, ``MINU``, ``MAXU`` on 32 bits (``MEM_SIZE_W``: the word at
@@ -448,6 +454,46 @@ AMO ALU: ``MEM_AMO_SWAP``, ``ADD``, ``XOR``, ``AND``, ``OR``, ``MIN``,
 Timing: a PTE read hit accepted in cycle t is answered in t+3; an atomic hit
 in t+4. A flush does not affect the engine (the MMU and the LSU drop what they
 no longer need).
+
+Reservation
+-----------
+
+The LSU keeps the LR/SC reservation (LSU chapter); the D-cache keeps the
+reserved line present long enough for a constrained LR/SC loop (the
+unprivileged architecture's rule: an LR, at most 16 integer instructions, an
+SC) and tells the LSU when a line leaves:
+
+* Hold. An LR that hits in P4 starts a hold of its set and way for
+  ``RESV_HOLD_CYCLES`` = 128 cycles (``wh_dcache_pkg``). While the hold is
+  on, an install whose victim (lowest invalid way, else pseudo-LRU) would be
+  the held way takes the other way of its pseudo-LRU pair (way index with bit
+  0 inverted) instead. The held line is valid, so it is never the lowest
+  invalid way. The hold never delays an install, so an unconstrained loop
+  cannot keep the line: after the window the line is an ordinary victim. The
+  next SC looked up in P4 (hit or miss) ends the hold.
+* Window. 128 cycles cover, from the LR's lookup, its response and
+  write-back, its retirement, up to 16 instructions fetched from the I-cache,
+  a misprediction restart, and the SC's wait for the ROB head and its lookup.
+  A first attempt that misses the I-cache or the ITLB on the way to its SC
+  may fail; the next attempt finds them present (test
+  ``top_*_lrsc_evict``).
+* Eviction notice. An install that replaces a valid line raises
+  ``head_i.evict_valid`` with that line's address ``evict_line`` (its tag from
+  the store tag copy read in R1) in the cycle after R2. The LSU clears its
+  reservation when the line matches. Lines leave the cache only by
+  replacement (the ``fence.i`` clean writes lines back and keeps them valid;
+  there is no invalidation from outside).
+* SC that misses. Between the LR's hit and the notice there is a window of a
+  few cycles in which the LSU's reservation check can pass for a line that
+  has just been replaced; an SC that misses in P4 therefore fails in the
+  cache (response 1, no write). With the notice this makes an SC fail
+  whenever its line left the cache after the LR.
+
+An LR that hits a line in the cycle that the sequencer chose it as a victim
+(R1 already under way) gets no hold; the notice follows and the SC fails, and
+the loop's next LR misses, refills and holds. After a refill, the line is the
+most recently used of its set (the install touches it), so the next install
+into that set does not choose it before the LR's lookup.
 
 Uncached engine
 ---------------
@@ -630,7 +676,10 @@ Not built in this release
 
 * No bypass of the store buffer: a store hit is written in t+3, not t+2.
 * Page-walker requests are served one at a time, not overlapped.
-* An eviction notice to the LSU's reservation (the interfaces carry none).
+* Coherence with other bus masters: the walker's PTE read and its
+  compare-and-set act on the cached line, so a PTE that another master
+  rewrites in memory while its line is cached is not seen, and the line's
+  later write-back overwrites it (test ``top_*_pte_rewrite``).
 
 Assertions
 ----------

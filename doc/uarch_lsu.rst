@@ -40,8 +40,6 @@ support (``sq_empty``); misaligned-address exceptions; the performance record
 
 Not implemented in this release:
 
-* Clearing the reservation on the eviction of its line (the D-cache
-  interfaces carry no eviction notice; see `LR/SC reservation`_).
 * A held-load indication to the scheduler (architecture chapter, "Memory
   ordering"): a load that the predictor holds is not kept out of select; it
   issues, is replayed in WB (``ld_resolve`` replay, cause forwarding failure)
@@ -285,10 +283,12 @@ Signal use
 ``wh_tlb_if``
 
 * TR: ``req_valid``, ``req_vaddr``, ``req_access`` (``TLB_LOAD`` for loads
-  and LR, ``TLB_STORE`` for stores, SC and AMOs). Misaligned accesses make no
-  request.
+  and LR, ``TLB_STORE`` for stores, SC and AMOs), ``req_nonspec`` for a
+  store whose ROB entry is the head (``head_valid`` and ``head_idx`` equal to
+  the op's ``rob_idx``; at the head nothing older can squash it). Misaligned
+  accesses make no request.
 * WB: ``resp_miss``, ``resp_paddr``, ``resp_io``, ``resp_exc_valid``,
-  ``resp_exc_code``; ``req_kill`` is raised in WB when the op that made the
+  ``resp_exc_code``, ``resp_dirty_wait``; ``req_kill`` is raised in WB when the op that made the
   request is killed or flushed in that cycle; ``walk_done`` wakes the loads
   and stores that wait for a walk.
 
@@ -795,6 +795,10 @@ Stores (including LR, SC, AMOs; ``exc`` codes are the load ones for LR):
        exception
    * - DTLB miss
      - ``walk_wait`` (``xlate_pending`` again on ``walk_done``)
+   * - DTLB dirty wait (page with D clear, store not at the ROB head)
+     - ``dirty_wait``: no completion; when the entry is at the commit pointer
+       and its ``rob_idx`` is the ROB head, ``xlate_pending`` is set again and
+       the store is translated with ``req_nonspec`` (its walk sets D)
    * - DTLB fault
      - ``addr_valid``, ``fault``; ``complete.store`` with the fault
    * - LR, SC, AMO in the I/O region
@@ -1074,7 +1078,9 @@ stores, LR, SC and AMOs.
        ``EXC_LOAD_ACCESS`` (uncached load, LR) or ``EXC_STORE_ACCESS``
        (uncached store, SC, AMO), ``tval`` = virtual address. Otherwise the
        result is formed (uncached load: selected and extended by size and
-       signedness; LR, AMO: selected and sign-extended; SC: 0), the SQ
+       signedness; LR, AMO: selected and sign-extended; SC: bit 0 of
+       ``resp_rdata``, 0 when the cache wrote, 1 when the SC failed there
+       because its line had left the cache), the SQ
        entry is marked drained (stores, SC, AMO; LR too), LR sets the
        reservation; with a destination register the engine goes to ``H_WB``,
        else ``lsu_head`` completes.
@@ -1100,15 +1106,21 @@ One reservation: ``res_valid`` and the 64-byte line address (physical bits
 39:6). LR sets it when its access returns without error. Every SC clears it
 (whether it succeeds or not) when the SC reaches ``H_DRAIN``'s check. A flush
 with ``kind`` ``FLUSH_TRAP`` or ``FLUSH_DEBUG`` (exception, interrupt, debug
-entry) clears it. Stores and AMOs of this hart, ``FLUSH_XRET`` and
-``FLUSH_REFETCH`` do not clear it. This is the reference model's choice
-(chapter "Reference model", section "LR/SC and AMOs"). The architecture also
-lists the eviction of the line; the D-cache interfaces carry no eviction
-notice, so the LSU does not clear the reservation on an eviction; since no
-other agent writes cacheable memory, an SC that succeeds after an eviction
-writes the same result the architecture's rule would forbid only when the
-line was evicted by the hart's own accesses in between, and the model does
-not clear it then either.
+entry) clears it. The D-cache's eviction notice (``evict_valid`` with the
+line address ``evict_line`` of ``wh_dcache_head_if``) clears it when the
+line matches, also in the cycle of the LR's response (a line replaced after
+the LR's lookup). Stores and AMOs of this hart, ``FLUSH_XRET`` and
+``FLUSH_REFETCH`` do not clear it. An SC whose line has left the cache also
+fails in the D-cache, which closes the few cycles between a replacement and
+its notice (D-cache chapter, "Reservation"). After an LR the D-cache keeps
+the line for 128 cycles, so that a constrained LR/SC loop completes under
+eviction pressure (test ``top_*_lrsc_evict``).
+
+The reference model does not model evictions: it expects an SC to succeed
+whenever its own reservation is valid, so an SC that fails in the core
+because its line was evicted (an unconstrained loop, or loads that conflict
+with the line between the LR and the SC) is reported as a mismatch by the
+model; see the README's known issues.
 
 Kill, flush and replay
 ----------------------

@@ -6,7 +6,8 @@ and of loads and stores (LSU, S+3) under Sv39, checks every physical address
 against the memory map, and walks the page tables through the D-cache. It holds
 a fully associative ITLB and DTLB, a shared set-associative L2 TLB in RAM
 wrappers with a small fully associative superpage array beside it, and one or
-two page walkers that set the A and D bits by an atomic OR in the D-cache. Its
+two page walkers that set the A and D bits by a compare-and-set in the D-cache (D
+only for a store that can no longer be squashed). Its
 top module is ``wh_mmu`` in ``rtl/mmu``; the file list is ``rtl/mmu/wh_mmu.f``.
 The rules it follows are those of the RISC-V privileged architecture, chapter
 "Supervisor-Level ISA", sections "Sv39: Page-Based 39-bit Virtual-Memory
@@ -129,9 +130,10 @@ by its size) and its ASID (``satp.ASID``; a G entry matches every ASID); the
 matching entry is selected by an AND-OR multiplexer (the fill keeps at most one
 entry matching any address, see `Fill`_), and ``wh_mmu_check`` forms the
 response, which is registered and driven in c+1. ``resp_valid`` marks every
-answer (it is ``req_valid`` of c); the answer is exactly one of hit (neither
+answer (it is ``req_valid`` of c); the answer is exactly one of hit (no
 flag: ``resp_paddr``, ``resp_io``), fault (``resp_exc_valid``,
-``resp_exc_code``) or miss (``resp_miss``), in this priority:
+``resp_exc_code``), miss (``resp_miss``) or dirty wait
+(``resp_dirty_wait``), in this priority:
 
 .. list-table::
    :header-rows: 1
@@ -159,8 +161,12 @@ flag: ``resp_paddr``, ``resp_io``), fault (``resp_exc_valid``,
      - permission check fails (`Checks`_)
      - page fault
    * - 7
-     - A clear, or a store and D clear
+     - A clear, or a store with ``req_nonspec`` and D clear
      - miss (a walk sets the bits)
+   * - 7a
+     - a store without ``req_nonspec`` and D clear
+     - dirty wait: no walk, no fault; the requester translates the store
+       again once it can no longer be squashed (`A and D bits`_)
    * - 8
      - ``paddr_err``
      - access fault
@@ -218,8 +224,10 @@ before anything starts.
 M0 (c+1). For each port's live miss record:
 
 * merge: a walk under way for the same port, VPN and ASID, not marked by
-  ``sfence.vma``, and a load or fetch miss, or a store miss merging into a
-  store walk; or the M1 stage or the fill stage holding the same port and VPN.
+  ``sfence.vma``, where the miss does not need D (a fetch, a load or a
+  speculative store) or the walk sets D (a non-speculative store walk); or
+  the M1 stage or the fill stage holding the same port and VPN under the same
+  rule.
   A merged miss starts nothing: the walk it joined ends with a ``walk_done``
   on that port;
 * otherwise the miss wants the L2 TLB. One port is chosen (round-robin when
@@ -231,8 +239,9 @@ stage writes the L2 TLB in this cycle, or when a walker has finished and waits
 for the fill stage (it gets the fill stage in the next cycle).
 
 M1 (c+2). The ways' tags, ASIDs and valid bits are compared with the miss,
-and the superpage array is searched. A hit is usable unless the miss is a store
-and the entry's D bit is clear. A usable hit goes to the fill stage (the L1
+and the superpage array is searched. A hit is usable unless the miss is a
+non-speculative store and the entry's D bit is clear (a speculative store
+takes the entry and gets its dirty wait from the L1 entry on its retry). A usable hit goes to the fill stage (the L1
 entry gets A = 1 and the L2 entry's bits). Otherwise the first idle walker is
 started, with the L2 way to write at the end (the hit way whose D bit was
 clear, else the first invalid way of the set, else a way chosen by a
@@ -260,28 +269,31 @@ Walk states
      - ``PTE_REQ`` when started in M1 (level 2, root address from ``satp``),
        or ``DONE`` with an access fault when the root address is invalid
    * - ``PTE_REQ``
-     - ``ptw.req_valid``, PTE address, ``req_amo_or`` = 0
+     - ``ptw.req_valid``, PTE address, ``req_cas`` = 0
      - ``PTE_WAIT`` when the request is taken
    * - ``PTE_WAIT``
      - waits for its response
      - marked: ``DONE`` (no install); bus error: ``DONE`` (access fault);
        pointer: ``PTE_REQ`` one level down (or ``DONE`` on a fault); leaf:
-       ``AD_REQ`` when the access is permitted and A (or, for a store walk, D)
-       is clear, else ``DONE``
+       ``AD_REQ`` when the access is permitted and A (or, for a
+       non-speculative store walk, D) is clear, else ``DONE``
    * - ``AD_REQ``
-     - ``ptw.req_valid`` with ``req_amo_or`` = 1 and ``req_or_mask`` = A, or A
-       and D for a store walk, at the leaf's address
+     - ``ptw.req_valid`` with ``req_cas`` = 1, ``req_cmp_data`` = the leaf
+       PTE read, ``req_new_data`` = that PTE with A set, and D for a
+       non-speculative store walk, at the leaf's address
      - ``AD_WAIT`` when taken
    * - ``AD_WAIT``
      - waits for the old PTE value
-     - bus error: ``DONE`` (access fault); old value equal to the PTE read:
-       ``DONE`` with A (and D) set; marked: ``DONE`` (no install); changed:
-       ``PTE_REQ`` at level 2 (the walk restarts)
+     - bus error: ``DONE`` (access fault); marked: ``DONE`` (no install); old
+       value equal to the PTE read (the D-cache wrote the new value): ``DONE``
+       with A (and D) set; changed (nothing was written): ``PTE_REQ`` at level
+       2 (the walk restarts from the root and reads the current PTEs)
    * - ``DONE``
      - result ready
      - ``IDLE`` when the fill stage takes it
 
-A walk keeps, from its start, the VPN, the port, the store flag, the ASID and
+A walk keeps, from its start, the VPN, the port, the store flag and whether it
+sets D (a non-speculative store), the ASID and
 root PPN of ``satp``, and the effective privilege, SUM and MXR of the miss, so
 that a change of ``status`` after a flush does not change a walk under way.
 Each walker has at most one PTE request outstanding; responses come in order
@@ -373,18 +385,36 @@ A and D bits
 ------------
 
 A walk sets A when the access it was started for is permitted and A is clear,
-also for a speculative access, which the architecture allows. A walk started
-for a store (``TLB_STORE``) also sets D. The DTLB request of a store is made at
-S+3, before the store is known to retire, and a store whose translation has D
-clear misses the DTLB and walks: so **a store on a path that is later squashed
-can set D** (see `Not built, known weaknesses`_). A load walk never sets D; a
-store that later hits an entry with D clear misses and walks again.
+also for a speculative access, which the architecture allows. D is set only
+for a store that can no longer be squashed (architecture, "Decisions after the
+first integration"): the DTLB request carries ``req_nonspec``, which the LSU
+raises for a store that is the oldest unretired instruction (the ROB head).
 
-The update is an atomic OR in the D-cache (``req_amo_or``) that returns the old
-PTE. If the old value equals the PTE the walker checked, the result is that PTE
-with the bits set. If it differs, the PTE changed between the read and the OR
-(a committed store to the page table drained in between) and the walk restarts
-from the root; the new walk sees the current PTE.
+* A store with ``req_nonspec`` whose page has D clear misses and walks; the
+  walk sets A and D.
+* A store without it whose L1 entry is permitted but has D clear gets
+  ``resp_dirty_wait`` (row 7a): no walk, no page fault. The LSU keeps the
+  store in its store queue and translates it again when it is the ROB head.
+  A store without it that misses the L1 TLB walks like a load: the walk sets
+  A only and installs the entry with D as read, so that the retry gets the
+  dirty wait. So a store on a path that is later squashed (wrong path,
+  replay, an older exception) never sets D.
+* A load or fetch walk never sets D.
+
+An interrupt taken while the store is the ROB head and its walk is under way
+still finds D set afterwards: the store is re-executed after the handler on
+the same path. That is the architecture decision's rule (the oldest unretired
+instruction counts as non-speculative).
+
+The update is a compare-and-set in the D-cache (``wh_ptw_if``, ``req_cas``):
+the leaf PTE is written with the new value (A, and D for a non-speculative
+store, set) only if the doubleword still equals ``req_cmp_data``, the PTE
+the walker checked; the old value is returned either way. If it equals the
+PTE read, the update took place. If it differs, the PTE changed between the
+read and the update (a committed store to the page table drained in
+between) and nothing was written: the walk restarts from the root, and the
+new walk checks and updates the current PTE. A PTE that became invalid or
+lost a permission in between is therefore never written.
 
 Performance events
 ------------------
@@ -404,7 +434,8 @@ Interfaces used
    * - ``wh_tlb_if.mmu itlb``, ``dtlb``
      - requests, responses, ``req_kill``, ``walk_done``
    * - ``wh_ptw_if.walker ptw``
-     - PTE reads and atomic OR; ``req_walker`` is the walker index
+     - PTE reads and the A/D compare-and-set; ``req_walker`` is the walker
+       index
    * - ``wh_sfence_if.mmu sfence``
      - invalidation, ``busy``
    * - ``wh_csr_status_if.sink status``
@@ -412,23 +443,23 @@ Interfaces used
    * - ``wh_perf_if.mmu_src perf``
      - ``perf.mmu``
 
-No interface was changed.
+Changed at this release: ``wh_tlb_if`` gained ``req_nonspec`` and
+``resp_dirty_wait``; ``wh_ptw_if`` replaced the atomic OR (``req_amo_or``,
+``req_or_mask``) by the compare-and-set (``req_cas``, ``req_cmp_data``,
+``req_new_data``).
 
 Not built, known weaknesses
 ---------------------------
 
-* D is set by the walk of any store that misses the DTLB, also of a store that
-  is later squashed (wrong path, replay, flush): the architecture requires the
-  D update of an explicit store to be exact. The DTLB request carries no sign
-  that the store can no longer be squashed, so this cannot be guaranteed
-  without an interface change (a store-at-head request flag, or a retranslation
-  of stores with D clear at the ROB head).
-* The A/D update is an unconditional OR, not the compare-and-write that the
-  architecture asks for: if the PTE changes between the walker's read and the
-  OR (only a committed store to that PTE draining in between can do that), the
-  OR has already set A (and D) in the new value, even in an invalid PTE, before
-  the walker sees the change and restarts. A conditional update needs a compare
-  value in ``wh_ptw_if``.
+* A store to a page with D clear waits for the ROB head before its walk sets
+  D (no test of "proven free of older unresolved branches and exceptions",
+  which would let it walk earlier).
+* A walk that fails its compare-and-set restarts from the root, not from the
+  level that changed.
+* The page-table walks and the A/D update act on the D-cache's copy of the
+  PTE line: another bus master's rewrite of a PTE whose line is cached is not
+  seen and is overwritten by the line's write-back (D-cache chapter, "Not
+  built in this release"; test ``top_*_pte_rewrite``).
 * No page-walk cache: every walk reads all its levels (through the D-cache).
 * A walk error (bus error) is kept as a negative L1 entry until
   ``sfence.vma`` or replacement.

@@ -68,6 +68,23 @@ module wh_mmu_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(dtlb.resp_miss && dtlb.resp_exc_valid))
   else $error("wh_mmu_chk: DTLB miss and fault together");
 
+  a_dirty_wait_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dtlb.resp_dirty_wait |-> dtlb.resp_valid && !dtlb.resp_miss && !dtlb.resp_exc_valid)
+  else $error("wh_mmu_chk: DTLB dirty wait with a miss or fault, or without a response");
+
+  a_no_fetch_dirty_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !itlb.resp_dirty_wait)
+  else $error("wh_mmu_chk: ITLB dirty wait");
+
+  // D is set only by the compare-and-set of a non-speculative store walk: the new value
+  // differs from the compare value only in A and D
+  a_cas_sets_only_ad :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ptw.req_valid && ptw.req_cas |-> ((ptw.req_new_data ^ ptw.req_cmp_data) &
+                                        ~64'hC0) == '0)
+  else $error("wh_mmu_chk: A/D compare-and-set changes bits other than A and D");
+
   // ---------------------------------------------------------------------------
   // At most one matching entry
   // ---------------------------------------------------------------------------
@@ -91,9 +108,11 @@ module wh_mmu_chk #(
       ptw.req_valid && !ptw.req_ready |=> ptw.req_valid && $stable(
       ptw.req_paddr
   ) && $stable(
-      ptw.req_amo_or
+      ptw.req_cas
   ) && $stable(
-      ptw.req_or_mask
+      ptw.req_cmp_data
+  ) && $stable(
+      ptw.req_new_data
   ) && $stable(
       ptw.req_walker
   ))

@@ -220,6 +220,9 @@ module wh_dcache #(
   logic aux_resp_err;
   logic aux_atomic_held;
   logic aux_atomic_busy;
+  logic resv_hold;
+  logic [SET_BITS-1:0] resv_set;
+  logic [WAY_BITS-1:0] resv_way;
   logic aux_dw_wr_en;
   logic [SET_BITS-1:0] aux_dw_wr_set;
   logic [WAY_BITS-1:0] aux_dw_wr_way;
@@ -504,6 +507,9 @@ module wh_dcache #(
       .wr_set         (wr_set),
       .wr_way         (wr_way),
       .aux_atomic_busy(aux_atomic_busy),
+      .resv_hold      (resv_hold),
+      .resv_set       (resv_set),
+      .resv_way       (resv_way),
       .wbb_free_avail (wbb_free_avail),
       .wbb_valid      (wbb_valid),
       .wbb_set        (wbb_set),
@@ -547,7 +553,9 @@ module wh_dcache #(
       .touch_ld_way   (touch_ld_way),
       .clean_req      (flush_i.dcache_clean_req),
       .any_dirty      (any_dirty),
-      .evict_capture  (evict_capture)
+      .evict_capture  (evict_capture),
+      .evict_valid    (head_i.evict_valid),
+      .evict_line     (head_i.evict_line)
   );
 
   // ---------------------------------------------------------------------------
@@ -650,7 +658,10 @@ module wh_dcache #(
       .dw_wr_way      (aux_dw_wr_way),
       .dw_wr_word     (aux_dw_wr_word),
       .dw_wr_data     (aux_dw_wr_data),
-      .wr_banks       (aux_wr_banks)
+      .wr_banks       (aux_wr_banks),
+      .resv_hold      (resv_hold),
+      .resv_set       (resv_set),
+      .resv_way       (resv_way)
   );
 
   assign io_beat = mem_o.rd_resp_valid && (mem_o.rd_resp_id == ID_BITS'(UNC_ID));

@@ -2,13 +2,17 @@
 // accesses).
 //
 // Function: one operation at a time, taken from the page-walker port (PTE read, or the
-//   atomic OR of the A/D update) or from the head port (LR, SC, AMOs), alternating when both
-//   ask. The operation asks for the load pipeline's P3 slot, is looked up in P4 and, on a
-//   hit, answers (reads) or writes the new doubleword formed by the AMO ALU in P5 (atomic
-//   operations). A miss waits for the refill of the MSHR holding the line (or for a free
-//   MSHR) and asks again; a failed refill answers with an error. Atomic operations issue
-//   only with the store pipeline empty, close ST0 while held, and keep the sequencer from
-//   starting between their read and their write.
+//   compare-and-set of the A/D update) or from the head port (LR, SC, AMOs), alternating
+//   when both ask. The operation asks for the load pipeline's P3 slot, is looked up in P4
+//   and, on a hit, answers (reads) or writes the new doubleword formed by the AMO ALU in P5
+//   (atomic operations; a compare-and-set writes only if the old doubleword equals the
+//   compare value). A miss waits for the refill of the MSHR holding the line (or for a free
+//   MSHR) and asks again; a failed refill answers with an error. An SC that misses fails
+//   (its line was evicted since the LR) and answers 1; a successful SC answers 0. An LR hit
+//   holds its line for RESV_HOLD_CYCLES (resv_*: the sequencer does not choose it as a
+//   victim) until then or until the next SC is looked up. Atomic operations issue only with
+//   the store pipeline empty, close ST0 while held, and keep the sequencer from starting
+//   between their read and their write.
 // Latency: a read hit accepted in t answers in t+3, an atomic hit in t+4 (at the earliest).
 // Handshakes: req_valid/req_ready on both ports (ready in A_IDLE for the granted side);
 //   one response per request, registered; flushes do not affect the engine.
@@ -61,18 +65,25 @@ module wh_dcache_aux #(
   output logic [WAY_BITS-1:0]         dw_wr_way,
   output logic [2:0]                  dw_wr_word,
   output logic [63:0]                 dw_wr_data,
-  output logic [wh_dcache_pkg::BANKS-1:0] wr_banks
+  output logic [wh_dcache_pkg::BANKS-1:0] wr_banks,
+  // Line held after an LR (no victim of an install)
+  output logic                        resv_hold,
+  output logic [SET_BITS-1:0]         resv_set,
+  output logic [WAY_BITS-1:0]         resv_way
 );
 
   import wh_core_pkg::*;
   import wh_dcache_pkg::*;
 
   localparam int unsigned WAIT_BITS = $clog2(AUX_WAIT_MAX + 1);
+  localparam int unsigned HOLD_BITS = $clog2(RESV_HOLD_CYCLES + 1);
 
   aux_state_e state_q;
   logic src_ptw_q;           // the operation came from the page walkers
   logic walker_q;
-  logic or_q;                // page-walker atomic OR
+  logic cas_q;               // page-walker compare-and-set (A/D update)
+  logic [63:0] cmp_q;        // its compare value
+  logic sc_fail_q;           // SC missed: no write, answers 1
   mem_op_e op_q;
   mem_size_e size_q;
   paddr_t paddr_q;
@@ -97,12 +108,12 @@ module wh_dcache_aux #(
   // Request capture, alternating between the walkers and the head port
   // ---------------------------------------------------------------------------
   // An A/D update is not taken during a fence.i clean, which must end with no dirty line
-  assign ptw_ok = ptw_i.req_valid && !(ptw_i.req_amo_or && clean_req);
+  assign ptw_ok = ptw_i.req_valid && !(ptw_i.req_cas && clean_req);
   assign take_ptw = (state_q == A_IDLE) && ptw_ok && (!head_valid || prefer_ptw_q);
   assign take_head = (state_q == A_IDLE) && head_valid && !take_ptw;
   assign ptw_i.req_ready = take_ptw;
   assign head_ready = take_head;
-  assign new_atomic = take_ptw ? ptw_i.req_amo_or :
+  assign new_atomic = take_ptw ? ptw_i.req_cas :
       (head_op != MEM_LOAD && head_op != MEM_LR && head_op != MEM_STORE);
 
   // ---------------------------------------------------------------------------
@@ -117,11 +128,15 @@ module wh_dcache_aux #(
   assign atomic_busy = atomic_q && ((state_q == A_P4) || (state_q == A_WRITE));
 
   // ---------------------------------------------------------------------------
-  // P5: atomic write
+  // P5: atomic write (a compare-and-set writes only if the PTE is unchanged)
   // ---------------------------------------------------------------------------
+  logic cas_equal;
+
+  assign cas_equal = (data_q == cmp_q);
+
   always_comb begin : p_new_value
-    if (or_q) begin
-      new_value = data_q | operand_q;
+    if (cas_q) begin
+      new_value = operand_q;
       wr_mask = 8'hFF;
     end else begin
       new_value = amo_result(op_q, size_q == MEM_SIZE_W, paddr_q[2], data_q, operand_q);
@@ -129,7 +144,7 @@ module wh_dcache_aux #(
     end
   end
 
-  assign dw_wr_en = (state_q == A_WRITE);
+  assign dw_wr_en = (state_q == A_WRITE) && (!cas_q || cas_equal);
   assign dw_wr_set = set_q;
   assign dw_wr_way = way_q;
   assign dw_wr_word = paddr_q[5:3];
@@ -148,7 +163,7 @@ module wh_dcache_aux #(
   assign ptw_i.resp_data = data_q;
   assign ptw_i.resp_err = err_q;
   assign head_resp_valid = (state_q == A_RESP) && !src_ptw_q;
-  assign head_resp_rdata = data_q;
+  assign head_resp_rdata = (op_q == MEM_SC) ? {63'd0, sc_fail_q} : data_q;
   assign head_resp_err = err_q;
 
   // ---------------------------------------------------------------------------
@@ -185,6 +200,8 @@ module wh_dcache_aux #(
         A_P4: begin
           if (p4_hit) begin
             state_q <= atomic_q ? A_WRITE : A_RESP;
+          end else if (op_q == MEM_SC && !src_ptw_q) begin
+            state_q <= A_RESP;
           end else if (p4_err) begin
             err_q <= 1'b1;
             state_q <= A_RESP;
@@ -211,14 +228,15 @@ module wh_dcache_aux #(
   always_ff @(posedge clk) begin
     if (take_ptw) begin
       walker_q <= ptw_i.req_walker;
-      or_q <= ptw_i.req_amo_or;
-      op_q <= ptw_i.req_amo_or ? MEM_AMO_OR : MEM_LOAD;
+      cas_q <= ptw_i.req_cas;
+      op_q <= MEM_LOAD;
       size_q <= MEM_SIZE_D;
       paddr_q <= {ptw_i.req_paddr[PADDR_BITS-1:3], 3'b000};
-      operand_q <= ptw_i.req_or_mask;
+      operand_q <= ptw_i.req_new_data;
+      cmp_q <= ptw_i.req_cmp_data;
     end else if (take_head) begin
       walker_q <= 1'b0;
-      or_q <= 1'b0;
+      cas_q <= 1'b0;
       op_q <= head_op;
       size_q <= head_size;
       paddr_q <= head_paddr;
@@ -229,7 +247,42 @@ module wh_dcache_aux #(
       way_q <= p4_way;
       set_q <= p4_set;
       mshr_q <= p4_mshr;
+      sc_fail_q <= !p4_hit;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Reserved line: an LR hit holds its line against eviction for RESV_HOLD_CYCLES, so
+  // that a constrained LR/SC loop (at most 16 instructions between LR and SC) finds it at
+  // its SC; the SC's lookup ends the hold. A hold never stalls an install (the sequencer
+  // takes another way), so an unconstrained loop cannot keep the line forever.
+  // ---------------------------------------------------------------------------
+  logic [HOLD_BITS-1:0] hold_left_q;
+  logic lr_hit;
+  logic sc_lookup;
+
+  assign lr_hit = (state_q == A_P4) && !src_ptw_q && (op_q == MEM_LR) && p4_hit;
+  assign sc_lookup = (state_q == A_P4) && !src_ptw_q && (op_q == MEM_SC);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_left_q <= '0;
+    end else if (lr_hit) begin
+      hold_left_q <= HOLD_BITS'(RESV_HOLD_CYCLES);
+    end else if (sc_lookup) begin
+      hold_left_q <= '0;
+    end else if (hold_left_q != '0) begin
+      hold_left_q <= hold_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lr_hit) begin
+      resv_set <= p4_set;
+      resv_way <= p4_way;
+    end
+  end
+
+  assign resv_hold = (hold_left_q != '0);
 
 endmodule

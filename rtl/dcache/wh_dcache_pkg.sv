@@ -22,6 +22,9 @@ package wh_dcache_pkg;
   localparam int unsigned STORE_YIELD_MAX = 3;
   // The auxiliary engine waits this many cycles for a free P3 slot, then bumps a load
   localparam int unsigned AUX_WAIT_MAX = 2;
+  // Cycles an LR hit keeps its line from being chosen as a victim (the LR/SC forward-
+  // progress window; see the D-cache chapter, "Reservation")
+  localparam int unsigned RESV_HOLD_CYCLES = 128;
   // Bus id of the uncached read and write (MSHRs use read ids 0..NM-1, the write-back
   // buffer write ids 0..NWB-1)
   localparam int unsigned UNC_ID = 8;

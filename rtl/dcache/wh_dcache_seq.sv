@@ -1,9 +1,10 @@
 // wh_dcache_seq: array sequencer and line state of the L1 data cache.
 //
 // Function: the valid, dirty and pseudo-LRU flops; one array operation at a time: the
-//   install of a ready MSHR (victim: lowest invalid way, else pseudo-LRU; a dirty victim is
-//   read in R1 and captured into the write-back buffer in R2, where the MSHR's line and the
-//   set's tag word are written), the notify of an MSHR whose refill failed, and the
+//   install of a ready MSHR (victim: lowest invalid way, else pseudo-LRU, never the line an
+//   LR holds; a dirty victim is read in R1 and captured into the write-back buffer in R2,
+//   where the MSHR's line and the set's tag word are written, and a valid victim's line
+//   address is sent as an eviction notice), the notify of an MSHR whose refill failed, and the
 //   eviction of a dirty line for the fence.i sweep (read in R1, captured in R2, made clean).
 //   The start conditions keep stores, atomic operations and write-backs consistent with
 //   the line being replaced (see the D-cache chapter, "Array sequencer" and "Hazards").
@@ -45,6 +46,9 @@ module wh_dcache_seq #(
   input  logic [SET_BITS-1:0]           wr_set,
   input  logic [WAY_BITS-1:0]           wr_way,
   input  logic                          aux_atomic_busy,
+  input  logic                          resv_hold,     // line held after an LR
+  input  logic [SET_BITS-1:0]           resv_set,
+  input  logic [WAY_BITS-1:0]           resv_way,
   input  logic                          wbb_free_avail,
   input  logic [NWB-1:0]                wbb_valid,
   input  logic [SET_BITS-1:0]           wbb_set[NWB],
@@ -93,7 +97,10 @@ module wh_dcache_seq #(
   // fence.i sweep
   input  logic                          clean_req,
   output logic                          any_dirty,
-  output logic                          evict_capture  // perf: a line captured this cycle
+  output logic                          evict_capture, // perf: a line captured this cycle
+  // Eviction notice: a valid line replaced by an install (registered, the cycle after R2)
+  output logic                          evict_valid,
+  output wh_core_pkg::line_addr_t       evict_line
 );
 
   import wh_core_pkg::*;
@@ -101,6 +108,11 @@ module wh_dcache_seq #(
 
   localparam int unsigned TAG_LSB = LINE_OFFSET_BITS + SET_BITS;
   localparam int unsigned WAY_IDX_BITS = $clog2(WAYS);
+
+  // The victim redirect away from a held line takes the other way of its pair
+  if (WAYS < 2 || (WAYS & (WAYS - 1)) != 0) begin : g_check_ways
+    $fatal(1, "wh_dcache_seq: WAYS must be a power of two of at least 2");
+  end
 
   seq_state_e state_q;
   logic op_evict_q;              // the operation is a sweep eviction
@@ -135,6 +147,8 @@ module wh_dcache_seq #(
   // ---------------------------------------------------------------------------
   // Victim of an install and way of a sweep eviction
   // ---------------------------------------------------------------------------
+  // A line held after an LR is never the victim: the other way of its pseudo-LRU pair is
+  // taken instead (an invalid way is never the held line, which is valid)
   always_comb begin : p_victim
     logic [SET_BITS-1:0] s;
     logic found;
@@ -146,6 +160,9 @@ module wh_dcache_seq #(
         inst_victim = WAY_BITS'(v);
         found = 1'b1;
       end
+    end
+    if (resv_hold && s == resv_set && inst_victim == resv_way) begin
+      inst_victim[0] = !inst_victim[0];
     end
   end
 
@@ -256,6 +273,27 @@ module wh_dcache_seq #(
   assign cap_way = way_q;
   assign cap_data = ln_rd_line;
   assign evict_capture = cap_valid;
+
+  // Eviction notice of a valid line replaced in R2 (its tag from the tag copy read in R1)
+  logic evict_valid_q;
+  line_addr_t evict_line_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evict_valid_q <= 1'b0;
+    end else begin
+      evict_valid_q <= ln_wr_en && valid_q[set_q][way_idx_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ln_wr_en) begin
+      evict_line_q <= {ts_tags[way_idx_q], set_q};
+    end
+  end
+
+  assign evict_valid = evict_valid_q;
+  assign evict_line = evict_line_q;
 
   // ---------------------------------------------------------------------------
   // Sequencer state

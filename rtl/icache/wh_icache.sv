@@ -126,6 +126,7 @@ module wh_icache #(
   assign tlb_o.req_valid = fetch_go;
   assign tlb_o.req_vaddr = fetch_i.req_vaddr;
   assign tlb_o.req_access = TLB_FETCH;
+  assign tlb_o.req_nonspec = 1'b0;
   assign tlb_o.req_kill = if1_valid_q && fetch_i.req_kill;
 
   // ---------------------------------------------------------------------------

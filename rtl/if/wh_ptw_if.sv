@@ -1,10 +1,12 @@
 // wh_ptw_if: page-walker port into the D-cache load pipeline.
 //
-// A request (req_valid && req_ready) reads the 8-byte PTE at req_paddr, or, with
-// req_amo_or set, atomically ORs req_or_mask into it (the hardware A/D update) and
-// returns the old value. The D-cache arbitrates the walker against loads and answers in
-// order, resp_valid with resp_data, or resp_err on a bus error (access fault of the
-// walk). req_walker selects which walker the response belongs to; responses are in
+// A request (req_valid && req_ready) reads the 8-byte PTE at req_paddr, or, with req_cas
+// set, compares and sets it atomically (the hardware A/D update): the doubleword is
+// written with req_new_data only if it still equals req_cmp_data (the PTE the walk read),
+// and the old value is returned in either case, so the walker sees whether the write took
+// place (resp_data == req_cmp_data). The D-cache arbitrates the walker against loads and
+// answers in order, resp_valid with resp_data, or resp_err on a bus error (access fault of
+// the walk). req_walker selects which walker the response belongs to; responses are in
 // request order per walker. The D-cache never drops an accepted request, also not on a
 // flush; the MMU discards results it no longer needs.
 interface wh_ptw_if;
@@ -14,8 +16,9 @@ interface wh_ptw_if;
   logic req_valid;
   logic req_ready;
   paddr_t req_paddr;
-  logic req_amo_or;
-  xlen_t req_or_mask;
+  logic req_cas;
+  xlen_t req_cmp_data;
+  xlen_t req_new_data;
   logic req_walker;
   logic resp_valid;
   logic resp_walker;
@@ -23,13 +26,13 @@ interface wh_ptw_if;
   logic resp_err;
 
   modport walker(
-      output req_valid, req_paddr, req_amo_or, req_or_mask, req_walker,
+      output req_valid, req_paddr, req_cas, req_cmp_data, req_new_data, req_walker,
       input req_ready,
       input resp_valid, resp_walker, resp_data, resp_err
   );
 
   modport dcache(
-      input req_valid, req_paddr, req_amo_or, req_or_mask, req_walker,
+      input req_valid, req_paddr, req_cas, req_cmp_data, req_new_data, req_walker,
       output req_ready,
       output resp_valid, resp_walker, resp_data, resp_err
   );

@@ -6,11 +6,13 @@
 //   WB stage (LR, SC and AMOs are captured after their first translation: the scheduler
 //   issues them only at the head). LR, SC and AMOs wait until every older store has
 //   drained; SC checks and clears the reservation (a failing SC makes no access and
-//   returns 1). The request goes out on wh_dcache_head_if; the response is selected and
-//   extended (uncached load by size and signedness, LR and AMO sign-extended, SC 0). A
+//   returns 1; an SC whose line the cache no longer holds fails there and answers 1). The
+//   request goes out on wh_dcache_head_if; the response is selected and extended (uncached
+//   load by size and signedness, LR and AMO sign-extended, SC the cache's 0 or 1). A
 //   result for a register is written back through the S+3 slot (the pipe completes it);
 //   otherwise, and on a bus error (access fault), lsu_head completes from here. LR sets the
-//   reservation (its 64-byte line); a trap or debug-entry flush clears it.
+//   reservation (its 64-byte line); a trap or debug-entry flush and the eviction notice of
+//   that line from the D-cache clear it.
 // Latency: capture to request 1 cycle (uncached) or after the drain; completion registered.
 // Handshakes: req_valid/req_ready, then resp_valid; a flush drops a request not taken and
 //   discards the response of one taken.
@@ -51,6 +53,9 @@ module wh_lsu_head (
   input  logic                           resp_valid,
   input  wh_isa_pkg::xlen_t              resp_rdata,
   input  logic                           resp_err,
+  // Eviction notice of the D-cache (a valid line left the cache)
+  input  logic                           evict_valid,
+  input  wh_core_pkg::line_addr_t        evict_line,
   // Register write-back through the S+3 slot
   output logic                           wb_req,
   input  logic                           wb_grant,
@@ -121,7 +126,7 @@ module wh_lsu_head (
     if (cap_q.kind == HK_IO_LOAD) begin
       resp_value = load_extract(resp_rdata, cap_q.paddr[2:0], cap_q.size, cap_q.is_unsigned);
     end else if (cap_q.kind == HK_SC) begin
-      resp_value = '0;
+      resp_value = {{(XLEN - 1) {1'b0}}, resp_rdata[0]};
     end
   end
 
@@ -239,12 +244,16 @@ module wh_lsu_head (
     end else begin
       state_q      <= state_d;
       comp_valid_q <= comp_valid_d;
-      // Reservation: set by LR, cleared by every SC and by trap and debug entry
+      // Reservation: set by LR, cleared by every SC, by trap and debug entry, and when its
+      // line leaves the D-cache (also a notice in the cycle of the LR's response, for a line
+      // replaced after the LR's lookup)
       if (flush && (flush_kind == FLUSH_TRAP || flush_kind == FLUSH_DEBUG)) begin
         res_valid_q <= 1'b0;
       end else if (resp_ok && cap_q.kind == HK_LR) begin
-        res_valid_q <= 1'b1;
+        res_valid_q <= !(evict_valid && evict_line == cap_q.paddr[PADDR_BITS-1:6]);
       end else if (state_q == H_DRAIN && older_drained && cap_q.kind == HK_SC) begin
+        res_valid_q <= 1'b0;
+      end else if (evict_valid && evict_line == res_line_q) begin
         res_valid_q <= 1'b0;
       end
     end

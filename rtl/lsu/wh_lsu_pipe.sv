@@ -8,7 +8,8 @@
 //   cycles takes the slot from a new load, which is bumped to the LQ (ld_resolve replay,
 //   bank conflict, in its S+4). TR (S+3) sends the DTLB and D-cache requests and runs the
 //   SQ forwarding search (wh_lsu_sq_search, outside) with the load's store-set prediction
-//   (used only with store_set_en), and registers the op into WB.
+//   (used only with store_set_en), and registers the op into WB. A store's DTLB request is
+//   marked non-speculative when the store is the ROB head.
 // Latency: AG -> TR -> WB one cycle each; TR outputs are combinational from the TR
 //   register and the VA RAM outputs.
 // Handshakes: none; kill and flush drop ops in every stage.
@@ -33,6 +34,9 @@ module wh_lsu_pipe (
   input  wh_core_pkg::br_mask_t         mask_clear,
   input  logic                          flush,
   input  logic                          load_spec_en,
+  // ROB head (a store translated at the head may have D set by its walk)
+  input  logic                          head_valid,
+  input  wh_core_pkg::rob_idx_t         head_idx,
   input  logic                          store_set_en,
   // LQ: new load write and its SQ boundary
   output logic                          lq_ag_valid,
@@ -100,6 +104,7 @@ module wh_lsu_pipe (
   output logic                          tlb_req_valid,
   output wh_core_pkg::vaddr_t           tlb_req_vaddr,
   output wh_core_pkg::tlb_access_e      tlb_req_access,
+  output logic                          tlb_req_nonspec,
   output logic                          dc_req_valid,
   output wh_core_pkg::vaddr_t           dc_req_vaddr,
   output wh_core_pkg::mem_size_e        dc_req_size,
@@ -341,6 +346,8 @@ module wh_lsu_pipe (
   assign tlb_req_valid  = tr_live && tr_is_mem && !tr_mis;
   assign tlb_req_vaddr  = tr_vaddr;
   assign tlb_req_access = (tr_q.kind == OP_LOAD || tr_q.mem_op == MEM_LR) ? TLB_LOAD : TLB_STORE;
+  // A store at the ROB head can no longer be squashed by a branch or an older exception
+  assign tlb_req_nonspec = (tr_q.kind == OP_STORE) && head_valid && (head_idx == tr_q.rob_idx);
 
   assign srch_sq_ptr = tr_q.sq_ptr;
   assign srch_addr   = tr_vaddr[PAGE_OFFSET_BITS-1:0];

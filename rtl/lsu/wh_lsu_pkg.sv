@@ -130,11 +130,12 @@ package wh_lsu_pkg;
   typedef logic [SSIT_IDX_BITS-1:0] ssit_idx_t;
   typedef logic [SSID_BITS-1:0] ssid_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SQ_UPD_ADDR,   // physical address known (ppn, io)
     SQ_UPD_FAULT,  // misaligned or translation fault
     SQ_UPD_WALK,   // DTLB miss: wait for a walk
-    SQ_UPD_RETRY   // no DTLB response: translate again
+    SQ_UPD_RETRY,  // no DTLB response: translate again
+    SQ_UPD_DWAIT   // D clear and the store speculative: translate again at the ROB head
   } sq_upd_e;
 
   typedef struct packed {

@@ -5,8 +5,9 @@
 //   kill (uncommitted entries; tail restored) or a flush (every uncommitted entry). AG
 //   writes the page offset, byte mask, data in its lanes and the VA RAM word; WB writes the
 //   physical page, the I/O mark or a fault. A store that did not get the S+3 slot, or
-//   waits for a walk, or is re-translated for the head engine, is offered to the slot
-//   arbiter (oldest first). Entry fields are exported for the forwarding search, the
+//   waits for a walk, or is re-translated for the head engine, or was in dirty wait (D
+//   clear, translated again once it is the ROB head), is offered to the slot arbiter (oldest
+//   first). Entry fields are exported for the forwarding search, the
 //   store-set wait (entries without a known address), the drain (at its pointer), the head
 //   engine (at the commit pointer) and the ordering check (the SSIT index of the store in
 //   WB).
@@ -69,6 +70,9 @@ module wh_lsu_sq #(
   input  wh_lsu_pkg::sq_upd_t                  wb_upd,
   output logic [$clog2(CFG.ssit_entries)-1:0]  wb_ssit_idx,
   input  logic                                 walk_done,
+  // ROB head: a store in dirty wait is translated again once it is the head
+  input  logic                                 rob_head_valid,
+  input  wh_core_pkg::rob_idx_t                rob_head_idx,
   // Head engine: the entry at the commit pointer, its re-translation and its completion
   output logic                                 commit_io_store,
   output wh_core_pkg::rob_idx_t                commit_rob_idx,
@@ -134,6 +138,7 @@ module wh_lsu_sq #(
   logic [N-1:0] drained_q;
   logic [N-1:0] xlate_q;
   logic [N-1:0] walk_q;
+  logic [N-1:0] dwait_q;
   logic [N-1:0] head_pass_q;
   logic [N-1:0] requested_q;
   logic [N-1:0] busy_q;
@@ -161,6 +166,7 @@ module wh_lsu_sq #(
   logic [N-1:0] drained_d;
   logic [N-1:0] xlate_d;
   logic [N-1:0] walk_d;
+  logic [N-1:0] dwait_d;
   logic [N-1:0] head_pass_d;
   logic [N-1:0] requested_d;
   logic [N-1:0] busy_d;
@@ -285,6 +291,7 @@ module wh_lsu_sq #(
       drained_d[e]    = drained_q[e];
       xlate_d[e]      = xlate_q[e];
       walk_d[e]       = walk_q[e];
+      dwait_d[e]      = dwait_q[e];
       head_pass_d[e]  = head_pass_q[e];
       requested_d[e]  = requested_q[e] || req_now[e];
       busy_d[e]       = busy_q[e];
@@ -326,8 +333,18 @@ module wh_lsu_sq #(
           SQ_UPD_RETRY: begin
             xlate_d[e] = 1'b1;
           end
+          SQ_UPD_DWAIT: begin
+            dwait_d[e] = 1'b1;
+          end
           default: ;
         endcase
+      end
+      // Dirty wait: the entry at the commit pointer is the oldest uncommitted store; it is
+      // translated again once its ROB entry is the head
+      if (dwait_q[e] && commit_q.idx == QIDX_BITS'(e) && rob_head_valid &&
+          rob_q[e] == rob_head_idx) begin
+        dwait_d[e] = 1'b0;
+        xlate_d[e] = 1'b1;
       end
       if (head_trigger && commit_q.idx == QIDX_BITS'(e)) begin
         xlate_d[e]     = 1'b1;
@@ -350,6 +367,7 @@ module wh_lsu_sq #(
         drained_d[e]    = 1'b0;
         xlate_d[e]      = 1'b0;
         walk_d[e]       = 1'b0;
+        dwait_d[e]      = 1'b0;
         head_pass_d[e]  = 1'b0;
         requested_d[e]  = 1'b0;
         busy_d[e]       = 1'b0;
@@ -361,6 +379,7 @@ module wh_lsu_sq #(
       if (!valid_d[e]) begin
         xlate_d[e] = 1'b0;
         walk_d[e]  = 1'b0;
+        dwait_d[e] = 1'b0;
         busy_d[e]  = 1'b0;
       end
     end
@@ -395,6 +414,7 @@ module wh_lsu_sq #(
       drained_q    <= '0;
       xlate_q      <= '0;
       walk_q       <= '0;
+      dwait_q      <= '0;
       head_pass_q  <= '0;
       requested_q  <= '0;
       busy_q       <= '0;
@@ -416,6 +436,7 @@ module wh_lsu_sq #(
       drained_q    <= drained_d;
       xlate_q      <= xlate_d;
       walk_q       <= walk_d;
+      dwait_q      <= dwait_d;
       head_pass_q  <= head_pass_d;
       requested_q  <= requested_d;
       busy_q       <= busy_d;

@@ -7,7 +7,8 @@
 //   written in the previous cycle, which the load's SQ search could not see, overlaps it);
 //   an uncached load at the ROB head is handed to the head engine; a store's translation
 //   result is written into the SQ (address, I/O mark, fault, walk wait) and given to the
-//   ordering check, and LR, SC, AMOs and an uncached store at the ROB head are handed to the
+//   ordering check (a store to a page with D clear that is not yet the ROB head waits for
+//   the head: dirty wait), and LR, SC, AMOs and an uncached store at the ROB head are handed to the
 //   head engine; a head write-back drives the register write. Drives s4_paddr/s4_kill, the
 //   DTLB req_kill, ld_wb, ld_resolve (speculative loads and bumped loads), lsu_wakeup
 //   (every other register write), and registers the completions.
@@ -40,6 +41,7 @@ module wh_lsu_wb #(
   input  logic                          tlb_resp_io,
   input  logic                          tlb_resp_exc_valid,
   input  wh_isa_pkg::exc_code_e         tlb_resp_exc_code,
+  input  logic                          tlb_resp_dirty_wait,
   output logic                          tlb_req_kill,
   // D-cache load port, S+4
   output wh_core_pkg::paddr_t           dc_s4_paddr,
@@ -277,6 +279,10 @@ module wh_lsu_wb #(
       st_upd = SQ_UPD_RETRY;
     end else if (tlb_resp_miss) begin
       st_upd = SQ_UPD_WALK;
+    end else if (tlb_resp_dirty_wait) begin
+      // D may be set only for a store that can no longer be squashed: the SQ translates it
+      // again when it is the ROB head
+      st_upd = SQ_UPD_DWAIT;
     end else if (tlb_resp_exc_valid) begin
       st_upd      = SQ_UPD_FAULT;
       st_exc      = 1'b1;

@@ -7,7 +7,8 @@
 //   the L2 TLB), M1 (L2 TLB and superpage compare; a hit fills the L1 TLB, a miss starts
 //   an idle walker) and the fill stage, which writes the L1 TLB (and, for a walk, the L2
 //   TLB) and raises walk_done on the port. Walkers (wh_mmu_walker) read PTEs and do the
-//   A/D update through the D-cache port. sfence.vma invalidates the TLBs, marks walks
+//   A/D update (compare-and-set) through the D-cache port; D is set only for a store that
+//   came with req_nonspec, a speculative store to a page with D clear gets a dirty wait. sfence.vma invalidates the TLBs, marks walks
 //   under way and holds busy while the L2 TLB RAMs are cleared. A miss that could not
 //   be taken on (L2 TLB busy, no idle walker, the other port chosen) gets a walk_done
 //   at the next fill, or at once when nothing is in progress, so the requester retries.
@@ -87,6 +88,7 @@ module wh_mmu #(
   tlb_entry_t l1_fill_entry;
   vpn_t miss_vpn[2];
   tlb_access_e miss_access[2];
+  logic [1:0] miss_nonspec;
 
   wh_mmu_tlb #(
       .ENTRIES(CFG.itlb_entries)
@@ -96,6 +98,7 @@ module wh_mmu #(
       .req_valid         (itlb.req_valid),
       .req_vaddr         (itlb.req_vaddr),
       .req_access        (itlb.req_access),
+      .req_nonspec       (itlb.req_nonspec),
       .translated        (fetch_translated),
       .priv              (status.priv),
       .sum               (status.sum),
@@ -107,8 +110,10 @@ module wh_mmu #(
       .resp_io           (itlb.resp_io),
       .resp_exc_valid    (itlb.resp_exc_valid),
       .resp_exc_code     (itlb.resp_exc_code),
+      .resp_dirty_wait   (itlb.resp_dirty_wait),
       .miss_vpn          (miss_vpn[PORT_FETCH]),
       .miss_access       (miss_access[PORT_FETCH]),
+      .miss_nonspec      (miss_nonspec[PORT_FETCH]),
       .fill_valid        (itlb_fill),
       .fill_entry        (l1_fill_entry),
       .sfence_valid      (sfence_go),
@@ -126,6 +131,7 @@ module wh_mmu #(
       .req_valid         (dtlb.req_valid),
       .req_vaddr         (dtlb.req_vaddr),
       .req_access        (dtlb.req_access),
+      .req_nonspec       (dtlb.req_nonspec),
       .translated        (data_translated),
       .priv              (status.ld_st_priv),
       .sum               (status.sum),
@@ -137,8 +143,10 @@ module wh_mmu #(
       .resp_io           (dtlb.resp_io),
       .resp_exc_valid    (dtlb.resp_exc_valid),
       .resp_exc_code     (dtlb.resp_exc_code),
+      .resp_dirty_wait   (dtlb.resp_dirty_wait),
       .miss_vpn          (miss_vpn[PORT_DATA]),
       .miss_access       (miss_access[PORT_DATA]),
+      .miss_nonspec      (miss_nonspec[PORT_DATA]),
       .fill_valid        (dtlb_fill),
       .fill_entry        (l1_fill_entry),
       .sfence_valid      (sfence_go),
@@ -160,13 +168,14 @@ module wh_mmu #(
   logic [WALKERS-1:0] wk_req_taken;
   logic [WALKERS-1:0] wk_resp_valid;
   logic [WALKERS-1:0] wk_install;
-  logic [WALKERS-1:0] wk_store;
+  logic [WALKERS-1:0] wk_sets_d;
   vpn_t wk_vpn[WALKERS];
   mmu_port_e wk_port[WALKERS];
   asid_t wk_asid[WALKERS];
   paddr_t wk_req_paddr[WALKERS];
-  logic [WALKERS-1:0] wk_req_amo_or;
-  xlen_t wk_req_or_mask[WALKERS];
+  logic [WALKERS-1:0] wk_req_cas;
+  xlen_t wk_req_cmp_data[WALKERS];
+  xlen_t wk_req_new_data[WALKERS];
   tlb_entry_t wk_result[WALKERS];
   l2_way_t wk_l2_way[WALKERS];
 
@@ -175,7 +184,7 @@ module wh_mmu #(
   // ---------------------------------------------------------------------------
   logic [1:0] miss_cand;
   logic [1:0] miss_kill;
-  logic [1:0] miss_store;
+  logic [1:0] miss_sets_d;
   logic [1:0] merged;
   logic [1:0] want_l2;
   logic l2_block;
@@ -189,6 +198,7 @@ module wh_mmu #(
   mmu_port_e m1_port_q;
   vpn_t m1_vpn_q;
   tlb_access_e m1_access_q;
+  logic m1_nonspec_q;
   asid_t m1_asid_q;
   priv_e m1_priv_q;
   logic m1_sum_q;
@@ -199,7 +209,7 @@ module wh_mmu #(
     logic valid;
     mmu_port_e port;
     vpn_t req_vpn;        // VPN of the miss or walk (merging)
-    logic store;          // the miss or walk was for a store
+    logic sets_d;         // the miss or walk was for a non-speculative store (sets D)
     logic install;        // write the TLBs (not marked by sfence.vma)
     logic l2_write;       // also write the L2 TLB (walk result with A, no fault)
     l2_way_t l2_way;
@@ -215,23 +225,25 @@ module wh_mmu #(
   assign miss_kill[PORT_FETCH] = itlb.req_kill;
   assign miss_kill[PORT_DATA] = dtlb.req_kill;
 
+  // A miss that needs D set (a non-speculative store) merges only into a lookup or walk that
+  // sets D; any other miss merges into any lookup or walk of its page
   always_comb begin
     for (int unsigned p = 0; p < 2; p++) begin
-      miss_store[p] = (miss_access[p] == TLB_STORE);
+      miss_sets_d[p] = (miss_access[p] == TLB_STORE) && miss_nonspec[p];
       merged[p] = 1'b0;
       for (int unsigned w = 0; w < WALKERS; w++) begin
         if (wk_busy[w] && !wk_stale[w] && wk_port[w] == mmu_port_e'(p) &&
             wk_vpn[w] == miss_vpn[p] && wk_asid[w] == status.satp.asid &&
-            (wk_store[w] || !miss_store[p])) begin
+            (wk_sets_d[w] || !miss_sets_d[p])) begin
           merged[p] = 1'b1;
         end
       end
       if (m1_valid_q && m1_port_q == mmu_port_e'(p) && m1_vpn_q == miss_vpn[p] &&
-          (m1_access_q == TLB_STORE || !miss_store[p])) begin
+          ((m1_access_q == TLB_STORE && m1_nonspec_q) || !miss_sets_d[p])) begin
         merged[p] = 1'b1;
       end
       if (fill_q.valid && fill_q.port == mmu_port_e'(p) && fill_q.req_vpn == miss_vpn[p] &&
-          (fill_q.store || !miss_store[p])) begin
+          (fill_q.sets_d || !miss_sets_d[p])) begin
         merged[p] = 1'b1;
       end
       want_l2[p] = miss_cand[p] && !merged[p];
@@ -299,6 +311,7 @@ module wh_mmu #(
       m1_port_q <= m0_port;
       m1_vpn_q <= miss_vpn[m0_port];
       m1_access_q <= miss_access[m0_port];
+      m1_nonspec_q <= miss_nonspec[m0_port];
       m1_asid_q <= status.satp.asid;
       m1_priv_q <= (m0_port == PORT_FETCH) ? status.priv : status.ld_st_priv;
       m1_sum_q <= status.sum;
@@ -334,7 +347,9 @@ module wh_mmu #(
   );
 
   assign m1_live = m1_valid_q && !sfence_go;
-  assign m1_usable = l2_hit && !(m1_access_q == TLB_STORE && !l2_entry.d);
+  // An L2 entry with D clear serves every lookup but a non-speculative store (a speculative
+  // store then gets its dirty wait from the L1 entry)
+  assign m1_usable = l2_hit && !(m1_access_q == TLB_STORE && m1_nonspec_q && !l2_entry.d);
   assign m1_fill = m1_live && m1_usable;
   assign m1_need_walk = m1_live && !m1_usable;
 
@@ -365,6 +380,7 @@ module wh_mmu #(
         .start_vpn     (m1_vpn_q),
         .start_port    (m1_port_q),
         .start_access  (m1_access_q),
+        .start_nonspec (m1_nonspec_q),
         .start_asid    (m1_asid_q),
         .start_root_ppn(m1_root_q),
         .start_priv    (m1_priv_q),
@@ -374,8 +390,9 @@ module wh_mmu #(
         .sfence_valid  (sfence_go),
         .req_valid     (wk_req_valid[w]),
         .req_paddr     (wk_req_paddr[w]),
-        .req_amo_or    (wk_req_amo_or[w]),
-        .req_or_mask   (wk_req_or_mask[w]),
+        .req_cas       (wk_req_cas[w]),
+        .req_cmp_data  (wk_req_cmp_data[w]),
+        .req_new_data  (wk_req_new_data[w]),
         .req_taken     (wk_req_taken[w]),
         .resp_valid    (wk_resp_valid[w]),
         .resp_data     (ptw.resp_data),
@@ -389,7 +406,7 @@ module wh_mmu #(
         .stale         (wk_stale[w]),
         .walk_vpn      (wk_vpn[w]),
         .walk_port     (wk_port[w]),
-        .walk_store    (wk_store[w]),
+        .walk_sets_d   (wk_sets_d[w]),
         .walk_asid     (wk_asid[w])
     );
 
@@ -434,8 +451,9 @@ module wh_mmu #(
 
   assign ptw.req_valid = |wk_req_valid;
   assign ptw.req_paddr = wk_req_paddr[ptw_sel];
-  assign ptw.req_amo_or = wk_req_amo_or[ptw_sel];
-  assign ptw.req_or_mask = wk_req_or_mask[ptw_sel];
+  assign ptw.req_cas = wk_req_cas[ptw_sel];
+  assign ptw.req_cmp_data = wk_req_cmp_data[ptw_sel];
+  assign ptw.req_new_data = wk_req_new_data[ptw_sel];
   assign ptw.req_walker = ptw_sel;
 
   // ---------------------------------------------------------------------------
@@ -468,7 +486,7 @@ module wh_mmu #(
       fill_d.valid = 1'b1;
       fill_d.port = m1_port_q;
       fill_d.req_vpn = m1_vpn_q;
-      fill_d.store = (m1_access_q == TLB_STORE);
+      fill_d.sets_d = (m1_access_q == TLB_STORE) && m1_nonspec_q;
       fill_d.install = 1'b1;
       fill_d.l2_write = 1'b0;
       fill_d.l2_way = l2_hit_way;
@@ -477,7 +495,7 @@ module wh_mmu #(
       fill_d.valid = 1'b1;
       fill_d.port = wk_port[wk_done_idx];
       fill_d.req_vpn = wk_vpn[wk_done_idx];
-      fill_d.store = wk_store[wk_done_idx];
+      fill_d.sets_d = wk_sets_d[wk_done_idx];
       fill_d.install = wk_install[wk_done_idx] && !sfence_go;
       fill_d.l2_write = wk_l2_storable;
       fill_d.l2_way = wk_l2_way[wk_done_idx];
@@ -497,7 +515,7 @@ module wh_mmu #(
     if (fill_d.valid) begin
       fill_q.port <= fill_d.port;
       fill_q.req_vpn <= fill_d.req_vpn;
-      fill_q.store <= fill_d.store;
+      fill_q.sets_d <= fill_d.sets_d;
       fill_q.install <= fill_d.install;
       fill_q.l2_write <= fill_d.l2_write;
       fill_q.l2_way <= fill_d.l2_way;

@@ -8,7 +8,7 @@
 //   no overlap it takes the first invalid entry, else the first entry whose NRU bit is
 //   clear. sfence.vma invalidates by address and/or ASID (G entries only by address).
 // Latency: a request in cycle c is answered in c+1 from the response register; the miss
-//   record (VPN, access) is registered with it. A fill or an invalidation in cycle c is
+//   record (VPN, access, non-speculative store) is registered with it. A fill or an invalidation in cycle c is
 //   seen by lookups from c+1. A fill in the cycle of an sfence.vma is ignored.
 // Handshakes: none: every request is answered.
 module wh_mmu_tlb #(
@@ -21,6 +21,7 @@ module wh_mmu_tlb #(
   input  logic                        req_valid,
   input  wh_core_pkg::vaddr_t         req_vaddr,
   input  wh_core_pkg::tlb_access_e    req_access,
+  input  logic                        req_nonspec,
   // Translation context of the request
   input  logic                        translated,
   input  wh_isa_pkg::priv_e           priv,
@@ -34,9 +35,11 @@ module wh_mmu_tlb #(
   output logic                        resp_io,
   output logic                        resp_exc_valid,
   output wh_isa_pkg::exc_code_e       resp_exc_code,
+  output logic                        resp_dirty_wait,
   // Miss record of the response (cycle c+1)
   output wh_mmu_pkg::vpn_t            miss_vpn,
   output wh_core_pkg::tlb_access_e    miss_access,
+  output logic                        miss_nonspec,
   // Fill
   input  logic                        fill_valid,
   input  wh_mmu_pkg::tlb_entry_t      fill_entry,
@@ -103,11 +106,13 @@ module wh_mmu_tlb #(
   logic resp_io_d;
   logic resp_exc_valid_d;
   exc_code_e resp_exc_code_d;
+  logic resp_dirty_wait_d;
 
   wh_mmu_check u_check (
       .req_valid     (req_valid),
       .vaddr         (req_vaddr),
       .access        (req_access),
+      .nonspec       (req_nonspec),
       .translated    (translated),
       .priv          (priv),
       .sum           (sum),
@@ -119,7 +124,8 @@ module wh_mmu_tlb #(
       .resp_paddr    (resp_paddr_d),
       .resp_io       (resp_io_d),
       .resp_exc_valid(resp_exc_valid_d),
-      .resp_exc_code (resp_exc_code_d)
+      .resp_exc_code (resp_exc_code_d),
+      .resp_dirty_wait(resp_dirty_wait_d)
   );
 
   always_ff @(posedge clk) begin
@@ -127,10 +133,12 @@ module wh_mmu_tlb #(
       resp_valid <= 1'b0;
       resp_miss <= 1'b0;
       resp_exc_valid <= 1'b0;
+      resp_dirty_wait <= 1'b0;
     end else begin
       resp_valid <= resp_valid_d;
       resp_miss <= resp_miss_d;
       resp_exc_valid <= resp_exc_valid_d;
+      resp_dirty_wait <= resp_dirty_wait_d;
     end
   end
 
@@ -141,6 +149,7 @@ module wh_mmu_tlb #(
       resp_exc_code <= resp_exc_code_d;
       miss_vpn <= req_vpn;
       miss_access <= req_access;
+      miss_nonspec <= req_nonspec;
     end
   end
 

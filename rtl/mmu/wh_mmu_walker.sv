@@ -1,14 +1,16 @@
 // wh_mmu_walker: one Sv39 page-table walker with the hardware A/D update.
 //
-// Function: started with a miss (VPN, port, access type, and the ASID, root PPN,
-//   effective privilege, SUM and MXR of that miss), it reads the PTEs from level 2 down
+// Function: started with a miss (VPN, port, access type, non-speculative store, and the
+//   ASID, root PPN, effective privilege, SUM and MXR of that miss), it reads the PTEs from
+//   level 2 down
 //   through the D-cache port, checks each one (V, reserved encodings and bits 63:54, PTE
 //   addresses in the memory region and within 40 bits, level-0 pointer, misaligned
 //   superpage, leaf PPN width) and ends with a translation or a negative entry (page
 //   fault or access fault for the region of the level where it stopped). When the access
-//   is permitted and A is clear (or, for a store walk, D is clear) it ORs the bits into
-//   the PTE atomically; the old value returned must equal the PTE it checked, otherwise
-//   the PTE changed in between and the walk restarts from the root. An sfence.vma marks a
+//   is permitted and A is clear (or, for a non-speculative store, D is clear) it sets the
+//   bits by a compare-and-set in the D-cache: the PTE is written only if it still equals
+//   the value checked; if the old value returned differs, nothing was written, the PTE
+//   changed in between and the walk restarts from the root. An sfence.vma marks a
 //   walk under way: it completes its outstanding request, makes no further one and
 //   installs nothing.
 // Latency: one PTE request per level; the result is held in DONE until done_ack.
@@ -23,6 +25,7 @@ module wh_mmu_walker (
   input  wh_mmu_pkg::vpn_t            start_vpn,
   input  wh_mmu_pkg::mmu_port_e       start_port,
   input  wh_core_pkg::tlb_access_e    start_access,
+  input  logic                        start_nonspec,
   input  wh_core_pkg::asid_t          start_asid,
   input  logic [43:0]                 start_root_ppn,
   input  wh_isa_pkg::priv_e           start_priv,
@@ -34,8 +37,9 @@ module wh_mmu_walker (
   // PTE port (request)
   output logic                        req_valid,
   output wh_core_pkg::paddr_t         req_paddr,
-  output logic                        req_amo_or,
-  output wh_isa_pkg::xlen_t           req_or_mask,
+  output logic                        req_cas,
+  output wh_isa_pkg::xlen_t           req_cmp_data,
+  output wh_isa_pkg::xlen_t           req_new_data,
   input  logic                        req_taken,
   // PTE port (this walker's response)
   input  logic                        resp_valid,
@@ -52,7 +56,7 @@ module wh_mmu_walker (
   output logic                        stale,
   output wh_mmu_pkg::vpn_t            walk_vpn,
   output wh_mmu_pkg::mmu_port_e       walk_port,
-  output logic                        walk_store,
+  output logic                        walk_sets_d,
   output wh_core_pkg::asid_t          walk_asid
 );
   import wh_isa_pkg::*;
@@ -92,6 +96,7 @@ module wh_mmu_walker (
   vpn_t vpn_q;
   mmu_port_e port_q;
   tlb_access_e access_q;
+  logic sets_d_q;         // a non-speculative store walk: D is set
   asid_t asid_q;
   ppn_t root_ppn_q;
   priv_e priv_q;
@@ -179,12 +184,12 @@ module wh_mmu_walker (
   end
 
   assign leaf_permitted = perm_ok(leaf_entry.perm, access_q, priv_q, sum_q, mxr_q);
-  assign leaf_needs_ad = !pte_a || (access_q == TLB_STORE && !pte_d);
+  assign leaf_needs_ad = !pte_a || (sets_d_q && !pte_d);
 
   always_comb begin
     ad_mask = '0;
     ad_mask[PTE_A_BIT] = 1'b1;
-    ad_mask[PTE_D_BIT] = (access_q == TLB_STORE);
+    ad_mask[PTE_D_BIT] = sets_d_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -258,6 +263,7 @@ module wh_mmu_walker (
       vpn_q <= start_vpn;
       port_q <= start_port;
       access_q <= start_access;
+      sets_d_q <= (start_access == TLB_STORE) && start_nonspec;
       asid_q <= start_asid;
       root_ppn_q <= start_root_ppn[PPN_BITS-1:0];
       priv_q <= start_priv;
@@ -290,7 +296,7 @@ module wh_mmu_walker (
         result_q <= fault_entry(vpn_q, asid_q, level_q, 1'b1);
       end else if (resp_data == pte_q) begin
         result_q.a <= 1'b1;
-        result_q.d <= result_q.d || (access_q == TLB_STORE);
+        result_q.d <= result_q.d || sets_d_q;
       end else begin
         level_q <= 2'd2;
         pte_addr_q <= pte_address(root_ppn_q, vpn_q, 2'd2);
@@ -303,8 +309,9 @@ module wh_mmu_walker (
   // ---------------------------------------------------------------------------
   assign req_valid = (state_q == W_PTE_REQ) || (state_q == W_AD_REQ);
   assign req_paddr = pte_addr_q;
-  assign req_amo_or = (state_q == W_AD_REQ);
-  assign req_or_mask = ad_mask;
+  assign req_cas = (state_q == W_AD_REQ);
+  assign req_cmp_data = pte_q;
+  assign req_new_data = pte_q | ad_mask;
 
   assign done = (state_q == W_DONE);
   assign result = result_q;
@@ -315,7 +322,7 @@ module wh_mmu_walker (
   assign stale = stale_q;
   assign walk_vpn = vpn_q;
   assign walk_port = port_q;
-  assign walk_store = (access_q == TLB_STORE);
+  assign walk_sets_d = sets_d_q;
   assign walk_asid = asid_q;
 
 endmodule

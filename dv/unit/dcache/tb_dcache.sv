@@ -274,6 +274,9 @@ module tb_dcache;
   int unsigned n_hd_err;
   int unsigned n_pw_rd;
   int unsigned n_pw_or;
+  int unsigned n_pw_cas_fail;
+  int unsigned n_sc_ok;
+  int unsigned n_sc_fail;
   int unsigned n_pw_err;
   int unsigned n_bus_err_refill;
   int unsigned n_bus_err_wb;
@@ -313,6 +316,9 @@ module tb_dcache;
     n_hd_err = 0;
     n_pw_rd = 0;
     n_pw_or = 0;
+    n_pw_cas_fail = 0;
+    n_sc_ok = 0;
+    n_sc_fail = 0;
     n_pw_err = 0;
     n_bus_err_refill = 0;
     n_bus_err_wb = 0;
@@ -644,6 +650,22 @@ module tb_dcache;
   function automatic void check_head_resp();
     bit exp_err;
     xlen_t old;
+    // An SC answers 0 when it wrote and 1 when its line was not in the cache (no write, no
+    // error); the memory compare after each clean checks which one happened
+    if (!hd_io && hd_op == MEM_SC) begin
+      if (hd_if.resp_err || hd_if.resp_rdata[63:1] != '0) begin
+        tb_fail($sformatf(
+                "SC at %h: resp_err %0b, resp_rdata %h", hd_pa, hd_if.resp_err, hd_if.resp_rdata));
+      end
+      if (hd_if.resp_rdata[0]) begin
+        n_sc_fail++;
+        return;
+      end
+      if (area_of(hd_pa) == AREA_RD_ERR) tb_fail($sformatf("SC at %h wrote a failing line", hd_pa));
+      n_sc_ok++;
+      ref_wr64(hd_pa, amo_new(hd_op, hd_size, hd_pa, ref_rd64(hd_pa), hd_wdata), 8'hFF);
+      return;
+    end
     exp_err = hd_io ? (area_of(hd_pa) == AREA_IO_ERR) : (area_of(hd_pa) == AREA_RD_ERR);
     if (hd_if.resp_err != exp_err) begin
       tb_fail(
@@ -712,7 +734,8 @@ module tb_dcache;
   bit pw_taken[NWALK];
   bit pw_or[NWALK];
   paddr_t pw_pa[NWALK];
-  xlen_t pw_mask[NWALK];
+  xlen_t pw_mask[NWALK];  // compare-and-set: the new value
+  xlen_t pw_cmp[NWALK];
   longint unsigned pw_t0[NWALK];
   bit pw_req_valid;
   int unsigned pw_req_w;
@@ -735,6 +758,12 @@ module tb_dcache;
       2: pw_mask[w] = 64'hC0;
       default: pw_mask[w] = rng_next(rng_pw) & rng_next(rng_pw) & rng_next(rng_pw);
     endcase
+    // A compare-and-set compares with the current value (written) or, as when another
+    // master changed the PTE since the walk read it, with a different one (not written);
+    // the claims keep every other writer off the doubleword until the answer
+    pw_cmp[w] = ref_rd64(pa);
+    if (rng_chance(rng_pw, 30)) pw_cmp[w] = pw_cmp[w] ^ (64'd1 << rng_range(rng_pw, 0, 63));
+    pw_mask[w] = pw_cmp[w] | pw_mask[w];
     pw_pa[w] = pa;
     return 1'b1;
   endfunction
@@ -770,7 +799,8 @@ module tb_dcache;
         end
         if (exp_err) n_pw_err++;
         if (pw_or[w]) begin
-          if (!exp_err) ref_wr64(pw_pa[w], ref_rd64(pw_pa[w]) | pw_mask[w], 8'hFF);
+          if (!exp_err && ref_rd64(pw_pa[w]) == pw_cmp[w]) ref_wr64(pw_pa[w], pw_mask[w], 8'hFF);
+          else if (!exp_err) n_pw_cas_fail++;
           dec(xclaim, pw_pa[w]);
           n_pw_or++;
         end else begin
@@ -797,8 +827,9 @@ module tb_dcache;
       end
       ptw_if.req_valid <= pw_req_valid;
       ptw_if.req_paddr <= pw_pa[pw_req_w];
-      ptw_if.req_amo_or <= pw_or[pw_req_w];
-      ptw_if.req_or_mask <= pw_mask[pw_req_w];
+      ptw_if.req_cas <= pw_or[pw_req_w];
+      ptw_if.req_cmp_data <= pw_cmp[pw_req_w];
+      ptw_if.req_new_data <= pw_mask[pw_req_w];
       ptw_if.req_walker <= 1'(pw_req_w);
       for (int i = 0; i < NWALK; i++) begin
         if (pw_busy[i] && cycle - pw_t0[i] > 64'(TIMEOUT)) begin

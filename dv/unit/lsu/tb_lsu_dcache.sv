@@ -226,7 +226,8 @@ module tb_lsu_dcache #(
             hd.resp_valid <= 1'b1;
             hd.resp_err <= is_err_pa(hd_pa);
             old_dw = mem.read_dw(hd_pa);
-            hd.resp_rdata <= old_dw;
+            // An SC answers 0: this model keeps every line (no eviction notice)
+            hd.resp_rdata <= (hd_op == MEM_SC) ? 64'd0 : old_dw;
             if (!is_err_pa(hd_pa)) begin
               case (hd_op)
                 MEM_STORE, MEM_SC: mem.write_dw(hd_pa, hd_wdata, size_mask(hd_pa, hd_size));
@@ -249,5 +250,9 @@ module tb_lsu_dcache #(
   function automatic bit idle();
     return (st_q.size() == 0) && !hd_busy;
   endfunction
+
+  // No line leaves this model's memory image: no eviction notice
+  assign hd.evict_valid = 1'b0;
+  assign hd.evict_line = '0;
 
 endmodule

@@ -3,8 +3,10 @@
 // Answers every request in the next cycle with the bench's page map (tb_lsu_pkg::translate):
 // physical address, I/O mark, page fault on the faulting page. A random share of requests
 // misses (resp_miss) and starts a walk that raises walk_done 3 to 15 cycles later; walk_done
-// also pulses at random. Rarely a request gets no answer (resp_valid = 0), a case the LSU
-// handles by translating again. Fixed seed.
+// also pulses at random. A random share of the store requests without req_nonspec gets a
+// dirty wait (as for a page with D clear), which the LSU retries at the ROB head. Rarely a
+// request gets no answer (resp_valid = 0), a case the LSU handles by translating again.
+// Fixed seed.
 module tb_lsu_mmu #(
   parameter int unsigned SEED = 1
 ) (
@@ -18,6 +20,7 @@ module tb_lsu_mmu #(
 
   int unsigned rng;
   int walk_timer[4];
+  int unsigned n_dirty_wait;
 
   function automatic int unsigned rnd();
     rng ^= rng << 13;
@@ -37,6 +40,7 @@ module tb_lsu_mmu #(
         dtlb.resp_miss <= 1'b0;
         dtlb.resp_exc_valid <= 1'b0;
         dtlb.walk_done <= 1'b0;
+        dtlb.resp_dirty_wait <= 1'b0;
         for (int i = 0; i < 4; i++) walk_timer[i] = 0;
       end else begin
         any_done = 0;
@@ -51,6 +55,7 @@ module tb_lsu_mmu #(
         dtlb.resp_valid <= dtlb.req_valid && (rnd() % 400 != 0);
         dtlb.resp_miss <= 1'b0;
         dtlb.resp_exc_valid <= 1'b0;
+        dtlb.resp_dirty_wait <= 1'b0;
         dtlb.resp_exc_code <= EXC_LOAD_PAGE_FAULT;
         dtlb.resp_io <= 1'b0;
         dtlb.resp_paddr <= '0;
@@ -66,6 +71,10 @@ module tb_lsu_mmu #(
                 break;
               end
             end
+          end else if (!x.fault && dtlb.req_access == TLB_STORE && !dtlb.req_nonspec &&
+                       rnd() % 100 < 6) begin
+            dtlb.resp_dirty_wait <= 1'b1;
+            n_dirty_wait++;
           end else if (x.fault) begin
             dtlb.resp_exc_valid <= 1'b1;
             dtlb.resp_exc_code <= (dtlb.req_access == TLB_LOAD) ? EXC_LOAD_PAGE_FAULT :
@@ -75,5 +84,7 @@ module tb_lsu_mmu #(
       end
     end
   end
+
+  final $display("tb_lsu_mmu: %0d dirty waits", n_dirty_wait);
 
 endmodule

@@ -124,6 +124,7 @@ module tb_lsu_order_harness #(
   end
 
   assign dtlb_if.walk_done = 1'b0;
+  assign dtlb_if.resp_dirty_wait = 1'b0;
   assign dc_ld_if.resp_miss = 1'b0;
   assign dc_ld_if.resp_mshr = '0;
   assign dc_ld_if.resp_replay = 1'b0;
@@ -136,6 +137,8 @@ module tb_lsu_order_harness #(
   assign dc_hd_if.resp_valid = 1'b0;
   assign dc_hd_if.resp_rdata = '0;
   assign dc_hd_if.resp_err = 1'b0;
+  assign dc_hd_if.evict_valid = 1'b0;
+  assign dc_hd_if.evict_line = '0;
 
   // ---------------------------------------------------------------------------
   // Observation: results and completions of the cycle that ends at each edge

@@ -16,8 +16,10 @@
 // with sfence.vma by address, ASID or all: until the fence completes a lookup may see the
 // old or the new PTE; after it, only the new one. Phases: directed L1 and L2 TLB capacity
 // and L2 hit latency, random traffic with a reset in the middle, drain; the test fails
-// if an event class was not seen. +ad_exact=1 also fails on the two A/D weaknesses that
-// the MMU chapter lists (D set by a killed store, the unconditional OR racing a PTE write).
+// if an event class was not seen. DTLB lookups carry a random req_nonspec; a dirty wait is
+// retried as non-speculative. +ad_exact=1 also fails when D is set without a live
+// non-speculative store lookup that justifies it, or when an A/D update writes a PTE that
+// changed since its walk read it (both are counted and reported without it).
 module tb_mmu;
   import tb_common_pkg::*;
   import wh_isa_pkg::*;
@@ -91,6 +93,7 @@ module tb_mmu;
     int unsigned retry_at;
     int unsigned first_cyc;
     int unsigned retries;
+    bit dwaited;  // got a dirty wait and was retried as non-speculative
   } slot_t;
 
   // A PTE that software changed
@@ -133,6 +136,7 @@ module tb_mmu;
     bit exc;
     exc_code_e code;
     bit done;
+    bit dwait;
   } tlb_obs_t;
 
   typedef struct {
@@ -264,6 +268,7 @@ module tb_mmu;
   bit prev_wait;
   paddr_t prev_pa;
   bit prev_amo;
+  xlen_t prev_cmp;
   xlen_t prev_mask;
   bit prev_walker;
   int unsigned bp_pct;
@@ -290,6 +295,9 @@ module tb_mmu;
   int unsigned n_amo;
   int unsigned n_ad_race;
   int unsigned n_spec_d;
+  int unsigned n_cas_fail;
+  int unsigned hw_d_cyc[longint unsigned];  // PTE address: cycle its D was set by a walk
+  int unsigned n_dwait;
   int unsigned n_sfence;
   int unsigned n_mut;
 
@@ -327,13 +335,14 @@ module tb_mmu;
 
   function automatic string lk_str(lookup_t lk);
     return $sformatf(
-        "%s va=%h priv=%s sum=%0d mxr=%0d satp=%h",
+        "%s va=%h priv=%s sum=%0d mxr=%0d satp=%h ns=%0d",
         lk.access.name(),
         lk.va,
         lk.priv.name(),
         lk.sum,
         lk.mxr,
-        lk.satp
+        lk.satp,
+        lk.nonspec
     );
   endfunction
 
@@ -387,6 +396,9 @@ module tb_mmu;
     lk.sum = cur_sum;
     lk.mxr = cur_mxr;
     lk.satp = cur_satp;
+    // Only a store can be non-speculative in the core; the mark is random on every DTLB
+    // lookup, so that a load with it set is also seen
+    lk.nonspec = (p == PORT_D) && chance(50);
     return lk;
   endfunction
 
@@ -496,8 +508,8 @@ module tb_mmu;
     pm = perf_if.mmu;
     sfence_if.valid <= 1'b0;
     // PTE port
-    ptw_step(ptw_if.req_valid === 1'b1, ptw_if.req_paddr, ptw_if.req_amo_or, ptw_if.req_or_mask,
-             ptw_if.req_walker);
+    ptw_step(ptw_if.req_valid === 1'b1, ptw_if.req_paddr, ptw_if.req_cas, ptw_if.req_cmp_data,
+             ptw_if.req_new_data, ptw_if.req_walker);
     // Answers and walk_done
     for (int p = 0; p < NPORT; p++) check_response(p, obs[p]);
     for (int p = 0; p < NPORT; p++) if (obs[p].done === 1'b1) walk_done_seen(p);
@@ -733,6 +745,8 @@ module tb_mmu;
         "mprv",
         "amo_a",
         "amo_d",
+        "dirty_wait",
+        "dirty_wait_retry_final",
         "ad_checked",
         "ptw_error",
         "ptw_backpressure",
@@ -766,8 +780,9 @@ module tb_mmu;
     $display("PTE accesses %0d, A/D updates %0d, sfence.vma %0d, PTE changes %0d", n_ptw, n_amo,
              n_sfence, n_mut);
     $display("walk events ITLB %0d DTLB %0d", n_walk_ev[PORT_I], n_walk_ev[PORT_D]);
-    $display("NOTE: D set for killed stores %0d, A/D OR on a changed PTE %0d (known weaknesses)",
+    $display("D set without a live non-speculative store %0d, A/D write on a changed PTE %0d",
              n_spec_d, n_ad_race);
+    $display("compare-and-set not written (PTE changed) %0d, dirty waits %0d", n_cas_fail, n_dwait);
     if (missing != "") tb_fail($sformatf("event classes not seen:%s", missing));
     for (int p = 0; p < NPORT; p++) begin
       if (n_walk_ev[p] == 0) tb_fail($sformatf("no walk event on port %0d", p));
@@ -813,6 +828,8 @@ module tb_mmu;
     n_amo = 0;
     n_ad_race = 0;
     n_spec_d = 0;
+    n_cas_fail = 0;
+    n_dwait = 0;
     n_sfence = 0;
     n_mut = 0;
     for (int p = 0; p < NPORT; p++) begin

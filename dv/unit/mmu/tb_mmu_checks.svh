@@ -210,7 +210,7 @@ endfunction
 // ---------------------------------------------------------------------------
 function automatic longint unsigned recent_key(lookup_t lk);
   longint unsigned k;
-  k = mix({lk.va[63:12], 2'(lk.access), 2'(lk.priv), lk.sum, lk.mxr, 6'd0});
+  k = mix({lk.va[63:12], 2'(lk.access), 2'(lk.priv), lk.sum, lk.mxr, lk.nonspec, 5'd0});
   k = mix(k ^ 64'(lk.satp));
   return k;
 endfunction
@@ -244,7 +244,7 @@ function automatic bit justify(longint unsigned addr, longint unsigned old, bit 
     n = (pass == 0) ? 1 : alt_combos();
     if (trace) $display("  justify pass %0d: %0d combinations, %0d changes", pass, n, chg.size());
     foreach (recent[key]) begin
-      if (need_d && recent[key].lk.access != TLB_STORE) continue;
+      if (need_d && (recent[key].lk.access != TLB_STORE || !recent[key].lk.nonspec)) continue;
       if (!is_translated(recent[key].lk)) continue;
       if (pass == 1 && recent[key].last_cyc + RACE_WINDOW < cyc) continue;
       if (found && !recent[key].live) continue;
@@ -306,6 +306,54 @@ function automatic void dump_justify(longint unsigned addr, longint unsigned old
   model.ovr_val.delete();
 endfunction
 
+// A dirty wait answers only a DTLB store lookup without req_nonspec whose leaf permits the
+// store (the physical address may still fail, after D is set) while its leaf has D clear (with some value of the PTEs not yet fenced for it; a
+// D set by a walk in the last cycles may not yet be in the L1 entry)
+function automatic void check_dirty_wait(int p, req_t r, tlb_obs_t o);
+  xlate_t x;
+  bit any;
+  int unsigned n;
+  n_dwait++;
+  hit("dirty_wait");
+  if (p != PORT_D) tb_fail($sformatf("ITLB dirty wait for %s", lk_str(r.lk)));
+  if (o.miss || o.exc)
+    tb_fail($sformatf("DTLB dirty wait with miss=%0d exc=%0d (%s)", o.miss, o.exc, lk_str(r.lk)));
+  if (r.lk.access != TLB_STORE || r.lk.nonspec || !is_translated(r.lk))
+    tb_fail($sformatf(
+            "DTLB dirty wait for %s (nonspec %0d): only a translated speculative store",
+            lk_str(
+                r.lk
+            ),
+            r.lk.nonspec
+            ));
+  build_alts(r.cyc, 1'b0, 0);
+  n = alt_combos();
+  any = 1'b0;
+  for (int unsigned k = 0; k < n && !any; k++) begin
+    model.ovr_addr.delete();
+    model.ovr_val.delete();
+    alt_apply(k);
+    x = model.translate(r.lk);
+    if (x.leaf_ok && x.translated && (!x.leaf_pte[PTE_D] || (hw_d_cyc.exists(
+            x.leaf_addr
+        ) && hw_d_cyc[x.leaf_addr] + 64 >= cyc)))
+      any = 1'b1;
+  end
+  model.ovr_addr.delete();
+  model.ovr_val.delete();
+  if (!any)
+    tb_fail($sformatf(
+            "DTLB dirty wait at cycle %0d for %s: the model gives %s",
+            r.cyc,
+            lk_str(
+                r.lk
+            ),
+            xl_str(
+                model.translate(r.lk), r.lk.access
+            )
+            ));
+endfunction
+
 function automatic void check_amo(paddr_t pa, xlen_t mask, longint unsigned old, bit w);
   bit live;
   n_amo++;
@@ -337,6 +385,6 @@ function automatic void check_amo(paddr_t pa, xlen_t mask, longint unsigned old,
   end else if (mask[PTE_D] && !live) begin
     n_spec_d++;
     hit("spec_d");
-    if (ad_exact) tb_fail($sformatf("D set at %h for a store lookup that was killed", pa));
+    if (ad_exact) tb_fail($sformatf("D set at %h without a live non-speculative store lookup", pa));
   end
 endfunction

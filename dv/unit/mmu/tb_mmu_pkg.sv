@@ -8,7 +8,9 @@
 // architectural outcome: physical address and I/O mark, or a page fault or access fault,
 // and the leaf PTE whose A and D bits the access may set. With the hardware A/D update a
 // clear A or D bit does not change the outcome. Untranslated lookups (M-mode or Bare)
-// pass the address through with an access fault above the 40-bit physical space.
+// pass the address through with an access fault above the 40-bit physical space. The
+// nonspec mark of a lookup does not change its outcome; it decides only whether its walk
+// may set D (the bench checks that in the A/D updates).
 // Overrides replace memory words for one translation: the bench evaluates a lookup against
 // the PTE values that software changed but has not yet fenced with sfence.vma.
 package tb_mmu_pkg;
@@ -60,6 +62,7 @@ package tb_mmu_pkg;
     bit sum;
     bit mxr;
     satp_t satp;
+    bit nonspec;  // a DTLB request with req_nonspec (the store can no longer be squashed)
   } lookup_t;
 
   typedef struct {

@@ -1,5 +1,6 @@
 // tb_mmu_ptw: the PTE responder of the MMU bench (tb_mmu) behind wh_ptw_if.dcache: random
-// back-pressure and latency, bus errors by address, the atomic OR, in order per walker.
+// back-pressure and latency, bus errors by address, the A/D compare-and-set (written only
+// when the PTE still equals the compare value), in order per walker.
 // Included in the body of tb_mmu.
 // ---------------------------------------------------------------------------
 // PTE responder (wh_ptw_if.dcache)
@@ -12,7 +13,7 @@ function automatic int unsigned ptw_latency();
   return urand(1, 6);
 endfunction
 
-task automatic ptw_step(bit v, paddr_t pa, bit amo, xlen_t mask, bit w);
+task automatic ptw_step(bit v, paddr_t pa, bit amo, xlen_t cmp, xlen_t mask, bit w);
   bit accepted;
   bit err;
   longint unsigned old;
@@ -22,7 +23,8 @@ task automatic ptw_step(bit v, paddr_t pa, bit amo, xlen_t mask, bit w);
   // A request not taken holds its payload.
   if (prev_wait) begin
     if (!v) tb_fail($sformatf("cycle %0d: PTE request withdrawn before it was taken", cyc - 1));
-    if (pa != prev_pa || amo != prev_amo || (amo && mask != prev_mask) || w != prev_walker)
+    if (pa != prev_pa || amo != prev_amo || (amo && (mask != prev_mask || cmp != prev_cmp)) ||
+        w != prev_walker)
       tb_fail($sformatf("cycle %0d: PTE request changed while waiting for req_ready", cyc - 1));
   end
   accepted = v && ptw_ready_q;
@@ -30,6 +32,7 @@ task automatic ptw_step(bit v, paddr_t pa, bit amo, xlen_t mask, bit w);
   prev_pa = pa;
   prev_amo = amo;
   prev_mask = mask;
+  prev_cmp = cmp;
   prev_walker = w;
   if (v) begin
     ptw_idle_cycles = 0;
@@ -47,7 +50,7 @@ task automatic ptw_step(bit v, paddr_t pa, bit amo, xlen_t mask, bit w);
       $display(
           "%0d: PTE %s w%0d %h mask %h -> %h%s",
           cyc - 1,
-          amo ? "OR  " : "read",
+          amo ? "CAS " : "read",
           w,
           pa,
           mask,
@@ -64,8 +67,22 @@ task automatic ptw_step(bit v, paddr_t pa, bit amo, xlen_t mask, bit w);
     if (!err) begin
       old = model.peek(64'(pa));
       if (amo) begin
-        check_amo(pa, mask, old, w);
-        model.write(64'(pa), old | mask);
+        // The compare value is the PTE this walker read at that address (its leaf)
+        if (!last_rd_valid[w] || last_rd_addr[w] != 64'(pa) || last_rd_val[w] != cmp)
+          tb_fail(
+              $sformatf(
+              "A/D compare-and-set at %h compares with %h, not the PTE walker %0d read", pa, cmp, w
+              ));
+        if ((cmp & ~mask) != 64'd0)
+          tb_fail($sformatf("A/D compare-and-set at %h clears bits (%h -> %h)", pa, cmp, mask));
+        if (old == cmp) begin
+          check_amo(pa, mask & ~cmp, old, w);
+          model.write(64'(pa), mask);
+          if (mask[PTE_D] && !cmp[PTE_D]) hw_d_cyc[64'(pa)] = cyc;
+        end else begin
+          n_cas_fail++;
+          hit("cas_fail");
+        end
       end else begin
         last_rd_valid[w] = 1'b1;
         last_rd_addr[w] = 64'(pa);

@@ -14,6 +14,7 @@ function automatic tlb_obs_t sample (int p);
     o.exc = itlb_if.resp_exc_valid;
     o.code = itlb_if.resp_exc_code;
     o.done = itlb_if.walk_done;
+    o.dwait = itlb_if.resp_dirty_wait;
   end else begin
     o.valid = dtlb_if.resp_valid;
     o.miss = dtlb_if.resp_miss;
@@ -22,6 +23,7 @@ function automatic tlb_obs_t sample (int p);
     o.exc = dtlb_if.resp_exc_valid;
     o.code = dtlb_if.resp_exc_code;
     o.done = dtlb_if.walk_done;
+    o.dwait = dtlb_if.resp_dirty_wait;
   end
   return o;
 endfunction
@@ -35,10 +37,12 @@ task automatic drive_req(int p, req_t r);
     itlb_if.req_valid <= r.valid;
     itlb_if.req_vaddr <= va;
     itlb_if.req_access <= acc;
+    itlb_if.req_nonspec <= 1'b0;
   end else begin
     dtlb_if.req_valid <= r.valid;
     dtlb_if.req_vaddr <= va;
     dtlb_if.req_access <= acc;
+    dtlb_if.req_nonspec <= r.valid ? r.lk.nonspec : 1'(urand(0, 1));
   end
 endtask
 
@@ -85,6 +89,22 @@ function automatic void check_response(int p, tlb_obs_t o);
                 r.lk
             )
             ));
+  if (o.dwait === 1'b1) begin
+    check_dirty_wait(p, r, o);
+    if (r.killed) begin
+      free_slot(p, r.slot);
+      return;
+    end
+    // Retried as a non-speculative store (the LSU does so at the ROB head): no walk_done
+    slots[p][r.slot].in_flight = 1'b0;
+    slots[p][r.slot].waiting = 1'b1;
+    slots[p][r.slot].done_seen = 1'b1;
+    slots[p][r.slot].lk.nonspec = 1'b1;
+    slots[p][r.slot].dwaited = 1'b1;
+    slots[p][r.slot].retry_at = cyc + urand(0, 6);
+    slots[p][r.slot].retries++;
+    return;
+  end
   if (o.miss) begin
     if (o.exc)
       tb_fail(
@@ -122,6 +142,7 @@ function automatic void check_response(int p, tlb_obs_t o);
   if (r.slot >= 0 && slots[p][r.slot].dir && cyc - 1 - slots[p][r.slot].first_cyc > dir_max_lat)
     dir_max_lat = cyc - 1 - slots[p][r.slot].first_cyc;
   check_final(p, r, o);
+  if (r.slot >= 0 && slots[p][r.slot].dwaited) hit("dirty_wait_retry_final");
   if (r.killed) hit("kill_final");
   if (is_translated(r.lk)) hit(r.retry ? "final_after_walk" : "final_first_lookup");
   free_slot(p, r.slot);
@@ -226,6 +247,7 @@ function automatic slot_t empty_slot();
   s.retry_at = 0;
   s.first_cyc = 0;
   s.retries = 0;
+  s.dwaited = 1'b0;
   return s;
 endfunction
 
