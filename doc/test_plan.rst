@@ -585,9 +585,12 @@ configurations. ``wh_lsu_chk`` is bound in both.
      - LR/SC reservation: success, failure, loss by eviction and by trap
      - ``top_vision_host_rv64a`` (success, failure, cleared by any SC, SC to
        another line), ``lsu`` (SC success and failure), ``dcache_vision_host``
-       (LR and SC on cacheable lines). Loss by eviction and by trap has no
-       directed test.
-     - passing (both configurations); no test (eviction, trap)
+       (LR and SC on cacheable lines), ``dcache_resv_vision_host`` (line held
+       for the 128-cycle window under eviction pressure; after it the SC fails
+       exactly when the eviction notice came), ``top_vision_host_lrsc_evict``
+       (constrained loops under eviction pressure succeed at the first SC;
+       unconstrained sequences end). Loss by trap has no directed test.
+     - passing (both configurations); no test (trap)
    * - LS-07
      - AMO execution at the ROB head (every AMO, both sizes)
      - ``top_vision_host_rv64a`` (all 18 AMOs), ``lsu``,
@@ -732,12 +735,14 @@ Sv39 model. Each fails if a required event class was never reached.
        after the access), ``mmu_vision_host_ad_exact``,
        ``top_vision_host_smode_kernel`` (A after loads and fetches, D after
        stores only), ``top_vision_host_pair_corners`` (A/D set under an
-       ordering violation)
-     - failing: ``mmu_vision_host_ad_exact``. The A/D update is an
-       unconditional OR in ``wh_ptw_if``, so a PTE changed between the
-       walker's read and the OR gets A/D set even when it is invalid; a
-       killed store can also set D. passing: ``mmu``, ``smode_kernel``,
-       ``pair_corners`` (both configurations)
+       ordering violation), ``top_vision_host_mmu_dirty_spec``,
+       ``top_vision_host_mmu_pte_rewrite``
+     - passing: ``mmu``, ``mmu_vision_host_ad_exact``, ``smode_kernel``,
+       ``top_*_mmu_dirty_spec`` (a store on a mispredicted path leaves D
+       clear), both configurations; ``pair_corners`` not rerun after the
+       compare-and-set. failing: ``top_*_mmu_pte_rewrite`` (another bus
+       master's rewrite; the D-cache is not coherent, the reference model does
+       not see the rewrite; README known issues)
    * - MM-05
      - ``sfence.vma`` with and without address and ASID; global entries kept
        by an ASID fence

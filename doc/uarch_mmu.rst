@@ -486,11 +486,24 @@ cycles).
 Unit bench ``tb_mmu`` (``dv/unit/mmu``, written from this chapter and the
 privileged architecture): tests ``mmu_vision_host`` and
 ``mmu_bringup_min`` pass, also with ``wh_mmu_chk`` compiled in (the file list
-of the bench does not include it yet). ``mmu_vision_host_ad_exact`` also fails
-on the two A/D weaknesses above and is a known failure: it reports the
-unconditional OR setting A in a PTE that changed between the read and the OR.
+of the bench does not include it yet). DTLB lookups carry a random
+``req_nonspec``; a dirty wait must answer only a translated store without it
+whose leaf permits the store with D clear, and is retried as
+non-speculative; the PTE responder performs the compare-and-set and checks
+that the compare value is the PTE the walker read and that only A and D are
+set. ``mmu_vision_host_ad_exact`` also fails when D is set without a live
+non-speculative store lookup that justifies it, or when an A/D update writes a
+PTE changed since its walk read it. With the compare-and-set and the dirty wait
+all three pass (vision-host: 36 dirty waits, 3 compare-and-sets not written
+because the PTE had changed; bringup-min: 47 and 2).
 
-Runs made on this version: Verilator ``--lint-only -Wall`` and slang with the
+Top level: ``top_*_mmu_dirty_spec`` (a store on a mispredicted path to a page
+with D clear leaves D clear; a store that retires sets it) and
+``top_*_mmu_pte_rewrite`` (another master rewrites a leaf PTE in memory after
+the walk's read of its line; see `Not built, known weaknesses`_ and the
+README's known issues for its result).
+
+Runs made on the first version of this chapter: Verilator ``--lint-only -Wall`` and slang with the
 project's flags on the unit in both configurations (only the warnings of
 interface signals that no other unit drives or reads when the unit is linted
 alone); Verible format check; Yosys ``syn/elab.ys`` on the unit in both

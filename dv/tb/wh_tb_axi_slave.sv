@@ -27,6 +27,7 @@ class wh_tb_axi_slave;
   wh_tb_clock_count    clk;
   wh_tb_rng            rng;
   wh_tb_err_region     regions[$];
+  wh_tb_axi_rewrite    rewrite;  // another master's PTE write (null: none)
 
   protected wh_tb_axi_txn reads[$];    // outstanding reads, AR order
   protected wh_tb_axi_txn aw_wait[$];  // writes waiting for data, AW order
@@ -265,6 +266,7 @@ class wh_tb_axi_slave;
         mem.write_beat(64'(a), t.wdata[k], t.wstrb[k]);
       end
     end
+    if (rewrite != null) rewrite.write_done(t);
   endfunction
 
   protected function bit [127:0] read_data(wh_tb_axi_txn t);
@@ -289,6 +291,7 @@ class wh_tb_axi_slave;
     n_read_beats++;
     r_cur = null;
     if (t.beat <= int'(t.len)) return;
+    if (rewrite != null) rewrite.read_done(t);
     foreach (reads[i]) begin
       if (reads[i] == t) begin
         if (i != 0) n_out_of_order++;

@@ -53,6 +53,7 @@ class wh_tb_env;
     mem = new();
     io = new(mem);
     slave = new(axi_vif, cfg, mem, io, status, clk);
+    slave.rewrite = wh_tb_axi_rewrite::from_plusargs(mem, status);
     mtime = new(mtime_vif, io);
     irq = new(irq_vif, io, cfg.seed);
     debug = new(debug_vif, io, status, cfg.seed);

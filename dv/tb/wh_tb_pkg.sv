@@ -14,6 +14,7 @@ package wh_tb_pkg;
   `include "wh_tb_insn_info.sv"
   `include "wh_tb_io.sv"
   `include "wh_tb_axi_txn.sv"
+  `include "wh_tb_axi_rewrite.sv"
   `include "wh_tb_axi_slave.sv"
   `include "wh_tb_axi_master.sv"
   `include "wh_tb_mtime_agent.sv"

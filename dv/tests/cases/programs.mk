@@ -23,13 +23,14 @@ PROG_ARCH_FLAGS := -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany
 PROG_CFLAGS := $(PROG_ARCH_FLAGS) -O2 -nostdlib -nostartfiles -ffreestanding \
   -fno-tree-loop-distribute-patterns -Wall -Wextra -Werror -I$(PROG_DIR)
 PROG_LDFLAGS := -static -T $(PROG_DIR)/link.ld -Wl,--no-warn-rwx-segments
-PROG_COMMON := $(PROG_DIR)/crt0.S $(PROG_DIR)/link.ld $(PROG_DIR)/wh_test.h \
+PROG_COMMON := $(PROG_DIR)/crt0.S $(PROG_DIR)/link.ld $(PROG_DIR)/wh_test.h $(PROG_DIR)/wh_sv39.h \
   $(PROG_DIR)/programs.mk
 
 # Programs run on QEMU and on the bench.
 PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
   misaligned fencei add_chain sort crc32 linked_list matmul \
-  smode_kernel interrupts pair_corners pmu_csr priv_mstatus load_use stream
+  smode_kernel interrupts pair_corners pmu_csr priv_mstatus load_use stream \
+  mmu_dirty_spec lrsc_evict mmu_pte_rewrite
 # Programs that use the core's custom CSRs: bench only (QEMU has no mwhctl).
 PROG_BENCH_ONLY := add_chain_nogroup
 

@@ -16,7 +16,11 @@
 // each clean the bus memory must equal the reference. A reset of both domains is
 // applied under traffic. AXI: no read of a line while a write of it is outstanding.
 // +test=stream measures streaming misses (one load per line, the 100-cycle memory) in
-// bytes per core cycle from AXI; under 4 at vision-host it fails.
+// bytes per core cycle from AXI; under 4 at vision-host it fails. +test=resv: LR on a
+// line, loads of fresh lines of its set (eviction pressure), SC after a random delay:
+// within the 128-cycle hold of the D-cache chapter the line must stay (no eviction
+// notice, the SC writes); after it, the SC fails exactly when the line's eviction
+// notice came.
 module tb_dcache;
   import wh_isa_pkg::*;
   import wh_core_pkg::*;
@@ -250,6 +254,9 @@ module tb_dcache;
   longint unsigned rng_pw;
   longint unsigned rng_ctl;
   bit stream_mode;
+  bit conflict_mode;
+  int unsigned conflict_next;
+  longint unsigned evict_seen_cyc[line_addr_t];  // last eviction notice of a line
   longint unsigned stream_next;
   int unsigned ld_pct;
   int unsigned st_pct;
@@ -293,6 +300,8 @@ module tb_dcache;
     rng_ctl = SEED ^ 64'h55;
     in_reset = 1'b1;
     stream_mode = 1'b0;
+    conflict_mode = 1'b0;
+    conflict_next = 0;
     stream_next = 0;
     ld_pct = 0;
     st_pct = 0;
@@ -372,6 +381,11 @@ module tb_dcache;
     if (stream_mode) begin
       line = STREAM_BASE + paddr_t'(stream_next * 64);
       stream_next++;
+      s = 3;
+    end else if (conflict_mode) begin
+      // Fresh lines of set 0 (4 KiB apart): every one misses and is installed there
+      line = STREAM_BASE + paddr_t'((conflict_next % 256) * 4096);
+      conflict_next++;
       s = 3;
     end else begin
       r = rng_range(rng_ld, 0, 99);
@@ -1170,6 +1184,99 @@ module tb_dcache;
     end
   endtask
 
+  // Eviction notices: the cycle of the last notice of each line
+  always @(posedge core_clk) begin : p_evict
+    if (core_rst_n && !in_reset && hd_if.evict_valid === 1'b1) begin
+      evict_seen_cyc[hd_if.evict_line] = cycle;
+    end
+  end
+
+  // One head access issued through the head driver, waited for
+  task automatic head_access(mem_op_e op, paddr_t pa, xlen_t wdata);
+    while (hd_busy) @(posedge core_clk);
+    hd_op = op;
+    hd_size = MEM_SIZE_D;
+    hd_pa = pa;
+    hd_wdata = wdata;
+    hd_io = 1'b0;
+    hd_t0 = cycle;
+    inc(xclaim, pa);
+    hd_busy = 1'b1;
+    while (hd_busy) @(posedge core_clk);
+  endtask
+
+  task automatic run_resv();
+    localparam paddr_t RES_LINE = MEM_BASE;  // set 0
+    localparam int unsigned HOLD = 128;
+    int unsigned n_in_ok;
+    int unsigned n_late_evicted;
+    int unsigned n_late_kept;
+    int unsigned ok0;
+    int unsigned delay;
+    bit late;
+    bit evicted;
+    bit sc_ok;
+    longint unsigned t_lr;
+    err_permille = 0;
+    lat_min = MEM_LAT_SYS / 4;
+    lat_max = MEM_LAT_SYS;
+    kill_pct = 0;
+    reset_all(20);
+    head_on = 1'b0;
+    set_rates(0, 0, 0, 0);
+    n_in_ok = 0;
+    n_late_evicted = 0;
+    n_late_kept = 0;
+    for (int unsigned it = 0; it < 40; it++) begin
+      late = (it % 4 == 3);
+      // Loads of fresh lines of the set run before, during and after the LR
+      conflict_mode = 1'b1;
+      set_rates(60, 0, 0, 0);
+      repeat (rng_range(rng_ctl, 0, 200)) @(posedge core_clk);
+      head_access(MEM_LR, RES_LINE + paddr_t'(8 * rng_range(rng_ctl, 0, 7)), 64'd0);
+      t_lr = cycle;
+      // Constrained: the SC comes within the hold (its lookup some cycles after the
+      // request); unconstrained: well after it
+      delay = late ? rng_range(rng_ctl, HOLD + 100, HOLD + 600) : rng_range(rng_ctl, 0, HOLD - 30);
+      repeat (delay) @(posedge core_clk);
+      ok0 = n_sc_ok;
+      head_access(MEM_SC, RES_LINE + paddr_t'(8 * rng_range(rng_ctl, 0, 7)), rng_next(rng_ctl));
+      sc_ok = (n_sc_ok != ok0);
+      evicted = evict_seen_cyc.exists(RES_LINE[PADDR_BITS-1:6]) &&
+          evict_seen_cyc[RES_LINE[PADDR_BITS-1:6]] > t_lr;
+      if (!late) begin
+        if (evicted)
+          tb_fail($sformatf(
+                  "resv %0d: held line evicted %0d cycles after the LR",
+                  it,
+                  evict_seen_cyc[RES_LINE[PADDR_BITS-1:6]] - t_lr
+                  ));
+        if (!sc_ok) tb_fail($sformatf("resv %0d: SC %0d cycles after the LR failed", it, delay));
+        n_in_ok++;
+      end else begin
+        if (evicted == sc_ok) begin
+          tb_fail($sformatf(
+                  "resv %0d: SC %0d cycles after the LR %s, line %s",
+                  it,
+                  delay,
+                  sc_ok ? "wrote" : "failed",
+                  evicted ? "evicted" : "kept"
+                  ));
+        end
+        if (evicted) n_late_evicted++;
+        else n_late_kept++;
+      end
+      set_rates(0, 0, 0, 0);
+      conflict_mode = 1'b0;
+      wait_until_idle(1'b1, "resv");
+    end
+    do_clean();
+    wait_until_idle(1'b1, "resv end");
+    $display("resv: %0d SCs within the hold succeeded; after it %0d evicted (SC failed), %0d kept",
+             n_in_ok, n_late_evicted, n_late_kept);
+    if (n_late_evicted == 0) tb_fail("resv: the eviction pressure never evicted the line");
+  endtask
+
   task automatic run_stream();
     real rate;
     string where;
@@ -1214,6 +1321,7 @@ module tb_dcache;
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("trace_dw=%h", trace_dw)) trace_dw = 0;
     if (test == "stream") run_stream();
+    else if (test == "resv") run_resv();
     else run_random();
     $display("TEST PASSED");
     $finish;

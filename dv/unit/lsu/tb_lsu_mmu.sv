@@ -85,6 +85,5 @@ module tb_lsu_mmu #(
     end
   end
 
-  final $display("tb_lsu_mmu: %0d dirty waits", n_dirty_wait);
 
 endmodule

@@ -146,12 +146,19 @@ measured it.
   11 read and 5 write ports, is a flop array over the 4,096-bit limit of the flow, as is
   the scheduler's payload RAM; no one-port macro provides their ports). `make pnr` has not
   been run.
-- MMU: the D bit is set by the walk of a store that may still be squashed, and the A/D
-  update is an unconditional atomic OR rather than a compare-and-swap (a PTE changed
-  between the walk's read and the OR gets A/D set); test `mmu_vision_host_ad_exact`
-  fails on it. No PMP.
-- The LR/SC reservation is not cleared when its line is evicted (the D-cache interfaces
-  carry no eviction notice).
+- The D-cache is not coherent with other bus masters: page walks and the A/D
+  compare-and-set act on the cached copy of a PTE line, so a PTE that another master
+  rewrites in memory while its line is cached is not seen and is overwritten by the line's
+  write-back (`top_vision_host_mmu_pte_rewrite` fails on it). Where the line has left the
+  cache the core sees the new PTE, but the reference model has no view of another master's
+  writes (`top_bringup_min_mmu_pte_rewrite` fails on that). No PMP.
+- A store to a page whose D bit is clear waits until it is the ROB head before its walk
+  sets D (stores proven free of older branches and exceptions earlier are not used); a
+  walk whose A/D compare-and-set fails restarts from the root.
+- The reference model does not model the loss of a reservation by the eviction of its
+  line: an SC that the core fails because its line left the D-cache (outside the 128-cycle
+  hold after an LR, e.g. with loads between LR and SC) is reported as a mismatch. The
+  directed tests keep such SCs result-free (`sc.d x0` of the loaded value).
 - The store-set predictor is indexed by FTQ position, not by PC (the LSQ allocation
   carries no PC).
 - Instruction fetch from the debug module page is uncached, one 16-byte block per bus
