@@ -422,7 +422,8 @@ served. The walk that waits belongs to an instruction younger than the
        buffer, WR) and the sequencer in ``S_IDLE`` without a start.
    * - ``A_P4``
      - P4 with the operation's address. Hit, read (PTE read, LR): response
-       next cycle. Hit, atomic: the old doubleword and the way are kept, to
+       next cycle; an LR hit on the line an install is replacing goes back to
+       ``A_ISSUE`` (`Reservation`_). Hit, atomic: the old doubleword and the way are kept, to
        ``A_WRITE``. Miss of an SC: response next cycle, the SC failed (no
        write, no MSHR wait): its line was evicted since the LR, which hit.
        Other misses: as for a load (error record: response with error;
@@ -489,11 +490,13 @@ SC) and tells the LSU when a line leaves:
   cache (response 1, no write). With the notice this makes an SC fail
   whenever its line left the cache after the LR.
 
-An LR that hits a line in the cycle that the sequencer chose it as a victim
-(R1 already under way) gets no hold; the notice follows and the SC fails, and
-the loop's next LR misses, refills and holds. After a refill, the line is the
-most recently used of its set (the install touches it), so the next install
-into that set does not choose it before the LR's lookup.
+* LR on a victim. An install chooses its victim before the LR's lookup can
+  start a hold. An LR that hits in P4 the line that an install replaces
+  (``repl_valid``, ``repl_set``, ``repl_way`` of the sequencer: from the
+  cycle it starts to R2) is not taken as a hit: the engine asks for P3
+  again, the LR then misses, refills and holds the new copy. After a refill
+  the line is the most recently used of its set (the install touches it), so
+  the next install into that set does not choose it before the LR's lookup.
 
 Uncached engine
 ---------------
@@ -739,6 +742,18 @@ What the designer ran at this landing:
   bringup-min. These windows want directed tests; the checks are kept.
   Removing RD's same-doubleword forwarding changes no result (RD then waits a
   cycle for the bank); it is a throughput feature.
+
+Reservation, eviction notice, compare-and-set and the SC result (this
+release): the unit bench drives compare-and-sets with the current value
+(written) and with a changed one (not written) and checks the SC result
+against the reference memory at every clean; ``dcache_resv_vision_host`` and
+``dcache_resv_bringup_min`` (``+test=resv``) run LRs under a stream of loads
+of fresh lines of the LR's set and check that the line is not evicted within
+the hold and that after it the SC fails exactly when the line's eviction
+notice came. Both pass, as do ``dcache_vision_host`` and
+``dcache_bringup_min``. With the hold cut to one cycle (a copy of the RTL,
+not kept), ``dcache_resv_vision_host`` fails ("held line evicted 47 cycles
+after the LR"). ``top_*_lrsc_evict`` runs the same at the top level.
 
 Not run: coverage, formal, synthesis and timing; the figures of `Timing`_ are
 estimates.

@@ -221,6 +221,9 @@ module wh_dcache #(
   logic aux_atomic_held;
   logic aux_atomic_busy;
   logic resv_hold;
+  logic repl_valid;
+  logic [SET_BITS-1:0] repl_set;
+  logic [WAY_BITS-1:0] repl_way;
   logic [SET_BITS-1:0] resv_set;
   logic [WAY_BITS-1:0] resv_way;
   logic aux_dw_wr_en;
@@ -554,6 +557,9 @@ module wh_dcache #(
       .clean_req      (flush_i.dcache_clean_req),
       .any_dirty      (any_dirty),
       .evict_capture  (evict_capture),
+      .repl_valid     (repl_valid),
+      .repl_set       (repl_set),
+      .repl_way       (repl_way),
       .evict_valid    (head_i.evict_valid),
       .evict_line     (head_i.evict_line)
   );
@@ -659,6 +665,9 @@ module wh_dcache #(
       .dw_wr_word     (aux_dw_wr_word),
       .dw_wr_data     (aux_dw_wr_data),
       .wr_banks       (aux_wr_banks),
+      .repl_valid     (repl_valid),
+      .repl_set       (repl_set),
+      .repl_way       (repl_way),
       .resv_hold      (resv_hold),
       .resv_set       (resv_set),
       .resv_way       (resv_way)

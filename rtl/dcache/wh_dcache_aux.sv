@@ -66,6 +66,10 @@ module wh_dcache_aux #(
   output logic [2:0]                  dw_wr_word,
   output logic [63:0]                 dw_wr_data,
   output logic [wh_dcache_pkg::BANKS-1:0] wr_banks,
+  // Line an install is replacing (an LR hit on it is retried)
+  input  logic                        repl_valid,
+  input  logic [SET_BITS-1:0]         repl_set,
+  input  logic [WAY_BITS-1:0]         repl_way,
   // Line held after an LR (no victim of an install)
   output logic                        resv_hold,
   output logic [SET_BITS-1:0]         resv_set,
@@ -95,6 +99,7 @@ module wh_dcache_aux #(
   logic [IDX_BITS-1:0] mshr_q;
   logic [WAIT_BITS-1:0] wait_q;
   logic prefer_ptw_q;
+  logic lr_on_victim;
   logic atomic_q;
   logic ptw_ok;
   logic take_ptw;
@@ -198,7 +203,9 @@ module wh_dcache_aux #(
           end
         end
         A_P4: begin
-          if (p4_hit) begin
+          if (lr_on_victim) begin
+            state_q <= A_ISSUE;
+          end else if (p4_hit) begin
             state_q <= atomic_q ? A_WRITE : A_RESP;
           end else if (op_q == MEM_SC && !src_ptw_q) begin
             state_q <= A_RESP;
@@ -261,7 +268,13 @@ module wh_dcache_aux #(
   logic lr_hit;
   logic sc_lookup;
 
-  assign lr_hit = (state_q == A_P4) && !src_ptw_q && (op_q == MEM_LR) && p4_hit;
+  // An LR that hits the line an install has chosen as its victim (the hold did not cover
+  // it: the choice was made before the hit) would lose its reservation at once: it is
+  // looked up again and then misses, refills and holds the new copy
+  assign lr_on_victim = (state_q == A_P4) && !src_ptw_q && (op_q == MEM_LR) && p4_hit &&
+      repl_valid && (repl_set == p4_set) && (repl_way == p4_way);
+  assign lr_hit = (state_q == A_P4) && !src_ptw_q && (op_q == MEM_LR) && p4_hit &&
+      !lr_on_victim;
   assign sc_lookup = (state_q == A_P4) && !src_ptw_q && (op_q == MEM_SC);
 
   always_ff @(posedge clk) begin

@@ -98,6 +98,10 @@ module wh_dcache_seq #(
   input  logic                          clean_req,
   output logic                          any_dirty,
   output logic                          evict_capture, // perf: a line captured this cycle
+  // Line being replaced: an install starting in this cycle, or in R1 or R2
+  output logic                          repl_valid,
+  output logic [SET_BITS-1:0]           repl_set,
+  output logic [WAY_BITS-1:0]           repl_way,
   // Eviction notice: a valid line replaced by an install (registered, the cycle after R2)
   output logic                          evict_valid,
   output wh_core_pkg::line_addr_t       evict_line
@@ -239,6 +243,15 @@ module wh_dcache_seq #(
   end
 
   assign seq_go = cand_valid && cond_ok;
+
+  // The line an install replaces, from its start to its tag write (a sweep eviction keeps
+  // its line); an LR that hits it is not taken as a hit (the auxiliary engine retries it)
+  logic repl_arr;
+
+  assign repl_arr = ((state_q == S_R1) || (state_q == S_R2)) && !op_evict_q;
+  assign repl_valid = repl_arr || (seq_go && !cand_evict);
+  assign repl_set = repl_arr ? set_q : cand_set;
+  assign repl_way = repl_arr ? way_q : cand_way;
   assign seq_take = take_err || take_install;
   assign seq_active = (state_q != S_IDLE);
   assign seq_idle = (state_q == S_IDLE);

@@ -3,10 +3,11 @@
  * A counter line and many other lines of the same D-cache set (4 KiB apart, the
  * same set in both configurations) compete for the set's ways:
  *   - constrained loops: LR, ADDI, SC, BNEZ (the architecture's constrained
- *     LR/SC loop) incrementing the counter, 24 times; before each LR, stores to
- *     8 fresh lines of the set (their refills arrive while the LR/SC runs) and
- *     a divide chain; after each SC, loads of 16 fresh lines of the set, issued
- *     while the SC waits. Every SC must succeed at its first attempt: a retry
+ *     LR/SC loop) incrementing the counter, 24 times; before each LR, a load of
+ *     the counter and a divide chain of 1 to 3 divides; after each SC, loads of
+ *     16 fresh lines of the set, which issue during the divide chain, so that
+ *     their refills install into the set around the LR and SC. Every SC must
+ *     succeed at its first attempt: a retry
  *     adds instructions to the commit log, which then differs from the
  *     reference model's and QEMU's. The counter must end at 24;
  *   - unconstrained sequences: LR, 12 loads of fresh lines of the set and a
@@ -34,17 +35,21 @@ main:
   li s4, WAY_STRIDE
 
 c_outer:
-  /* Stores to 8 fresh lines of the set: they drain into MSHRs before the LR
-   * executes, and their refills install into the counter's set later. */
-  .rept 8
-  sd s2, 0(s0)
-  add s0, s0, s4
-  .endr
-  /* Divide chain: the loads after the SC issue while it runs. */
+  /* The counter line is present when the LR runs; the loads after the SC (below) are
+   * issued while the divide chain runs, before the LR reaches the ROB head, and their
+   * refills install into the counter's set while the LR/SC runs. The chain's length
+   * (1 to 3 divides) moves the LR against those refills from iteration to iteration. */
+  ld t0, 0(s1)
   mv t3, s2
   div t3, t3, t5
+  andi t4, s2, 1
+  bnez t4, 1f
   div t3, t3, t5
+1:
+  andi t4, s2, 2
+  bnez t4, 2f
   div t3, t3, t5
+2:
   j c_loop
 
   /* The loop in one 64-byte line, so that its fetch is one I-cache line. */
