@@ -830,7 +830,11 @@ the hold and that after it the SC fails exactly when the line's eviction
 notice came. Both pass, as do ``dcache_vision_host`` and
 ``dcache_bringup_min``. With the hold cut to one cycle (a copy of the RTL,
 not kept), ``dcache_resv_vision_host`` fails ("held line evicted 47 cycles
-after the LR"). ``top_*_lrsc_evict`` runs the same at the top level.
+after the LR") and so does ``top_vision_host_lrsc_evict`` (an SC of a
+constrained loop fails); ``top_bringup_min_lrsc_evict`` still passes (its
+4-entry load queue puts too few misses in flight around the LR). The first
+version of the top-level program also showed an LR hitting the line that an
+install was replacing, which the retry of `Reservation`_ now covers.
 
 Not run: coverage, formal, synthesis and timing; the figures of `Timing`_ are
 estimates.

@@ -498,7 +498,9 @@ all three pass (vision-host: 36 dirty waits, 3 compare-and-sets not written
 because the PTE had changed; bringup-min: 47 and 2).
 
 Top level: ``top_*_mmu_dirty_spec`` (a store on a mispredicted path to a page
-with D clear leaves D clear; a store that retires sets it) and
+with D clear leaves D clear; a store that retires sets it; with D set again
+for speculative stores, in a copy of the RTL not kept,
+``top_vision_host_mmu_dirty_spec`` fails: the PTE reads back with D set) and
 ``top_*_mmu_pte_rewrite`` (another master rewrites a leaf PTE in memory after
 the walk's read of its line; see `Not built, known weaknesses`_ and the
 README's known issues for its result).

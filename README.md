@@ -158,6 +158,9 @@ measured it.
 - A store to a page whose D bit is clear waits until it is the ROB head before its walk
   sets D (stores proven free of older branches and exceptions earlier are not used); a
   walk whose A/D compare-and-set fails restarts from the root.
+- `top_bringup_min_lrsc_evict` does not detect a missing LR line hold (with the hold cut
+  to one cycle it still passes: the 4-entry load queue keeps too few misses in flight);
+  `top_vision_host_lrsc_evict` and `dcache_resv_*` do.
 - The reference model does not model the loss of a reservation by the eviction of its
   line: an SC that the core fails because its line left the D-cache (outside the 128-cycle
   hold after an LR, e.g. with loads between LR and SC) is reported as a mismatch. The
