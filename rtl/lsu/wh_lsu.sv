@@ -458,6 +458,7 @@ module wh_lsu #(
       .head_valid      (commit_i.head_valid),
       .head_idx        (commit_i.head[ROB_IDX_BITS-1:0]),
       .store_set_en    (csr_status_i.mwhctl.store_set_en),
+      .trig_cfg        (csr_status_i.trig),
       .lq_ag_valid     (lq_ag_valid),
       .lq_ag_idx       (lq_ag_idx),
       .lq_ag_vaddr     (lq_ag_vaddr),
@@ -712,6 +713,8 @@ module wh_lsu #(
     perf_o.lsu.store_forward   = perf_store_forward;
     perf_o.lsu.load_wait_store = perf_load_wait_store;
     perf_o.lsu.order_violation = ov_complete.valid;
+    perf_o.lsu.io_access       = dcache_head_o.req_valid && dcache_head_o.req_ready &&
+        dcache_head_o.req_io;
   end
 
 endmodule
