@@ -1022,6 +1022,8 @@ module tb_lsu_harness #(
     issue_if.st_data_valid <= s_dv;
     issue_if.st_data <= s_data;
     csr_if.mwhctl <= '{default: 1'b1, load_spec_en: load_spec_en, store_set_en: store_set_en};
+    // No debug trigger: the stream has no breakpoints
+    csr_if.trig <= '0;
   endtask
 
   // ---------------------------------------------------------------------------

@@ -338,6 +338,8 @@ module tb_lsu_order_harness #(
 
   task automatic set_store_set(bit en);
     csr_if.mwhctl = '{default: 1'b1, store_set_en: en};
+    // No debug trigger: the scenarios have no breakpoints
+    csr_if.trig = '0;
   endtask
 
   // ---------------------------------------------------------------------------
