@@ -36,6 +36,7 @@ class wh_tb_axi_slave;
   wh_tb_err_region     regions[$];
   wh_tb_axi_attr       attr;  // attribute checks (set by the environment)
   wh_tb_axi_violation  viol;  // violations to inject (set by the environment)
+  wh_tb_axi_rewrite    rewrite;  // another master's PTE write (null: none)
 
   protected wh_tb_axi_txn reads[$];    // outstanding reads, AR order
   protected wh_tb_axi_txn aw_wait[$];  // writes waiting for data, AW order
@@ -294,6 +295,7 @@ class wh_tb_axi_slave;
         mem.write_beat(64'(a), t.wdata[k], t.wstrb[k]);
       end
     end
+    if (rewrite != null) rewrite.write_done(t);
   endfunction
 
   protected function bit [127:0] read_data(wh_tb_axi_txn t);
@@ -323,6 +325,7 @@ class wh_tb_axi_slave;
     r_cur = null;
     if (t.beat < t.beats_sent()) return;
     if (t.violation != 3'd0 && viol != null) viol.injected(t.violation, t.id, clk.core);
+    if (rewrite != null) rewrite.read_done(t);
     foreach (reads[i]) begin
       if (reads[i] == t) begin
         if (i != 0) n_out_of_order++;

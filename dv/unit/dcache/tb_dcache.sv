@@ -18,6 +18,10 @@
 // +test=stream first measures the miss latency of isolated loads (printed, no target),
 // then streaming misses (one load per line, the 100-cycle memory) in bytes per core
 // cycle from AXI; under 4 at vision-host it fails.
+// +test=resv: LR on a line, loads of fresh lines of its set (eviction pressure), SC after
+// a random delay: within the 128-cycle hold of the D-cache chapter the line must stay (no
+// eviction notice, the SC writes); after it, the SC fails exactly when the line's eviction
+// notice came.
 module tb_dcache;
   import wh_isa_pkg::*;
   import wh_core_pkg::*;
@@ -286,6 +290,9 @@ module tb_dcache;
   longint unsigned rng_pw;
   longint unsigned rng_ctl;
   bit stream_mode;
+  bit conflict_mode;
+  int unsigned conflict_next;
+  longint unsigned evict_seen_cyc[line_addr_t];  // last eviction notice of a line
   longint unsigned stream_next;
   int unsigned ld_pct;
   int unsigned st_pct;
@@ -310,6 +317,9 @@ module tb_dcache;
   int unsigned n_hd_err;
   int unsigned n_pw_rd;
   int unsigned n_pw_or;
+  int unsigned n_pw_cas_fail;
+  int unsigned n_sc_ok;
+  int unsigned n_sc_fail;
   int unsigned n_pw_err;
   int unsigned n_bus_err_refill;
   int unsigned n_bus_err_wb;
@@ -327,6 +337,8 @@ module tb_dcache;
     rng_ctl = SEED ^ 64'h55;
     in_reset = 1'b1;
     stream_mode = 1'b0;
+    conflict_mode = 1'b0;
+    conflict_next = 0;
     stream_next = 0;
     ld_pct = 0;
     st_pct = 0;
@@ -350,6 +362,9 @@ module tb_dcache;
     n_hd_err = 0;
     n_pw_rd = 0;
     n_pw_or = 0;
+    n_pw_cas_fail = 0;
+    n_sc_ok = 0;
+    n_sc_fail = 0;
     n_pw_err = 0;
     n_bus_err_refill = 0;
     n_bus_err_wb = 0;
@@ -403,6 +418,11 @@ module tb_dcache;
     if (stream_mode) begin
       line = STREAM_BASE + paddr_t'(stream_next * 64);
       stream_next++;
+      s = 3;
+    end else if (conflict_mode) begin
+      // Fresh lines of set 0 (4 KiB apart): every one misses and is installed there
+      line = STREAM_BASE + paddr_t'((conflict_next % 256) * 4096);
+      conflict_next++;
       s = 3;
     end else begin
       r = rng_range(rng_ld, 0, 99);
@@ -701,6 +721,22 @@ module tb_dcache;
   function automatic void check_head_resp();
     bit exp_err;
     xlen_t old;
+    // An SC answers 0 when it wrote and 1 when its line was not in the cache (no write, no
+    // error); the memory compare after each clean checks which one happened
+    if (!hd_io && hd_op == MEM_SC) begin
+      if (hd_if.resp_err || hd_if.resp_rdata[63:1] != '0) begin
+        tb_fail($sformatf(
+                "SC at %h: resp_err %0b, resp_rdata %h", hd_pa, hd_if.resp_err, hd_if.resp_rdata));
+      end
+      if (hd_if.resp_rdata[0]) begin
+        n_sc_fail++;
+        return;
+      end
+      if (area_of(hd_pa) == AREA_RD_ERR) tb_fail($sformatf("SC at %h wrote a failing line", hd_pa));
+      n_sc_ok++;
+      ref_wr64(hd_pa, amo_new(hd_op, hd_size, hd_pa, ref_rd64(hd_pa), hd_wdata), 8'hFF);
+      return;
+    end
     exp_err = hd_io ? (area_of(hd_pa) == AREA_IO_ERR) : (area_of(hd_pa) == AREA_RD_ERR);
     if (hd_if.resp_err != exp_err) begin
       tb_fail(
@@ -769,7 +805,8 @@ module tb_dcache;
   bit pw_taken[NWALK];
   bit pw_or[NWALK];
   paddr_t pw_pa[NWALK];
-  xlen_t pw_mask[NWALK];
+  xlen_t pw_mask[NWALK];  // compare-and-set: the new value
+  xlen_t pw_cmp[NWALK];
   longint unsigned pw_t0[NWALK];
   bit pw_req_valid;
   int unsigned pw_req_w;
@@ -792,6 +829,12 @@ module tb_dcache;
       2: pw_mask[w] = 64'hC0;
       default: pw_mask[w] = rng_next(rng_pw) & rng_next(rng_pw) & rng_next(rng_pw);
     endcase
+    // A compare-and-set compares with the current value (written) or, as when another
+    // master changed the PTE since the walk read it, with a different one (not written);
+    // the claims keep every other writer off the doubleword until the answer
+    pw_cmp[w] = ref_rd64(pa);
+    if (rng_chance(rng_pw, 30)) pw_cmp[w] = pw_cmp[w] ^ (64'd1 << rng_range(rng_pw, 0, 63));
+    pw_mask[w] = pw_cmp[w] | pw_mask[w];
     pw_pa[w] = pa;
     return 1'b1;
   endfunction
@@ -827,7 +870,8 @@ module tb_dcache;
         end
         if (exp_err) n_pw_err++;
         if (pw_or[w]) begin
-          if (!exp_err) ref_wr64(pw_pa[w], ref_rd64(pw_pa[w]) | pw_mask[w], 8'hFF);
+          if (!exp_err && ref_rd64(pw_pa[w]) == pw_cmp[w]) ref_wr64(pw_pa[w], pw_mask[w], 8'hFF);
+          else if (!exp_err) n_pw_cas_fail++;
           dec(xclaim, pw_pa[w]);
           n_pw_or++;
         end else begin
@@ -854,8 +898,9 @@ module tb_dcache;
       end
       ptw_if.req_valid <= pw_req_valid;
       ptw_if.req_paddr <= pw_pa[pw_req_w];
-      ptw_if.req_amo_or <= pw_or[pw_req_w];
-      ptw_if.req_or_mask <= pw_mask[pw_req_w];
+      ptw_if.req_cas <= pw_or[pw_req_w];
+      ptw_if.req_cmp_data <= pw_cmp[pw_req_w];
+      ptw_if.req_new_data <= pw_mask[pw_req_w];
       ptw_if.req_walker <= 1'(pw_req_w);
       for (int i = 0; i < NWALK; i++) begin
         if (pw_busy[i] && cycle - pw_t0[i] > 64'(TIMEOUT)) begin
@@ -1196,6 +1241,99 @@ module tb_dcache;
     end
   endtask
 
+  // Eviction notices: the cycle of the last notice of each line
+  always @(posedge core_clk) begin : p_evict
+    if (core_rst_n && !in_reset && hd_if.evict_valid === 1'b1) begin
+      evict_seen_cyc[hd_if.evict_line] = cycle;
+    end
+  end
+
+  // One head access issued through the head driver, waited for
+  task automatic head_access(mem_op_e op, paddr_t pa, xlen_t wdata);
+    while (hd_busy) @(posedge core_clk);
+    hd_op = op;
+    hd_size = MEM_SIZE_D;
+    hd_pa = pa;
+    hd_wdata = wdata;
+    hd_io = 1'b0;
+    hd_t0 = cycle;
+    inc(xclaim, pa);
+    hd_busy = 1'b1;
+    while (hd_busy) @(posedge core_clk);
+  endtask
+
+  task automatic run_resv();
+    localparam paddr_t RES_LINE = MEM_BASE;  // set 0
+    localparam int unsigned HOLD = 128;
+    int unsigned n_in_ok;
+    int unsigned n_late_evicted;
+    int unsigned n_late_kept;
+    int unsigned ok0;
+    int unsigned delay;
+    bit late;
+    bit evicted;
+    bit sc_ok;
+    longint unsigned t_lr;
+    err_permille = 0;
+    lat_min = MEM_LAT_SYS / 4;
+    lat_max = MEM_LAT_SYS;
+    kill_pct = 0;
+    reset_all(20);
+    head_on = 1'b0;
+    set_rates(0, 0, 0, 0);
+    n_in_ok = 0;
+    n_late_evicted = 0;
+    n_late_kept = 0;
+    for (int unsigned it = 0; it < 40; it++) begin
+      late = (it % 4 == 3);
+      // Loads of fresh lines of the set run before, during and after the LR
+      conflict_mode = 1'b1;
+      set_rates(60, 0, 0, 0);
+      repeat (rng_range(rng_ctl, 0, 200)) @(posedge core_clk);
+      head_access(MEM_LR, RES_LINE + paddr_t'(8 * rng_range(rng_ctl, 0, 7)), 64'd0);
+      t_lr = cycle;
+      // Constrained: the SC comes within the hold (its lookup some cycles after the
+      // request); unconstrained: well after it
+      delay = late ? rng_range(rng_ctl, HOLD + 100, HOLD + 600) : rng_range(rng_ctl, 0, HOLD - 30);
+      repeat (delay) @(posedge core_clk);
+      ok0 = n_sc_ok;
+      head_access(MEM_SC, RES_LINE + paddr_t'(8 * rng_range(rng_ctl, 0, 7)), rng_next(rng_ctl));
+      sc_ok = (n_sc_ok != ok0);
+      evicted = evict_seen_cyc.exists(RES_LINE[PADDR_BITS-1:6]) &&
+          evict_seen_cyc[RES_LINE[PADDR_BITS-1:6]] > t_lr;
+      if (!late) begin
+        if (evicted)
+          tb_fail($sformatf(
+                  "resv %0d: held line evicted %0d cycles after the LR",
+                  it,
+                  evict_seen_cyc[RES_LINE[PADDR_BITS-1:6]] - t_lr
+                  ));
+        if (!sc_ok) tb_fail($sformatf("resv %0d: SC %0d cycles after the LR failed", it, delay));
+        n_in_ok++;
+      end else begin
+        if (evicted == sc_ok) begin
+          tb_fail($sformatf(
+                  "resv %0d: SC %0d cycles after the LR %s, line %s",
+                  it,
+                  delay,
+                  sc_ok ? "wrote" : "failed",
+                  evicted ? "evicted" : "kept"
+                  ));
+        end
+        if (evicted) n_late_evicted++;
+        else n_late_kept++;
+      end
+      set_rates(0, 0, 0, 0);
+      conflict_mode = 1'b0;
+      wait_until_idle(1'b1, "resv");
+    end
+    do_clean();
+    wait_until_idle(1'b1, "resv end");
+    $display("resv: %0d SCs within the hold succeeded; after it %0d evicted (SC failed), %0d kept",
+             n_in_ok, n_late_evicted, n_late_kept);
+    if (n_late_evicted == 0) tb_fail("resv: the eviction pressure never evicted the line");
+  endtask
+
   // Miss latency: isolated loads (nothing else in flight) to cold lines at a random
   // doubleword, from the load's first S+3 request to its data (resp_hit), with the
   // 100-cycle memory; then a load of another doubleword of the same line (an L1 hit) for
@@ -1282,6 +1420,7 @@ module tb_dcache;
     if (!$value$plusargs("test=%s", test)) test = "random";
     if (!$value$plusargs("trace_dw=%h", trace_dw)) trace_dw = 0;
     if (test == "stream") run_stream();
+    else if (test == "resv") run_resv();
     else run_random();
     $display("TEST PASSED");
     $finish;

@@ -126,6 +126,7 @@ module tb_lsu_order_harness #(
   end
 
   assign dtlb_if.walk_done = 1'b0;
+  assign dtlb_if.resp_dirty_wait = 1'b0;
   assign dc_ld_if.resp_miss = 1'b0;
   assign dc_ld_if.resp_mshr = '0;
   assign dc_ld_if.resp_replay = 1'b0;
@@ -138,6 +139,8 @@ module tb_lsu_order_harness #(
   assign dc_hd_if.resp_valid = 1'b0;
   assign dc_hd_if.resp_rdata = '0;
   assign dc_hd_if.resp_err = 1'b0;
+  assign dc_hd_if.evict_valid = 1'b0;
+  assign dc_hd_if.evict_line = '0;
 
   // ---------------------------------------------------------------------------
   // Observation: results and completions of the cycle that ends at each edge
@@ -346,6 +349,8 @@ module tb_lsu_order_harness #(
 
   task automatic set_store_set(bit en);
     csr_if.mwhctl = '{default: 1'b1, store_set_en: en};
+    // No debug trigger: the scenarios have no breakpoints
+    csr_if.trig = '0;
   endtask
 
   // ---------------------------------------------------------------------------
