@@ -131,6 +131,54 @@ of the address written in the same cycle returns the old content. No write
 mask. ASAP7 mapping to the platform's register-file macros as for
 ``wh_ram_1p``.
 
+Multi-port flop array: ``wh_flop_array``
+----------------------------------------
+
+Storage with many ports that every port uses in the same cycle (the physical
+register file, the scheduler payload), which no RAM macro of the platform
+offers: each entry is its own register with a write enable, reads are
+combinational one-hot AND-OR multiplexers. Nothing in it is an inferred memory
+(no array indexed by a signal), so synthesis maps it to flops and gates and the
+flow's limit on inferred arrays does not apply to it, whatever its size.
+
+Parameters: ``ENTRIES`` (at least 2), ``WIDTH`` (at least 1), ``RD_PORTS`` and
+``WR_PORTS`` (at least 1 each, at most 32), ``WR_EXCLUSIVE`` (1: the user
+guarantees that no two write ports write one entry in a cycle; 0: such
+collisions are allowed and resolved by priority).
+
+Ports: ``clk``; ``rst_n`` (the reset of the ``clk`` domain: the cell holds
+datapath only and resets nothing; ``rst_n`` qualifies its checker);
+``wr_en[WR_PORTS]`` (``ENTRIES`` bits each: the entries that port writes this
+cycle), ``wr_data[WR_PORTS]`` (``WIDTH`` bits each); ``rd_sel[RD_PORTS]``
+(``ENTRIES`` bits each, at most one bit set: the entry that port reads),
+``rd_data[RD_PORTS]`` (``WIDTH`` bits each).
+
+Behaviour:
+
+* Write: at the clock edge, every entry whose enable bit is set in some port
+  takes that port's data. A port may write several entries in one cycle (all
+  with its data). When more than one port writes an entry in the same cycle,
+  the port with the lowest index wins and the others' writes to that entry are
+  dropped. An entry that no port writes keeps its value.
+* Read: ``rd_data[p]`` is the entry selected by ``rd_sel[p]`` as it was before
+  the clock edge of this cycle (a write is seen by reads from the next cycle
+  on; the user's bypass covers the cycle of the write), and zero when
+  ``rd_sel[p]`` has no bit set. Reads are combinational and may select any
+  entry on any port, several ports the same entry.
+* Content after reset is undefined: the entries are not reset. A user that
+  needs valid bits keeps them in its own reset control state.
+
+Timing: a read is one AND per bit and an OR tree over ``ENTRIES`` inputs (seven
+2-input levels for 128 entries); a write is the enable priority over the ports
+(depth independent of ``WIDTH``) and an AND-OR over ``WR_PORTS`` data inputs
+ahead of the entry's enable multiplexer. A user with addresses decodes them into
+``rd_sel`` and ``wr_en`` (an address that matches no entry reads zero).
+
+Checker: ``rd_sel`` has at most one bit per port; with ``WR_EXCLUSIVE`` = 1, no
+entry has its enable set in two ports in one cycle; controls are known; and a
+read returns the last value written to the entry, from a shadow copy of the
+array written with the priority above.
+
 Round-robin arbiter: ``wh_arb_rr``
 ----------------------------------
 
@@ -197,9 +245,10 @@ Checkers
 Each cell has a bound checker module ``wh_<cell>_chk`` in ``dv/assert`` with
 concurrent assertions: payload stability while a handshake waits, no push when
 full and no pop when empty, one-hot grants, a grant only to a requester,
-round-robin fairness bound, credit underflow and overflow, Gray code changing
+round-robin fairness bound, credit underflow and overflow, one-hot read selects
+and exclusive writes of the flop array, Gray code changing
 one bit at a time across the asynchronous FIFO, and the RAM address range.
-Each unit test binds its checker.
+Each unit test binds its checker (the flop array's checker file binds itself).
 
 ASAP7 macro mapping
 -------------------

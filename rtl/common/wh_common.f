@@ -15,3 +15,4 @@ rtl/common/wh_age_matrix.sv
 rtl/common/wh_prio_enc.sv
 rtl/common/wh_prio_enc_multi.sv
 rtl/common/wh_credit_counter.sv
+rtl/common/wh_flop_array.sv

@@ -1,0 +1,4 @@
+-f rtl/common/wh_common.f
+dv/assert/wh_flop_array_chk.sv
+dv/unit/common/tb_common_pkg.sv
+dv/unit/common/tb_flop_array.sv
