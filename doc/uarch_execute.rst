@@ -182,8 +182,11 @@ sees a result from the cycle after its WB on.
 Physical register file
 ----------------------
 
-``wh_execute_regfile``: ``CFG.phys_regs`` entries of 64 bits in flops (8,192
-bits in vision-host, 3,072 in bringup-min). Read ports are combinational (the
+``wh_execute_regfile``: ``CFG.phys_regs`` entries of 64 bits in a multi-port
+flop array (``wh_flop_array``, common-cells chapter; 8,192 bits in vision-host,
+3,072 in bringup-min). Each read and write address is decoded into the array's
+one-hot selects; an address at or above ``CFG.phys_regs`` reads zero. Read
+ports are combinational (the
 addresses come from the scheduler's issue registers and the waiting stations,
 both flops); writes happen at the clock edge. The entries are datapath
 registers: they are not reset and each entry is written with an enable.
@@ -257,13 +260,14 @@ port has no branch mask and always writes). Two ports never write one entry
 in a cycle: a physical register has one producer in flight (checked by an
 assertion).
 
-The flop array is larger than the 4,096 bits that the synthesis notes allow
-for flop arrays in vision-host. The platform's RAM macros are one-port
-(fakeram) or one-read one-write (fakeregfile): neither holds a 15-read,
-5-write register file, and replicating a 1R1W macro per read port would still
-need a write per port. The array stays in flops, as the requirements ask
-("flops"); bringup-min, the configuration that goes through layout, is below
-the limit.
+The platform's RAM macros are one-port (fakeram) or one-read one-write
+(fakeregfile): neither holds a many-read, 5-write register file, and
+replicating a 1R1W macro per read port would still need a write per port. The
+array is therefore the common multi-port flop array, with a register and a write
+enable per entry and AND-OR read multiplexers; no tool infers it as a memory, so
+the synthesis flow's limit on inferred arrays (4,096 bits) does not apply to it.
+The array's checker asserts that no two write ports write one entry in a cycle
+(``WR_EXCLUSIVE`` = 1); the array would give the lower-numbered port priority.
 
 Bypass network
 --------------

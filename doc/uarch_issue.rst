@@ -682,17 +682,23 @@ still need every write of the cycle (W + 1 writes a cycle on a one-write-port
 macro), and no copy can be read twice in one cycle by time-multiplexing, since
 all the reads fall in the same cycle. Banking by port does not help: the
 storage location is the lowest free entry, not the port, and a split moves a
-tail from a lane to P2 or P5. So the payload is a flop array with one-hot
+tail from a lane to P2 or P5. So the payload is three multi-port flop arrays
+(``wh_flop_array``, common-cells chapter: head, tail and link) with one-hot
 AND-OR read multiplexers driven directly by the age-matrix grants (no encoding
-of the grant into an address). Its stored ``br_mask`` bits have no reader (the
+of the grant into an address). Their write ports are the W dispatch slots and
+one more: the pending completion for the tail and link, the split for the head,
+whose data is the entry's tail read through a third read port of the tail array
+selected by ``split_now`` (at most one entry a cycle: the pair whose head is the
+oldest in the ROB). No two ports write one entry in a cycle (the arrays'
+checkers assert it). Its stored ``br_mask`` bits have no reader (the
 entry control keeps the masks and overrides ``br_mask`` at the read) and are
 removed by synthesis; what remains, two 119-bit instructions and the 2-bit link
 per entry (``exe_uop_t`` is 135 bits with its 16-bit mask), is 11,520 bits in
 vision-host and 1,920 in bringup-min. The vision-host array is therefore an
 exception to the requirement that every array over 4,096 bits be a RAM wrapper
 instance: a multi-ported register structure that the one-port macros cannot
-implement. The synthesis flow does not count it against its memory limit (it
-is written as packed vectors, not as an inferred memory).
+implement. The synthesis flow does not count it against its memory limit (a register per
+entry, not an inferred memory).
 
 Timing
 ------

@@ -19,6 +19,7 @@ dv/assert/wh_mmu_chk.sv
 dv/assert/wh_rob_chk.sv
 dv/assert/wh_csr_chk.sv
 dv/assert/wh_pmu_chk.sv
+dv/assert/wh_flop_array_chk.sv
 +incdir+dv/tb
 dv/tb/wh_tb_axi_if.sv
 dv/tb/wh_tb_axi_master_if.sv

@@ -109,6 +109,7 @@ module wh_execute #(
       .NUM_WR(NUM_WR_PORTS)
   ) u_regfile (
       .clk    (clk),
+      .rst_n  (rst_n),
       .rd_addr(rf_addr),
       .rd_data(rf_data),
       .wr     (wr)

@@ -1,9 +1,10 @@
-// wh_execute_regfile: physical integer register file, N_REGS x 64 bits in flops.
+// wh_execute_regfile: physical integer register file, N_REGS x 64 bits in a wh_flop_array.
 //
 // Function: NUM_RD combinational read ports (rd_data[i] = entry rd_addr[i] in the same cycle;
 //   an address at or above N_REGS reads zero) and NUM_WR write ports (entry wr[k].pdst takes
 //   wr[k].data at the clock edge when wr[k].valid). No two write ports write one entry in a
-//   cycle (each physical register has one producer in flight; the checker asserts it).
+//   cycle (each physical register has one producer in flight; the flop array's checker
+//   asserts it). Addresses are decoded into the array's one-hot selects.
 // Latency: a write in cycle w is read from cycle w+1 on; the bypass network covers cycle w.
 // The entries are datapath registers: written with an enable, not reset.
 module wh_execute_regfile #(
@@ -11,8 +12,9 @@ module wh_execute_regfile #(
   parameter int unsigned NUM_RD = 11,
   parameter int unsigned NUM_WR = 5
 ) (
-  // Clock
+  // Clock and synchronous reset (the entries are not reset; see wh_flop_array)
   input logic clk,
+  input logic rst_n,
   // Read ports
   input wh_core_pkg::preg_t [NUM_RD-1:0] rd_addr,
   output wh_isa_pkg::xlen_t [NUM_RD-1:0] rd_data,
@@ -29,38 +31,39 @@ module wh_execute_regfile #(
     $fatal(1, "wh_execute_regfile: at least one read and one write port");
   end
 
-  localparam int unsigned IDX_BITS = $clog2(N_REGS);
+  // Address decode: one-hot selects of the flop array (an address at or above N_REGS
+  // matches no entry and reads zero)
+  logic [NUM_RD-1:0][N_REGS-1:0] rd_sel;
+  logic [NUM_WR-1:0][N_REGS-1:0] wr_en;
+  xlen_t [NUM_WR-1:0] wr_data;
 
-  xlen_t regs_q[N_REGS];
-  logic [N_REGS-1:0] wr_en;
-  xlen_t wr_data[N_REGS];
-
-  // Write decode: one-hot per port, AND-OR over the ports (at most one port hits an entry).
-  always_comb begin : p_write_decode
-    for (int unsigned r = 0; r < N_REGS; r++) begin
-      wr_en[r] = 1'b0;
-      wr_data[r] = '0;
-      for (int unsigned k = 0; k < NUM_WR; k++) begin
-        if (wr[k].valid && (32'(wr[k].pdst) == r)) begin
-          wr_en[r] = 1'b1;
-          wr_data[r] |= wr[k].data;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned r = 0; r < N_REGS; r++) begin
-      if (wr_en[r]) begin
-        regs_q[r] <= wr_data[r];
-      end
-    end
-  end
-
-  always_comb begin : p_read
+  always_comb begin : p_decode
     for (int unsigned i = 0; i < NUM_RD; i++) begin
-      rd_data[i] = (32'(rd_addr[i]) < N_REGS) ? regs_q[rd_addr[i][IDX_BITS-1:0]] : '0;
+      for (int unsigned r = 0; r < N_REGS; r++) begin
+        rd_sel[i][r] = (32'(rd_addr[i]) == r);
+      end
+    end
+    for (int unsigned k = 0; k < NUM_WR; k++) begin
+      for (int unsigned r = 0; r < N_REGS; r++) begin
+        wr_en[k][r] = wr[k].valid && (32'(wr[k].pdst) == r);
+      end
+      wr_data[k] = wr[k].data;
     end
   end
+
+  wh_flop_array #(
+      .ENTRIES     (N_REGS),
+      .WIDTH       (XLEN),
+      .RD_PORTS    (NUM_RD),
+      .WR_PORTS    (NUM_WR),
+      .WR_EXCLUSIVE(1'b1)
+  ) u_array (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (wr_en),
+      .wr_data(wr_data),
+      .rd_sel (rd_sel),
+      .rd_data(rd_data)
+  );
 
 endmodule

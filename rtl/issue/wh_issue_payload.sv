@@ -1,8 +1,8 @@
 // wh_issue_payload: payload store of the issue queue and the RF-stage issue registers.
 //
 // Function: per entry, the head (or single) instruction, the tail and the tail's link in
-//   flops. Written at DS (whole entry), by a pending completion (tail and link) and by a
-//   split (head from tail). Read in SL with the combinational one-hot grant of each port
+//   three wh_flop_array instances. Written at DS (whole entry), by a pending completion
+//   (tail and link) and by a split (head from tail). Read in SL with the combinational one-hot grant of each port
 //   (head on every port, tail and link on the ALU lanes) and registered in the port's
 //   issue register, so that execute gets the payload from flops at the start of RF.
 //   The branch masks are kept by the entry control and replace br_mask at the output.
@@ -38,86 +38,126 @@ module wh_issue_payload #(
     $fatal(1, "wh_issue_payload: unsupported configuration record");
   end
 
-  exe_uop_t [N-1:0] head_q;
-  exe_uop_t [N-1:0] tail_q;
-  tail_link_t [N-1:0] link_q;
-  exe_uop_t [N-1:0] head_d;
-  exe_uop_t [N-1:0] tail_d;
-  tail_link_t [N-1:0] link_d;
-  logic [N-1:0] head_en;
-  logic [N-1:0] tail_en;
+  // Write ports of the three arrays: dispatch slots 0 to W-1 first, then the port of the
+  // pending completion (tail and link) or of the split (head). A dispatch slot writes a
+  // free entry, a pending completion the pending entry and a split a valid issued one, so
+  // no two ports write one entry (the arrays' checkers assert it); the lower port would win.
+  localparam int unsigned WR_PORTS = W + 1;
+  localparam int unsigned LATE_PORT = W;
+  // Read ports: the grant of each issue port; the tail array also serves the split
+  localparam int unsigned PAIR_PORTS = 2;
+  localparam int unsigned SPLIT_RD = PAIR_PORTS;
+  localparam int unsigned UOP_BITS = $bits(exe_uop_t);
+  localparam int unsigned LINK_BITS = $bits(tail_link_t);
+  // The scheduler top passes no reset to the payload; the arrays reset nothing and their
+  // checkers run from the first clock edge
+  localparam logic ARRAY_RST_N = 1'b1;
+
+  logic [WR_PORTS-1:0][N-1:0] head_wr_en;
+  logic [WR_PORTS-1:0][N-1:0] tail_wr_en;
+  logic [WR_PORTS-1:0][UOP_BITS-1:0] head_wr_data;
+  logic [WR_PORTS-1:0][UOP_BITS-1:0] tail_wr_data;
+  logic [WR_PORTS-1:0][LINK_BITS-1:0] link_wr_data;
+  logic [NUM_PORTS-1:0][N-1:0] head_rd_sel;
+  logic [PAIR_PORTS:0][N-1:0] tail_rd_sel;
+  logic [PAIR_PORTS-1:0][N-1:0] link_rd_sel;
+  logic [NUM_PORTS-1:0][UOP_BITS-1:0] head_rd;
+  logic [PAIR_PORTS:0][UOP_BITS-1:0] tail_rd;
+  logic [PAIR_PORTS-1:0][LINK_BITS-1:0] link_rd;
+
+  // The entry write enable is the OR of the per-slot enables, which the arrays take
+  (* unused *) logic unused_wr_en;
+  assign unused_wr_en = ^wr_en;
 
   // ---------------------------------------------------------------------------
-  // Writes
+  // Write and read selects
   // ---------------------------------------------------------------------------
-  always_comb begin : p_write
-    for (int unsigned e = 0; e < N; e++) begin
-      head_d[e] = tail_q[e];
-      tail_d[e] = pend_tail_uop;
-      link_d[e] = pend_tail_link;
-      if (wr_en[e]) begin
-        head_d[e] = '0;
-        tail_d[e] = '0;
-        link_d[e] = '0;
-        for (int unsigned i = 0; i < W; i++) begin
-          head_d[e] |= disp_entry[i].head & exe_uop_t'({$bits(exe_uop_t) {wr_slot_onehot[i][e]}});
-          tail_d[e] |= disp_entry[i].tail & exe_uop_t'({$bits(exe_uop_t) {wr_slot_onehot[i][e]}});
-          link_d[e] |= disp_entry[i].tail_link & tail_link_t'({$bits(
-              tail_link_t
-          ) {wr_slot_onehot[i][e]}});
-        end
-      end
-      head_en[e] = wr_en[e] || split_now[e];
-      tail_en[e] = wr_en[e] || pend_cpl[e];
+  // split_now marks at most one entry (the pair whose head is the oldest in the ROB): its
+  // tail, read through the tail array's third port, is written into its head.
+  always_comb begin : p_select
+    for (int unsigned i = 0; i < W; i++) begin
+      head_wr_en[i] = wr_slot_onehot[i];
+      tail_wr_en[i] = wr_slot_onehot[i];
+      head_wr_data[i] = disp_entry[i].head;
+      tail_wr_data[i] = disp_entry[i].tail;
+      link_wr_data[i] = disp_entry[i].tail_link;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < N; e++) begin
-      if (head_en[e]) begin
-        head_q[e] <= head_d[e];
-      end
-      if (tail_en[e]) begin
-        tail_q[e] <= tail_d[e];
-        link_q[e] <= link_d[e];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Read with the grants, issue registers
-  // ---------------------------------------------------------------------------
-  exe_uop_t [NUM_PORTS-1:0] head_rd;
-  exe_uop_t [1:0] tail_rd;
-  tail_link_t [1:0] link_rd;
-
-  always_comb begin : p_read
+    head_wr_en[LATE_PORT] = split_now;
+    tail_wr_en[LATE_PORT] = pend_cpl;
+    head_wr_data[LATE_PORT] = tail_rd[SPLIT_RD];
+    tail_wr_data[LATE_PORT] = pend_tail_uop;
+    link_wr_data[LATE_PORT] = pend_tail_link;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      head_rd[p] = '0;
-      for (int unsigned e = 0; e < N; e++) begin
-        head_rd[p] |= head_q[e] & exe_uop_t'({$bits(exe_uop_t) {grant_port[p][e]}});
-      end
+      head_rd_sel[p] = grant_port[p];
     end
-    for (int unsigned p = 0; p < 2; p++) begin
-      tail_rd[p] = '0;
-      link_rd[p] = '0;
-      for (int unsigned e = 0; e < N; e++) begin
-        tail_rd[p] |= tail_q[e] & exe_uop_t'({$bits(exe_uop_t) {grant_port[p][e]}});
-        link_rd[p] |= link_q[e] & tail_link_t'({$bits(tail_link_t) {grant_port[p][e]}});
-      end
+    for (int unsigned p = 0; p < PAIR_PORTS; p++) begin
+      tail_rd_sel[p] = grant_port[p];
+      link_rd_sel[p] = grant_port[p];
     end
+    tail_rd_sel[SPLIT_RD] = split_now;
   end
 
+  // ---------------------------------------------------------------------------
+  // Arrays: head, tail and link of each entry
+  // ---------------------------------------------------------------------------
+  wh_flop_array #(
+      .ENTRIES     (N),
+      .WIDTH       (UOP_BITS),
+      .RD_PORTS    (NUM_PORTS),
+      .WR_PORTS    (WR_PORTS),
+      .WR_EXCLUSIVE(1'b1)
+  ) u_head (
+      .clk    (clk),
+      .rst_n  (ARRAY_RST_N),
+      .wr_en  (head_wr_en),
+      .wr_data(head_wr_data),
+      .rd_sel (head_rd_sel),
+      .rd_data(head_rd)
+  );
+
+  wh_flop_array #(
+      .ENTRIES     (N),
+      .WIDTH       (UOP_BITS),
+      .RD_PORTS    (PAIR_PORTS + 1),
+      .WR_PORTS    (WR_PORTS),
+      .WR_EXCLUSIVE(1'b1)
+  ) u_tail (
+      .clk    (clk),
+      .rst_n  (ARRAY_RST_N),
+      .wr_en  (tail_wr_en),
+      .wr_data(tail_wr_data),
+      .rd_sel (tail_rd_sel),
+      .rd_data(tail_rd)
+  );
+
+  wh_flop_array #(
+      .ENTRIES     (N),
+      .WIDTH       (LINK_BITS),
+      .RD_PORTS    (PAIR_PORTS),
+      .WR_PORTS    (WR_PORTS),
+      .WR_EXCLUSIVE(1'b1)
+  ) u_link (
+      .clk    (clk),
+      .rst_n  (ARRAY_RST_N),
+      .wr_en  (tail_wr_en),
+      .wr_data(link_wr_data),
+      .rd_sel (link_rd_sel),
+      .rd_data(link_rd)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Issue registers
+  // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (capture_en[p]) begin
-        iss_uop[p] <= head_rd[p];
+        iss_uop[p] <= exe_uop_t'(head_rd[p]);
       end
     end
-    for (int unsigned p = 0; p < 2; p++) begin
+    for (int unsigned p = 0; p < PAIR_PORTS; p++) begin
       if (capture_en[p]) begin
-        iss_tail[p] <= tail_rd[p];
-        iss_tail_link[p] <= link_rd[p];
+        iss_tail[p] <= exe_uop_t'(tail_rd[p]);
+        iss_tail_link[p] <= tail_link_t'(link_rd[p]);
       end
     end
   end

@@ -12,9 +12,11 @@ rtl/if/wh_perf_if.sv
 rtl/if/wh_csr_status_if.sv
 rtl/common/wh_prio_enc_multi.sv
 rtl/common/wh_age_matrix.sv
+rtl/common/wh_flop_array.sv
 -f rtl/issue/wh_issue.f
 dv/assert/wh_issue_chk.sv
 dv/assert/wh_age_matrix_chk.sv
+dv/assert/wh_flop_array_chk.sv
 +incdir+dv/unit/issue
 dv/unit/issue/tb_issue_pkg.sv
 dv/unit/issue/tb_issue_harness.sv
