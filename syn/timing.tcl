@@ -2,13 +2,17 @@
 # that the flow's environment (libraries, corners, results folder) is set.
 #
 # Reads 1_synth.odb and the SDC, and writes $REPORTS_DIR/wh_timing.rpt: worst setup slack
-# per clock at the slow corner (WC), cell count and area, and the worst paths of each path
-# group with their logic depth. Before placement there are no wires and no buffer trees:
+# per clock at the slow corner (WC), cell count and area, the same per unit, the worst
+# paths of each path group with their logic depth, and the crossing check below. Before placement there are no wires and no buffer trees:
 # a net's delay is that of its driver into the pin loads it has.
-# The last line printed is "wh_timing: done"; the Makefile fails without it.
+# The last line printed is "wh_timing: done"; the Makefile fails without it (also when the
+# crossing check fails).
 
+# The constraints are read from the project's SDC (SDC_FILE), not from the copy the flow
+# made at synthesis, so that a netlist is timed with the current constraints.
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
+file copy -force $::env(SDC_FILE) $::env(RESULTS_DIR)/wh_timing.sdc
+load_design 1_synth.odb wh_timing.sdc
 
 set corner WC
 set rpt $::env(REPORTS_DIR)/wh_timing.rpt
@@ -58,6 +62,34 @@ foreach end [find_timing_paths -path_delay max -scenes $corner -group_path_count
   set slack($name) [wh_ps [$end slack]]
 }
 
+# Crossing check (wh_core): every timed path between core_clk and sys_clk must start at a
+# flop of a crossing cell (Gray pointer, asynchronous FIFO entry, handshake holding
+# register) or end at a synchronizer's first flop; the SDC's exceptions are written for
+# those alone. Any other path bypasses the common cells: it is listed and the script fails.
+set cross_start {(wr|rd)_gray_q|u_(aw|w|ar|b|r)_fifo[./]mem_q|hold_q}
+set cross_end {sync_q\[0\]}
+set cross_bad {}
+set cross_count 0
+set cross_worst 0.0
+set has_sys_clk [expr {[llength [get_clocks -quiet sys_clk]] > 0}]
+if {$has_sys_clk} {
+  foreach {from to} {core_clk sys_clk sys_clk core_clk} {
+    foreach end [find_timing_paths -path_delay max -scenes $corner -from [get_clocks $from] \
+      -to [get_clocks $to] -group_path_count 1000000 -endpoint_path_count 1] {
+      incr cross_count
+      if {$cross_count == 1 || [$end slack] < $cross_worst} {
+        set cross_worst [$end slack]
+      }
+      set start [wh_start $end]
+      set stop [get_full_name [$end pin]]
+      if {![regexp $cross_start $start] && ![regexp $cross_end $stop]} {
+        lappend cross_bad [format "%8s %3d  %s -> %s" [wh_ps [$end slack]] [wh_depth $end] \
+          $start $stop]
+      }
+    }
+  }
+}
+
 # Path groups by kind, so that register-to-register paths are not hidden behind port paths
 set regs [all_registers]
 group_path -name reg2reg -from $regs -to $regs
@@ -84,6 +116,58 @@ foreach clk [all_clocks] {
   }
 }
 
+# Cells, area and worst setup slack per unit (the first instance of a cell's name; the
+# top's own cells are "top"). The slack is that of the unit's worst register or macro input.
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set unit top
+  regexp {^\\?(u_[A-Za-z0-9_]+)[./]} [$inst getName] -> unit
+  set master [$inst getMaster]
+  if {![info exists unit_cells($unit)]} {
+    set unit_cells($unit) 0
+    set unit_area($unit) 0.0
+  }
+  incr unit_cells($unit)
+  set unit_area($unit) [expr {$unit_area($unit) + \
+    double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+# (get_property gives the slack in the library's time unit, ps)
+foreach pin [all_registers -data_pins] {
+  set slack_s [get_property $pin slack_max]
+  if {![string is double -strict $slack_s]} {
+    continue
+  }
+  set name [get_full_name $pin]
+  set unit top
+  regexp {^\\?(u_[A-Za-z0-9_]+)[./]} $name -> unit
+  if {![info exists unit_slack($unit)] || $slack_s < $unit_slack($unit)} {
+    set unit_slack($unit) $slack_s
+    set unit_end($unit) $name
+  }
+}
+puts $out "\n== units: cells, area um^2, worst setup slack ps at a register input, its endpoint"
+foreach unit [lsort [array names unit_cells]] {
+  if {[info exists unit_slack($unit)]} {
+    set text [format "%-14s %9d %11.1f %8.1f  %s" $unit $unit_cells($unit) \
+      $unit_area($unit) $unit_slack($unit) $unit_end($unit)]
+  } else {
+    set text [format "%-14s %9d %11.1f %8s" $unit $unit_cells($unit) $unit_area($unit) none]
+  }
+  puts $out $text
+  puts "wh_timing: unit $text"
+}
+
+if {$has_sys_clk} {
+  wh_line $out "crossings: $cross_count timed endpoints between core_clk and sys_clk (worst\
+ slack [wh_ps $cross_worst] ps), [llength $cross_bad] outside the crossing cells"
+  foreach line $cross_bad {
+    wh_line $out "crossing outside the common cells: $line"
+  }
+} else {
+  wh_line $out "crossings: none checked (one clock)"
+}
+
 foreach group {reg2reg in2reg reg2out in2out} {
   set ends [find_timing_paths -path_delay max -scenes $corner -path_group $group \
     -group_path_count $paths_per_group -endpoint_path_count 1 -unique_paths_to_endpoint]
@@ -100,4 +184,8 @@ foreach group {reg2reg in2reg reg2out in2out} {
 }
 close $out
 puts "wh_timing: report $rpt"
+if {[llength $cross_bad] > 0} {
+  puts "wh_timing: FAILED, [llength $cross_bad] paths between the clocks bypass the common cells"
+  exit 1
+}
 puts "wh_timing: done"

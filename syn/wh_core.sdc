@@ -95,19 +95,23 @@ proc wh_flops {pattern} {
 
 if {$is_top} {
   set sync_first [wh_flops {.*u_sync_(rd|wr)_gray[./]sync_q\[0\].*}]
-  set gray_ptrs [wh_flops {.*(wr|rd)_gray_q.*}]
   set async_fifo_data [wh_flops {.*u_(aw|w|ar|b|r)_fifo[./]mem_q.*}]
   set handshake_hold [wh_flops {.*hold_q.*}]
-  set handshake_data [wh_flops {.*dst_data_q.*}]
+  # The destination register of a handshake drives the cell's output directly, and
+  # synthesis may name the flop after that output (dst_data) instead of dst_data_q
+  set handshake_data [wh_flops {.*[./]dst_data(_q)?\[.*}]
 
   # Gray-coded FIFO pointers into the other domain's synchronizer: the bits of one
   # pointer may differ in delay by less than one period of the faster clock, so that a
   # sample is never more than one increment (one Gray bit) away from a true value.
   # Clock latency is not counted (the clocks are unrelated), and there is no hold
-  # requirement on an asynchronous capture.
-  if {[llength $gray_ptrs] > 0} {
-    set_max_delay $core_period -ignore_clock_latency -from $gray_ptrs -to $sync_first
-    set_false_path -hold -from $gray_ptrs -to $sync_first
+  # requirement on an asynchronous capture. The bound is set on every path into these
+  # synchronizers, not only from the flops named *_gray_q: synthesis merges a Gray
+  # pointer flop with an equal binary pointer flop (the top bit of the Gray code is the
+  # top bit of the binary pointer), and the merged flop keeps the binary name.
+  if {[llength $sync_first] > 0} {
+    set_max_delay $core_period -ignore_clock_latency -to $sync_first
+    set_false_path -hold -to $sync_first
   }
   # FIFO entries are read in the other domain only after the write pointer that covers
   # them has crossed (at least two destination cycles): their path must settle within
