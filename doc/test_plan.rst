@@ -188,6 +188,15 @@ formal-faults``: 21 planted faults caught) are listed in ``dv/formal/README.rst`
      - ``credit_counter``, ``wh_credit_counter_chk``, ``make formal``
        (``wh_credit_counter.sby``)
      - passing
+   * - CC-14
+     - ``wh_flop_array``: every read port returns the entry last written
+       (old word in the cycle of a write), zero without a select; a port
+       writes several entries; the lowest write port wins a collision;
+       exclusive writes and one-hot selects asserted
+     - ``flop_array`` (six shapes, two with colliding write ports),
+       ``wh_flop_array_chk`` (also bound in the execute, scheduler and
+       top-level benches)
+     - passing
 
 ISA and privilege
 -----------------
