@@ -17,6 +17,7 @@ load_design 1_synth.odb wh_timing.sdc
 set corner WC
 set rpt $::env(REPORTS_DIR)/wh_timing.rpt
 set paths_per_group [expr {[info exists ::env(WH_PATHS)] ? $::env(WH_PATHS) : 10}]
+set worst_count 2000
 set out [open $rpt w]
 
 proc wh_line {out text} {
@@ -62,40 +63,67 @@ foreach end [find_timing_paths -path_delay max -scenes $corner -group_path_count
   set slack($name) [wh_ps [$end slack]]
 }
 
-# Crossing check (wh_core): every timed path between core_clk and sys_clk must start at a
-# flop of a crossing cell (Gray pointer, asynchronous FIFO entry, handshake holding
-# register) or end at a synchronizer's first flop; the SDC's exceptions are written for
-# those alone. Any other path bypasses the common cells: it is listed and the script fails.
+# Crossing check (wh_core), on the netlist's structure: the logic from a register or port
+# of one clock may reach a register or port of the other clock only from a flop of a
+# crossing cell (Gray pointer, asynchronous FIFO entry, handshake holding register) or into
+# a synchronizer's first flop; the SDC's exceptions are written for those alone. Any other
+# connection bypasses the common cells: it is listed and the script fails.
 set cross_start {(wr|rd)_gray_q|u_(aw|w|ar|b|r)_fifo[./]mem_q|hold_q}
 set cross_end {sync_q\[0\]}
 set cross_bad {}
 set cross_count 0
-set cross_worst 0.0
 set has_sys_clk [expr {[llength [get_clocks -quiet sys_clk]] > 0}]
+proc wh_inst_of {pin_name} {
+  return [regsub {/[^/]+$} $pin_name {}]
+}
 if {$has_sys_clk} {
-  foreach {from to} {core_clk sys_clk sys_clk core_clk} {
-    foreach end [find_timing_paths -path_delay max -scenes $corner -from [get_clocks $from] \
-      -to [get_clocks $to] -group_path_count 1000000 -endpoint_path_count 1] {
-      incr cross_count
-      if {$cross_count == 1 || [$end slack] < $cross_worst} {
-        set cross_worst [$end slack]
+  # Ports of sys_clk as in the SDC (the AXI ports, mtime and sys_rst_n; sys.* on the
+  # bridge alone), the others of core_clk
+  set sys_ports {m_axi_* sys.* mtime* sys_rst_n}
+  set port_in(sys_clk) {}
+  set port_in(core_clk) {}
+  foreach port [all_inputs -no_clocks] {
+    set clk core_clk
+    foreach pattern $sys_ports {
+      if {[string match $pattern [get_full_name $port]]} {
+        set clk sys_clk
       }
-      set start [wh_start $end]
-      set stop [get_full_name [$end pin]]
-      if {![regexp $cross_start $start] && ![regexp $cross_end $stop]} {
-        lappend cross_bad [format "%8s %3d  %s -> %s" [wh_ps [$end slack]] [wh_depth $end] \
-          $start $stop]
+    }
+    lappend port_in($clk) $port
+  }
+  foreach port [all_outputs] {
+    set name [get_full_name $port]
+    set port_clk($name) core_clk
+    foreach pattern $sys_ports {
+      if {[string match $pattern $name]} {
+        set port_clk($name) sys_clk
+      }
+    }
+  }
+  foreach {from to} {core_clk sys_clk sys_clk core_clk} {
+    array unset in_to
+    foreach cell [all_registers -clock [get_clocks $to] -cells] {
+      set in_to([get_full_name $cell]) 1
+    }
+    set starts $port_in($from)
+    foreach pin [all_registers -clock [get_clocks $from] -output_pins] {
+      if {![regexp $cross_start [get_full_name $pin]]} {
+        lappend starts $pin
+      }
+    }
+    foreach pin [get_fanout -flat -endpoints_only -from $starts] {
+      set name [get_full_name $pin]
+      set into [expr {[info exists in_to([wh_inst_of $name])] || \
+        ([info exists port_clk($name)] && $port_clk($name) eq $to)}]
+      if {$into} {
+        incr cross_count
+        if {![regexp $cross_end $name]} {
+          lappend cross_bad "$from -> $to: $name"
+        }
       }
     }
   }
 }
-
-# Path groups by kind, so that register-to-register paths are not hidden behind port paths
-set regs [all_registers]
-group_path -name reg2reg -from $regs -to $regs
-group_path -name in2reg -from [all_inputs -no_clocks] -to $regs
-group_path -name reg2out -from $regs -to [all_outputs]
-group_path -name in2out -from [all_inputs -no_clocks] -to [all_outputs]
 
 set insts [get_cells -hierarchical *]
 set macros 0
@@ -159,8 +187,8 @@ foreach unit [lsort [array names unit_cells]] {
 }
 
 if {$has_sys_clk} {
-  wh_line $out "crossings: $cross_count timed endpoints between core_clk and sys_clk (worst\
- slack [wh_ps $cross_worst] ps), [llength $cross_bad] outside the crossing cells"
+  wh_line $out "crossings: $cross_count endpoints reached from the other clock,\
+ [llength $cross_bad] of them outside the crossing cells"
   foreach line $cross_bad {
     wh_line $out "crossing outside the common cells: $line"
   }
@@ -168,20 +196,39 @@ if {$has_sys_clk} {
   wh_line $out "crossings: none checked (one clock)"
 }
 
+# Worst paths by kind (register or port at each end), taken from the worst endpoints of
+# the whole design: path groups over every register cost more memory than the machine
+# has for the vision-host core.
+set ends [find_timing_paths -path_delay max -scenes $corner -group_path_count $worst_count \
+  -endpoint_path_count 1 -unique_paths_to_endpoint -sort_by_slack]
 foreach group {reg2reg in2reg reg2out in2out} {
-  set ends [find_timing_paths -path_delay max -scenes $corner -path_group $group \
-    -group_path_count $paths_per_group -endpoint_path_count 1 -unique_paths_to_endpoint]
-  puts $out "\n== $group: $paths_per_group worst endpoints (slack ps, depth, start -> end)"
-  foreach end $ends {
+  set kind_ends($group) {}
+}
+foreach end $ends {
+  set from [expr {[wh_is_port [[[$end path] start_path] pin]] ? "in" : "reg"}]
+  set to [expr {[wh_is_port [$end pin]] ? "out" : "reg"}]
+  lappend kind_ends(${from}2${to}) $end
+}
+foreach group {reg2reg in2reg reg2out in2out} {
+  puts $out "\n== $group: up to $paths_per_group worst of the $worst_count worst endpoints\
+ (slack ps, depth, start -> end)"
+  foreach end [lrange $kind_ends($group) 0 [expr {$paths_per_group - 1}]] {
     puts $out [format "%8s %3d  %s -> %s" [wh_ps [$end slack]] [wh_depth $end] \
       [wh_start $end] [get_full_name [$end pin]]]
   }
-  puts $out "\n== $group: worst path"
-  close $out
-  report_checks -path_delay max -scenes $corner -path_group $group -fields {fanout} \
-    -digits 1 >> $rpt
-  set out [open $rpt a]
 }
+close $out
+foreach group {reg2reg in2reg reg2out in2out} {
+  if {[llength $kind_ends($group)] > 0} {
+    set end [lindex $kind_ends($group) 0]
+    set out [open $rpt a]
+    puts $out "\n== $group: worst path"
+    close $out
+    report_checks -path_delay max -scenes $corner -from [[[$end path] start_path] pin] \
+      -to [$end pin] -fields {fanout} -digits 1 >> $rpt
+  }
+}
+set out [open $rpt a]
 close $out
 puts "wh_timing: report $rpt"
 if {[llength $cross_bad] > 0} {
