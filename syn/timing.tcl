@@ -63,68 +63,6 @@ foreach end [find_timing_paths -path_delay max -scenes $corner -group_path_count
   set slack($name) [wh_ps [$end slack]]
 }
 
-# Crossing check (wh_core), on the netlist's structure: the logic from a register or port
-# of one clock may reach a register or port of the other clock only from a flop of a
-# crossing cell (Gray pointer, asynchronous FIFO entry, handshake holding register) or into
-# a synchronizer's first flop; the SDC's exceptions are written for those alone. Any other
-# connection bypasses the common cells: it is listed and the script fails.
-set cross_start {(wr|rd)_gray_q|u_(aw|w|ar|b|r)_fifo[./]mem_q|hold_q}
-set cross_end {sync_q\[0\]}
-set cross_bad {}
-set cross_count 0
-set has_sys_clk [expr {[llength [get_clocks -quiet sys_clk]] > 0}]
-proc wh_inst_of {pin_name} {
-  return [regsub {/[^/]+$} $pin_name {}]
-}
-if {$has_sys_clk} {
-  # Ports of sys_clk as in the SDC (the AXI ports, mtime and sys_rst_n; sys.* on the
-  # bridge alone), the others of core_clk
-  set sys_ports {m_axi_* sys.* mtime* sys_rst_n}
-  set port_in(sys_clk) {}
-  set port_in(core_clk) {}
-  foreach port [all_inputs -no_clocks] {
-    set clk core_clk
-    foreach pattern $sys_ports {
-      if {[string match $pattern [get_full_name $port]]} {
-        set clk sys_clk
-      }
-    }
-    lappend port_in($clk) $port
-  }
-  foreach port [all_outputs] {
-    set name [get_full_name $port]
-    set port_clk($name) core_clk
-    foreach pattern $sys_ports {
-      if {[string match $pattern $name]} {
-        set port_clk($name) sys_clk
-      }
-    }
-  }
-  foreach {from to} {core_clk sys_clk sys_clk core_clk} {
-    array unset in_to
-    foreach cell [all_registers -clock [get_clocks $to] -cells] {
-      set in_to([get_full_name $cell]) 1
-    }
-    set starts $port_in($from)
-    foreach pin [all_registers -clock [get_clocks $from] -output_pins] {
-      if {![regexp $cross_start [get_full_name $pin]]} {
-        lappend starts $pin
-      }
-    }
-    foreach pin [get_fanout -flat -endpoints_only -from $starts] {
-      set name [get_full_name $pin]
-      set into [expr {[info exists in_to([wh_inst_of $name])] || \
-        ([info exists port_clk($name)] && $port_clk($name) eq $to)}]
-      if {$into} {
-        incr cross_count
-        if {![regexp $cross_end $name]} {
-          lappend cross_bad "$from -> $to: $name"
-        }
-      }
-    }
-  }
-}
-
 set insts [get_cells -hierarchical *]
 set macros 0
 foreach inst $insts {
@@ -186,15 +124,6 @@ foreach unit [lsort [array names unit_cells]] {
   puts "wh_timing: unit $text"
 }
 
-if {$has_sys_clk} {
-  wh_line $out "crossings: $cross_count endpoints reached from the other clock,\
- [llength $cross_bad] of them outside the crossing cells"
-  foreach line $cross_bad {
-    wh_line $out "crossing outside the common cells: $line"
-  }
-} else {
-  wh_line $out "crossings: none checked (one clock)"
-}
 
 # Worst paths by kind (register or port at each end), taken from the worst endpoints of
 # the whole design: path groups over every register cost more memory than the machine
@@ -218,17 +147,106 @@ foreach group {reg2reg in2reg reg2out in2out} {
   }
 }
 close $out
-foreach group {reg2reg in2reg reg2out in2out} {
-  if {[llength $kind_ends($group)] > 0} {
-    set end [lindex $kind_ends($group) 0]
-    set out [open $rpt a]
-    puts $out "\n== $group: worst path"
-    close $out
-    report_checks -path_delay max -scenes $corner -from [[[$end path] start_path] pin] \
-      -to [$end pin] -fields {fanout} -digits 1 >> $rpt
+# (The path detail of report_checks -from/-to is left out: OpenROAD crashed in it on a
+# register-to-output path.)
+# Crossing check
+# Crossing check (wh_core), on the netlist's structure: the logic from a register or port
+# of one clock may reach a register or port of the other clock only from a flop of a
+# crossing cell (Gray pointer, asynchronous FIFO entry, handshake holding register) or into
+# a synchronizer's first flop; the SDC's exceptions are written for those alone. Any other
+# connection bypasses the common cells: it is listed and the script fails.
+set cross_start {(wr|rd)_gray_q|u_(aw|w|ar|b|r)_fifo[./]mem_q|hold_q}
+set cross_end {sync_q\[0\]}
+set cross_bad {}
+set cross_count 0
+set has_sys_clk [expr {[llength [get_clocks -quiet sys_clk]] > 0}]
+proc wh_inst_of {pin_name} {
+  return [regsub {/[^/]+$} $pin_name {}]
+}
+if {$has_sys_clk} {
+  # Ports of sys_clk as in the SDC (the AXI ports, mtime and sys_rst_n; sys.* on the
+  # bridge alone), the others of core_clk
+  set sys_ports {m_axi_* sys.* mtime* sys_rst_n}
+  set port_in(sys_clk) {}
+  set port_in(core_clk) {}
+  foreach port [all_inputs -no_clocks] {
+    set clk core_clk
+    foreach pattern $sys_ports {
+      if {[string match $pattern [get_full_name $port]]} {
+        set clk sys_clk
+      }
+    }
+    lappend port_in($clk) $port
+  }
+  foreach port [all_outputs] {
+    set name [get_full_name $port]
+    set port_clk($name) core_clk
+    foreach pattern $sys_ports {
+      if {[string match $pattern $name]} {
+        set port_clk($name) sys_clk
+      }
+    }
+  }
+  # Each direction is searched from its smaller side: the fan-in of the sys_clk registers
+  # and ports for core_clk to sys_clk, the fan-out of the sys_clk ones for the other way
+  foreach clk {core_clk sys_clk} {
+    foreach cell [all_registers -clock [get_clocks $clk] -cells] {
+      set reg_clk([get_full_name $cell]) $clk
+    }
+  }
+  set sys_ends {}
+  foreach pin [all_registers -clock [get_clocks sys_clk] -data_pins] {
+    if {![regexp $cross_end [get_full_name $pin]]} {
+      lappend sys_ends $pin
+    }
+  }
+  foreach port [all_outputs] {
+    if {$port_clk([get_full_name $port]) eq "sys_clk"} {
+      lappend sys_ends $port
+    }
+  }
+  foreach pin [get_fanin -flat -startpoints_only -to $sys_ends] {
+    set name [get_full_name $pin]
+    set inst [wh_inst_of $name]
+    set from_core [expr {([info exists reg_clk($inst)] && $reg_clk($inst) eq "core_clk") || \
+      [lsearch -exact $port_in(core_clk) $pin] >= 0}]
+    if {$from_core} {
+      incr cross_count
+      if {![regexp $cross_start $name]} {
+        lappend cross_bad "core_clk -> sys_clk: from $name"
+      }
+    }
+  }
+  set starts $port_in(sys_clk)
+  foreach pin [all_registers -clock [get_clocks sys_clk] -output_pins] {
+    if {![regexp $cross_start [get_full_name $pin]]} {
+      lappend starts $pin
+    }
+  }
+  foreach pin [get_fanout -flat -endpoints_only -from $starts] {
+    set name [get_full_name $pin]
+    set inst [wh_inst_of $name]
+    set into_core [expr {([info exists reg_clk($inst)] && $reg_clk($inst) eq "core_clk") || \
+      ([info exists port_clk($name)] && $port_clk($name) eq "core_clk")}]
+    if {$into_core} {
+      incr cross_count
+      if {![regexp $cross_end $name]} {
+        lappend cross_bad "sys_clk -> core_clk: into $name"
+      }
+    }
   }
 }
+
 set out [open $rpt a]
+if {$has_sys_clk} {
+  wh_line $out "crossings: $cross_count endpoints reached from the other clock,\
+ [llength $cross_bad] of them outside the crossing cells"
+  foreach line $cross_bad {
+    wh_line $out "crossing outside the common cells: $line"
+  }
+} else {
+  wh_line $out "crossings: none checked (one clock)"
+}
 close $out
 puts "wh_timing: report $rpt"
 if {[llength $cross_bad] > 0} {
