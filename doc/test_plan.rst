@@ -1383,7 +1383,9 @@ Sign-off checks
        no router DRC violation, no negative setup or hold slack at the slow
        and fast corners at 400 and 250 MHz with delays on all ports
      - ``make pnr`` (release only, outside per-landing CI)
-     - waived: ``make pnr`` not run; bringup-min has not been synthesized
+     - waived: ``make pnr`` not run; bringup-min ``wh_core`` is 685,189 cells
+       after synthesis (tree before the flop-array change), so the layout
+       runs unit by unit
    * - S-12
      - bringup-min's synthesized netlist passes one top-level test and,
        started from X in Icarus, leaves reset with every control output known
@@ -1393,10 +1395,12 @@ Sign-off checks
      - vision-host synthesized and timed; failing paths fixed in the RTL;
        every timing exception with a reason
      - ``make synth`` (``syn/README.rst``)
-     - failing: ``wh_core`` stops in synthesis on the memory limit (the
-       execute register file, 8,192 bits in flops); ``wh_issue`` -467 ps
-       after buffering; ``wh_rename`` +117 ps and ``wh_execute`` +521 ps
-       (memory limit raised); other units not synthesized
+     - failing: ``wh_core`` synthesizes (1,418,401 cells, nothing inferred
+       over the 4,096-bit limit) and misses 2.5 ns by 1,359.7 ps at the slow
+       corner before placement; the failing paths are listed in
+       ``syn/README.rst`` and not yet fixed; the crossing check of
+       ``timing.tcl`` passes on vision-host ``wh_core``, bringup-min and the
+       bridge alone
    * - S-14
      - A test that has passed keeps passing; a failing test stays in the
        suite and in the known-issues list with a reason

@@ -124,7 +124,7 @@ measured it.
 | streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.25 (whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 9 cycles at best; mean 9.2 over the four kernels, 2 of 635 restarts over 14 (up to 128) | bench measurement printed by every top-level test (`tb: PERF mispredict restart`), here `top_vision_host_kernels_ipc` |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.44 (sort 1.70, crc32 0.93, linked list 1.49, matrix multiply 1.82): not met | `top_vision_host_kernels_ipc` |
-| 400 MHz core clock on ASAP7 | not met for the scheduler; full core not synthesized (see the known issues) | `make synth` (`syn/README.rst`) |
+| 400 MHz core clock on ASAP7 | not met: worst setup slack -1,359.7 ps after synthesis of the whole core (see the known issues) | `make synth` (`syn/README.rst`) |
 
 ## Known issues
 
@@ -139,13 +139,12 @@ measured it.
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
-- Timing: `wh_issue` missed 2.5 ns at the slow corner after synthesis (-467 ps after
-  buffering, syn/README.rst); its kill and broadcast paths were restructured since
-  (without cycle changes) and have not been synthesized again;
-  the whole core has not been synthesized (the execute register file, 128 x 64 bits with
-  11 read and 5 write ports, is a flop array over the 4,096-bit limit of the flow, as is
-  the scheduler's payload RAM; no one-port macro provides their ports). `make pnr` has not
-  been run.
+- Timing: the whole vision-host core synthesizes (`make synth`; the register file and
+  the scheduler payload are multi-port flop arrays, nothing inferred over the flow's
+  4,096-bit limit): 1,418,401 cells, worst setup slack -1,359.7 ps at 2.5 ns, slow
+  corner, before placement; the failing paths are not fixed yet (syn/README.rst lists
+  them). bringup-min is 685,189 cells (measured before the flop-array change), so its
+  layout runs unit by unit; `make pnr` has not been run.
 - MMU: the D bit is set by the walk of a store that may still be squashed, and the A/D
   update is an unconditional atomic OR rather than a compare-and-swap (a PTE changed
   between the walk's read and the OR gets A/D set); test `mmu_vision_host_ad_exact`
