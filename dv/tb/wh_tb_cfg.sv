@@ -22,6 +22,8 @@
 //   +seed=<n> [1]           seed of the random stimulus (generator, agents)
 //   +rand_insns=<n> [4000]  instructions of a random stream
 //   +rand_stress=<0|1>, +rand_irq=<0|1>, +rand_debug=<0|1>, +rand_traps=<0|1> [0]
+//   +axi_violations=<0|1> [0]  the AXI slave agent breaks the protocol on purpose
+//                           (wh_tb_axi_violation); the random test checks the reports
 //   +perf_chain_rd=<reg>    register of the measured dependent chain (add_chain)
 //   +perf_load_use=<0|1> [0]  the chain of +perf_chain_rd is a chain of dependent L1-hit
 //                           loads (load_use): cycles per load against the load-to-use target
@@ -29,6 +31,9 @@
 //                           line (stream): bytes a cycle against the streaming target
 //   +perf_grouping_off=<0|1> [0]  the program clears the grouping enable around its
 //                           measured region (add_chain_nogroup)
+//   +debug_script=<0|1> [0]  the debug agent halts the core out of reset and sets up
+//                           debug-mode triggers on the program's dbg_* symbols
+//                           (debug_triggers; wh_tb_test_program)
 class wh_tb_cfg;
   int unsigned     config_id;
   int unsigned     commit_w;
@@ -58,10 +63,12 @@ class wh_tb_cfg;
   bit              rand_irq;
   bit              rand_debug;
   bit              rand_traps;
+  bit              axi_violations;
   int              perf_chain_rd;
   bit              perf_grouping_off;
   bit              perf_load_use;
   bit              perf_stream;
+  bit              debug_script;
   string           errors[$];
 
   function new(int unsigned config_id_arg, int unsigned commit_w_arg);
@@ -92,10 +99,12 @@ class wh_tb_cfg;
     rand_irq = 1'b0;
     rand_debug = 1'b0;
     rand_traps = 1'b0;
+    axi_violations = 1'b0;
     perf_chain_rd = -1;
     perf_grouping_off = 1'b0;
     perf_load_use = 1'b0;
     perf_stream = 1'b0;
+    debug_script = 1'b0;
   endfunction
 
   function string config_name();
@@ -152,9 +161,11 @@ class wh_tb_cfg;
     flag("rand_irq", rand_irq);
     flag("rand_debug", rand_debug);
     flag("rand_traps", rand_traps);
+    flag("axi_violations", axi_violations);
     flag("perf_grouping_off", perf_grouping_off);
     flag("perf_load_use", perf_load_use);
     flag("perf_stream", perf_stream);
+    flag("debug_script", debug_script);
     if ($value$plusargs("perf_chain_rd=%d", x)) begin
       if (x == 0 || x > 31) errors.push_back("+perf_chain_rd must name x1..x31");
       else perf_chain_rd = int'(x);

@@ -27,6 +27,13 @@ module wh_csr_file
   input  logic       bus_err_valid,
   input  logic       bus_err_refill,
   input  line_addr_t bus_err_line,
+  // AXI protocol violation of the slave (pulse), from the bus interface unit
+  input  logic       proto_err_valid,
+  input  buserr_cause_e proto_err_cause,
+  input  logic [AXI_ID_BITS-1:0] proto_err_id,
+  input  logic       proto_err_more,
+  // Counter overflow of the performance monitor (pulse): sets mip.LCOFIP
+  input  logic       lcof_set,
   // Read port
   input  csr_addr_t  rd_addr,
   output logic       rd_hit,
@@ -66,6 +73,7 @@ module wh_csr_file
     mip_rmw[IRQ_BIT_MTI] = irq_m_timer;
     mip_rmw[IRQ_BIT_SEI] = s_q.seip_sw;
     mip_rmw[IRQ_BIT_MEI] = irq_m_ext;
+    mip_rmw[IRQ_BIT_LCOF] = s_q.lcofip;
     mip_rmw[IRQ_BIT_MBEI] = s_q.buserr_valid;
     mip = mip_rmw;
     mip[IRQ_BIT_SEI] = s_q.seip_sw || irq_s_ext;
@@ -115,7 +123,7 @@ module wh_csr_file
     buserr_value = '0;
     buserr_value[0] = s_q.buserr_valid;
     buserr_value[1] = s_q.buserr_overflow;
-    buserr_value[2] = s_q.buserr_refill;
+    buserr_value[4:2] = s_q.buserr_cause;
     buserr_value[PADDR_BITS-1:6] = s_q.buserr_line;
   end
 
@@ -236,14 +244,16 @@ module wh_csr_file
         CSR_STVAL:      s_d.stval = v;
         CSR_MTVAL:      s_d.mtval = v;
         CSR_SIP: begin
-          // Only SSIP is writable through sip, and only when delegated
+          // Only SSIP and LCOFIP are writable through sip, each only when delegated
           if (s_q.mideleg[IRQ_BIT_SSI]) s_d.ssip = v[IRQ_BIT_SSI];
+          if (s_q.mideleg[IRQ_BIT_LCOF]) s_d.lcofip = v[IRQ_BIT_LCOF];
         end
         CSR_MIP: begin
-          // Writable bits: SSIP, STIP and the software SEIP
+          // Writable bits: SSIP, STIP, the software SEIP and LCOFIP
           s_d.ssip = v[IRQ_BIT_SSI];
           s_d.stip = v[IRQ_BIT_STI];
           s_d.seip_sw = v[IRQ_BIT_SEI];
+          s_d.lcofip = v[IRQ_BIT_LCOF];
         end
         CSR_MEDELEG:    s_d.medeleg = v & MEDELEG_WMASK;
         CSR_MIDELEG:    s_d.mideleg = v & MIDELEG_WMASK;
@@ -273,7 +283,7 @@ module wh_csr_file
           if (!v[0]) begin
             s_d.buserr_valid = 1'b0;
             s_d.buserr_overflow = 1'b0;
-            s_d.buserr_refill = 1'b0;
+            s_d.buserr_cause = BUSERR_WRITEBACK;
           end
         end
         default: ;
@@ -328,14 +338,24 @@ module wh_csr_file
       s_d.debug_mode = 1'b0;
     end
 
-    // Imprecise bus error: recorded after a clearing write of the same cycle
-    if (bus_err_valid) begin
+    // Counter overflow: set after a software write of the same cycle
+    if (lcof_set) begin
+      s_d.lcofip = 1'b1;
+    end
+
+    // Imprecise bus error: recorded after a clearing write of the same cycle; the D-cache's
+    // before a protocol violation of the same cycle, whose AXI ID goes to LINE bits 3:0
+    if (bus_err_valid || proto_err_valid) begin
       if (s_d.buserr_valid) begin
         s_d.buserr_overflow = 1'b1;
       end else begin
         s_d.buserr_valid = 1'b1;
-        s_d.buserr_refill = bus_err_refill;
-        s_d.buserr_line = bus_err_line;
+        s_d.buserr_cause = !bus_err_valid ? proto_err_cause :
+            (bus_err_refill ? BUSERR_STORE_FILL : BUSERR_WRITEBACK);
+        s_d.buserr_line = bus_err_valid ? bus_err_line : line_addr_t'(proto_err_id);
+      end
+      if ((bus_err_valid && proto_err_valid) || (proto_err_valid && proto_err_more)) begin
+        s_d.buserr_overflow = 1'b1;
       end
     end
   end
@@ -377,6 +397,7 @@ module wh_csr_file
       s_q.ssip <= 1'b0;
       s_q.stip <= 1'b0;
       s_q.seip_sw <= 1'b0;
+      s_q.lcofip <= 1'b0;
       s_q.satp_sv39 <= 1'b0;
       s_q.satp_asid <= '0;
       s_q.satp_ppn <= '0;
@@ -390,7 +411,7 @@ module wh_csr_file
       s_q.mwhctl <= '1;
       s_q.buserr_valid <= 1'b0;
       s_q.buserr_overflow <= 1'b0;
-      s_q.buserr_refill <= 1'b0;
+      s_q.buserr_cause <= BUSERR_WRITEBACK;
       s_q.buserr_line <= '0;
     end else begin
       s_q <= s_d;
