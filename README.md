@@ -159,7 +159,7 @@ figure misses it.
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 1,158 hit restarts, mean 9.94 (sort), 11.78 (crc32), 9.16 (linked list), 9.00 (matrix multiply) cycles; 1 over 14, in crc32: not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.549 (sort 1.776, crc32 0.927, linked list 1.483, matrix multiply 2.360; checked, a margin of 3 %) | `top_vision_host_kernels_ipc` |
 | store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.244 at vision-host (1 in 4,096 iterations, 4,078 loads held), 0.488 at bringup-min (2; 2,880 held) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
-| 400 MHz core clock on ASAP7 | scheduler +352 ps, rename +487 ps at WC after synthesis alone; full core not synthesized (see the known issues) | `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
+| 400 MHz core clock on ASAP7 | not met: worst setup slack -1,359.7 ps after synthesis of the whole core (a tree before the scheduler's restructuring; the restructured scheduler alone +352 ps, rename +487 ps; see the known issues) | `make synth`, `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
 
 Before the front-end work of this release the kernels gave 1.436 (sort 1.695, crc32 0.925,
 linked list 1.485, matrix multiply 1.824), with the same test.
@@ -213,14 +213,12 @@ radix 4, early termination on the leading zeros).
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
-- Timing: `wh_issue` (+352 ps) and rename (+487 ps) meet 2.5 ns at the slow corner after
-  synthesis alone (`make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_rename`; before
-  placement, the worst scheduler path is dominated by unbuffered high-fanout nets;
-  syn/README.rst);
-  the whole core has not been synthesized (the execute register file, 128 x 64 bits with
-  11 read and 5 write ports, is a flop array over the 4,096-bit limit of the flow, as is
-  the scheduler's payload RAM; no one-port macro provides their ports). `make pnr` has not
-  been run.
+- Timing: the whole vision-host core synthesizes (`make synth`; the register file and
+  the scheduler payload are multi-port flop arrays, nothing inferred over the flow's
+  4,096-bit limit): 1,418,401 cells, worst setup slack -1,359.7 ps at 2.5 ns, slow
+  corner, before placement; the failing paths are not fixed yet (syn/README.rst lists
+  them). bringup-min is 685,189 cells (measured before the flop-array change), so its
+  layout runs unit by unit; `make pnr` has not been run.
 - The D-cache is not coherent with other bus masters: page walks and the A/D
   compare-and-set act on the cached copy of a PTE line, so a PTE that another master
   rewrites in memory while its line is cached is not seen and is overwritten by the line's
