@@ -65,7 +65,8 @@ foreach scene {WC BC} {
       set ok 0
       continue
     }
-    set slack [[lindex $ends 0] slack]
+    # Path slack is in the timer's internal unit (seconds); the report gives ps
+    set slack [sta::time_sta_ui [[lindex $ends 0] slack]]
     wh_line $out "$scene worst $kind slack [format %.1f $slack] ps"
     if {$slack < 0} {
       set ok 0
