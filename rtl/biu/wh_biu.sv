@@ -1,25 +1,23 @@
 // wh_biu: bus interface unit. Joins the I-cache and D-cache memory ports (wh_mem_if) onto
 // one AXI4 master (core clock side of the asynchronous bridge).
 //
-// Function: round-robin arbitration per channel between the two requesters; AXI IDs from
-//   two pools (reads 0..7, writes 0..7), the lowest free ID per transaction, returned with
-//   RLAST or the write response; responses are routed back by ID through an owner table,
-//   so the slave may complete and interleave them in any order. Line reads become WRAP
-//   bursts of LINE_BEATS beats of 16 bytes from the requested (critical) beat, line writes
-//   INCR bursts at the line address; single requests one beat of the given size. AxPROT
-//   from the requester and the access's privilege, AxCACHE from the kind (line: write-back
-//   allocate; single: device). W beats follow AW order without interleaving (a FIFO of the
-//   granted writes selects the W source). SLVERR/DECERR: rd_resp_err is set on a beat if
-//   it or an earlier beat of the same transaction failed; wr_resp_err from BRESP.
-//   Protocol violations of the slave (read data or write response for an ID with nothing
-//   outstanding, RLAST early or missing, a write response before the write's data was
+// Function: round-robin arbitration per channel between the two requesters; AXI IDs from two pools
+//   (reads 0..7, writes 0..7), the lowest free ID per transaction, returned with RLAST or the write
+//   response; responses are routed back by ID through an owner table, so the slave may complete and
+//   interleave them in any order. Line reads become WRAP bursts of LINE_BEATS beats of 16 bytes
+//   from the requested (critical) beat, line writes INCR bursts at the line address; single
+//   requests one beat of the given size. AxPROT from the requester and the access's privilege,
+//   AxCACHE from the kind (line: write-back allocate; single: device). W beats follow AW order
+//   without interleaving (a FIFO of the granted writes selects the W source). SLVERR/DECERR:
+//   rd_resp_err is set on a beat if it or an earlier beat of the same transaction failed;
+//   wr_resp_err from BRESP. Protocol violations of the slave (read data or write response for an ID
+//   with nothing outstanding, RLAST early or missing, a write response before the write's data was
 //   sent) are dropped and reported on proto_err_*; a burst with a wrong RLAST ends for its
 //   requester with an error beat.
-// Latency: a request granted in cycle t is on the AXI channel (AR/AW output registers) in
-//   t+1; a response beat on the AXI side in cycle t is on the requester's port in t+1, and
-//   a violation in t is reported in t+1.
-// Handshakes: wh_mem_if valid/ready on requests (ready needs a free ID, a free output
-//   register and sys_ready); read beats and write responses are never back-pressured.
+// Latency: a request granted in t is on the AXI channel (AR/AW output registers) in t+1; a
+//   response beat (a violation) from AXI in t is on the requester's port (proto_err_*) in t+1.
+// Handshakes: wh_mem_if valid/ready on requests (ready needs a free ID, a free output register and
+//   sys_ready); read beats and write responses are never back-pressured.
 module wh_biu #(
   parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST
 ) (

@@ -1,25 +1,22 @@
 // wh_icache_miss: refill engine, next-line prefetch engine, error line and uncached block.
 //
-// Function: a demand miss (IF1) claims the prefetch buffer when it holds or is fetching
-//   the line, else starts a refill when the refill engine is idle (and queues a probe of
-//   the next line in the same page), else waits. Refill (bus id 0) and prefetch (id 1)
-//   each collect four beats into their own line buffer; a refill asks for the demand's
-//   block first (wrapping burst) and its buffer answers fetches of the blocks that have
-//   arrived (rb_*) until the line is installed (early restart). A completed refill, or a claimed
-//   prefetch, is installed through install_req (always taken in its cycle). A refill that
-//   ends with a bus error, or a claimed prefetch with an error, sets the error line that
-//   the cache answers with an access fault. An uncached demand (I/O region) uses the idle
-//   refill engine for one single-beat read (id 0) into the uncached block, valid until
-//   the next IF1 fetch (ub_clear); it installs nothing and starts no prefetch. fence.i
-//   (inval) marks bus transactions under way as not to be installed and drops the
-//   prefetch buffer, the error line and the uncached block.
-// Latency: a refill installs in the cycle after its last beat; an uncached block is valid
-//   in the cycle after its beat; a probe reads the tags in a free cycle and decides in the
-//   next one.
-// Handshakes: rd_req valid/ready (payload held until taken; a presented request is kept
-//   until taken); read beats are always accepted. retry_event marks a refill beat, the end
-//   of a refill, an install, or an error claim; the cache turns it into the registered
-//   retry pulse.
+// Function: a demand miss (IF1) claims the prefetch buffer when it holds or is fetching the line,
+//   else starts a refill when the refill engine is idle (and queues a probe of the next line in the
+//   same page), else waits. Refill (bus id 0) and prefetch (id 1) each collect four beats into
+//   their own line buffer; a refill asks for the demand's block first (wrapping burst) and its
+//   buffer answers fetches of the blocks that have arrived (rb_*) until the line is installed
+//   (early restart). A completed refill, or a claimed prefetch, is installed through install_req
+//   (always taken in its cycle). A refill that ends with a bus error, or a claimed prefetch with an
+//   error, sets the error line that the cache answers with an access fault. An uncached demand (I/O
+//   region) uses the idle refill engine for one single-beat read (id 0) into the uncached block,
+//   valid until the next IF1 fetch (ub_clear); it installs nothing and starts no prefetch. fence.i
+//   (inval) marks bus transactions under way as not to be installed and drops the prefetch buffer,
+//   the error line and the uncached block.
+// Latency: a refill installs in the cycle after its last beat; an uncached block is valid in the
+//   cycle after its beat; a probe reads the tags in a free cycle and decides in the next one.
+// Handshakes: rd_req valid/ready (payload held until taken; a presented request is kept until
+//   taken); read beats are always accepted. retry_event marks a refill beat, the end of a refill,
+//   an install, or an error claim; the cache turns it into the registered retry pulse.
 module wh_icache_miss #(
   parameter int unsigned SETS = 128,
   parameter int unsigned TAG_BITS = 28,

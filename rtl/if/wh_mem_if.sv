@@ -1,26 +1,22 @@
 // wh_mem_if: a cache's request port to the bus interface unit (core clock).
 //
-// Read: a request (rd_req_*) is taken on rd_req_valid && rd_req_ready. A line request
-// (rd_req_line = 1) returns LINE_BEATS beats of BUS_DATA_BITS critical beat first: the
-// beat holding rd_req_addr (bits 5:4) comes first, then the following ones, wrapping at the
-// end of the line (an AXI WRAP burst). A single request returns one beat holding the
-// aligned 16 bytes that contain the address. Beats return on rd_resp_valid with the
-// requester's rd_resp_id; the requester always accepts them (no ready: it reserved a line
-// buffer before asking). Responses of different ids may interleave and come out of order.
-// rd_resp_err is set on a beat that got SLVERR or DECERR and on every later beat of the
-// request; a request whose burst broke the AXI protocol (RLAST early or missing) ends with
-// a beat that has rd_resp_last and rd_resp_err set, possibly before LINE_BEATS beats.
-//
+// Read: a request (rd_req_*) is taken on rd_req_valid && rd_req_ready. A line request (rd_req_line
+// = 1) returns LINE_BEATS beats of BUS_DATA_BITS critical beat first: the beat holding rd_req_addr
+// (bits 5:4) comes first, then the following ones, wrapping at the end of the line (an AXI WRAP
+// burst). A single request returns one beat holding the aligned 16 bytes that contain the address.
+// Beats return on rd_resp_valid with the requester's rd_resp_id; the requester always accepts them
+// (no ready: it reserved a line buffer before asking). Responses of different ids may interleave
+// and come out of order. rd_resp_err is set on a beat that got SLVERR or DECERR and on every later
+// beat of the request; a request whose burst broke the AXI protocol (RLAST early or missing) ends
+// with a beat that has rd_resp_last and rd_resp_err set, possibly before LINE_BEATS beats.
 // Write: the request (wr_req_*) carries the whole line or one beat: wr_req_line = 1 sends
-// LINE_BEATS beats on wr_data_* in address order from the line address, wr_req_line = 0
-// one beat with byte strobes. wr_req and its data are independent handshakes; data never
-// leads its request. The response (wr_resp_valid, id, err) comes when the bus returned its
-// write response.
-// rd_req_size / wr_req_size give the AXI size of a single-beat request (log2 of the bytes;
-// an uncached access uses its exact size so that devices see the access as issued); a line
-// request uses the full bus width. rd_req_priv / wr_req_priv: the access is privileged
-// (AxPROT bit 0): the effective privilege of the access that caused it is S or M, or it is
-// a page-table walk or a write-back.
+// LINE_BEATS beats on wr_data_* in address order from the line address, wr_req_line = 0 one beat
+// with byte strobes. wr_req and its data are independent handshakes; data never leads its request.
+// The response (wr_resp_valid, id, err) comes when the bus returned its write response. rd_req_size
+// / wr_req_size give the AXI size of a single-beat request (log2 of the bytes; an uncached access
+// uses its exact size so that devices see the access as issued); a line request uses the full bus
+// width. rd_req_priv / wr_req_priv: the access is privileged (AxPROT bit 0): the effective
+// privilege of the access that caused it is S or M, or it is a page-table walk or a write-back.
 // ID_BITS bounds the requester's outstanding transactions; the BIU maps ids to AXI ids.
 interface wh_mem_if #(
   parameter int unsigned ID_BITS = 3

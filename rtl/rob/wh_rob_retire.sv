@@ -5,9 +5,9 @@
 //   further qualified by the head events: a single-step entry, a halt request or an
 //   interrupt before an interruptible head; an execute trigger at the head (taken without
 //   waiting for completion); an exception (a load or store trigger among them), an
-//   ordering violation, ecall, ebreak, an illegal xRET or wfi at the head; the wait conditions of wfi, fence and
-//   fence.i; and the event that follows a serializing head that retires. At most one
-//   event a cycle, always at slot 0.
+//   ordering violation, ecall, ebreak, an illegal xRET or wfi at the head; the wait
+//   conditions of wfi, fence and fence.i; and the event that follows a serializing head
+//   that retires. At most one event a cycle, always at slot 0.
 // Latency: combinational, from registers (window, count, CSR state, ROB state); the event
 //   is registered by wh_rob and applied in the next cycle (X1).
 // Handshakes: none.
