@@ -182,6 +182,14 @@ measured it.
   chapter, "Errors").
 - Early restart serves LSU loads only: page walks, LR, SC and AMOs wait for the install of
   the line; the I-cache prefetch buffer answers no fetch before a demand claims it.
+- Event 31 (D-cache secondary misses) also counts a load answered from the MSHR's line
+  buffer and a load sent back in its MSHR's notification cycle (counted again when it
+  asks again), neither of which waits for the refill, and page-walk reads.
+- A chain of an execute trigger with a load or store trigger never fires: decode and the
+  LSU each match one kind of address, so the pair's two matches are never seen together
+  (the registers chapter, "Triggers", asks for both matching the same instruction).
+- While a load waits for a free MSHR, the early-restart pulses of all MSHRs are held until
+  the next install, so under MSHR-full pressure loads wait for the install.
 - CI does not yet run the coverage and mutant checks of the requirements; the formal
   proofs run only in `make formal`. `make ci` took 13 to 15 minutes with 8 processors,
   above the ten-minute aim; it has not been timed on 2.
