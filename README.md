@@ -249,6 +249,17 @@ radix 4, early termination on the leading zeros).
   chapter, "Errors").
 - Early restart serves LSU loads only: page walks, LR, SC and AMOs wait for the install of
   the line; the I-cache prefetch buffer answers no fetch before a demand claims it.
+- Event 31 (D-cache secondary misses) also counts a load answered from the MSHR's line
+  buffer and a load sent back in its MSHR's notification cycle (counted again when it
+  asks again), neither of which waits for the refill, and page-walk reads.
+- A chain of an execute trigger with a load or store trigger never fires: decode and the
+  LSU each match one kind of address, so the pair's two matches are never seen together
+  (the registers chapter, "Triggers", asks for both matching the same instruction).
+- While a load waits for a free MSHR, the early-restart pulses of all MSHRs are held until
+  the next install, so under MSHR-full pressure loads wait for the install.
+- A write response that a slave sends before the write's last data beat is dropped as a
+  protocol violation and nothing completes that write afterwards: the write-back buffer
+  entry, and a miss to its line, then wait for good (a compliant slave never does this).
 - CI time: `make ci` is estimated at 36 minutes or more on two cores from the CPU time of its
   parts (above), against the half-hour aim; it has not been run end to end on two cores.
 - The ROB unit benches (`rob_vision_host`, `rob_bringup_min`) fail when built with
