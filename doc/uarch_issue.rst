@@ -463,6 +463,20 @@ the divider may be granted in t, and one of:
 * *split*: ``is_pair``, ``at_head``, sources 0 and 1 ready (or invalid) with
   empty sets, and source 2 valid and not ready (the deadlock breaker).
 
+The *normal* case also holds, whatever the ready bits, for an entry that is
+not ``is_pair`` (a single instruction or a split tail) and is ``at_head``:
+every older instruction has retired, so every source it reads is in the
+register file. This ends the wait of a split tail on a MOP tag that only a
+younger instruction broadcasts. Two crossing pairs (the head of the second lies
+between the head and the tail of the first, and its tail after the first's
+tail) whose tails each read the other pair's head form such a wait: each pair
+waits on the other's MOP tag, the splitting rule splits both as their heads
+reach the ROB head, and each split tail waits on the MOP tag that only the
+other split tail broadcasts (a split head does not broadcast). The formation
+rules (the detector's cycle heuristic) do not refuse such pairs. The entry
+issued this way is a normal grant (it broadcasts its tag, its set is that of
+its ready sources).
+
 The two cases exclude each other. The request does not depend on ``ld_resolve``,
 ``kill`` or ``flush`` of cycle t.
 
@@ -877,6 +891,10 @@ differently or leaves open:
 * Multiplier latency. The architecture chapter's latency table shows four
   stages (broadcast t+3); the execute unit builds three, and ``MUL_LATENCY``
   follows the execute unit (`Parameters`_).
+* Requests at the ROB head. The architecture chapter's deadlock breaker splits
+  a pair at the ROB head; a single instruction or split tail at the ROB head
+  here also requests without ready sources (`Requests`_), which the split
+  alone does not give for crossing pairs.
 * CSR accesses broadcast in t+2 and block P0 for one cycle, and LR, SC and AMOs
   on P5 are ``at_head_only`` entries like CSR accesses on P0; the architecture
   chapter gives no CSR latency.
@@ -898,8 +916,11 @@ squash or is removed by a kill or flush, and that a pair's port is idle in the
 following cycle. Directed phases measure the grant interval of an ungrouped
 dependent chain (expected 2 cycles), the instruction interval of a grouped
 chain (expected 1), the load-to-use distance, the deadlock breaker on a pair
-whose tail waits on an I/O load between head and tail, and the divider
-back-pressure; random phases mix pairs, pending pairs, kills, flushes and load
+whose tail waits on an I/O load between head and tail, the divider
+back-pressure, and crossing pairs whose tails read each other's heads (both
+pairs split, and the first split tail issues at the ROB head without its
+source's broadcast; vision-host only, because the bench dispatches such a
+couple as one group of four); random phases mix pairs, pending pairs, kills, flushes and load
 replays with load speculation on and off, and store-set holds: a load is held
 two cycles after its DS for one of four store numbers, and a store address
 write for a random number ends the holds on it (the model applies

@@ -160,7 +160,14 @@ module wh_issue_entry #(
     // sources are cleared now (registered inputs only, in parallel with the ready bits).
     req_base = valid_q && !pending_q && !issued_q && !st_wait_q &&
         ((spec_all & replay_prev) == '0);
-    req_normal = req_base && all_ready && (!at_head_only_q || at_head_q);
+    // A single instruction (or a split tail) that is the oldest in the ROB requests with its
+    // sources not ready: every older instruction has retired, so its sources are in the
+    // register file. This ends a wait on a MOP tag that only a younger instruction can
+    // broadcast: two crossing pairs whose tails read each other's heads (the head of the
+    // second lies between the first's head and tail) both split, and each split tail waits on
+    // the other's MOP tag, which only that split tail broadcasts.
+    req_normal = req_base && (all_ready || (at_head_q && !is_pair_q)) &&
+        (!at_head_only_q || at_head_q);
     // Deadlock breaker: the pair's head is the oldest instruction in the ROB, its sources
     // are ready and confirmed, and the tail's own source is not ready.
     req_split = req_base && is_pair_q && at_head_q && head_ready && head_spec_empty &&

@@ -14,7 +14,8 @@
 typedef struct {
   string name;
   int unsigned insns;
-  int unsigned directed;  // 0 random, 1 single chain, 2 pair chain, 3 load use, 4 split, 5 divides
+  int unsigned directed;  // 0 random, 1 single chain, 2 pair chain, 3 load use, 4 split, 5 divides,
+                          // 6 crossing pairs
   int unsigned w_alu;
   int unsigned w_br;
   int unsigned w_jal;
@@ -502,6 +503,55 @@ class tb_issue_env;
         prog.push_back(t);
         ref_sources(t);
       end
+      6: begin
+        // Crossing pairs (hA, hB, tA, tB): tA reads hB, tB reads hA, so each pair waits on
+        // the other's MOP tag. Both split at the ROB head, and the first split tail must issue
+        // at the ROB head with its source not ready.
+        tb_issue_insn ha;
+        tb_issue_insn hb;
+        tb_issue_insn ta;
+        tb_issue_insn tb;
+        ha = new_insn(K_ALU);
+        ha.nsrc = 1;
+        ha.src_reg[0] = 14;
+        take_dst(ha);
+        ha.pair_head = 1;
+        hb = new_insn(K_ALU);
+        hb.nsrc = 1;
+        hb.src_reg[0] = 15;
+        take_dst(hb);
+        hb.pair_head = 1;
+        ta = new_insn(K_ALU);
+        ta.nsrc = 2;
+        ta.link1 = 1;
+        ta.prod[0] = ha;
+        ta.prod[1] = hb;
+        ta.pair_tail = 1;
+        ta.partner = ha;
+        ha.partner = ta;
+        ta.wake_tag = ha.pdst;
+        ta.pdst = 16;
+        tag_owner[ha.pdst].push_back(ta);
+        tb = new_insn(K_ALU);
+        tb.nsrc = 2;
+        tb.link1 = 1;
+        tb.prod[0] = hb;
+        tb.prod[1] = ha;
+        tb.pair_tail = 1;
+        tb.partner = hb;
+        hb.partner = tb;
+        tb.wake_tag = hb.pdst;
+        tb.pdst = 17;
+        tag_owner[hb.pdst].push_back(tb);
+        prog.push_back(ha);
+        ref_sources(ha);
+        prog.push_back(hb);
+        ref_sources(hb);
+        prog.push_back(ta);
+        ref_sources(ta);
+        prog.push_back(tb);
+        ref_sources(tb);
+      end
       5: begin
         tb_issue_insn x;
         x = gen_simple((i % 3 == 2) ? K_MUL : K_DIV, null);
@@ -688,6 +738,8 @@ class tb_issue_env;
       ph_head = null;
       foreach (g[i]) begin
         if (g[i].pair_head && !in_group(g, g[i].partner)) begin
+          // At most one pending head a group (crossing pairs can leave two heads open)
+          if (pending) ok = 0;
           ph_head = g[i];
           pending = 1;
         end

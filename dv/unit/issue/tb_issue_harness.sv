@@ -174,6 +174,10 @@ module tb_issue_harness #(
     phases.push_back(directed_phase("deadlock breaker, speculation on", 4, 6, 1));
     phases.push_back(directed_phase("deadlock breaker, speculation off", 4, 6, 0));
     phases.push_back(directed_phase("divides and multiplies", 5, 12, 1));
+    // A crossing couple (hA, hB, tA, tB) is dispatched as one group of four: the bench places
+    // a pending head only as the last instruction of a group whose tail group holds no other
+    // pair head, so a narrower dispatch cannot place it, and the phase needs W >= 4.
+    if (W >= 4) phases.push_back(directed_phase("crossing pairs", 6, 6, 1));
     p = base_phase("random mix", 9000);
     phases.push_back(p);
     p = base_phase("random, pairs and branches, many kills", 7000);
@@ -356,6 +360,16 @@ module tb_issue_harness #(
           end
           $display("%s: %s: %0d pairs split by the deadlock breaker", cfg_name, phases[ph].name,
                    phases[ph].insns);
+        end
+        6: begin
+          // Each pair of a crossing couple waits on the other's MOP tag: both must be split.
+          if (model.n_split - splits_before != 2 * phases[ph].insns) begin
+            $display("TEST FAILED: %s: %0d splits in \"%s\", expected %0d", cfg_name,
+                     model.n_split - splits_before, phases[ph].name, 2 * phases[ph].insns);
+            $fatal(1);
+          end
+          $display("%s: %s: %0d pairs split, every split tail issued", cfg_name,
+                   phases[ph].name, 2 * phases[ph].insns);
         end
         default: ;
       endcase

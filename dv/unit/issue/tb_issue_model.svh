@@ -95,9 +95,11 @@ class tb_issue_model;
     return 1;
   endfunction
 
-  // Requests: normal or split (deadlock breaker)
+  // Requests: normal (every source ready, or a single instruction at the ROB head) or split
+  // (deadlock breaker)
   function bit req_normal(tb_issue_mentry e);
-    return e.src_ok(0) && e.src_ok(1) && e.src_ok(2) && (!e.at_head_only || e.at_head);
+    return ((e.src_ok(0) && e.src_ok(1) && e.src_ok(2)) || (e.at_head && !e.is_pair)) &&
+        (!e.at_head_only || e.at_head);
   endfunction
 
   function bit req_split(tb_issue_mentry e);

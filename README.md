@@ -164,14 +164,12 @@ radix 4, early termination on the leading zeros).
 
 ## Known issues
 
-- Core hang on a macro-op pair found by the random streams (`top_*_random_reset`, seed 4,
-  both configurations; `top_vision_host_random_deep_s14`): the head of an ALU pair retires
-  and its tail never does, and the core stops retiring (the bench's watchdog). Seed 4:
-  head `srl t0,a1,a0` at 0x8000e108, tail `xor t1,a4,t0` at 0x8000e10c, third iteration of
-  an inner loop (a trained MOP pointer); seed 14: head `addi ra,s0,-360`, `srlw a4,...`
-  between, tail `sllw s4,ra,a4` reading both, after an `mret`. Not analysed in the RTL;
-  the scheduler's pair sequencing (payload RAM, waiting station) or the ROB's completion
-  of the tail are suspected. Listed in `dv/known_failures.list`.
+- Crossing macro-op pairs: formation pairs a head whose tail lies after the tail of an
+  earlier pair whose span holds that head (the detector's cycle heuristic does not refuse
+  it). When the two tails read each other's heads, each pair waits on the other's MOP tag;
+  both are split at the ROB head and the first split tail issues only once it is the
+  oldest instruction (the scheduler's ROB-head request). Correct, but such a couple runs in
+  commit order; refusing crossing pairs in formation is not done.
 - Integer kernels: the geometric mean (1.549) meets the 1.5 target by 3 %. Measured
   losses left in the back end: the CRC loop (0.93) runs 10 to 11 cycles an iteration
   against its 9-cycle dependence chain, because a shift woken with the chain's pair is
