@@ -14,9 +14,10 @@
 // takes the core's value.
 // LR/SC: the reservation is the 64-byte line of the LR's physical address; it is
 // cleared by every SC and by trap entry (exception, interrupt, debug entry); xRET,
-// stores and AMOs of this hart do not clear it (the core's line eviction, which
-// also clears it, is not modeled). A failing SC still raises misaligned, page and
-// access faults as a store, but writes neither memory nor the A/D bits.
+// stores and AMOs of this hart do not clear it. The core's line eviction, which also
+// clears it, is not modeled: an SC that the core reports failed is taken as failed.
+// A failing SC still raises misaligned, page and access faults as a store, but writes
+// neither memory nor the A/D bits.
 class wh_model_hart;
   localparam bit [6:0] OPC_LOAD = 7'h03;
   localparam bit [6:0] OPC_MISC_MEM = 7'h0F;
@@ -578,6 +579,7 @@ class wh_model_hart;
     bit [63:0]   cause;
     bit [63:0]   old;
     bit [63:0]   res;
+    bit [63:0]   core_rd;
     bit          ok;
     if (f3 != 3'b010 && f3 != 3'b011) begin
       illegal();
@@ -626,6 +628,10 @@ class wh_model_hart;
         end
         ok = resv_valid && (resv_block == (pa >> RESV_BLOCK_SHIFT));
         resv_valid = 1'b0;
+        // The core loses a reservation when its line leaves the D-cache, an event the
+        // model does not see; the architecture lets such an SC fail, so a failure the
+        // core reports is followed (a success the model does not expect still differs)
+        if (ok && core_value(rd, core_rd) && core_rd != 64'd0) ok = 1'b0;
         if (ok) begin
           // Same mapping as just checked; this pass writes the A/D bits.
           void'(mmu.translate(va, ACC_STORE, 1'b1, pa, cause));
