@@ -1723,10 +1723,7 @@ Actions, taken when the instruction reaches the ROB head, before it retires
 and before it performs any access that software can observe (an execute
 match is found at decode, a load or store match at the LSU's address stage,
 before translation; an instruction with an execute match may still have
-read the cache speculatively, and an access with a load or store match has
-read the DTLB (a load also the cache), the next stage cancelling its page
-walk and D-cache miss, so that the compares stay off the request path;
-neither makes an I/O access, store or AMO):
+read the cache speculatively, but makes no I/O access, store or AMO):
 
 * 0: breakpoint exception (code 3) on the instruction, with ``xepc`` = its PC
   and ``xtval`` = the PC (execute) or the access's virtual address (load,

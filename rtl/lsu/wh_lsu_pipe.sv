@@ -345,10 +345,9 @@ module wh_lsu_pipe (
   assign tr_is_mem = (tr_q.kind != OP_HEADWB);
   assign tr_mis    = tr_is_mem && is_misaligned(tr_q.size, tr_vaddr[2:0]);
 
-  // Load and store triggers compare the virtual address before translation (LR is a load;
-  // SC a store; an AMO both). The match is registered into WB, which cancels the access
-  // (TLB miss and D-cache miss handling) like any other WB kill, so that the four 64-bit
-  // compares stay off the TLB and D-cache request valids
+  // Load and store triggers compare the virtual address before translation; an access
+  // whose trigger fires is neither translated nor sent to the D-cache (LR is a load; SC a
+  // store; an AMO both)
   logic tr_amo;
   logic tr_as_load;
   logic tr_as_store;
@@ -363,7 +362,7 @@ module wh_lsu_pipe (
   assign tr_trig = tr_is_mem ? wh_core_pkg::trig_match(trig_cfg, tr_vaddr, 1'b0, tr_as_load,
                                                        tr_as_store) : wh_core_pkg::TRIG_NONE;
 
-  assign tlb_req_valid  = tr_live && tr_is_mem && !tr_mis;
+  assign tlb_req_valid  = tr_live && tr_is_mem && !tr_mis && tr_trig == wh_core_pkg::TRIG_NONE;
   assign tlb_req_vaddr  = tr_vaddr;
   assign tlb_req_access = (tr_q.kind == OP_LOAD || tr_q.mem_op == MEM_LR) ? TLB_LOAD : TLB_STORE;
   // A store at the ROB head can no longer be squashed by a branch or an older exception
@@ -376,7 +375,8 @@ module wh_lsu_pipe (
   assign srch_pred_idx   = tr_q.pred_idx;
 
   // A load held by the predictor is stopped in WB by s4_kill (no MSHR is allocated for it)
-  assign dc_req_valid = tr_live && (tr_q.kind == OP_LOAD) && !tr_mis;
+  assign dc_req_valid = tr_live && (tr_q.kind == OP_LOAD) && !tr_mis &&
+      tr_trig == wh_core_pkg::TRIG_NONE;
   assign dc_req_vaddr = tr_vaddr;
   assign dc_req_size  = tr_q.size;
 

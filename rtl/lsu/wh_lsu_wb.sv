@@ -103,10 +103,9 @@ module wh_lsu_wb #(
   assign is_st    = (op.kind == OP_STORE);
   assign is_hw    = (op.kind == OP_HEADWB);
   assign at_head  = head_valid && (head_idx == op.rob_idx);
-  assign tlb_used = (is_ld || is_st) && !wb_op.misaligned;
+  assign tlb_used = (is_ld || is_st) && !wb_op.misaligned && wb_op.trig == TRIG_NONE;
 
-  // An access whose trigger fired was translated but is made by no one: no page walk
-  assign tlb_req_kill = wb_valid && tlb_used && (!live || wb_op.trig != TRIG_NONE);
+  assign tlb_req_kill = wb_valid && tlb_used && !live;
   assign dc_s4_paddr  = tlb_resp_paddr;
 
   // ---------------------------------------------------------------------------
@@ -146,7 +145,7 @@ module wh_lsu_wb #(
   // s4_kill depends on flops and the DTLB response only (no page compare)
   assign dc_s4_kill    = wb_valid && wb_op.dc_req &&
       (!live || !tlb_resp_valid || tlb_resp_miss || tlb_resp_exc_valid || tlb_resp_io ||
-       wb_op.fwd.sel || wb_op.fwd.stset_wait || late_conflict || wb_op.trig != TRIG_NONE);
+       wb_op.fwd.sel || wb_op.fwd.stset_wait || late_conflict);
 
   always_comb begin : p_load_result
     ld_finish   = 1'b0;
