@@ -1261,16 +1261,19 @@ this specification adds.
        in S+3 and in S+4 of a replaying load
      - Cover points of the bench probe of the issue-queue entries:
        ``c06_pair_tail_replay`` (an issued pair's tail operand replayed before
-       it reaches the waiting station) and ``c06_pair_grant_s3`` (pair granted
-       in S+3, replayed in S+4), required by ``top_bringup_min_pair_corners``;
-       ``c06_pair_grant_s4`` (grant in the cycle of the replay) is counted and
-       required by no test. ``wh_issue`` and ``execute_vision_host`` run random
-       pairs with load replays.
-     - passing: ``c06_pair_tail_replay`` hit once in
-       ``top_bringup_min_pair_corners``; ``c06_pair_grant_s3`` 1,024 times
-       (bringup-min) and 738 times (vision-host); ``c06_pair_grant_s4`` 281
-       times in ``top_vision_host_pair_corners``. The vision-host
-       requirements were added after that run, in which they were hit
+       it reaches the waiting station), required by ``top_bringup_min_pmu_csr``,
+       and ``c06_pair_grant_s3`` (pair granted in S+3, replayed in S+4),
+       required by ``top_bringup_min_pair_corners`` and
+       ``top_vision_host_pair_corners``; ``c06_pair_grant_s4`` (grant in the
+       cycle of the replay) is required by ``top_vision_host_pair_corners``.
+       ``wh_issue`` and ``execute_vision_host`` run random pairs with load
+       replays.
+     - passing in the ``make ci`` run of the integrated tree:
+       ``c06_pair_tail_replay`` hit 5 times in ``top_bringup_min_pmu_csr``
+       (``top_bringup_min_pair_corners``, which hit it once before the
+       scheduler's 400 MHz restructuring and the ROB-head request, no longer
+       does: 0), ``c06_pair_grant_s3`` 1,024 times (bringup-min) and 878 times
+       (vision-host), ``c06_pair_grant_s4`` 98 times (vision-host)
    * - C-07
      - Pending pair whose tail group stalls at DS; pending head released by
        a kill
