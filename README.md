@@ -151,26 +151,29 @@ figure misses it.
 
 | target (requirements) | figure | test |
 |---|---|---|
-| dependent single-cycle adds, grouping on: at least 0.9 per cycle per chain | 0.960 (checked) | `top_vision_host_add_chain` |
-| the same with grouping off (0.5 expected) | 0.495 (checked: at most 0.5) | `top_vision_host_add_chain_nogroup` |
-| L1-hit load to its consumer: 3 cycles | 3.000 cycles per dependent load, slope between a 1024- and a 512-load run (checked: exactly 3); 3.06 with the region's setup | `top_vision_host_load_use` |
-| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.19 (checked; whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
+| dependent single-cycle adds, grouping on: at least 0.9 per cycle per chain | 0.978 (checked) | `top_vision_host_add_chain` |
+| the same with grouping off (0.5 expected) | 0.499 (checked: at most 0.5) | `top_vision_host_add_chain_nogroup` |
+| L1-hit load to its consumer: 3 cycles | 2.990 cycles per load, slope between a 1024- and a 512-load run (checked: 3 per load within 8 cycles over the 512 extra loads, since the two regions' boundaries differ by a few cycles); 3.06 with the region's setup | `top_vision_host_load_use` |
+| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.215 (checked; whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
 | (no target) miss latency of an isolated load, S+3 request to data, critical beat first with early restart | 116.6 cycles (122.9 with the line installed before the replay) | `dcache_stream_vision_host` (D-cache, BIU and bridge) |
-| mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 1,158 hit restarts, mean 9.94 (sort), 11.78 (crc32), 9.16 (linked list), 9.00 (matrix multiply) cycles; 1 over 14, in crc32: not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
-| integer kernels, geometric-mean IPC at least 1.5 | 1.549 (sort 1.776, crc32 0.927, linked list 1.483, matrix multiply 2.360; checked, a margin of 3 %) | `top_vision_host_kernels_ipc` |
-| store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.244 at vision-host (1 in 4,096 iterations, 4,078 loads held), 0.488 at bringup-min (2; 2,880 held) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
+| mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 720 hit restarts, mean 9.85 (sort), 11.26 (crc32), 9.38 (linked list), 9.35 (matrix multiply) cycles; 2 over 14 (one in crc32, one in the linked list): not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
+| integer kernels, geometric-mean IPC at least 1.5 | 1.552 (sort 1.795, crc32 0.921, linked list 1.484, matrix multiply 2.364; checked) | `top_vision_host_kernels_ipc` |
+| store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 1.465 at vision-host (6 in 4,096 iterations, 4,089 loads held): not met, a known failure; 0.488 at bringup-min (2; 2,880 held) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
 | 400 MHz core clock on ASAP7 | not met: worst setup slack -1,359.7 ps after synthesis of the whole core (a tree before the scheduler's restructuring; the restructured scheduler alone +352 ps, rename +487 ps; see the known issues) | `make synth`, `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
+
+These figures are from the `make ci` run of this tree (its test runs are built with
+coverage, which changes no cycle).
 
 Before the front-end work of this release the kernels gave 1.436 (sort 1.695, crc32 0.925,
 linked list 1.485, matrix multiply 1.824), with the same test.
 
-Bringup-min prints the same figures (no targets are stated for it): add chain 0.973 per
-cycle (`top_bringup_min_add_chain`), 0.495 with grouping off
-(`top_bringup_min_add_chain_nogroup`), load to use 3.10 cycles per load for the long run with its setup
-(`top_bringup_min_load_use`; its slope, 2.76, is not a load-to-use figure: the short run
-carries about 120 cycles more setup than the long one there, not analysed), streaming 1.05
-bytes a cycle (2 MSHRs; `top_bringup_min_stream`), kernels sort 1.191, crc32 0.886, linked
-list 0.085 (its 8 KiB of nodes miss the 4 KiB D-cache), matrix multiply 1.260, geometric
+Bringup-min prints the same figures (no targets are stated for it): add chain 0.989 per
+cycle (`top_bringup_min_add_chain`), 0.499 with grouping off
+(`top_bringup_min_add_chain_nogroup`), load to use 3.10 cycles per load for the long run
+with its setup (`top_bringup_min_load_use`; its slope, 2.75, is not a load-to-use figure:
+the short run carries more setup than the long one there, not analysed), streaming 1.05
+bytes a cycle (2 MSHRs; `top_bringup_min_stream`), kernels sort 1.190, crc32 0.888, linked
+list 0.085 (its 8 KiB of nodes miss the 4 KiB D-cache), matrix multiply 1.259, geometric
 mean 0.580 (`top_bringup_min_kernels_ipc`).
 
 The divider's latency against operand width (accept to result, `execute_fu`): 4 cycles for a
@@ -185,7 +188,7 @@ radix 4, early termination on the leading zeros).
   both are split at the ROB head and the first split tail issues only once it is the
   oldest instruction (the scheduler's ROB-head request). Correct, but such a couple runs in
   commit order; refusing crossing pairs in formation is not done.
-- Integer kernels: the geometric mean (1.549) meets the 1.5 target by 3 %. Measured
+- Integer kernels: the geometric mean (1.552) meets the 1.5 target by 3 %. Measured
   losses left in the back end: the CRC loop (0.93) runs 10 to 11 cycles an iteration
   against its 9-cycle dependence chain, because a shift woken with the chain's pair is
   bound to the same ALU port and issued first (one cycle an iteration), and because a
@@ -201,22 +204,38 @@ radix 4, early termination on the leading zeros).
 - Misprediction restart: the restart counters (events 88 to 93) measure from resolution
   to the first issue of an instruction younger than the killed branch; the bench's
   independent measurement agrees with them in every top-level test. Most restarts take 9
-  cycles, but one hit restart in crc32's measured region is longer than the 14-cycle
-  target (the whole kernels run: 1 of 626 hit restarts, up to 108 cycles), so the target
-  is not met; its cause (an operand wait of the first correct-path instruction is
-  included in the figure) has not been analysed. A restart counts as a miss restart when
-  an I-cache demand miss or an ITLB miss is reported while it is open, which also counts
-  a miss of a later correct-path block before the first issue (registers chapter,
+  cycles, but two hit restarts of the kernels' measured regions (one in crc32, one in the
+  linked list, of 720) are longer than the 14-cycle target, so the target is not met;
+  their cause has not been analysed. The bench also reports apart the restarts that older
+  instructions held up (every correct-path instruction waiting for an older result or the
+  ROB head, or dispatch stalled on a full resource); the counters do not separate those.
+  A restart counts as a miss restart when an
+  I-cache demand miss or an ITLB miss is reported while it is open, which also counts a
+  miss of a later correct-path block before the first issue (registers chapter,
   "Misprediction restarts").
+- The store-set alias program misses its limit at vision-host since the front end's
+  level-0 BTB and IF2 redirects were integrated with the store-set predictor (1.465
+  ordering violations per 1,000 iterations, limit 1; 0.244 before): a known failure, the
+  cause not analysed. Clearing the LFST on every branch kill also drops predictions for
+  stores older than the branch.
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
 - Timing: the whole vision-host core synthesizes (`make synth`; the register file and
   the scheduler payload are multi-port flop arrays, nothing inferred over the flow's
   4,096-bit limit): 1,418,401 cells, worst setup slack -1,359.7 ps at 2.5 ns, slow
-  corner, before placement; the failing paths are not fixed yet (syn/README.rst lists
-  them). bringup-min is 685,189 cells (measured before the flop-array change), so its
-  layout runs unit by unit; `make pnr` has not been run.
+  corner, before placement, on a tree before the scheduler's 400 MHz restructuring. The
+  worst path crosses three units in one cycle: a D-cache tag read through the load's hit
+  resolution in the LSU into the scheduler's free count and ready bits (67 cells); the
+  D-cache (-355 ps), execute (-285 ps) and LSU (-87 ps) also fail (syn/README.rst lists
+  them). The integrated tree has not been synthesized as a whole; no failing path of the
+  whole core has been fixed yet.
+- Layout: bringup-min is 685,189 cells after synthesis, so its layout runs unit by unit;
+  only one unit (the AXI bridge) has been laid out (routed, no DRC violation, setup and
+  hold met at both corners; syn/README.rst); `make pnr` has not passed.
+- Not synthesized: the decode-stage trigger compares (four 64-bit compares a slot), the
+  LSU's trigger compares that gate the DTLB and D-cache request valids in the same cycle,
+  the level-0 BTB and IF2 redirect logic.
 - The D-cache is not coherent with other bus masters: page walks and the A/D
   compare-and-set act on the cached copy of a PTE line, so a PTE that another master
   rewrites in memory while its line is cached is not seen and is overwritten by the line's
@@ -230,9 +249,9 @@ radix 4, early termination on the leading zeros).
   to one cycle it still passes: the 4-entry load queue keeps too few misses in flight);
   `top_vision_host_lrsc_evict` and `dcache_resv_*` do.
 - The reference model does not model the loss of a reservation by the eviction of its
-  line: an SC that the core fails because its line left the D-cache (outside the 128-cycle
-  hold after an LR, e.g. with loads between LR and SC) is reported as a mismatch. The
-  directed tests keep such SCs result-free (`sc.d x0` of the loaded value).
+  line: it takes an SC that the core reports failed as failed, so it cannot tell a
+  reservation lost by eviction from one lost by a fault (an SC with destination x0 is not
+  checked this way at all).
 - MOP detector: a harmful mark (last-arriving-operand feedback) stays until the MPT entry
   is replaced, so one late operand refuses a pair for good: in the sort kernel 6 reports
   gave 17,639 refusals (`top_vision_host_sort`).
@@ -270,10 +289,8 @@ radix 4, early termination on the leading zeros).
 - Coverage figures count Verilator's line points (procedural blocks) and branch points;
   continuous assignments and conditional operators are not counted (`make coverage`:
   line 96.8 %, branch 98.4 %).
-- The reference model follows Sscofpmf, the trigger registers, trigger debug entries and
-  `dcsr.cause` 5 from the registers chapter; `top_*_sscofpmf`, `top_*_triggers` and
-  `top_*_debug_triggers` pass with it in both configurations. Counter overflows are not
-  predicted by the model (it checks OF and LCOFIP one way, see the reference-model
+- Counter overflows are not predicted by the reference model: it accepts an overflow
+  interrupt that the core takes and checks OF and LCOFIP one way (reference-model
   chapter).
 - QEMU cannot run `sscofpmf` (QEMU 10 keeps `mie.LCOFIE` at 0 and hides a delegated
   LCOFIP from `sip`) nor `triggers` (it stops after returning to an instruction whose
