@@ -218,6 +218,17 @@ radix 4, early termination on the leading zeros).
   ordering violations per 1,000 iterations, limit 1; 0.244 before): a known failure, the
   cause not analysed. Clearing the LFST on every branch kill also drops predictions for
   stores older than the branch.
+- `dcache_vision_host` fails in the integrated tree: after a reset under traffic a load
+  returns one byte that differs from the bench's memory, where the critical-beat-first
+  refill and the reservation hold and compare-and-set changes meet in the D-cache (each
+  passed the D-cache bench alone). Not analysed; it may be a data corruption, and it
+  blocks a release.
+- `lsu` (the LSU unit bench) fails its end check in the integrated tree: the SC-success
+  case it requires is no longer reached (not analysed).
+- `top_vision_host_triggers` and `top_bringup_min_random_deep_s14` failed in the `make
+  ci` run of the integrated tree and have had a fix since (the LSU trigger-path change
+  that broke the first was reverted; the model now follows an SC failure that the core
+  reports); neither was run again after its fix, so both stay listed.
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
