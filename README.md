@@ -218,17 +218,20 @@ radix 4, early termination on the leading zeros).
   ordering violations per 1,000 iterations, limit 1; 0.244 before): a known failure, the
   cause not analysed. Clearing the LFST on every branch kill also drops predictions for
   stores older than the branch.
-- `dcache_vision_host` fails in the integrated tree: after a reset under traffic a load
-  returns one byte that differs from the bench's memory, where the critical-beat-first
-  refill and the reservation hold and compare-and-set changes meet in the D-cache (each
-  passed the D-cache bench alone). Not analysed; it may be a data corruption, and it
-  blocks a release.
+- `dcache_vision_host` fails in the `make ci` build (with coverage) of the integrated
+  tree and passes in a plain build of the same tree: after a reset under traffic a load
+  returns one byte that differs from the bench's memory. Not analysed (a race between
+  bench and design, as suspected for the ROB benches, or a real fault that the plain
+  build's timing does not reach); until it is, it blocks a release.
 - `lsu` (the LSU unit bench) fails its end check in the integrated tree: the SC-success
   case it requires is no longer reached (not analysed).
-- `top_vision_host_triggers` and `top_bringup_min_random_deep_s14` failed in the `make
-  ci` run of the integrated tree and have had a fix since (the LSU trigger-path change
-  that broke the first was reverted; the model now follows an SC failure that the core
-  reports); neither was run again after its fix, so both stay listed.
+- `top_vision_host_triggers` fails in the integrated tree (the program reports failure
+  code 0x2c; it passed on its own before the integration, also after an LSU trigger-path
+  change of the integration was reverted); not analysed.
+- `top_bringup_min_random_deep_s14` failed in the `make ci` run: the reference model
+  expected an SC to succeed that the core failed after losing the reservation to a line
+  eviction. The model now follows an SC failure that the core reports; the test has not
+  been run again since.
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
@@ -288,8 +291,10 @@ radix 4, early termination on the leading zeros).
 - A write response that a slave sends before the write's last data beat is dropped as a
   protocol violation and nothing completes that write afterwards: the write-back buffer
   entry, and a miss to its line, then wait for good (a compliant slave never does this).
-- CI time: `make ci` is estimated at 36 minutes or more on two cores from the CPU time of its
-  parts (above), against the half-hour aim; it has not been run end to end on two cores.
+- CI time: `make ci` (`.ci/run` on a clean clone of the integrated tree, 8 processors)
+  took 34 min 50 s and 169 CPU-minutes (the test builds with coverage take most of it);
+  on two processors that is at least 85 minutes, inside the 120-minute limit but far
+  above the half-hour aim. It has not been run on a two-processor machine.
 - The ROB unit benches (`rob_vision_host`, `rob_bringup_min`) fail when built with
   coverage (deterministically, at the same cycle for every seed; they pass without it), so
   `make test COVERAGE=1` builds them without coverage (`dv/coverage/plain_builds.list`);
