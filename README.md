@@ -114,17 +114,10 @@ of `dv/mutants/mutants.list`, each on a copy of the tree), and ends with a line
 do not fail it. `.ci/run` installs the packages it needs (`gcc-riscv64-unknown-elf`,
 `qemu-system-misc`, `python3`, `make`, `ccache`), checks the tools installed outside the
 package manager, and runs the same command. It runs up to one job per processor (at most
-8; `JOBS=2` for two). Run time: the parts were measured one
-by one on the shared 8-core machine under load (load average about 20), not as one `make
-ci` and not on a dedicated 2-core machine: `make lint` 1.4 min (JOBS=1), `make test
-COVERAGE=1 JOBS=2` 61 min wall for 44 + 4 CPU-minutes (55.7 min, then 5.6 min for the
-bringup-min top-level tests, whose coverage build had exceeded the runner's former
-20-minute build limit), `make elab` 2.1 min (JOBS=1), `make coverage` 17 s on those runs,
-`make mutants` 25.8 min wall for 15.8 CPU-minutes (JOBS=1, with the team's warm
-compiler cache), `make formal JOBS=2` 5.9 min (9 of 9 checks passed). From the CPU time,
-about 71 CPU-minutes in all, `make ci` needs at least 36 minutes on two cores, and more
-with an empty compiler cache: inside 120 minutes by this estimate, above the half-hour
-aim.
+8; `JOBS=2` for two). Run time: `.ci/run` on a clean clone with 8 processors took
+34 min 50 s (169 CPU-minutes, most of it the test builds with coverage), so on two
+processors it needs at least 85 minutes: inside the 120-minute limit, far above the
+half-hour aim; it has not been run on a two-processor machine.
 
 Outside `make ci`: `make regress SEEDS=N` (the random top-level test on N more seeds in
 each configuration, from seed 1000; test plan, section Random streams), `make gl` (the
