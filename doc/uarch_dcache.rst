@@ -770,18 +770,18 @@ Assertions
 Verification
 ------------
 
-The unit bench is written by the verification team from this chapter
+The unit bench is written from this chapter, independently of the RTL
 (``dv/unit/dcache``, tests ``dcache_vision_host``, ``dcache_bringup_min``,
 ``dcache_stream_vision_host``, ``dcache_stream_bringup_min``: the cache with
 the bus interface, the asynchronous bridge and an AXI memory).
 
-What the designer ran at this landing:
+What was run when the unit was first written:
 
 * Verilator ``--lint-only -Wall`` and slang (``lint/slang.flags``) of the whole
   core in both configurations: no warning in ``rtl/dcache``; of the unit alone:
   only the expected warnings of unconnected interface signals. Verible format
   check of every file of the unit and of the checker.
-* A smoke bench of the designer's (kept outside ``dv/``): the cache alone
+* A smoke bench kept outside ``dv/``: the cache alone
   behind a ``wh_mem_if`` memory with random latency, out-of-order beats across
   ids and back-pressure on every channel; random loads with ``s4_kill`` and
   retries after ``refill_valid``, committed stores in a footprint that
@@ -789,8 +789,8 @@ What the designer ran at this landing:
   refill errors on a region, write-back errors on one line, ``fence.i`` cleans
   with a compare of the bus memory against a reference memory after each;
   checker bound. 60,000 cycles, two seeds, each configuration: passed.
-* The verification team's bench as it stood at this landing, built and run by
-  the designer in a private folder with the fixed seed: ``dcache`` passed in
+* The unit bench as it stood then, built and run in a separate folder with the
+  fixed seed: ``dcache`` passed in
   both configurations (including its reset under traffic and error pages);
   the stream test measured 4.26 bytes per core cycle at vision-host (target
   4.0) and 1.06 at bringup-min (two MSHRs; no target there).
