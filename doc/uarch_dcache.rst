@@ -795,7 +795,7 @@ What was run when the unit was first written:
   the stream test measured 4.26 bytes per core cycle at vision-host (target
   4.0) and 1.06 at bringup-min (two MSHRs; no target there).
 
-* Critical beat first with early restart (this landing): ``dcache_vision_host``,
+* Critical beat first with early restart (this release): ``dcache_vision_host``,
   ``dcache_bringup_min``, ``dcache_stream_vision_host`` and
   ``dcache_stream_bringup_min`` passed; the stream test measured 4.26 bytes per
   core cycle at vision-host, as before. The miss latency of an isolated load
