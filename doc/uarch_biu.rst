@@ -144,7 +144,7 @@ DECERR by address), alone, through the asynchronous bridge at 400/250 MHz, and
 with resets of both domains under traffic. The D-cache bench
 (``dv/unit/dcache``) runs the D-cache through this unit and the bridge.
 
-At this landing the three tests check line reads as WRAP bursts (the
+In this release the three tests check line reads as WRAP bursts (the
 requesters check the wrapping order of every beat), ``ARPROT``/``AWPROT`` from
 the requests' random privilege, and, in the random phase, protocol violations
 injected by the slave model: every kind was injected (``biu``: 56, 103, 263,

@@ -312,7 +312,7 @@ prefetch at block 0). With critical-block-first refills and early restart the
 bench's memory wraps each line read from its requested block, and a hit on an
 error line is accepted only for a block that its refill sent without error
 (its data still checked); ``icache_vision_host`` and ``icache_bringup_min``
-passed at this landing. Hand-applied faults on
+passed in this release. Hand-applied faults on
 copies (refill installed after fence.i, wrong bank rotation; for the uncached
 path: the uncached block not cleared by later fetches, a read error dropped,
 a prefetch started by an uncached fetch) were caught; one (the
