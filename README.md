@@ -221,10 +221,6 @@ radix 4, early termination on the leading zeros).
 - `top_vision_host_triggers` fails in the integrated tree (the program reports failure
   code 0x2c; it passed on its own before the integration, also after an LSU trigger-path
   change of the integration was reverted); not analysed.
-- `top_bringup_min_random_deep_s14` failed in the `make ci` run: the reference model
-  expected an SC to succeed that the core failed after losing the reservation to a line
-  eviction. The model now follows an SC failure that the core reports; the test has not
-  been run again since.
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
