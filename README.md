@@ -218,6 +218,8 @@ radix 4, early termination on the leading zeros).
   build's timing does not reach); until it is, it blocks a release.
 - `lsu` (the LSU unit bench) fails its end check in the integrated tree: the SC-success
   case it requires is no longer reached (not analysed).
+- Mutants m20, m22 and m28 are caught by `lsu`, which fails on the unmutated tree
+  too (above): their kills in `make mutants` prove nothing until `lsu` passes again.
 - `top_vision_host_triggers` fails in the integrated tree (the program reports failure
   code 0x2c; it passed on its own before the integration, also after an LSU trigger-path
   change of the integration was reverted); not analysed.
