@@ -1,0 +1,185 @@
+// wh_fpu_pkg: formats, operations, request and result records of the FP execution units.
+//
+// Shared by the FMA pipe, the divide/square-root unit, the non-arithmetic unit and the
+// conversion unit of rtl/fpu, and by their benches. Operands and results are raw 64-bit
+// register values: a binary32 value is NaN-boxed (upper 32 bits all ones); a binary32
+// operand that is not NaN-boxed reads as the canonical NaN. Integer operands and results
+// (moves, conversions, compares, classify) are XLEN-bit values. The rounding mode in a
+// request is always resolved (frm substituted for DYN before issue). No logic.
+package wh_fpu_pkg;
+
+  import wh_isa_pkg::*;
+  import wh_core_pkg::*;
+
+  typedef logic [63:0] fp_reg_t;  // FP register value (binary64, or NaN-boxed binary32)
+
+  // Format (fmt field of the OP-FP encoding)
+  typedef enum logic [1:0] {
+    FMT_S = 2'b00,
+    FMT_D = 2'b01
+  } fp_fmt_e;
+
+  // Rounding mode (rm field, frm): DYN never reaches an execution unit
+  typedef enum logic [2:0] {
+    RM_RNE = 3'b000,
+    RM_RTZ = 3'b001,
+    RM_RDN = 3'b010,
+    RM_RUP = 3'b011,
+    RM_RMM = 3'b100,
+    RM_DYN = 3'b111
+  } fp_rm_e;
+
+  // Accrued exception flags in fflags bit order (bit 4 NV ... bit 0 NX)
+  typedef struct packed {
+    logic nv;  // invalid operation
+    logic dz;  // divide by zero
+    logic of;  // overflow
+    logic uf;  // underflow (tininess after rounding, inexact)
+    logic nx;  // inexact
+  } fp_flags_t;
+
+  // Canonical quiet NaNs
+  localparam logic [31:0] CANON_NAN_S = 32'h7FC0_0000;
+  localparam logic [63:0] CANON_NAN_D = 64'h7FF8_0000_0000_0000;
+  localparam logic [31:0] NAN_BOX = 32'hFFFF_FFFF;
+
+  // ---------------------------------------------------------------------------
+  // FMA pipe (P6 and P7): result = +-(a * b) +- c, rounded once
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    FMA_MADD  = 3'd0,  // a*b + c
+    FMA_MSUB  = 3'd1,  // a*b - c
+    FMA_NMSUB = 3'd2,  // -(a*b) + c
+    FMA_NMADD = 3'd3,  // -(a*b) - c
+    FMA_ADD   = 3'd4,  // a + b (the pipe multiplies a by 1.0)
+    FMA_SUB   = 3'd5,  // a - b
+    FMA_MUL   = 3'd6   // a * b (addend -0.0 for an exact zero sign)
+  } fma_op_e;
+
+  // Pipeline depth of the FMA pipe: an operation issued into stage 1 in cycle t has its
+  // result on the pipe's output (the bypass) at the end of cycle t + FMA_LATENCY - 1. The
+  // scheduler wakes FMA consumers with this latency.
+  localparam int unsigned FMA_LATENCY = 4;
+
+  // Which operand of an FP pair's tail takes the head's result (local forwarding)
+  typedef enum logic [1:0] {
+    TAIL_NONE = 2'd0,
+    TAIL_A    = 2'd1,
+    TAIL_B    = 2'd2,
+    TAIL_C    = 2'd3
+  } fp_tail_src_e;
+
+  // Tags carried alongside every operation, killed and flushed like integer uops
+  typedef struct packed {
+    preg_t pdst;
+    rob_idx_t rob_idx;
+    br_mask_t br_mask;
+  } fp_tag_t;
+
+  typedef struct packed {
+    logic valid;
+    fma_op_e op;
+    fp_fmt_e fmt;
+    fp_rm_e rm;
+    fp_reg_t a;
+    fp_reg_t b;
+    fp_reg_t c;
+    fp_tag_t tag;
+  } fma_req_t;
+
+  // The tail of an FP pair: issued with its head, held in the pipe's waiting station, enters
+  // stage 1 in the cycle the head's result is on the bypass (head issue + FMA_LATENCY),
+  // with the head's result forwarded into the operand named by src. Its own other operands
+  // are read at the head's issue. The port takes no new operation in that cycle.
+  typedef struct packed {
+    logic valid;
+    fma_op_e op;
+    fp_fmt_e fmt;
+    fp_rm_e rm;
+    fp_tail_src_e src;
+    fp_reg_t a;
+    fp_reg_t b;
+    fp_reg_t c;
+    fp_tag_t tag;
+  } fma_tail_t;
+
+  // ---------------------------------------------------------------------------
+  // Divide and square root (P7): iterative, one operation in flight
+  // ---------------------------------------------------------------------------
+  typedef enum logic [0:0] {
+    DS_DIV  = 1'b0,
+    DS_SQRT = 1'b1
+  } divsqrt_op_e;
+
+  typedef struct packed {
+    logic valid;
+    divsqrt_op_e op;
+    fp_fmt_e fmt;
+    fp_rm_e rm;
+    fp_reg_t a;
+    fp_reg_t b;
+    fp_tag_t tag;
+  } divsqrt_req_t;
+
+  // ---------------------------------------------------------------------------
+  // Non-arithmetic operations (P6) and conversions and moves (P6 to integer, P7 from)
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    MISC_SGNJ   = 4'd0,
+    MISC_SGNJN  = 4'd1,
+    MISC_SGNJX  = 4'd2,
+    MISC_MIN    = 4'd3,
+    MISC_MAX    = 4'd4,
+    MISC_EQ     = 4'd5,   // integer result
+    MISC_LT     = 4'd6,   // integer result
+    MISC_LE     = 4'd7,   // integer result
+    MISC_CLASS  = 4'd8,   // integer result
+    MISC_MV_X_F = 4'd9,   // FMV.X.W / FMV.X.D: integer result, no flags
+    MISC_MV_F_X = 4'd10   // FMV.W.X / FMV.D.X: FP result from the integer operand a
+  } misc_op_e;
+
+  // Integer format of a conversion (rs2 field of FCVT)
+  typedef enum logic [1:0] {
+    INT_W  = 2'b00,
+    INT_WU = 2'b01,
+    INT_L  = 2'b10,
+    INT_LU = 2'b11
+  } int_fmt_e;
+
+  typedef enum logic [1:0] {
+    CVT_F_F = 2'd0,  // FCVT.S.D / FCVT.D.S: to fmt from the other format
+    CVT_X_F = 2'd1,  // FCVT.{W,WU,L,LU}.{S,D}: integer result
+    CVT_F_X = 2'd2   // FCVT.{S,D}.{W,WU,L,LU}: FP result from the integer operand a
+  } cvt_op_e;
+
+  typedef struct packed {
+    logic valid;
+    misc_op_e op;
+    fp_fmt_e fmt;
+    fp_reg_t a;  // FP operand, or the integer operand of MISC_MV_F_X
+    fp_reg_t b;
+    fp_tag_t tag;
+  } misc_req_t;
+
+  typedef struct packed {
+    logic valid;
+    cvt_op_e op;
+    fp_fmt_e fmt;  // destination format of CVT_F_F and CVT_F_X, source format of CVT_X_F
+    int_fmt_e ifmt;
+    fp_rm_e rm;
+    fp_reg_t a;  // FP operand, or the integer operand of CVT_F_X
+    fp_tag_t tag;
+  } cvt_req_t;
+
+  // ---------------------------------------------------------------------------
+  // Result of every unit: FP value (NaN-boxed for binary32) or XLEN integer value
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic valid;
+    logic to_int;  // data goes to the integer register file
+    fp_reg_t data;
+    fp_flags_t flags;
+    fp_tag_t tag;
+  } fp_res_t;
+
+endpackage
