@@ -230,6 +230,21 @@ module tb_dcache;
     return pa[3] ? b[127:64] : b[63:0];
   endfunction
 
+  // A load served early from the refill of a failing line: every byte is the bus memory's,
+  // or the reference's where a store merged into this refill's MSHR wrote it. A store
+  // merged into an earlier failed refill of the line is lost with it, so per byte the
+  // value is the memory's or the latest store's, never another.
+  function automatic bit failed_line_data_ok(paddr_t pa, xlen_t data);
+    xlen_t bus;
+    xlen_t exp;
+    bus = bus_rd64(pa);
+    exp = ref_rd64(pa);
+    for (int unsigned i = 0; i < 8; i++) begin
+      if (data[8*i+:8] != bus[8*i+:8] && data[8*i+:8] != exp[8*i+:8]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   longint unsigned trace_dw;  // +trace_dw=<hex doubleword address>: log its events
 
   function automatic void trace(paddr_t pa, string what);
@@ -476,13 +491,14 @@ module tb_dcache;
         tb_fail($sformatf("load hit on failed line %h", l.pa));
       end
       // Stores into a failing line are lost with its refill (reported as bus_err): its
-      // buffer then holds the bus memory's bytes, which a load served early may read
+      // buffer then holds the bus memory's bytes and the bytes of the stores merged into
+      // the current refill, which a load served early may read
       if (ld_if.resp_data != ref_rd64(
               l.pa
           ) && !(area_of(
               l.pa
-          ) == AREA_RD_ERR && ld_if.resp_data == bus_rd64(
-              l.pa
+          ) == AREA_RD_ERR && failed_line_data_ok(
+              l.pa, ld_if.resp_data
           ))) begin
         find_value(ld_if.resp_data);
         tb_fail($sformatf("load at %h: data %h, expected %h", l.pa, ld_if.resp_data, ref_rd64(l.pa)
