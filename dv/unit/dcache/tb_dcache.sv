@@ -35,7 +35,9 @@ module tb_dcache;
   localparam int unsigned NWALK = CFG.page_walkers;
   localparam int unsigned NSLOT = (CFG.lq_entries < 8) ? 8 : CFG.lq_entries;
   localparam int unsigned SQ_MAX = 12;
-  localparam longint unsigned SEED = 64'hDCAC_4E00_0000_0001 + 64'(CONFIG);
+  // Stimulus seed: SEED_BASE, or +seed=<hex> (the bus memory's seed stays SEED_BASE's)
+  localparam longint unsigned SEED_BASE = 64'hDCAC_4E00_0000_0001 + 64'(CONFIG);
+  longint unsigned SEED;
   localparam int unsigned WATCHDOG_CYCLES = 1000000;
   localparam int unsigned RANDOM_CYCLES = 80000;
   localparam int unsigned CLEAN_EVERY = 12000;
@@ -180,7 +182,7 @@ module tb_dcache;
   );
 
   tb_axi_mem #(
-      .SEED(SEED ^ 64'h77)
+      .SEED(SEED_BASE ^ 64'h77)
   ) u_mem (
       .clk  (sys_clk),
       .rst_n(sys_rst_n),
@@ -345,6 +347,7 @@ module tb_dcache;
   longint unsigned lat_last;  // cycles from the first S+3 request to the data of the last hit
 
   initial begin
+    if (!$value$plusargs("seed=%h", SEED)) SEED = SEED_BASE;
     rng_ld = SEED ^ 64'h11;
     rng_st = SEED ^ 64'h22;
     rng_hd = SEED ^ 64'h33;

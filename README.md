@@ -211,11 +211,13 @@ radix 4, early termination on the leading zeros).
   ordering violations per 1,000 iterations, limit 1; 0.244 before): a known failure, the
   cause not analysed. Clearing the LFST on every branch kill also drops predictions for
   stores older than the branch.
-- `dcache_vision_host` fails in the `make ci` build (with coverage) of the integrated
-  tree and passes in a plain build of the same tree: after a reset under traffic a load
-  returns one byte that differs from the bench's memory. Not analysed (a race between
-  bench and design, as suspected for the ROB benches, or a real fault that the plain
-  build's timing does not reach); until it is, it blocks a release.
+- D-cache forward progress: a miss that finds every MSHR busy is replayed, and no MSHR is
+  reserved for a miss that keeps losing the race for a freed one. Under the D-cache
+  bench's unbounded miss traffic at bringup-min (two MSHRs) a load starves:
+  `dcache_bringup_min_s21` (2,000 replays) and `dcache_bringup_min_s25` (no answer in
+  40,000 cycles) fail on it (4 of 32 stimulus seeds tried by hand). In the core the load
+  queue is finite and frees in order, so younger misses run out and the starving load gets
+  an MSHR; that bound is an argument, not a test.
 - `lsu` (the LSU unit bench) fails its end check in the integrated tree: the SC-success
   case it requires is no longer reached (not analysed).
 - Mutants m20, m22 and m28 are caught by `lsu`, which fails on the unmutated tree
