@@ -1045,6 +1045,8 @@ module tb_rob;
     rob_state_e st;
     trace_rec_t rec;
     mev_t flushed;
+    bit clean_done_next;
+    bit inval_done_next;
     st = m_state;
     flushed = ev_flush;
     // Top-down record of this cycle: a recovery cycle refuses dispatch for a kill, an event
@@ -1150,12 +1152,17 @@ module tb_rob;
       if (st_clr) m_stepped = 1'b0;
       else if (st_set) m_stepped = 1'b1;
     end
+    // The done inputs of the next cycle, from the timers that drive them (through the
+    // bench's combinational block, which does not run inside this task: reading
+    // flush.*_done here would give the old or the new value by simulator scheduling)
     if (clean_timer >= 0) clean_timer--;
     if (inval_timer >= 0) inval_timer--;
+    clean_done_next = clean_timer == 0;
+    inval_done_next = inval_timer == 0;
     if (st == ROB_FLUSH || (nret > 0 && m_clean_done)) begin
       m_clean_req = 1'b0;
       m_clean_done = 1'b0;
-    end else if (m_clean_req && flush.dcache_clean_done) begin
+    end else if (m_clean_req && clean_done_next) begin
       m_clean_req = 1'b0;
       m_clean_done = 1'b1;
     end else if (clean_start) begin
@@ -1163,8 +1170,8 @@ module tb_rob;
       clean_timer = int'(rnd(1, 12));
     end
     if (st == ROB_FLUSH && flushed.fence_i) begin
-      m_inval_wait = !flush.icache_inval_done;
-    end else if (flush.icache_inval_done) begin
+      m_inval_wait = !inval_done_next;
+    end else if (inval_done_next) begin
       m_inval_wait = 1'b0;
     end
     // Completions of this cycle are seen from the next cycle

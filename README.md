@@ -288,10 +288,6 @@ radix 4, early termination on the leading zeros).
   took 34 min 50 s and 169 CPU-minutes (the test builds with coverage take most of it);
   on two processors that is at least 85 minutes, inside the 120-minute limit but far
   above the half-hour aim. It has not been run on a two-processor machine.
-- The ROB unit benches (`rob_vision_host`, `rob_bringup_min`) fail when built with
-  coverage (deterministically, at the same cycle for every seed; they pass without it), so
-  `make test COVERAGE=1` builds them without coverage (`dv/coverage/plain_builds.list`);
-  the cause (a race between bench and design is suspected) has not been analysed.
 - The gate-level check (`make gl`) has not run to completion: Icarus was stopped while
   compiling the 685,189-cell bringup-min netlist at 6.7 GB of memory on the shared
   machine; neither its X check nor its program has run. It is outside `make ci`.
