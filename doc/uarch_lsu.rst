@@ -974,12 +974,16 @@ store pipeline's WB like a store's, which clears their LFST entry):
 
 A kill or a flush in P1 or P2 drops the groups in those stages (their loads
 carry no prediction, their stores do not update the LFST): a prediction is a
-hint, and speculation stays correct without it. A kill or a flush clears the
-LFST: a kill may remove a store that an entry names, whose SQ index is then
-given to a store younger than later loads, and a hold on such a store could
-wait for a store that depends on the load. With that clear, an LFST entry
-always names a store dispatched before every load that reads it and whose
-address is not written, so a hold always ends. A store's address write (or
+hint, and speculation stays correct without it. A flush clears the LFST. A
+kill clears the LFST entries that name a store it removes (the SQ's killed
+entries of that cycle, ``sq_killed``): such a store's SQ index is then given
+to a store younger than later loads, and a hold on it could wait for a store
+that depends on the load. An entry naming a store older than the killed branch
+stays, so the loads fetched after the kill still wait for that store (a loop
+whose store address is late keeps its prediction across a misprediction of
+its own branch). An LFST entry therefore always names a store dispatched
+before every load that reads it and whose address is not written, so a hold
+always ends. A store's address write (or
 fault) clears the LFST entries that name its SQ index, so that later loads of
 the set do not wait for a store that has executed.
 

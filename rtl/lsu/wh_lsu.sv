@@ -103,6 +103,7 @@ module wh_lsu #(
   logic [QIDX_BITS:0] lq_free;
   logic [QIDX_BITS:0] sq_free;
   logic sq_empty;
+  logic [CFG.sq_entries-1:0] sq_killed;  // SQ entries a kill removes (to the store-set predictor)
   logic older_drained;
 
   // AG writes
@@ -337,6 +338,7 @@ module wh_lsu #(
       .kill_tag        (kill_tag),
       .mask_clear      (mask_clear),
       .flush           (flush),
+      .killed_o        (sq_killed),
       .ag_valid        (sq_ag_valid),
       .ag_idx          (sq_ag_idx),
       .ag_vaddr        (sq_ag_vaddr),
@@ -627,6 +629,7 @@ module wh_lsu #(
       .alloc_valid  (alloc_valid),
       .alloc_entry  (alloc_i.entry),
       .kill_valid   (kill_valid),
+      .sq_killed    (sq_killed),
       .flush        (flush),
       .store_set_en (csr_status_i.mwhctl.store_set_en),
       .st_addr_valid(st_addr_written),

@@ -41,6 +41,7 @@ module wh_lsu_sq #(
   input  wh_core_pkg::br_tag_t                 kill_tag,
   input  wh_core_pkg::br_mask_t                mask_clear,
   input  logic                                 flush,
+  output logic [CFG.sq_entries-1:0]            killed_o,    // entries the kill removes
   // AG: a live store from the scheduler
   input  logic                                 ag_valid,
   input  wh_lsu_pkg::qidx_t                    ag_idx,
@@ -274,6 +275,7 @@ module wh_lsu_sq #(
     kill_boundary32[N-1:0] = kill_boundary;
   end
 
+  assign killed_o   = killed;
   assign kill_any   = (kill_boundary != '0);
   assign kill_first = onehot_index(kill_boundary32);
 

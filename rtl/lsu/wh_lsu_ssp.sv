@@ -5,15 +5,14 @@
 //   entry per SSID) holds the SQ index of the youngest dispatched store of the set whose
 //   address is not written. Two registered stages after DS: P1 reads the SSIT per slot,
 //   P2 reads the LFST for the loads (an older store of the same group and set first) and
-//   writes it for the stores. Each load's prediction goes to the
-//   LQ at the end of P2, and to the scheduler as a hold (stset_hold) unless the store
-//   writes its address in that cycle. A kill or flush drops P1 and P2 and clears the LFST,
-//   so an entry always names a store older than the loads that read it; a store's address
-//   write clears the entries naming it. Training (an ordering violation) gives the load's
-//   and the store's SSIT entries one set: the smaller valid SSID, else a new one from a
-//   round-robin counter. The SSIT valid bits are cleared once every 2**CLEAR_PERIOD_BITS
-//   cycles. store_set_en = 0 stops the training and the holds; the LSU then ignores the
-//   predictions.
+//   writes it for the stores. Each load's prediction goes to the LQ at the end of P2, and
+//   to the scheduler as a hold (stset_hold) unless the store writes its address in that
+//   cycle. A kill or flush drops P1 and P2; a flush clears the LFST, a kill the entries
+//   naming a store it removes, so an entry always names a store older than the loads that
+//   read it; a store's address write clears the entries naming it. Training (an ordering
+//   violation) gives the load's and the store's SSIT entries one set: the smaller valid
+//   SSID, else a new one from a round-robin counter. The SSIT valid bits are cleared once
+//   every 2**CLEAR_PERIOD_BITS cycles. store_set_en = 0 stops the training and the holds.
 // Latency: prediction and hold at the end of DS+2; SSIT written two cycles after
 //   train_valid.
 // Handshakes: none.
@@ -34,6 +33,7 @@ module wh_lsu_ssp #(
   input  wh_core_pkg::lsq_alloc_t [W-1:0]      alloc_entry,
   // Kill, flush, enable
   input  logic                                 kill_valid,
+  input  logic                  [CFG.sq_entries-1:0] sq_killed,  // SQ entries the kill removes
   input  logic                                 flush,
   input  logic                                 store_set_en,
   // Store address written into the SQ (WB)
@@ -182,6 +182,9 @@ module wh_lsu_ssp #(
   // ---------------------------------------------------------------------------
   logic [NLFST-1:0] lfst_valid_d;
   qidx_t            lfst_idx_d [NLFST];
+  logic [2**QIDX_BITS-1:0] sq_killed_w;  // the SQ's killed entries, indexed by any qidx_t
+
+  assign sq_killed_w = (2 ** QIDX_BITS)'(sq_killed);
 
   always_comb begin : p_lfst_next
     for (int unsigned s = 0; s < NLFST; s++) begin
@@ -196,9 +199,10 @@ module wh_lsu_ssp #(
           lfst_idx_d[s]   = p2_sq_q[k];
         end
       end
-      // A kill may remove the store an entry names (its SQ index is then reused by a store
-      // younger than later loads), so it clears the table like a flush.
-      if (flush || kill_valid) begin
+      // A kill that removes the store an entry names clears the entry (the store's SQ index
+      // is then reused by a store younger than later loads); an entry naming a store older
+      // than the killed branch stays, so the loads fetched after the kill still wait for it.
+      if (flush || (kill_valid && sq_killed_w[lfst_idx_q[s]])) begin
         lfst_valid_d[s] = 1'b0;
       end
     end
