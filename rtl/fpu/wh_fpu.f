@@ -1,3 +1,13 @@
 // FP execution units (rtl/fpu), relative to the repository root. Needs the packages of
 // rtl/wh_core.f before it. Not yet part of wh_core: the units are built and tested alone.
 rtl/fpu/wh_fpu_pkg.sv
+rtl/fpu/wh_fpu_fma_unpack.sv
+rtl/fpu/wh_fpu_fma_prep.sv
+rtl/fpu/wh_fpu_fma_csa_tree.sv
+rtl/fpu/wh_fpu_fma_booth.sv
+rtl/fpu/wh_fpu_fma_tree.sv
+rtl/fpu/wh_fpu_fma_lzc.sv
+rtl/fpu/wh_fpu_fma_add.sv
+rtl/fpu/wh_fpu_fma_round.sv
+rtl/fpu/wh_fpu_fma_ws.sv
+rtl/fpu/wh_fpu_fma.sv

@@ -8,7 +8,6 @@
 // request is always resolved (frm substituted for DYN before issue). No logic.
 package wh_fpu_pkg;
 
-  import wh_isa_pkg::*;
   import wh_core_pkg::*;
 
   typedef logic [63:0] fp_reg_t;  // FP register value (binary64, or NaN-boxed binary32)
@@ -102,6 +101,105 @@ package wh_fpu_pkg;
     fp_reg_t c;
     fp_tag_t tag;
   } fma_tail_t;
+
+  // Datapath of the FMA pipe (wh_fpu_fma_*). Both formats run in the binary64 layout: a
+  // significand is 53 bits with the hidden bit on top (binary32 significands left-aligned,
+  // their 29 low bits zero), an exponent is unbiased and signed. The sum is formed in a
+  // window of FMA_WIN_W bits (bit 0 least significant):
+  //   [FMA_WIN_W-1]            one bit above the addend, for the carry of an addition
+  //   [FMA_WIN_W-2:FMA_ADD_LSB] the addend at zero alignment shift (53 bits)
+  //   two bits between the addend and the product
+  //   [FMA_PROD_LSB+105:FMA_PROD_LSB] the 106-bit product
+  //   [FMA_PROD_LSB-1:0]       two bits below the product: the rounding position of a product
+  //                            of a subnormal and a normal operand minus a far smaller addend
+  localparam int unsigned FMA_SIG_W = 53;
+  localparam int unsigned FMA_EXP_W = 13;  // signed exponents of sums and products
+  localparam int unsigned FMA_PROD_W = 2 * FMA_SIG_W;
+  localparam int unsigned FMA_PROD_LSB = 2;
+  localparam int unsigned FMA_ADD_LSB = FMA_PROD_LSB + FMA_PROD_W + 2;
+  localparam int unsigned FMA_WIN_W = FMA_ADD_LSB + FMA_SIG_W + 1;
+  localparam int unsigned FMA_POS_W = 8;  // bit positions in the window and shift amounts
+  // Rows of the product's carry-save tree: 27 radix-4 Booth rows, the row of their negation
+  // bits and the sign-extension constant; the tree runs FMA_TREE_S1_LEVELS levels of 3:2
+  // compressors in stage 1 and the rest in stage 2
+  localparam int unsigned FMA_BOOTH_DIGITS = (FMA_SIG_W + 2) / 2;
+  localparam int unsigned FMA_TREE_ROWS = FMA_BOOTH_DIGITS + 2;
+  localparam int unsigned FMA_TREE_S1_LEVELS = 2;
+  // Normalized significand out of stage 4's shifter: 53 bits, guard bit, one more bit
+  localparam int unsigned FMA_NORM_W = FMA_SIG_W + 2;
+
+  typedef logic [FMA_SIG_W-1:0] fma_sig_t;
+  typedef logic signed [FMA_EXP_W-1:0] fma_exp_t;
+  typedef logic [FMA_WIN_W-1:0] fma_win_t;
+  typedef logic [FMA_POS_W-1:0] fma_pos_t;
+
+  // An operand of the FMA datapath after decode
+  typedef struct packed {
+    logic sign;
+    fma_exp_t exp;  // unbiased; the minimum normal exponent for a subnormal or zero
+    fma_sig_t sig;  // hidden bit included (zero for a subnormal or zero)
+    logic zero;
+    logic infinity;
+    logic nan;
+    logic snan;
+  } fma_opnd_t;
+
+  // Result fixed in stage 1 (NaN, infinity, invalid operation), selected in stage 4
+  typedef struct packed {
+    logic valid;
+    logic nan;   // canonical NaN; else an infinity of sign inf_sign
+    logic inf_sign;
+    logic nv;
+  } fma_special_t;
+
+  // Rounding control carried from stage 1 to stage 4
+  typedef struct packed {
+    fp_fmt_e fmt;
+    fp_rm_e rm;
+    logic sign;  // sign of +-(a*b); from stage 4 on the result's (the addend's if larger)
+    logic zero_sign;  // sign of an exact zero result
+    fma_exp_t exp_base;  // biased exponent (of the result format) of window bit 0
+    fma_special_t special;
+  } fma_rnd_ctl_t;
+
+  // Rows left after `levels` levels of 3:2 compressors on `rows` rows (each level takes the
+  // rows in groups of three; one or two rows left over pass to the next level). Evaluated at
+  // elaboration only.
+  function automatic int unsigned fma_tree_rows(int unsigned rows, int unsigned levels);
+    int unsigned n;
+    n = rows;
+    for (int unsigned l = 0; l < levels; l++) begin
+      if (n > 2) begin
+        n = 2 * (n / 3) + (n % 3);
+      end
+    end
+    return n;
+  endfunction
+
+  // Levels of 3:2 compressors that reduce `rows` rows to two. Evaluated at elaboration only.
+  function automatic int unsigned fma_tree_levels(int unsigned rows);
+    int unsigned n;
+    int unsigned levels;
+    n = rows;
+    levels = 0;
+    while (n > 2) begin
+      n = 2 * (n / 3) + (n % 3);
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  // Carry-save addition of three window rows: {sum, carry} with the carry shifted into place
+  // (modulo 2**FMA_WIN_W)
+  typedef fma_win_t [1:0] fma_csa_t;
+
+  function automatic fma_csa_t fma_csa(fma_win_t x, fma_win_t y, fma_win_t z);
+    fma_csa_t r;
+    r[1] = x ^ y ^ z;
+    r[0] = {(x[FMA_WIN_W-2:0] & y[FMA_WIN_W-2:0]) | (x[FMA_WIN_W-2:0] & z[FMA_WIN_W-2:0]) |
+            (y[FMA_WIN_W-2:0] & z[FMA_WIN_W-2:0]), 1'b0};
+    return r;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Divide and square root (P7): iterative, one operation in flight

@@ -1,0 +1,302 @@
+// wh_fpu_fma: one FMA pipe: fused multiply-add, ADD, SUB and MUL in binary32 and binary64.
+//
+// Function: stage 1 decodes the operands, fixes special results and the alignment, and
+//   forms the radix-4 Booth rows with the first compressor levels; stage 2 finishes the
+//   product's carry-save tree and adds the aligned addend; stage 3 adds the two rows and
+//   finds the leading one; stage 4 normalizes, rounds (all five modes, subnormals, flags
+//   with tininess after rounding) and selects the result into res_o. The waiting station
+//   holds a pair's tail and sends it into stage 1 with the head's result from res_o.
+// Latency: FMA_LATENCY (4): req_i in cycle t, res_o in t + 4. A tail issued with its head
+//   in t enters stage 1 in t + 4 and is on res_o in t + 8.
+// Handshakes: none; one operation a cycle. The issuer keeps req_i.valid clear in the cycle a
+//   tail enters (its head's issue + FMA_LATENCY); tail_i is valid only with req_i.valid.
+//   An operation whose mask bit is killed, or any on a flush, is dropped in the stage or
+//   station slot it is in; cleared_i bits are removed everywhere each cycle, and res_o
+//   carries the mask as updated up to its register.
+module wh_fpu_fma (
+  // Clock and synchronous reset
+  input  logic                      clk,
+  input  logic                      rst_n,
+  // Kill, flush and mask bits cleared in this cycle
+  input  wh_execute_pkg::exe_kill_t kill_i,
+  input  wh_core_pkg::br_mask_t     cleared_i,
+  // Operation, and the tail of a pair issued with it
+  input  wh_fpu_pkg::fma_req_t      req_i,
+  input  wh_fpu_pkg::fma_tail_t     tail_i,
+  // Result register, and a tail waiting in the station
+  output wh_fpu_pkg::fp_res_t       res_o,
+  output logic                      ws_busy_o
+);
+
+  import wh_fpu_pkg::*;
+  import wh_execute_pkg::is_killed;
+
+  if (FMA_LATENCY != 4) begin : g_check_latency
+    $fatal(1, "wh_fpu_fma: the pipe has four stages, FMA_LATENCY must be 4");
+  end
+
+  localparam int unsigned S1_ROWS = fma_tree_rows(FMA_TREE_ROWS, FMA_TREE_S1_LEVELS);
+
+  // -------------------------------------------------------------------------
+  // Stage 1: the issued operation or a tail from the waiting station
+  // -------------------------------------------------------------------------
+  fma_req_t tail_req;
+  fma_req_t s1;
+  logic s1_live;
+
+  wh_fpu_fma_ws u_ws (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .kill_i      (kill_i),
+      .cleared_i   (cleared_i),
+      .head_valid_i(req_i.valid),
+      .tail_i      (tail_i),
+      .fwd_data_i  (res_o.data),
+      .tail_o      (tail_req),
+      .busy_o      (ws_busy_o)
+  );
+
+  assign s1 = tail_req.valid ? tail_req : req_i;
+  assign s1_live = s1.valid && !is_killed(s1.tag.br_mask, kill_i);
+
+  fma_sig_t s1_x_sig;
+  fma_sig_t s1_y_sig;
+  fma_sig_t s1_z_sig;
+  fma_pos_t s1_shift;
+  logic s1_sub;
+  logic s1_proxy;
+  fma_exp_t s1_emin_pos;
+  fma_rnd_ctl_t s1_ctl;
+  fma_win_t s1_rows[S1_ROWS];
+
+  wh_fpu_fma_prep u_prep (
+      .op_i      (s1.op),
+      .fmt_i     (s1.fmt),
+      .rm_i      (s1.rm),
+      .a_i       (s1.a),
+      .b_i       (s1.b),
+      .c_i       (s1.c),
+      .x_sig_o   (s1_x_sig),
+      .y_sig_o   (s1_y_sig),
+      .z_sig_o   (s1_z_sig),
+      .shift_o   (s1_shift),
+      .sub_o     (s1_sub),
+      .proxy_o   (s1_proxy),
+      .emin_pos_o(s1_emin_pos),
+      .ctl_o     (s1_ctl)
+  );
+
+  wh_fpu_fma_booth u_booth (
+      .x_i   (s1_x_sig),
+      .y_i   (s1_y_sig),
+      .rows_o(s1_rows)
+  );
+
+  // -------------------------------------------------------------------------
+  // Stage 2: product tree, addend alignment
+  // -------------------------------------------------------------------------
+  logic s2_valid_q;
+  fp_tag_t s2_tag_q;
+  fma_rnd_ctl_t s2_ctl_q;
+  fma_win_t s2_rows_q[S1_ROWS];
+  fma_sig_t s2_z_sig_q;
+  fma_pos_t s2_shift_q;
+  logic s2_sub_q;
+  logic s2_proxy_q;
+  fma_exp_t s2_emin_pos_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1.valid) begin
+      s2_tag_q.pdst <= s1.tag.pdst;
+      s2_tag_q.rob_idx <= s1.tag.rob_idx;
+      s2_tag_q.br_mask <= s1.tag.br_mask & ~cleared_i;
+      s2_ctl_q <= s1_ctl;
+      s2_rows_q <= s1_rows;
+      s2_z_sig_q <= s1_z_sig;
+      s2_shift_q <= s1_shift;
+      s2_sub_q <= s1_sub;
+      s2_proxy_q <= s1_proxy;
+      s2_emin_pos_q <= s1_emin_pos;
+    end
+  end
+
+  logic s2_live;
+  fma_win_t s2_sum;
+  fma_win_t s2_carry;
+  logic s2_sticky;
+  logic s2_emin_in;
+  logic s2_emin_above;
+  fma_pos_t s2_emin_pos;
+
+  assign s2_live = s2_valid_q && !is_killed(s2_tag_q.br_mask, kill_i);
+
+  wh_fpu_fma_tree #(
+      .NIN(S1_ROWS)
+  ) u_tree (
+      .rows_i  (s2_rows_q),
+      .z_sig_i (s2_z_sig_q),
+      .shift_i (s2_shift_q),
+      .sub_i   (s2_sub_q),
+      .proxy_i (s2_proxy_q),
+      .sum_o   (s2_sum),
+      .carry_o (s2_carry),
+      .sticky_o(s2_sticky)
+  );
+
+  // Where the minimum normal exponent lies: inside the window (a one for the leading-one
+  // detectors), above it (every result is subnormal; the position saturates), or below
+  localparam fma_exp_t WIN_TOP = fma_exp_t'(FMA_WIN_W - 1);
+  localparam fma_exp_t POS_MAX = fma_exp_t'((1 << FMA_POS_W) - 1);
+
+  always_comb begin : p_s2_emin
+    s2_emin_above = (s2_emin_pos_q > WIN_TOP);
+    s2_emin_in = !s2_emin_pos_q[FMA_EXP_W-1] && !s2_emin_above;
+    if (s2_emin_pos_q > POS_MAX) begin
+      s2_emin_pos = '1;
+    end else begin
+      s2_emin_pos = s2_emin_pos_q[FMA_POS_W-1:0];
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Stage 3: addition and leading one
+  // -------------------------------------------------------------------------
+  logic s3_valid_q;
+  fp_tag_t s3_tag_q;
+  fma_rnd_ctl_t s3_ctl_q;
+  fma_win_t s3_sum_q;
+  fma_win_t s3_carry_q;
+  logic s3_cin_q;
+  logic s3_sticky_q;
+  logic s3_emin_in_q;
+  logic s3_emin_above_q;
+  fma_pos_t s3_emin_pos_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_live;
+    end
+  end
+
+  // The subtraction's carry-in is dropped when addend bits were shifted out: the sum is
+  // then the difference truncated to the window, and the sticky bit holds the rest
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_tag_q.pdst <= s2_tag_q.pdst;
+      s3_tag_q.rob_idx <= s2_tag_q.rob_idx;
+      s3_tag_q.br_mask <= s2_tag_q.br_mask & ~cleared_i;
+      s3_ctl_q <= s2_ctl_q;
+      s3_sum_q <= s2_sum;
+      s3_carry_q <= s2_carry;
+      s3_cin_q <= s2_sub_q && !s2_sticky;
+      s3_sticky_q <= s2_sticky;
+      s3_emin_in_q <= s2_emin_in;
+      s3_emin_above_q <= s2_emin_above;
+      s3_emin_pos_q <= s2_emin_pos;
+    end
+  end
+
+  logic s3_live;
+  fma_win_t s3_mag;
+  logic s3_neg;
+  logic s3_zero;
+  fma_pos_t s3_pos;
+
+  assign s3_live = s3_valid_q && !is_killed(s3_tag_q.br_mask, kill_i);
+
+  wh_fpu_fma_add u_add (
+      .sum_i       (s3_sum_q),
+      .carry_i     (s3_carry_q),
+      .cin_i       (s3_cin_q),
+      .emin_in_i   (s3_emin_in_q),
+      .emin_above_i(s3_emin_above_q),
+      .emin_pos_i  (s3_emin_pos_q),
+      .mag_o       (s3_mag),
+      .neg_o       (s3_neg),
+      .zero_o      (s3_zero),
+      .pos_o       (s3_pos)
+  );
+
+  // -------------------------------------------------------------------------
+  // Stage 4: normalization, rounding, result selection
+  // -------------------------------------------------------------------------
+  logic s4_valid_q;
+  fp_tag_t s4_tag_q;
+  fma_rnd_ctl_t s4_ctl_q;
+  fma_win_t s4_mag_q;
+  fma_pos_t s4_pos_q;
+  logic s4_sticky_q;
+  logic s4_zero_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_live;
+    end
+  end
+
+  // A negative difference means the addend was larger: the result takes its sign
+  always_ff @(posedge clk) begin
+    if (s3_valid_q) begin
+      s4_tag_q.pdst <= s3_tag_q.pdst;
+      s4_tag_q.rob_idx <= s3_tag_q.rob_idx;
+      s4_tag_q.br_mask <= s3_tag_q.br_mask & ~cleared_i;
+      s4_ctl_q <= s3_ctl_q;
+      s4_ctl_q.sign <= s3_ctl_q.sign ^ s3_neg;
+      s4_mag_q <= s3_mag;
+      s4_pos_q <= s3_pos;
+      s4_sticky_q <= s3_sticky_q;
+      s4_zero_q <= s3_zero;
+    end
+  end
+
+  logic s4_live;
+  fp_reg_t s4_data;
+  fp_flags_t s4_flags;
+
+  assign s4_live = s4_valid_q && !is_killed(s4_tag_q.br_mask, kill_i);
+
+  wh_fpu_fma_round u_round (
+      .mag_i   (s4_mag_q),
+      .pos_i   (s4_pos_q),
+      .sticky_i(s4_sticky_q),
+      .zero_i  (s4_zero_q),
+      .ctl_i   (s4_ctl_q),
+      .data_o  (s4_data),
+      .flags_o (s4_flags)
+  );
+
+  // -------------------------------------------------------------------------
+  // Result register
+  // -------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      res_o.valid <= 1'b0;
+    end else begin
+      res_o.valid <= s4_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4_valid_q) begin
+      res_o.to_int <= 1'b0;
+      res_o.data <= s4_data;
+      res_o.flags <= s4_flags;
+      res_o.tag.pdst <= s4_tag_q.pdst;
+      res_o.tag.rob_idx <= s4_tag_q.rob_idx;
+      res_o.tag.br_mask <= s4_tag_q.br_mask & ~cleared_i;
+    end
+  end
+
+endmodule
