@@ -5,6 +5,7 @@ rtl/fpu/wh_fpu_fma_unpack.sv
 rtl/fpu/wh_fpu_fma_prep.sv
 rtl/fpu/wh_fpu_fma_csa_tree.sv
 rtl/fpu/wh_fpu_fma_booth.sv
+rtl/fpu/wh_fpu_fma_expo.sv
 rtl/fpu/wh_fpu_fma_tree.sv
 rtl/fpu/wh_fpu_fma_lzc.sv
 rtl/fpu/wh_fpu_fma_add.sv

@@ -41,6 +41,7 @@ module wh_fpu_fma (
   // Stage 1: the issued operation or a tail from the waiting station
   // -------------------------------------------------------------------------
   fma_req_t tail_req;
+  logic tail_due;
   fma_req_t s1;
   logic s1_live;
 
@@ -53,19 +54,24 @@ module wh_fpu_fma (
       .tail_i      (tail_i),
       .fwd_data_i  (res_o.data),
       .tail_o      (tail_req),
+      .tail_due_o  (tail_due),
       .busy_o      (ws_busy_o)
   );
 
-  assign s1 = tail_req.valid ? tail_req : req_i;
+  // The select does not wait for the kill (the tail's valid does), so that kill_i reaches
+  // only the valid bits of stage 1
+  assign s1 = tail_due ? tail_req : req_i;
   assign s1_live = s1.valid && !is_killed(s1.tag.br_mask, kill_i);
 
   fma_sig_t s1_x_sig;
   fma_sig_t s1_y_sig;
   fma_sig_t s1_z_sig;
-  fma_pos_t s1_shift;
+  fma_exp_t s1_x_exp;
+  fma_exp_t s1_y_exp;
+  fma_exp_t s1_z_exp;
+  logic s1_prod_zero;
+  logic s1_add_zero;
   logic s1_sub;
-  logic s1_proxy;
-  fma_exp_t s1_emin_pos;
   fma_rnd_ctl_t s1_ctl;
   fma_win_t s1_rows[S1_ROWS];
 
@@ -79,11 +85,13 @@ module wh_fpu_fma (
       .x_sig_o   (s1_x_sig),
       .y_sig_o   (s1_y_sig),
       .z_sig_o   (s1_z_sig),
-      .shift_o   (s1_shift),
-      .sub_o     (s1_sub),
-      .proxy_o   (s1_proxy),
-      .emin_pos_o(s1_emin_pos),
-      .ctl_o     (s1_ctl)
+      .x_exp_o    (s1_x_exp),
+      .y_exp_o    (s1_y_exp),
+      .z_exp_o    (s1_z_exp),
+      .prod_zero_o(s1_prod_zero),
+      .add_zero_o (s1_add_zero),
+      .sub_o      (s1_sub),
+      .ctl_o      (s1_ctl)
   );
 
   wh_fpu_fma_booth u_booth (
@@ -100,10 +108,12 @@ module wh_fpu_fma (
   fma_rnd_ctl_t s2_ctl_q;
   fma_win_t s2_rows_q[S1_ROWS];
   fma_sig_t s2_z_sig_q;
-  fma_pos_t s2_shift_q;
+  fma_exp_t s2_x_exp_q;
+  fma_exp_t s2_y_exp_q;
+  fma_exp_t s2_z_exp_q;
+  logic s2_prod_zero_q;
+  logic s2_add_zero_q;
   logic s2_sub_q;
-  logic s2_proxy_q;
-  fma_exp_t s2_emin_pos_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -121,14 +131,19 @@ module wh_fpu_fma (
       s2_ctl_q <= s1_ctl;
       s2_rows_q <= s1_rows;
       s2_z_sig_q <= s1_z_sig;
-      s2_shift_q <= s1_shift;
+      s2_x_exp_q <= s1_x_exp;
+      s2_y_exp_q <= s1_y_exp;
+      s2_z_exp_q <= s1_z_exp;
+      s2_prod_zero_q <= s1_prod_zero;
+      s2_add_zero_q <= s1_add_zero;
       s2_sub_q <= s1_sub;
-      s2_proxy_q <= s1_proxy;
-      s2_emin_pos_q <= s1_emin_pos;
     end
   end
 
   logic s2_live;
+  fma_pos_t s2_shift;
+  logic s2_proxy;
+  fma_exp_t s2_exp_base;
   fma_win_t s2_sum;
   fma_win_t s2_carry;
   logic s2_sticky;
@@ -138,33 +153,33 @@ module wh_fpu_fma (
 
   assign s2_live = s2_valid_q && !is_killed(s2_tag_q.br_mask, kill_i);
 
+  wh_fpu_fma_expo u_expo (
+      .x_exp_i     (s2_x_exp_q),
+      .y_exp_i     (s2_y_exp_q),
+      .z_exp_i     (s2_z_exp_q),
+      .prod_zero_i (s2_prod_zero_q),
+      .add_zero_i  (s2_add_zero_q),
+      .fmt_i       (s2_ctl_q.fmt),
+      .shift_o     (s2_shift),
+      .proxy_o     (s2_proxy),
+      .exp_base_o  (s2_exp_base),
+      .emin_in_o   (s2_emin_in),
+      .emin_above_o(s2_emin_above),
+      .emin_pos_o  (s2_emin_pos)
+  );
+
   wh_fpu_fma_tree #(
       .NIN(S1_ROWS)
   ) u_tree (
       .rows_i  (s2_rows_q),
       .z_sig_i (s2_z_sig_q),
-      .shift_i (s2_shift_q),
+      .shift_i (s2_shift),
       .sub_i   (s2_sub_q),
-      .proxy_i (s2_proxy_q),
+      .proxy_i (s2_proxy),
       .sum_o   (s2_sum),
       .carry_o (s2_carry),
       .sticky_o(s2_sticky)
   );
-
-  // Where the minimum normal exponent lies: inside the window (a one for the leading-one
-  // detectors), above it (every result is subnormal; the position saturates), or below
-  localparam fma_exp_t WIN_TOP = fma_exp_t'(FMA_WIN_W - 1);
-  localparam fma_exp_t POS_MAX = fma_exp_t'((1 << FMA_POS_W) - 1);
-
-  always_comb begin : p_s2_emin
-    s2_emin_above = (s2_emin_pos_q > WIN_TOP);
-    s2_emin_in = !s2_emin_pos_q[FMA_EXP_W-1] && !s2_emin_above;
-    if (s2_emin_pos_q > POS_MAX) begin
-      s2_emin_pos = '1;
-    end else begin
-      s2_emin_pos = s2_emin_pos_q[FMA_POS_W-1:0];
-    end
-  end
 
   // -------------------------------------------------------------------------
   // Stage 3: addition and leading one
@@ -174,6 +189,7 @@ module wh_fpu_fma (
   fma_rnd_ctl_t s3_ctl_q;
   fma_win_t s3_sum_q;
   fma_win_t s3_carry_q;
+  fma_exp_t s3_exp_base_q;
   logic s3_cin_q;
   logic s3_sticky_q;
   logic s3_emin_in_q;
@@ -198,6 +214,7 @@ module wh_fpu_fma (
       s3_ctl_q <= s2_ctl_q;
       s3_sum_q <= s2_sum;
       s3_carry_q <= s2_carry;
+      s3_exp_base_q <= s2_exp_base;
       s3_cin_q <= s2_sub_q && !s2_sticky;
       s3_sticky_q <= s2_sticky;
       s3_emin_in_q <= s2_emin_in;
@@ -235,6 +252,7 @@ module wh_fpu_fma (
   fma_rnd_ctl_t s4_ctl_q;
   fma_win_t s4_mag_q;
   fma_pos_t s4_pos_q;
+  fma_exp_t s4_exp_base_q;
   logic s4_sticky_q;
   logic s4_zero_q;
 
@@ -256,6 +274,7 @@ module wh_fpu_fma (
       s4_ctl_q.sign <= s3_ctl_q.sign ^ s3_neg;
       s4_mag_q <= s3_mag;
       s4_pos_q <= s3_pos;
+      s4_exp_base_q <= s3_exp_base_q;
       s4_sticky_q <= s3_sticky_q;
       s4_zero_q <= s3_zero;
     end
@@ -270,6 +289,7 @@ module wh_fpu_fma (
   wh_fpu_fma_round u_round (
       .mag_i   (s4_mag_q),
       .pos_i   (s4_pos_q),
+      .exp_base_i(s4_exp_base_q),
       .sticky_i(s4_sticky_q),
       .zero_i  (s4_zero_q),
       .ctl_i   (s4_ctl_q),

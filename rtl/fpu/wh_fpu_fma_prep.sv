@@ -7,10 +7,8 @@
 //   or infinities of opposite effective signs; an infinity otherwise) and the invalid
 //   flag: a signalling NaN operand, infinity times zero (also when the addend is a quiet
 //   NaN, as the RISC-V F chapter requires), or the difference of infinities. For the
-//   finite datapath it computes the addend's alignment shift in the window, whether the
-//   addend dominates (then the product, if not zero, is replaced by a one at window bit
-//   0 that only sets the sticky bit), the effective subtraction, the biased exponent of
-//   window bit 0, and the window position of the minimum normal exponent.
+//   finite datapath it gives the significands, exponents and zeros of x, y and z, and the
+//   effective subtraction; the exponent arithmetic follows in stage 2 (wh_fpu_fma_expo).
 // Latency: combinational (stage 1).
 // Handshakes: none.
 module wh_fpu_fma_prep (
@@ -25,26 +23,18 @@ module wh_fpu_fma_prep (
   output wh_fpu_pkg::fma_sig_t   x_sig_o,
   output wh_fpu_pkg::fma_sig_t   y_sig_o,
   output wh_fpu_pkg::fma_sig_t   z_sig_o,
-  // Alignment: right shift of the addend from its position at zero shift, saturated
-  output wh_fpu_pkg::fma_pos_t   shift_o,
-  output logic                   sub_o,    // effective subtraction
-  output logic                   proxy_o,  // product replaced by its sticky proxy
-  // Window position of the minimum normal exponent of the format (may lie outside)
-  output wh_fpu_pkg::fma_exp_t   emin_pos_o,
+  // Exponents (unbiased) and zeros of the product's operands and the addend
+  output wh_fpu_pkg::fma_exp_t   x_exp_o,
+  output wh_fpu_pkg::fma_exp_t   y_exp_o,
+  output wh_fpu_pkg::fma_exp_t   z_exp_o,
+  output logic                   prod_zero_o,
+  output logic                   add_zero_o,  // zero addend, or none
+  output logic                   sub_o,       // effective subtraction
   // Rounding control and special result
   output wh_fpu_pkg::fma_rnd_ctl_t ctl_o
 );
 
   import wh_fpu_pkg::*;
-
-  localparam int unsigned SHIFT_MAX = (1 << FMA_POS_W) - 1;
-  // Exponent offsets of window bit 0: below the product's least significant bit, or below
-  // the addend's at zero shift
-  localparam int signed PROD_BASE = 2 * (FMA_SIG_W - 1) + FMA_PROD_LSB;
-  localparam int signed ADD_BASE = (FMA_SIG_W - 1) + FMA_ADD_LSB;
-  localparam int signed SHIFT_OFFSET = ADD_BASE - PROD_BASE;
-  localparam int signed BIAS_D = 1023;
-  localparam int signed BIAS_S = 127;
 
   localparam fma_opnd_t ONE = '{
       sign: 1'b0,
@@ -123,39 +113,13 @@ module wh_fpu_fma_prep (
     ctl_o.special.nv = any_snan || inf_times_zero || inf_diff;
   end
 
-  // Alignment. The addend's shift is the distance of its least significant bit from its
-  // place at zero shift; a negative shift means that the whole product lies at least two
-  // bits below the addend, and it then counts as a sticky one at window bit 0. A zero
-  // product leaves the addend unshifted; a zero addend leaves the window on the product.
-  logic prod_zero;
-  logic add_zero;
-  fma_exp_t prod_exp;
-  fma_exp_t shift_raw;
-  logic shift_neg;
-  logic add_dominant;
-  fma_exp_t win_exp;
-  fma_exp_t bias;
-
-  always_comb begin : p_align
-    prod_zero = x.zero || y.zero;
-    add_zero = !has_addend || z.zero;
-    prod_exp = x.exp + y.exp;
-    shift_raw = prod_exp - z.exp + FMA_EXP_W'(SHIFT_OFFSET);
-    shift_neg = shift_raw[FMA_EXP_W-1];
-    add_dominant = prod_zero || (shift_neg && !add_zero);
-    proxy_o = shift_neg && !add_zero && !prod_zero;
-    if (add_dominant || shift_neg) begin
-      shift_o = '0;
-    end else if (shift_raw > fma_exp_t'(SHIFT_MAX)) begin
-      shift_o = FMA_POS_W'(SHIFT_MAX);
-    end else begin
-      shift_o = shift_raw[FMA_POS_W-1:0];
-    end
-    win_exp = add_dominant ? (z.exp - FMA_EXP_W'(ADD_BASE)) : (prod_exp - FMA_EXP_W'(PROD_BASE));
-    bias = (fmt_i == FMT_S) ? FMA_EXP_W'(BIAS_S) : FMA_EXP_W'(BIAS_D);
-    ctl_o.exp_base = win_exp + bias;
-    // Biased exponent 1 is the minimum normal exponent in both formats
-    emin_pos_o = FMA_EXP_W'(1) - ctl_o.exp_base;
+  // Operands of the datapath; the exponent arithmetic of the alignment is stage 2's
+  always_comb begin : p_datapath
+    prod_zero_o = x.zero || y.zero;
+    add_zero_o = !has_addend || z.zero;
+    x_exp_o = x.exp;
+    y_exp_o = y.exp;
+    z_exp_o = z.exp;
     sub_o = has_addend && (prod_sign != add_sign);
     x_sig_o = x.sig;
     y_sig_o = y.sig;

@@ -15,6 +15,7 @@ module wh_fpu_fma_round (
   // Sum from stage 3
   input  wh_fpu_pkg::fma_win_t     mag_i,
   input  wh_fpu_pkg::fma_pos_t     pos_i,
+  input  wh_fpu_pkg::fma_exp_t     exp_base_i,  // biased exponent of window bit 0
   input  logic                     sticky_i,  // addend bits below the window
   input  logic                     zero_i,
   input  wh_fpu_pkg::fma_rnd_ctl_t ctl_i,
@@ -125,7 +126,7 @@ module wh_fpu_fma_round (
     tiny = !normal &&
         !(norm[FMA_NORM_W-2] && alt_ones && round_up(ctl_i.rm, ctl_i.sign, alt_lsb, alt_guard,
                                                       alt_sticky));
-    exp_norm = ctl_i.exp_base + fma_exp_t'({1'b0, pos_i});
+    exp_norm = exp_base_i + fma_exp_t'({1'b0, pos_i});
     exp_ovf = fmt_s ? EXP_OVF_S : EXP_OVF_D;
     exp_ovf_now = (exp_norm >= exp_ovf);
     exp_carry_ovf = (exp_norm >= exp_ovf - fma_exp_t'(1));

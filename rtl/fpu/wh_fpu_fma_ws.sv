@@ -23,6 +23,7 @@ module wh_fpu_fma_ws (
   input  wh_fpu_pkg::fp_reg_t       fwd_data_i,
   // Tail entering stage 1 in this cycle, and the station's state
   output wh_fpu_pkg::fma_req_t      tail_o,
+  output logic                      tail_due_o,  // a slot is read now, killed or not
   output logic                      busy_o
 );
 
@@ -116,6 +117,7 @@ module wh_fpu_fma_ws (
   // Local forwarding of the head's result
   always_comb begin : p_tail
     tail_o.valid = due_live;
+    tail_due_o = valid_q[idx_q];
     tail_o.op = due.op;
     tail_o.fmt = due.fmt;
     tail_o.rm = due.rm;

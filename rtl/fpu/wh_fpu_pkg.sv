@@ -124,7 +124,7 @@ package wh_fpu_pkg;
   // compressors in stage 1 and the rest in stage 2
   localparam int unsigned FMA_BOOTH_DIGITS = (FMA_SIG_W + 2) / 2;
   localparam int unsigned FMA_TREE_ROWS = FMA_BOOTH_DIGITS + 2;
-  localparam int unsigned FMA_TREE_S1_LEVELS = 2;
+  localparam int unsigned FMA_TREE_S1_LEVELS = 1;
   // Normalized significand out of stage 4's shifter: 53 bits, guard bit, one more bit
   localparam int unsigned FMA_NORM_W = FMA_SIG_W + 2;
 
@@ -158,7 +158,6 @@ package wh_fpu_pkg;
     fp_rm_e rm;
     logic sign;  // sign of +-(a*b); from stage 4 on the result's (the addend's if larger)
     logic zero_sign;  // sign of an exact zero result
-    fma_exp_t exp_base;  // biased exponent (of the result format) of window bit 0
     fma_special_t special;
   } fma_rnd_ctl_t;
 
