@@ -1,3 +1,5 @@
 // FP execution units (rtl/fpu), relative to the repository root. Needs the packages of
 // rtl/wh_core.f before it. Not yet part of wh_core: the units are built and tested alone.
 rtl/fpu/wh_fpu_pkg.sv
+rtl/fpu/wh_fpu_misc_class.sv
+rtl/fpu/wh_fpu_misc.sv

@@ -152,6 +152,44 @@ package wh_fpu_pkg;
     CVT_F_X = 2'd2   // FCVT.{S,D}.{W,WU,L,LU}: FP result from the integer operand a
   } cvt_op_e;
 
+  // Latency of the non-arithmetic unit: an operation in req_i in cycle t has res_o valid in
+  // cycle t + MISC_LATENCY (operand decode and magnitude compare, then result selection)
+  localparam int unsigned MISC_LATENCY = 2;
+
+  // Field layout of the operand decode shared by the non-arithmetic, conversion and
+  // divide/square-root units (wh_fpu_misc_class): both formats in the binary64 layout
+  localparam int unsigned EXP_D_BITS = 11;
+  localparam int unsigned FRAC_D_BITS = 52;
+  localparam int unsigned EXP_S_BITS = 8;
+  localparam int unsigned FRAC_S_BITS = 23;
+  localparam int unsigned BIAS_D = 1023;
+  localparam int unsigned BIAS_S = 127;
+  typedef logic [EXP_D_BITS-1:0] exp_d_t;
+  typedef logic [FRAC_D_BITS-1:0] frac_d_t;
+
+  // Class of a decoded operand
+  typedef struct packed {
+    logic zero;
+    logic subnormal;
+    logic normal;
+    logic infinity;
+    logic nan;
+    logic snan;  // signalling NaN (nan is also set)
+  } fp_class_t;
+
+  // FCLASS result: bit positions of the 10-bit one-hot mask
+  localparam int unsigned FCLASS_BITS = 10;
+  localparam int unsigned FCLASS_NEG_INF = 0;
+  localparam int unsigned FCLASS_NEG_NORM = 1;
+  localparam int unsigned FCLASS_NEG_SUB = 2;
+  localparam int unsigned FCLASS_NEG_ZERO = 3;
+  localparam int unsigned FCLASS_POS_ZERO = 4;
+  localparam int unsigned FCLASS_POS_SUB = 5;
+  localparam int unsigned FCLASS_POS_NORM = 6;
+  localparam int unsigned FCLASS_POS_INF = 7;
+  localparam int unsigned FCLASS_SNAN = 8;
+  localparam int unsigned FCLASS_QNAN = 9;
+
   typedef struct packed {
     logic valid;
     misc_op_e op;
@@ -170,6 +208,10 @@ package wh_fpu_pkg;
     fp_reg_t a;  // FP operand, or the integer operand of CVT_F_X
     fp_tag_t tag;
   } cvt_req_t;
+
+  // Latency of the conversion unit: an operation in req_i in cycle t has res_o valid in
+  // cycle t + CVT_LATENCY (decode and integer magnitude, shift and sticky, rounding)
+  localparam int unsigned CVT_LATENCY = 3;
 
   // ---------------------------------------------------------------------------
   // Result of every unit: FP value (NaN-boxed for binary32) or XLEN integer value
