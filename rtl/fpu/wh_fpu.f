@@ -3,3 +3,7 @@
 rtl/fpu/wh_fpu_pkg.sv
 rtl/fpu/wh_fpu_misc_class.sv
 rtl/fpu/wh_fpu_misc.sv
+rtl/fpu/wh_fpu_misc_lzc.sv
+rtl/fpu/wh_fpu_misc_round.sv
+rtl/fpu/wh_fpu_divsqrt_step.sv
+rtl/fpu/wh_fpu_divsqrt.sv
