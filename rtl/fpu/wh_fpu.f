@@ -7,3 +7,4 @@ rtl/fpu/wh_fpu_misc_lzc.sv
 rtl/fpu/wh_fpu_misc_round.sv
 rtl/fpu/wh_fpu_divsqrt_step.sv
 rtl/fpu/wh_fpu_divsqrt.sv
+rtl/fpu/wh_fpu_cvt.sv
