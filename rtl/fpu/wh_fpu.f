@@ -2,6 +2,7 @@
 // rtl/wh_core.f before it. Not yet part of wh_core: the units are built and tested alone.
 rtl/fpu/wh_fpu_pkg.sv
 rtl/fpu/wh_fpu_misc_class.sv
+rtl/fpu/wh_fpu_misc_stage.sv
 rtl/fpu/wh_fpu_misc.sv
 rtl/fpu/wh_fpu_misc_lzc.sv
 rtl/fpu/wh_fpu_misc_round.sv

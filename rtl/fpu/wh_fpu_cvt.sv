@@ -31,7 +31,6 @@ module wh_fpu_cvt (
   import wh_isa_pkg::XLEN;
   import wh_isa_pkg::xlen_t;
   import wh_fpu_pkg::*;
-  import wh_execute_pkg::is_killed;
   import wh_execute_pkg::sext32;
 
   // Signed working exponent; the significand left-aligned in XLEN bits (bit XLEN-1 has the
@@ -231,8 +230,8 @@ module wh_fpu_cvt (
         - signed'(EXPW_BITS'(lzc_count));
   end
 
-  logic c1_valid_q;
-  fp_tag_t c1_tag_q;
+  logic c1_valid;
+  fp_tag_t c1_tag;
   cvt_op_e c1_op_q;
   fp_fmt_e c1_fmt_q;
   int_fmt_e c1_ifmt_q;
@@ -253,19 +252,19 @@ module wh_fpu_cvt (
   logic c1_spec_inf_q;
   logic c1_spec_zero_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      c1_valid_q <= 1'b0;
-    end else begin
-      c1_valid_q <= req_i.valid && !is_killed(req_i.tag.br_mask, kill_i);
-    end
-  end
+  wh_fpu_misc_stage u_stage_c1 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (req_i.valid),
+      .tag_i    (req_i.tag),
+      .valid_o  (c1_valid),
+      .tag_o    (c1_tag)
+  );
 
   always_ff @(posedge clk) begin
     if (req_i.valid) begin
-      c1_tag_q.pdst <= req_i.tag.pdst;
-      c1_tag_q.rob_idx <= req_i.tag.rob_idx;
-      c1_tag_q.br_mask <= req_i.tag.br_mask & ~cleared_i;
       c1_op_q <= req_i.op;
       c1_fmt_q <= req_i.fmt;
       c1_ifmt_q <= req_i.ifmt;
@@ -338,8 +337,8 @@ module wh_fpu_cvt (
     end
   end
 
-  logic c2_valid_q;
-  fp_tag_t c2_tag_q;
+  logic c2_valid;
+  fp_tag_t c2_tag;
   cvt_op_e c2_op_q;
   fp_fmt_e c2_fmt_q;
   int_fmt_e c2_ifmt_q;
@@ -359,19 +358,19 @@ module wh_fpu_cvt (
   logic c2_spec_inf_q;
   logic c2_spec_zero_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      c2_valid_q <= 1'b0;
-    end else begin
-      c2_valid_q <= c1_valid_q && !is_killed(c1_tag_q.br_mask, kill_i);
-    end
-  end
+  wh_fpu_misc_stage u_stage_c2 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (c1_valid),
+      .tag_i    (c1_tag),
+      .valid_o  (c2_valid),
+      .tag_o    (c2_tag)
+  );
 
   always_ff @(posedge clk) begin
-    if (c1_valid_q) begin
-      c2_tag_q.pdst <= c1_tag_q.pdst;
-      c2_tag_q.rob_idx <= c1_tag_q.rob_idx;
-      c2_tag_q.br_mask <= c1_tag_q.br_mask & ~cleared_i;
+    if (c1_valid) begin
       c2_op_q <= c1_op_q;
       c2_fmt_q <= c1_fmt_q;
       c2_ifmt_q <= c1_ifmt_q;
@@ -525,22 +524,22 @@ module wh_fpu_cvt (
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      res_o.valid <= 1'b0;
-    end else begin
-      res_o.valid <= c2_valid_q && !is_killed(c2_tag_q.br_mask, kill_i);
-    end
-  end
+  wh_fpu_misc_stage u_stage_result (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (c2_valid),
+      .tag_i    (c2_tag),
+      .valid_o  (res_o.valid),
+      .tag_o    (res_o.tag)
+  );
 
   always_ff @(posedge clk) begin
-    if (c2_valid_q) begin
+    if (c2_valid) begin
       res_o.to_int <= to_int;
       res_o.data <= result;
       res_o.flags <= flags;
-      res_o.tag.pdst <= c2_tag_q.pdst;
-      res_o.tag.rob_idx <= c2_tag_q.rob_idx;
-      res_o.tag.br_mask <= c2_tag_q.br_mask & ~cleared_i;
     end
   end
 

@@ -616,20 +616,22 @@ module wh_fpu_divsqrt (
     wake_tag_o.br_mask = mask_q & ~cleared_i;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      res_o.valid <= 1'b0;
-    end else begin
-      res_o.valid <= wake_o;
-    end
-  end
+  wh_fpu_misc_stage u_stage_result (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (wake_o),
+      .tag_i    (wake_tag_o),
+      .valid_o  (res_o.valid),
+      .tag_o    (res_o.tag)
+  );
 
   always_ff @(posedge clk) begin
     if (state_q == ST_ROUND) begin
       res_o.to_int <= 1'b0;
       res_o.data <= out_data;
       res_o.flags <= out_flags;
-      res_o.tag <= wake_tag_o;
     end
   end
 

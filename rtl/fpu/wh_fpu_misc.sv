@@ -26,7 +26,6 @@ module wh_fpu_misc (
 );
 
   import wh_fpu_pkg::*;
-  import wh_execute_pkg::is_killed;
   import wh_execute_pkg::sext32;
 
   if (MISC_LATENCY != 2) begin : g_check_latency
@@ -67,8 +66,8 @@ module wh_fpu_misc (
       .resolved  (b_fp)
   );
 
-  logic m1_valid_q;
-  fp_tag_t m1_tag_q;
+  logic m1_valid;
+  fp_tag_t m1_tag;
   misc_op_e m1_op_q;
   fp_fmt_e m1_fmt_q;
   fp_reg_t m1_a_raw_q;
@@ -84,20 +83,20 @@ module wh_fpu_misc (
   logic m1_mag_lt_q;
   logic m1_mag_eq_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      m1_valid_q <= 1'b0;
-    end else begin
-      m1_valid_q <= req_i.valid && !is_killed(req_i.tag.br_mask, kill_i);
-    end
-  end
+  wh_fpu_misc_stage u_stage_m1 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (req_i.valid),
+      .tag_i    (req_i.tag),
+      .valid_o  (m1_valid),
+      .tag_o    (m1_tag)
+  );
 
   // Both formats decode to the binary64 layout, so one magnitude compare serves both
   always_ff @(posedge clk) begin
     if (req_i.valid) begin
-      m1_tag_q.pdst <= req_i.tag.pdst;
-      m1_tag_q.rob_idx <= req_i.tag.rob_idx;
-      m1_tag_q.br_mask <= req_i.tag.br_mask & ~cleared_i;
       m1_op_q <= req_i.op;
       m1_fmt_q <= req_i.fmt;
       m1_a_raw_q <= req_i.a;
@@ -229,22 +228,22 @@ module wh_fpu_misc (
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      res_o.valid <= 1'b0;
-    end else begin
-      res_o.valid <= m1_valid_q && !is_killed(m1_tag_q.br_mask, kill_i);
-    end
-  end
+  wh_fpu_misc_stage u_stage_result (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (m1_valid),
+      .tag_i    (m1_tag),
+      .valid_o  (res_o.valid),
+      .tag_o    (res_o.tag)
+  );
 
   always_ff @(posedge clk) begin
-    if (m1_valid_q) begin
+    if (m1_valid) begin
       res_o.to_int <= to_int;
       res_o.data <= result;
       res_o.flags <= flags;
-      res_o.tag.pdst <= m1_tag_q.pdst;
-      res_o.tag.rob_idx <= m1_tag_q.rob_idx;
-      res_o.tag.br_mask <= m1_tag_q.br_mask & ~cleared_i;
     end
   end
 
