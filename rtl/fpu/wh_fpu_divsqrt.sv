@@ -5,13 +5,13 @@
 //   forms the result exponent and the initial remainder, and ends special operands (NaN,
 //   infinity, zero, negative square root, division by zero) and a divisor that is a power
 //   of two (quotient = dividend, exact) early. ITER runs the shared radix-2 SRT recurrence
-//   two digits a cycle (wh_fpu_divsqrt_step twice: a radix-4 iteration per cycle) with a
-//   carry-save remainder: 13 cycles for binary32 (26 digits), 28 for binary64 (56 digits).
+//   three digits a cycle (wh_fpu_divsqrt_step three times: a radix-8 iteration a cycle)
+//   with a carry-save remainder: 9 cycles for binary32 (27 digits), 19 for binary64 (57).
 //   REM takes the sign and zero of the final remainder (Q or Q - ulp, sticky); NORM
 //   normalizes the quotient and forms the denormalization shift of a subnormal result;
 //   DENORM shifts and decides the rounding; ROUND increments, handles overflow and packs
 //   the result with its flags (NV, DZ, OF, UF after rounding, NX).
-// Latency: req_i in cycle t, res_o in t + 19 (binary32), t + 34 (binary64), t + 6 for a
+// Latency: req_i in cycle t, res_o in t + 15 (binary32), t + 25 (binary64), t + 6 for a
 //   power-of-two divisor, t + 3 for special operands. wake_o one cycle before res_o.
 // Handshakes: req_i is taken only while ready_o (nothing in flight). A kill of the
 //   operation's mask bit or a flush aborts it in any state (ready_o the next cycle);
@@ -40,18 +40,24 @@ module wh_fpu_divsqrt (
   // Recurrence: remainder and root in a fixed-point frame of FRAC_BITS fraction bits, the
   // remainder with four integer bits (|2w| < 4 for the square root, and the estimate's
   // carry-save error)
-  localparam int unsigned FRAC_BITS = 56;
+  localparam int unsigned FRAC_BITS = 58;
   localparam int unsigned RES_BITS = FRAC_BITS + 4;
   localparam int unsigned ROOT_BITS = FRAC_BITS + 1;
   // Significand with its hidden bit, and the working width of signed exponents
   localparam int unsigned SIG_BITS = FRAC_D_BITS + 1;
   localparam int unsigned LZC_BITS = 7;
   localparam int unsigned EXPW_BITS = 13;
-  // Iteration cycles (two digits each): binary32 needs 24 bits, a guard bit and one more
-  // digit for a quotient below 1; binary64 53 + 2, rounded up to an even digit count
-  localparam int unsigned ITER_S = 13;
-  localparam int unsigned ITER_D = 28;
+  // Recurrence steps (digits) a cycle, and iteration cycles: binary32 needs 24 bits, a
+  // guard bit and one more digit for a quotient below 1, binary64 53 + 2; rounded up to
+  // whole cycles (27 and 57 digits)
+  localparam int unsigned STEPS = 3;
+  localparam int unsigned ITER_S = 9;
+  localparam int unsigned ITER_D = 19;
   localparam int unsigned COUNT_BITS = 5;
+  // Alignment of the operands in the frame: a significand has FRAC_D_BITS fraction bits,
+  // so a shift by FRAC_BITS - FRAC_D_BITS - k places it with the weight 2^-k
+  localparam int unsigned ALIGN_HALF = FRAC_BITS - FRAC_D_BITS - 1;
+  localparam int unsigned ALIGN_QUARTER = FRAC_BITS - FRAC_D_BITS - 2;
   // Denormalization shift: 6 bits (any shift past the significand leaves only sticky bits)
   localparam int unsigned SHIFT_BITS = 6;
   localparam int unsigned SHIFT_MAX = (1 << SHIFT_BITS) - 1;
@@ -62,8 +68,11 @@ module wh_fpu_divsqrt (
   localparam int unsigned LOW_D = FRAC_BITS - SIG_BITS;
   localparam int unsigned LOW_S = FRAC_BITS - (FRAC_S_BITS + 1);
 
-  if (ITER_D * 2 < SIG_BITS + 2 || ITER_S * 2 < FRAC_S_BITS + 3) begin : g_check_iter
+  if (ITER_D * STEPS < SIG_BITS + 2 || ITER_S * STEPS < FRAC_S_BITS + 3) begin : g_check_iter
     $fatal(1, "wh_fpu_divsqrt: too few digits for a rounded quotient");
+  end
+  if (ITER_D * STEPS > FRAC_BITS || ITER_D >= (1 << COUNT_BITS)) begin : g_check_frame
+    $fatal(1, "wh_fpu_divsqrt: the frame or the counter is too narrow for the digits");
   end
 
   typedef enum logic [2:0] {
@@ -184,7 +193,7 @@ module wh_fpu_divsqrt (
     // operand scaled into [1/4, 1) by an even exponent (M/2 for an odd one, M/4 for an
     // even one) and w0 = x - 1 with the -1 as the initial carry, so that no adder is needed
     if (is_sqrt) begin
-      pre_sum = a_exp_unb[0] ? (RES_BITS'(a_norm) << 3) : (RES_BITS'(a_norm) << 2);
+      pre_sum = RES_BITS'(a_norm) << (a_exp_unb[0] ? ALIGN_HALF : ALIGN_QUARTER);
       pre_carry = '1;
       pre_carry[FRAC_BITS-1:0] = '0;
       pre_root = '0;
@@ -193,9 +202,9 @@ module wh_fpu_divsqrt (
       // Quotient X/2 exactly, zero remainder
       pre_sum = '0;
       pre_carry = '0;
-      pre_root = ROOT_BITS'(a_norm) << 3;
+      pre_root = ROOT_BITS'(a_norm) << ALIGN_HALF;
     end else begin
-      pre_sum = RES_BITS'(a_norm) << 2;
+      pre_sum = RES_BITS'(a_norm) << ALIGN_QUARTER;
       pre_carry = '0;
       pre_root = '0;
     end
@@ -228,7 +237,7 @@ module wh_fpu_divsqrt (
   end
 
   // ---------------------------------------------------------------------------
-  // ITER: two recurrence steps a cycle
+  // ITER: STEPS recurrence steps a cycle
   // ---------------------------------------------------------------------------
   logic [RES_BITS-1:0] divisor_q;
   logic [RES_BITS-1:0] sum_q;
@@ -237,48 +246,35 @@ module wh_fpu_divsqrt (
   logic [ROOT_BITS-1:0] root_m_q;
   logic [ROOT_BITS-1:0] pos_q;
   logic [COUNT_BITS-1:0] count_q;
-  logic [RES_BITS-1:0] step_sum;
-  logic [RES_BITS-1:0] step_carry;
-  logic [ROOT_BITS-1:0] step_root;
-  logic [ROOT_BITS-1:0] step_root_m;
-  logic [RES_BITS-1:0] iter_sum;
-  logic [RES_BITS-1:0] iter_carry;
-  logic [ROOT_BITS-1:0] iter_root;
-  logic [ROOT_BITS-1:0] iter_root_m;
+  // Remainder and root forms between the steps of one cycle (index 0: the registers)
+  logic [STEPS:0][RES_BITS-1:0] chain_sum;
+  logic [STEPS:0][RES_BITS-1:0] chain_carry;
+  logic [STEPS:0][ROOT_BITS-1:0] chain_root;
+  logic [STEPS:0][ROOT_BITS-1:0] chain_root_m;
 
-  wh_fpu_divsqrt_step #(
-      .RES_BITS (RES_BITS),
-      .FRAC_BITS(FRAC_BITS)
-  ) u_step_0 (
-      .sqrt    (is_sqrt),
-      .divisor (divisor_q),
-      .sum_i   (sum_q),
-      .carry_i (carry_q),
-      .sum_o   (step_sum),
-      .carry_o (step_carry),
-      .root_i  (root_q),
-      .root_m_i(root_m_q),
-      .pos_i   (pos_q),
-      .root_o  (step_root),
-      .root_m_o(step_root_m)
-  );
+  assign chain_sum[0] = sum_q;
+  assign chain_carry[0] = carry_q;
+  assign chain_root[0] = root_q;
+  assign chain_root_m[0] = root_m_q;
 
-  wh_fpu_divsqrt_step #(
-      .RES_BITS (RES_BITS),
-      .FRAC_BITS(FRAC_BITS)
-  ) u_step_1 (
-      .sqrt    (is_sqrt),
-      .divisor (divisor_q),
-      .sum_i   (step_sum),
-      .carry_i (step_carry),
-      .sum_o   (iter_sum),
-      .carry_o (iter_carry),
-      .root_i  (step_root),
-      .root_m_i(step_root_m),
-      .pos_i   (pos_q >> 1),
-      .root_o  (iter_root),
-      .root_m_o(iter_root_m)
-  );
+  for (genvar k = 0; k < STEPS; k++) begin : g_step
+    wh_fpu_divsqrt_step #(
+        .RES_BITS (RES_BITS),
+        .FRAC_BITS(FRAC_BITS)
+    ) u_step (
+        .sqrt    (is_sqrt),
+        .divisor (divisor_q),
+        .sum_i   (chain_sum[k]),
+        .carry_i (chain_carry[k]),
+        .sum_o   (chain_sum[k+1]),
+        .carry_o (chain_carry[k+1]),
+        .root_i  (chain_root[k]),
+        .root_m_i(chain_root_m[k]),
+        .pos_i   (pos_q >> k),
+        .root_o  (chain_root[k+1]),
+        .root_m_o(chain_root_m[k+1])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // REM: sign and zero of the final remainder
@@ -300,7 +296,7 @@ module wh_fpu_divsqrt (
     rem_neg = rem_value[RES_BITS-1];
     corr = '0;
     if (is_sqrt) begin
-      corr[FRAC_BITS-2*((fmt_q == FMT_S) ? ITER_S : ITER_D)] = 1'b1;
+      corr[FRAC_BITS-STEPS*((fmt_q == FMT_S) ? ITER_S : ITER_D)] = 1'b1;
       corr = corr | (RES_BITS'(root_m_q) << 1);
     end else begin
       corr = divisor_q;
@@ -563,7 +559,7 @@ module wh_fpu_divsqrt (
   always_ff @(posedge clk) begin
     case (state_q)
       ST_PRE: begin
-        divisor_q <= RES_BITS'(b_norm) << 3;
+        divisor_q <= RES_BITS'(b_norm) << ALIGN_HALF;
         sum_q <= pre_sum;
         carry_q <= pre_carry;
         root_q <= pre_root;
@@ -578,11 +574,11 @@ module wh_fpu_divsqrt (
         spec_flags_q <= spec_flags;
       end
       ST_ITER: begin
-        sum_q <= iter_sum;
-        carry_q <= iter_carry;
-        root_q <= iter_root;
-        root_m_q <= iter_root_m;
-        pos_q <= pos_q >> 2;
+        sum_q <= chain_sum[STEPS];
+        carry_q <= chain_carry[STEPS];
+        root_q <= chain_root[STEPS];
+        root_m_q <= chain_root_m[STEPS];
+        pos_q <= pos_q >> STEPS;
         count_q <= count_q - 1'b1;
       end
       ST_REM: begin
