@@ -1,0 +1,14 @@
+// Unit bench of the FP divide and square-root unit (tb_fpu_divsqrt) with the DPI-C reference, which is
+// compiled without contraction or constant folding of FP expressions.
+-CFLAGS -ffp-contract=off
+-CFLAGS -frounding-math
+-CFLAGS -fno-fast-math
++incdir+dv/unit/fpu
+rtl/pkg/wh_cfg_pkg.sv
+rtl/pkg/wh_isa_pkg.sv
+rtl/pkg/wh_core_pkg.sv
+rtl/execute/wh_execute_pkg.sv
+-f rtl/fpu/wh_fpu.f
+dv/unit/fpu/tb_fpu_pkg.sv
+dv/unit/fpu/tb_fpu_divsqrt.sv
+dv/unit/fpu/tb_fpu_ref.c
