@@ -58,6 +58,8 @@ module tb_fpu_divsqrt;
   string cur_kind;
   int unsigned last_issue;
   int unsigned ready_in_result_cycle;
+  int unsigned res_checked_cycle;
+  int unsigned wake_kill_cycle;
 
   // Latency statistics per operation.format.kind
   int unsigned lat_min[string];
@@ -95,6 +97,7 @@ module tb_fpu_divsqrt;
     cov_proto.declare("killed_in_wake_cycle");
     cov_proto.declare("issued_when_ready_rose");
     cov_proto.declare("reset_in_flight");
+    cov_proto.declare("issued_in_result_cycle");
   endfunction
 
   // Operand kind for the latency table: special operands end early.
@@ -164,39 +167,50 @@ module tb_fpu_divsqrt;
     if (lat > lat_max[k]) lat_max[k] = lat;
   endfunction
 
-  // Checks of this cycle (inputs driven, outputs settled), then this cycle's kill.
-  task automatic step();
-    logic was_busy;
-    was_busy = busy;
+  // The result of this cycle (once a cycle: before a request in the result cycle, or in
+  // step()).
+  function automatic void check_result();
+    if (res_checked_cycle == cycle) return;
+    res_checked_cycle = cycle;
     if (!rst_n && !in_reset_q) begin
       // first reset cycle: the record registered before may still be valid
       if (busy) cov_proto.hit("reset_in_flight");
     end else if (in_reset_q) begin
       if (res.valid) fail($sformatf("result after a reset edge: %s", res_str(res)));
       if (wake) fail("wake_o after a reset edge");
-    end else begin
-      if (res.valid) begin
-        if (!busy || pend.size() == 0 || cycle == issue_cycle) begin
-          fail($sformatf("unexpected result: %s", res_str(res)));
-        end else begin
-          compare_res(res, pend[0].exp, pend[0].desc);
-          if (!wake_seen) fail($sformatf("%s: result without wake_o in the cycle before",
-                                         pend[0].desc));
-          cov_flags.hit_flags(pend[0].cov, pend[0].exp.flags);
-          record_latency(cur_kind, cycle - issue_cycle);
-          checked++;
-          pend.delete();
-          busy = 1'b0;
-          freed_cycle = cycle;
-          if (ready) ready_in_result_cycle++;
-        end
+    end else if (res.valid) begin
+      if (!busy || pend.size() == 0 || cycle == issue_cycle) begin
+        fail($sformatf("unexpected result: %s", res_str(res)));
+      end else begin
+        compare_res(res, pend[0].exp, pend[0].desc);
+        if (!wake_seen) fail($sformatf("%s: result without wake_o in the cycle before",
+                                       pend[0].desc));
+        cov_flags.hit_flags(pend[0].cov, pend[0].exp.flags);
+        record_latency(cur_kind, cycle - issue_cycle);
+        checked++;
+        pend.delete();
+        busy = 1'b0;
+        wake_seen = 1'b0;
+        freed_cycle = cycle;
+        if (ready) ready_in_result_cycle++;
       end
+    end
+  endfunction
+
+  // Checks of this cycle (inputs driven, outputs settled), then this cycle's kill.
+  task automatic step();
+    logic was_busy;
+    was_busy = busy;
+    check_result();
+    if (rst_n && !in_reset_q) begin
       // the operation presented in this cycle is not yet in flight; the result cycle is not
       // checked (the unit may be ready in it)
       if (busy && cycle > issue_cycle && ready) fail("ready_o high while an operation is in flight");
       if (!busy && cycle > freed_cycle && !ready) fail("ready_o low with no operation in flight");
       if (wake) begin
-        if (!busy || cycle == issue_cycle || wake_seen) fail("wake_o with no operation about to finish");
+        if (!busy || cycle == issue_cycle || wake_seen) begin
+          fail("wake_o with no operation about to finish");
+        end
         else if (wake_tag.pdst !== pend[0].exp.tag.pdst ||
                  wake_tag.rob_idx !== pend[0].exp.tag.rob_idx) begin
           fail($sformatf("%s: wake_tag_o pdst %0d rob %0d", pend[0].desc, wake_tag.pdst,
@@ -204,8 +218,7 @@ module tb_fpu_divsqrt;
         end
       end
     end
-    if (busy && wake_seen && !res.valid && rst_n) fail($sformatf("%s: no result after wake_o",
-                                                           pend[0].desc));
+    if (busy && wake_seen && rst_n) fail($sformatf("%s: no result after wake_o", pend[0].desc));
     // wake_o of this cycle: the result follows in the next cycle unless this cycle's kill
     // removes the operation
     wake_seen = busy && wake;
@@ -218,7 +231,8 @@ module tb_fpu_divsqrt;
     apply_kill();
     if (busy && pend.size() == 0) begin
       // removed by this cycle's kill or flush: ready_o in the next cycle
-      cov_proto.hit(wake_seen ? "killed_in_wake_cycle" : "killed_in_flight");
+      cov_proto.hit((wake_seen || wake_kill_cycle == cycle) ? "killed_in_wake_cycle" :
+                    "killed_in_flight");
       busy = 1'b0;
       wake_seen = 1'b0;
       freed_cycle = cycle;
@@ -230,11 +244,15 @@ module tb_fpu_divsqrt;
       freed_cycle = cycle + 1;
     end
     if (!was_busy && busy && cycle != issue_cycle) fail("bench: busy state");
+    if (was_busy && busy && cycle == issue_cycle) cov_proto.hit("issued_in_result_cycle");
   endtask
 
-  // Waits for the unit to be ready (checking every cycle), then issues one operation.
+  // Waits for the unit to be ready (checking every cycle), then issues one operation; in
+  // the result cycle of the previous one when ready_o is high in it. kill_pct: random kills
+  // and flushes while an operation is in flight; kill_on_wake: a kill of the operation in
+  // the cycle of its wake_o.
   task automatic issue_when_ready(divsqrt_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a,
-                                  fp_reg_t b, int unsigned kill_pct);
+                                  fp_reg_t b, int unsigned kill_pct, logic kill_on_wake = 1'b0);
     logic done;
     done = 1'b0;
     while (!done) begin
@@ -242,9 +260,20 @@ module tb_fpu_divsqrt;
       drive_idle();
       if (kill_pct != 0 && busy) drive_kill(kill_pct, 10, 20);
       else if ($urandom_range(0, 3) == 0) cleared = br_mask_t'(1) << $urandom_range(0, 15);
-      if (!busy && ready && rst_n && cycle > freed_cycle) begin
+      if (kill_on_wake && busy && wake && rst_n && !in_reset_q) begin
+        // wake_o read before this cycle's kill is driven
+        wake_kill_cycle = cycle;
+        if (pend.size() != 0 && pend[0].exp.tag.br_mask != '0) begin
+          kill.kill_valid = 1'b1;
+          for (int i = 0; i < $bits(br_mask_t); i++)
+            if (pend[0].exp.tag.br_mask[i]) kill.kill_tag = br_tag_t'(i);
+        end else begin
+          kill.flush = 1'b1;
+        end
+      end
+      if (busy && res.valid && ready && rst_n) check_result();
+      if (!busy && ready && rst_n && !in_reset_q) begin
         issue(op, fmt, rm, a, b);
-        if (kill_pct != 0 && killed_now(req.tag.br_mask)) cov_proto.hit("killed_in_flight");
         done = 1'b1;
       end
       #1;
@@ -366,6 +395,7 @@ module tb_fpu_divsqrt;
       fp_reg_t a;
       fp_reg_t b;
       int unsigned kill_pct;
+      logic kill_wake;
       op = divsqrt_op_e'($urandom_range(0, 1));
       fmt = fp_fmt_e'($urandom_range(0, 1));
       a = rand_fp(fmt);
@@ -375,6 +405,7 @@ module tb_fpu_divsqrt;
         a[(fmt == FMT_S) ? 31 : 63] = 1'b0;
       end
       kill_pct = ($urandom_range(0, 7) == 0) ? 3 : 0;
+      kill_wake = ($urandom_range(0, 31) == 0);
       // gaps before a request in some operations
       repeat (($urandom_range(0, 3) == 0) ? $urandom_range(1, 4) : 0) begin
         @(negedge clk);
@@ -382,7 +413,7 @@ module tb_fpu_divsqrt;
         #1;
         step();
       end
-      issue_when_ready(op, fmt, RMS[$urandom_range(0, 4)], a, b, kill_pct);
+      issue_when_ready(op, fmt, RMS[$urandom_range(0, 4)], a, b, kill_pct, kill_wake);
       if ($urandom_range(0, 1999) == 0) begin
         // reset under traffic, a few cycles into the operation
         repeat ($urandom_range(1, 20)) begin
@@ -425,7 +456,7 @@ module tb_fpu_divsqrt;
     end
     $display("DIVSQRT throughput: request to the next accepted request %0d to %0d cycles", thr_min,
              thr_max);
-    $display("  (the bench requests in the cycle after a result at the earliest; ready_o was high in %0d of %0d result cycles)",
+    $display("  (the bench requests in the result cycle when ready_o is high in it: %0d of %0d result cycles)",
              ready_in_result_cycle, checked);
   endfunction
 
@@ -439,6 +470,8 @@ module tb_fpu_divsqrt;
     freed_cycle = 6;
     last_issue = 0;
     ready_in_result_cycle = 0;
+    res_checked_cycle = 0;
+    wake_kill_cycle = 0;
     thr_min = '1;
     thr_max = 0;
     req = '0;

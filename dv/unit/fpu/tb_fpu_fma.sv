@@ -12,8 +12,9 @@
 // (4) +test=single: random operations one a cycle or with gaps, with kills, flushes, mask
 //     clears and resets under traffic;
 //     +test=pairs: random FP pairs (the tail takes the head's result in a, b or c) mixed
-//     with single operations, the port-busy cycle left free, kills of heads and of tails
-//     in the waiting station, flushes, mask clears, resets under traffic, ws_busy_o.
+//     with single operations, pairs in consecutive cycles (up to FMA_LATENCY - 1 tails
+//     waiting at once), the port-busy cycles left free, kills of heads and of tails in the
+//     waiting station, flushes, mask clears, resets under traffic, ws_busy_o.
 // Every result is checked in its cycle: data, the five flags, to_int and the tag with its
 // mask; each result exactly once, none for a removed operation.
 module tb_fpu_fma;
@@ -23,7 +24,7 @@ module tb_fpu_fma;
   import wh_fpu_pkg::*;
   import tb_fpu_pkg::*;
 
-  localparam int unsigned RANDOM_CYCLES = 120000;
+  localparam int unsigned RANDOM_CYCLES = 200000;
   localparam int unsigned WATCHDOG_CYCLES = 800000;
   localparam int unsigned NUM_OPS = 7;
   localparam int unsigned NUM_SPECIALS = 11;
@@ -154,13 +155,18 @@ module tb_fpu_fma;
   function automatic void check_ws_busy();
     logic must_busy;
     logic may_busy;
+    int unsigned waiting;
     must_busy = 1'b0;
     may_busy = 1'b0;
+    waiting = 0;
     foreach (pair_issue[i]) begin
-      if (cycle > pair_issue[i] && cycle < pair_issue[i] + FMA_LATENCY && pair_live[i])
+      if (cycle > pair_issue[i] && cycle < pair_issue[i] + FMA_LATENCY && pair_live[i]) begin
         must_busy = 1'b1;
+        waiting++;
+      end
       if (cycle > pair_issue[i] && cycle <= pair_issue[i] + FMA_LATENCY) may_busy = 1'b1;
     end
+    if (waiting != 0) cov_pair.hit($sformatf("tails_waiting_%0d", waiting));
     if (in_reset_q) begin
       if (ws_busy !== 1'b0) fail("ws_busy_o after a reset edge");
     end else if (must_busy && ws_busy !== 1'b1) begin
@@ -212,9 +218,11 @@ module tb_fpu_fma;
     req.tag = tag;
   endtask
 
-  // The port is busy in the cycle a pair's tail enters stage 1.
+  // The port is busy in the cycle a pair's tail enters stage 1 (a removed tail too: the
+  // issuer does not know of the kill).
   function automatic logic port_busy();
-    return any_pair && cycle == last_pair + FMA_LATENCY;
+    foreach (pair_issue[i]) if (cycle == pair_issue[i] + FMA_LATENCY) return 1'b1;
+    return 1'b0;
   endfunction
 
   task automatic issue_one(fma_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a, fp_reg_t b,
@@ -397,6 +405,22 @@ module tb_fpu_fma;
     add_vec(q, FMA_MUL, 64'h3FF0_0000_0000_0000, 64'h0000_0000_0000_0000, '0);
     add_vec(q, FMA_MADD, 64'h3FF0_0000_0000_0001, 64'h3FEF_FFFF_FFFF_FFFE,
             64'hBFF0_0000_0000_0000);
+    // a product far below the addend (sticky only): the directed modes move off 1.0 by an
+    // ulp or not at all; also with a product of opposite sign and a subnormal addend
+    add_vec(q, FMA_MADD, s32(32'h0000_0001), s32(32'h0000_0001), one_s);
+    add_vec(q, FMA_MADD, s32(32'h8000_0001), s32(32'h0000_0001), one_s);
+    add_vec(q, FMA_MADD, s32(32'h0000_0001), s32(32'h0000_0001), s32(32'hBF80_0000));
+    add_vec(q, FMA_MADD, s32(32'h3380_0000), s32(32'h3380_0000), s32(32'h7F7F_FFFF));
+    add_vec(q, FMA_MADD, s32(32'h0000_0001), s32(32'h3F80_0000), s32(32'h0000_0001));
+    add_vec(q, FMA_MADD, s32(32'h0080_0001), s32(32'h3F00_0000), s32(32'h8000_0001));
+    add_vec(q, FMA_MADD, 64'h0000_0000_0000_0001, 64'h0000_0000_0000_0001, one_d);
+    add_vec(q, FMA_MADD, 64'h8000_0000_0000_0001, 64'h3FF0_0000_0000_0000, one_d);
+    add_vec(q, FMA_MADD, 64'h3CA0_0000_0000_0000, 64'h3CA0_0000_0000_0001, one_d);
+    add_vec(q, FMA_NMSUB, 64'h3CA0_0000_0000_0000, 64'h3FF0_0000_0000_0001, one_d);
+    // a large product minus a nearly equal addend (massive cancellation to a subnormal)
+    add_vec(q, FMA_MSUB, s32(32'h0100_0001), s32(32'h3F00_0000), s32(32'h0080_0000));
+    add_vec(q, FMA_MSUB, 64'h0020_0000_0000_0001, 64'h3FE0_0000_0000_0000,
+            64'h0010_0000_0000_0000);
     // invalid: inf * 0 + qNaN, inf - inf, sNaN inputs; NaN payloads; not NaN-boxed
     add_vec(q, FMA_MADD, s32(32'h7F80_0000), s32(32'h0000_0000), s32(32'h7FC0_1234));
     add_vec(q, FMA_MADD, 64'h8000_0000_0000_0000, 64'hFFF0_0000_0000_0000,
@@ -487,13 +511,16 @@ module tb_fpu_fma;
     int unsigned resets;
     int unsigned busy_pct;
     int unsigned pair_count;
+    int unsigned pair_pct;
     reset_left = 0;
+    pair_pct = 50;
     resets = 0;
     busy_pct = 100;
     pair_count = 0;
     for (int unsigned n = 0; n < RANDOM_CYCLES; n++) begin
       @(negedge clk);
       if (n % 4000 == 0) busy_pct = ($urandom_range(0, 1) == 0) ? 100 : $urandom_range(20, 90);
+      if (n % 1000 == 0) pair_pct = ($urandom_range(0, 2) == 0) ? 100 : $urandom_range(10, 70);
       if (reset_left == 0 && $urandom_range(0, 19999) == 0) begin
         reset_left = $urandom_range(1, 3);
         resets++;
@@ -513,9 +540,8 @@ module tb_fpu_fma;
           fmt = fp_fmt_e'($urandom_range(0, 1));
           rand_operands(op, fmt, a, b, c);
           issue(op, fmt, RMS[$urandom_range(0, 4)], a, b, c, rand_tag());
-          // a pair when no tail waits (one tail in the waiting station at a time)
-          if (pairs && (!any_pair || cycle > last_pair + FMA_LATENCY) &&
-              $urandom_range(0, 2) != 0) begin
+          // a pair in any cycle the port is free (several tails wait at once)
+          if (pairs && $urandom_range(0, 99) < pair_pct) begin
             tail.valid = 1'b1;
             tail.op = fma_op_e'($urandom_range(0, NUM_OPS - 1));
             tail.fmt = ($urandom_range(0, 15) == 0) ? fp_fmt_e'(~fmt) : fmt;
@@ -555,6 +581,7 @@ module tb_fpu_fma;
     declare_bins();
     cov_pair.declare("tail_removed_in_ws");
     cov_pair.declare("tail_removed_in_pipe");
+    for (int w = 1; w < FMA_LATENCY; w++) cov_pair.declare($sformatf("tails_waiting_%0d", w));
     for (int s = 1; s <= 3; s++) begin
       for (int o = 0; o < NUM_OPS; o++) begin
         if (s == 3 && !uses_c(fma_op_e'(o))) continue;
