@@ -12,8 +12,9 @@
 // result); wake_o with the operation's pdst and ROB index in the cycle before its result,
 // never for a removed operation; each result exactly once, data, flags, to_int and tag with
 // its mask checked; a result of a removed operation, or none within MAX_OP_CYCLES, fails.
-// Latency (request to result) and throughput (request to the next accepted request) are
-// printed per operation, format and operand kind (special operands: early out).
+// Latency (request to result) is checked against the unit's stated latency (special
+// operands and power-of-two divisors end early) and printed per operation, format and
+// operand kind with the throughput (request to the next accepted request).
 module tb_fpu_divsqrt;
   import wh_isa_pkg::*;
   import wh_core_pkg::*;
@@ -56,6 +57,8 @@ module tb_fpu_divsqrt;
   int unsigned freed_cycle;  // cycle after which ready_o must be high
   logic wake_seen;
   string cur_kind;
+  string cur_class;
+  fp_fmt_e cur_fmt;
   int unsigned last_issue;
   int unsigned ready_in_result_cycle;
   int unsigned res_checked_cycle;
@@ -108,8 +111,25 @@ module tb_fpu_divsqrt;
     cb = (op == DS_DIV) ? fp_class(fmt, b) : CL_NORM;
     if (!(ca inside {CL_NORM, CL_SUB}) || !(cb inside {CL_NORM, CL_SUB})) return "special";
     if (op == DS_SQRT && a[(fmt == FMT_S) ? 31 : 63]) return "special";
+    if (op == DS_DIV && $countones((fmt == FMT_S) ? {b[22:0], 29'd0} : b[51:0]) ==
+        ((cb == CL_SUB) ? 1 : 0)) begin
+      return "pow2";
+    end
     if (ca == CL_SUB || cb == CL_SUB) return "subnormal";
     return "normal";
+  endfunction
+
+  // Latency the unit states (request to result): special operands LAT_SPECIAL, a divisor
+  // that is a power of two LAT_POW2, else LAT_S or LAT_D.
+  localparam int unsigned LAT_SPECIAL = 3;
+  localparam int unsigned LAT_POW2 = 6;
+  localparam int unsigned LAT_S = 15;
+  localparam int unsigned LAT_D = 25;
+
+  function automatic int unsigned stated_latency(fp_fmt_e fmt, string kind);
+    if (kind == "special") return LAT_SPECIAL;
+    if (kind == "pow2") return LAT_POW2;
+    return (fmt == FMT_S) ? LAT_S : LAT_D;
   endfunction
 
   task automatic drive_idle();
@@ -151,7 +171,9 @@ module tb_fpu_divsqrt;
     busy = 1'b1;
     issue_cycle = cycle;
     wake_seen = 1'b0;
-    cur_kind = {pre, ".", op_kind(op, fmt, a, b)};
+    cur_class = op_kind(op, fmt, a, b);
+    cur_fmt = fmt;
+    cur_kind = {pre, ".", cur_class};
   endfunction
 
   function automatic void record_latency(string k, int unsigned lat);
@@ -187,6 +209,10 @@ module tb_fpu_divsqrt;
                                        pend[0].desc));
         cov_flags.hit_flags(pend[0].cov, pend[0].exp.flags);
         record_latency(cur_kind, cycle - issue_cycle);
+        if (cycle - issue_cycle != stated_latency(cur_fmt, cur_class)) begin
+          fail($sformatf("%s: result after %0d cycles, stated latency %0d", pend[0].desc,
+                         cycle - issue_cycle, stated_latency(cur_fmt, cur_class)));
+        end
         checked++;
         pend.delete();
         busy = 1'b0;
