@@ -12,3 +12,11 @@ rtl/fpu/wh_fpu_fma_add.sv
 rtl/fpu/wh_fpu_fma_round.sv
 rtl/fpu/wh_fpu_fma_ws.sv
 rtl/fpu/wh_fpu_fma.sv
+rtl/fpu/wh_fpu_misc_class.sv
+rtl/fpu/wh_fpu_misc_stage.sv
+rtl/fpu/wh_fpu_misc.sv
+rtl/fpu/wh_fpu_misc_lzc.sv
+rtl/fpu/wh_fpu_misc_round.sv
+rtl/fpu/wh_fpu_divsqrt_step.sv
+rtl/fpu/wh_fpu_divsqrt.sv
+rtl/fpu/wh_fpu_cvt.sv
