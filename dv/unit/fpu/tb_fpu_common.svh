@@ -68,7 +68,9 @@ function automatic fp_tag_t rand_tag();
   fp_tag_t t;
   t.pdst = preg_t'($urandom());
   t.rob_idx = rob_idx_t'($urandom());
-  case ($urandom_range(0, 3))
+  case ($urandom_range(
+      0, 3
+  ))
     0: t.br_mask = '0;
     1: t.br_mask = br_mask_t'(1) << $urandom_range(0, $bits(br_mask_t) - 1);
     default: t.br_mask = br_mask_t'($urandom()) & br_mask_t'($urandom()) & br_mask_t'($urandom());
@@ -91,8 +93,18 @@ int unsigned checked;
 int unsigned removed;
 
 function automatic string res_str(fp_res_t r);
-  return $sformatf("v%0d int%0d %h [%s] pdst %0d rob %0d mask %h", r.valid, r.to_int, r.data,
-                   flags_str(r.flags), r.tag.pdst, r.tag.rob_idx, r.tag.br_mask);
+  return $sformatf(
+      "v%0d int%0d %h [%s] pdst %0d rob %0d mask %h",
+      r.valid,
+      r.to_int,
+      r.data,
+      flags_str(
+          r.flags
+      ),
+      r.tag.pdst,
+      r.tag.rob_idx,
+      r.tag.br_mask
+  );
 endfunction
 
 // Compares the unit's result with an expected record.

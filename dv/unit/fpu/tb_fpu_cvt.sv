@@ -29,7 +29,7 @@ module tb_fpu_cvt;
 
   `include "tb_fpu_common.svh"
 
-  wh_fpu_cvt u_dut (
+wh_fpu_cvt u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .kill_i   (kill),
@@ -85,8 +85,8 @@ module tb_fpu_cvt;
             for (int k = 0; k < NUM_CLASSES; k++) begin
               // the source format of CVT_F_F is the other one
               if (k == CL_NOBOX && ((op == CVT_F_F) ? (f == 0) : (f == 1))) continue;
-              cov_class.declare($sformatf("%s.a.%s", op_name(op, fp_fmt_e'(f), int_fmt_e'(i)),
-                                          CLASS_NAMES[k]));
+              cov_class.declare(
+                  $sformatf("%s.a.%s", op_name(op, fp_fmt_e'(f), int_fmt_e'(i)), CLASS_NAMES[k]));
             end
           end
         end
@@ -275,8 +275,8 @@ module tb_fpu_cvt;
       step();
     end while (!res.valid && lat < 50);
     $display("CVT latency: request to result %0d cycles (CVT_LATENCY %0d)", lat, CVT_LATENCY);
-    if (lat != CVT_LATENCY) fail($sformatf("conversion latency %0d, CVT_LATENCY %0d", lat,
-                                             CVT_LATENCY));
+    if (lat != CVT_LATENCY)
+      fail($sformatf("conversion latency %0d, CVT_LATENCY %0d", lat, CVT_LATENCY));
   endtask
 
   task automatic run_directed();
@@ -369,8 +369,8 @@ module tb_fpu_cvt;
               a = rand_fp(fmt);
               // exponents near the integer ranges
               if ($urandom_range(0, 2) == 0) begin
-                a = (fmt == FMT_S) ? pack_fp(fmt, 1'($urandom()), $urandom_range(120, 192),
-                                             rand_frac(23)) :
+                a = (fmt == FMT_S) ?
+                    pack_fp(fmt, 1'($urandom()), $urandom_range(120, 192), rand_frac(23)) :
                     pack_fp(fmt, 1'($urandom()), $urandom_range(1016, 1088), rand_frac(52));
               end
             end

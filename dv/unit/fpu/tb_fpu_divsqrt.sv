@@ -35,7 +35,7 @@ module tb_fpu_divsqrt;
 
   `include "tb_fpu_common.svh"
 
-  wh_fpu_divsqrt u_dut (
+wh_fpu_divsqrt u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
       .kill_i    (kill),
@@ -110,9 +110,10 @@ module tb_fpu_divsqrt;
     ca = fp_class(fmt, a);
     cb = (op == DS_DIV) ? fp_class(fmt, b) : CL_NORM;
     if (!(ca inside {CL_NORM, CL_SUB}) || !(cb inside {CL_NORM, CL_SUB})) return "special";
-    if (op == DS_SQRT && a[(fmt == FMT_S) ? 31 : 63]) return "special";
-    if (op == DS_DIV && $countones((fmt == FMT_S) ? {b[22:0], 29'd0} : b[51:0]) ==
-        ((cb == CL_SUB) ? 1 : 0)) begin
+    if (op == DS_SQRT && a[(fmt==FMT_S)?31 : 63]) return "special";
+    if (op == DS_DIV && $countones(
+            (fmt == FMT_S) ? {b[22:0], 29'd0} : b[51:0]
+        ) == ((cb == CL_SUB) ? 1 : 0)) begin
       return "pow2";
     end
     if (ca == CL_SUB || cb == CL_SUB) return "subnormal";
@@ -138,8 +139,7 @@ module tb_fpu_divsqrt;
   endtask
 
   // Presents a request in this cycle (ready_o is high) and queues its expected result.
-  function automatic void issue(divsqrt_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a,
-                                fp_reg_t b);
+  function automatic void issue(divsqrt_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a, fp_reg_t b);
     pend_t p;
     int fl;
     string pre;
@@ -205,13 +205,19 @@ module tb_fpu_divsqrt;
         fail($sformatf("unexpected result: %s", res_str(res)));
       end else begin
         compare_res(res, pend[0].exp, pend[0].desc);
-        if (!wake_seen) fail($sformatf("%s: result without wake_o in the cycle before",
-                                       pend[0].desc));
+        if (!wake_seen)
+          fail($sformatf("%s: result without wake_o in the cycle before", pend[0].desc));
         cov_flags.hit_flags(pend[0].cov, pend[0].exp.flags);
         record_latency(cur_kind, cycle - issue_cycle);
         if (cycle - issue_cycle != stated_latency(cur_fmt, cur_class)) begin
-          fail($sformatf("%s: result after %0d cycles, stated latency %0d", pend[0].desc,
-                         cycle - issue_cycle, stated_latency(cur_fmt, cur_class)));
+          fail($sformatf(
+               "%s: result after %0d cycles, stated latency %0d",
+               pend[0].desc,
+               cycle - issue_cycle,
+               stated_latency(
+                   cur_fmt, cur_class
+               )
+               ));
         end
         checked++;
         pend.delete();
@@ -231,7 +237,8 @@ module tb_fpu_divsqrt;
     if (rst_n && !in_reset_q) begin
       // the operation presented in this cycle is not yet in flight; the result cycle is not
       // checked (the unit may be ready in it)
-      if (busy && cycle > issue_cycle && ready) fail("ready_o high while an operation is in flight");
+      if (busy && cycle > issue_cycle && ready)
+        fail("ready_o high while an operation is in flight");
       if (!busy && cycle > freed_cycle && !ready) fail("ready_o low with no operation in flight");
       if (wake) begin
         if (!busy || cycle == issue_cycle || wake_seen) begin
@@ -239,8 +246,8 @@ module tb_fpu_divsqrt;
         end
         else if (wake_tag.pdst !== pend[0].exp.tag.pdst ||
                  wake_tag.rob_idx !== pend[0].exp.tag.rob_idx) begin
-          fail($sformatf("%s: wake_tag_o pdst %0d rob %0d", pend[0].desc, wake_tag.pdst,
-                         wake_tag.rob_idx));
+          fail($sformatf(
+               "%s: wake_tag_o pdst %0d rob %0d", pend[0].desc, wake_tag.pdst, wake_tag.rob_idx));
         end
       end
     end
@@ -257,8 +264,8 @@ module tb_fpu_divsqrt;
     apply_kill();
     if (busy && pend.size() == 0) begin
       // removed by this cycle's kill or flush: ready_o in the next cycle
-      cov_proto.hit((wake_seen || wake_kill_cycle == cycle) ? "killed_in_wake_cycle" :
-                    "killed_in_flight");
+      cov_proto.hit(
+          (wake_seen || wake_kill_cycle == cycle) ? "killed_in_wake_cycle" : "killed_in_flight");
       busy = 1'b0;
       wake_seen = 1'b0;
       freed_cycle = cycle;
@@ -277,8 +284,8 @@ module tb_fpu_divsqrt;
   // the result cycle of the previous one when ready_o is high in it. kill_pct: random kills
   // and flushes while an operation is in flight; kill_on_wake: a kill of the operation in
   // the cycle of its wake_o.
-  task automatic issue_when_ready(divsqrt_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a,
-                                  fp_reg_t b, int unsigned kill_pct, logic kill_on_wake = 1'b0);
+  task automatic issue_when_ready(divsqrt_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a, fp_reg_t b,
+                                  int unsigned kill_pct, logic kill_on_wake = 1'b0);
     logic done;
     done = 1'b0;
     while (!done) begin
@@ -292,7 +299,7 @@ module tb_fpu_divsqrt;
         if (pend.size() != 0 && pend[0].exp.tag.br_mask != '0) begin
           kill.kill_valid = 1'b1;
           for (int i = 0; i < $bits(br_mask_t); i++)
-            if (pend[0].exp.tag.br_mask[i]) kill.kill_tag = br_tag_t'(i);
+          if (pend[0].exp.tag.br_mask[i]) kill.kill_tag = br_tag_t'(i);
         end else begin
           kill.flush = 1'b1;
         end
@@ -396,8 +403,8 @@ module tb_fpu_divsqrt;
           issue_when_ready(DS_SQRT, fp_fmt_e'(f), RMS[r], special(fp_fmt_e'(f), i), '0, 0);
           n++;
           for (int j = 0; j < NUM_SPECIALS; j++) begin
-            issue_when_ready(DS_DIV, fp_fmt_e'(f), RMS[r], special(fp_fmt_e'(f), i),
-                             special(fp_fmt_e'(f), j), 0);
+            issue_when_ready(DS_DIV, fp_fmt_e'(f), RMS[r], special(fp_fmt_e'(f), i), special(
+                             fp_fmt_e'(f), j), 0);
             n++;
           end
         end
@@ -428,12 +435,16 @@ module tb_fpu_divsqrt;
       b = ($urandom_range(0, 3) == 0) ? near_fp(fmt, a) : rand_fp(fmt);
       if (op == DS_SQRT && $urandom_range(0, 1) == 0) begin
         // mostly positive radicands
-        a[(fmt == FMT_S) ? 31 : 63] = 1'b0;
+        a[(fmt==FMT_S)?31 : 63] = 1'b0;
       end
       kill_pct = ($urandom_range(0, 7) == 0) ? 3 : 0;
       kill_wake = ($urandom_range(0, 31) == 0);
       // gaps before a request in some operations
-      repeat (($urandom_range(0, 3) == 0) ? $urandom_range(1, 4) : 0) begin
+      repeat (($urandom_range(
+          0, 3
+      ) == 0) ? $urandom_range(
+          1, 4
+      ) : 0) begin
         @(negedge clk);
         drive_idle();
         #1;
@@ -442,13 +453,17 @@ module tb_fpu_divsqrt;
       issue_when_ready(op, fmt, RMS[$urandom_range(0, 4)], a, b, kill_pct, kill_wake);
       if ($urandom_range(0, 1999) == 0) begin
         // reset under traffic, a few cycles into the operation
-        repeat ($urandom_range(1, 20)) begin
+        repeat ($urandom_range(
+            1, 20
+        )) begin
           @(negedge clk);
           drive_idle();
           #1;
           step();
         end
-        repeat ($urandom_range(1, 3)) begin
+        repeat ($urandom_range(
+            1, 3
+        )) begin
           @(negedge clk);
           rst_n = 1'b0;
           drive_idle();
@@ -473,17 +488,18 @@ module tb_fpu_divsqrt;
     string keys[$];
     foreach (lat_n[k]) keys.push_back(k);
     keys.sort();
-    $display("DIVSQRT latency, request to result (cycles): operation.format.operands min/mean/max (count)");
+    $display("DIVSQRT latency, request to result (cycles), %s",
+             "operation.format.operands min/mean/max (count)");
     foreach (keys[i]) begin
       $display("  %-22s %0d / %0d.%01d / %0d (%0d)", keys[i], lat_min[keys[i]],
                lat_sum[keys[i]] / 64'(lat_n[keys[i]]),
-               (lat_sum[keys[i]] * 10 / 64'(lat_n[keys[i]])) % 10,
-               lat_max[keys[i]], lat_n[keys[i]]);
+               (lat_sum[keys[i]] * 10 / 64'(lat_n[keys[i]])) % 10, lat_max[keys[i]],
+               lat_n[keys[i]]);
     end
     $display("DIVSQRT throughput: request to the next accepted request %0d to %0d cycles", thr_min,
              thr_max);
-    $display("  (the bench requests in the result cycle when ready_o is high in it: %0d of %0d result cycles)",
-             ready_in_result_cycle, checked);
+    $display("  (the bench requests in the result cycle when ready_o is high in it: %0d of %0d %s)",
+             ready_in_result_cycle, checked, "result cycles");
   endfunction
 
   initial begin

@@ -36,7 +36,7 @@ module tb_fpu_fma;
 
   `include "tb_fpu_common.svh"
 
-  wh_fpu_fma u_dut (
+wh_fpu_fma u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .kill_i   (kill),
@@ -88,8 +88,8 @@ module tb_fpu_fma;
     end
   endfunction
 
-  function automatic fp_res_t ref_fma(fma_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a,
-                                      fp_reg_t b, fp_reg_t c, fp_tag_t tag);
+  function automatic fp_res_t ref_fma(fma_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a, fp_reg_t b,
+                                      fp_reg_t c, fp_tag_t tag);
     fp_res_t e;
     int fl;
     e = '0;
@@ -206,8 +206,8 @@ module tb_fpu_fma;
     update_pairs();
   endtask
 
-  task automatic issue(fma_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a, fp_reg_t b,
-                       fp_reg_t c, fp_tag_t tag);
+  task automatic issue(fma_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a, fp_reg_t b, fp_reg_t c,
+                       fp_tag_t tag);
     req.valid = 1'b1;
     req.op = op;
     req.fmt = fmt;
@@ -283,9 +283,9 @@ module tb_fpu_fma;
       step();
     end
     $display("FMA latency: request to result %0d cycles (FMA_LATENCY %0d); pair issued at +%0d: %s",
-             (seen.size() > 0) ? seen[0] : 0, FMA_LATENCY, FMA_LATENCY + 1, $sformatf(
-             "head at +%0d, tail at +%0d", (seen.size() > 1) ? seen[1] : 0,
-             (seen.size() > 2) ? seen[2] : 0));
+             (seen.size() > 0) ? seen[0] : 0, FMA_LATENCY, FMA_LATENCY + 1,
+             $sformatf("head at +%0d, tail at +%0d", (seen.size() > 1) ? seen[1] : 0,
+                       (seen.size() > 2) ? seen[2] : 0));
     if (seen.size() != 3 || seen[0] != FMA_LATENCY || seen[1] != 2 * FMA_LATENCY + 1 ||
         seen[2] != 3 * FMA_LATENCY + 1) begin
       fail("FMA latency differs from FMA_LATENCY");
@@ -360,8 +360,7 @@ module tb_fpu_fma;
     add_vec(q, FMA_MADD, s32(32'h3F7F_FFFF), s32(32'h0080_0000), s32(32'h0000_0001));
     add_vec(q, FMA_MADD, s32(32'h3F7F_FFFF), s32(32'h0080_0000), s32(32'h8000_0001));
     add_vec(q, FMA_MUL, 64'h21E7_FFFA_0000_0000, 64'h1E15_5555_AAAC_0000, '0);
-    add_vec(q, FMA_MADD, 64'h21E7_FFFA_0000_0000, 64'h1E15_5555_AAAC_0000,
-            64'h8000_0000_0000_0000);
+    add_vec(q, FMA_MADD, 64'h21E7_FFFA_0000_0000, 64'h1E15_5555_AAAC_0000, 64'h8000_0000_0000_0000);
     add_vec(q, FMA_MUL, 64'h3FEF_FFFF_FFFF_FFFF, 64'h0010_0000_0000_0000, '0);
     // subnormal results and halfway cases at the bottom of the range
     add_vec(q, FMA_MUL, s32(32'h0000_0001), s32(32'h3F00_0000), '0);  // 2^-150
@@ -385,8 +384,7 @@ module tb_fpu_fma;
     add_vec(q, FMA_ADD, one_d, 64'h3CA0_0000_0000_0000, '0);
     add_vec(q, FMA_ADD, 64'h3FF0_0000_0000_0001, 64'h3CA0_0000_0000_0000, '0);
     add_vec(q, FMA_SUB, 64'hBFF0_0000_0000_0000, 64'h3CA0_0000_0000_0000, '0);
-    add_vec(q, FMA_MADD, 64'h3FF0_0000_0000_0001, 64'h3FF0_0000_0000_0001,
-            64'hBFF0_0000_0000_0000);
+    add_vec(q, FMA_MADD, 64'h3FF0_0000_0000_0001, 64'h3FF0_0000_0000_0001, 64'hBFF0_0000_0000_0000);
     add_vec(q, FMA_MUL, 64'h3FF8_0000_0000_0001, 64'h4000_0000_0000_0001, '0);
     // exact cancellation (+0, or -0 in RDN) and cancellation against the rounded product
     add_vec(q, FMA_MADD, one_s, one_s, s32(32'hBF80_0000));
@@ -403,8 +401,7 @@ module tb_fpu_fma;
     add_vec(q, FMA_MADD, one_d, one_d, 64'hBFF0_0000_0000_0000);
     add_vec(q, FMA_MSUB, 64'h4008_0000_0000_0000, 64'h3FD5_5555_5555_5555, one_d);
     add_vec(q, FMA_MUL, 64'h3FF0_0000_0000_0000, 64'h0000_0000_0000_0000, '0);
-    add_vec(q, FMA_MADD, 64'h3FF0_0000_0000_0001, 64'h3FEF_FFFF_FFFF_FFFE,
-            64'hBFF0_0000_0000_0000);
+    add_vec(q, FMA_MADD, 64'h3FF0_0000_0000_0001, 64'h3FEF_FFFF_FFFF_FFFE, 64'hBFF0_0000_0000_0000);
     // a product far below the addend (sticky only): the directed modes move off 1.0 by an
     // ulp or not at all; also with a product of opposite sign and a subnormal addend
     add_vec(q, FMA_MADD, s32(32'h0000_0001), s32(32'h0000_0001), one_s);
@@ -419,12 +416,10 @@ module tb_fpu_fma;
     add_vec(q, FMA_NMSUB, 64'h3CA0_0000_0000_0000, 64'h3FF0_0000_0000_0001, one_d);
     // a large product minus a nearly equal addend (massive cancellation to a subnormal)
     add_vec(q, FMA_MSUB, s32(32'h0100_0001), s32(32'h3F00_0000), s32(32'h0080_0000));
-    add_vec(q, FMA_MSUB, 64'h0020_0000_0000_0001, 64'h3FE0_0000_0000_0000,
-            64'h0010_0000_0000_0000);
+    add_vec(q, FMA_MSUB, 64'h0020_0000_0000_0001, 64'h3FE0_0000_0000_0000, 64'h0010_0000_0000_0000);
     // invalid: inf * 0 + qNaN, inf - inf, sNaN inputs; NaN payloads; not NaN-boxed
     add_vec(q, FMA_MADD, s32(32'h7F80_0000), s32(32'h0000_0000), s32(32'h7FC0_1234));
-    add_vec(q, FMA_MADD, 64'h8000_0000_0000_0000, 64'hFFF0_0000_0000_0000,
-            64'h7FF8_0000_0000_1234);
+    add_vec(q, FMA_MADD, 64'h8000_0000_0000_0000, 64'hFFF0_0000_0000_0000, 64'h7FF8_0000_0000_1234);
     add_vec(q, FMA_MADD, s32(32'h7F80_0000), s32(32'h3F80_0000), s32(32'hFF80_0000));
     add_vec(q, FMA_MUL, s32(32'h7F80_0001), s32(32'h3F80_0000), '0);
     add_vec(q, FMA_MADD, one_s, one_s, s32(32'h7F80_0001));
@@ -457,8 +452,8 @@ module tb_fpu_fma;
           for (int i = 0; i < NUM_SPECIALS; i++) begin
             for (int j = 0; j < NUM_SPECIALS; j++) begin
               for (int k = 0; k < (uses_c(fma_op_e'(o)) ? NUM_SPECIALS : 1); k++) begin
-                issue_one(fma_op_e'(o), fp_fmt_e'(f), RMS[r], special(fp_fmt_e'(f), i),
-                          special(fp_fmt_e'(f), j), special(fp_fmt_e'(f), k));
+                issue_one(fma_op_e'(o), fp_fmt_e'(f), RMS[r], special(fp_fmt_e'(f), i), special(
+                          fp_fmt_e'(f), j), special(fp_fmt_e'(f), k));
                 n++;
               end
             end
@@ -468,18 +463,19 @@ module tb_fpu_fma;
     end
     // the not-boxed binary32 operand in each position
     for (int o = 0; o < NUM_OPS; o++) begin
-      issue_one(fma_op_e'(o), FMT_S, RM_RNE, 64'h0000_0000_3F80_0000, s32(32'h3F80_0000),
-                s32(32'h3F80_0000));
-      issue_one(fma_op_e'(o), FMT_S, RM_RNE, s32(32'h3F80_0000), 64'h0000_0000_3F80_0000,
-                s32(32'h3F80_0000));
+      issue_one(fma_op_e'(o), FMT_S, RM_RNE, 64'h0000_0000_3F80_0000, s32(32'h3F80_0000), s32(
+                32'h3F80_0000));
+      issue_one(fma_op_e'(o), FMT_S, RM_RNE, s32(32'h3F80_0000), 64'h0000_0000_3F80_0000, s32(
+                32'h3F80_0000));
       issue_one(fma_op_e'(o), FMT_S, RM_RNE, s32(32'h3F80_0000), s32(32'h3F80_0000),
                 64'h0000_0000_3F80_0000);
       n += 3;
     end
     drain();
-    $display("FMA directed: %0d operations, %0d results in %0d cycles (throughput %0d.%02d a cycle)",
-             n, checked - c0, cycle - t0, (checked - c0) / (cycle - t0),
-             ((checked - c0) * 100 / (cycle - t0)) % 100);
+    $display(
+        "FMA directed: %0d operations, %0d results in %0d cycles (throughput %0d.%02d a cycle)", n,
+        checked - c0, cycle - t0, (checked - c0) / (cycle - t0),
+        ((checked - c0) * 100 / (cycle - t0)) % 100);
     if (checked - c0 != n) fail("directed: results missing");
   endtask
 
@@ -493,7 +489,9 @@ module tb_fpu_fma;
     a = rand_fp(fmt);
     b = rand_fp(fmt);
     c = rand_fp(fmt);
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0: begin
         // cancellation: c near or equal to -(a * b)
         p = fpref_fma(int'(FMA_MUL), int'(fmt), int'(RMS[$urandom_range(0, 4)]), a, b, '0, fl);
@@ -560,8 +558,9 @@ module tb_fpu_fma;
       step();
     end
     drain();
-    $display("FMA random: %0d results checked, %0d operations removed by kills, %0d pairs, %0d resets",
-             checked, removed, pair_count, resets);
+    $display(
+        "FMA random: %0d results checked, %0d operations removed by kills, %0d pairs, %0d resets",
+        checked, removed, pair_count, resets);
     if (removed == 0 || resets == 0 || (pairs && pair_count == 0)) fail("random: cases missing");
   endtask
 

@@ -26,7 +26,7 @@ module tb_fpu_misc;
 
   `include "tb_fpu_common.svh"
 
-  wh_fpu_misc u_dut (
+wh_fpu_misc u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .kill_i   (kill),
@@ -59,7 +59,8 @@ module tb_fpu_misc;
         string p;
         p = $sformatf("%s.%s", op.name(), fmt_name(fp_fmt_e'(f)));
         cov_flags.declare({p, ".none"});
-        if (op inside {MISC_MIN, MISC_MAX, MISC_EQ, MISC_LT, MISC_LE}) cov_flags.declare({p, ".NV"});
+        if (op inside {MISC_MIN, MISC_MAX, MISC_EQ, MISC_LT, MISC_LE})
+          cov_flags.declare({p, ".NV"});
         if (op_has_fp_operands(op)) begin
           for (int k = 0; k < NUM_CLASSES; k++) begin
             if (k == CL_NOBOX && f == 1) continue;
@@ -88,7 +89,8 @@ module tb_fpu_misc;
     p.cov = pre;
     if (op_has_fp_operands(r.op)) begin
       cov_class.hit($sformatf("%s.a.%s", pre, CLASS_NAMES[fp_class(r.fmt, r.a)]));
-      if (op_has_b(r.op)) cov_class.hit($sformatf("%s.b.%s", pre, CLASS_NAMES[fp_class(r.fmt, r.b)]));
+      if (op_has_b(r.op))
+        cov_class.hit($sformatf("%s.b.%s", pre, CLASS_NAMES[fp_class(r.fmt, r.b)]));
     end
     pend.push_back(p);
   endfunction
@@ -149,8 +151,8 @@ module tb_fpu_misc;
       step();
     end while (!res.valid && lat < 50);
     $display("MISC latency: request to result %0d cycles (MISC_LATENCY %0d)", lat, MISC_LATENCY);
-    if (lat != MISC_LATENCY) fail($sformatf("misc latency %0d, MISC_LATENCY %0d", lat,
-                                             MISC_LATENCY));
+    if (lat != MISC_LATENCY)
+      fail($sformatf("misc latency %0d, MISC_LATENCY %0d", lat, MISC_LATENCY));
   endtask
 
   task automatic run_directed();

@@ -99,7 +99,9 @@ package tb_fpu_pkg;
     logic [51:0] f;
     int unsigned keep;
     f = 52'(rand64());
-    case ($urandom_range(0, 5))
+    case ($urandom_range(
+        0, 5
+    ))
       0, 1: ;
       2: begin
         keep = $urandom_range(1, 10);
@@ -151,7 +153,9 @@ package tb_fpu_pkg;
     fb = (fmt == FMT_S) ? 23 : 52;
     bias = emax / 2;
     s = 1'($urandom_range(0, 1));
-    case ($urandom_range(0, 19))
+    case ($urandom_range(
+        0, 19
+    ))
       0, 1, 2: begin
         if (fmt == FMT_S) return {NAN_BOX, $urandom()};
         return rand64();
@@ -196,7 +200,9 @@ package tb_fpu_pkg;
 
   // Integer operand of a conversion or move from the integer register file.
   function automatic logic [63:0] rand_int();
-    case ($urandom_range(0, 11))
+    case ($urandom_range(
+        0, 11
+    ))
       0: return 64'd0;
       1: return '1;
       2: return 64'h8000_0000_0000_0000;
@@ -296,8 +302,14 @@ package tb_fpu_pkg;
   endfunction
 
   function automatic string flags_str(fp_flags_t f);
-    return $sformatf("%s%s%s%s%s", f.nv ? "NV " : "", f.dz ? "DZ " : "", f.of ? "OF " : "",
-                     f.uf ? "UF " : "", f.nx ? "NX" : "");
+    return $sformatf(
+        "%s%s%s%s%s",
+        f.nv ? "NV " : "",
+        f.dz ? "DZ " : "",
+        f.of ? "OF " : "",
+        f.uf ? "UF " : "",
+        f.nx ? "NX" : ""
+    );
   endfunction
 
 endpackage

@@ -282,7 +282,8 @@ static uint64_t fp_result(int fmt, uint64_t v) {
 // ---------------------------------------------------------------------------------------
 // FMA pipe operations
 // ---------------------------------------------------------------------------------------
-DPI_EXPORT uint64_t fpref_fma(int op, int fmt, int rm, uint64_t a, uint64_t b, uint64_t c, int *flags) {
+DPI_EXPORT uint64_t fpref_fma(int op, int fmt, int rm, uint64_t a, uint64_t b, uint64_t c,
+                              int *flags) {
   comp_t k;
   uint64_t r;
   int f;
