@@ -38,6 +38,28 @@ module tb_fpu_cvt;
       .res_o    (res)
   );
 
+  // Assertions of the unit and of its pipeline stages (dv/assert)
+  bind wh_fpu_cvt wh_fpu_cvt_chk u_chk (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .c2_valid(c2_valid),
+      .c2_op   (c2_op_q),
+      .c2_fmt  (c2_fmt_q),
+      .c2_ifmt (c2_ifmt_q),
+      .res_o   (res_o)
+  );
+
+  bind wh_fpu_misc_stage wh_fpu_misc_stage_chk u_chk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (valid_i),
+      .tag_i    (tag_i),
+      .valid_o  (valid_o),
+      .tag_o    (tag_o)
+  );
+
   fpu_cov cov_flags = new("cvt op x format x integer format x rounding mode x flags");
   fpu_cov cov_class = new("cvt op x format x operand class");
 

@@ -46,6 +46,38 @@ module tb_fpu_divsqrt;
       .res_o     (res)
   );
 
+  // Assertions of the unit and of its result stage (dv/assert)
+  bind wh_fpu_divsqrt wh_fpu_divsqrt_chk #(
+      .ITER_MAX  (ITER_D),
+      .COUNT_BITS(COUNT_BITS)
+  ) u_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .kill_i    (kill_i),
+      .req_i     (req_i),
+      .ready_o   (ready_o),
+      .wake_o    (wake_o),
+      .wake_tag_o(wake_tag_o),
+      .res_o     (res_o),
+      .busy      (state_q != ST_IDLE),
+      .iterating (state_q == ST_ITER),
+      .count     (count_q),
+      .mask      (mask_q),
+      .op        (op_q),
+      .fmt       (fmt_q)
+  );
+
+  bind wh_fpu_misc_stage wh_fpu_misc_stage_chk u_chk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (valid_i),
+      .tag_i    (tag_i),
+      .valid_o  (valid_o),
+      .tag_o    (tag_o)
+  );
+
   fpu_cov cov_flags = new("divsqrt op x format x rounding mode x flags");
   fpu_cov cov_class = new("divsqrt op x format x operand x class");
   fpu_cov cov_proto = new("divsqrt protocol events");

@@ -35,6 +35,27 @@ module tb_fpu_misc;
       .res_o    (res)
   );
 
+  // Assertions of the unit and of its pipeline stages (dv/assert)
+  bind wh_fpu_misc wh_fpu_misc_chk u_chk (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .m1_valid(m1_valid),
+      .m1_op   (m1_op_q),
+      .m1_fmt  (m1_fmt_q),
+      .res_o   (res_o)
+  );
+
+  bind wh_fpu_misc_stage wh_fpu_misc_stage_chk u_chk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (valid_i),
+      .tag_i    (tag_i),
+      .valid_o  (valid_o),
+      .tag_o    (tag_o)
+  );
+
   fpu_cov cov_flags = new("misc op x format x flags");
   fpu_cov cov_class = new("misc op x format x operand x class");
 
