@@ -7,11 +7,11 @@
 //   unknown; results are FP results, NaN-boxed for binary32, a NaN result is canonical,
 //   DZ only from a division and without other flags, OF and UF only with NX.
 // Bind (from the unit bench):
-//   bind wh_fpu_divsqrt wh_fpu_divsqrt_chk #(.ITER_MAX(ITER_D), .COUNT_BITS(COUNT_BITS)) u_chk (.clk(clk),
-//       .rst_n(rst_n), .kill_i(kill_i), .req_i(req_i), .ready_o(ready_o), .wake_o(wake_o),
-//       .wake_tag_o(wake_tag_o), .res_o(res_o), .busy(state_q != ST_IDLE),
-//       .iterating(state_q == ST_ITER), .count(count_q), .mask(mask_q), .op(op_q),
-//       .fmt(fmt_q));
+//   bind wh_fpu_divsqrt wh_fpu_divsqrt_chk #(.ITER_MAX(ITER_D), .COUNT_BITS(COUNT_BITS))
+//       u_chk (.clk(clk), .rst_n(rst_n), .kill_i(kill_i), .req_i(req_i), .ready_o(ready_o),
+//       .wake_o(wake_o), .wake_tag_o(wake_tag_o), .res_o(res_o),
+//       .busy(state_q != ST_IDLE), .iterating(state_q == ST_ITER), .count(count_q),
+//       .mask(mask_q), .op(op_q), .fmt(fmt_q));
 module wh_fpu_divsqrt_chk #(
   parameter int unsigned ITER_MAX   = 19,
   parameter int unsigned COUNT_BITS = 5

@@ -162,6 +162,10 @@ module wh_fpu_divsqrt (
   logic [LZC_BITS-1:0] a_lz_q;
   logic [LZC_BITS-1:0] b_lz_q;
 
+  // A divisor is normal when it is none of the other classes
+  (* unused *) logic unused_b_class;
+  assign unused_b_class = b_cls_q.normal;
+
   // ---------------------------------------------------------------------------
   // PRE: normalization, exponent, initial remainder, special operands
   // ---------------------------------------------------------------------------

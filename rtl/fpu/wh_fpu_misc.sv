@@ -66,6 +66,10 @@ module wh_fpu_misc (
       .resolved  (b_fp)
   );
 
+  // The compares and the minimum and maximum read only b's zero and NaN classes
+  (* unused *) logic unused_b_class;
+  assign unused_b_class = ^{b_cls.subnormal, b_cls.normal, b_cls.infinity};
+
   logic m1_valid;
   fp_tag_t m1_tag;
   misc_op_e m1_op_q;
