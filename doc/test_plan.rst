@@ -585,6 +585,170 @@ Execute and bypass
        (div_ready), ``top_vision_host_rv64m``
      - passing (both configurations)
 
+FP execution units
+------------------
+
+The FP execution units of ``rtl/fpu`` (the FMA pipe, the divide and square-root unit,
+the non-arithmetic unit and the conversion unit) are tested alone by the benches of
+``dv/unit/fpu``, one test per unit and mode, each on its fixed seed. The benches drive
+the ports of the units as the architecture's FPU section fixes them and check every
+result against an independent reference, never against the design.
+
+Reference (``dv/unit/fpu/tb_fpu_ref.c``, DPI-C). Floating-point results come from the
+host's IEEE 754 arithmetic: ``fma``/``fmaf``, addition, subtraction, multiplication,
+division, ``sqrt``/``sqrtf`` and the C conversions, under ``fesetround`` (RNE, RTZ, RDN,
+RUP), with the five flags from ``feclearexcept``/``fetestexcept``. The operands are
+``volatile`` and the file is compiled with ``-ffp-contract=off -frounding-math
+-fno-fast-math`` and without ``-march`` options, so that nothing is contracted or folded
+at compile time. The host (x86-64, SSE) detects tininess after rounding, as RISC-V
+specifies; the reference's self-test checks this on products that round to the minimum
+normal value of each format (binary32 ``18631 * 2^-100 * 1801 * 2^-51 = 2^-126 (1 -
+2^-25)``: NX without UF in RNE, UF and NX in RTZ; and the binary64 counterpart). RMM has
+no host mode: its result is the RNE result except when the exact result lies exactly
+halfway between the RDN and RUP results, then the one of larger magnitude (with the RNE
+flags, which are the same in those cases). The halfway test is exact: the midpoint has
+at most 54 significant bits, and the products and sums needed are formed exactly in
+binary128 (``__float128``; a sum through the exact two-sum). Conversions to integers in
+RMM use C ``round``. What RISC-V adds to IEEE 754 is written in the reference from the
+F and D chapters: canonical NaN results, NaN-boxing of binary32 operands and results, NV
+for inf * 0 + qNaN in the fused operations, FMIN and FMAX of the F chapter's version 2.2,
+the quiet FEQ and signalling FLT and FLE, FCLASS, the saturation values and flags of the
+conversions to integers, sign-extended 32-bit integer results (FMV.X.W, FCVT.W and
+FCVT.WU). Every FPU test first runs the reference's self-test, 167 vectors computed by
+hand from IEEE 754-2008 and the F and D chapters; a mismatch fails the test.
+
+Timing rules the benches check, from the architecture's FPU section and the FPU
+chapters: an operation is removed by the kill or flush of any cycle from its request
+cycle to the cycle before its result; the mask clears of those cycles are applied to its
+tag; ``res_o`` is a register, so the kill and clear of the result cycle do not change it
+(the receiver applies them). Every result is compared in its cycle (fixed-latency units)
+or against the unit's ready/wake protocol (divider): data, the five flags, ``to_int``
+and the tag with its mask; each result exactly once, none for a removed operation, none
+after a reset edge. Each bench has a cycle watchdog, and the divider bench a limit of 300
+cycles per operation.
+
+Coverage: each bench counts bins of operation x format x rounding mode x flag raised,
+and operation x format x operand position x operand class (zero, subnormal, normal,
+infinity, quiet NaN, signalling NaN, binary32 not NaN-boxed). Only the bins that the F
+and D chapters can produce are declared (no UF for an addition, no OF, UF or DZ for a
+square root, no NX for a 32-bit integer converted to binary64, ...); the bins with their
+counts and the holes are printed at the end of the run. In the last run every declared
+bin was hit (FMA 330 and 234 bins, pairs 23 event bins, divider 90, 39 and 5, misc 32 and
+234, conversions 225 and 65).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 40 18
+
+   * - ID
+     - Feature
+     - Test / cover point
+     - State
+   * - FP-01
+     - FMA pipe arithmetic: FMADD, FMSUB, FNMSUB, FNMADD, FADD, FSUB, FMUL in binary32
+       and binary64, five rounding modes, five flags, subnormal inputs and outputs,
+       tininess after rounding, NaN-boxing, canonical NaN
+     - ``fpu_fma``: every triple of 11 special operands per operation, format and mode;
+       overflow in each mode; results that round to the minimum normal with and
+       without UF; exact and inexact halfway cases; exact cancellation (-0 in RDN, +0
+       otherwise, the +0 product of FMUL in RDN); sticky-only addends; cancellation to
+       a subnormal; 200,000 cycles of random operations (uniform bit patterns, specials,
+       exponents at the edges of the range, short significands for halfway cases, the
+       addend at or near the negated product)
+     - passing
+   * - FP-02
+     - FMA pipe: one operation a cycle, latency ``FMA_LATENCY`` (4)
+     - ``fpu_fma`` measures and checks the latency of one operation and of a pair
+       (head in t + 4, tail in t + 8) and prints the directed phase's throughput
+       (57,671 results in 57,682 cycles)
+     - passing (latency 4, one a cycle)
+   * - FP-03
+     - FP pairs through the waiting station: the tail takes the head's result in
+       operand a, b or c; port busy in the cycle the tail enters; pairs in consecutive
+       cycles; a killed head kills its tail; ``ws_busy_o``
+     - ``fpu_fma_pairs``: random pairs mixed with single operations, bursts of pairs
+       in every free cycle (up to 3 tails waiting at once), kills of tails in the
+       waiting station and in the pipe, flushes, mask clears, resets; the tail's
+       expected result is the reference applied to the head's expected result
+     - passing
+   * - FP-04
+     - Divide and square root: correctly rounded in every mode and format, flags,
+       early out for special operands and power-of-two divisors, one operation in
+       flight, ``ready_o``, ``wake_o`` one cycle before the result, a kill frees the
+       unit the next cycle
+     - ``fpu_divsqrt``: every pair of 11 special operands per mode and format,
+       structured quotients and roots (overflow, underflow, subnormals, the minimum
+       normal boundary), 12,000 random operations, requests in the result cycle when
+       ``ready_o`` allows, kills in flight and in the wake cycle, flushes, resets; each
+       latency checked against the unit's stated figure
+     - passing
+   * - FP-05
+     - Divider latency and throughput (divide and square-root section: 15 cycles for
+       binary32, 25 for binary64, 6 for a power-of-two divisor, 3 for special
+       operands; ready in the result cycle)
+     - ``fpu_divsqrt`` (``make test TESTS=fpu_divsqrt``) prints min/mean/max per
+       operation, format and operand kind and fails on a latency other than the stated
+       one; measured 15, 25, 6 and 3; a new request was taken in every result cycle
+     - passing
+   * - FP-06
+     - Non-arithmetic operations: sign injection (also of non-boxed operands), FMIN and
+       FMAX (2019 semantics), FEQ, FLT, FLE with their NV rules, FCLASS, FMV.X.W (sign
+       extension), FMV.X.D, FMV.W.X (NaN-boxing), FMV.D.X; ``MISC_LATENCY`` (2)
+     - ``fpu_misc``: every pair of 16 corner operands for every operation and format,
+       150,000 cycles of random operations with kills, flushes, mask clears, resets;
+       latency measured and checked
+     - passing
+   * - FP-07
+     - Conversions: FCVT.S.D, FCVT.D.S, FP to W, WU, L, LU (saturation values, NV
+       without NX, sign-extended 32-bit results) and W, WU, L, LU to FP, five modes;
+       ``CVT_LATENCY`` (3)
+     - ``fpu_cvt``: the integer range edges (2^31, 2^32, 2^63, 2^64, -2^31 - 1,
+       -2^63 - 1, +-0.5, +-1.5, +-2.5, 2^31 - 0.5, 2^32 - 0.5, ...) as binary64 and as
+       their binary32 neighbours below and above, in every mode and integer format;
+       integer edges (halfway cases of both formats) to both formats; binary64 values at
+       the binary32 overflow and tininess boundaries; 150,000 cycles of random
+       conversions with kills, flushes, mask clears, resets; latency measured and
+       checked
+     - passing
+   * - FP-08
+     - Every FPU test can fail
+     - Deliberate test bugs in a copy of the reference (never in the product), one
+       per test, each run against the unchanged bench and design: see the table below
+     - passing (each test failed on its planted bug)
+
+Deliberate test bugs, applied to a copy of ``tb_fpu_ref.c`` outside the repository and
+run with the benches against the design (the reference's self-test still passed in each
+case, so the failures come from the comparison with the design):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Test
+     - Bug planted in the copy of the reference
+     - Result
+   * - ``fpu_fma``, ``fpu_fma_pairs``
+     - binary64 FMADD in RMM rounded as RNE (halfway cases go to even)
+     - failed: 10 and 7 mismatches (first: FMADD.D RMM 3ff0000000000001 *
+       3ff0000000000001 - 1.0)
+   * - ``fpu_divsqrt``
+     - UF dropped from binary64 divisions
+     - failed: 199 mismatches
+   * - ``fpu_misc``
+     - FMAX.S orders -0 and +0 as equal
+     - failed: 1 mismatch (FMAX.S of -0 and +0 in the directed phase)
+   * - ``fpu_cvt``
+     - FCVT.WU.D in RTZ zero-extended instead of sign-extended
+     - failed: 210 mismatches
+
+Limits of these benches, written down: ``ws_busy_o`` is not checked in the cycle a tail
+leaves the waiting station, nor while a removed tail's slot would have been busy;
+``wake_tag_o`` is compared on its destination and ROB index, not its mask; the FMA pipe's
+latency is checked against ``FMA_LATENCY`` of the package and the pipe's header, as the
+FMA chapter was not in the tree when these rows were written; each test runs one seed in
+``make test`` (other seeds are run by hand with ``+verilator+seed+N``); the integration of
+the units into the core is not tested here.
+
 Load-store unit
 ---------------
 
