@@ -11,8 +11,8 @@
 // Bind (from a bench), inside wh_fpu_fma so that internal nets are reachable:
 //   bind wh_fpu_fma wh_fpu_fma_chk u_chk (.clk(clk), .rst_n(rst_n), .kill_i(kill_i),
 //       .req_i(req_i), .tail_i(tail_i), .res_o(res_o), .ws_busy_o(ws_busy_o),
-//       .tail_due(tail_due), .tail_enter(tail_req.valid), .s1_live(s1_live),
-//       .s1_fmt(s1.fmt), .s2_valid(s2_valid_q), .s3_valid(s3_valid_q),
+//       .tail_due(tail_due), .tail_enter(tail_req.valid), .s1_valid(s1.valid),
+//       .s1_mask(s1.tag.br_mask), .s1_fmt(s1.fmt), .s2_valid(s2_valid_q), .s3_valid(s3_valid_q),
 //       .s4_valid(s4_valid_q));
 module wh_fpu_fma_chk (
   // Clock and synchronous reset
@@ -28,7 +28,8 @@ module wh_fpu_fma_chk (
   // operation entering stage 1 and its format, and the valid bits of stages 2 to 4
   input logic                      tail_due,
   input logic                      tail_enter,
-  input logic                      s1_live,
+  input logic                      s1_valid,
+  input wh_core_pkg::br_mask_t     s1_mask,
   input wh_fpu_pkg::fp_fmt_e       s1_fmt,
   input logic                      s2_valid,
   input logic                      s3_valid,
@@ -38,6 +39,10 @@ module wh_fpu_fma_chk (
   import wh_fpu_pkg::*;
 
   localparam int unsigned LAT = FMA_LATENCY;
+
+  // An operation enters stage 1 and is not killed in that cycle
+  logic s1_live;
+  assign s1_live = s1_valid && !wh_execute_pkg::is_killed(s1_mask, kill_i);
 
   // Format of the operation in each stage; the last is the one whose result is on res_o
   fp_fmt_e fmt_q[LAT];

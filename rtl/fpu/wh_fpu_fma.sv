@@ -29,7 +29,6 @@ module wh_fpu_fma (
 );
 
   import wh_fpu_pkg::*;
-  import wh_execute_pkg::is_killed;
 
   if (FMA_LATENCY != 4) begin : g_check_latency
     $fatal(1, "wh_fpu_fma: the pipe has four stages, FMA_LATENCY must be 4");
@@ -43,7 +42,6 @@ module wh_fpu_fma (
   fma_req_t tail_req;
   logic tail_due;
   fma_req_t s1;
-  logic s1_live;
 
   wh_fpu_fma_ws u_ws (
       .clk         (clk),
@@ -61,7 +59,6 @@ module wh_fpu_fma (
   // The select does not wait for the kill (the tail's valid does), so that kill_i reaches
   // only the valid bits of stage 1
   assign s1 = tail_due ? tail_req : req_i;
-  assign s1_live = s1.valid && !is_killed(s1.tag.br_mask, kill_i);
 
   fma_sig_t s1_x_sig;
   fma_sig_t s1_y_sig;
@@ -115,19 +112,19 @@ module wh_fpu_fma (
   logic s2_add_zero_q;
   logic s2_sub_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_live;
-    end
-  end
+  wh_fpu_misc_stage u_s2 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (s1.valid),
+      .tag_i    (s1.tag),
+      .valid_o  (s2_valid_q),
+      .tag_o    (s2_tag_q)
+  );
 
   always_ff @(posedge clk) begin
     if (s1.valid) begin
-      s2_tag_q.pdst <= s1.tag.pdst;
-      s2_tag_q.rob_idx <= s1.tag.rob_idx;
-      s2_tag_q.br_mask <= s1.tag.br_mask & ~cleared_i;
       s2_ctl_q <= s1_ctl;
       s2_rows_q <= s1_rows;
       s2_z_sig_q <= s1_z_sig;
@@ -140,7 +137,6 @@ module wh_fpu_fma (
     end
   end
 
-  logic s2_live;
   fma_pos_t s2_shift;
   logic s2_proxy;
   fma_exp_t s2_exp_base;
@@ -150,8 +146,6 @@ module wh_fpu_fma (
   logic s2_emin_in;
   logic s2_emin_above;
   fma_pos_t s2_emin_pos;
-
-  assign s2_live = s2_valid_q && !is_killed(s2_tag_q.br_mask, kill_i);
 
   wh_fpu_fma_expo u_expo (
       .x_exp_i     (s2_x_exp_q),
@@ -196,21 +190,21 @@ module wh_fpu_fma (
   logic s3_emin_above_q;
   fma_pos_t s3_emin_pos_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_live;
-    end
-  end
+  wh_fpu_misc_stage u_s3 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (s2_valid_q),
+      .tag_i    (s2_tag_q),
+      .valid_o  (s3_valid_q),
+      .tag_o    (s3_tag_q)
+  );
 
   // The subtraction's carry-in is dropped when addend bits were shifted out: the sum is
   // then the difference truncated to the window, and the sticky bit holds the rest
   always_ff @(posedge clk) begin
     if (s2_valid_q) begin
-      s3_tag_q.pdst <= s2_tag_q.pdst;
-      s3_tag_q.rob_idx <= s2_tag_q.rob_idx;
-      s3_tag_q.br_mask <= s2_tag_q.br_mask & ~cleared_i;
       s3_ctl_q <= s2_ctl_q;
       s3_sum_q <= s2_sum;
       s3_carry_q <= s2_carry;
@@ -223,13 +217,10 @@ module wh_fpu_fma (
     end
   end
 
-  logic s3_live;
   fma_win_t s3_mag;
   logic s3_neg;
   logic s3_zero;
   fma_pos_t s3_pos;
-
-  assign s3_live = s3_valid_q && !is_killed(s3_tag_q.br_mask, kill_i);
 
   wh_fpu_fma_add u_add (
       .sum_i       (s3_sum_q),
@@ -256,20 +247,20 @@ module wh_fpu_fma (
   logic s4_sticky_q;
   logic s4_zero_q;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s4_valid_q <= 1'b0;
-    end else begin
-      s4_valid_q <= s3_live;
-    end
-  end
+  wh_fpu_misc_stage u_s4 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (s3_valid_q),
+      .tag_i    (s3_tag_q),
+      .valid_o  (s4_valid_q),
+      .tag_o    (s4_tag_q)
+  );
 
   // A negative difference means the addend was larger: the result takes its sign
   always_ff @(posedge clk) begin
     if (s3_valid_q) begin
-      s4_tag_q.pdst <= s3_tag_q.pdst;
-      s4_tag_q.rob_idx <= s3_tag_q.rob_idx;
-      s4_tag_q.br_mask <= s3_tag_q.br_mask & ~cleared_i;
       s4_ctl_q <= s3_ctl_q;
       s4_ctl_q.sign <= s3_ctl_q.sign ^ s3_neg;
       s4_mag_q <= s3_mag;
@@ -280,11 +271,8 @@ module wh_fpu_fma (
     end
   end
 
-  logic s4_live;
   fp_reg_t s4_data;
   fp_flags_t s4_flags;
-
-  assign s4_live = s4_valid_q && !is_killed(s4_tag_q.br_mask, kill_i);
 
   wh_fpu_fma_round u_round (
       .mag_i   (s4_mag_q),
@@ -300,23 +288,35 @@ module wh_fpu_fma (
   // -------------------------------------------------------------------------
   // Result register
   // -------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      res_o.valid <= 1'b0;
-    end else begin
-      res_o.valid <= s4_live;
-    end
-  end
+  logic res_valid_q;
+  fp_tag_t res_tag_q;
+  fp_reg_t res_data_q;
+  fp_flags_t res_flags_q;
+
+  wh_fpu_misc_stage u_res (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (s4_valid_q),
+      .tag_i    (s4_tag_q),
+      .valid_o  (res_valid_q),
+      .tag_o    (res_tag_q)
+  );
 
   always_ff @(posedge clk) begin
     if (s4_valid_q) begin
-      res_o.to_int <= 1'b0;
-      res_o.data <= s4_data;
-      res_o.flags <= s4_flags;
-      res_o.tag.pdst <= s4_tag_q.pdst;
-      res_o.tag.rob_idx <= s4_tag_q.rob_idx;
-      res_o.tag.br_mask <= s4_tag_q.br_mask & ~cleared_i;
+      res_data_q <= s4_data;
+      res_flags_q <= s4_flags;
     end
+  end
+
+  always_comb begin : p_res
+    res_o.valid = res_valid_q;
+    res_o.to_int = 1'b0;
+    res_o.data = res_data_q;
+    res_o.flags = res_flags_q;
+    res_o.tag = res_tag_q;
   end
 
 endmodule

@@ -38,8 +38,6 @@ module wh_fpu_fma_expo (
   localparam int signed PROD_BASE = 2 * (FMA_SIG_W - 1) + FMA_PROD_LSB;
   localparam int signed ADD_BASE = (FMA_SIG_W - 1) + FMA_ADD_LSB;
   localparam int signed SHIFT_OFFSET = ADD_BASE - PROD_BASE;
-  localparam int signed BIAS_D = 1023;
-  localparam int signed BIAS_S = 127;
   localparam fma_exp_t WIN_TOP = fma_exp_t'(FMA_WIN_W - 1);
   localparam fma_exp_t POS_MAX = fma_exp_t'(SHIFT_MAX);
 

@@ -26,14 +26,10 @@ module wh_fpu_fma_round (
 
   import wh_fpu_pkg::*;
 
-  localparam int unsigned FRAC_D = FMA_SIG_W - 1;
-  localparam int unsigned FRAC_S = 23;
-  localparam int unsigned EXP_D = 11;
-  localparam int unsigned EXP_S = 8;
-  localparam int unsigned LOW_S = FMA_SIG_W - FRAC_S - 1;  // significand bits below binary32's
+  localparam int unsigned LOW_S = FMA_SIG_W - FRAC_S_BITS - 1;  // significand bits below binary32's
   localparam int unsigned SHIFT_IN_W = FMA_WIN_W + FMA_NORM_W - 1;
-  localparam fma_exp_t EXP_OVF_D = fma_exp_t'((1 << EXP_D) - 1);
-  localparam fma_exp_t EXP_OVF_S = fma_exp_t'((1 << EXP_S) - 1);
+  localparam fma_exp_t EXP_OVF_D = fma_exp_t'((1 << EXP_D_BITS) - 1);
+  localparam fma_exp_t EXP_OVF_S = fma_exp_t'((1 << EXP_S_BITS) - 1);
 
   // -------------------------------------------------------------------------
   // Normalization: norm[FMA_NORM_W-1] is window bit pos_i
@@ -55,17 +51,6 @@ module wh_fpu_fma_round (
   // -------------------------------------------------------------------------
   // Rounding at the format's precision, and one bit lower for the tininess check
   // -------------------------------------------------------------------------
-  function automatic logic round_up(fp_rm_e mode, logic neg, logic last, logic half, logic rest);
-    case (mode)
-      RM_RNE: return half && (rest || last);
-      RM_RDN: return neg && (half || rest);
-      RM_RUP: return !neg && (half || rest);
-      RM_RMM: return half;
-      RM_RTZ, RM_DYN: return 1'b0;
-      default: return 1'b0;
-    endcase
-  endfunction
-
   logic fmt_s;
   fma_sig_t sig;  // significand before rounding (binary32 in its upper 24 bits)
   logic guard;
@@ -81,11 +66,11 @@ module wh_fpu_fma_round (
     fmt_s = (ctl_i.fmt == FMT_S);
     low_s = norm[LOW_S:1];
     if (fmt_s) begin
-      sig = {norm[FMA_NORM_W-1-:FRAC_S+1], LOW_S'(0)};
-      lsb = norm[FMA_NORM_W-1-FRAC_S];
+      sig = {norm[FMA_NORM_W-1-:FRAC_S_BITS+1], LOW_S'(0)};
+      lsb = norm[FMA_NORM_W-1-FRAC_S_BITS];
       guard = norm[LOW_S+1];
       sticky = (low_s != '0) || norm[0] || below;
-      alt_ones = (norm[FMA_NORM_W-2-:FRAC_S+1] == '1);
+      alt_ones = (norm[FMA_NORM_W-2-:FRAC_S_BITS+1] == '1);
       alt_lsb = norm[LOW_S+1];
       alt_guard = norm[LOW_S];
       alt_sticky = (low_s[LOW_S-2:0] != '0) || norm[0] || below;
@@ -110,22 +95,40 @@ module wh_fpu_fma_round (
   fma_exp_t exp_ovf;
   logic exp_carry_ovf;  // exponent overflows with the rounding carry
   logic exp_ovf_now;  // exponent overflows without it
-  logic [EXP_D-1:0] exp_out;
+  logic [EXP_D_BITS-1:0] exp_out;
   logic overflow;
+
+  logic alt_up;
+
+  wh_fpu_misc_round u_round (
+      .rm       (ctl_i.rm),
+      .sign     (ctl_i.sign),
+      .lsb      (lsb),
+      .guard    (guard),
+      .sticky   (sticky),
+      .increment(up),
+      .inexact  (inexact)
+  );
+
+  wh_fpu_misc_round u_round_alt (
+      .rm       (ctl_i.rm),
+      .sign     (ctl_i.sign),
+      .lsb      (alt_lsb),
+      .guard    (alt_guard),
+      .sticky   (alt_sticky),
+      .increment(alt_up),
+      .inexact  ()
+  );
 
   always_comb begin : p_round
     logic [FMA_SIG_W-1:0] fill;
-    up = round_up(ctl_i.rm, ctl_i.sign, lsb, guard, sticky);
-    inexact = guard || sticky;
     // binary32: ones below the rounding position carry the increment up to it
     fill = fmt_s ? FMA_SIG_W'({LOW_S{1'b1}}) : '0;
     rounded = up ? ({1'b0, sig | fill} + 1'b1) : {1'b0, sig};
     normal = norm[FMA_NORM_W-1];
     // Tiny after rounding: below the minimum normal, and not rounded up to it with the
     // exponent range unbounded
-    tiny = !normal &&
-        !(norm[FMA_NORM_W-2] && alt_ones && round_up(ctl_i.rm, ctl_i.sign, alt_lsb, alt_guard,
-                                                      alt_sticky));
+    tiny = !normal && !(norm[FMA_NORM_W-2] && alt_ones && alt_up);
     exp_norm = exp_base_i + fma_exp_t'({1'b0, pos_i});
     exp_ovf = fmt_s ? EXP_OVF_S : EXP_OVF_D;
     exp_ovf_now = (exp_norm >= exp_ovf);
@@ -134,9 +137,9 @@ module wh_fpu_fma_round (
     // A subnormal becomes the minimum normal (biased exponent 1) when rounding carries
     // into the hidden bit
     if (normal) begin
-      exp_out = EXP_D'(exp_norm + fma_exp_t'({1'b0, rounded[FMA_SIG_W]}));
+      exp_out = EXP_D_BITS'(exp_norm + fma_exp_t'({1'b0, rounded[FMA_SIG_W]}));
     end else begin
-      exp_out = EXP_D'(rounded[FMA_SIG_W-1]);
+      exp_out = EXP_D_BITS'(rounded[FMA_SIG_W-1]);
     end
   end
 
@@ -147,8 +150,8 @@ module wh_fpu_fma_round (
 
   always_comb begin : p_result
     logic res_sign;
-    logic [EXP_D-1:0] res_exp;
-    logic [FRAC_D-1:0] res_frac;
+    logic [EXP_D_BITS-1:0] res_exp;
+    logic [FRAC_D_BITS-1:0] res_frac;
     ovf_to_inf = (ctl_i.rm == RM_RNE) || (ctl_i.rm == RM_RMM) ||
         ((ctl_i.rm == RM_RUP) && !ctl_i.sign) || ((ctl_i.rm == RM_RDN) && ctl_i.sign);
     flags_o = '0;
@@ -157,27 +160,27 @@ module wh_fpu_fma_round (
       // Canonical NaN: the quiet bit alone; an infinity otherwise
       res_sign = ctl_i.special.nan ? 1'b0 : ctl_i.special.inf_sign;
       res_exp = '1;
-      res_frac = {ctl_i.special.nan, (FRAC_D - 1)'(0)};
+      res_frac = {ctl_i.special.nan, (FRAC_D_BITS - 1)'(0)};
       flags_o.nv = ctl_i.special.nv;
     end else if (zero_i) begin
       res_sign = ctl_i.zero_sign;
       res_exp = '0;
       res_frac = '0;
     end else if (overflow) begin
-      res_exp = ovf_to_inf ? '1 : EXP_D'(EXP_OVF_D - fma_exp_t'(1));
+      res_exp = ovf_to_inf ? '1 : EXP_D_BITS'(EXP_OVF_D - fma_exp_t'(1));
       res_frac = ovf_to_inf ? '0 : '1;
       flags_o.of = 1'b1;
       flags_o.nx = 1'b1;
     end else begin
       res_exp = exp_out;
-      res_frac = rounded[FRAC_D-1:0];
+      res_frac = rounded[FRAC_D_BITS-1:0];
       flags_o.nx = inexact;
       flags_o.uf = tiny && inexact;
     end
     // binary32 takes the low exponent bits (all ones for infinity and NaN, the largest
     // finite exponent below that) and the upper fraction bits
     if (fmt_s) begin
-      data_o = {NAN_BOX, res_sign, res_exp[EXP_S-1:0], res_frac[FRAC_D-1-:FRAC_S]};
+      data_o = {NAN_BOX, res_sign, res_exp[EXP_S_BITS-1:0], res_frac[FRAC_D_BITS-1-:FRAC_S_BITS]};
     end else begin
       data_o = {res_sign, res_exp, res_frac};
     end

@@ -18,16 +18,10 @@ module wh_fpu_fma_unpack (
 
   import wh_fpu_pkg::*;
 
-  localparam int unsigned EXP_D = 11;
-  localparam int unsigned FRAC_D = 52;
-  localparam int unsigned FRAC_S = 23;
-  localparam int signed BIAS_D = 1023;
-  localparam int signed BIAS_S = 127;
-
   logic boxed;
   logic [31:0] value_s;
-  logic [EXP_D-1:0] exp_field;
-  logic [FRAC_D-1:0] frac_field;
+  logic [EXP_D_BITS-1:0] exp_field;
+  logic [FRAC_D_BITS-1:0] frac_field;
   logic exp_zero;
   logic exp_ones;
   logic frac_zero;
@@ -40,18 +34,18 @@ module wh_fpu_fma_unpack (
     value_s = boxed ? value[31:0] : CANON_NAN_S;
     if (fmt == FMT_S) begin
       opnd.sign = value_s[31];
-      exp_field = EXP_D'(value_s[30:FRAC_S]);
-      frac_field = {value_s[FRAC_S-1:0], (FRAC_D - FRAC_S)'(0)};
-      exp_zero = (value_s[30:FRAC_S] == '0);
-      exp_ones = (value_s[30:FRAC_S] == '1);
-      bias = FMA_EXP_W'(BIAS_S);
+      exp_field = EXP_D_BITS'(value_s[30:FRAC_S_BITS]);
+      frac_field = {value_s[FRAC_S_BITS-1:0], (FRAC_D_BITS - FRAC_S_BITS)'(0)};
+      exp_zero = (value_s[30:FRAC_S_BITS] == '0);
+      exp_ones = (value_s[30:FRAC_S_BITS] == '1);
+      bias = fma_exp_t'(BIAS_S);
     end else begin
       opnd.sign = value[63];
-      exp_field = value[62:FRAC_D];
-      frac_field = value[FRAC_D-1:0];
-      exp_zero = (value[62:FRAC_D] == '0);
-      exp_ones = (value[62:FRAC_D] == '1);
-      bias = FMA_EXP_W'(BIAS_D);
+      exp_field = value[62:FRAC_D_BITS];
+      frac_field = value[FRAC_D_BITS-1:0];
+      exp_zero = (value[62:FRAC_D_BITS] == '0);
+      exp_ones = (value[62:FRAC_D_BITS] == '1);
+      bias = fma_exp_t'(BIAS_D);
     end
     frac_zero = (frac_field == '0);
   end
@@ -59,12 +53,12 @@ module wh_fpu_fma_unpack (
   // A subnormal has the exponent of biased field 1 and no hidden bit. The quiet bit is the
   // fraction's most significant bit in both formats.
   always_comb begin : p_decode
-    opnd.exp = fma_exp_t'({1'b0, exp_field[EXP_D-1:1], exp_field[0] | exp_zero}) - bias;
+    opnd.exp = fma_exp_t'({1'b0, exp_field[EXP_D_BITS-1:1], exp_field[0] | exp_zero}) - bias;
     opnd.sig = {!exp_zero, frac_field};
     opnd.zero = exp_zero && frac_zero;
     opnd.infinity = exp_ones && frac_zero;
     opnd.nan = exp_ones && !frac_zero;
-    opnd.snan = exp_ones && !frac_zero && !frac_field[FRAC_D-1];
+    opnd.snan = exp_ones && !frac_zero && !frac_field[FRAC_D_BITS-1];
   end
 
 endmodule
