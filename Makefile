@@ -1,7 +1,8 @@
 # Whistler-CPU build and checks. Run from the repository root.
 #
-#   make lint   verilator --lint-only -Wall and slang on each shipped configuration,
-#               and Verible's format check over every .sv/.svh in rtl/ and dv/
+#   make lint   verilator --lint-only -Wall and slang on each shipped configuration and
+#               on each FP execution unit alone, and Verible's format check over every
+#               .sv/.svh in rtl/ and dv/
 #   make elab   Yosys reads each configuration and fails on an unintended latch, a
 #               combinational loop, an undriven or a multiply driven net (syn/elab.ys)
 #   make test   builds and runs every test of dv/tests.list (dv/run_tests.sh);
@@ -57,7 +58,13 @@ export JOBS VERILATOR COVERAGE
 LOG := build/log
 RES := build/results
 
-LINT_CHECKS := $(CONFIGS:%=lint-verilator-%) $(CONFIGS:%=lint-slang-%) lint-verible
+# The FP execution units (rtl/fpu) are not yet part of wh_core: each is linted alone as its
+# own top, after the packages it needs.
+FPU_TOPS := wh_fpu_fma wh_fpu_misc wh_fpu_cvt wh_fpu_divsqrt
+FPU_LINT_FILES := rtl/pkg/wh_cfg_pkg.sv rtl/pkg/wh_isa_pkg.sv rtl/pkg/wh_core_pkg.sv \
+  rtl/execute/wh_execute_pkg.sv -f rtl/fpu/wh_fpu.f
+LINT_CHECKS := $(CONFIGS:%=lint-verilator-%) $(CONFIGS:%=lint-slang-%) lint-verible \
+  $(FPU_TOPS:%=lint-verilator-%) $(FPU_TOPS:%=lint-slang-%)
 ELAB_CHECKS := $(CONFIGS:%=elab-yosys-%)
 SV_FILES = $(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh'))
 
@@ -98,6 +105,13 @@ $(CONFIGS:%=lint-verilator-%): lint-verilator-%:
 
 $(CONFIGS:%=lint-slang-%): lint-slang-%:
 	$(call check,$@,$(SLANG) -f lint/slang.flags -f rtl/cfg/$*.f --top $(TOP))
+
+$(FPU_TOPS:%=lint-verilator-%): lint-verilator-%:
+	$(call check,$@,$(VERILATOR) --lint-only -Wall lint/verilator_waivers.vlt \
+	  lint/verilator_fpu_waivers.vlt $(FPU_LINT_FILES) --top-module $*)
+
+$(FPU_TOPS:%=lint-slang-%): lint-slang-%:
+	$(call check,$@,$(SLANG) -f lint/slang.flags $(FPU_LINT_FILES) --top $*)
 
 # verible-verilog-format --verify exits 0 on a file it cannot parse, so each file is
 # parsed by verible-verilog-syntax first.
