@@ -51,6 +51,7 @@ Chapters
    uarch_mmu
    uarch_biu
    uarch_rob
+   uarch_fpu
    verification_model
    verification
    test_plan
