@@ -1,11 +1,12 @@
 // wh_fpu_fma: one FMA pipe: fused multiply-add, ADD, SUB and MUL in binary32 and binary64.
 //
-// Function: stage 1 decodes the operands, fixes special results and the alignment, and
-//   forms the radix-4 Booth rows with the first compressor levels; stage 2 finishes the
-//   product's carry-save tree and adds the aligned addend; stage 3 adds the two rows and
-//   finds the leading one; stage 4 normalizes, rounds (all five modes, subnormals, flags
-//   with tininess after rounding) and selects the result into res_o. The waiting station
-//   holds a pair's tail and sends it into stage 1 with the head's result from res_o.
+// Function: stage 1 decodes the operands, fixes special results and forms the radix-4
+//   Booth rows with the first compressor level; stage 2 computes the alignment from the
+//   exponents, finishes the product's carry-save tree and adds the aligned addend; stage 3
+//   adds the two rows and finds the leading one; stage 4 normalizes, rounds (all five
+//   modes, subnormals, flags with tininess after rounding) and selects the result into
+//   res_o. The waiting station holds pair tails and sends each into stage 1 with its
+//   head's result from res_o (FPU chapter, section "FMA pipe").
 // Latency: FMA_LATENCY (4): req_i in cycle t, res_o in t + 4. A tail issued with its head
 //   in t enters stage 1 in t + 4 and is on res_o in t + 8.
 // Handshakes: none; one operation a cycle. The issuer keeps req_i.valid clear in the cycle a

@@ -1,4 +1,4 @@
-// wh_fpu_fma_prep: operand decode, special cases and alignment control of the FMA pipe
+// wh_fpu_fma_prep: operation mapping, operand decode and special cases of the FMA pipe
 //   (stage 1).
 //
 // Function: maps the operation onto +-(x * y) +- z: the FMA forms take (a, b, c), ADD and
