@@ -106,12 +106,13 @@ package wh_fpu_pkg;
   // significand is 53 bits with the hidden bit on top (binary32 significands left-aligned,
   // their 29 low bits zero), an exponent is unbiased and signed. The sum is formed in a
   // window of FMA_WIN_W bits (bit 0 least significant):
-  //   [FMA_WIN_W-1]            one bit above the addend, for the carry of an addition
-  //   [FMA_WIN_W-2:FMA_ADD_LSB] the addend at zero alignment shift (53 bits)
+  //   [FMA_WIN_W-1]              above the addend: the carry of an addition, the sign of a
+  //                              subtraction
+  //   [FMA_WIN_W-2:FMA_ADD_LSB]  the addend at zero alignment shift (53 bits)
   //   two bits between the addend and the product
-  //   [FMA_PROD_LSB+105:FMA_PROD_LSB] the 106-bit product
-  //   [FMA_PROD_LSB-1:0]       two bits below the product: the rounding position of a product
-  //                            of a subnormal and a normal operand minus a far smaller addend
+  //   [FMA_ADD_LSB-3:FMA_PROD_LSB] the product (FMA_PROD_W bits)
+  //   [FMA_PROD_LSB-1:0]         below the product: the last and guard bits of a product of
+  //                              a subnormal and a normal operand minus a far smaller addend
   localparam int unsigned FMA_SIG_W = 53;
   localparam int unsigned FMA_EXP_W = 13;  // signed exponents of sums and products
   localparam int unsigned FMA_PROD_W = 2 * FMA_SIG_W;
