@@ -267,6 +267,6 @@ and format, random operations with kills, flushes, mask clears and resets) and
 ``fpu_fma_pairs`` (pairs through the waiting station). Both pass on this RTL (``make test
 TESTS="fpu_fma fpu_fma_pairs"``). ``make lint`` lints the pipe alone
 (``lint-verilator-wh_fpu_fma``, ``lint-slang-wh_fpu_fma``). Not run: any layout of the
-pipe; gate-level simulation; formal proofs.
+pipe; formal proofs; no project test simulates the pipe's synthesized netlist.
 
 .. include:: uarch_fpu_units.rst
