@@ -485,21 +485,37 @@ wh_fpu_fma u_dut (
   function automatic void rand_operands(fma_op_e op, fp_fmt_e fmt, output fp_reg_t a,
                                         output fp_reg_t b, output fp_reg_t c);
     int fl;
+    int unsigned bias;
+    int unsigned emax;
+    int e;
     fp_reg_t p;
     a = rand_fp(fmt);
     b = rand_fp(fmt);
     c = rand_fp(fmt);
+    bias = (fmt == FMT_S) ? 127 : 1023;
+    emax = (fmt == FMT_S) ? 254 : 2046;
     case ($urandom_range(
-        0, 5
+        0, 6
     ))
       0: begin
-        // cancellation: c near or equal to -(a * b)
+        // cancellation: c equal or near to the product with the sign that cancels
         p = fpref_fma(int'(FMA_MUL), int'(fmt), int'(RMS[$urandom_range(0, 4)]), a, b, '0, fl);
+        if (op inside {FMA_MADD, FMA_NMADD}) p[(fmt==FMT_S)?31 : 63] ^= 1'b1;
         c = ($urandom_range(0, 1) == 0) ? p : near_fp(fmt, p);
         if (op inside {FMA_ADD, FMA_SUB}) b = ($urandom_range(0, 1) == 0) ? a : near_fp(fmt, a);
       end
       1: c = near_fp(fmt, a);
       2: b = near_fp(fmt, a);
+      3: begin
+        // the addend's exponent at a distance from the product's exponent across the
+        // alignment window's edges (-120 to +60 binades)
+        e = ((fmt == FMT_S) ? int'(a[30:23]) + int'(b[30:23]) : int'(a[62:52]) + int'(b[62:52]))
+            - int'(bias) + $urandom_range(0, 180) - 120;
+        if (e < 0) e = 0;
+        if (e > int'(emax)) e = int'(emax);
+        c = pack_fp(fmt, 1'($urandom_range(0, 1)), e, rand_frac((fmt == FMT_S) ? 23 : 52));
+        if (op inside {FMA_ADD, FMA_SUB}) b = c;
+      end
       default: ;
     endcase
   endfunction
