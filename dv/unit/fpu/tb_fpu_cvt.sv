@@ -22,7 +22,7 @@ module tb_fpu_cvt;
   localparam int unsigned RANDOM_CYCLES = 150000;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned NUM_FP_CORNERS = 16;
-  localparam int unsigned NUM_X_EDGES = 34;
+  localparam int unsigned NUM_X_EDGES = 47;
 
   cvt_req_t req;
   fp_res_t res;
@@ -190,7 +190,22 @@ wh_fpu_cvt u_dut (
       64'h7FF0_0000_0000_0000,  // inf
       64'hFFF0_0000_0000_0000,  // -inf
       64'h7FF8_0000_0000_0000,  // qNaN
-      64'hFFF0_0000_0000_0001  // sNaN
+      64'hFFF0_0000_0000_0001,  // sNaN
+      // an integer part of all ones but its last bit, and fractions next to the limits:
+      // rounding up reaches the largest value without crossing it
+      64'h41DF_FFFF_FFA0_0000,  // 2^31 - 1.5
+      64'h41DF_FFFF_FFB0_0000,  // 2^31 - 1.25
+      64'h41DF_FFFF_FFD0_0000,  // 2^31 - 0.75
+      64'h41DF_FFFF_FFF0_0000,  // 2^31 - 0.25
+      64'h41EF_FFFF_FFD0_0000,  // 2^32 - 1.5
+      64'h41EF_FFFF_FFF8_0000,  // 2^32 - 0.25
+      64'hC1DF_FFFF_FFE0_0000,  // -2^31 + 0.5
+      64'hC1DF_FFFF_FFA0_0000,  // -2^31 + 1.5
+      64'hC1E0_0000_0008_0000,  // -2^31 - 0.25
+      64'hBFD0_0000_0000_0000,  // -0.25
+      64'hBFE8_0000_0000_0000,  // -0.75
+      64'h43DF_FFFF_FFFF_FFFE,  // 2^63 - 2048
+      64'h43EF_FFFF_FFFF_FFFE  // 2^64 - 4096
   };
 
   // Binary32 neighbour of a binary64 value: exact where representable, else its truncation
@@ -389,8 +404,25 @@ wh_fpu_cvt u_dut (
             CVT_F_F: a = rand_fp((fmt == FMT_S) ? FMT_D : FMT_S);
             default: begin
               a = rand_fp(fmt);
-              // exponents near the integer ranges
-              if ($urandom_range(0, 2) == 0) begin
+              // near an integer range limit: the limit plus a small integer and eighths
+              if ($urandom_range(0, 3) == 0) begin
+                real lim;
+                real v;
+                case ($urandom_range(
+                    0, 6
+                ))
+                  0: lim = 2147483648.0;
+                  1: lim = -2147483648.0;
+                  2: lim = 4294967296.0;
+                  3: lim = 9223372036854775808.0;
+                  4: lim = -9223372036854775808.0;
+                  5: lim = 18446744073709551616.0;
+                  default: lim = 0.0;
+                endcase
+                v = lim + real'($urandom_range(0, 8)) - 4.0 + real'($urandom_range(0, 7)) / 8.0;
+                a = $realtobits(v);
+                if (fmt == FMT_S) a = to_s(a, 1'($urandom_range(0, 1)));
+              end else if ($urandom_range(0, 2) == 0) begin
                 a = (fmt == FMT_S) ?
                     pack_fp(fmt, 1'($urandom()), $urandom_range(120, 192), rand_frac(23)) :
                     pack_fp(fmt, 1'($urandom()), $urandom_range(1016, 1088), rand_frac(52));
