@@ -11,9 +11,9 @@ Algorithm
 Division and square root share one digit recurrence, radix-2 SRT with the digit set
 {-1, 0, 1} and a partial remainder held in carry-save form (sum and carry, 62 bits: 58
 fraction bits and four integer bits), after *Digital Arithmetic* by Ercegovac and Lang,
-chapters "Division by digit recurrence" and "Square root by digit recurrence". Three
-steps (``wh_fpu_divsqrt_step``) are chained in one cycle, so each cycle retires three
-digits: an effective radix-8 iteration. Per step:
+chapters "Division by digit recurrence" and "Square root by digit recurrence". Four
+steps (``wh_fpu_divsqrt_step``) are chained in one cycle, so each cycle retires four
+digits: a radix-16 iteration built from overlapped radix-2 steps. Per step:
 
 * the digit is selected from a 5-bit estimate of 2w, the top bits of the doubled sum and
   carry added in a 5-bit adder (one fraction bit): q = 1 for an estimate of 0 or more,
@@ -37,7 +37,8 @@ that no adder is needed, and the result exponent is the operand's exponent halve
 (rounded down).
 
 Digits: binary32 needs 24 significand bits, a guard bit and one more digit for a quotient
-below 1/2: 27 digits, 9 cycles. Binary64 needs 53 + 2 + 1: 57 digits, 19 cycles. The sticky
+below 1/2: 26 digits, rounded up to 28 (7 cycles). Binary64 needs 53 + 2: 55 digits,
+rounded up to 56 (14 cycles). The sticky
 bit comes from the final remainder: a negative remainder means that the last digit is one
 too large, so the result is QM and the remainder that decides the sticky bit is w + d
 (division) or w + 2QM + 2^-n (square root). The remainder's sign needs one carry-propagate
@@ -63,7 +64,7 @@ PRE      Significands normalized (shift by the count), exponents formed (a subno
          the smallest normal exponent less its shift), result exponent; initial remainder,
          divisor and root. Special operands end here (to ROUND); a divisor whose
          significand is 1.0 gives the quotient X/2 with a zero remainder (to REM)
-ITER     Three recurrence steps a cycle; 9 cycles (binary32) or 19 (binary64)
+ITER     Four recurrence steps a cycle; 7 cycles (binary32) or 14 (binary64)
 REM      Remainder sign (62-bit adder) and zero tests; Q or QM chosen, sticky bit
 NORM     Quotient below 1/2 shifted up by one (exponent less one); biased exponent; for
          a biased exponent below 1, the denormalization shift 1 - exponent (clamped to 63)
@@ -80,8 +81,8 @@ A request in cycle t has its result on ``res_o`` in cycle t + L:
 =================================== ========================
 Operation                           L (cycles)
 =================================== ========================
-binary32 division or square root    15
-binary64 division or square root    25
+binary32 division or square root    13
+binary64 division or square root    20
 division by a power of two          6
 special operands                    3
 =================================== ========================
@@ -99,11 +100,12 @@ denormalization and rounding of a subnormal quotient still run.
 Stage budget
 ~~~~~~~~~~~~
 
-The ITER cycle is three chained steps: per step the 5-bit estimate adder, the digit
+The ITER cycle is four chained steps: per step the 5-bit estimate adder, the digit
 decode, the addend select across 62 bits and one full-adder level. ``make synth
 SYN_TOPS=wh_fpu_divsqrt SYN_FLOW_ARGS=SYN_FLIST=rtl/fpu/wh_fpu.f`` (figures in the
-synthesis notes) gives its worst register-to-register path from the carry register to
-the root register with about 1.06 ns of slack at the slow corner, 31 logic levels. PRE
+synthesis notes) gives its worst register-to-register path, from the carry register
+through the four steps to the root register, 40 logic levels with about 0.66 ns of slack
+at the slow corner (three steps a cycle gave about 1.06 ns, for 15 and 25 cycles). PRE
 (normalizing shifts, 13-bit exponent arithmetic), REM (one 62-bit adder and the zero
 trees), DENORM (58-bit shifter, sticky trees, two rounding decisions) and ROUND (63-bit
 incrementer, muxes) are each kept to one cycle of their own outside the loop.
@@ -169,9 +171,9 @@ Conversions
 -----------
 
 ``wh_fpu_cvt`` (P6 for FP to integer, P7 for FP to FP and integer to FP) executes
-FCVT.S.D, FCVT.D.S, FCVT.{W,WU,L,LU}.{S,D} and FCVT.{S,D}.{W,WU,L,LU} in three pipeline
-stages, one operation a cycle (``CVT_LATENCY`` = 3: a request in cycle t has its result in
-t + 3).
+FCVT.S.D, FCVT.D.S, FCVT.{W,WU,L,LU}.{S,D} and FCVT.{S,D}.{W,WU,L,LU} in two pipeline
+stages, one operation a cycle (``CVT_LATENCY`` = 2: a request in cycle t has its result in
+t + 2).
 
 C1, decode
    The FP operand is decoded (its format is the other one for FCVT.S.D and FCVT.D.S) into
@@ -182,15 +184,14 @@ C1, decode
    parallel with the negation: the count is then that of the magnitude, or one more when
    the magnitude is a power of two (C2 takes the bit the shift carries out). The range
    checks of FP to integer and the shift amounts are formed from E.
-C2, shift
+C2, shift and round
    Integer to FP and binary32 to binary64 normalize left (shift by the count); FP to
    integer shifts right by 63 - E and binary64 to binary32 by the denormalization amount
    of a tiny result, both in a 128-bit shifter whose low half gives the guard bit and the
    sticky OR (the shift is clamped to 65, beyond which only sticky bits remain). The
    rounded part (the integer, or the exponent and fraction fields) and its least
-   significant, guard and sticky bits are registered.
-C3, round
-   One 64-bit incrementer: FP results add the increment to the exponent and fraction
+   significant, guard and sticky bits feed the rounding decision and one 64-bit
+   incrementer: FP results add the increment to the exponent and fraction
    fields together; a negative integer result is formed as ~I + !increment, which is
    -(I + increment), so that no second adder negates after rounding. Saturation,
    overflow and special results are selected.

@@ -1,21 +1,21 @@
-// wh_fpu_cvt_chk: assertions for wh_fpu_cvt (bound inside it: ports and C2 state).
+// wh_fpu_cvt_chk: assertions for wh_fpu_cvt (bound inside it: ports and C1 state).
 //
 // Checks: integer results come from FP-to-integer conversions only; such a result never
 //   has NV and NX together and raises no other flag; W and WU results are sign-extended
 //   from bit 31; FP results of binary32 are NaN-boxed, a NaN result is the canonical NaN,
 //   OF and UF come with NX and only from binary64 to binary32, and DZ is never raised.
 // Bind (from the unit bench):
-//   bind wh_fpu_cvt wh_fpu_cvt_chk u_chk (.clk(clk), .rst_n(rst_n), .c2_valid(c2_valid),
-//       .c2_op(c2_op_q), .c2_fmt(c2_fmt_q), .c2_ifmt(c2_ifmt_q), .res_o(res_o));
+//   bind wh_fpu_cvt wh_fpu_cvt_chk u_chk (.clk(clk), .rst_n(rst_n), .c1_valid(c1_valid),
+//       .c1_op(c1_op_q), .c1_fmt(c1_fmt_q), .c1_ifmt(c1_ifmt_q), .res_o(res_o));
 module wh_fpu_cvt_chk (
   // Clock and synchronous reset
   input logic                 clk,
   input logic                 rst_n,
-  // Operation in C2 (its result is on res_o in the next cycle)
-  input logic                 c2_valid,
-  input wh_fpu_pkg::cvt_op_e  c2_op,
-  input wh_fpu_pkg::fp_fmt_e  c2_fmt,
-  input wh_fpu_pkg::int_fmt_e c2_ifmt,
+  // Operation in C1 (its result is on res_o in the next cycle)
+  input logic                 c1_valid,
+  input wh_fpu_pkg::cvt_op_e  c1_op,
+  input wh_fpu_pkg::fp_fmt_e  c1_fmt,
+  input wh_fpu_pkg::int_fmt_e c1_ifmt,
   // Result
   input wh_fpu_pkg::fp_res_t  res_o
 );
@@ -28,10 +28,10 @@ module wh_fpu_cvt_chk (
   logic res_nan;
 
   always_ff @(posedge clk) begin
-    if (c2_valid) begin
-      op_q <= c2_op;
-      fmt_q <= c2_fmt;
-      ifmt_q <= c2_ifmt;
+    if (c1_valid) begin
+      op_q <= c1_op;
+      fmt_q <= c1_fmt;
+      ifmt_q <= c1_ifmt;
     end
   end
 

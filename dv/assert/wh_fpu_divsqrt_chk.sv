@@ -13,7 +13,7 @@
 //       .busy(state_q != ST_IDLE), .iterating(state_q == ST_ITER), .count(count_q),
 //       .mask(mask_q), .op(op_q), .fmt(fmt_q));
 module wh_fpu_divsqrt_chk #(
-  parameter int unsigned ITER_MAX   = 19,
+  parameter int unsigned ITER_MAX   = 14,
   parameter int unsigned COUNT_BITS = 5
 ) (
   // Clock and synchronous reset

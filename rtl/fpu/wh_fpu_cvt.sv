@@ -5,13 +5,13 @@
 //   magnitude) and counts its leading zeros; the FP-to-integer range checks and shift
 //   amounts are formed from the exponent. C2 either normalizes left (integer to FP, binary32
 //   to binary64) or shifts right keeping guard and sticky bits (FP to integer, binary64 to
-//   binary32 including the denormalization of a subnormal result). C3 rounds with one
+//   binary32 including the denormalization of a subnormal result), then rounds with one
 //   incrementer (a negative integer result is formed as ~I + !increment) and selects the
 //   saturated, overflowed or special result. FP-to-integer: NaN and out-of-range values
 //   saturate (NaN and +overflow to the largest value, -overflow to the smallest) with NV
 //   and without NX; W and WU results are sign-extended from bit 31. NaN results are
 //   canonical; NV for a signalling NaN. Tininess is detected after rounding.
-// Latency: CVT_LATENCY (3) cycles, one operation a cycle: req_i in cycle t, res_o in t + 3.
+// Latency: CVT_LATENCY (2) cycles, one operation a cycle: req_i in cycle t, res_o in t + 2.
 // Handshakes: none (always ready). An operation whose mask bit is killed, or any operation
 //   on a flush, is dropped in the stage it is in; cleared_i bits are removed in every
 //   stage, and res_o carries the mask as updated up to its register.
@@ -49,8 +49,8 @@ module wh_fpu_cvt (
   localparam int EMIN_S = 1 - int'(BIAS_S);
   localparam int EMAX_S = int'(BIAS_S);
 
-  if (CVT_LATENCY != 3) begin : g_check_latency
-    $fatal(1, "wh_fpu_cvt: the pipeline has three stages, CVT_LATENCY must be 3");
+  if (CVT_LATENCY != 2) begin : g_check_latency
+    $fatal(1, "wh_fpu_cvt: the pipeline has two stages, CVT_LATENCY must be 2");
   end
 
   // ---------------------------------------------------------------------------
@@ -310,8 +310,8 @@ module wh_fpu_cvt (
     right_int = right_wide[WIDE_BITS-1:XLEN];
   end
 
-  // The rounded part (base) and its rounding bits; the increment is added in C3. A negative
-  // integer result is ~I + !increment = -(I + increment).
+  // The rounded part (base) and its rounding bits. A negative integer result is formed as
+  // ~I + !increment = -(I + increment).
   always_comb begin : p_c2_select
     if (c1_op_q == CVT_X_F) begin
       base = c1_sign_q ? ~right_int : right_int;
@@ -337,63 +337,12 @@ module wh_fpu_cvt (
     end
   end
 
-  logic c2_valid;
-  fp_tag_t c2_tag;
-  cvt_op_e c2_op_q;
-  fp_fmt_e c2_fmt_q;
-  int_fmt_e c2_ifmt_q;
-  fp_rm_e c2_rm_q;
-  logic c2_sign_q;
-  xlen_t c2_base_q;
-  logic c2_lsb_q;
-  logic c2_guard_q;
-  logic c2_sticky_q;
-  logic c2_ovf_now_q;
-  logic c2_ovf_on_inc_q;
-  logic c2_narrow_q;
-  logic c2_narrow_ovf_q;
-  logic c2_narrow_tiny_q;
-  logic c2_spec_nan_q;
-  logic c2_spec_snan_q;
-  logic c2_spec_inf_q;
-  logic c2_spec_zero_q;
-
-  wh_fpu_misc_stage u_stage_c2 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .kill_i   (kill_i),
-      .cleared_i(cleared_i),
-      .valid_i  (c1_valid),
-      .tag_i    (c1_tag),
-      .valid_o  (c2_valid),
-      .tag_o    (c2_tag)
-  );
-
-  always_ff @(posedge clk) begin
-    if (c1_valid) begin
-      c2_op_q <= c1_op_q;
-      c2_fmt_q <= c1_fmt_q;
-      c2_ifmt_q <= c1_ifmt_q;
-      c2_rm_q <= c1_rm_q;
-      c2_sign_q <= c1_sign_q;
-      c2_base_q <= base;
-      c2_lsb_q <= lsb;
-      c2_guard_q <= guard;
-      c2_sticky_q <= sticky;
-      c2_ovf_now_q <= c1_ovf_now_q;
-      c2_ovf_on_inc_q <= c1_ovf_on_inc_q;
-      c2_narrow_q <= (c1_op_q == CVT_F_F) && !c1_left_q;
-      c2_narrow_ovf_q <= c1_narrow_ovf_q;
-      c2_narrow_tiny_q <= c1_narrow_tiny_q;
-      c2_spec_nan_q <= c1_spec_nan_q;
-      c2_spec_snan_q <= c1_spec_snan_q;
-      c2_spec_inf_q <= c1_spec_inf_q;
-      c2_spec_zero_q <= c1_spec_zero_q;
-    end
-  end
+  // Binary64 to binary32 (the only conversion that can overflow or underflow)
+  logic narrow;
+  assign narrow = (c1_op_q == CVT_F_F) && !c1_left_q;
 
   // ---------------------------------------------------------------------------
-  // C3: rounding, saturation and overflow, result
+  // C2: rounding, saturation and overflow, result
   // ---------------------------------------------------------------------------
   logic increment;
   logic inexact;
@@ -414,26 +363,26 @@ module wh_fpu_cvt (
   fp_flags_t flags;
 
   wh_fpu_misc_round u_round (
-      .rm       (c2_rm_q),
-      .sign     (c2_sign_q),
-      .lsb      (c2_lsb_q),
-      .guard    (c2_guard_q),
-      .sticky   (c2_sticky_q),
+      .rm       (c1_rm_q),
+      .sign     (c1_sign_q),
+      .lsb      (lsb),
+      .guard    (guard),
+      .sticky   (sticky),
       .increment(increment),
       .inexact  (inexact)
   );
 
   always_comb begin : p_c3_round
-    if (c2_op_q == CVT_X_F && c2_sign_q) begin
-      rounded = c2_base_q + XLEN'(!increment);
+    if (c1_op_q == CVT_X_F && c1_sign_q) begin
+      rounded = base + XLEN'(!increment);
     end else begin
-      rounded = c2_base_q + XLEN'(increment);
+      rounded = base + XLEN'(increment);
     end
   end
 
   // Saturation values of each integer format (W and WU sign-extended from bit 31)
   always_comb begin : p_c3_to_int
-    case (c2_ifmt_q)
+    case (c1_ifmt_q)
       INT_W: begin
         int_max = XLEN'(32'h7FFF_FFFF);
         int_min = sext32(32'h8000_0000);
@@ -455,12 +404,12 @@ module wh_fpu_cvt (
         int_min = '0;
       end
     endcase
-    int_ovf = c2_ovf_now_q || (c2_ovf_on_inc_q && increment);
-    if (c2_spec_nan_q || (int_ovf && !c2_sign_q)) begin
+    int_ovf = c1_ovf_now_q || (c1_ovf_on_inc_q && increment);
+    if (c1_spec_nan_q || (int_ovf && !c1_sign_q)) begin
       int_result = int_max;
     end else if (int_ovf) begin
       int_result = int_min;
-    end else if (c2_ifmt_q == INT_W || c2_ifmt_q == INT_WU) begin
+    end else if (c1_ifmt_q == INT_W || c1_ifmt_q == INT_WU) begin
       int_result = sext32(rounded[31:0]);
     end else begin
       int_result = rounded;
@@ -468,7 +417,7 @@ module wh_fpu_cvt (
   end
 
   always_comb begin : p_c3_to_fp
-    if (c2_fmt_q == FMT_S) begin
+    if (c1_fmt_q == FMT_S) begin
       inf_mag = MAG_BITS'({{EXP_S_BITS{1'b1}}, {FRAC_S_BITS{1'b0}}});
       max_mag = MAG_BITS'({{(EXP_S_BITS - 1) {1'b1}}, 1'b0, {FRAC_S_BITS{1'b1}}});
       nan_mag = MAG_BITS'(CANON_NAN_S[30:0]);
@@ -477,21 +426,21 @@ module wh_fpu_cvt (
       max_mag = {{(EXP_D_BITS - 1) {1'b1}}, 1'b0, {FRAC_D_BITS{1'b1}}};
       nan_mag = CANON_NAN_D[62:0];
     end
-    fp_ovf = c2_narrow_q && (c2_narrow_ovf_q || rounded[FRAC_S_BITS+:EXP_S_BITS] == '1);
-    case (c2_rm_q)
+    fp_ovf = narrow && (c1_narrow_ovf_q || rounded[FRAC_S_BITS+:EXP_S_BITS] == '1);
+    case (c1_rm_q)
       RM_RTZ: ovf_to_inf = 1'b0;
-      RM_RDN: ovf_to_inf = c2_sign_q;
-      RM_RUP: ovf_to_inf = !c2_sign_q;
+      RM_RDN: ovf_to_inf = c1_sign_q;
+      RM_RUP: ovf_to_inf = !c1_sign_q;
       RM_RNE, RM_RMM, RM_DYN: ovf_to_inf = 1'b1;
       default: ovf_to_inf = 1'b1;
     endcase
-    fp_sign = c2_sign_q;
-    if (c2_spec_nan_q) begin
+    fp_sign = c1_sign_q;
+    if (c1_spec_nan_q) begin
       fp_sign = 1'b0;
       fp_mag = nan_mag;
-    end else if (c2_spec_inf_q) begin
+    end else if (c1_spec_inf_q) begin
       fp_mag = inf_mag;
-    end else if (c2_spec_zero_q) begin
+    end else if (c1_spec_zero_q) begin
       fp_mag = '0;
     end else if (fp_ovf) begin
       fp_mag = ovf_to_inf ? inf_mag : max_mag;
@@ -502,23 +451,23 @@ module wh_fpu_cvt (
 
   always_comb begin : p_c3_result
     flags = '0;
-    if (c2_op_q == CVT_X_F) begin
+    if (c1_op_q == CVT_X_F) begin
       to_int = 1'b1;
       result = int_result;
-      flags.nv = c2_spec_nan_q || int_ovf;
+      flags.nv = c1_spec_nan_q || int_ovf;
       flags.nx = inexact && !flags.nv;
     end else begin
       to_int = 1'b0;
-      if (c2_fmt_q == FMT_S) begin
+      if (c1_fmt_q == FMT_S) begin
         result = {NAN_BOX, fp_sign, fp_mag[EXP_S_BITS+FRAC_S_BITS-1:0]};
       end else begin
         result = {fp_sign, fp_mag};
       end
-      if (c2_spec_nan_q || c2_spec_inf_q || c2_spec_zero_q) begin
-        flags.nv = c2_spec_snan_q;
+      if (c1_spec_nan_q || c1_spec_inf_q || c1_spec_zero_q) begin
+        flags.nv = c1_spec_snan_q;
       end else begin
         flags.of = fp_ovf;
-        flags.uf = c2_narrow_q && c2_narrow_tiny_q && inexact;
+        flags.uf = narrow && c1_narrow_tiny_q && inexact;
         flags.nx = inexact || fp_ovf;
       end
     end
@@ -529,14 +478,14 @@ module wh_fpu_cvt (
       .rst_n    (rst_n),
       .kill_i   (kill_i),
       .cleared_i(cleared_i),
-      .valid_i  (c2_valid),
-      .tag_i    (c2_tag),
+      .valid_i  (c1_valid),
+      .tag_i    (c1_tag),
       .valid_o  (res_o.valid),
       .tag_o    (res_o.tag)
   );
 
   always_ff @(posedge clk) begin
-    if (c2_valid) begin
+    if (c1_valid) begin
       res_o.to_int <= to_int;
       res_o.data <= result;
       res_o.flags <= flags;

@@ -5,13 +5,13 @@
 //   forms the result exponent and the initial remainder, and ends special operands (NaN,
 //   infinity, zero, negative square root, division by zero) and a divisor that is a power
 //   of two (quotient = dividend, exact) early. ITER runs the shared radix-2 SRT recurrence
-//   three digits a cycle (wh_fpu_divsqrt_step three times: a radix-8 iteration a cycle)
-//   with a carry-save remainder: 9 cycles for binary32 (27 digits), 19 for binary64 (57).
+//   four digits a cycle (wh_fpu_divsqrt_step four times: a radix-16 iteration a cycle)
+//   with a carry-save remainder: 7 cycles for binary32 (28 digits), 14 for binary64 (56).
 //   REM takes the sign and zero of the final remainder (Q or Q - ulp, sticky); NORM
 //   normalizes the quotient and forms the denormalization shift of a subnormal result;
 //   DENORM shifts and decides the rounding; ROUND increments, handles overflow and packs
 //   the result with its flags (NV, DZ, OF, UF after rounding, NX).
-// Latency: req_i in cycle t, res_o in t + 15 (binary32), t + 25 (binary64), t + 6 for a
+// Latency: req_i in cycle t, res_o in t + 13 (binary32), t + 20 (binary64), t + 6 for a
 //   power-of-two divisor, t + 3 for special operands. wake_o one cycle before res_o.
 // Handshakes: req_i is taken only while ready_o (nothing in flight). A kill of the
 //   operation's mask bit or a flush aborts it in any state (ready_o the next cycle);
@@ -48,11 +48,11 @@ module wh_fpu_divsqrt (
   localparam int unsigned LZC_BITS = 7;
   localparam int unsigned EXPW_BITS = 13;
   // Recurrence steps (digits) a cycle, and iteration cycles: binary32 needs 24 bits, a
-  // guard bit and one more digit for a quotient below 1, binary64 53 + 2; rounded up to
-  // whole cycles (27 and 57 digits)
-  localparam int unsigned STEPS = 3;
-  localparam int unsigned ITER_S = 9;
-  localparam int unsigned ITER_D = 19;
+  // guard bit and one more digit for a quotient below 1/2, binary64 53 + 2; rounded up to
+  // whole cycles (28 and 56 digits)
+  localparam int unsigned STEPS = 4;
+  localparam int unsigned ITER_S = 7;
+  localparam int unsigned ITER_D = 14;
   localparam int unsigned COUNT_BITS = 5;
   // Alignment of the operands in the frame: a significand has FRAC_D_BITS fraction bits,
   // so a shift by FRAC_BITS - FRAC_D_BITS - k places it with the weight 2^-k

@@ -308,8 +308,8 @@ package wh_fpu_pkg;
   } cvt_req_t;
 
   // Latency of the conversion unit: an operation in req_i in cycle t has res_o valid in
-  // cycle t + CVT_LATENCY (decode and integer magnitude, shift and sticky, rounding)
-  localparam int unsigned CVT_LATENCY = 3;
+  // cycle t + CVT_LATENCY (decode and integer magnitude; shift, sticky and rounding)
+  localparam int unsigned CVT_LATENCY = 2;
 
   // ---------------------------------------------------------------------------
   // Result of every unit: FP value (NaN-boxed for binary32) or XLEN integer value

@@ -42,10 +42,10 @@ module tb_fpu_cvt;
   bind wh_fpu_cvt wh_fpu_cvt_chk u_chk (
       .clk     (clk),
       .rst_n   (rst_n),
-      .c2_valid(c2_valid),
-      .c2_op   (c2_op_q),
-      .c2_fmt  (c2_fmt_q),
-      .c2_ifmt (c2_ifmt_q),
+      .c1_valid(c1_valid),
+      .c1_op   (c1_op_q),
+      .c1_fmt  (c1_fmt_q),
+      .c1_ifmt (c1_ifmt_q),
       .res_o   (res_o)
   );
 
