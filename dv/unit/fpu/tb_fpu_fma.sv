@@ -12,8 +12,9 @@
 // (4) +test=single: random operations one a cycle or with gaps, with kills, flushes, mask
 //     clears and resets under traffic;
 //     +test=pairs: random FP pairs (the tail takes the head's result in a, b or c) mixed
-//     with single operations, the port-busy cycle left free, kills of heads and of tails
-//     in the waiting station, flushes, mask clears, resets under traffic, ws_busy_o.
+//     with single operations, pairs in consecutive cycles (up to FMA_LATENCY - 1 tails
+//     waiting at once), the port-busy cycles left free, kills of heads and of tails in the
+//     waiting station, flushes, mask clears, resets under traffic, ws_busy_o.
 // Every result is checked in its cycle: data, the five flags, to_int and the tag with its
 // mask; each result exactly once, none for a removed operation.
 module tb_fpu_fma;
@@ -23,7 +24,7 @@ module tb_fpu_fma;
   import wh_fpu_pkg::*;
   import tb_fpu_pkg::*;
 
-  localparam int unsigned RANDOM_CYCLES = 120000;
+  localparam int unsigned RANDOM_CYCLES = 200000;
   localparam int unsigned WATCHDOG_CYCLES = 800000;
   localparam int unsigned NUM_OPS = 7;
   localparam int unsigned NUM_SPECIALS = 11;
@@ -35,7 +36,7 @@ module tb_fpu_fma;
 
   `include "tb_fpu_common.svh"
 
-  wh_fpu_fma u_dut (
+wh_fpu_fma u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .kill_i   (kill),
@@ -87,8 +88,8 @@ module tb_fpu_fma;
     end
   endfunction
 
-  function automatic fp_res_t ref_fma(fma_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a,
-                                      fp_reg_t b, fp_reg_t c, fp_tag_t tag);
+  function automatic fp_res_t ref_fma(fma_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a, fp_reg_t b,
+                                      fp_reg_t c, fp_tag_t tag);
     fp_res_t e;
     int fl;
     e = '0;
@@ -154,13 +155,18 @@ module tb_fpu_fma;
   function automatic void check_ws_busy();
     logic must_busy;
     logic may_busy;
+    int unsigned waiting;
     must_busy = 1'b0;
     may_busy = 1'b0;
+    waiting = 0;
     foreach (pair_issue[i]) begin
-      if (cycle > pair_issue[i] && cycle < pair_issue[i] + FMA_LATENCY && pair_live[i])
+      if (cycle > pair_issue[i] && cycle < pair_issue[i] + FMA_LATENCY && pair_live[i]) begin
         must_busy = 1'b1;
+        waiting++;
+      end
       if (cycle > pair_issue[i] && cycle <= pair_issue[i] + FMA_LATENCY) may_busy = 1'b1;
     end
+    if (waiting != 0) cov_pair.hit($sformatf("tails_waiting_%0d", waiting));
     if (in_reset_q) begin
       if (ws_busy !== 1'b0) fail("ws_busy_o after a reset edge");
     end else if (must_busy && ws_busy !== 1'b1) begin
@@ -200,8 +206,8 @@ module tb_fpu_fma;
     update_pairs();
   endtask
 
-  task automatic issue(fma_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a, fp_reg_t b,
-                       fp_reg_t c, fp_tag_t tag);
+  task automatic issue(fma_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a, fp_reg_t b, fp_reg_t c,
+                       fp_tag_t tag);
     req.valid = 1'b1;
     req.op = op;
     req.fmt = fmt;
@@ -212,9 +218,11 @@ module tb_fpu_fma;
     req.tag = tag;
   endtask
 
-  // The port is busy in the cycle a pair's tail enters stage 1.
+  // The port is busy in the cycle a pair's tail enters stage 1 (a removed tail too: the
+  // issuer does not know of the kill).
   function automatic logic port_busy();
-    return any_pair && cycle == last_pair + FMA_LATENCY;
+    foreach (pair_issue[i]) if (cycle == pair_issue[i] + FMA_LATENCY) return 1'b1;
+    return 1'b0;
   endfunction
 
   task automatic issue_one(fma_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a, fp_reg_t b,
@@ -275,9 +283,9 @@ module tb_fpu_fma;
       step();
     end
     $display("FMA latency: request to result %0d cycles (FMA_LATENCY %0d); pair issued at +%0d: %s",
-             (seen.size() > 0) ? seen[0] : 0, FMA_LATENCY, FMA_LATENCY + 1, $sformatf(
-             "head at +%0d, tail at +%0d", (seen.size() > 1) ? seen[1] : 0,
-             (seen.size() > 2) ? seen[2] : 0));
+             (seen.size() > 0) ? seen[0] : 0, FMA_LATENCY, FMA_LATENCY + 1,
+             $sformatf("head at +%0d, tail at +%0d", (seen.size() > 1) ? seen[1] : 0,
+                       (seen.size() > 2) ? seen[2] : 0));
     if (seen.size() != 3 || seen[0] != FMA_LATENCY || seen[1] != 2 * FMA_LATENCY + 1 ||
         seen[2] != 3 * FMA_LATENCY + 1) begin
       fail("FMA latency differs from FMA_LATENCY");
@@ -352,8 +360,7 @@ module tb_fpu_fma;
     add_vec(q, FMA_MADD, s32(32'h3F7F_FFFF), s32(32'h0080_0000), s32(32'h0000_0001));
     add_vec(q, FMA_MADD, s32(32'h3F7F_FFFF), s32(32'h0080_0000), s32(32'h8000_0001));
     add_vec(q, FMA_MUL, 64'h21E7_FFFA_0000_0000, 64'h1E15_5555_AAAC_0000, '0);
-    add_vec(q, FMA_MADD, 64'h21E7_FFFA_0000_0000, 64'h1E15_5555_AAAC_0000,
-            64'h8000_0000_0000_0000);
+    add_vec(q, FMA_MADD, 64'h21E7_FFFA_0000_0000, 64'h1E15_5555_AAAC_0000, 64'h8000_0000_0000_0000);
     add_vec(q, FMA_MUL, 64'h3FEF_FFFF_FFFF_FFFF, 64'h0010_0000_0000_0000, '0);
     // subnormal results and halfway cases at the bottom of the range
     add_vec(q, FMA_MUL, s32(32'h0000_0001), s32(32'h3F00_0000), '0);  // 2^-150
@@ -377,8 +384,7 @@ module tb_fpu_fma;
     add_vec(q, FMA_ADD, one_d, 64'h3CA0_0000_0000_0000, '0);
     add_vec(q, FMA_ADD, 64'h3FF0_0000_0000_0001, 64'h3CA0_0000_0000_0000, '0);
     add_vec(q, FMA_SUB, 64'hBFF0_0000_0000_0000, 64'h3CA0_0000_0000_0000, '0);
-    add_vec(q, FMA_MADD, 64'h3FF0_0000_0000_0001, 64'h3FF0_0000_0000_0001,
-            64'hBFF0_0000_0000_0000);
+    add_vec(q, FMA_MADD, 64'h3FF0_0000_0000_0001, 64'h3FF0_0000_0000_0001, 64'hBFF0_0000_0000_0000);
     add_vec(q, FMA_MUL, 64'h3FF8_0000_0000_0001, 64'h4000_0000_0000_0001, '0);
     // exact cancellation (+0, or -0 in RDN) and cancellation against the rounded product
     add_vec(q, FMA_MADD, one_s, one_s, s32(32'hBF80_0000));
@@ -395,12 +401,25 @@ module tb_fpu_fma;
     add_vec(q, FMA_MADD, one_d, one_d, 64'hBFF0_0000_0000_0000);
     add_vec(q, FMA_MSUB, 64'h4008_0000_0000_0000, 64'h3FD5_5555_5555_5555, one_d);
     add_vec(q, FMA_MUL, 64'h3FF0_0000_0000_0000, 64'h0000_0000_0000_0000, '0);
-    add_vec(q, FMA_MADD, 64'h3FF0_0000_0000_0001, 64'h3FEF_FFFF_FFFF_FFFE,
-            64'hBFF0_0000_0000_0000);
+    add_vec(q, FMA_MADD, 64'h3FF0_0000_0000_0001, 64'h3FEF_FFFF_FFFF_FFFE, 64'hBFF0_0000_0000_0000);
+    // a product far below the addend (sticky only): the directed modes move off 1.0 by an
+    // ulp or not at all; also with a product of opposite sign and a subnormal addend
+    add_vec(q, FMA_MADD, s32(32'h0000_0001), s32(32'h0000_0001), one_s);
+    add_vec(q, FMA_MADD, s32(32'h8000_0001), s32(32'h0000_0001), one_s);
+    add_vec(q, FMA_MADD, s32(32'h0000_0001), s32(32'h0000_0001), s32(32'hBF80_0000));
+    add_vec(q, FMA_MADD, s32(32'h3380_0000), s32(32'h3380_0000), s32(32'h7F7F_FFFF));
+    add_vec(q, FMA_MADD, s32(32'h0000_0001), s32(32'h3F80_0000), s32(32'h0000_0001));
+    add_vec(q, FMA_MADD, s32(32'h0080_0001), s32(32'h3F00_0000), s32(32'h8000_0001));
+    add_vec(q, FMA_MADD, 64'h0000_0000_0000_0001, 64'h0000_0000_0000_0001, one_d);
+    add_vec(q, FMA_MADD, 64'h8000_0000_0000_0001, 64'h3FF0_0000_0000_0000, one_d);
+    add_vec(q, FMA_MADD, 64'h3CA0_0000_0000_0000, 64'h3CA0_0000_0000_0001, one_d);
+    add_vec(q, FMA_NMSUB, 64'h3CA0_0000_0000_0000, 64'h3FF0_0000_0000_0001, one_d);
+    // a large product minus a nearly equal addend (massive cancellation to a subnormal)
+    add_vec(q, FMA_MSUB, s32(32'h0100_0001), s32(32'h3F00_0000), s32(32'h0080_0000));
+    add_vec(q, FMA_MSUB, 64'h0020_0000_0000_0001, 64'h3FE0_0000_0000_0000, 64'h0010_0000_0000_0000);
     // invalid: inf * 0 + qNaN, inf - inf, sNaN inputs; NaN payloads; not NaN-boxed
     add_vec(q, FMA_MADD, s32(32'h7F80_0000), s32(32'h0000_0000), s32(32'h7FC0_1234));
-    add_vec(q, FMA_MADD, 64'h8000_0000_0000_0000, 64'hFFF0_0000_0000_0000,
-            64'h7FF8_0000_0000_1234);
+    add_vec(q, FMA_MADD, 64'h8000_0000_0000_0000, 64'hFFF0_0000_0000_0000, 64'h7FF8_0000_0000_1234);
     add_vec(q, FMA_MADD, s32(32'h7F80_0000), s32(32'h3F80_0000), s32(32'hFF80_0000));
     add_vec(q, FMA_MUL, s32(32'h7F80_0001), s32(32'h3F80_0000), '0);
     add_vec(q, FMA_MADD, one_s, one_s, s32(32'h7F80_0001));
@@ -433,8 +452,8 @@ module tb_fpu_fma;
           for (int i = 0; i < NUM_SPECIALS; i++) begin
             for (int j = 0; j < NUM_SPECIALS; j++) begin
               for (int k = 0; k < (uses_c(fma_op_e'(o)) ? NUM_SPECIALS : 1); k++) begin
-                issue_one(fma_op_e'(o), fp_fmt_e'(f), RMS[r], special(fp_fmt_e'(f), i),
-                          special(fp_fmt_e'(f), j), special(fp_fmt_e'(f), k));
+                issue_one(fma_op_e'(o), fp_fmt_e'(f), RMS[r], special(fp_fmt_e'(f), i), special(
+                          fp_fmt_e'(f), j), special(fp_fmt_e'(f), k));
                 n++;
               end
             end
@@ -444,18 +463,19 @@ module tb_fpu_fma;
     end
     // the not-boxed binary32 operand in each position
     for (int o = 0; o < NUM_OPS; o++) begin
-      issue_one(fma_op_e'(o), FMT_S, RM_RNE, 64'h0000_0000_3F80_0000, s32(32'h3F80_0000),
-                s32(32'h3F80_0000));
-      issue_one(fma_op_e'(o), FMT_S, RM_RNE, s32(32'h3F80_0000), 64'h0000_0000_3F80_0000,
-                s32(32'h3F80_0000));
+      issue_one(fma_op_e'(o), FMT_S, RM_RNE, 64'h0000_0000_3F80_0000, s32(32'h3F80_0000), s32(
+                32'h3F80_0000));
+      issue_one(fma_op_e'(o), FMT_S, RM_RNE, s32(32'h3F80_0000), 64'h0000_0000_3F80_0000, s32(
+                32'h3F80_0000));
       issue_one(fma_op_e'(o), FMT_S, RM_RNE, s32(32'h3F80_0000), s32(32'h3F80_0000),
                 64'h0000_0000_3F80_0000);
       n += 3;
     end
     drain();
-    $display("FMA directed: %0d operations, %0d results in %0d cycles (throughput %0d.%02d a cycle)",
-             n, checked - c0, cycle - t0, (checked - c0) / (cycle - t0),
-             ((checked - c0) * 100 / (cycle - t0)) % 100);
+    $display(
+        "FMA directed: %0d operations, %0d results in %0d cycles (throughput %0d.%02d a cycle)", n,
+        checked - c0, cycle - t0, (checked - c0) / (cycle - t0),
+        ((checked - c0) * 100 / (cycle - t0)) % 100);
     if (checked - c0 != n) fail("directed: results missing");
   endtask
 
@@ -465,19 +485,37 @@ module tb_fpu_fma;
   function automatic void rand_operands(fma_op_e op, fp_fmt_e fmt, output fp_reg_t a,
                                         output fp_reg_t b, output fp_reg_t c);
     int fl;
+    int unsigned bias;
+    int unsigned emax;
+    int e;
     fp_reg_t p;
     a = rand_fp(fmt);
     b = rand_fp(fmt);
     c = rand_fp(fmt);
-    case ($urandom_range(0, 5))
+    bias = (fmt == FMT_S) ? 127 : 1023;
+    emax = (fmt == FMT_S) ? 254 : 2046;
+    case ($urandom_range(
+        0, 6
+    ))
       0: begin
-        // cancellation: c near or equal to -(a * b)
+        // cancellation: c equal or near to the product with the sign that cancels
         p = fpref_fma(int'(FMA_MUL), int'(fmt), int'(RMS[$urandom_range(0, 4)]), a, b, '0, fl);
+        if (op inside {FMA_MADD, FMA_NMADD}) p[(fmt==FMT_S)?31 : 63] ^= 1'b1;
         c = ($urandom_range(0, 1) == 0) ? p : near_fp(fmt, p);
         if (op inside {FMA_ADD, FMA_SUB}) b = ($urandom_range(0, 1) == 0) ? a : near_fp(fmt, a);
       end
       1: c = near_fp(fmt, a);
       2: b = near_fp(fmt, a);
+      3: begin
+        // the addend's exponent at a distance from the product's exponent across the
+        // alignment window's edges (-120 to +60 binades)
+        e = ((fmt == FMT_S) ? int'(a[30:23]) + int'(b[30:23]) : int'(a[62:52]) + int'(b[62:52]))
+            - int'(bias) + $urandom_range(0, 180) - 120;
+        if (e < 0) e = 0;
+        if (e > int'(emax)) e = int'(emax);
+        c = pack_fp(fmt, 1'($urandom_range(0, 1)), e, rand_frac((fmt == FMT_S) ? 23 : 52));
+        if (op inside {FMA_ADD, FMA_SUB}) b = c;
+      end
       default: ;
     endcase
   endfunction
@@ -487,13 +525,16 @@ module tb_fpu_fma;
     int unsigned resets;
     int unsigned busy_pct;
     int unsigned pair_count;
+    int unsigned pair_pct;
     reset_left = 0;
+    pair_pct = 50;
     resets = 0;
     busy_pct = 100;
     pair_count = 0;
     for (int unsigned n = 0; n < RANDOM_CYCLES; n++) begin
       @(negedge clk);
       if (n % 4000 == 0) busy_pct = ($urandom_range(0, 1) == 0) ? 100 : $urandom_range(20, 90);
+      if (n % 1000 == 0) pair_pct = ($urandom_range(0, 2) == 0) ? 100 : $urandom_range(10, 70);
       if (reset_left == 0 && $urandom_range(0, 19999) == 0) begin
         reset_left = $urandom_range(1, 3);
         resets++;
@@ -513,9 +554,8 @@ module tb_fpu_fma;
           fmt = fp_fmt_e'($urandom_range(0, 1));
           rand_operands(op, fmt, a, b, c);
           issue(op, fmt, RMS[$urandom_range(0, 4)], a, b, c, rand_tag());
-          // a pair when no tail waits (one tail in the waiting station at a time)
-          if (pairs && (!any_pair || cycle > last_pair + FMA_LATENCY) &&
-              $urandom_range(0, 2) != 0) begin
+          // a pair in any cycle the port is free (several tails wait at once)
+          if (pairs && $urandom_range(0, 99) < pair_pct) begin
             tail.valid = 1'b1;
             tail.op = fma_op_e'($urandom_range(0, NUM_OPS - 1));
             tail.fmt = ($urandom_range(0, 15) == 0) ? fp_fmt_e'(~fmt) : fmt;
@@ -534,8 +574,9 @@ module tb_fpu_fma;
       step();
     end
     drain();
-    $display("FMA random: %0d results checked, %0d operations removed by kills, %0d pairs, %0d resets",
-             checked, removed, pair_count, resets);
+    $display(
+        "FMA random: %0d results checked, %0d operations removed by kills, %0d pairs, %0d resets",
+        checked, removed, pair_count, resets);
     if (removed == 0 || resets == 0 || (pairs && pair_count == 0)) fail("random: cases missing");
   endtask
 
@@ -555,6 +596,7 @@ module tb_fpu_fma;
     declare_bins();
     cov_pair.declare("tail_removed_in_ws");
     cov_pair.declare("tail_removed_in_pipe");
+    for (int w = 1; w < FMA_LATENCY; w++) cov_pair.declare($sformatf("tails_waiting_%0d", w));
     for (int s = 1; s <= 3; s++) begin
       for (int o = 0; o < NUM_OPS; o++) begin
         if (s == 3 && !uses_c(fma_op_e'(o))) continue;
