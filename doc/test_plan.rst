@@ -683,12 +683,12 @@ bin was hit (FMA 330 and 234 bins, pairs 23 event bins, divider 90, 39 and 5, mi
        latency checked against the unit's stated figure
      - passing
    * - FP-05
-     - Divider latency and throughput (divide and square-root section: 15 cycles for
-       binary32, 25 for binary64, 6 for a power-of-two divisor, 3 for special
+     - Divider latency and throughput (FPU chapter, section Divide and square root: 13
+       cycles for binary32, 20 for binary64, 6 for a power-of-two divisor, 3 for special
        operands; ready in the result cycle)
      - ``fpu_divsqrt`` (``make test TESTS=fpu_divsqrt``) prints min/mean/max per
        operation, format and operand kind and fails on a latency other than the stated
-       one; measured 15, 25, 6 and 3; a new request was taken in every result cycle
+       one; measured 13, 20, 6 and 3; a new request was taken in every result cycle
      - passing
    * - FP-06
      - Non-arithmetic operations: sign injection (also of non-boxed operands), FMIN and
@@ -701,10 +701,11 @@ bin was hit (FMA 330 and 234 bins, pairs 23 event bins, divider 90, 39 and 5, mi
    * - FP-07
      - Conversions: FCVT.S.D, FCVT.D.S, FP to W, WU, L, LU (saturation values, NV
        without NX, sign-extended 32-bit results) and W, WU, L, LU to FP, five modes;
-       ``CVT_LATENCY`` (3)
+       ``CVT_LATENCY`` (2)
      - ``fpu_cvt``: the integer range edges (2^31, 2^32, 2^63, 2^64, -2^31 - 1,
-       -2^63 - 1, +-0.5, +-1.5, +-2.5, 2^31 - 0.5, 2^32 - 0.5, ...) as binary64 and as
-       their binary32 neighbours below and above, in every mode and integer format;
+       -2^63 - 1, +-0.5, +-1.5, +-2.5, 2^31 - 0.5, 2^32 - 0.5, 2^31 - 1.5, -2^31 + 0.5,
+       ...) as binary64 and as their binary32 neighbours below and above, in every mode
+       and integer format; random values near each limit;
        integer edges (halfway cases of both formats) to both formats; binary64 values at
        the binary32 overflow and tininess boundaries; 150,000 cycles of random
        conversions with kills, flushes, mask clears, resets; latency measured and
@@ -740,6 +741,21 @@ case, so the failures come from the comparison with the design):
    * - ``fpu_cvt``
      - FCVT.WU.D in RTZ zero-extended instead of sign-extended
      - failed: 210 mismatches
+
+Probes of the benches' strength, run outside the repository: one-line faults in copies of
+the RTL, each run against its unit's test. Caught: the lost bits of a denormalized
+quotient left out of the divider's binary32 sticky bit (``fpu_divsqrt``); the sign of an
+exact zero sum in RDN, the addend bits below the window left out of the binary32 and of
+the binary64 sticky bit (``fpu_fma``); the forwarding of a head's result into operand c
+of its tail (``fpu_fma_pairs``); NV of FMIN and FMAX raised for a quiet NaN
+(``fpu_misc``); the overflow-on-increment tests of W and WU with one integer bit left out
+(``fpu_cvt``; the WU one only after the range-limit vectors of FP-07 were added, which
+the first version of the bench did not have). Not caught, and equivalent by reasoning:
+the addend bits below the window in the FMA's tininess decision (binary32 and binary64;
+near the minimum normal value every non-zero addend lies inside the window), and the
+remainder's sticky bit in the divider's binary64 tininess decision (no quotient of two
+significands lies strictly between 1 - 2^-53 and 1, so the all-ones pattern that the
+decision needs is exact).
 
 Limits of these benches, written down: ``ws_busy_o`` is not checked in the cycle a tail
 leaves the waiting station, nor while a removed tail's slot would have been busy;

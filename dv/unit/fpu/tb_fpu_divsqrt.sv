@@ -152,12 +152,13 @@ wh_fpu_divsqrt u_dut (
     return "normal";
   endfunction
 
-  // Latency the unit states (request to result): special operands LAT_SPECIAL, a divisor
-  // that is a power of two LAT_POW2, else LAT_S or LAT_D.
+  // Latency the FPU chapter's divide and square-root section states (request to result):
+  // special operands LAT_SPECIAL, a divisor that is a power of two LAT_POW2, else LAT_S or
+  // LAT_D.
   localparam int unsigned LAT_SPECIAL = 3;
   localparam int unsigned LAT_POW2 = 6;
-  localparam int unsigned LAT_S = 15;
-  localparam int unsigned LAT_D = 25;
+  localparam int unsigned LAT_S = 13;
+  localparam int unsigned LAT_D = 20;
 
   function automatic int unsigned stated_latency(fp_fmt_e fmt, string kind);
     if (kind == "special") return LAT_SPECIAL;
