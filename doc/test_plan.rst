@@ -749,7 +749,7 @@ exact zero sum in RDN, the addend bits below the window left out of the binary32
 the binary64 sticky bit (``fpu_fma``); the forwarding of a head's result into operand c
 of its tail (``fpu_fma_pairs``); NV of FMIN and FMAX raised for a quiet NaN
 (``fpu_misc``); the overflow-on-increment tests of W and WU with one integer bit left out
-(``fpu_cvt``; the WU one only after the range-limit vectors of FP-07 were added, which
+(``fpu_cvt``; the W one only after the range-limit vectors of FP-07 were added, which
 the first version of the bench did not have). Not caught, and equivalent by reasoning:
 the addend bits below the window in the FMA's tininess decision (binary32 and binary64;
 near the minimum normal value every non-zero addend lies inside the window), and the
