@@ -632,9 +632,14 @@ and operation x format x operand position x operand class (zero, subnormal, norm
 infinity, quiet NaN, signalling NaN, binary32 not NaN-boxed). Only the bins that the F
 and D chapters can produce are declared (no UF for an addition, no OF, UF or DZ for a
 square root, no NX for a 32-bit integer converted to binary64, ...); the bins with their
-counts and the holes are printed at the end of the run. In the last run every declared
-bin was hit (FMA 330 and 234 bins, pairs 23 event bins, divider 90, 39 and 5, misc 32 and
-234, conversions 225 and 65).
+counts and the holes are printed at the end of the run. The FMA and conversion benches
+also count corner results: halfway cases (the RNE and RMM results differ), the minimum
+normal value with and without UF, exact zeros from cancellation in RDN and in the other
+modes. In the last run every declared bin was hit (``fpu_fma``: 330, 234 and 62 bins;
+``fpu_divsqrt``: 90, 39 and 5 protocol events; ``fpu_misc``: 32 and 234; ``fpu_cvt``: 225,
+65 and 15) except in ``fpu_fma_pairs``, which has no directed phase: 23 pair events hit,
+and 4 holes of 62 corner bins (the minimum normal with UF for FMADD.S, FMADD.D, FMSUB.D
+and FNMADD.S).
 
 .. list-table::
    :header-rows: 1

@@ -86,6 +86,7 @@ typedef struct {
   fp_res_t exp;      // expected result record (mask as updated so far)
   string desc;       // operation and operands, for messages
   string cov;        // coverage prefix of the result's flags
+  string corner;     // corner-case bin of the result ("" for none)
 } pend_t;
 
 pend_t pend[$];
@@ -129,7 +130,7 @@ endfunction
 
 // Results of fixed-latency operations due in this cycle, then this cycle's kill and clear.
 // Returns the expected record checked in this cycle (valid 0 when none).
-function automatic fp_res_t check_due(fpu_cov cov);
+function automatic fp_res_t check_due(fpu_cov cov, fpu_cov cov_corner = null);
   fp_res_t none;
   int found;
   none = '0;
@@ -151,6 +152,7 @@ function automatic fp_res_t check_due(fpu_cov cov);
     compare_res(res, pend[found].exp, pend[found].desc);
     checked++;
     if (cov != null) cov.hit_flags(pend[found].cov, pend[found].exp.flags);
+    if (cov_corner != null && pend[found].corner != "") cov_corner.hit(pend[found].corner);
     none = pend[found].exp;
     pend.delete(found);
   end

@@ -62,6 +62,7 @@ wh_fpu_cvt u_dut (
 
   fpu_cov cov_flags = new("cvt op x format x integer format x rounding mode x flags");
   fpu_cov cov_class = new("cvt op x format x operand class");
+  fpu_cov cov_corner = new("cvt halfway cases (RNE and RMM differ): op x format");
 
   function automatic string op_name(cvt_op_e op, fp_fmt_e fmt, int_fmt_e ifmt);
     string i;
@@ -103,6 +104,11 @@ wh_fpu_cvt u_dut (
               end
             endcase
           end
+          if (op != CVT_F_X || f == 0 || i >= 2) begin
+            if (!(op == CVT_F_F && f == 1)) begin
+              cov_corner.declare({op_name(op, fp_fmt_e'(f), int_fmt_e'(i)), ".halfway"});
+            end
+          end
           if (op != CVT_F_X) begin
             for (int k = 0; k < NUM_CLASSES; k++) begin
               // the source format of CVT_F_F is the other one
@@ -132,6 +138,20 @@ wh_fpu_cvt u_dut (
     pre = op_name(r.op, r.fmt, r.ifmt);
     p.desc = $sformatf("FCVT.%s %s a=%h (issued %0d)", pre, rm_name(r.rm), r.a, cycle);
     p.cov = {pre, ".", rm_name(r.rm)};
+    p.corner = "";
+    if (r.rm == RM_RNE || r.rm == RM_RMM) begin
+      int fo;
+      if (fpref_cvt(
+              int'(r.op),
+              int'(r.fmt),
+              int'(r.ifmt),
+              (r.rm == RM_RNE) ? int'(RM_RMM) : int'(RM_RNE),
+              r.a,
+              fo
+          ) != p.exp.data) begin
+        p.corner = {pre, ".halfway"};
+      end
+    end
     src = (r.op == CVT_F_F) ? ((r.fmt == FMT_S) ? FMT_D : FMT_S) : r.fmt;
     if (r.op != CVT_F_X) cov_class.hit($sformatf("%s.a.%s", pre, CLASS_NAMES[fp_class(src, r.a)]));
     pend.push_back(p);
@@ -269,7 +289,7 @@ wh_fpu_cvt u_dut (
 
   // One cycle: the inputs are already driven; checks this cycle's result.
   task automatic step();
-    void'(check_due(cov_flags));
+    void'(check_due(cov_flags, cov_corner));
     if (!rst_n) drop_all();
   endtask
 
@@ -465,6 +485,7 @@ wh_fpu_cvt u_dut (
     if (pend.size() != 0) fail($sformatf("%0d results never appeared", pend.size()));
     cov_flags.report();
     cov_class.report();
+    cov_corner.report();
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);

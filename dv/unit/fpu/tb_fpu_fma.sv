@@ -50,6 +50,7 @@ wh_fpu_fma u_dut (
   fpu_cov cov_flags = new("fma op x format x rounding mode x flags");
   fpu_cov cov_class = new("fma op x format x operand x class");
   fpu_cov cov_pair = new("fma pairs: tail source x tail op, kills");
+  fpu_cov cov_corner = new("fma corner results: op x format x case");
 
   // Issue cycles of the pairs whose tails may still wait (for ws_busy_o and issue rules).
   int unsigned pair_issue[$];
@@ -78,6 +79,13 @@ wh_fpu_fma u_dut (
           // an exact sum of two values is representable when tiny: no UF for add and sub
           if (!(op inside {FMA_ADD, FMA_SUB})) cov_flags.declare({q, ".UF"});
         end
+        cov_corner.declare({p, ".halfway"});
+        cov_corner.declare({p, ".min_normal_no_UF"});
+        if (!(op inside {FMA_ADD, FMA_SUB})) cov_corner.declare({p, ".min_normal_UF"});
+        if (op != FMA_MUL) begin
+          cov_corner.declare({p, ".cancel_zero"});
+          cov_corner.declare({p, ".cancel_zero_RDN"});
+        end
         for (int k = 0; k < NUM_CLASSES; k++) begin
           if (k == CL_NOBOX && f == 1) continue;
           cov_class.declare($sformatf("%s.a.%s", p, CLASS_NAMES[k]));
@@ -98,6 +106,34 @@ wh_fpu_fma u_dut (
     e.flags = fp_flags_t'(fl[4:0]);
     e.tag = tag;
     return e;
+  endfunction
+
+  // Corner case of a result: a halfway case (RNE and RMM differ), the minimum normal
+  // value with or without UF, an exact zero from cancellation (in RDN or not).
+  function automatic string corner_of(string pre, fma_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a,
+                                      fp_reg_t b, fp_reg_t c, fp_res_t e);
+    fp_res_t o;
+    logic [62:0] mag;
+    logic [62:0] min_norm;
+    mag = (fmt == FMT_S) ? 63'(e.data[30:0]) : e.data[62:0];
+    min_norm = (fmt == FMT_S) ? 63'h0080_0000 : 63'h0010_0000_0000_0000;
+    if (mag == min_norm) return {pre, e.flags.uf ? ".min_normal_UF" : ".min_normal_no_UF"};
+    if (mag == '0 && e.flags == '0 && fp_class(
+            fmt, a
+        ) != CL_ZERO && fp_class(
+            fmt, b
+        ) != CL_ZERO && (fp_class(
+            fmt, c
+        ) != CL_ZERO || !uses_c(
+            op
+        ))) begin
+      return {pre, (rm == RM_RDN) ? ".cancel_zero_RDN" : ".cancel_zero"};
+    end
+    if (rm == RM_RNE || rm == RM_RMM) begin
+      o = ref_fma(op, fmt, (rm == RM_RNE) ? RM_RMM : RM_RNE, a, b, c, e.tag);
+      if (o.data != e.data) return {pre, ".halfway"};
+    end
+    return "";
   endfunction
 
   function automatic void cover_operands(string p, fma_op_e op, fp_fmt_e fmt, fp_reg_t a,
@@ -121,6 +157,7 @@ wh_fpu_fma u_dut (
     p.desc = $sformatf("%s %s a=%h b=%h c=%h (issued %0d)", pre, rm_name(r.rm), r.a, r.b, r.c,
                        cycle);
     p.cov = {pre, ".", rm_name(r.rm)};
+    p.corner = corner_of(pre, r.op, r.fmt, r.rm, r.a, r.b, r.c, p.exp);
     cover_operands(pre, r.op, r.fmt, r.a, r.b, r.c);
     pend.push_back(p);
     if (t.valid) begin
@@ -133,6 +170,7 @@ wh_fpu_fma u_dut (
       q.desc = $sformatf("tail %s %s src %s a=%h b=%h c=%h (head issued %0d)", pre, rm_name(
                          t.rm), t.src.name(), ta, tb, tc, cycle);
       q.cov = {pre, ".", rm_name(t.rm)};
+      q.corner = corner_of(pre, t.op, t.fmt, t.rm, ta, tb, tc, q.exp);
       cover_operands(pre, t.op, t.fmt, ta, tb, tc);
       cov_pair.hit($sformatf("src_%s.%s", t.src.name(), t.op.name()));
       pend.push_back(q);
@@ -197,7 +235,7 @@ wh_fpu_fma u_dut (
 
   task automatic step();
     if (rst_n) check_ws_busy();
-    void'(check_due(cov_flags));
+    void'(check_due(cov_flags, cov_corner));
     if (!rst_n) begin
       drop_all();
       pair_issue.delete();
@@ -617,6 +655,7 @@ wh_fpu_fma u_dut (
     if (pend.size() != 0) fail($sformatf("%0d results never appeared", pend.size()));
     cov_flags.report();
     cov_class.report();
+    cov_corner.report();
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);
