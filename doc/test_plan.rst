@@ -625,7 +625,9 @@ tag; ``res_o`` is a register, so the kill and clear of the result cycle do not c
 or against the unit's ready/wake protocol (divider): data, the five flags, ``to_int``
 and the tag with its mask; each result exactly once, none for a removed operation, none
 after a reset edge. Each bench has a cycle watchdog, and the divider bench a limit of 300
-cycles per operation.
+cycles per operation. The units' bound checkers (``dv/assert``: ``wh_fpu_fma_chk``,
+``wh_fpu_divsqrt_chk``, ``wh_fpu_misc_chk``, ``wh_fpu_cvt_chk`` and
+``wh_fpu_misc_stage_chk`` on every stage cell) are bound in the benches and run with them.
 
 Coverage: each bench counts bins of operation x format x rounding mode x flag raised,
 and operation x format x operand position x operand class (zero, subnormal, normal,

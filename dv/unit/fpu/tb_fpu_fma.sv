@@ -47,6 +47,36 @@ wh_fpu_fma u_dut (
       .ws_busy_o(ws_busy)
   );
 
+  // Assertions of the pipe and of its stage cells (dv/assert)
+  bind wh_fpu_fma wh_fpu_fma_chk u_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .kill_i    (kill_i),
+      .req_i     (req_i),
+      .tail_i    (tail_i),
+      .res_o     (res_o),
+      .ws_busy_o (ws_busy_o),
+      .tail_due  (tail_due),
+      .tail_enter(tail_req.valid),
+      .s1_valid  (s1.valid),
+      .s1_mask   (s1.tag.br_mask),
+      .s1_fmt    (s1.fmt),
+      .s2_valid  (s2_valid_q),
+      .s3_valid  (s3_valid_q),
+      .s4_valid  (s4_valid_q)
+  );
+
+  bind wh_fpu_misc_stage wh_fpu_misc_stage_chk u_stage_chk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (valid_i),
+      .tag_i    (tag_i),
+      .valid_o  (valid_o),
+      .tag_o    (tag_o)
+  );
+
   fpu_cov cov_flags = new("fma op x format x rounding mode x flags");
   fpu_cov cov_class = new("fma op x format x operand x class");
   fpu_cov cov_pair = new("fma pairs: tail source x tail op, kills");
