@@ -683,12 +683,12 @@ bin was hit (FMA 330 and 234 bins, pairs 23 event bins, divider 90, 39 and 5, mi
        latency checked against the unit's stated figure
      - passing
    * - FP-05
-     - Divider latency and throughput (divide and square-root section: 15 cycles for
-       binary32, 25 for binary64, 6 for a power-of-two divisor, 3 for special
-       operands; ready in the result cycle)
+     - Divider latency and throughput (divide and square-root section: 13 cycles for
+       binary32, 20 for binary64, 6 for a power-of-two divisor, 3 for special
+       operands, the package's ``DIVSQRT_LATENCY_*``; ready in the result cycle)
      - ``fpu_divsqrt`` (``make test TESTS=fpu_divsqrt``) prints min/mean/max per
        operation, format and operand kind and fails on a latency other than the stated
-       one; measured 15, 25, 6 and 3; a new request was taken in every result cycle
+       one; measured 13, 20, 6 and 3; a new request was taken in every result cycle
      - passing
    * - FP-06
      - Non-arithmetic operations: sign injection (also of non-boxed operands), FMIN and
@@ -701,7 +701,7 @@ bin was hit (FMA 330 and 234 bins, pairs 23 event bins, divider 90, 39 and 5, mi
    * - FP-07
      - Conversions: FCVT.S.D, FCVT.D.S, FP to W, WU, L, LU (saturation values, NV
        without NX, sign-extended 32-bit results) and W, WU, L, LU to FP, five modes;
-       ``CVT_LATENCY`` (3)
+       ``CVT_LATENCY`` (2)
      - ``fpu_cvt``: the integer range edges (2^31, 2^32, 2^63, 2^64, -2^31 - 1,
        -2^63 - 1, +-0.5, +-1.5, +-2.5, 2^31 - 0.5, 2^32 - 0.5, ...) as binary64 and as
        their binary32 neighbours below and above, in every mode and integer format;

@@ -71,6 +71,11 @@ module wh_fpu_divsqrt (
   if (ITER_D * STEPS < SIG_BITS + 2 || ITER_S * STEPS < FRAC_S_BITS + 3) begin : g_check_iter
     $fatal(1, "wh_fpu_divsqrt: too few digits for a rounded quotient");
   end
+  // Cycles outside the recurrence: IDLE (accept), PRE, REM, NORM, DENORM, ROUND
+  if (DIVSQRT_LATENCY_S != ITER_S + 6 || DIVSQRT_LATENCY_D != ITER_D + 6
+      || DIVSQRT_LATENCY_POW2 != 6 || DIVSQRT_LATENCY_SPECIAL != 3) begin : g_check_latency
+    $fatal(1, "wh_fpu_divsqrt: the package's latencies do not match the sequence");
+  end
   if (ITER_D * STEPS > FRAC_BITS || ITER_D >= (1 << COUNT_BITS)) begin : g_check_frame
     $fatal(1, "wh_fpu_divsqrt: the frame or the counter is too narrow for the digits");
   end

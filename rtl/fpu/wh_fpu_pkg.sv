@@ -218,6 +218,14 @@ package wh_fpu_pkg;
     fp_tag_t tag;
   } divsqrt_req_t;
 
+  // Latency of the divide and square-root unit: an operation in req_i in cycle t has res_o
+  // valid in cycle t + DIVSQRT_LATENCY_S (binary32) or _D (binary64); a division by a
+  // power of two skips the recurrence (_POW2), special operands end at once (_SPECIAL)
+  localparam int unsigned DIVSQRT_LATENCY_S = 13;
+  localparam int unsigned DIVSQRT_LATENCY_D = 20;
+  localparam int unsigned DIVSQRT_LATENCY_POW2 = 6;
+  localparam int unsigned DIVSQRT_LATENCY_SPECIAL = 3;
+
   // ---------------------------------------------------------------------------
   // Non-arithmetic operations (P6) and conversions and moves (P6 to integer, P7 from)
   // ---------------------------------------------------------------------------

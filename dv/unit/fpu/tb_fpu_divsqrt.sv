@@ -154,10 +154,10 @@ wh_fpu_divsqrt u_dut (
 
   // Latency the unit states (request to result): special operands LAT_SPECIAL, a divisor
   // that is a power of two LAT_POW2, else LAT_S or LAT_D.
-  localparam int unsigned LAT_SPECIAL = 3;
-  localparam int unsigned LAT_POW2 = 6;
-  localparam int unsigned LAT_S = 15;
-  localparam int unsigned LAT_D = 25;
+  localparam int unsigned LAT_SPECIAL = DIVSQRT_LATENCY_SPECIAL;
+  localparam int unsigned LAT_POW2 = DIVSQRT_LATENCY_POW2;
+  localparam int unsigned LAT_S = DIVSQRT_LATENCY_S;
+  localparam int unsigned LAT_D = DIVSQRT_LATENCY_D;
 
   function automatic int unsigned stated_latency(fp_fmt_e fmt, string kind);
     if (kind == "special") return LAT_SPECIAL;
