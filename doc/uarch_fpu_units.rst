@@ -214,10 +214,11 @@ finite value by rounding mode and sign (OF, NX), and raises UF for a tiny inexac
 binary32 position). NaN results are canonical, NV for a signalling NaN. Integer to FP
 rounds (NX); zero gives +0.
 
-Stage budget: ``make synth SYN_TOPS=wh_fpu_cvt`` gives about 0.96 ns of slack into C1 (the
-magnitude negation, leading-zero count and range checks after the input delay) and
-about 1.6 ns in C2 and C3 at the slow corner; C2 and C3 together would fit one cycle, so
-a latency of 2 is possible at the cost of the margin.
+Stage budget: ``make synth SYN_TOPS=wh_fpu_cvt`` gives about 0.71 ns of slack into C1 (the
+magnitude negation, leading-zero count and range checks after the 30 % input delay of a
+unit alone) and about 1.28 ns in C2 (shifter, sticky trees, rounding decision,
+incrementer, result selection; 23 logic levels) at the slow corner. With the shift and the
+rounding in two stages of their own (a latency of 3) each had about 1.6 ns of slack.
 
 Common cells and pipeline handling
 ----------------------------------
