@@ -241,7 +241,12 @@ before each result with its tag, canonical NaNs, NaN-boxing, flag combinations);
 ``wh_fpu_misc_chk`` and ``wh_fpu_cvt_chk`` (flags each operation may raise, integer result
 forms, sign extension of W, WU and FMV.X.W results, NaN-boxing, canonical NaNs).
 
-Verification of these units: the unit benches ``fpu_misc``, ``fpu_cvt`` and
+What was run for these units: the unit benches ``fpu_misc``, ``fpu_cvt`` and
 ``fpu_divsqrt`` (``dv/unit/fpu``, written from the specification with the host's IEEE
 arithmetic as the reference through DPI-C) pass with these checkers bound (``make test
-TESTS="fpu_misc fpu_cvt fpu_divsqrt"``).
+TESTS="fpu_misc fpu_cvt fpu_divsqrt"``); ``make lint`` lints each unit alone (Verilator
+``-Wall`` and slang); the elaboration checks of ``syn/elab.ys`` (latches, loops, undriven
+and multiply driven nets) were run on each unit alone by hand (Yosys with
+``read_slang``), since ``make elab`` reads ``wh_core`` only; ``make synth`` as in the
+synthesis notes. Not run: layout, gate-level simulation, formal proofs, coverage of these
+units, and any test of them inside ``wh_core`` (they are not integrated).
