@@ -563,7 +563,7 @@ module wh_fpu_divsqrt (
     end
   end
 
-  // Recurrence state: set up in PRE, two digits a cycle in ITER, the selected quotient in
+  // Recurrence state: set up in PRE, STEPS digits a cycle in ITER, the selected quotient in
   // REM
   always_ff @(posedge clk) begin
     case (state_q)

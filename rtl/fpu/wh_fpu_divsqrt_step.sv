@@ -10,11 +10,11 @@
 //   (one-hot, 2^-(j+1)); a 3:2 carry-save adder forms w', the +1 of a negated addend enters
 //   at the carry's free least significant bit. Q and QM take the new digit without a carry
 //   (on-the-fly conversion). No carry-propagate adder wider than the estimate.
-// Latency: combinational (two instances in series make one cycle of the recurrence).
+// Latency: combinational (wh_fpu_divsqrt chains STEPS instances in one cycle).
 // Handshakes: none.
 module wh_fpu_divsqrt_step #(
-  parameter int unsigned RES_BITS  = 60,
-  parameter int unsigned FRAC_BITS = 56,
+  parameter int unsigned RES_BITS  = 62,
+  parameter int unsigned FRAC_BITS = 58,
   // Derived widths, not to be overridden
   localparam int unsigned ROOT_BITS = FRAC_BITS + 1
 ) (
