@@ -50,7 +50,7 @@ from the start and can only reach d from d), so no upward correction exists; it 
 
 The algorithm was modelled in exact integer arithmetic before the RTL (carry-save
 estimate, both operations), which showed that the square root needs four integer bits in
-the remainder (|2w| reaches 4) where division needs three; the remainder has four for both.
+the remainder (the magnitude of 2w reaches 4) where division needs three; the remainder has four for both.
 
 Sequence and latency
 ~~~~~~~~~~~~~~~~~~~~
@@ -162,6 +162,10 @@ unsigned value: one compare for both formats). M2 selects the result:
   64 bits. FMV.W.X: the lower 32 bits of the integer operand, NaN-boxed; FMV.D.X: the
   64 bits. No flags.
 
+Handshakes: none; the unit takes an operation in every cycle and has no back-pressure.
+Kill, flush and mask clears act in M1 and on the way into the result register (see
+`Common cells and pipeline handling`_). Flags: only NV, as listed above.
+
 Stage budget: M1 holds the operand decode and the 63-bit magnitude compare after the
 input delay, M2 the result multiplexers. ``make synth SYN_TOPS=wh_fpu_misc`` gives the
 worst path into M1 (the compare) with about 1.1 ns of slack at the slow corner. One stage
@@ -213,6 +217,9 @@ finite value by rounding mode and sign (OF, NX), and raises UF for a tiny inexac
 (tininess after rounding, found from the rounding of the unshifted significand at the
 binary32 position). NaN results are canonical, NV for a signalling NaN. Integer to FP
 rounds (NX); zero gives +0.
+
+Handshakes: none; one operation a cycle, no back-pressure; kill, flush and mask clears
+act in C1 and on the way into the result register.
 
 Stage budget: ``make synth SYN_TOPS=wh_fpu_cvt`` gives about 0.71 ns of slack into C1 (the
 magnitude negation, leading-zero count and range checks after the 30 % input delay of a
