@@ -692,7 +692,7 @@ and FNMADD.S).
    * - FP-05
      - Divider latency and throughput (FPU chapter, section Divide and square root: 13
        cycles for binary32, 20 for binary64, 6 for a power-of-two divisor, 3 for special
-       operands; ready in the result cycle)
+       operands, also the package's ``DIVSQRT_LATENCY_*``; ready in the result cycle)
      - ``fpu_divsqrt`` (``make test TESTS=fpu_divsqrt``) prints min/mean/max per
        operation, format and operand kind and fails on a latency other than the stated
        one; measured 13, 20, 6 and 3; a new request was taken in every result cycle

@@ -50,7 +50,7 @@ from the start and can only reach d from d), so no upward correction exists; it 
 
 The algorithm was modelled in exact integer arithmetic before the RTL (carry-save
 estimate, both operations), which showed that the square root needs four integer bits in
-the remainder (|2w| reaches 4) where division needs three; the remainder has four for both.
+the remainder (the magnitude of 2w reaches 4) where division needs three; the remainder has four for both.
 
 Sequence and latency
 ~~~~~~~~~~~~~~~~~~~~
@@ -162,6 +162,10 @@ unsigned value: one compare for both formats). M2 selects the result:
   64 bits. FMV.W.X: the lower 32 bits of the integer operand, NaN-boxed; FMV.D.X: the
   64 bits. No flags.
 
+Handshakes: none; the unit takes an operation in every cycle and has no back-pressure.
+Kill, flush and mask clears act in M1 and on the way into the result register (see
+`Common cells and pipeline handling`_). Flags: only NV, as listed above.
+
 Stage budget: M1 holds the operand decode and the 63-bit magnitude compare after the
 input delay, M2 the result multiplexers. ``make synth SYN_TOPS=wh_fpu_misc`` gives the
 worst path into M1 (the compare) with about 1.1 ns of slack at the slow corner. One stage
@@ -214,10 +218,14 @@ finite value by rounding mode and sign (OF, NX), and raises UF for a tiny inexac
 binary32 position). NaN results are canonical, NV for a signalling NaN. Integer to FP
 rounds (NX); zero gives +0.
 
-Stage budget: ``make synth SYN_TOPS=wh_fpu_cvt`` gives about 0.96 ns of slack into C1 (the
-magnitude negation, leading-zero count and range checks after the input delay) and
-about 1.6 ns in C2 and C3 at the slow corner; C2 and C3 together would fit one cycle, so
-a latency of 2 is possible at the cost of the margin.
+Handshakes: none; one operation a cycle, no back-pressure; kill, flush and mask clears
+act in C1 and on the way into the result register.
+
+Stage budget: ``make synth SYN_TOPS=wh_fpu_cvt`` gives about 0.71 ns of slack into C1 (the
+magnitude negation, leading-zero count and range checks after the 30 % input delay of a
+unit alone) and about 1.28 ns in C2 (shifter, sticky trees, rounding decision,
+incrementer, result selection; 23 logic levels) at the slow corner. With the shift and the
+rounding in two stages of their own (a latency of 3) each had about 1.6 ns of slack.
 
 Common cells and pipeline handling
 ----------------------------------
@@ -240,7 +248,12 @@ before each result with its tag, canonical NaNs, NaN-boxing, flag combinations);
 ``wh_fpu_misc_chk`` and ``wh_fpu_cvt_chk`` (flags each operation may raise, integer result
 forms, sign extension of W, WU and FMV.X.W results, NaN-boxing, canonical NaNs).
 
-Verification of these units: the unit benches ``fpu_misc``, ``fpu_cvt`` and
+What was run for these units: the unit benches ``fpu_misc``, ``fpu_cvt`` and
 ``fpu_divsqrt`` (``dv/unit/fpu``, written from the specification with the host's IEEE
 arithmetic as the reference through DPI-C) pass with these checkers bound (``make test
-TESTS="fpu_misc fpu_cvt fpu_divsqrt"``).
+TESTS="fpu_misc fpu_cvt fpu_divsqrt"``); ``make lint`` lints each unit alone (Verilator
+``-Wall`` and slang); the elaboration checks of ``syn/elab.ys`` (latches, loops, undriven
+and multiply driven nets) were run on each unit alone by hand (Yosys with
+``read_slang``), since ``make elab`` reads ``wh_core`` only; ``make synth`` as in the
+synthesis notes. Not run: layout, gate-level simulation, formal proofs, coverage of these
+units, and any test of them inside ``wh_core`` (they are not integrated).

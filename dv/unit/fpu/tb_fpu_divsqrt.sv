@@ -154,7 +154,7 @@ wh_fpu_divsqrt u_dut (
 
   // Latency the FPU chapter's divide and square-root section states (request to result):
   // special operands LAT_SPECIAL, a divisor that is a power of two LAT_POW2, else LAT_S or
-  // LAT_D.
+  // LAT_D. The package's DIVSQRT_LATENCY_* (the scheduler's wakeup) must match them.
   localparam int unsigned LAT_SPECIAL = 3;
   localparam int unsigned LAT_POW2 = 6;
   localparam int unsigned LAT_S = 13;
@@ -554,6 +554,10 @@ wh_fpu_divsqrt u_dut (
     rst_n = 1'b0;
     declare_bins();
     if (fpref_selftest() != 0) fail("reference self-test");
+    if (DIVSQRT_LATENCY_SPECIAL != LAT_SPECIAL || DIVSQRT_LATENCY_POW2 != LAT_POW2 ||
+        DIVSQRT_LATENCY_S != LAT_S || DIVSQRT_LATENCY_D != LAT_D) begin
+      fail("the package's DIVSQRT_LATENCY_* differ from the FPU chapter's figures");
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     run_directed();
