@@ -637,11 +637,10 @@ square root, no NX for a 32-bit integer converted to binary64, ...); the bins wi
 counts and the holes are printed at the end of the run. The FMA and conversion benches
 also count corner results: halfway cases (the RNE and RMM results differ), the minimum
 normal value with and without UF, exact zeros from cancellation in RDN and in the other
-modes. In the last run every declared bin was hit (``fpu_fma``: 330, 234 and 62 bins;
+modes. In the last run every declared bin was hit in every test (``fpu_fma``: 330, 234
+and 62 bins; ``fpu_fma_pairs``, random only: 330, 234, 62 and 24 pair events;
 ``fpu_divsqrt``: 90, 39 and 5 protocol events; ``fpu_misc``: 32 and 234; ``fpu_cvt``: 225,
-65 and 15) except in ``fpu_fma_pairs``, which has no directed phase: 23 pair events hit,
-and 4 holes of 62 corner bins (the minimum normal with UF for FMADD.S, FMADD.D, FMSUB.D
-and FNMADD.S).
+65 and 15). A hole would be listed by name at the end of the test's log.
 
 .. list-table::
    :header-rows: 1
@@ -675,7 +674,8 @@ and FNMADD.S).
        cycles; a killed head kills its tail; ``ws_busy_o``
      - ``fpu_fma_pairs``: random pairs mixed with single operations, bursts of pairs
        in every free cycle (up to 3 tails waiting at once), kills of tails in the
-       waiting station and in the pipe, flushes, mask clears, resets; the tail's
+       waiting station and in the pipe (also of a tail alone, whose mask has a younger
+       bit than its head's), flushes, mask clears, resets; the tail's
        expected result is the reference applied to the head's expected result
      - passing
    * - FP-04
@@ -767,8 +767,8 @@ decision needs is exact).
 Limits of these benches, written down: ``ws_busy_o`` is not checked in the cycle a tail
 leaves the waiting station, nor while a removed tail's slot would have been busy;
 ``wake_tag_o`` is compared on its destination and ROB index, not its mask; the FMA pipe's
-latency is checked against ``FMA_LATENCY`` of the package and the pipe's header, as the
-FMA chapter was not in the tree when these rows were written; each test runs one seed in
+latency is checked against ``FMA_LATENCY`` of the package (4, as the FPU chapter
+states); each test runs one seed in
 ``make test`` (other seeds are run by hand with ``+verilator+seed+N``); the integration of
 the units into the core is not tested here.
 

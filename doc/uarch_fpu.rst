@@ -22,7 +22,7 @@ Overview
        v          v          v                       v          v          v
    +--------+ +--------+ +--------+              +--------+ +---------+ +--------+
    | FMA    | | misc   | | cvt    |              | FMA    | | divsqrt | | cvt    |
-   | pipe 0 | | 2 st.  | | 3 st.  |              | pipe 1 | | iter.   | | 3 st.  |
+   | pipe 0 | | 2 st.  | | 2 st.  |              | pipe 1 | | iter.   | | 2 st.  |
    | 4 st., | | compare| | FP->int|              | 4 st., | | one in  | | int->FP|
    | WS     | | minmax | | FP->FP |              | WS     | | flight  | |        |
    +---+----+ +---+----+ +---+----+              +---+----+ +----+----+ +---+----+
@@ -255,8 +255,8 @@ head's result on ``res_o``; each result comes ``FMA_LATENCY`` cycles after its o
 entered stage 1 (so at most one a cycle); no X on ``res_o.valid`` and ``ws_busy_o``, nor
 on a valid result; no DZ, OF and UF only with NX, ``to_int`` clear; NaN results canonical
 and binary32 results NaN-boxed; nothing left in the pipe, the result register or the
-station in the cycle after a flush. The unit bench ``tb_fpu_fma`` does not bind this
-checker; the stage cells' checker (``wh_fpu_misc_stage_chk``) is not bound there either.
+station in the cycle after a flush. The unit bench ``tb_fpu_fma`` binds this checker and
+the stage cells' checker (``wh_fpu_misc_stage_chk``).
 
 Verification of the FMA pipe
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

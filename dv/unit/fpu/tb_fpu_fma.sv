@@ -14,7 +14,8 @@
 //     +test=pairs: random FP pairs (the tail takes the head's result in a, b or c) mixed
 //     with single operations, pairs in consecutive cycles (up to FMA_LATENCY - 1 tails
 //     waiting at once), the port-busy cycles left free, kills of heads and of tails in the
-//     waiting station, flushes, mask clears, resets under traffic, ws_busy_o.
+//     waiting station (tails with a younger mask bit killed alone), flushes, mask clears,
+//     resets under traffic, ws_busy_o.
 // Every result is checked in its cycle: data, the five flags, to_int and the tag with its
 // mask; each result exactly once, none for a removed operation.
 module tb_fpu_fma;
@@ -252,9 +253,15 @@ wh_fpu_fma u_dut (
       found = 1'b0;
       foreach (pend[j]) if (pend[j].due == pair_issue[i] + 2 * FMA_LATENCY) found = 1'b1;
       if (!found && pair_live[i]) begin
+        logic head_left;
         pair_live[i] = 1'b0;
-        if (cycle < pair_issue[i] + FMA_LATENCY) cov_pair.hit("tail_removed_in_ws");
-        else cov_pair.hit("tail_removed_in_pipe");
+        head_left = 1'b0;
+        foreach (pend[j]) if (pend[j].due == pair_issue[i] + FMA_LATENCY) head_left = 1'b1;
+        if (cycle < pair_issue[i] + FMA_LATENCY) begin
+          cov_pair.hit(head_left ? "tail_removed_alone_in_ws" : "tail_removed_in_ws");
+        end else begin
+          cov_pair.hit("tail_removed_in_pipe");
+        end
       end
       if (cycle + 1 >= pair_issue[i] + 2 * FMA_LATENCY) begin
         pair_issue.delete(i);
@@ -632,7 +639,12 @@ wh_fpu_fma u_dut (
             tail.src = uses_c(tail.op) ? fp_tail_src_e'($urandom_range(1, 3)) :
                 fp_tail_src_e'($urandom_range(1, 2));
             tail.tag = rand_tag();
+            // the tail's mask holds its head's bits, and in some pairs a younger one, so
+            // that a kill can remove the tail alone
             tail.tag.br_mask = req.tag.br_mask;
+            if ($urandom_range(0, 3) == 0) begin
+              tail.tag.br_mask[$urandom_range(0, $bits(br_mask_t)-1)] = 1'b1;
+            end
             pair_count++;
           end
           expect_req(req, tail);
@@ -664,6 +676,7 @@ wh_fpu_fma u_dut (
     declare_bins();
     cov_pair.declare("tail_removed_in_ws");
     cov_pair.declare("tail_removed_in_pipe");
+    cov_pair.declare("tail_removed_alone_in_ws");
     for (int w = 1; w < FMA_LATENCY; w++) cov_pair.declare($sformatf("tails_waiting_%0d", w));
     for (int s = 1; s <= 3; s++) begin
       for (int o = 0; o < NUM_OPS; o++) begin

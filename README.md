@@ -318,6 +318,3 @@ radix 4, early termination on the leading zeros).
   another bus master must write through `wh_tb_env::external_write` to be seen by it.
   Covergroup hits of the random streams are printed by each test, not recorded in a
   coverage database (`make test` builds without `--coverage-user`).
-- FMA pipe (`rtl/fpu`, not yet in `wh_core`): its checker `wh_fpu_fma_chk` and the stage
-  cells' checker are not bound by the unit bench `tb_fpu_fma`, so `fpu_fma` and
-  `fpu_fma_pairs` run without the pipe's assertions.
