@@ -737,17 +737,17 @@ case, so the failures come from the comparison with the design):
      - Result
    * - ``fpu_fma``, ``fpu_fma_pairs``
      - binary64 FMADD in RMM rounded as RNE (halfway cases go to even)
-     - failed: 10 and 7 mismatches (first: FMADD.D RMM 3ff0000000000001 *
-       3ff0000000000001 - 1.0)
+     - failed: 7 and 7 mismatches (first in ``fpu_fma``: FMADD.D RMM
+       3ff0000000000001 * 3ff0000000000001 - 1.0)
    * - ``fpu_divsqrt``
      - UF dropped from binary64 divisions
-     - failed: 199 mismatches
+     - failed: 242 mismatches
    * - ``fpu_misc``
      - FMAX.S orders -0 and +0 as equal
      - failed: 1 mismatch (FMAX.S of -0 and +0 in the directed phase)
    * - ``fpu_cvt``
      - FCVT.WU.D in RTZ zero-extended instead of sign-extended
-     - failed: 210 mismatches
+     - failed: 287 mismatches
 
 Probes of the benches' strength, run outside the repository: one-line faults in copies of
 the RTL, each run against its unit's test. Caught: the lost bits of a denormalized
