@@ -135,6 +135,7 @@ function automatic fp_res_t check_due(fpu_cov cov, fpu_cov cov_corner = null);
   int found;
   none = '0;
   found = -1;
+  if ($isunknown(res.valid)) fail("res_o.valid unknown");
   foreach (pend[i]) begin
     if (pend[i].due == cycle) begin
       if (found >= 0) fail($sformatf("bench: two results due in cycle %0d", cycle));

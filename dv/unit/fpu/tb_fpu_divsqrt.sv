@@ -266,6 +266,9 @@ wh_fpu_divsqrt u_dut (
   task automatic step();
     logic was_busy;
     was_busy = busy;
+    if (rst_n && !in_reset_q && $isunknown({res.valid, ready, wake})) begin
+      fail("res_o.valid, ready_o or wake_o unknown");
+    end
     check_result();
     if (rst_n && !in_reset_q) begin
       // the operation presented in this cycle is not yet in flight; the result cycle is not

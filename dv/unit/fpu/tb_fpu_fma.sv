@@ -236,6 +236,7 @@ wh_fpu_fma u_dut (
       if (cycle > pair_issue[i] && cycle <= pair_issue[i] + FMA_LATENCY) may_busy = 1'b1;
     end
     if (waiting != 0) cov_pair.hit($sformatf("tails_waiting_%0d", waiting));
+    if ($isunknown(ws_busy)) fail("ws_busy_o unknown");
     if (in_reset_q) begin
       if (ws_busy !== 1'b0) fail("ws_busy_o after a reset edge");
     end else if (must_busy && ws_busy !== 1'b1) begin
