@@ -18,6 +18,8 @@ int unsigned cycle;
 int unsigned errors;
 exe_kill_t kill;
 br_mask_t cleared;
+// Cycles the watchdog adds for a longer random phase (+random_n).
+int unsigned watchdog_extra = 0;
 // Cycles whose outputs follow a clock edge with reset asserted (no result may be valid).
 logic in_reset_q;
 
@@ -29,7 +31,7 @@ end
 always @(posedge clk) begin
   cycle <= cycle + 1;
   in_reset_q <= !rst_n;
-  if (cycle > WATCHDOG_CYCLES) begin
+  if (cycle > WATCHDOG_CYCLES + watchdog_extra) begin
     $display("TEST FAILED: watchdog after %0d cycles", cycle);
     $fatal(1);
   end

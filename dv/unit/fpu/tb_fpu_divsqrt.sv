@@ -23,6 +23,8 @@ module tb_fpu_divsqrt;
   import tb_fpu_pkg::*;
 
   localparam int unsigned RANDOM_OPS = 12000;
+  // +random_n=N replaces RANDOM_OPS (longer runs by hand; make test uses the default)
+  int unsigned random_n;
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam int unsigned MAX_OP_CYCLES = 300;
   localparam int unsigned NUM_SPECIALS = 11;
@@ -458,7 +460,7 @@ wh_fpu_divsqrt u_dut (
     resets = 0;
     c0 = checked;
     r0 = removed;
-    for (int unsigned n = 0; n < RANDOM_OPS; n++) begin
+    for (int unsigned n = 0; n < random_n; n++) begin
       divsqrt_op_e op;
       fp_fmt_e fmt;
       fp_reg_t a;
@@ -555,6 +557,8 @@ wh_fpu_divsqrt u_dut (
     req = '0;
     no_kill();
     rst_n = 1'b0;
+    if (!$value$plusargs("random_n=%d", random_n)) random_n = RANDOM_OPS;
+    if (random_n > RANDOM_OPS) watchdog_extra = 40 * (random_n - RANDOM_OPS);
     declare_bins();
     if (fpref_selftest() != 0) fail("reference self-test");
     if (DIVSQRT_LATENCY_SPECIAL != LAT_SPECIAL || DIVSQRT_LATENCY_POW2 != LAT_POW2 ||

@@ -26,6 +26,8 @@ module tb_fpu_fma;
   import tb_fpu_pkg::*;
 
   localparam int unsigned RANDOM_CYCLES = 200000;
+  // +random_n=N replaces RANDOM_CYCLES (longer runs by hand; make test uses the default)
+  int unsigned random_n;
   localparam int unsigned WATCHDOG_CYCLES = 800000;
   localparam int unsigned NUM_OPS = 7;
   localparam int unsigned NUM_SPECIALS = 11;
@@ -607,7 +609,7 @@ wh_fpu_fma u_dut (
     resets = 0;
     busy_pct = 100;
     pair_count = 0;
-    for (int unsigned n = 0; n < RANDOM_CYCLES; n++) begin
+    for (int unsigned n = 0; n < random_n; n++) begin
       @(negedge clk);
       if (n % 4000 == 0) busy_pct = ($urandom_range(0, 1) == 0) ? 100 : $urandom_range(20, 90);
       if (n % 1000 == 0) pair_pct = ($urandom_range(0, 2) == 0) ? 100 : $urandom_range(10, 70);
@@ -673,6 +675,8 @@ wh_fpu_fma u_dut (
     tail = '0;
     no_kill();
     rst_n = 1'b0;
+    if (!$value$plusargs("random_n=%d", random_n)) random_n = RANDOM_CYCLES;
+    if (random_n > RANDOM_CYCLES) watchdog_extra = 40 * (random_n - RANDOM_CYCLES);
     if (!$value$plusargs("test=%s", test)) test = "single";
     declare_bins();
     cov_pair.declare("tail_removed_in_ws");

@@ -17,6 +17,8 @@ module tb_fpu_misc;
   import tb_fpu_pkg::*;
 
   localparam int unsigned RANDOM_CYCLES = 150000;
+  // +random_n=N replaces RANDOM_CYCLES (longer runs by hand; make test uses the default)
+  int unsigned random_n;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned NUM_OPS = 11;
   localparam int unsigned NUM_CORNERS = 16;
@@ -218,7 +220,7 @@ wh_fpu_misc u_dut (
     reset_left = 0;
     resets = 0;
     busy_pct = 100;
-    for (int unsigned n = 0; n < RANDOM_CYCLES; n++) begin
+    for (int unsigned n = 0; n < random_n; n++) begin
       @(negedge clk);
       if (n % 5000 == 0) busy_pct = ($urandom_range(0, 1) == 0) ? 100 : $urandom_range(20, 90);
       if (reset_left == 0 && $urandom_range(0, 19999) == 0) begin
@@ -267,6 +269,8 @@ wh_fpu_misc u_dut (
     req = '0;
     no_kill();
     rst_n = 1'b0;
+    if (!$value$plusargs("random_n=%d", random_n)) random_n = RANDOM_CYCLES;
+    if (random_n > RANDOM_CYCLES) watchdog_extra = 40 * (random_n - RANDOM_CYCLES);
     declare_bins();
     if (fpref_selftest() != 0) fail("reference self-test");
     repeat (4) @(negedge clk);
