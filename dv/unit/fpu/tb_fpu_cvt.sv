@@ -20,9 +20,11 @@ module tb_fpu_cvt;
   import tb_fpu_pkg::*;
 
   localparam int unsigned RANDOM_CYCLES = 150000;
+  // +random_n=N replaces RANDOM_CYCLES (longer runs by hand; make test uses the default)
+  int unsigned random_n;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned NUM_FP_CORNERS = 16;
-  localparam int unsigned NUM_X_EDGES = 34;
+  localparam int unsigned NUM_X_EDGES = 47;
 
   cvt_req_t req;
   fp_res_t res;
@@ -42,10 +44,10 @@ wh_fpu_cvt u_dut (
   bind wh_fpu_cvt wh_fpu_cvt_chk u_chk (
       .clk     (clk),
       .rst_n   (rst_n),
-      .c2_valid(c2_valid),
-      .c2_op   (c2_op_q),
-      .c2_fmt  (c2_fmt_q),
-      .c2_ifmt (c2_ifmt_q),
+      .c1_valid(c1_valid),
+      .c1_op   (c1_op_q),
+      .c1_fmt  (c1_fmt_q),
+      .c1_ifmt (c1_ifmt_q),
       .res_o   (res_o)
   );
 
@@ -62,6 +64,7 @@ wh_fpu_cvt u_dut (
 
   fpu_cov cov_flags = new("cvt op x format x integer format x rounding mode x flags");
   fpu_cov cov_class = new("cvt op x format x operand class");
+  fpu_cov cov_corner = new("cvt halfway cases (RNE and RMM differ): op x format");
 
   function automatic string op_name(cvt_op_e op, fp_fmt_e fmt, int_fmt_e ifmt);
     string i;
@@ -103,6 +106,11 @@ wh_fpu_cvt u_dut (
               end
             endcase
           end
+          if (op != CVT_F_X || f == 0 || i >= 2) begin
+            if (!(op == CVT_F_F && f == 1)) begin
+              cov_corner.declare({op_name(op, fp_fmt_e'(f), int_fmt_e'(i)), ".halfway"});
+            end
+          end
           if (op != CVT_F_X) begin
             for (int k = 0; k < NUM_CLASSES; k++) begin
               // the source format of CVT_F_F is the other one
@@ -132,6 +140,20 @@ wh_fpu_cvt u_dut (
     pre = op_name(r.op, r.fmt, r.ifmt);
     p.desc = $sformatf("FCVT.%s %s a=%h (issued %0d)", pre, rm_name(r.rm), r.a, cycle);
     p.cov = {pre, ".", rm_name(r.rm)};
+    p.corner = "";
+    if (r.rm == RM_RNE || r.rm == RM_RMM) begin
+      int fo;
+      if (fpref_cvt(
+              int'(r.op),
+              int'(r.fmt),
+              int'(r.ifmt),
+              (r.rm == RM_RNE) ? int'(RM_RMM) : int'(RM_RNE),
+              r.a,
+              fo
+          ) != p.exp.data) begin
+        p.corner = {pre, ".halfway"};
+      end
+    end
     src = (r.op == CVT_F_F) ? ((r.fmt == FMT_S) ? FMT_D : FMT_S) : r.fmt;
     if (r.op != CVT_F_X) cov_class.hit($sformatf("%s.a.%s", pre, CLASS_NAMES[fp_class(src, r.a)]));
     pend.push_back(p);
@@ -190,7 +212,22 @@ wh_fpu_cvt u_dut (
       64'h7FF0_0000_0000_0000,  // inf
       64'hFFF0_0000_0000_0000,  // -inf
       64'h7FF8_0000_0000_0000,  // qNaN
-      64'hFFF0_0000_0000_0001  // sNaN
+      64'hFFF0_0000_0000_0001,  // sNaN
+      // an integer part of all ones but its last bit, and fractions next to the limits:
+      // rounding up reaches the largest value without crossing it
+      64'h41DF_FFFF_FFA0_0000,  // 2^31 - 1.5
+      64'h41DF_FFFF_FFB0_0000,  // 2^31 - 1.25
+      64'h41DF_FFFF_FFD0_0000,  // 2^31 - 0.75
+      64'h41DF_FFFF_FFF0_0000,  // 2^31 - 0.25
+      64'h41EF_FFFF_FFD0_0000,  // 2^32 - 1.5
+      64'h41EF_FFFF_FFF8_0000,  // 2^32 - 0.25
+      64'hC1DF_FFFF_FFE0_0000,  // -2^31 + 0.5
+      64'hC1DF_FFFF_FFA0_0000,  // -2^31 + 1.5
+      64'hC1E0_0000_0008_0000,  // -2^31 - 0.25
+      64'hBFD0_0000_0000_0000,  // -0.25
+      64'hBFE8_0000_0000_0000,  // -0.75
+      64'h43DF_FFFF_FFFF_FFFE,  // 2^63 - 2048
+      64'h43EF_FFFF_FFFF_FFFE  // 2^64 - 4096
   };
 
   // Binary32 neighbour of a binary64 value: exact where representable, else its truncation
@@ -254,7 +291,7 @@ wh_fpu_cvt u_dut (
 
   // One cycle: the inputs are already driven; checks this cycle's result.
   task automatic step();
-    void'(check_due(cov_flags));
+    void'(check_due(cov_flags, cov_corner));
     if (!rst_n) drop_all();
   endtask
 
@@ -363,7 +400,7 @@ wh_fpu_cvt u_dut (
     reset_left = 0;
     resets = 0;
     busy_pct = 100;
-    for (int unsigned n = 0; n < RANDOM_CYCLES; n++) begin
+    for (int unsigned n = 0; n < random_n; n++) begin
       @(negedge clk);
       if (n % 5000 == 0) busy_pct = ($urandom_range(0, 1) == 0) ? 100 : $urandom_range(20, 90);
       if (reset_left == 0 && $urandom_range(0, 19999) == 0) begin
@@ -389,8 +426,25 @@ wh_fpu_cvt u_dut (
             CVT_F_F: a = rand_fp((fmt == FMT_S) ? FMT_D : FMT_S);
             default: begin
               a = rand_fp(fmt);
-              // exponents near the integer ranges
-              if ($urandom_range(0, 2) == 0) begin
+              // near an integer range limit: the limit plus a small integer and eighths
+              if ($urandom_range(0, 3) == 0) begin
+                real lim;
+                real v;
+                case ($urandom_range(
+                    0, 6
+                ))
+                  0: lim = 2147483648.0;
+                  1: lim = -2147483648.0;
+                  2: lim = 4294967296.0;
+                  3: lim = 9223372036854775808.0;
+                  4: lim = -9223372036854775808.0;
+                  5: lim = 18446744073709551616.0;
+                  default: lim = 0.0;
+                endcase
+                v = lim + real'($urandom_range(0, 8)) - 4.0 + real'($urandom_range(0, 7)) / 8.0;
+                a = $realtobits(v);
+                if (fmt == FMT_S) a = to_s(a, 1'($urandom_range(0, 1)));
+              end else if ($urandom_range(0, 2) == 0) begin
                 a = (fmt == FMT_S) ?
                     pack_fp(fmt, 1'($urandom()), $urandom_range(120, 192), rand_frac(23)) :
                     pack_fp(fmt, 1'($urandom()), $urandom_range(1016, 1088), rand_frac(52));
@@ -423,6 +477,8 @@ wh_fpu_cvt u_dut (
     req = '0;
     no_kill();
     rst_n = 1'b0;
+    if (!$value$plusargs("random_n=%d", random_n)) random_n = RANDOM_CYCLES;
+    if (random_n > RANDOM_CYCLES) watchdog_extra = 40 * (random_n - RANDOM_CYCLES);
     declare_bins();
     if (fpref_selftest() != 0) fail("reference self-test");
     repeat (4) @(negedge clk);
@@ -433,6 +489,7 @@ wh_fpu_cvt u_dut (
     if (pend.size() != 0) fail($sformatf("%0d results never appeared", pend.size()));
     cov_flags.report();
     cov_class.report();
+    cov_corner.report();
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);

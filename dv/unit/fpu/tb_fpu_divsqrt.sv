@@ -23,6 +23,8 @@ module tb_fpu_divsqrt;
   import tb_fpu_pkg::*;
 
   localparam int unsigned RANDOM_OPS = 12000;
+  // +random_n=N replaces RANDOM_OPS (longer runs by hand; make test uses the default)
+  int unsigned random_n;
   localparam int unsigned WATCHDOG_CYCLES = 2000000;
   localparam int unsigned MAX_OP_CYCLES = 300;
   localparam int unsigned NUM_SPECIALS = 11;
@@ -152,12 +154,13 @@ wh_fpu_divsqrt u_dut (
     return "normal";
   endfunction
 
-  // Latency the unit states (request to result): special operands LAT_SPECIAL, a divisor
-  // that is a power of two LAT_POW2, else LAT_S or LAT_D.
+  // Latency the FPU chapter's divide and square-root section states (request to result):
+  // special operands LAT_SPECIAL, a divisor that is a power of two LAT_POW2, else LAT_S or
+  // LAT_D. The package's DIVSQRT_LATENCY_* (the scheduler's wakeup) must match them.
   localparam int unsigned LAT_SPECIAL = 3;
   localparam int unsigned LAT_POW2 = 6;
-  localparam int unsigned LAT_S = 15;
-  localparam int unsigned LAT_D = 25;
+  localparam int unsigned LAT_S = 13;
+  localparam int unsigned LAT_D = 20;
 
   function automatic int unsigned stated_latency(fp_fmt_e fmt, string kind);
     if (kind == "special") return LAT_SPECIAL;
@@ -265,6 +268,9 @@ wh_fpu_divsqrt u_dut (
   task automatic step();
     logic was_busy;
     was_busy = busy;
+    if (rst_n && !in_reset_q && $isunknown({res.valid, ready, wake})) begin
+      fail("res_o.valid, ready_o or wake_o unknown");
+    end
     check_result();
     if (rst_n && !in_reset_q) begin
       // the operation presented in this cycle is not yet in flight; the result cycle is not
@@ -454,7 +460,7 @@ wh_fpu_divsqrt u_dut (
     resets = 0;
     c0 = checked;
     r0 = removed;
-    for (int unsigned n = 0; n < RANDOM_OPS; n++) begin
+    for (int unsigned n = 0; n < random_n; n++) begin
       divsqrt_op_e op;
       fp_fmt_e fmt;
       fp_reg_t a;
@@ -551,8 +557,14 @@ wh_fpu_divsqrt u_dut (
     req = '0;
     no_kill();
     rst_n = 1'b0;
+    if (!$value$plusargs("random_n=%d", random_n)) random_n = RANDOM_OPS;
+    if (random_n > RANDOM_OPS) watchdog_extra = 40 * (random_n - RANDOM_OPS);
     declare_bins();
     if (fpref_selftest() != 0) fail("reference self-test");
+    if (DIVSQRT_LATENCY_SPECIAL != LAT_SPECIAL || DIVSQRT_LATENCY_POW2 != LAT_POW2 ||
+        DIVSQRT_LATENCY_S != LAT_S || DIVSQRT_LATENCY_D != LAT_D) begin
+      fail("the package's DIVSQRT_LATENCY_* differ from the FPU chapter's figures");
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     run_directed();

@@ -14,7 +14,8 @@
 //     +test=pairs: random FP pairs (the tail takes the head's result in a, b or c) mixed
 //     with single operations, pairs in consecutive cycles (up to FMA_LATENCY - 1 tails
 //     waiting at once), the port-busy cycles left free, kills of heads and of tails in the
-//     waiting station, flushes, mask clears, resets under traffic, ws_busy_o.
+//     waiting station (tails with a younger mask bit killed alone), flushes, mask clears,
+//     resets under traffic, ws_busy_o.
 // Every result is checked in its cycle: data, the five flags, to_int and the tag with its
 // mask; each result exactly once, none for a removed operation.
 module tb_fpu_fma;
@@ -25,6 +26,8 @@ module tb_fpu_fma;
   import tb_fpu_pkg::*;
 
   localparam int unsigned RANDOM_CYCLES = 200000;
+  // +random_n=N replaces RANDOM_CYCLES (longer runs by hand; make test uses the default)
+  int unsigned random_n;
   localparam int unsigned WATCHDOG_CYCLES = 800000;
   localparam int unsigned NUM_OPS = 7;
   localparam int unsigned NUM_SPECIALS = 11;
@@ -47,9 +50,40 @@ wh_fpu_fma u_dut (
       .ws_busy_o(ws_busy)
   );
 
+  // Assertions of the pipe and of its stage cells (dv/assert)
+  bind wh_fpu_fma wh_fpu_fma_chk u_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .kill_i    (kill_i),
+      .req_i     (req_i),
+      .tail_i    (tail_i),
+      .res_o     (res_o),
+      .ws_busy_o (ws_busy_o),
+      .tail_due  (tail_due),
+      .tail_enter(tail_req.valid),
+      .s1_valid  (s1.valid),
+      .s1_mask   (s1.tag.br_mask),
+      .s1_fmt    (s1.fmt),
+      .s2_valid  (s2_valid_q),
+      .s3_valid  (s3_valid_q),
+      .s4_valid  (s4_valid_q)
+  );
+
+  bind wh_fpu_misc_stage wh_fpu_misc_stage_chk u_stage_chk (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .kill_i   (kill_i),
+      .cleared_i(cleared_i),
+      .valid_i  (valid_i),
+      .tag_i    (tag_i),
+      .valid_o  (valid_o),
+      .tag_o    (tag_o)
+  );
+
   fpu_cov cov_flags = new("fma op x format x rounding mode x flags");
   fpu_cov cov_class = new("fma op x format x operand x class");
   fpu_cov cov_pair = new("fma pairs: tail source x tail op, kills");
+  fpu_cov cov_corner = new("fma corner results: op x format x case");
 
   // Issue cycles of the pairs whose tails may still wait (for ws_busy_o and issue rules).
   int unsigned pair_issue[$];
@@ -78,6 +112,13 @@ wh_fpu_fma u_dut (
           // an exact sum of two values is representable when tiny: no UF for add and sub
           if (!(op inside {FMA_ADD, FMA_SUB})) cov_flags.declare({q, ".UF"});
         end
+        cov_corner.declare({p, ".halfway"});
+        cov_corner.declare({p, ".min_normal_no_UF"});
+        if (!(op inside {FMA_ADD, FMA_SUB})) cov_corner.declare({p, ".min_normal_UF"});
+        if (op != FMA_MUL) begin
+          cov_corner.declare({p, ".cancel_zero"});
+          cov_corner.declare({p, ".cancel_zero_RDN"});
+        end
         for (int k = 0; k < NUM_CLASSES; k++) begin
           if (k == CL_NOBOX && f == 1) continue;
           cov_class.declare($sformatf("%s.a.%s", p, CLASS_NAMES[k]));
@@ -98,6 +139,34 @@ wh_fpu_fma u_dut (
     e.flags = fp_flags_t'(fl[4:0]);
     e.tag = tag;
     return e;
+  endfunction
+
+  // Corner case of a result: a halfway case (RNE and RMM differ), the minimum normal
+  // value with or without UF, an exact zero from cancellation (in RDN or not).
+  function automatic string corner_of(string pre, fma_op_e op, fp_fmt_e fmt, fp_rm_e rm, fp_reg_t a,
+                                      fp_reg_t b, fp_reg_t c, fp_res_t e);
+    fp_res_t o;
+    logic [62:0] mag;
+    logic [62:0] min_norm;
+    mag = (fmt == FMT_S) ? 63'(e.data[30:0]) : e.data[62:0];
+    min_norm = (fmt == FMT_S) ? 63'h0080_0000 : 63'h0010_0000_0000_0000;
+    if (mag == min_norm) return {pre, e.flags.uf ? ".min_normal_UF" : ".min_normal_no_UF"};
+    if (mag == '0 && e.flags == '0 && fp_class(
+            fmt, a
+        ) != CL_ZERO && fp_class(
+            fmt, b
+        ) != CL_ZERO && (fp_class(
+            fmt, c
+        ) != CL_ZERO || !uses_c(
+            op
+        ))) begin
+      return {pre, (rm == RM_RDN) ? ".cancel_zero_RDN" : ".cancel_zero"};
+    end
+    if (rm == RM_RNE || rm == RM_RMM) begin
+      o = ref_fma(op, fmt, (rm == RM_RNE) ? RM_RMM : RM_RNE, a, b, c, e.tag);
+      if (o.data != e.data) return {pre, ".halfway"};
+    end
+    return "";
   endfunction
 
   function automatic void cover_operands(string p, fma_op_e op, fp_fmt_e fmt, fp_reg_t a,
@@ -121,6 +190,7 @@ wh_fpu_fma u_dut (
     p.desc = $sformatf("%s %s a=%h b=%h c=%h (issued %0d)", pre, rm_name(r.rm), r.a, r.b, r.c,
                        cycle);
     p.cov = {pre, ".", rm_name(r.rm)};
+    p.corner = corner_of(pre, r.op, r.fmt, r.rm, r.a, r.b, r.c, p.exp);
     cover_operands(pre, r.op, r.fmt, r.a, r.b, r.c);
     pend.push_back(p);
     if (t.valid) begin
@@ -133,6 +203,7 @@ wh_fpu_fma u_dut (
       q.desc = $sformatf("tail %s %s src %s a=%h b=%h c=%h (head issued %0d)", pre, rm_name(
                          t.rm), t.src.name(), ta, tb, tc, cycle);
       q.cov = {pre, ".", rm_name(t.rm)};
+      q.corner = corner_of(pre, t.op, t.fmt, t.rm, ta, tb, tc, q.exp);
       cover_operands(pre, t.op, t.fmt, ta, tb, tc);
       cov_pair.hit($sformatf("src_%s.%s", t.src.name(), t.op.name()));
       pend.push_back(q);
@@ -167,6 +238,7 @@ wh_fpu_fma u_dut (
       if (cycle > pair_issue[i] && cycle <= pair_issue[i] + FMA_LATENCY) may_busy = 1'b1;
     end
     if (waiting != 0) cov_pair.hit($sformatf("tails_waiting_%0d", waiting));
+    if ($isunknown(ws_busy)) fail("ws_busy_o unknown");
     if (in_reset_q) begin
       if (ws_busy !== 1'b0) fail("ws_busy_o after a reset edge");
     end else if (must_busy && ws_busy !== 1'b1) begin
@@ -184,9 +256,15 @@ wh_fpu_fma u_dut (
       found = 1'b0;
       foreach (pend[j]) if (pend[j].due == pair_issue[i] + 2 * FMA_LATENCY) found = 1'b1;
       if (!found && pair_live[i]) begin
+        logic head_left;
         pair_live[i] = 1'b0;
-        if (cycle < pair_issue[i] + FMA_LATENCY) cov_pair.hit("tail_removed_in_ws");
-        else cov_pair.hit("tail_removed_in_pipe");
+        head_left = 1'b0;
+        foreach (pend[j]) if (pend[j].due == pair_issue[i] + FMA_LATENCY) head_left = 1'b1;
+        if (cycle < pair_issue[i] + FMA_LATENCY) begin
+          cov_pair.hit(head_left ? "tail_removed_alone_in_ws" : "tail_removed_in_ws");
+        end else begin
+          cov_pair.hit("tail_removed_in_pipe");
+        end
       end
       if (cycle + 1 >= pair_issue[i] + 2 * FMA_LATENCY) begin
         pair_issue.delete(i);
@@ -197,7 +275,7 @@ wh_fpu_fma u_dut (
 
   task automatic step();
     if (rst_n) check_ws_busy();
-    void'(check_due(cov_flags));
+    void'(check_due(cov_flags, cov_corner));
     if (!rst_n) begin
       drop_all();
       pair_issue.delete();
@@ -485,21 +563,37 @@ wh_fpu_fma u_dut (
   function automatic void rand_operands(fma_op_e op, fp_fmt_e fmt, output fp_reg_t a,
                                         output fp_reg_t b, output fp_reg_t c);
     int fl;
+    int unsigned bias;
+    int unsigned emax;
+    int e;
     fp_reg_t p;
     a = rand_fp(fmt);
     b = rand_fp(fmt);
     c = rand_fp(fmt);
+    bias = (fmt == FMT_S) ? 127 : 1023;
+    emax = (fmt == FMT_S) ? 254 : 2046;
     case ($urandom_range(
-        0, 5
+        0, 6
     ))
       0: begin
-        // cancellation: c near or equal to -(a * b)
+        // cancellation: c equal or near to the product with the sign that cancels
         p = fpref_fma(int'(FMA_MUL), int'(fmt), int'(RMS[$urandom_range(0, 4)]), a, b, '0, fl);
+        if (op inside {FMA_MADD, FMA_NMADD}) p[(fmt==FMT_S)?31 : 63] ^= 1'b1;
         c = ($urandom_range(0, 1) == 0) ? p : near_fp(fmt, p);
         if (op inside {FMA_ADD, FMA_SUB}) b = ($urandom_range(0, 1) == 0) ? a : near_fp(fmt, a);
       end
       1: c = near_fp(fmt, a);
       2: b = near_fp(fmt, a);
+      3: begin
+        // the addend's exponent at a distance from the product's exponent across the
+        // alignment window's edges (-120 to +60 binades)
+        e = ((fmt == FMT_S) ? int'(a[30:23]) + int'(b[30:23]) : int'(a[62:52]) + int'(b[62:52]))
+            - int'(bias) + $urandom_range(0, 180) - 120;
+        if (e < 0) e = 0;
+        if (e > int'(emax)) e = int'(emax);
+        c = pack_fp(fmt, 1'($urandom_range(0, 1)), e, rand_frac((fmt == FMT_S) ? 23 : 52));
+        if (op inside {FMA_ADD, FMA_SUB}) b = c;
+      end
       default: ;
     endcase
   endfunction
@@ -515,7 +609,7 @@ wh_fpu_fma u_dut (
     resets = 0;
     busy_pct = 100;
     pair_count = 0;
-    for (int unsigned n = 0; n < RANDOM_CYCLES; n++) begin
+    for (int unsigned n = 0; n < random_n; n++) begin
       @(negedge clk);
       if (n % 4000 == 0) busy_pct = ($urandom_range(0, 1) == 0) ? 100 : $urandom_range(20, 90);
       if (n % 1000 == 0) pair_pct = ($urandom_range(0, 2) == 0) ? 100 : $urandom_range(10, 70);
@@ -548,7 +642,12 @@ wh_fpu_fma u_dut (
             tail.src = uses_c(tail.op) ? fp_tail_src_e'($urandom_range(1, 3)) :
                 fp_tail_src_e'($urandom_range(1, 2));
             tail.tag = rand_tag();
+            // the tail's mask holds its head's bits, and in some pairs a younger one, so
+            // that a kill can remove the tail alone
             tail.tag.br_mask = req.tag.br_mask;
+            if ($urandom_range(0, 3) == 0) begin
+              tail.tag.br_mask[$urandom_range(0, $bits(br_mask_t)-1)] = 1'b1;
+            end
             pair_count++;
           end
           expect_req(req, tail);
@@ -576,10 +675,13 @@ wh_fpu_fma u_dut (
     tail = '0;
     no_kill();
     rst_n = 1'b0;
+    if (!$value$plusargs("random_n=%d", random_n)) random_n = RANDOM_CYCLES;
+    if (random_n > RANDOM_CYCLES) watchdog_extra = 40 * (random_n - RANDOM_CYCLES);
     if (!$value$plusargs("test=%s", test)) test = "single";
     declare_bins();
     cov_pair.declare("tail_removed_in_ws");
     cov_pair.declare("tail_removed_in_pipe");
+    cov_pair.declare("tail_removed_alone_in_ws");
     for (int w = 1; w < FMA_LATENCY; w++) cov_pair.declare($sformatf("tails_waiting_%0d", w));
     for (int s = 1; s <= 3; s++) begin
       for (int o = 0; o < NUM_OPS; o++) begin
@@ -601,6 +703,7 @@ wh_fpu_fma u_dut (
     if (pend.size() != 0) fail($sformatf("%0d results never appeared", pend.size()));
     cov_flags.report();
     cov_class.report();
+    cov_corner.report();
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);
