@@ -14,6 +14,7 @@ rtl/fpu/wh_fpu_fma_ws.sv
 rtl/fpu/wh_fpu_fma.sv
 rtl/fpu/wh_fpu_misc_class.sv
 rtl/fpu/wh_fpu_misc_stage.sv
+rtl/fpu/wh_fpu_misc_result.sv
 rtl/fpu/wh_fpu_misc.sv
 rtl/fpu/wh_fpu_misc_lzc.sv
 rtl/fpu/wh_fpu_misc_round.sv

@@ -473,23 +473,17 @@ module wh_fpu_cvt (
     end
   end
 
-  wh_fpu_misc_stage u_stage_result (
+  wh_fpu_misc_result u_result (
       .clk      (clk),
       .rst_n    (rst_n),
       .kill_i   (kill_i),
       .cleared_i(cleared_i),
       .valid_i  (c1_valid),
       .tag_i    (c1_tag),
-      .valid_o  (res_o.valid),
-      .tag_o    (res_o.tag)
+      .to_int_i (to_int),
+      .data_i   (result),
+      .flags_i  (flags),
+      .res_o    (res_o)
   );
-
-  always_ff @(posedge clk) begin
-    if (c1_valid) begin
-      res_o.to_int <= to_int;
-      res_o.data <= result;
-      res_o.flags <= flags;
-    end
-  end
 
 endmodule

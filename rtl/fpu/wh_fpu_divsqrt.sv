@@ -621,23 +621,17 @@ module wh_fpu_divsqrt (
     wake_tag_o.br_mask = mask_q & ~cleared_i;
   end
 
-  wh_fpu_misc_stage u_stage_result (
+  wh_fpu_misc_result u_result (
       .clk      (clk),
       .rst_n    (rst_n),
       .kill_i   (kill_i),
       .cleared_i(cleared_i),
       .valid_i  (wake_o),
       .tag_i    (wake_tag_o),
-      .valid_o  (res_o.valid),
-      .tag_o    (res_o.tag)
+      .to_int_i (1'b0),
+      .data_i   (out_data),
+      .flags_i  (out_flags),
+      .res_o    (res_o)
   );
-
-  always_ff @(posedge clk) begin
-    if (state_q == ST_ROUND) begin
-      res_o.to_int <= 1'b0;
-      res_o.data <= out_data;
-      res_o.flags <= out_flags;
-    end
-  end
 
 endmodule
