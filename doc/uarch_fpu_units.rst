@@ -232,8 +232,9 @@ Common cells and pipeline handling
 
 ``wh_fpu_misc_class`` (operand decode), ``wh_fpu_misc_lzc`` (leading-zero count, a binary
 tree), ``wh_fpu_misc_round`` (rounding decision from sign, least significant, guard and
-sticky bits for the five modes) and ``wh_fpu_misc_stage`` (valid bit and tag of one
-pipeline stage) serve the three units. In every stage of ``wh_fpu_misc`` and
+sticky bits for the five modes), ``wh_fpu_misc_stage`` (valid bit and tag of one
+pipeline stage) and ``wh_fpu_misc_result`` (the ``res_o`` register: a stage cell for the
+valid bit and tag, data, flags and ``to_int`` enabled by it) serve the three units. In every stage of ``wh_fpu_misc`` and
 ``wh_fpu_cvt`` an operation whose mask bit is killed, or any operation on a flush, is
 dropped in the stage it is in, and ``cleared_i`` bits are removed from every held mask;
 ``res_o`` is a register whose tag carries the mask as updated up to it. Valid bits and the
