@@ -403,7 +403,8 @@ wh_fpu_cvt u_dut (
     for (int unsigned n = 0; n < random_n; n++) begin
       @(negedge clk);
       if (n % 5000 == 0) busy_pct = ($urandom_range(0, 1) == 0) ? 100 : $urandom_range(20, 90);
-      if (reset_left == 0 && $urandom_range(0, 19999) == 0) begin
+      // resets at random and one in the middle of the phase
+      if (reset_left == 0 && ($urandom_range(0, 19999) == 0 || n == random_n / 2)) begin
         reset_left = $urandom_range(1, 3);
         resets++;
       end

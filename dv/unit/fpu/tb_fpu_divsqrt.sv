@@ -489,7 +489,7 @@ wh_fpu_divsqrt u_dut (
         step();
       end
       issue_when_ready(op, fmt, RMS[$urandom_range(0, 4)], a, b, kill_pct, kill_wake);
-      if ($urandom_range(0, 1999) == 0) begin
+      if ($urandom_range(0, 1999) == 0 || n == random_n / 2) begin
         // reset under traffic, a few cycles into the operation
         repeat ($urandom_range(
             1, 20

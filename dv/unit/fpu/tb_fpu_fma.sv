@@ -613,7 +613,8 @@ wh_fpu_fma u_dut (
       @(negedge clk);
       if (n % 4000 == 0) busy_pct = ($urandom_range(0, 1) == 0) ? 100 : $urandom_range(20, 90);
       if (n % 1000 == 0) pair_pct = ($urandom_range(0, 2) == 0) ? 100 : $urandom_range(10, 70);
-      if (reset_left == 0 && $urandom_range(0, 19999) == 0) begin
+      // resets at random and one in the middle of the phase
+      if (reset_left == 0 && ($urandom_range(0, 19999) == 0 || n == random_n / 2)) begin
         reset_left = $urandom_range(1, 3);
         resets++;
       end
