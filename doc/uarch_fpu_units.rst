@@ -168,7 +168,7 @@ Kill, flush and mask clears act in M1 and on the way into the result register (s
 
 Stage budget: M1 holds the operand decode and the 63-bit magnitude compare after the
 input delay, M2 the result multiplexers. ``make synth SYN_TOPS=wh_fpu_misc`` gives the
-worst path into M1 (the compare) with about 1.1 ns of slack at the slow corner. One stage
+worst path into M1 (the compare) with about 1.16 ns of slack at the slow corner. One stage
 would fit the logic but not with margin after the 30 % input delay of a unit alone.
 
 Conversions
@@ -221,10 +221,10 @@ rounds (NX); zero gives +0.
 Handshakes: none; one operation a cycle, no back-pressure; kill, flush and mask clears
 act in C1 and on the way into the result register.
 
-Stage budget: ``make synth SYN_TOPS=wh_fpu_cvt`` gives about 0.71 ns of slack into C1 (the
+Stage budget: ``make synth SYN_TOPS=wh_fpu_cvt`` gives about 0.84 ns of slack into C1 (the
 magnitude negation, leading-zero count and range checks after the 30 % input delay of a
-unit alone) and about 1.28 ns in C2 (shifter, sticky trees, rounding decision,
-incrementer, result selection; 23 logic levels) at the slow corner. With the shift and the
+unit alone) and about 1.32 ns in C2 (shifter, sticky trees, rounding decision,
+incrementer, result selection; 22 logic levels) at the slow corner. With the shift and the
 rounding in two stages of their own (a latency of 3) each had about 1.6 ns of slack.
 
 Common cells and pipeline handling
