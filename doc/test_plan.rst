@@ -625,16 +625,22 @@ tag; ``res_o`` is a register, so the kill and clear of the result cycle do not c
 or against the unit's ready/wake protocol (divider): data, the five flags, ``to_int``
 and the tag with its mask; each result exactly once, none for a removed operation, none
 after a reset edge. Each bench has a cycle watchdog, and the divider bench a limit of 300
-cycles per operation.
+cycles per operation. The units' bound checkers (``dv/assert``: ``wh_fpu_fma_chk``,
+``wh_fpu_divsqrt_chk``, ``wh_fpu_misc_chk``, ``wh_fpu_cvt_chk`` and
+``wh_fpu_misc_stage_chk`` on every stage cell) are bound in the benches and run with them.
 
 Coverage: each bench counts bins of operation x format x rounding mode x flag raised,
 and operation x format x operand position x operand class (zero, subnormal, normal,
 infinity, quiet NaN, signalling NaN, binary32 not NaN-boxed). Only the bins that the F
 and D chapters can produce are declared (no UF for an addition, no OF, UF or DZ for a
 square root, no NX for a 32-bit integer converted to binary64, ...); the bins with their
-counts and the holes are printed at the end of the run. In the last run every declared
-bin was hit (FMA 330 and 234 bins, pairs 23 event bins, divider 90, 39 and 5, misc 32 and
-234, conversions 225 and 65).
+counts and the holes are printed at the end of the run. The FMA and conversion benches
+also count corner results: halfway cases (the RNE and RMM results differ), the minimum
+normal value with and without UF, exact zeros from cancellation in RDN and in the other
+modes. In the last run every declared bin was hit in every test (``fpu_fma``: 330, 234
+and 62 bins; ``fpu_fma_pairs``, random only: 330, 234, 62 and 24 pair events;
+``fpu_divsqrt``: 90, 39 and 5 protocol events; ``fpu_misc``: 32 and 234; ``fpu_cvt``: 225,
+65 and 15). A hole would be listed by name at the end of the test's log.
 
 .. list-table::
    :header-rows: 1
@@ -668,7 +674,8 @@ bin was hit (FMA 330 and 234 bins, pairs 23 event bins, divider 90, 39 and 5, mi
        cycles; a killed head kills its tail; ``ws_busy_o``
      - ``fpu_fma_pairs``: random pairs mixed with single operations, bursts of pairs
        in every free cycle (up to 3 tails waiting at once), kills of tails in the
-       waiting station and in the pipe, flushes, mask clears, resets; the tail's
+       waiting station and in the pipe (also of a tail alone, whose mask has a younger
+       bit than its head's), flushes, mask clears, resets; the tail's
        expected result is the reference applied to the head's expected result
      - passing
    * - FP-04
@@ -683,9 +690,9 @@ bin was hit (FMA 330 and 234 bins, pairs 23 event bins, divider 90, 39 and 5, mi
        latency checked against the unit's stated figure
      - passing
    * - FP-05
-     - Divider latency and throughput (divide and square-root section: 13 cycles for
-       binary32, 20 for binary64, 6 for a power-of-two divisor, 3 for special
-       operands, the package's ``DIVSQRT_LATENCY_*``; ready in the result cycle)
+     - Divider latency and throughput (FPU chapter, section Divide and square root: 13
+       cycles for binary32, 20 for binary64, 6 for a power-of-two divisor, 3 for special
+       operands, also the package's ``DIVSQRT_LATENCY_*``; ready in the result cycle)
      - ``fpu_divsqrt`` (``make test TESTS=fpu_divsqrt``) prints min/mean/max per
        operation, format and operand kind and fails on a latency other than the stated
        one; measured 13, 20, 6 and 3; a new request was taken in every result cycle
@@ -703,8 +710,9 @@ bin was hit (FMA 330 and 234 bins, pairs 23 event bins, divider 90, 39 and 5, mi
        without NX, sign-extended 32-bit results) and W, WU, L, LU to FP, five modes;
        ``CVT_LATENCY`` (2)
      - ``fpu_cvt``: the integer range edges (2^31, 2^32, 2^63, 2^64, -2^31 - 1,
-       -2^63 - 1, +-0.5, +-1.5, +-2.5, 2^31 - 0.5, 2^32 - 0.5, ...) as binary64 and as
-       their binary32 neighbours below and above, in every mode and integer format;
+       -2^63 - 1, +-0.5, +-1.5, +-2.5, 2^31 - 0.5, 2^32 - 0.5, 2^31 - 1.5, -2^31 + 0.5,
+       ...) as binary64 and as their binary32 neighbours below and above, in every mode
+       and integer format; random values near each limit;
        integer edges (halfway cases of both formats) to both formats; binary64 values at
        the binary32 overflow and tininess boundaries; 150,000 cycles of random
        conversions with kills, flushes, mask clears, resets; latency measured and
@@ -729,23 +737,38 @@ case, so the failures come from the comparison with the design):
      - Result
    * - ``fpu_fma``, ``fpu_fma_pairs``
      - binary64 FMADD in RMM rounded as RNE (halfway cases go to even)
-     - failed: 10 and 7 mismatches (first: FMADD.D RMM 3ff0000000000001 *
-       3ff0000000000001 - 1.0)
+     - failed: 7 and 7 mismatches (first in ``fpu_fma``: FMADD.D RMM
+       3ff0000000000001 * 3ff0000000000001 - 1.0)
    * - ``fpu_divsqrt``
      - UF dropped from binary64 divisions
-     - failed: 199 mismatches
+     - failed: 242 mismatches
    * - ``fpu_misc``
      - FMAX.S orders -0 and +0 as equal
      - failed: 1 mismatch (FMAX.S of -0 and +0 in the directed phase)
    * - ``fpu_cvt``
      - FCVT.WU.D in RTZ zero-extended instead of sign-extended
-     - failed: 210 mismatches
+     - failed: 287 mismatches
+
+Probes of the benches' strength, run outside the repository: one-line faults in copies of
+the RTL, each run against its unit's test. Caught: the lost bits of a denormalized
+quotient left out of the divider's binary32 sticky bit (``fpu_divsqrt``); the sign of an
+exact zero sum in RDN, the addend bits below the window left out of the binary32 and of
+the binary64 sticky bit (``fpu_fma``); the forwarding of a head's result into operand c
+of its tail (``fpu_fma_pairs``); NV of FMIN and FMAX raised for a quiet NaN
+(``fpu_misc``); the overflow-on-increment tests of W and WU with one integer bit left out
+(``fpu_cvt``; the W one only after the range-limit vectors of FP-07 were added, which
+the first version of the bench did not have). Not caught, and equivalent by reasoning:
+the addend bits below the window in the FMA's tininess decision (binary32 and binary64;
+near the minimum normal value every non-zero addend lies inside the window), and the
+remainder's sticky bit in the divider's binary64 tininess decision (no quotient of two
+significands lies strictly between 1 - 2^-53 and 1, so the all-ones pattern that the
+decision needs is exact).
 
 Limits of these benches, written down: ``ws_busy_o`` is not checked in the cycle a tail
 leaves the waiting station, nor while a removed tail's slot would have been busy;
 ``wake_tag_o`` is compared on its destination and ROB index, not its mask; the FMA pipe's
-latency is checked against ``FMA_LATENCY`` of the package and the pipe's header, as the
-FMA chapter was not in the tree when these rows were written; each test runs one seed in
+latency is checked against ``FMA_LATENCY`` of the package (4, as the FPU chapter
+states); each test runs one seed in
 ``make test`` (other seeds are run by hand with ``+verilator+seed+N``); the integration of
 the units into the core is not tested here.
 

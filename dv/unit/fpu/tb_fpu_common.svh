@@ -18,6 +18,8 @@ int unsigned cycle;
 int unsigned errors;
 exe_kill_t kill;
 br_mask_t cleared;
+// Cycles the watchdog adds for a longer random phase (+random_n).
+int unsigned watchdog_extra = 0;
 // Cycles whose outputs follow a clock edge with reset asserted (no result may be valid).
 logic in_reset_q;
 
@@ -29,7 +31,7 @@ end
 always @(posedge clk) begin
   cycle <= cycle + 1;
   in_reset_q <= !rst_n;
-  if (cycle > WATCHDOG_CYCLES) begin
+  if (cycle > WATCHDOG_CYCLES + watchdog_extra) begin
     $display("TEST FAILED: watchdog after %0d cycles", cycle);
     $fatal(1);
   end
@@ -86,6 +88,7 @@ typedef struct {
   fp_res_t exp;      // expected result record (mask as updated so far)
   string desc;       // operation and operands, for messages
   string cov;        // coverage prefix of the result's flags
+  string corner;     // corner-case bin of the result ("" for none)
 } pend_t;
 
 pend_t pend[$];
@@ -129,11 +132,12 @@ endfunction
 
 // Results of fixed-latency operations due in this cycle, then this cycle's kill and clear.
 // Returns the expected record checked in this cycle (valid 0 when none).
-function automatic fp_res_t check_due(fpu_cov cov);
+function automatic fp_res_t check_due(fpu_cov cov, fpu_cov cov_corner = null);
   fp_res_t none;
   int found;
   none = '0;
   found = -1;
+  if ($isunknown(res.valid)) fail("res_o.valid unknown");
   foreach (pend[i]) begin
     if (pend[i].due == cycle) begin
       if (found >= 0) fail($sformatf("bench: two results due in cycle %0d", cycle));
@@ -151,6 +155,7 @@ function automatic fp_res_t check_due(fpu_cov cov);
     compare_res(res, pend[found].exp, pend[found].desc);
     checked++;
     if (cov != null) cov.hit_flags(pend[found].cov, pend[found].exp.flags);
+    if (cov_corner != null && pend[found].corner != "") cov_corner.hit(pend[found].corner);
     none = pend[found].exp;
     pend.delete(found);
   end
