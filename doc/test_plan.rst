@@ -749,20 +749,33 @@ case, so the failures come from the comparison with the design):
      - FCVT.WU.D in RTZ zero-extended instead of sign-extended
      - failed: 287 mismatches
 
-Probes of the benches' strength, run outside the repository: one-line faults in copies of
-the RTL, each run against its unit's test. Caught: the lost bits of a denormalized
-quotient left out of the divider's binary32 sticky bit (``fpu_divsqrt``); the sign of an
-exact zero sum in RDN, the addend bits below the window left out of the binary32 and of
-the binary64 sticky bit (``fpu_fma``); the forwarding of a head's result into operand c
-of its tail (``fpu_fma_pairs``); NV of FMIN and FMAX raised for a quiet NaN
-(``fpu_misc``); the overflow-on-increment tests of W and WU with one integer bit left out
-(``fpu_cvt``; the W one only after the range-limit vectors of FP-07 were added, which
-the first version of the bench did not have). Not caught, and equivalent by reasoning:
-the addend bits below the window in the FMA's tininess decision (binary32 and binary64;
-near the minimum normal value every non-zero addend lies inside the window), and the
-remainder's sticky bit in the divider's binary64 tininess decision (no quotient of two
-significands lies strictly between 1 - 2^-53 and 1, so the all-ones pattern that the
-decision needs is exact).
+Probes of the benches' strength, run outside the repository: 17 one-line faults in copies
+of the RTL, each run against its unit's test. Caught (13): the lost bits of a denormalized
+quotient left out of the divider's binary32 sticky bit, the divider ready in its ROUND
+state (``fpu_divsqrt``); RDN rounding that ignores a sticky-only remainder in the shared
+rounding cell (``fpu_cvt`` and ``fpu_divsqrt``); the sign of an exact zero sum in RDN, the
+addend bits below the window left out of the binary32 and of the binary64 sticky bit
+(``fpu_fma``); the forwarding of a head's result into operand c of its tail, a tail
+killed in its issue cycle still written into the waiting station (``fpu_fma_pairs``, the
+latter first by ``wh_fpu_fma_chk``); NV of FMIN and FMAX raised for a quiet NaN, FSGNJX
+taking a's sign alone, mask bits not cleared in a stage cell (``fpu_misc``, the latter
+first by ``wh_fpu_misc_stage_chk``); the overflow-on-increment tests of W and WU with one
+integer bit left out (``fpu_cvt``; the W one only after the range-limit vectors of FP-07
+were added, which the first version of the bench did not have). Not caught, and
+equivalent by reasoning (4): the addend bits below the window in the FMA's tininess
+decision (binary32 and binary64; near the minimum normal value every non-zero addend
+lies inside the window); the remainder's sticky bit in the divider's binary64 tininess
+decision (no quotient of two significands lies strictly between 1 - 2^-53 and 1, so the
+all-ones pattern that the decision needs is exact); the kill test of a waiting-station
+slot in its due cycle (the stage-1 cell drops a killed tail in the same cycle).
+
+Seeds and lengths beyond ``make test``, run by hand on the built benches: seeds 2 to 41 of
+every test (``+verilator+seed+N``; 200 runs, one failure: seed 38 of ``fpu_misc`` drew no
+reset under traffic, which the bench requires; a reset in the middle of every random
+phase now makes that impossible), and one run of each test with ten times the random
+phase (``+random_n``): 1.58 million FMA results, 1.60 million with 583,032 pairs, 190,829
+divider results, 1.57 million conversions and 1.57 million non-arithmetic results, all
+passing.
 
 Limits of these benches, written down: ``ws_busy_o`` is not checked in the cycle a tail
 leaves the waiting station, nor while a removed tail's slot would have been busy;
