@@ -769,8 +769,9 @@ decision (no quotient of two significands lies strictly between 1 - 2^-53 and 1,
 all-ones pattern that the decision needs is exact); the kill test of a waiting-station
 slot in its due cycle (the stage-1 cell drops a killed tail in the same cycle).
 
-Seeds and lengths beyond ``make test``, run by hand on the built benches: seeds 2 to 41 of
-every test (``+verilator+seed+N``; 200 runs, one failure: seed 38 of ``fpu_misc`` drew no
+Seeds and lengths beyond ``make test``, run by hand on the built benches: seeds 2 to 21 and
+22 to 41 of every test on two successive versions of the benches and units
+(``+verilator+seed+N``; 200 runs, one failure: seed 38 of ``fpu_misc`` drew no
 reset under traffic, which the bench requires; a reset in the middle of every random
 phase now makes that impossible), and one run of each test with ten times the random
 phase (``+random_n``): 1.58 million FMA results, 1.60 million with 583,032 pairs, 190,829
