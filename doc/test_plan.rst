@@ -591,8 +591,9 @@ FP execution units
 The FP execution units of ``rtl/fpu`` (the FMA pipe, the divide and square-root unit,
 the non-arithmetic unit and the conversion unit) are tested alone by the benches of
 ``dv/unit/fpu``, one test per unit and mode, each on its fixed seed. The benches drive
-the ports of the units as the architecture's FPU section fixes them and check every
-result against an independent reference, never against the design.
+the ports of the units as the FPU microarchitecture chapter fixes them (section Common
+rules of the units) and check every result against an independent reference, never
+against the design.
 
 Reference (``dv/unit/fpu/tb_fpu_ref.c``, DPI-C). Floating-point results come from the
 host's IEEE 754 arithmetic: ``fma``/``fmaf``, addition, subtraction, multiplication,
@@ -617,8 +618,8 @@ conversions to integers, sign-extended 32-bit integer results (FMV.X.W, FCVT.W a
 FCVT.WU). Every FPU test first runs the reference's self-test, 167 vectors computed by
 hand from IEEE 754-2008 and the F and D chapters; a mismatch fails the test.
 
-Timing rules the benches check, from the architecture's FPU section and the FPU
-chapters: an operation is removed by the kill or flush of any cycle from its request
+Timing rules the benches check, from the FPU microarchitecture chapter's common rules:
+an operation is removed by the kill or flush of any cycle from its request
 cycle to the cycle before its result; the mask clears of those cycles are applied to its
 tag; ``res_o`` is a register, so the kill and clear of the result cycle do not change it
 (the receiver applies them). Every result is compared in its cycle (fixed-latency units)
