@@ -774,7 +774,8 @@ Seeds and lengths beyond ``make test``, run by hand on the built benches: seeds 
 22 to 41 of every test on two successive versions of the benches and units
 (``+verilator+seed+N``; 200 runs, one failure: seed 38 of ``fpu_misc`` drew no
 reset under traffic, which the bench requires; a reset in the middle of every random
-phase now makes that impossible), and one run of each test with ten times the random
+phase now makes that impossible), seeds 42 to 51 of every test on the final version (50
+runs, all passing), and one run of each test with ten times the random
 phase (``+random_n``): 1.58 million FMA results, 1.60 million with 583,032 pairs, 190,829
 divider results, 1.57 million conversions and 1.57 million non-arithmetic results, all
 passing.
