@@ -69,8 +69,7 @@ REM      Remainder sign (62-bit adder) and zero tests; Q or QM chosen, sticky bi
 NORM     Quotient below 1/2 shifted up by one (exponent less one); biased exponent; for
          a biased exponent below 1, the denormalization shift 1 - exponent (clamped to 63)
 DENORM   Right shift with the shifted-out bits ORed into the sticky bit; guard, sticky and
-         least significant bit of the format; rounding decision; the same decision on the
-         unshifted significand, for tininess after rounding
+         least significant bit of the format; rounding decision; tininess
 ROUND    Increment added to the exponent and fraction fields together (a carry out of the
          fraction raises the exponent, a subnormal that rounds up becomes normal);
          overflow; special results; packing and flags. ``wake_o`` in this cycle
@@ -132,7 +131,15 @@ NV: a signalling NaN operand, 0/0, inf/inf, the square root of a value below zer
 exceeds the largest finite value (biased exponent 255 or 2047 before or after rounding);
 the result is infinity in RNE and RMM, the largest finite value in RTZ, and by sign in RDN
 and RUP; NX with it. UF: the result is tiny after rounding (below the smallest normal
-when rounded with an unbounded exponent, as RISC-V specifies) and inexact. NX: the result
+when rounded with an unbounded exponent, as RISC-V specifies) and inexact. For these
+operations tininess after rounding is the same as before it: an inexact quotient of two
+p-bit significands never rounds up to the next power of two (2 - X/D = (2D - X)/D for
+X >= D and 2 - 2X/D = 2(D - X)/D for X < D are both above 2^(1-p), the distance of the
+largest significand from 2, unless D = 1 and the quotient is exact), and a square root is
+never tiny; so every result with a
+biased exponent below 1 is tiny. (An exhaustive check of this over all significand pairs
+of 4 to 7 bits was run by hand while designing; the conversion unit, whose binary64 to
+binary32 rounding can carry, rounds a second time for tininess.) NX: the result
 is inexact. Every NaN result is the canonical NaN; binary32 results are NaN-boxed.
 
 Non-arithmetic operations

@@ -362,11 +362,6 @@ module wh_fpu_divsqrt (
   logic den_sticky;
   logic den_increment;
   logic den_inexact;
-  logic unb_all_ones;
-  logic unb_lsb;
-  logic unb_guard;
-  logic unb_sticky;
-  logic unb_increment;
   logic den_tiny;
   logic den_overflow;
   exp_d_t den_exp_field;
@@ -379,18 +374,10 @@ module wh_fpu_divsqrt (
       den_lsb = den_mant[LOW_S];
       den_guard = den_mant[LOW_S-1];
       den_sticky = (den_mant[LOW_S-2:0] != '0) || den_lost || sticky_q;
-      unb_all_ones = (mant_q[FRAC_BITS-1:LOW_S] == '1);
-      unb_lsb = mant_q[LOW_S];
-      unb_guard = mant_q[LOW_S-1];
-      unb_sticky = (mant_q[LOW_S-2:0] != '0) || sticky_q;
     end else begin
       den_lsb = den_mant[LOW_D];
       den_guard = den_mant[LOW_D-1];
       den_sticky = (den_mant[LOW_D-2:0] != '0) || den_lost || sticky_q;
-      unb_all_ones = (mant_q[FRAC_BITS-1:LOW_D] == '1);
-      unb_lsb = mant_q[LOW_D];
-      unb_guard = mant_q[LOW_D-1];
-      unb_sticky = (mant_q[LOW_D-2:0] != '0) || sticky_q;
     end
   end
 
@@ -404,22 +391,19 @@ module wh_fpu_divsqrt (
       .inexact  (den_inexact)
   );
 
-  // Rounding as if the exponent range were unbounded: tininess is detected after rounding
-  wh_fpu_misc_round u_round_unbounded (
-      .rm       (rm_q),
-      .sign     (res_sign_q),
-      .lsb      (unb_lsb),
-      .guard    (unb_guard),
-      .sticky   (unb_sticky),
-      .increment(unb_increment),
-      .inexact  ()
-  );
 
   // The rounding increment is added to the exponent and fraction fields together, so that
-  // a carry out of the fraction raises the exponent (a subnormal becomes normal)
+  // a carry out of the fraction raises the exponent (a subnormal becomes normal).
+  // Tininess after rounding: a result below the smallest normal is tiny unless rounding it
+  // with an unbounded exponent reaches that normal. A quotient of two p-bit significands
+  // never rounds up to the next power of two: for X >= D, 2 - X/D = (2D - X)/D and for
+  // X < D, 2 - 2X/D = 2(D - X)/D, both above 2^(1-p) unless D = 1 (an exact quotient),
+  // so an inexact quotient stays below the largest p-bit significand and rounding reaches
+  // at most it. A root is never tiny. So a result with a biased exponent below 1 is tiny,
+  // without a second rounding.
   always_comb begin : p_base
     den_exp_field = (exp_q > 0) ? exp_q[EXP_D_BITS-1:0] : '0;
-    den_tiny = (exp_q <= 0) && !((exp_q == 0) && unb_all_ones && unb_increment);
+    den_tiny = (exp_q <= 0);
     if (fmt_q == FMT_S) begin
       den_overflow = (exp_q >= EXPW_BITS'((1 << EXP_S_BITS) - 1));
       den_base = MAG_BITS'({den_exp_field[EXP_S_BITS-1:0], den_mant[FRAC_BITS-2-:FRAC_S_BITS]});
