@@ -193,7 +193,8 @@ C1, decode
    sign-extended, WU zero-extended from bit 31) and its magnitude formed; its leading
    zeros are counted on the extended value, or on its inverse when it is negative, in
    parallel with the negation: the count is then that of the magnitude, or one more when
-   the magnitude is a power of two (C2 takes the bit the shift carries out). The range
+   the magnitude is a power of two (the shift in C2 then carries that bit out; the fraction
+   and rounding bits below it are zero, so only the exponent takes the carry). The range
    checks of FP to integer and the shift amounts are formed from E.
 C2, shift and round
    Integer to FP and binary32 to binary64 normalize left (shift by the count); FP to

@@ -102,7 +102,7 @@ module wh_fpu_cvt (
     int_mag = int_neg ? -int_ext : int_ext;
     // The magnitude's leading zeros from ~value for a negative value, in parallel with the
     // negation: equal to those of the magnitude, or one more when it is a power of two
-    // (C2 then takes the one bit the shift carries out)
+    // (the shift in C2 then carries its one bit out, and the exponent takes the carry)
     fp_mant = {in_cls.normal, in_frac, (XLEN - 1 - FRAC_D_BITS)'(0)};
     fp_exp = signed'(EXPW_BITS'(in_exp)) + signed'(EXPW_BITS'(in_cls.subnormal))
         - ((src_fmt == FMT_S) ? signed'(EXPW_BITS'(BIAS_S)) : signed'(EXPW_BITS'(BIAS_D)));
@@ -302,7 +302,9 @@ module wh_fpu_cvt (
 
   always_comb begin : p_c2_shift
     left_wide = {1'b0, c1_mant_q} << c1_lz_q;
-    left_norm = left_wide[XLEN] ? left_wide[XLEN:1] : left_wide[XLEN-1:0];
+    // A carry out of the shift is a power of two: its fraction and rounding bits are the
+    // zeros below, so only the exponent needs the carry
+    left_norm = left_wide[XLEN-1:0];
     // The biased exponent of a normalized result is in range: its low bits are the field
     left_biased = EXP_D_BITS'(c1_left_exp_q + signed'(EXPW_BITS'(left_wide[XLEN]))
         + ((c1_fmt_q == FMT_S) ? signed'(EXPW_BITS'(BIAS_S)) : signed'(EXPW_BITS'(BIAS_D))));
