@@ -102,9 +102,10 @@ Stage budget
 The ITER cycle is four chained steps: per step the 5-bit estimate adder, the digit
 decode, the addend select across 62 bits and one full-adder level. ``make synth
 SYN_TOPS=wh_fpu_divsqrt SYN_FLOW_ARGS=SYN_FLIST=rtl/fpu/wh_fpu.f`` (figures in the
-synthesis notes) gives its worst register-to-register path, from the carry register
-through the four steps to the root register, 40 logic levels with about 0.66 ns of slack
-at the slow corner (three steps a cycle gave about 1.06 ns, for 15 and 25 cycles). PRE
+synthesis notes) gives its worst register-to-register path, from the remainder's sum
+register through the four steps to the root register, 39 logic levels with about 0.62 ns
+of slack at the slow corner (three steps a cycle gave about 1.06 ns, for 15 and 25
+cycles). PRE
 (normalizing shifts, 13-bit exponent arithmetic), REM (one 62-bit adder and the zero
 trees), DENORM (58-bit shifter, sticky trees, two rounding decisions) and ROUND (63-bit
 incrementer, muxes) are each kept to one cycle of their own outside the loop.
@@ -229,9 +230,9 @@ rounds (NX); zero gives +0.
 Handshakes: none; one operation a cycle, no back-pressure; kill, flush and mask clears
 act in C1 and on the way into the result register.
 
-Stage budget: ``make synth SYN_TOPS=wh_fpu_cvt`` gives about 0.84 ns of slack into C1 (the
+Stage budget: ``make synth SYN_TOPS=wh_fpu_cvt`` gives about 0.75 ns of slack into C1 (the
 magnitude negation, leading-zero count and range checks after the 30 % input delay of a
-unit alone) and about 1.32 ns in C2 (shifter, sticky trees, rounding decision,
+unit alone) and about 1.33 ns in C2 (shifter, sticky trees, rounding decision,
 incrementer, result selection; 22 logic levels) at the slow corner. With the shift and the
 rounding in two stages of their own (a latency of 3) each had about 1.6 ns of slack.
 
