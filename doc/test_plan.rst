@@ -591,8 +591,9 @@ FP execution units
 The FP execution units of ``rtl/fpu`` (the FMA pipe, the divide and square-root unit,
 the non-arithmetic unit and the conversion unit) are tested alone by the benches of
 ``dv/unit/fpu``, one test per unit and mode, each on its fixed seed. The benches drive
-the ports of the units as the architecture's FPU section fixes them and check every
-result against an independent reference, never against the design.
+the ports of the units as the FPU microarchitecture chapter fixes them (section Common
+rules of the units) and check every result against an independent reference, never
+against the design.
 
 Reference (``dv/unit/fpu/tb_fpu_ref.c``, DPI-C). Floating-point results come from the
 host's IEEE 754 arithmetic: ``fma``/``fmaf``, addition, subtraction, multiplication,
@@ -617,8 +618,8 @@ conversions to integers, sign-extended 32-bit integer results (FMV.X.W, FCVT.W a
 FCVT.WU). Every FPU test first runs the reference's self-test, 167 vectors computed by
 hand from IEEE 754-2008 and the F and D chapters; a mismatch fails the test.
 
-Timing rules the benches check, from the architecture's FPU section and the FPU
-chapters: an operation is removed by the kill or flush of any cycle from its request
+Timing rules the benches check, from the FPU microarchitecture chapter's common rules:
+an operation is removed by the kill or flush of any cycle from its request
 cycle to the cycle before its result; the mask clears of those cycles are applied to its
 tag; ``res_o`` is a register, so the kill and clear of the result cycle do not change it
 (the receiver applies them). Every result is compared in its cycle (fixed-latency units)
@@ -749,20 +750,35 @@ case, so the failures come from the comparison with the design):
      - FCVT.WU.D in RTZ zero-extended instead of sign-extended
      - failed: 287 mismatches
 
-Probes of the benches' strength, run outside the repository: one-line faults in copies of
-the RTL, each run against its unit's test. Caught: the lost bits of a denormalized
-quotient left out of the divider's binary32 sticky bit (``fpu_divsqrt``); the sign of an
-exact zero sum in RDN, the addend bits below the window left out of the binary32 and of
-the binary64 sticky bit (``fpu_fma``); the forwarding of a head's result into operand c
-of its tail (``fpu_fma_pairs``); NV of FMIN and FMAX raised for a quiet NaN
-(``fpu_misc``); the overflow-on-increment tests of W and WU with one integer bit left out
-(``fpu_cvt``; the W one only after the range-limit vectors of FP-07 were added, which
-the first version of the bench did not have). Not caught, and equivalent by reasoning:
-the addend bits below the window in the FMA's tininess decision (binary32 and binary64;
-near the minimum normal value every non-zero addend lies inside the window), and the
-remainder's sticky bit in the divider's binary64 tininess decision (no quotient of two
-significands lies strictly between 1 - 2^-53 and 1, so the all-ones pattern that the
-decision needs is exact).
+Probes of the benches' strength, run outside the repository: 17 one-line faults in copies
+of the RTL, each run against its unit's test. Caught (13): the lost bits of a denormalized
+quotient left out of the divider's binary32 sticky bit, the divider ready in its ROUND
+state (``fpu_divsqrt``); RDN rounding that ignores a sticky-only remainder in the shared
+rounding cell (``fpu_cvt`` and ``fpu_divsqrt``); the sign of an exact zero sum in RDN, the
+addend bits below the window left out of the binary32 and of the binary64 sticky bit
+(``fpu_fma``); the forwarding of a head's result into operand c of its tail, a tail
+killed in its issue cycle still written into the waiting station (``fpu_fma_pairs``, the
+latter first by ``wh_fpu_fma_chk``); NV of FMIN and FMAX raised for a quiet NaN, FSGNJX
+taking a's sign alone, mask bits not cleared in a stage cell (``fpu_misc``, the latter
+first by ``wh_fpu_misc_stage_chk``); the overflow-on-increment tests of W and WU with one
+integer bit left out (``fpu_cvt``; the W one only after the range-limit vectors of FP-07
+were added, which the first version of the bench did not have). Not caught, and
+equivalent by reasoning (4): the addend bits below the window in the FMA's tininess
+decision (binary32 and binary64; near the minimum normal value every non-zero addend
+lies inside the window); the remainder's sticky bit in the divider's binary64 tininess
+decision (no quotient of two significands lies strictly between 1 - 2^-53 and 1, so the
+all-ones pattern that the decision needs is exact); the kill test of a waiting-station
+slot in its due cycle (the stage-1 cell drops a killed tail in the same cycle).
+
+Seeds and lengths beyond ``make test``, run by hand on the built benches: seeds 2 to 21 and
+22 to 41 of every test on two successive versions of the benches and units
+(``+verilator+seed+N``; 200 runs, one failure: seed 38 of ``fpu_misc`` drew no
+reset under traffic, which the bench requires; a reset in the middle of every random
+phase now makes that impossible), seeds 42 to 51 of every test on the final version (50
+runs, all passing), and one run of each test with ten times the random
+phase (``+random_n``): 1.58 million FMA results, 1.60 million with 583,032 pairs, 190,829
+divider results, 1.57 million conversions and 1.57 million non-arithmetic results, all
+passing.
 
 Limits of these benches, written down: ``ws_busy_o`` is not checked in the cycle a tail
 leaves the waiting station, nor while a removed tail's slot would have been busy;
