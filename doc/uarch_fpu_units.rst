@@ -69,8 +69,7 @@ REM      Remainder sign (62-bit adder) and zero tests; Q or QM chosen, sticky bi
 NORM     Quotient below 1/2 shifted up by one (exponent less one); biased exponent; for
          a biased exponent below 1, the denormalization shift 1 - exponent (clamped to 63)
 DENORM   Right shift with the shifted-out bits ORed into the sticky bit; guard, sticky and
-         least significant bit of the format; rounding decision; the same decision on the
-         unshifted significand, for tininess after rounding
+         least significant bit of the format; rounding decision; tininess
 ROUND    Increment added to the exponent and fraction fields together (a carry out of the
          fraction raises the exponent, a subnormal that rounds up becomes normal);
          overflow; special results; packing and flags. ``wake_o`` in this cycle
@@ -103,9 +102,10 @@ Stage budget
 The ITER cycle is four chained steps: per step the 5-bit estimate adder, the digit
 decode, the addend select across 62 bits and one full-adder level. ``make synth
 SYN_TOPS=wh_fpu_divsqrt SYN_FLOW_ARGS=SYN_FLIST=rtl/fpu/wh_fpu.f`` (figures in the
-synthesis notes) gives its worst register-to-register path, from the carry register
-through the four steps to the root register, 40 logic levels with about 0.66 ns of slack
-at the slow corner (three steps a cycle gave about 1.06 ns, for 15 and 25 cycles). PRE
+synthesis notes) gives its worst register-to-register path, from the remainder's sum
+register through the four steps to the root register, 39 logic levels with about 0.62 ns
+of slack at the slow corner (three steps a cycle gave about 1.06 ns, for 15 and 25
+cycles). PRE
 (normalizing shifts, 13-bit exponent arithmetic), REM (one 62-bit adder and the zero
 trees), DENORM (58-bit shifter, sticky trees, two rounding decisions) and ROUND (63-bit
 incrementer, muxes) are each kept to one cycle of their own outside the loop.
@@ -132,7 +132,15 @@ NV: a signalling NaN operand, 0/0, inf/inf, the square root of a value below zer
 exceeds the largest finite value (biased exponent 255 or 2047 before or after rounding);
 the result is infinity in RNE and RMM, the largest finite value in RTZ, and by sign in RDN
 and RUP; NX with it. UF: the result is tiny after rounding (below the smallest normal
-when rounded with an unbounded exponent, as RISC-V specifies) and inexact. NX: the result
+when rounded with an unbounded exponent, as RISC-V specifies) and inexact. For these
+operations tininess after rounding is the same as before it: an inexact quotient of two
+p-bit significands never rounds up to the next power of two (2 - X/D = (2D - X)/D for
+X >= D and 2 - 2X/D = 2(D - X)/D for X < D are both above 2^(1-p), the distance of the
+largest significand from 2, unless D = 1 and the quotient is exact), and a square root is
+never tiny; so every result with a
+biased exponent below 1 is tiny. (An exhaustive check of this over all significand pairs
+of 4 to 7 bits was run by hand while designing; the conversion unit, whose binary64 to
+binary32 rounding can carry, rounds a second time for tininess.) NX: the result
 is inexact. Every NaN result is the canonical NaN; binary32 results are NaN-boxed.
 
 Non-arithmetic operations
@@ -186,7 +194,8 @@ C1, decode
    sign-extended, WU zero-extended from bit 31) and its magnitude formed; its leading
    zeros are counted on the extended value, or on its inverse when it is negative, in
    parallel with the negation: the count is then that of the magnitude, or one more when
-   the magnitude is a power of two (C2 takes the bit the shift carries out). The range
+   the magnitude is a power of two (the shift in C2 then carries that bit out; the fraction
+   and rounding bits below it are zero, so only the exponent takes the carry). The range
    checks of FP to integer and the shift amounts are formed from E.
 C2, shift and round
    Integer to FP and binary32 to binary64 normalize left (shift by the count); FP to
@@ -221,9 +230,9 @@ rounds (NX); zero gives +0.
 Handshakes: none; one operation a cycle, no back-pressure; kill, flush and mask clears
 act in C1 and on the way into the result register.
 
-Stage budget: ``make synth SYN_TOPS=wh_fpu_cvt`` gives about 0.84 ns of slack into C1 (the
+Stage budget: ``make synth SYN_TOPS=wh_fpu_cvt`` gives about 0.75 ns of slack into C1 (the
 magnitude negation, leading-zero count and range checks after the 30 % input delay of a
-unit alone) and about 1.32 ns in C2 (shifter, sticky trees, rounding decision,
+unit alone) and about 1.33 ns in C2 (shifter, sticky trees, rounding decision,
 incrementer, result selection; 22 logic levels) at the slow corner. With the shift and the
 rounding in two stages of their own (a latency of 3) each had about 1.6 ns of slack.
 
