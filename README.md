@@ -79,6 +79,17 @@ known-issues list at the end.
   out of reset). Commit trace port; custom CSRs `mwhctl` (feature enables, including
   macro-op grouping) and `mwhbuserr`.
 
+- FP execution units for the next release (F and D), built and tested as units in
+  `rtl/fpu`, not yet part of `wh_core` (the core is RV64IMAC; F and D in the core are not
+  built): a fully pipelined FMA pipe (binary32 and binary64, four stages, one operation a
+  cycle, all five rounding modes, subnormals in hardware, tininess after rounding, a
+  waiting station for an FP pair's tail with local forwarding); divide and square root
+  (four radix-2 SRT steps a cycle, 13 / 20 cycles, early out for special operands); the
+  non-arithmetic unit (sign injection, min/max, compares, classify, moves; 2 cycles) and
+  the conversion unit (2 cycles). Each is checked against the host's IEEE arithmetic
+  through DPI-C (`fpu_fma`, `fpu_fma_pairs`, `fpu_divsqrt`, `fpu_misc`, `fpu_cvt`) and
+  synthesized alone (syn/README.rst; FPU chapter of doc/).
+
 ## Configurations
 
 One top-level parameter, `CONFIG`, selects a record of `rtl/pkg/wh_cfg_pkg.sv`:
