@@ -1017,9 +1017,12 @@ Performance monitor and trace
        ``csr`` counts every event of the table (including 24, 31, 36, 50, 59
        and 80 to 85) with its model of the monitor. In every top-level test
        ``wh_tb_events`` checks events 2, 68, 69, 65 and 66 against the commit
-       trace. No program reads each event against a figure the bench computes
-       (planned: ``top:pmu_events``).
-     - passing (unit, trace check); no test (program per event)
+       trace. ``top_<config>_pmu_events`` reads every event through the
+       counters against the bench's own figure (see `Event figures of
+       top_<config>_pmu_events`_).
+     - passing (unit, trace check); ``top_*_pmu_events`` failing on event 31
+       in both configurations (known failure); events without a figure listed
+       there
    * - PM-06
      - Sscofpmf: OF, MINH, SINH, UINH of ``mhpmevent``, ``scountovf`` (S-mode
        mask, U-mode illegal), overflow sets OF and LCOFIP (once while OF is
@@ -1069,6 +1072,220 @@ Performance monitor and trace
      - passing (every directed program with a QEMU log except ``misaligned``,
        in both configurations; ``sb_replay_qemu``, ``sb_replay_corrupt``);
        failing: ``misaligned`` (ISA-11)
+
+Event figures of ``top_<config>_pmu_events``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The program ``pmu_events`` programs ``mhpmcounter3..10`` with every event of the
+registers chapter ("Event numbers") in twelve rounds of eight: nine rounds
+without a mode filter over the whole table, two with MINH and SINH (U-mode
+only) and one with SINH and UINH (M-mode only) over a selection, and the
+top-down events 80 to 85 in one round each way. The workload of every round runs
+in U-mode with Sv39 (4 KiB pages, TLBs and I-cache flushed before the round):
+dependent add pairs, data-dependent branches, loads and stores that miss the
+D-cache and evict dirty lines, two loads to one missing line, store-to-load
+forwarding, stores whose address waits for a divide followed by a load of the
+same address, uncached loads and stores, ecalls and illegal instructions taken
+in M, and a supervisor software interrupt. The counter values go to the bench
+through memory (``wh_pmu_ev``), as the other PMU programs do.
+
+``wh_tb_event_ref`` computes its figure of each event from the commit trace and
+from unit interfaces inside ``wh_core``, never from the units' event records or
+the monitor. A round's window opens and closes at the trace records of the two
+``mcountinhibit`` writes. The registers chapter lets a counter add an event one
+or two cycles after it, and the write of ``mcountinhibit`` takes effect around
+its writer's commit; the bench aligns an interface event of cycle e with the
+trace record of commit cycle e and keeps two figures per round and privilege:
+*lo*, the events at least 5 cycles inside the window whose privilege is the
+same for 5 cycles either side, and *hi*, every event within 5 cycles of the
+window, events of uncertain privilege counting for every filter. Retirement
+events (2, 9, 65, 66, 68, 69, 81) are aligned exactly by the trace; only the two
+window writes themselves fall between lo and hi. Exceptions and interrupts are
+counted in the privilege they enter (the privilege changes at the end of the
+trap stage and the monitor registers the privilege of the next cycle). The
+rules:
+
+* *bounded*: lo <= counted <= hi. Where nothing happens near a window's ends,
+  lo = hi and the comparison is exact.
+* *lower*: counted >= lo; the event also counts cases that no interface shows.
+* *upper*: counted <= hi; the figure also holds cases the event does not count.
+* *sum*: 82 + 83 + 84 + 85 of a round against figure(80) - figure(81); the
+  difference is the change of the ROB's occupancy over the window, 0 to N
+  (registers chapter, "Top-down slots"), so the bound is N either way.
+* *none*: the bench has no independent figure; the counter is read and printed
+  only.
+
+A test fails on any *bounded*, *lower*, *upper* or *sum* mismatch, and prints
+the table round / counter / event / filter / counted / lo / hi / rule / result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 14 32
+
+   * - Event
+     - Bench figure (source)
+     - Rule
+     - Why the rule
+   * - 0
+     - 0
+     - zero
+     - the counter holds its value
+   * - 1, 80
+     - 1 (W) per cycle in the window
+     - bounded
+     - window ends: 5 cycles each (5 W slots)
+   * - 2, 81
+     - instructions retired (trace)
+     - bounded
+     - lo and hi differ by the two window writes
+   * - 3
+     - valid issue-port records, a pair on an ALU lane two, at most 7 a cycle
+       (issue interface)
+     - bounded
+     - window ends
+   * - 4
+     - cycles in which the instruction buffer hands decode nothing (no valid
+       slot or no ready; fetch interface)
+     - bounded
+     - window ends
+   * - 8
+     - pairs written into the IQ not pending, and pending tails completed (IQ
+       allocation interface)
+     - bounded
+     - window ends
+   * - 9
+     - retired instructions whose ROB allocation had ``pair_tail`` (ROB
+       allocation and commit interfaces, aligned with the trace)
+     - bounded
+     - exact: retirement
+   * - 18
+     - harmful-pointer reports (pair feedback interface)
+     - bounded
+     - window ends
+   * - 20 to 23
+     - load resolutions that replay, by cause (wakeup interface)
+     - bounded
+     - window ends
+   * - 25
+     - store-set holds sent to the scheduler (wakeup interface)
+     - lower
+     - loads that issued before their hold and wait in the LQ are not on an
+       interface
+   * - 28
+     - lo: demand line reads of the I-cache on its bus port (id 0); hi adds
+       every prefetch line read (id 1)
+     - bounded
+     - the I-cache chapter also counts a demand that claims a prefetched line,
+       which makes no bus request: at most one per prefetch
+   * - 29
+     - prefetch line reads (id 1) of the I-cache's bus port
+     - bounded
+     - window ends
+   * - 30
+     - line reads of the D-cache's bus port (one per MSHR allocation)
+     - bounded
+     - window ends (a walk's or a store's miss is read on the bus too)
+   * - 31
+     - lo: load answers ``resp_miss`` of a load not killed in P4 for an MSHR
+       already allocated (by a load's primary miss or seen at its bus read,
+       free after the refill pulse that follows its last beat); hi adds the
+       same answers to killed loads and every store drain that may merge
+       (accepted while an MSHR holds its line or one of unknown line is busy,
+       or followed within 32 cycles by the refill read of its line)
+     - bounded
+     - the store pipeline's merge decision is on no interface
+   * - 32
+     - line writes of the D-cache's bus port
+     - bounded
+     - window ends
+   * - 34
+     - lo: bank-conflict replay answers to loads not killed in P4 (D-cache
+       load interface); hi adds those to killed loads
+     - bounded
+     - the D-cache chapter counts loads not killed
+   * - 36
+     - single (not line) reads and writes of the D-cache's bus port
+     - bounded
+     - window ends
+   * - 37
+     - the figure of 64
+     - lower
+     - a detection superseded by an older flush is on no interface
+   * - 40, 41
+     - miss responses of the ITLB and DTLB ports (TLB interfaces)
+     - bounded
+     - window ends
+   * - 42, 43
+     - walks: the first PTE read of a walker after its previous walk's last
+       PTE (page-walk interface; no page-walk cache), told instruction or data
+       by the VPN read from the PTE addresses against the pages recently
+       requested on each TLB port; hi adds walks that match both or neither
+     - bounded
+     - window ends; attribution
+   * - 48
+     - valid branch resolutions (branch interface)
+     - bounded
+     - window ends
+   * - 49
+     - kills (branch interface)
+     - bounded
+     - window ends
+   * - 51
+     - resolutions that are taken and mispredicted (branch interface)
+     - upper
+     - whether a BTB entry predicted the transfer is not on the interface
+   * - 64
+     - refetch flushes (flush interface) that are not the flush after a
+       retired serializing instruction (trace)
+     - bounded
+     - window ends
+   * - 65, 66
+     - trap records, exception or interrupt (trace), in the target privilege
+     - bounded
+     - exact: trace
+   * - 67
+     - flushes (flush interface)
+     - bounded
+     - window ends (the writes' own flushes)
+   * - 68, 69
+     - loads; stores, LR, SC and AMOs retired (trace)
+     - bounded
+     - exact: trace
+   * - 82 to 85
+     - their sum against figure(80) - figure(81)
+     - sum
+     - the classes themselves are decided from ROB and rename state that no
+       interface carries
+   * - 88 to 93
+     - restarts measured from the kill, the IQ allocation and the issue
+       records (registers chapter, "Misprediction restarts"); a miss restart
+       when the I-cache fetch port answers a live request with a miss or the
+       ITLB port misses during it; a miss within 2 cycles of either end of the
+       restart puts it in hi of both classes
+     - bounded
+     - window ends; the monitor sees the misses as event records one or two
+       cycles later than the ports show them
+   * - 16
+     - pending heads released without their tail (``pend_release``, IQ
+       allocation interface)
+     - lower
+     - pointers not confirmed at formation are decided inside rename
+   * - 56 to 59
+     - cycles in which the free count of the ROB, the IQ, the LQ or the SQ
+       (allocation interfaces) is below W, in that cycle or one of the two
+       before
+     - upper
+     - rename dispatches a group only when these counts cover it (rename
+       chapter, "Resource check"), so a stall on a resource needs its count
+       below the group's need, at most W; the group's need and which resource
+       is the first short one are not on an interface
+   * - 10 to 15, 17, 19, 24, 33, 35, 50, 60, 61
+     - none
+     - none
+     - decided inside a unit (detector rules, MPT staleness, deadlock breaker,
+       RF-stage squash, MSHR occupancy, store-queue search, aligner
+       corrections, free physical registers and checkpoints) with nothing on
+       an interface to compute them from; read and printed only
 
 Macro-op scheme
 ---------------

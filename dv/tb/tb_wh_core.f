@@ -34,4 +34,5 @@ dv/tb/wh_tb_pkg.sv
 dv/tb/wh_tb_probe_issue.sv
 dv/tb/wh_tb_probe_rob.sv
 dv/tb/wh_tb_events.sv
+dv/tb/wh_tb_event_ref.sv
 dv/tb/tb_wh_core.sv

@@ -186,6 +186,96 @@ module tb_wh_core #(
       .trace_trap_debug(u_trace_if.trap_debug)
   );
 
+
+  // Independent figures of every performance event for the counter rounds of a program
+  wh_tb_event_ref #(
+      .W    (W),
+      .NROB (CFG.rob_entries),
+      .NMSHR(CFG.dcache_mshrs)
+  ) u_event_ref (
+      .clk               (core_clk),
+      .rst_n             (u_trace_if.rst_n),
+      .tr_valid          (u_trace_if.valid),
+      .tr_insn           (u_trace_if.insn),
+      .tr_pc             (u_trace_if.pc),
+      .tr_priv           (u_trace_if.priv),
+      .tr_trap_valid     (u_trace_if.trap_valid),
+      .tr_trap_interrupt (u_trace_if.trap_interrupt),
+      .tr_trap_debug     (u_trace_if.trap_debug),
+      .tr_trap_priv      (u_trace_if.trap_priv),
+      .fetch_valid       (u_dut.fetch.valid),
+      .fetch_ready       (u_dut.fetch.ready),
+      .iq_valid          (u_dut.iq_alloc.valid),
+      .iq_entry          (u_dut.iq_alloc.entry),
+      .iq_pend_tail_valid(u_dut.iq_alloc.pend_tail_valid),
+      .iq_pend_release   (u_dut.iq_alloc.pend_release),
+      .iq_free           (u_dut.iq_alloc.free_count),
+      .rob_free          (u_dut.rob_alloc.free_count),
+      .lq_free           (u_dut.lsq_alloc.lq_free_count),
+      .sq_free           (u_dut.lsq_alloc.sq_free_count),
+      .rob_valid         (u_dut.rob_alloc.valid),
+      .rob_entry         (u_dut.rob_alloc.entry),
+      .rob_tail          (u_dut.rob_alloc.tail),
+      .commit_slot       (u_dut.commit.slot),
+      .iss_valid         (u_dut.issue.valid),
+      .iss_uop           (u_dut.issue.uop),
+      .iss_is_pair       (u_dut.issue.is_pair),
+      .mop_feedback_valid(u_dut.mop_feedback.valid),
+      .ld_resolve        (u_dut.wakeup.ld_resolve),
+      .stset_hold        (u_dut.wakeup.stset_hold),
+      .br_resolve        (u_dut.branch.resolve),
+      .br_kill           (u_dut.branch.kill),
+      .flush_valid       (u_dut.flush.valid),
+      .flush_kind        (u_dut.flush.kind),
+      .flush_pc          (u_dut.flush.pc),
+      .ic_resp_miss      (u_dut.icache_fetch.resp_miss),
+      .ic_req_kill       (u_dut.icache_fetch.req_kill),
+      .itlb_req_valid    (u_dut.itlb.req_valid),
+      .itlb_req_vaddr    (u_dut.itlb.req_vaddr),
+      .itlb_resp_valid   (u_dut.itlb.resp_valid),
+      .itlb_resp_miss    (u_dut.itlb.resp_miss),
+      .dtlb_req_valid    (u_dut.dtlb.req_valid),
+      .dtlb_req_vaddr    (u_dut.dtlb.req_vaddr),
+      .dtlb_resp_valid   (u_dut.dtlb.resp_valid),
+      .dtlb_resp_miss    (u_dut.dtlb.resp_miss),
+      .ptw_req_valid     (u_dut.ptw.req_valid),
+      .ptw_req_ready     (u_dut.ptw.req_ready),
+      .ptw_req_paddr     (u_dut.ptw.req_paddr),
+      .ptw_req_cas       (u_dut.ptw.req_cas),
+      .ptw_req_walker    (u_dut.ptw.req_walker),
+      .ptw_resp_valid    (u_dut.ptw.resp_valid),
+      .ptw_resp_walker   (u_dut.ptw.resp_walker),
+      .ptw_resp_data     (u_dut.ptw.resp_data),
+      .ptw_resp_err      (u_dut.ptw.resp_err),
+      .dl_s4_paddr       (u_dut.dcache_ld.s4_paddr),
+      .dl_s4_kill        (u_dut.dcache_ld.s4_kill),
+      .dl_resp_valid     (u_dut.dcache_ld.resp_valid),
+      .dl_resp_miss      (u_dut.dcache_ld.resp_miss),
+      .dl_resp_mshr      (u_dut.dcache_ld.resp_mshr),
+      .dl_resp_replay    (u_dut.dcache_ld.resp_replay),
+      .dl_resp_cause     (u_dut.dcache_ld.resp_cause),
+      .dl_refill_valid   (u_dut.dcache_ld.refill_valid),
+      .dl_refill_mshr    (u_dut.dcache_ld.refill_mshr),
+      .ds_req_valid      (u_dut.dcache_st.req_valid),
+      .ds_req_ready      (u_dut.dcache_st.req_ready),
+      .ds_req_paddr      (u_dut.dcache_st.req_paddr),
+      .im_rd_valid       (u_dut.icache_mem.rd_req_valid),
+      .im_rd_ready       (u_dut.icache_mem.rd_req_ready),
+      .im_rd_line        (u_dut.icache_mem.rd_req_line),
+      .im_rd_id          (u_dut.icache_mem.rd_req_id),
+      .dm_rd_valid       (u_dut.dcache_mem.rd_req_valid),
+      .dm_rd_ready       (u_dut.dcache_mem.rd_req_ready),
+      .dm_rd_line        (u_dut.dcache_mem.rd_req_line),
+      .dm_rd_id          (u_dut.dcache_mem.rd_req_id),
+      .dm_rd_addr        (u_dut.dcache_mem.rd_req_addr),
+      .dm_rresp_valid    (u_dut.dcache_mem.rd_resp_valid),
+      .dm_rresp_last     (u_dut.dcache_mem.rd_resp_last),
+      .dm_rresp_id       (u_dut.dcache_mem.rd_resp_id),
+      .dm_wr_valid       (u_dut.dcache_mem.wr_req_valid),
+      .dm_wr_ready       (u_dut.dcache_mem.wr_req_ready),
+      .dm_wr_line        (u_dut.dcache_mem.wr_req_line)
+  );
+
   // ---------------------------------------------------------------------------
   // Test
   // ---------------------------------------------------------------------------
@@ -232,6 +322,12 @@ module tb_wh_core #(
     u_events.report();
     // Top-down identity and the restart counters against the bench's measurement
     if (!env.status.failed && u_events.check() != "") env.status.fail(u_events.check());
+    // Counter rounds of the program against the bench's figures of each event
+    if (!env.status.failed) begin : event_figures
+      string ev_err;
+      ev_err = u_event_ref.check(env.model, cfg.elf);
+      if (ev_err != "") env.status.fail({"performance events: ", ev_err});
+    end
     wh_tb_cover_pkg::report();
     missed = wh_tb_cover_pkg::missing(cfg.require_cover);
     if (!env.status.failed && missed != "") env.status.fail({"cover point not hit: ", missed});

@@ -40,7 +40,9 @@ PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
 # triggers: QEMU 10 executes no further instruction (time-out) after the mret that
 # returns to an instruction whose execute trigger the M-mode handler has disabled;
 # the program is bench only.
-PROG_BENCH_ONLY := add_chain_nogroup sscofpmf triggers corner_irq_between_pair
+# pmu_events: QEMU does not keep the mode-inhibit bits of mhpmevent as the registers
+# chapter does, and the bench compares the core's counter values, not QEMU's.
+PROG_BENCH_ONLY := add_chain_nogroup sscofpmf triggers corner_irq_between_pair pmu_events
 
 # Source and extra flags of a program whose source is not <name>.c or <name>.S.
 PROG_SRC_add_chain_nogroup := $(PROG_DIR)/add_chain.S

@@ -303,12 +303,14 @@ radix 4, early termination on the leading zeros).
   LCOFIP from `sip`) nor `triggers` (it stops after returning to an instruction whose
   trigger was disabled); both are bench-only programs. `debug_triggers` runs on QEMU
   without the debug agent, so its bench test has no QEMU log comparison.
-- Each event of the registers chapter is checked against a figure the bench computes
-  independently only for events 2, 68, 69, 65 and 66 (from the commit trace, every
-  top-level test), 80 and 81 (the top-down identity and the trace's retire count) and
-  88 to 93 (against the bench's restart measurement); the others are checked against
-  the unit benches' models (and the counter logic in `csr`), not by a top-level test
-  that reads each event (planned: `top:pmu_events`).
+- `top_*_pmu_events` reads every event of the registers chapter through the hpmcounters
+  and compares it with the bench's own figure (`wh_tb_event_ref`, from the commit trace
+  and unit interfaces; rules in the test plan). It fails in both configurations on
+  event 31, which counts about twice the bench's figure (the over-count of the item
+  above). Events 10 to 15, 17, 19, 24, 33, 35, 50, 60 and 61 have no independent figure
+  (decided inside a unit with nothing on an interface) and are read and printed only;
+  82 to 85 are compared as a sum, 16 and 25 and 37 as lower bounds, 51 and 56 to 59 as
+  upper bounds.
 - Top-down accounting: the front-end-bound class also holds the slots that rename leaves
   empty while it waits for a pair's tail; the CPI stack printed for a kernel comes from
   counters read around the mcycle/minstret pair, so its slots exceed W x cycles of the
