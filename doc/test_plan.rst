@@ -1019,7 +1019,7 @@ Performance monitor and trace
        ``wh_tb_events`` checks events 2, 68, 69, 65 and 66 against the commit
        trace. ``top_<config>_pmu_events`` reads every event through the
        counters against the bench's own figure (see `Event figures of
-       top_<config>_pmu_events`_).
+       the pmu_events tests`_).
      - passing (unit, trace check); ``top_*_pmu_events`` failing on event 31
        in both configurations (known failure); events without a figure listed
        there
@@ -1073,8 +1073,8 @@ Performance monitor and trace
        in both configurations; ``sb_replay_qemu``, ``sb_replay_corrupt``);
        failing: ``misaligned`` (ISA-11)
 
-Event figures of ``top_<config>_pmu_events``
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Event figures of the pmu_events tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The program ``pmu_events`` programs ``mhpmcounter3..10`` with every event of the
 registers chapter ("Event numbers") in twelve rounds of eight: nine rounds

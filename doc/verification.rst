@@ -286,6 +286,15 @@ committed), ``cg_replay`` (replays by cause, a replay in a cycle with pairs
 formed), ``cg_order`` (ordering violations and their flushes, a flush within
 64 cycles of a DTLB walk, forwards, store-set waits) and ``cg_mmu`` (ITLB and
 DTLB walks, mispredicts).
+``wh_tb_event_ref`` computes, without those records and without the
+monitor, the bench's own figure of every event of the registers chapter from
+the commit trace and from unit interfaces inside ``wh_core`` (fetch, IQ and
+ROB allocation, issue, branch, wakeup, TLB, page-walk and D-cache ports, and
+the caches' bus requests), per counter round of the ``pmu_events`` program and
+per privilege; after the run it compares each counter value that the program
+stored with its figure under the event's rule and prints the table (test plan,
+"Event figures of the pmu_events tests"). ``+ev_debug=<event>`` prints every
+count of one event that enters a round's window.
 Verilator's ``get_coverage()`` returns 0, so the class also counts its own
 hits; every test prints them (``tb: coverage:`` lines). The coverage data
 file is written only by a build with ``--coverage-user``, which
