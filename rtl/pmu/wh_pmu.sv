@@ -116,10 +116,12 @@ module wh_pmu
     end
   end
 
-  // Datapath register, read only with iss_valid_q
+  // Datapath register, loaded with the port's valid and read only with iss_valid_q
   always_ff @(posedge clk) begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      iss_idx_q[p] <= issue.uop[p].rob_idx;
+      if (issue.valid[p]) begin
+        iss_idx_q[p] <= issue.uop[p].rob_idx;
+      end
     end
   end
 
