@@ -1038,7 +1038,13 @@ bringup-min) and N the number of ROB entries.
      - D-cache secondary misses: a load of the load pipeline or a committed
        store of the drain path whose line is already held by an MSHR and
        that merges into it (the load waits for that refill, the store merges
-       its bytes) instead of allocating one
+       its bytes) instead of allocating one. A load counts once for each
+       answer of the load pipeline that makes it wait for the holding MSHR
+       (one woken by an early restart whose beat did not hold its doubleword
+       and that waits again counts again). Not counted: a load answered from
+       the MSHR's line buffer, a load sent back because the MSHR is writing
+       its line or notifies in that cycle (it is counted when a later answer
+       makes it wait), page-walk reads, LR, SC and AMOs
      - 2
      - dcache
      -
@@ -1717,17 +1723,28 @@ with ``chain`` = 1 never fires by itself; trigger i + 1 then fires only when
 both i and i + 1 match the same instruction (for load and store matches, the
 same access), and the action is that of trigger i + 1. So an address range
 [B, E) is one chain: trigger i "greater or equal B" with ``chain``, trigger
-i + 1 "less than E".
+i + 1 "less than E". The two triggers of a chain may match in any of the
+kinds: both by the PC (execute + execute), both by the access (load or store
++ load or store), or one by the PC and the other by the access (execute +
+load or store, in either order; a trigger with several kind bits matches when
+any of them does). A chain whose two matches are both execute matches fires
+as an execute match; a chain with at least one load or store match fires as
+a load or store match of the access, at the LSU (decode hands the execute
+matches of a load's or store's PC to the LSU with the instruction).
 
 Actions, taken when the instruction reaches the ROB head, before it retires
 and before it performs any access that software can observe (an execute
 match is found at decode, a load or store match at the LSU's address stage,
 before translation; an instruction with an execute match may still have
-read the cache speculatively, but makes no I/O access, store or AMO):
+read the cache speculatively, and an access with a load or store match has
+read the DTLB, a load also the cache, the next stage cancelling its page
+walk and its D-cache miss, so that the compares stay off the DTLB and D-cache
+request valids; neither makes an I/O access, store or AMO):
 
 * 0: breakpoint exception (code 3) on the instruction, with ``xepc`` = its PC
   and ``xtval`` = the PC (execute) or the access's virtual address (load,
-  store); delegated by ``medeleg`` bit 3 like an ``ebreak``.
+  store, and a chain that fires at the access); delegated by ``medeleg`` bit 3
+  like an ``ebreak``.
 * 1: debug-mode entry with ``dcsr.cause`` = 2 and ``dpc`` = the PC of the
   instruction.
 

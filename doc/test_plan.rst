@@ -884,9 +884,14 @@ ROB, commit and trap
      - ``csr`` (every access to the trigger registers against its model, and
        every cycle the configuration the units see), ``rob_*`` (execute
        triggers and load/store trigger codes at the head against the cycle
-       model), ``top_<config>_triggers``, ``top_<config>_debug_triggers``
-     - passing (unit; ``top_*_triggers``, ``top_*_debug_triggers``: both
-       configurations, with the reference model's triggers; ``model_trig``)
+       model), ``top_<config>_triggers``, ``top_<config>_debug_triggers``,
+       ``top_<config>_triggers_chain`` (chains of every pair of kinds:
+       execute + execute, load + load, store + store, execute + load, load +
+       execute, execute + store, execute + AMO, each with accesses or PCs that
+       match one trigger only and must not fire)
+     - passing (unit; ``top_*_triggers``, ``top_*_debug_triggers``,
+       ``top_*_triggers_chain``: both configurations, with the reference
+       model's triggers; ``model_trig``)
    * - RB-08
      - ``debug_mode`` and ``debug_halted`` timing
      - The debug agent fails a halt or resume that does not happen in time
@@ -1017,8 +1022,10 @@ Performance monitor and trace
        ``csr`` counts every event of the table (including 24, 31, 36, 50, 59
        and 80 to 85) with its model of the monitor. In every top-level test
        ``wh_tb_events`` checks events 2, 68, 69, 65 and 66 against the commit
-       trace. No program reads each event against a figure the bench computes
-       (planned: ``top:pmu_events``).
+       trace. ``top_<config>_pmu_dcache_secondary`` reads events 30 and 31
+       for four loads of one missing line (1 and 3 from the event
+       definitions). No program reads each event against a figure the bench
+       computes (planned: ``top:pmu_events``).
      - passing (unit, trace check); no test (program per event)
    * - PM-06
      - Sscofpmf: OF, MINH, SINH, UINH of ``mhpmevent``, ``scountovf`` (S-mode

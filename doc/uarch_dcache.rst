@@ -724,7 +724,11 @@ Performance events
 * ``dcache_writeback``: a dirty line captured into the WBB (victim or sweep);
 * ``mshr_full_cycle``: every MSHR busy in the cycle;
 * ``bank_conflict``: an LSU load not killed answered ``REPLAY_BANK_CONFLICT``
-  (bumps included).
+  (bumps included);
+* ``secondary_miss`` (0 to 2): an LSU load not killed answered ``resp_miss``
+  with the MSHR that already holds its line (not a line-buffer answer, not a
+  load sent back while that MSHR writes its line or notifies, not an auxiliary
+  access), plus a committed store of ST1 that merges into a held MSHR.
 
 Timing
 ------

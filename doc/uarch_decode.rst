@@ -213,9 +213,20 @@ A group *transfers* to rename in a cycle in which ``decode_o.valid[0]`` and
 the *decoded stream* that the MOP detector examines; it is the stream that
 formation sees.
 
+Execute triggers (registers chapter, "Triggers"): each slot's PC is compared
+with the four triggers' ``tdata2`` (``trig_compare`` of ``wh_core_pkg``: four
+64-bit compares a slot) and qualified by their ``execute`` bits. The action
+of the triggers that fire on these matches alone (``trig_fire_exec``: an
+unchained trigger, or a chain whose two triggers both match the PC) is
+``trig``, taken by the ROB at the head; the match vector is ``trig_exec``,
+which rename hands to the LSQ entry of a load or store so that the LSU can
+complete a chain of an execute and a load or store trigger. Both go into the
+ID output register; no valid or ready depends on them.
+
 Timing: RVC expansion (a multiplexer of the quadrant tables), the 32-bit
 decode (opcode and function-field compares) and the exception and field
-selection lie between the instruction buffer's output and the ID register.
+selection lie between the instruction buffer's output and the ID register,
+in parallel with the trigger compares of the slot's PC.
 A generic Yosys synthesis of the vision-host unit (no technology mapping, the
 pointer RAMs built as flops by the simulation model of the RAM wrapper) gives
 about 95,000 generic cells; no timing analysis has been run on this unit.
@@ -240,6 +251,8 @@ Conventions for every ``dec_uop_t`` produced:
   immediate the shift amount zero-extended (6 bits, 5 for the W forms); for
   CSR instructions the CSR address zero-extended; 0 for instructions without
   an immediate (R-type, AMOs, FENCE, system instructions).
+* ``trig`` and ``trig_exec``: the execute-trigger action and matches of the
+  slot's PC (`ID stage`_), also for an instruction with an exception.
 * ``mop_ptr`` is the slot's pointer with ``valid`` cleared when
   ``mwhctl.mop_group_en`` is 0 (the other fields are copied).
 * ``exc``: a fetch exception of the slot is copied and wins; otherwise an

@@ -231,7 +231,8 @@ Signal use
   ``is_store``, ``is_amo``, ``mem_op``, ``mem_size``, ``mem_unsigned``,
   ``rob_idx``, ``br_mask``, ``lq_idx``, ``sq_idx``, and ``ssp_pc`` (PC bits
   20:1 of the instruction, read by rename from the FTQ) for the SSIT index
-  (`Store-set predictor`_).
+  (`Store-set predictor`_), and ``trig_exec`` (the execute-trigger matches of
+  the instruction's PC from decode, for trigger chains; `TR stage`_).
 * ``br_mask`` is taken as written: dispatch removes the bits of the cycle's
   correct resolutions (rename chapter), so the LSU does not apply the
   cycle's mask clear to an allocation.
@@ -675,6 +676,21 @@ and live; D-cache for aligned, live loads (a load held by the predictor is
 stopped in WB by ``s4_kill``, which keeps the store-set test out of the
 request path).
 
+Debug triggers (registers chapter, "Triggers"): the virtual address is
+compared with the four triggers' ``tdata2`` (equal or NAPOT through the
+mask, greater or equal, less than: one 64-bit compare each) and qualified by
+the op's kind (a load and LR are loads, a store and SC stores, an AMO both).
+A chain of an execute and a load or store trigger is completed with the
+instruction's execute matches, which decode found and dispatch wrote into
+the LQ or SQ entry (``trig_exec``; read in AG with the entry's other fields,
+for a new op and a re-executed or pending one alike). The fired action
+(``trig_fire_access``, ``trig_action`` of ``wh_core_pkg``) is registered into
+WB as ``trig``. The compares do not gate the DTLB or D-cache request: WB
+cancels the access of a fired op (below), so no compare is in a request
+valid of its cycle. The cost: a matched access looks up the DTLB (a DTLB
+miss is counted by event 41) and a load reads the D-cache and may take a
+bank-conflict slot; no page walk, MSHR, refill or I/O access follows.
+
 SQ search (``wh_lsu_sq_search``), for a load:
 
 #. Per SQ entry e, in parallel: ``older[e]`` (e lies in ``[sq_head,
@@ -725,6 +741,11 @@ Loads:
    * - not live
      - none
      - none (the kill or flush frees the entry)
+   * - trigger fired (``trig``)
+     - hit
+     - ``LQ_DONE``; ``EXC_BREAKPOINT`` or the debug-entry code, ``tval`` =
+       address; writes 0; ``s4_kill`` and the DTLB's ``req_kill`` cancel the
+       miss handling
    * - misaligned
      - hit
      - ``LQ_DONE``; ``EXC_LOAD_MISALIGNED``, ``tval`` = address; writes 0
@@ -787,6 +808,9 @@ Stores (including LR, SC, AMOs; ``exc`` codes are the load ones for LR):
      - SQ update and completion
    * - not live
      - none
+   * - trigger fired (``trig``)
+     - ``addr_valid``, ``fault``; ``complete.store`` with ``EXC_BREAKPOINT``
+       or the debug-entry code; the DTLB's ``req_kill`` cancels a walk
    * - misaligned
      - ``addr_valid``, ``fault``; ``complete.store`` with the misaligned
        exception

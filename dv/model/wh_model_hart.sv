@@ -189,7 +189,14 @@ class wh_model_hart;
   protected function bit trigger(int kind, bit [63:0] addr);
     int f;
     if (csr.debug_mode) return 1'b0;
-    f = csr.trig.fire(kind, addr, csr.priv, csr.mstatus[wh_model_csr::MS_MIE]);
+    f = csr.trig.fire(
+        kind,
+        addr,
+        csr.priv,
+        csr.mstatus[wh_model_csr::MS_MIE],
+        cur.pc,
+        kind != wh_model_trig::K_EXECUTE
+    );
     case (f)
       wh_model_trig::FIRE_DEBUG: exc.debug_trigger = 1'b1;
       wh_model_trig::FIRE_BREAKPOINT: raise(EXC_BREAKPOINT, addr);

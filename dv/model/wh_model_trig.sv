@@ -3,7 +3,8 @@
 // section Triggers): tselect, tdata1 to tdata3 and tinfo, their write rules (dmode
 // written only in debug mode, action 1 kept only with dmode, chain on triggers 0 and 2,
 // match 0 to 3), and the matching of an execute address (the PC) or of a load or store
-// virtual address, with chains (0, 1) and (2, 3). fire() answers the action to take.
+// virtual address, with chains (0, 1) and (2, 3) of any two kinds. fire() answers the
+// action to take.
 class wh_model_trig;
   localparam int NUM_TRIG = 4;
   localparam bit [63:0] TDATA1_RESET = 64'hF000_0000_0000_0000;
@@ -127,19 +128,32 @@ class wh_model_trig;
   endfunction
 
   // The action for a check of kind k (not called in debug mode): a debug-mode entry
-  // is taken before a breakpoint exception when several triggers fire.
-  function int fire(int k, bit [63:0] addr, bit [1:0] priv, bit mie);
+  // is taken before a breakpoint exception when several triggers fire. A load or store
+  // check (has_pc = 1) also gives the PC of its instruction: a chain fires when both of
+  // its triggers match the same instruction, by its PC or by this access, so a chain of an
+  // execute trigger and a load or store trigger fires at the access (registers chapter,
+  // "Triggers", firing); a chain whose two matches are both execute matches has fired at
+  // the execute check already.
+  function int fire(int k, bit [63:0] addr, bit [1:0] priv, bit mie, bit [63:0] pc = '0,
+                    bit has_pc = 1'b0);
     bit m[NUM_TRIG];
+    bit x[NUM_TRIG];
     bit dbg;
     bit bp;
-    foreach (m[i]) m[i] = trig_match(i, k, addr, priv, mie);
+    foreach (m[i]) begin
+      m[i] = trig_match(i, k, addr, priv, mie);
+      x[i] = (k != K_EXECUTE) && has_pc && trig_match(i, K_EXECUTE, pc, priv, mie);
+    end
     dbg = 1'b0;
     bp  = 1'b0;
     for (int i = 0; i < NUM_TRIG; i++) begin
       // A chained trigger (0 or 2) fires only through the next one.
       if (tdata1[i][T_CHAIN] && i % 2 == 0) continue;
-      if (!m[i]) continue;
-      if (i % 2 == 1 && tdata1[i-1][T_CHAIN] && !m[i-1]) continue;
+      if (i % 2 == 1 && tdata1[i-1][T_CHAIN]) begin
+        if (!(m[i] || x[i]) || !(m[i-1] || x[i-1]) || !(m[i] || m[i-1])) continue;
+      end else if (!m[i]) begin
+        continue;
+      end
       if (tdata1[i][15:12] == 4'd1) dbg = 1'b1;
       else bp = 1'b1;
     end

@@ -227,9 +227,11 @@ module wh_dcache_load #(
 
   assign perf_bank_conflict = p4_ld_q && !ld_i.s4_kill && ld_i.resp_replay &&
       (ld_i.resp_cause == REPLAY_BANK_CONFLICT);
-  // A miss whose line an MSHR already holds and that waits for that refill
-  assign perf_secondary_miss = (p4_aux_q || (p4_ld_q && !p4_replay_q && !ld_i.s4_kill)) &&
-      !hit && b_match && !b_match_writing;
+  // Secondary miss (event 31, loads): an LSU load answered with a miss whose line an MSHR
+  // already holds, so that it waits for that refill. Not a load answered from the line
+  // buffer, nor one sent back while the holder writes its line or in the holder's
+  // notification cycle (it asks again), nor an auxiliary access (page walk, LR, SC, AMO).
+  assign perf_secondary_miss = ld_i.resp_miss && b_match && !ld_i.s4_kill;
 
   // A load sent back for want of an MSHR waits for any notification; early-restart pulses
   // free no MSHR, so they are held back until the next final pulse has woken such loads

@@ -75,12 +75,18 @@ module wh_decode #(
   // Execute triggers: the PC of each slot against the trigger configuration. The action
   // rides with the instruction to the ROB, which takes it at the head; the instruction
   // stays a candidate for pairing (an early exception would not), so each instruction of
-  // a pair is matched as itself.
+  // a pair is matched as itself. The execute matches also ride with a load or store to
+  // the LSU, which completes a chain of an execute and a load or store trigger. The
+  // compares end in the ID output register (no valid or ready depends on them).
+  trig_hit_t [W-1:0] slot_exec_hit;
   trig_action_e [W-1:0] slot_trig;
 
   always_comb begin : p_trig
     for (int unsigned s = 0; s < W; s++) begin
-      slot_trig[s] = trig_match(csr_status_i.trig, fetch_i.slot[s].pc, 1'b1, 1'b0, 1'b0);
+      slot_exec_hit[s] = trig_exec_hits(csr_status_i.trig,
+                                        trig_compare(csr_status_i.trig, fetch_i.slot[s].pc));
+      slot_trig[s] = trig_action(csr_status_i.trig,
+                                 trig_fire_exec(csr_status_i.trig, slot_exec_hit[s]));
     end
   end
 
@@ -94,6 +100,7 @@ module wh_decode #(
         .exc_i       (fetch_i.slot[s].exc),
         .mop_ptr_i   (fetch_i.slot[s].mop_ptr),
         .trig_i      (slot_trig[s]),
+        .trig_exec_i (slot_exec_hit[s]),
         .group_en_i  (group_en),
         .uop_o       (dec_uop[s])
     );

@@ -18,8 +18,9 @@ module wh_decode_slot (
   input  wh_core_pkg::ftq_offset_t    ftq_offset_i,
   input  wh_core_pkg::early_exc_t     exc_i,
   input  wh_core_pkg::mop_ptr_t       mop_ptr_i,
-  // Execute triggers that fired on the slot's pc (matched by wh_decode)
+  // Execute triggers that fired on the slot's pc, and its execute matches (wh_decode)
   input  wh_core_pkg::trig_action_e   trig_i,
+  input  wh_core_pkg::trig_hit_t      trig_exec_i,
   // mwhctl.mop_group_en
   input  logic                        group_en_i,
   // Decoded instruction
@@ -71,6 +72,7 @@ module wh_decode_slot (
     uop_o.mop_ptr = mop_ptr_i;
     uop_o.mop_ptr.valid = mop_ptr_i.valid && group_en_i;
     uop_o.trig = trig_i;
+    uop_o.trig_exec = trig_exec_i;
     if (no_exec) begin
       uop_o.fu = FU_SYS;
       uop_o.op = '0;

@@ -115,6 +115,8 @@ module wh_lsu #(
   qptr_t  lq_ag_sq_ptr;
   logic   lq_ag_pred_valid;
   qidx_t  lq_ag_pred_idx;
+  trig_hit_t lq_ag_trig_exec;
+  trig_hit_t sq_ag_trig_exec;
   logic   sq_ag_valid;
   qidx_t  sq_ag_idx;
   vaddr_t sq_ag_vaddr;
@@ -137,6 +139,7 @@ module wh_lsu #(
   qptr_t     rx_sq_ptr;
   logic      rx_pred_valid;
   qidx_t     rx_pred_idx;
+  trig_hit_t rx_trig_exec;
   logic      rx_grant;
   vaddr_t    lq_tr_vaddr;
   preg_t     lq_tr_pdst;
@@ -148,6 +151,7 @@ module wh_lsu #(
   mem_size_e ps_size;
   mem_op_e   ps_mem_op;
   logic      ps_head_pass;
+  trig_hit_t ps_trig_exec;
   logic      ps_grant;
   vaddr_t    sq_tr_vaddr;
   preg_t     sq_tr_pdst;
@@ -275,6 +279,7 @@ module wh_lsu #(
       .ag_sq_ptr       (lq_ag_sq_ptr),
       .ag_pred_valid   (lq_ag_pred_valid),
       .ag_pred_idx     (lq_ag_pred_idx),
+      .ag_trig_exec    (lq_ag_trig_exec),
       .rx_valid        (rx_valid),
       .rx_idx          (rx_idx),
       .rx_rob_idx      (rx_rob_idx),
@@ -284,6 +289,7 @@ module wh_lsu #(
       .rx_sq_ptr       (rx_sq_ptr),
       .rx_pred_valid   (rx_pred_valid),
       .rx_pred_idx     (rx_pred_idx),
+      .rx_trig_exec    (rx_trig_exec),
       .rx_grant        (rx_grant),
       .tr_vaddr        (lq_tr_vaddr),
       .tr_pdst         (lq_tr_pdst),
@@ -345,6 +351,7 @@ module wh_lsu #(
       .ag_data         (sq_ag_data),
       .ag_data_valid   (sq_ag_data_valid),
       .ag_pending      (sq_ag_pending),
+      .ag_trig_exec    (sq_ag_trig_exec),
       .late_valid      (late_valid),
       .late_idx        (late_idx),
       .late_data       (late_data),
@@ -355,6 +362,7 @@ module wh_lsu #(
       .ps_size         (ps_size),
       .ps_mem_op       (ps_mem_op),
       .ps_head_pass    (ps_head_pass),
+      .ps_trig_exec    (ps_trig_exec),
       .ps_grant        (ps_grant),
       .tr_vaddr        (sq_tr_vaddr),
       .tr_pdst         (sq_tr_pdst),
@@ -470,6 +478,7 @@ module wh_lsu #(
       .lq_ag_sq_ptr    (lq_ag_sq_ptr),
       .lq_ag_pred_valid(lq_ag_pred_valid),
       .lq_ag_pred_idx  (lq_ag_pred_idx),
+      .lq_ag_trig_exec (lq_ag_trig_exec),
       .rx_valid        (rx_valid),
       .rx_idx          (rx_idx),
       .rx_rob_idx      (rx_rob_idx),
@@ -479,6 +488,7 @@ module wh_lsu #(
       .rx_sq_ptr       (rx_sq_ptr),
       .rx_pred_valid   (rx_pred_valid),
       .rx_pred_idx     (rx_pred_idx),
+      .rx_trig_exec    (rx_trig_exec),
       .rx_grant        (rx_grant),
       .lq_tr_vaddr     (lq_tr_vaddr),
       .lq_tr_pdst      (lq_tr_pdst),
@@ -491,6 +501,7 @@ module wh_lsu #(
       .sq_ag_data      (sq_ag_data),
       .sq_ag_data_valid(sq_ag_data_valid),
       .sq_ag_pending   (sq_ag_pending),
+      .sq_ag_trig_exec (sq_ag_trig_exec),
       .late_valid      (late_valid),
       .late_idx        (late_idx),
       .late_data       (late_data),
@@ -501,6 +512,7 @@ module wh_lsu #(
       .ps_size         (ps_size),
       .ps_mem_op       (ps_mem_op),
       .ps_head_pass    (ps_head_pass),
+      .ps_trig_exec    (ps_trig_exec),
       .ps_grant        (ps_grant),
       .sq_tr_vaddr     (sq_tr_vaddr),
       .sq_tr_pdst      (sq_tr_pdst),

@@ -46,6 +46,7 @@ module wh_lsu_lq #(
   output wh_lsu_pkg::qptr_t                      ag_sq_ptr,
   output logic                                   ag_pred_valid,
   output wh_lsu_pkg::qidx_t                      ag_pred_idx,
+  output wh_core_pkg::trig_hit_t                 ag_trig_exec,
   // Re-execution select (AG) and the selected entry's VA RAM word (TR)
   output logic                                   rx_valid,
   output wh_lsu_pkg::qidx_t                      rx_idx,
@@ -56,6 +57,7 @@ module wh_lsu_lq #(
   output wh_lsu_pkg::qptr_t                      rx_sq_ptr,
   output logic                                   rx_pred_valid,
   output wh_lsu_pkg::qidx_t                      rx_pred_idx,
+  output wh_core_pkg::trig_hit_t                 rx_trig_exec,
   input  logic                                   rx_grant,
   output wh_core_pkg::vaddr_t                    tr_vaddr,
   output wh_core_pkg::preg_t                     tr_pdst,
@@ -121,6 +123,7 @@ module wh_lsu_lq #(
   lq_wait_e          cause_q    [N];
   qidx_t             wait_idx_q [N];
   rob_idx_t          rob_q      [N];
+  trig_hit_t         trig_q     [N];  // execute trigger matches of the load's PC
   br_mask_t          mask_q     [N];
   mem_size_e         size_q     [N];
   logic              uns_q      [N];
@@ -359,6 +362,7 @@ module wh_lsu_lq #(
       end
       if (alloc_hit[e]) begin
         rob_q[e]  <= alloc_entry[alloc_slot[e]].rob_idx;
+        trig_q[e] <= alloc_entry[alloc_slot[e]].trig_exec;
         size_q[e] <= alloc_entry[alloc_slot[e]].mem_size;
         uns_q[e]  <= alloc_entry[alloc_slot[e]].mem_unsigned;
         sqp_q[e]  <= qptr_of(alloc_entry[alloc_slot[e]].sq_idx, sq_tail);
@@ -373,6 +377,7 @@ module wh_lsu_lq #(
   assign ag_sq_ptr     = sqp_q[ag_idx[IB-1:0]];
   assign ag_pred_valid = pred_q[ag_idx[IB-1:0]];
   assign ag_pred_idx   = pred_idx_q[ag_idx[IB-1:0]];
+  assign ag_trig_exec  = trig_q[ag_idx[IB-1:0]];
 
   logic [N-1:0] ready;
   logic [N-1:0] ready_upper;
@@ -398,6 +403,7 @@ module wh_lsu_lq #(
   assign rx_sel      = rx_idx[IB-1:0];
   assign rx_valid    = (ready != '0);
   assign rx_rob_idx  = rob_q[rx_sel];
+  assign rx_trig_exec = trig_q[rx_sel];
   assign rx_br_mask  = mask_q[rx_sel];
   assign rx_size     = size_q[rx_sel];
   assign rx_unsigned = uns_q[rx_sel];

@@ -50,6 +50,7 @@ module wh_lsu_pipe (
   input  wh_lsu_pkg::qptr_t             lq_ag_sq_ptr,
   input  logic                          lq_ag_pred_valid,
   input  wh_lsu_pkg::qidx_t             lq_ag_pred_idx,
+  input  wh_core_pkg::trig_hit_t        lq_ag_trig_exec,
   // LQ: re-execution
   input  logic                          rx_valid,
   input  wh_lsu_pkg::qidx_t             rx_idx,
@@ -60,6 +61,7 @@ module wh_lsu_pipe (
   input  wh_lsu_pkg::qptr_t             rx_sq_ptr,
   input  logic                          rx_pred_valid,
   input  wh_lsu_pkg::qidx_t             rx_pred_idx,
+  input  wh_core_pkg::trig_hit_t        rx_trig_exec,
   output logic                          rx_grant,
   input  wh_core_pkg::vaddr_t           lq_tr_vaddr,
   input  wh_core_pkg::preg_t            lq_tr_pdst,
@@ -73,6 +75,7 @@ module wh_lsu_pipe (
   output wh_isa_pkg::xlen_t             sq_ag_data,
   output logic                          sq_ag_data_valid,
   output logic                          sq_ag_pending,
+  input  wh_core_pkg::trig_hit_t        sq_ag_trig_exec,
   output logic                          late_valid,
   output wh_lsu_pkg::qidx_t             late_idx,
   output wh_isa_pkg::xlen_t             late_data,
@@ -84,6 +87,7 @@ module wh_lsu_pipe (
   input  wh_core_pkg::mem_size_e        ps_size,
   input  wh_core_pkg::mem_op_e          ps_mem_op,
   input  logic                          ps_head_pass,
+  input  wh_core_pkg::trig_hit_t        ps_trig_exec,
   output logic                          ps_grant,
   input  wh_core_pkg::vaddr_t           sq_tr_vaddr,
   input  wh_core_pkg::preg_t            sq_tr_pdst,
@@ -254,6 +258,7 @@ module wh_lsu_pipe (
       tr_d.pdst_valid  = ld_uop.pdst_valid;
       tr_d.pred_valid  = lq_ag_pred_valid;
       tr_d.pred_idx    = lq_ag_pred_idx;
+      tr_d.trig_exec   = lq_ag_trig_exec;
     end else if (g_h) begin
       tr_d.kind       = OP_HEADWB;
       tr_d.lq_idx     = hw_lq_idx;
@@ -271,6 +276,7 @@ module wh_lsu_pipe (
       tr_d.size          = ps_size;
       tr_d.mem_op        = ps_mem_op;
       tr_d.head_pass     = ps_head_pass;
+      tr_d.trig_exec     = ps_trig_exec;
     end else if (g_st) begin
       tr_d.kind       = OP_STORE;
       tr_d.vaddr      = st_vaddr;
@@ -281,6 +287,7 @@ module wh_lsu_pipe (
       tr_d.mem_op     = st_mem_op;
       tr_d.pdst       = st_uop.pdst;
       tr_d.pdst_valid = st_uop.pdst_valid;
+      tr_d.trig_exec  = sq_ag_trig_exec;
     end else begin
       tr_d.kind          = OP_LOAD;
       tr_d.addr_from_ram = 1'b1;
@@ -293,6 +300,7 @@ module wh_lsu_pipe (
       tr_d.mem_op        = MEM_LOAD;
       tr_d.pred_valid    = rx_pred_valid;
       tr_d.pred_idx      = rx_pred_idx;
+      tr_d.trig_exec     = rx_trig_exec;
     end
     tr_d.br_mask = tr_d.br_mask & ~mask_clear;
   end
@@ -345,12 +353,17 @@ module wh_lsu_pipe (
   assign tr_is_mem = (tr_q.kind != OP_HEADWB);
   assign tr_mis    = tr_is_mem && is_misaligned(tr_q.size, tr_vaddr[2:0]);
 
-  // Load and store triggers compare the virtual address before translation; an access
-  // whose trigger fires is neither translated nor sent to the D-cache (LR is a load; SC a
-  // store; an AMO both)
+  // Load and store triggers compare the virtual address before translation (LR is a load;
+  // SC a store; an AMO both); a chain of an execute and a load or store trigger is
+  // completed with the execute matches of the instruction's PC from decode. The fired
+  // action is registered into WB, which cancels the access (its DTLB miss and its D-cache
+  // miss) like any other WB kill, so that no compare is on the DTLB or D-cache request
+  // valids: the access reads the DTLB (a load also the cache) but makes no page walk, no
+  // refill and no I/O access.
   logic tr_amo;
   logic tr_as_load;
   logic tr_as_store;
+  wh_core_pkg::trig_hit_t tr_trig_acc;
   wh_core_pkg::trig_action_e tr_trig;
 
   assign tr_amo = tr_q.mem_op inside {MEM_AMO_SWAP, MEM_AMO_ADD, MEM_AMO_XOR, MEM_AMO_AND,
@@ -359,10 +372,13 @@ module wh_lsu_pipe (
   assign tr_as_load = (tr_q.kind == OP_LOAD) ||
       (tr_q.kind == OP_STORE && (tr_q.mem_op == MEM_LR || tr_amo));
   assign tr_as_store = (tr_q.kind == OP_STORE) && (tr_q.mem_op != MEM_LR);
-  assign tr_trig = tr_is_mem ? wh_core_pkg::trig_match(trig_cfg, tr_vaddr, 1'b0, tr_as_load,
-                                                       tr_as_store) : wh_core_pkg::TRIG_NONE;
+  assign tr_trig_acc = wh_core_pkg::trig_access_hits(
+      trig_cfg, wh_core_pkg::trig_compare(trig_cfg, tr_vaddr), tr_as_load, tr_as_store);
+  assign tr_trig = tr_is_mem ? wh_core_pkg::trig_action(
+      trig_cfg, wh_core_pkg::trig_fire_access(trig_cfg, tr_trig_acc, tr_q.trig_exec)) :
+      wh_core_pkg::TRIG_NONE;
 
-  assign tlb_req_valid  = tr_live && tr_is_mem && !tr_mis && tr_trig == wh_core_pkg::TRIG_NONE;
+  assign tlb_req_valid  = tr_live && tr_is_mem && !tr_mis;
   assign tlb_req_vaddr  = tr_vaddr;
   assign tlb_req_access = (tr_q.kind == OP_LOAD || tr_q.mem_op == MEM_LR) ? TLB_LOAD : TLB_STORE;
   // A store at the ROB head can no longer be squashed by a branch or an older exception
@@ -375,8 +391,7 @@ module wh_lsu_pipe (
   assign srch_pred_idx   = tr_q.pred_idx;
 
   // A load held by the predictor is stopped in WB by s4_kill (no MSHR is allocated for it)
-  assign dc_req_valid = tr_live && (tr_q.kind == OP_LOAD) && !tr_mis &&
-      tr_trig == wh_core_pkg::TRIG_NONE;
+  assign dc_req_valid = tr_live && (tr_q.kind == OP_LOAD) && !tr_mis;
   assign dc_req_vaddr = tr_vaddr;
   assign dc_req_size  = tr_q.size;
 

@@ -77,6 +77,7 @@ package wh_lsu_pkg;
                           // head write-back: the access was an uncached load
     logic pred_valid;     // load: the store-set predictor names an older store
     qidx_t pred_idx;      // load: that store's SQ index
+    wh_core_pkg::trig_hit_t trig_exec;  // execute trigger matches of the instruction's PC
   } lsu_op_t;
 
   // Forwarding search result (TR, registered into WB)
@@ -92,7 +93,7 @@ package wh_lsu_pkg;
   typedef struct packed {
     lsu_op_t op;
     logic misaligned;
-    wh_core_pkg::trig_action_e trig;  // a load or store trigger fired on the address
+    wh_core_pkg::trig_action_e trig;  // triggers fired on the access (registered from TR)
     logic dc_req;         // a D-cache request was made in TR
     sq_fwd_t fwd;
   } wb_op_t;

@@ -50,6 +50,7 @@ module wh_lsu_sq #(
   input  wh_isa_pkg::xlen_t                    ag_data,
   input  logic                                 ag_data_valid,
   input  logic                                 ag_pending,
+  output wh_core_pkg::trig_hit_t               ag_trig_exec,
   // Data of a store sent without it, one cycle later
   input  logic                                 late_valid,
   input  wh_lsu_pkg::qidx_t                    late_idx,
@@ -62,6 +63,7 @@ module wh_lsu_sq #(
   output wh_core_pkg::mem_size_e               ps_size,
   output wh_core_pkg::mem_op_e                 ps_mem_op,
   output logic                                 ps_head_pass,
+  output wh_core_pkg::trig_hit_t               ps_trig_exec,
   input  logic                                 ps_grant,
   output wh_core_pkg::vaddr_t                  tr_vaddr,
   output wh_core_pkg::preg_t                   tr_pdst,
@@ -144,6 +146,7 @@ module wh_lsu_sq #(
   logic [N-1:0] busy_q;
   br_mask_t     mask_q    [N];
   rob_idx_t     rob_q     [N];
+  trig_hit_t    trig_q    [N];  // execute trigger matches of the instruction's PC
   mem_size_e    size_q    [N];
   mem_op_e      op_q      [N];
   dw_off_t      off_q     [N];
@@ -455,6 +458,7 @@ module wh_lsu_sq #(
     for (int unsigned e = 0; e < N; e++) begin
       if (alloc_hit[e]) begin
         rob_q[e]  <= alloc_entry[alloc_slot[e]].rob_idx;
+        trig_q[e] <= alloc_entry[alloc_slot[e]].trig_exec;
         size_q[e] <= alloc_entry[alloc_slot[e]].mem_size;
         op_q[e]   <= alloc_entry[alloc_slot[e]].mem_op;
         ssit_q[e] <= TB'(ssit_hash(alloc_entry[alloc_slot[e]].ssp_pc, TB));
@@ -497,6 +501,8 @@ module wh_lsu_sq #(
   assign ps_size      = size_q[ps_sel];
   assign ps_mem_op    = op_q[ps_sel];
   assign ps_head_pass = head_pass_q[ps_sel];
+  assign ps_trig_exec = trig_q[ps_sel];
+  assign ag_trig_exec = trig_q[ag_idx[IB-1:0]];
 
   // ---------------------------------------------------------------------------
   // Views: the commit-pointer entry (head engine), the drain-pointer entry

@@ -103,9 +103,11 @@ module wh_lsu_wb #(
   assign is_st    = (op.kind == OP_STORE);
   assign is_hw    = (op.kind == OP_HEADWB);
   assign at_head  = head_valid && (head_idx == op.rob_idx);
-  assign tlb_used = (is_ld || is_st) && !wb_op.misaligned && wb_op.trig == TRIG_NONE;
+  assign tlb_used = (is_ld || is_st) && !wb_op.misaligned;
 
-  assign tlb_req_kill = wb_valid && tlb_used && !live;
+  // An access whose trigger fired was looked up in the DTLB but is made by no one: its
+  // miss starts no page walk
+  assign tlb_req_kill = wb_valid && tlb_used && (!live || wb_op.trig != TRIG_NONE);
   assign dc_s4_paddr  = tlb_resp_paddr;
 
   // ---------------------------------------------------------------------------
@@ -145,7 +147,7 @@ module wh_lsu_wb #(
   // s4_kill depends on flops and the DTLB response only (no page compare)
   assign dc_s4_kill    = wb_valid && wb_op.dc_req &&
       (!live || !tlb_resp_valid || tlb_resp_miss || tlb_resp_exc_valid || tlb_resp_io ||
-       wb_op.fwd.sel || wb_op.fwd.stset_wait || late_conflict);
+       wb_op.fwd.sel || wb_op.fwd.stset_wait || late_conflict || wb_op.trig != TRIG_NONE);
 
   always_comb begin : p_load_result
     ld_finish   = 1'b0;

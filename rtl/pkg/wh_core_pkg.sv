@@ -3,8 +3,8 @@
 // Index types are sized for the largest configuration record (wh_cfg_pkg::MAX_*); a
 // smaller record uses the low entries. Every record passed between units through the
 // interfaces in rtl/if is defined here, so that all units agree on field names and
-// encodings. No logic, except the address compare of the debug triggers (trig_match),
-// which decode and the LSU share.
+// encodings. No logic, except the address compares and firing rules of the debug triggers
+// (trig_compare to trig_action), which decode and the LSU share.
 package wh_core_pkg;
 
   import wh_isa_pkg::*;
@@ -265,34 +265,84 @@ package wh_core_pkg;
     xlen_t mask;
   } trig_cfg_t;
 
-  // Action of the triggers for one address: an instruction's PC (exec) or an access's
-  // virtual address (load, store; an AMO is both). A chained trigger i fires only with
-  // i + 1 on the same address and kind; the action is that of i + 1.
-  function automatic trig_action_e trig_match(trig_cfg_t [NUM_TRIGGERS-1:0] cfg, xlen_t addr,
-                                              logic exec, logic load, logic store);
-    logic [NUM_TRIGGERS-1:0] hit;
-    logic [NUM_TRIGGERS-1:0] fire;
-    logic cmp;
-    logic brk;
-    logic dbg;
+  // One bit per trigger: which triggers matched (or fired on) one instruction or access
+  typedef logic [NUM_TRIGGERS-1:0] trig_hit_t;
+
+  // Address compares of every trigger against one address, whatever its kind (equal and
+  // NAPOT through the mask, greater or equal and less than unsigned)
+  function automatic trig_hit_t trig_compare(trig_cfg_t [NUM_TRIGGERS-1:0] cfg, xlen_t addr);
+    trig_hit_t cmp;
     for (int unsigned i = 0; i < NUM_TRIGGERS; i++) begin
       if (cfg[i].match == TRIG_MATCH_GE) begin
-        cmp = addr >= cfg[i].tdata2;
+        cmp[i] = addr >= cfg[i].tdata2;
       end else if (cfg[i].match == TRIG_MATCH_LT) begin
-        cmp = addr < cfg[i].tdata2;
+        cmp[i] = addr < cfg[i].tdata2;
       end else begin
-        // Equal (mask all ones) or NAPOT
-        cmp = ((addr ^ cfg[i].tdata2) & cfg[i].mask) == '0;
+        cmp[i] = ((addr ^ cfg[i].tdata2) & cfg[i].mask) == '0;
       end
-      hit[i] = cmp && ((exec && cfg[i].exec) || (load && cfg[i].load) || (store && cfg[i].store));
     end
+    return cmp;
+  endfunction
+
+  // Execute matches of an instruction's PC: the compares of the triggers with execute set
+  function automatic trig_hit_t trig_exec_hits(trig_cfg_t [NUM_TRIGGERS-1:0] cfg, trig_hit_t cmp);
+    trig_hit_t hit;
+    for (int unsigned i = 0; i < NUM_TRIGGERS; i++) begin
+      hit[i] = cmp[i] && cfg[i].exec;
+    end
+    return hit;
+  endfunction
+
+  // Load and store matches of an access's virtual address (an AMO is both)
+  function automatic trig_hit_t trig_access_hits(trig_cfg_t [NUM_TRIGGERS-1:0] cfg, trig_hit_t cmp,
+                                                 logic load, logic store);
+    trig_hit_t hit;
+    for (int unsigned i = 0; i < NUM_TRIGGERS; i++) begin
+      hit[i] = cmp[i] && ((load && cfg[i].load) || (store && cfg[i].store));
+    end
+    return hit;
+  endfunction
+
+  // Triggers fired by the execute matches alone (decode): an unchained trigger that
+  // matches, and trigger i + 1 of a chain when i and i + 1 both match the PC
+  function automatic trig_hit_t trig_fire_exec(trig_cfg_t [NUM_TRIGGERS-1:0] cfg,
+                                               trig_hit_t exec_hit);
+    trig_hit_t fire;
     for (int unsigned i = 0; i < NUM_TRIGGERS; i++) begin
       if (i % 2 == 0) begin
-        fire[i] = hit[i] && !cfg[i].chain;
+        fire[i] = exec_hit[i] && !cfg[i].chain;
       end else begin
-        fire[i] = hit[i] && (!cfg[i-1].chain || hit[i-1]);
+        fire[i] = exec_hit[i] && (!cfg[i-1].chain || exec_hit[i-1]);
       end
     end
+    return fire;
+  endfunction
+
+  // Triggers fired at an access (LSU): an unchained trigger whose load or store match
+  // succeeds, and trigger i + 1 of a chain when i and i + 1 both match the instruction (by
+  // its PC or by this access) and at least one of the two matches is of this access; a
+  // chain of two execute matches has fired at decode already
+  function automatic trig_hit_t trig_fire_access(trig_cfg_t [NUM_TRIGGERS-1:0] cfg,
+                                                 trig_hit_t acc_hit, trig_hit_t exec_hit);
+    trig_hit_t fire;
+    for (int unsigned i = 0; i < NUM_TRIGGERS; i++) begin
+      if (i % 2 == 0) begin
+        fire[i] = acc_hit[i] && !cfg[i].chain;
+      end else if (cfg[i-1].chain) begin
+        fire[i] = (acc_hit[i] || exec_hit[i]) && (acc_hit[i-1] || exec_hit[i-1]) &&
+            (acc_hit[i] || acc_hit[i-1]);
+      end else begin
+        fire[i] = acc_hit[i];
+      end
+    end
+    return fire;
+  endfunction
+
+  // Action of the fired triggers: a debug-mode entry before a breakpoint exception (a
+  // chain takes the action of its trigger i + 1, the one that fires)
+  function automatic trig_action_e trig_action(trig_cfg_t [NUM_TRIGGERS-1:0] cfg, trig_hit_t fire);
+    logic brk;
+    logic dbg;
     brk = 1'b0;
     dbg = 1'b0;
     for (int unsigned i = 0; i < NUM_TRIGGERS; i++) begin
@@ -336,6 +386,7 @@ package wh_core_pkg;
     early_exc_t exc;
     mop_ptr_t mop_ptr;      // pointer read from the MPT for this instruction
     trig_action_e trig;     // an execute trigger fired on this instruction's PC
+    trig_hit_t trig_exec;   // execute matches of its PC, for chains completed at the LSU
   } dec_uop_t;
 
   // Instruction as held in the payload RAM and sent to a functional unit
@@ -448,6 +499,7 @@ package wh_core_pkg;
     lq_idx_t lq_idx;
     sq_idx_t sq_idx;
     ssp_pc_t ssp_pc;        // PC bits [SSP_PC_BITS:1] (store-set predictor index)
+    trig_hit_t trig_exec;   // execute trigger matches of the instruction's PC
   } lsq_alloc_t;
 
   // ---------------------------------------------------------------------------

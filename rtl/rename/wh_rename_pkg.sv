@@ -92,6 +92,7 @@ package wh_rename_pkg;
     logic serialize;
     early_exc_t exc;
     trig_action_e trig;     // execute trigger, to the ROB entry
+    trig_hit_t trig_exec;   // execute trigger matches, to the LSQ entry
   } rn2_uop_t;
 
   // RN2 register of one slot

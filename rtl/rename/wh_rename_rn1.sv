@@ -130,6 +130,7 @@ module wh_rename_rn1 #(
       nx_slot[i].uop.serialize = u.serialize;
       nx_slot[i].uop.exc = u.exc;
       nx_slot[i].uop.trig = u.trig;
+      nx_slot[i].uop.trig_exec = u.trig_exec;
       nx_slot[i].rob_only = rob_only;
       nx_slot[i].alloc = dec_valid[i] && !rob_only && u.rd_valid && (u.rd != '0);
       nx_slot[i].is_br = dec_valid[i] && !rob_only && (u.fu == FU_BRU);

@@ -361,6 +361,7 @@ module wh_rename_rn2 #(
       lsq_e[i].br_mask = br_mask[i];
       lsq_e[i].lq_idx = lq_idx[i];
       lsq_e[i].sq_idx = sq_idx[i];
+      lsq_e[i].trig_exec = rn2_slot[i].uop.trig_exec;
       // PC = block start + 2 * parcel offset; the block is 16-byte aligned, so the offset
       // gives PC bits 3:1 and the block start the bits above.
       lsq_e[i].ssp_pc = ssp_pc_t'({ftq_rd_block_pc[i][SSP_PC_BITS:FTQ_OFFSET_BITS + 1],

@@ -24,7 +24,7 @@ PROG_CFLAGS := $(PROG_ARCH_FLAGS) -O2 -nostdlib -nostartfiles -ffreestanding \
   -fno-tree-loop-distribute-patterns -Wall -Wextra -Werror -I$(PROG_DIR)
 PROG_LDFLAGS := -static -T $(PROG_DIR)/link.ld -Wl,--no-warn-rwx-segments
 PROG_COMMON := $(PROG_DIR)/crt0.S $(PROG_DIR)/link.ld $(PROG_DIR)/wh_test.h $(PROG_DIR)/wh_sv39.h \
-  $(PROG_DIR)/programs.mk
+  $(PROG_DIR)/wh_trig.h $(PROG_DIR)/programs.mk
 
 # Programs run on QEMU and on the bench.
 PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
@@ -39,8 +39,11 @@ PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
 # counter-overflow interrupt cannot be taken there; the program is bench only.
 # triggers: QEMU 10 executes no further instruction (time-out) after the mret that
 # returns to an instruction whose execute trigger the M-mode handler has disabled;
-# the program is bench only.
-PROG_BENCH_ONLY := add_chain_nogroup sscofpmf triggers corner_irq_between_pair
+# the program is bench only; triggers_chain for the same reason.
+# dcache_secondary: checks the core's D-cache miss counts (events 30 and 31), which QEMU
+# does not model.
+PROG_BENCH_ONLY := add_chain_nogroup sscofpmf triggers corner_irq_between_pair \
+  triggers_chain dcache_secondary
 
 # Source and extra flags of a program whose source is not <name>.c or <name>.S.
 PROG_SRC_add_chain_nogroup := $(PROG_DIR)/add_chain.S

@@ -16,12 +16,15 @@
  *     just outside do not fire, a load inside does not, the store inside
  *     traps without writing memory;
  *   - an M-mode execute trigger fires only while mstatus.MIE = 1;
- *   - an execute trigger on the tail of a macro-op pair (the loop trains the
- *     pair first, and at least 8 of its 16 passes retire a pair, event 9): the
- *     head has retired, the tail has not; and on the head: neither has.
+ *   - an execute trigger on the tail of a macro-op pair (a first call of the loop
+ *     trains the pair, and at least 8 of the 16 passes of a second call retire a pair,
+ *     event 9: the front end may fetch all passes of one call before the detector's
+ *     training reaches the MOP pointer table): the head has retired, the tail has not;
+ *     and on the head: neither has.
  * Translation is off. QEMU cannot run this program (see programs.mk).
  */
 #include "wh_test.h"
+#include "wh_trig.h"
 
 /* 32-bit instructions only: the S-mode handler skips a breakpoint's instruction by 4
  * bytes. */
@@ -30,20 +33,6 @@
 #define MSTATUS_MIE 0x8
 #define MSTATUS_MPP 0x1800
 #define MSTATUS_MPP_S 0x0800
-#define T_MC6 (6 << 60)
-#define T_DMODE (1 << 59)
-#define T_ACT_DEBUG (1 << 12)
-#define T_CHAIN (1 << 11)
-#define T_NAPOT (1 << 7)
-#define T_GE (2 << 7)
-#define T_LT (3 << 7)
-#define T_M (1 << 6)
-#define T_S (1 << 4)
-#define T_U (1 << 3)
-#define T_EXEC (1 << 2)
-#define T_STORE (1 << 1)
-#define T_LOAD (1 << 0)
-#define T_DISABLED 0xF000000000000000
 
 /* Trigger n: tdata2 = address of label (plus off), tdata1 = ctl. */
 .macro ARM n, ctl, label, off
@@ -235,10 +224,14 @@ m5_done:
   CHECK_BREAK m_rec, m5_tgt, 0, m5_tgt
   WH_EXPECT s1, 2
 
-  # Macro-op pair (addi a0 -> add a1, a0, a2): the loop trains the pair, then a
-  # breakpoint on its tail, then on its head.
+  # Macro-op pair (addi a0 -> add a1, a0, a2): a first call of the loop trains the
+  # pair, a second one counts its pairs, then a breakpoint on its tail, then on its
+  # head.
   li a0, 0
   li a2, 100
+  li t3, 16
+  call pair_loop
+  li a0, 0
   li t3, 16
   li t0, 9
   csrw mhpmevent3, t0

@@ -120,6 +120,47 @@ module tb_model_trig;
           64'(wh_model_trig::FIRE_NONE));
     check("chain at end", 64'(t.fire(wh_model_trig::K_LOAD, 64'h2000, PRV_M, 1'b1)),
           64'(wh_model_trig::FIRE_NONE));
+    // Chain (2, 3) of an execute trigger (PC 0x4000, chained) and a store trigger (0x5000),
+    // U-mode, breakpoint: it fires at the store whose instruction's PC and address both
+    // match, not on the PC alone nor on the address at another PC
+    t.tdata1[2] = mc6(1'b0, 4'd0, 1'b1, 4'd0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
+    t.tdata2[2] = 64'h4000;
+    t.tdata1[3] = mc6(1'b0, 4'd0, 1'b0, 4'd0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    t.tdata2[3] = 64'h5000;
+    check("execute + store: execute check", 64'(t.fire(
+          wh_model_trig::K_EXECUTE, 64'h4000, PRV_U, 1'b0)), 64'(wh_model_trig::FIRE_NONE));
+    check("execute + store: both", 64'(t.fire(
+          wh_model_trig::K_STORE, 64'h5000, PRV_U, 1'b0, 64'h4000, 1'b1)),
+          64'(wh_model_trig::FIRE_BREAKPOINT));
+    check("execute + store: other PC", 64'(t.fire(
+          wh_model_trig::K_STORE, 64'h5000, PRV_U, 1'b0, 64'h4004, 1'b1)),
+          64'(wh_model_trig::FIRE_NONE));
+    check("execute + store: other address", 64'(t.fire(
+          wh_model_trig::K_STORE, 64'h5008, PRV_U, 1'b0, 64'h4000, 1'b1)),
+          64'(wh_model_trig::FIRE_NONE));
+    check("execute + store: a load", 64'(t.fire(
+          wh_model_trig::K_LOAD, 64'h5000, PRV_U, 1'b0, 64'h4000, 1'b1)),
+          64'(wh_model_trig::FIRE_NONE));
+    // The reverse order: trigger 2 matches stores (chained), trigger 3 the PC
+    t.tdata1[2] = mc6(1'b0, 4'd0, 1'b1, 4'd0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b0);
+    t.tdata2[2] = 64'h5000;
+    t.tdata1[3] = mc6(1'b0, 4'd0, 1'b0, 4'd0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
+    t.tdata2[3] = 64'h4000;
+    check("store + execute: execute check", 64'(t.fire(
+          wh_model_trig::K_EXECUTE, 64'h4000, PRV_U, 1'b0)), 64'(wh_model_trig::FIRE_NONE));
+    check("store + execute: both", 64'(t.fire(
+          wh_model_trig::K_AMO, 64'h5000, PRV_U, 1'b0, 64'h4000, 1'b1)),
+          64'(wh_model_trig::FIRE_BREAKPOINT));
+    // Two execute triggers fire at the execute check, not again at the access
+    t.tdata1[2] = mc6(1'b0, 4'd0, 1'b1, 4'd0, 1'b0, 1'b0, 1'b1, 1'b1, 1'b0, 1'b0);
+    t.tdata2[2] = 64'h4000;
+    check("execute + execute: execute check", 64'(t.fire(
+          wh_model_trig::K_EXECUTE, 64'h4000, PRV_U, 1'b0)), 64'(wh_model_trig::FIRE_BREAKPOINT));
+    check("execute + execute: no access match", 64'(t.fire(
+          wh_model_trig::K_STORE, 64'h5000, PRV_U, 1'b0, 64'h4000, 1'b1)),
+          64'(wh_model_trig::FIRE_NONE));
+    t.tdata1[2] = 64'hF000_0000_0000_0000;
+    t.tdata1[3] = 64'hF000_0000_0000_0000;
     // Sscofpmf registers
     c = new();
     c.write(12'h323, '1);

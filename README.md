@@ -220,9 +220,6 @@ radix 4, early termination on the leading zeros).
   case it requires is no longer reached (not analysed).
 - Mutants m20, m22 and m28 are caught by `lsu`, which fails on the unmutated tree
   too (above): their kills in `make mutants` prove nothing until `lsu` passes again.
-- `top_vision_host_triggers` fails in the integrated tree (the program reports failure
-  code 0x2c; it passed on its own before the integration, also after an LSU trigger-path
-  change of the integration was reverted); not analysed.
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
@@ -238,9 +235,7 @@ radix 4, early termination on the leading zeros).
 - Layout: bringup-min is 685,189 cells after synthesis, so its layout runs unit by unit;
   only one unit (the AXI bridge) has been laid out (routed, no DRC violation, setup and
   hold met at both corners; syn/README.rst); `make pnr` has not passed.
-- Not synthesized: the decode-stage trigger compares (four 64-bit compares a slot), the
-  LSU's trigger compares that gate the DTLB and D-cache request valids in the same cycle,
-  the level-0 BTB and IF2 redirect logic.
+- Not synthesized: the level-0 BTB and IF2 redirect logic.
 - The D-cache is not coherent with other bus masters: page walks and the A/D
   compare-and-set act on the cached copy of a PTE line, so a PTE that another master
   rewrites in memory while its line is cached is not seen and is overwritten by the line's
@@ -271,12 +266,6 @@ radix 4, early termination on the leading zeros).
   chapter, "Errors").
 - Early restart serves LSU loads only: page walks, LR, SC and AMOs wait for the install of
   the line; the I-cache prefetch buffer answers no fetch before a demand claims it.
-- Event 31 (D-cache secondary misses) also counts a load answered from the MSHR's line
-  buffer and a load sent back in its MSHR's notification cycle (counted again when it
-  asks again), neither of which waits for the refill, and page-walk reads.
-- A chain of an execute trigger with a load or store trigger never fires: decode and the
-  LSU each match one kind of address, so the pair's two matches are never seen together
-  (the registers chapter, "Triggers", asks for both matching the same instruction).
 - While a load waits for a free MSHR, the early-restart pulses of all MSHRs are held until
   the next install, so under MSHR-full pressure loads wait for the install.
 - A write response that a slave sends before the write's last data beat is dropped as a
