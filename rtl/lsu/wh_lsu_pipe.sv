@@ -8,8 +8,9 @@
 //   cycles takes the slot from a new load, which is bumped to the LQ (ld_resolve replay,
 //   bank conflict, in its S+4). TR (S+3) sends the DTLB and D-cache requests and runs the
 //   SQ forwarding search (wh_lsu_sq_search, outside) with the load's store-set prediction
-//   (used only with store_set_en), and registers the op into WB. A store's DTLB request is
-//   marked non-speculative when the store is the ROB head.
+//   (used only with store_set_en), compares the debug triggers (completing chains with the
+//   op's execute matches) and registers the op and the fired action into WB. A store's
+//   DTLB request is marked non-speculative when the store is the ROB head.
 // Latency: AG -> TR -> WB one cycle each; TR outputs are combinational from the TR
 //   register and the VA RAM outputs.
 // Handshakes: none; kill and flush drop ops in every stage.

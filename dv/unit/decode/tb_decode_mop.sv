@@ -97,6 +97,8 @@ module tb_decode_mop #(
     csr_if.sum = 1'b0;
     csr_if.mxr = 1'b0;
     csr_if.satp = '0;
+    // No debug trigger: the streams have no breakpoints
+    csr_if.trig = '0;
   end
 
   // ---------------------------------------------------------------------------

@@ -266,6 +266,15 @@ radix 4, early termination on the leading zeros).
   chapter, "Errors").
 - Early restart serves LSU loads only: page walks, LR, SC and AMOs wait for the install of
   the line; the I-cache prefetch buffer answers no fetch before a demand claims it.
+- Event 31 (D-cache secondary misses): `top_*_pmu_dcache_secondary` checks merges of loads
+  within the critical beat and that their line-buffer answers are not counted; a load
+  sent back in its MSHR's notification cycle, a merge again after an early restart that
+  did not bring the load's doubleword, and page-walk reads are excluded or counted by
+  the logic as the registers chapter defines, but no test reaches those cases.
+- Debug triggers: the decode and LSU unit benches run with every trigger disabled; the
+  trigger compares, chains and the cancelled access of a fired load or store trigger are
+  checked only by the top-level programs (`triggers`, `triggers_chain`,
+  `debug_triggers`) against the reference model.
 - While a load waits for a free MSHR, the early-restart pulses of all MSHRs are held until
   the next install, so under MSHR-full pressure loads wait for the install.
 - A write response that a slave sends before the write's last data beat is dropped as a
