@@ -1027,9 +1027,9 @@ Performance monitor and trace
        definitions). ``top_<config>_pmu_events`` reads every event through
        the counters against the bench's own figure (see `Event figures of
        the pmu_events tests`_).
-     - passing (unit, trace check); ``top_*_pmu_events`` failing on event 31
-       in both configurations (known failure); events without a figure listed
-       there
+     - passing (unit, trace check; ``top_*_pmu_events`` in both
+       configurations: 76 comparisons each, none differs; the events without
+       a figure are listed there)
    * - PM-06
      - Sscofpmf: OF, MINH, SINH, UINH of ``mhpmevent``, ``scountovf`` (S-mode
        mask, U-mode illegal), overflow sets OF and LCOFIP (once while OF is

@@ -302,13 +302,19 @@ radix 4, early termination on the leading zeros).
   trigger was disabled); both are bench-only programs. `debug_triggers` runs on QEMU
   without the debug agent, so its bench test has no QEMU log comparison.
 - `top_*_pmu_events` reads every event of the registers chapter through the hpmcounters
-  and compares it with the bench's own figure (`wh_tb_event_ref`, from the commit trace
-  and unit interfaces; rules in the test plan). It fails in both configurations on
-  event 31, which counts about twice the bench's figure (the over-count of the item
-  above). Events 10 to 15, 17, 19, 24, 33, 35, 50, 60 and 61 have no independent figure
-  (decided inside a unit with nothing on an interface) and are read and printed only;
-  82 to 85 are compared as a sum, 16 and 25 and 37 as lower bounds, 51 and 56 to 59 as
-  upper bounds.
+  (8 programmable counters, so 12 rounds of 8) and compares each with the bench's own
+  figure (`wh_tb_event_ref`, from the commit trace and unit interfaces; rules in the test
+  plan); both configurations pass. Before event 31 was corrected it failed there (184
+  counted against a figure of 92 to 99 at vision-host, 295 against 96 to 112 at
+  bringup-min). Weaknesses of the comparison: events 10 to 15, 17, 19, 24, 33, 35, 50,
+  60 and 61 have no independent figure (decided inside a unit with nothing on an
+  interface) and are read and printed only; 82 to 85 are compared only as their sum
+  (against the slots less the retiring slots, within the ROB size); 16, 25 and 37 only
+  as lower bounds, 51 and 56 to 59 only as upper bounds; within 5 cycles of a window's
+  end or a privilege change a count may fall either way (the lo..hi range). Counts of 0
+  in both configurations: 13, 14, 17 and 50 (no figure), 37, 51, 59 and 93 (compared);
+  the workload does not reach those cases after its first round. S-mode and the SINH
+  filter are not exercised, and no debug-mode entry happens in a window.
 - Top-down accounting: the front-end-bound class also holds the slots that rename leaves
   empty while it waits for a pair's tail; the CPI stack printed for a kernel comes from
   counters read around the mcycle/minstret pair, so its slots exceed W x cycles of the
