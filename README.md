@@ -228,9 +228,6 @@ radix 4, early termination on the leading zeros).
   case it requires is no longer reached (not analysed).
 - Mutants m20, m22 and m28 are caught by `lsu`, which fails on the unmutated tree
   too (above): their kills in `make mutants` prove nothing until `lsu` passes again.
-- `top_vision_host_triggers` fails in the integrated tree (the program reports failure
-  code 0x2c; it passed on its own before the integration, also after an LSU trigger-path
-  change of the integration was reverted); not analysed.
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
@@ -246,9 +243,7 @@ radix 4, early termination on the leading zeros).
 - Layout: bringup-min is 685,189 cells after synthesis, so its layout runs unit by unit;
   only one unit (the AXI bridge) has been laid out (routed, no DRC violation, setup and
   hold met at both corners; syn/README.rst); `make pnr` has not passed.
-- Not synthesized: the decode-stage trigger compares (four 64-bit compares a slot), the
-  LSU's trigger compares that gate the DTLB and D-cache request valids in the same cycle,
-  the level-0 BTB and IF2 redirect logic.
+- Not synthesized: the level-0 BTB and IF2 redirect logic.
 - The D-cache is not coherent with other bus masters: page walks and the A/D
   compare-and-set act on the cached copy of a PTE line, so a PTE that another master
   rewrites in memory while its line is cached is not seen and is overwritten by the line's
@@ -279,12 +274,15 @@ radix 4, early termination on the leading zeros).
   chapter, "Errors").
 - Early restart serves LSU loads only: page walks, LR, SC and AMOs wait for the install of
   the line; the I-cache prefetch buffer answers no fetch before a demand claims it.
-- Event 31 (D-cache secondary misses) also counts a load answered from the MSHR's line
-  buffer and a load sent back in its MSHR's notification cycle (counted again when it
-  asks again), neither of which waits for the refill, and page-walk reads.
-- A chain of an execute trigger with a load or store trigger never fires: decode and the
-  LSU each match one kind of address, so the pair's two matches are never seen together
-  (the registers chapter, "Triggers", asks for both matching the same instruction).
+- Event 31 (D-cache secondary misses): `top_*_pmu_dcache_secondary` checks merges of loads
+  within the critical beat and that their line-buffer answers are not counted; a load
+  sent back in its MSHR's notification cycle, a merge again after an early restart that
+  did not bring the load's doubleword, and page-walk reads are excluded or counted by
+  the logic as the registers chapter defines, but no test reaches those cases.
+- Debug triggers: the decode and LSU unit benches run with every trigger disabled; the
+  trigger compares, chains and the cancelled access of a fired load or store trigger are
+  checked only by the top-level programs (`triggers`, `triggers_chain`,
+  `debug_triggers`) against the reference model.
 - While a load waits for a free MSHR, the early-restart pulses of all MSHRs are held until
   the next install, so under MSHR-full pressure loads wait for the install.
 - A write response that a slave sends before the write's last data beat is dropped as a
@@ -307,12 +305,20 @@ radix 4, early termination on the leading zeros).
   LCOFIP from `sip`) nor `triggers` (it stops after returning to an instruction whose
   trigger was disabled); both are bench-only programs. `debug_triggers` runs on QEMU
   without the debug agent, so its bench test has no QEMU log comparison.
-- Each event of the registers chapter is checked against a figure the bench computes
-  independently only for events 2, 68, 69, 65 and 66 (from the commit trace, every
-  top-level test), 80 and 81 (the top-down identity and the trace's retire count) and
-  88 to 93 (against the bench's restart measurement); the others are checked against
-  the unit benches' models (and the counter logic in `csr`), not by a top-level test
-  that reads each event (planned: `top:pmu_events`).
+- `top_*_pmu_events` reads every event of the registers chapter through the hpmcounters
+  (8 programmable counters, so 12 rounds of 8) and compares each with the bench's own
+  figure (`wh_tb_event_ref`, from the commit trace and unit interfaces; rules in the test
+  plan); both configurations pass. Before event 31 was corrected it failed there (184
+  counted against a figure of 92 to 99 at vision-host, 295 against 96 to 112 at
+  bringup-min). Weaknesses of the comparison: events 10 to 15, 17, 19, 24, 33, 35, 50,
+  60 and 61 have no independent figure (decided inside a unit with nothing on an
+  interface) and are read and printed only; 82 to 85 are compared only as their sum
+  (against the slots less the retiring slots, within the ROB size); 16, 25 and 37 only
+  as lower bounds, 51 and 56 to 59 only as upper bounds; within 5 cycles of a window's
+  end or a privilege change a count may fall either way (the lo..hi range). Counts of 0
+  in both configurations: 13, 14, 17 and 50 (no figure), 37, 51, 59 and 93 (compared);
+  the workload does not reach those cases after its first round. S-mode and the SINH
+  filter are not exercised, and no debug-mode entry happens in a window.
 - Top-down accounting: the front-end-bound class also holds the slots that rename leaves
   empty while it waits for a pair's tail; the CPI stack printed for a kernel comes from
   counters read around the mcycle/minstret pair, so its slots exceed W x cycles of the
