@@ -162,7 +162,7 @@ figure misses it.
 | (no target) miss latency of an isolated load, S+3 request to data, critical beat first with early restart | 116.6 cycles (122.9 with the line installed before the replay) | `dcache_stream_vision_host` (D-cache, BIU and bridge) |
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 720 hit restarts, mean 9.85 (sort), 11.26 (crc32), 9.38 (linked list), 9.35 (matrix multiply) cycles; 2 over 14 (one in crc32, one in the linked list): not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.552 (sort 1.795, crc32 0.921, linked list 1.484, matrix multiply 2.364; checked) | `top_vision_host_kernels_ipc` |
-| store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.732 at vision-host (3 in 4,096 iterations, 4,078 loads held): met; 0.488 at bringup-min (2; 2,880 held, not rerun after the LFST kill change) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
+| store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.732 at vision-host (3 in 4,096 iterations, 4,078 loads held): met; 0.488 at bringup-min (2; 2,880 held) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
 | 400 MHz core clock on ASAP7 | not met: worst setup slack -1,359.7 ps after synthesis of the whole core (a tree before the scheduler's restructuring; the restructured scheduler alone +352 ps, rename +487 ps; see the known issues) | `make synth`, `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
 
 These figures are from the `make ci` run of this tree (its test runs are built with
