@@ -95,7 +95,8 @@ FMA pipe
 ``wh_fpu_fma`` computes +-(a * b) +- c with a single rounding, and the operations that the
 F and D extensions derive from it, in binary32 and binary64, one operation a cycle.
 
-============ ==============.. list-table::
+
+.. list-table::
    :header-rows: 1
    :widths: 8 62 30
 
