@@ -125,11 +125,13 @@ $(CONFIGS:%=elab-yosys-%): elab-yosys-%:
 # SYN_FLOW_ARGS adds settings of the flow (e.g. SYNTH_HIERARCHICAL=0).
 FLOW_HOME ?= /opt/orfs/flow
 SYN_TOPS ?= $(TOP)
-PNR_TOP ?= $(TOP)
+# bringup-min is past the 40,000 cells up to which it is laid out whole: make pnr lays out
+# the units that have a bringup-min synthesis wrapper (syn/README.rst), one after the other
+PNR_TOPS ?= $(patsubst syn/%.sv,%,$(shell grep -l 'parameter int unsigned CONFIG' syn/wh_syn_*.sv))
 SYN_BUILD := build/synth
 SYN_FLOW_ARGS ?=
 SYN_CHECKS := $(SYN_TOPS:%=synth-vision_host-%)
-PNR_CHECKS := pnr-bringup_min-$(PNR_TOP)
+PNR_CHECKS := $(PNR_TOPS:%=pnr-bringup_min-%)
 .PHONY: synth pnr $(SYN_CHECKS) $(PNR_CHECKS)
 
 # $(call flow,CONFIG,TOP,TARGETS): the flow's Makefile in the folder of CONFIG and TOP.
@@ -145,7 +147,7 @@ synth:
 	@rm -f $(addprefix $(RES)/,$(SYN_CHECKS))
 	@$(MAKE) --no-print-directory -O -j$(JOBS) $(SYN_CHECKS) || true
 	@for t in $(SYN_TOPS); do \
-	  sed -n 's/^/  /p' $(call flow_reports,vision_host,$$t)/wh_timing.rpt 2>/dev/null | \
+	  sed -n 's/^/  /p' $(call flow_reports,vision_host,$${t})/wh_timing.rpt 2>/dev/null | \
 	    sed -n '1,/^  $$/p'; \
 	done
 	@$(call summary,$(SYN_CHECKS))
@@ -161,7 +163,10 @@ $(SYN_CHECKS): synth-vision_host-%:
 pnr:
 	@rm -f $(addprefix $(RES)/,$(PNR_CHECKS))
 	@$(MAKE) --no-print-directory $(PNR_CHECKS) || true
-	@sed -n 's/^/  /p' $(call flow_reports,bringup_min,$(PNR_TOP))/wh_signoff.rpt 2>/dev/null
+	@for t in $(PNR_TOPS); do echo "  $$t"; \
+	  sed -n 's/^/    /p' $(call flow_reports,bringup_min,$${t})/wh_signoff.rpt 2>/dev/null | \
+	    sed -n '1,/^    $$/p'; \
+	done
 	@$(call summary,$(PNR_CHECKS))
 
 # The flow to the final stage, then syn/signoff.tcl on the routed design; it fails on an

@@ -8,8 +8,10 @@
 #
 # The Makefile's synth and pnr targets set both and run the flow in build/synth/.
 # Units take their configuration record as the CFG parameter (a structure) and their
-# interfaces' widths from the interfaces' defaults, which are vision-host's; a unit top is
-# therefore always vision-host. bringup-min is run on wh_core only.
+# interfaces' widths from the interfaces' defaults, which are vision-host's; a unit itself
+# is therefore vision-host. A unit at bringup-min is synthesized through its wrapper
+# syn/wh_syn_<unit>.sv, which takes CONFIG as wh_core does, selects the record with
+# wh_cfg_pkg::cfg_select and instantiates its interfaces of configuration-dependent width.
 
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 WH_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
@@ -36,7 +38,13 @@ ifeq ($(SYN_TOP),wh_core)
   export VERILOG_TOP_PARAMS = CONFIG $(if $(filter bringup_min,$(SYN_CONFIG)),1,0)
 else
   ifneq ($(SYN_CONFIG),vision_host)
-    $(error a unit top ($(SYN_TOP)) is synthesized in vision_host only)
+    ifeq ($(wildcard $(SYN_DIR)/$(SYN_TOP).sv),)
+      $(error a unit top at $(SYN_CONFIG) needs its wrapper syn/wh_syn_<unit>.sv)
+    endif
+    ifeq ($(shell grep -c 'parameter int unsigned CONFIG' $(SYN_DIR)/$(SYN_TOP).sv),0)
+      $(error syn/$(SYN_TOP).sv has no CONFIG parameter: vision_host only)
+    endif
+    export VERILOG_TOP_PARAMS = CONFIG $(if $(filter bringup_min,$(SYN_CONFIG)),1,0)
   endif
   export VERILOG_FILES = $(call wh_flist,$(WH_ROOT)/rtl/wh_core.f) \
     $(call wh_flist,$(WH_ROOT)/$(SYN_FLIST)) $(wildcard $(SYN_DIR)/$(SYN_TOP).sv)
