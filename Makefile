@@ -289,10 +289,15 @@ mutants:
 	$(call summary,$$nw)
 
 # A mutant's check passes when it is killed or proved equivalent; a waived survivor is
-# reported WAIVED and counted neither as passed nor as failed.
+# reported WAIVED and counted neither as passed nor as failed. Its test is built in the copy
+# as make ci's test target builds it (with coverage, MUTANT_COVERAGE=1) and with this
+# tree's compiler cache, so that the C++ of every file the mutant leaves as it is comes
+# from the cache of the test run; only the changed files are compiled again.
+MUTANT_COVERAGE ?= 1
 $(MUTANT_CHECKS): mutant-%:
 	@mkdir -p $(LOG) $(RES); rm -f $(RES)/$@; \
-	env -u MAKEFLAGS -u MFLAGS dv/mutants/run_mutant.sh $* > $(LOG)/$@.log 2>&1; rc=$$?; \
+	env -u MAKEFLAGS -u MFLAGS CCACHE_DIR=$${CCACHE_DIR:-$(CURDIR)/build/ccache} \
+	  COVERAGE=$(MUTANT_COVERAGE) dv/mutants/run_mutant.sh $* > $(LOG)/$@.log 2>&1; rc=$$?; \
 	if [ $$rc -eq 0 ]; then echo pass > $(RES)/$@; echo "PASS  $@"; \
 	elif [ $$rc -eq 3 ]; then echo waived > $(RES)/$@; echo "WAIVED $@"; \
 	else echo fail > $(RES)/$@; echo "FAIL  $@  (log: $(LOG)/$@.log)"; fi; \

@@ -16,7 +16,9 @@
 # (the lines the Verilator runtime adds after $finish are not the test's). A build error,
 # a crash, another last line or a time-out is a failure. A known failure is run and
 # reported but does not fail the target; a known failure that passes is reported. Up to
-# JOBS builds, then up to JOBS tests, run at once.
+# JOBS builds and tests run at once: every build is started first, the largest first, and
+# each test starts once its build has ended, the longest first (see below). Each build's
+# and run's wall, user and system seconds are kept in its folder's file time.
 # TESTS_LIST and KNOWN_LIST replace the two lists (make regress uses a generated list).
 # CHECK_RESULTS names result files (pass or fail) of checks made before the tests, such
 # as make test's program build; they count in the closing line.
@@ -25,6 +27,7 @@
 # build/tests/<name>/coverage.dat, which make coverage merges; the tests of
 # dv/coverage/plain_builds.list (`<name> <reason>` a line) are built without coverage.
 set -uo pipefail
+TIMEFORMAT='%R %U %S'
 
 list=${TESTS_LIST:-dv/tests.list}
 known_list=${KNOWN_LIST:-dv/known_failures.list}
@@ -35,8 +38,12 @@ jobs=${JOBS:-2}
 build_timeout=${BUILD_TIMEOUT:-3600}
 run_timeout=${RUN_TIMEOUT:-600}
 verilator=${VERILATOR:-verilator}
+# A build compiles its C++ on up to half the job slots (on one with two slots or fewer), so
+# that the top-level benches' builds, which take longest, end sooner when processors are
+# free; on two processors each build compiles on one.
+build_jobs=$((jobs > 2 ? jobs / 2 : 1))
 vflags=(--binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
-  --build-jobs 1)
+  --build-jobs "$build_jobs")
 plusargs=(+verilator+seed+1 +verilator+rand+reset+2)
 coverage=${COVERAGE:-0}
 plain_list=dv/coverage/plain_builds.list
@@ -146,8 +153,8 @@ build_one() {
   if [ ! -f "${bflist[$key]}" ]; then
     status="FAIL file list ${bflist[$key]} not found"
   else
-    timeout -k 10 "$build_timeout" "$verilator" "${vflags[@]}" --Mdir "$dir" -o sim \
-      -f "${bflist[$key]}" "${args[@]}" > "$dir/build.log" 2>&1
+    { time timeout -k 10 "$build_timeout" "$verilator" "${vflags[@]}" --Mdir "$dir" -o sim \
+      -f "${bflist[$key]}" "${args[@]}" > "$dir/build.log" 2>&1; } 2> "$dir/time"
     rc=$?
     if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
       status="FAIL build timed out after ${build_timeout} s ($dir/build.log)"
@@ -174,8 +181,8 @@ run_one() {
     result=$status
   else
     [ -n "${covrun[$name]+x}" ] && run_args+=("+verilator+coverage+file+$dir/coverage.dat")
-    timeout -k 10 "$run_timeout" "${bdir[$name]}/sim" "${plusargs[@]}" "${run_args[@]}" \
-      > "$dir/run.log" 2>&1
+    { time timeout -k 10 "$run_timeout" "${bdir[$name]}/sim" "${plusargs[@]}" "${run_args[@]}" \
+      > "$dir/run.log" 2>&1; } 2> "$dir/time"
     rc=$?
     last=$(grep -v -E "$runtime_lines" "$dir/run.log" | tail -n 1)
     if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
@@ -210,19 +217,75 @@ for name in "${selected[@]}"; do
   [ -n "${flist[$name]+x}" ] || continue
   build_key "$name"
 done
-for key in "${!bflist[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
+# Order of the work, for the shortest total time on few processors: the builds with the
+# most source files first (the top-level benches, whose builds take longest), then the
+# runs, each as soon as its build is done and the longest first. A run's length is
+# estimated from its arguments: the instructions of its programs (their QEMU commit logs,
+# made by make programs) or of a random stream; other tests count as short.
+nfiles() {
+  local f=$1 l
+  [ -f "$f" ] || { echo 0; return; }
+  while read -r l; do
+    if [[ $l == -f* ]]; then nfiles "${l#-f}"; else echo 1; fi
+  done < <(sed -e 's|//.*||' -e 's/^[[:space:]]*//' -e 's/^-f[[:space:]]*/-f/' -e '/^$/d' \
+    -e '/^[-+]/{/^-f/!d}' "$f")
+}
+run_weight() {
+  local a w=0 p n
+  for a in ${rargs[$1]}; do
+    case $a in
+      +program=* | +program_list=*)
+        for p in $(tr , ' ' <<< "${a#*=}"); do
+          n=$(wc -l < "build/programs/$p/qemu.commits" 2> /dev/null || echo 0)
+          w=$((w + n))
+        done
+        ;;
+      +test=random) [ $w -eq 0 ] && w=200000 ;;
+      +rand_insns=*) w=$((${a#*=} * 50)) ;;
+    esac
   done
-  build_one "$key" &
+  echo "$w"
+}
+mapfile -t build_order < <(for key in "${!bflist[@]}"; do
+  echo "$(nfiles "${bflist[$key]}" | wc -l) $key"
+done | sort -k1,1nr -k2 | cut -d' ' -f2)
+mapfile -t run_order < <(i=0; for name in "${selected[@]}"; do
+  i=$((i + 1))
+  [ -n "${flist[$name]+x}" ] && echo "$(run_weight "$name") $i $name"
+done | sort -k1,1nr -k2,2n | cut -d' ' -f3)
+for key in "${build_order[@]}"; do
+  rm -f "$out/build-$key/status"
 done
-wait
-for name in "${selected[@]}"; do
-  [ -n "${flist[$name]+x}" ] || continue
+next_build=0
+pending=("${run_order[@]}")
+while [ $next_build -lt ${#build_order[@]} ] || [ ${#pending[@]} -gt 0 ]; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
-  run_one "$name" &
+  if [ $next_build -lt ${#build_order[@]} ]; then
+    build_one "${build_order[$next_build]}" &
+    next_build=$((next_build + 1))
+    continue
+  fi
+  # The first pending run whose build has ended; with nothing running, the first one
+  # (its run reports the build that did not end)
+  pick=
+  for i in "${!pending[@]}"; do
+    if [ -f "${bdir[${pending[$i]}]}/status" ]; then
+      pick=$i
+      break
+    fi
+  done
+  if [ -z "$pick" ]; then
+    if [ "$(jobs -rp | wc -l)" -gt 0 ]; then
+      wait -n
+      continue
+    fi
+    pick=0
+  fi
+  run_one "${pending[$pick]}" &
+  unset "pending[$pick]"
+  pending=("${pending[@]}")
 done
 wait
 

@@ -33,12 +33,31 @@ mkdir -p "$out"
 riscv64-unknown-elf-objcopy -O verilog --change-addresses=-0x80000000 "$elf" "$out/$prog.hex" ||
   fail "objcopy of $elf"
 macros=$(grep -v '^//' dv/macros/wh_macros.f)
+# Icarus's compile of the whole bringup-min netlist (685,189 cells) peaks near 7 GB (and
+# its run near 2.5 GB): on a shared machine with less free memory than GL_MIN_MEM_GB it is
+# not started, and the check fails
+min_gb=${GL_MIN_MEM_GB:-8}
+avail_kb=$(sed -n 's/^MemAvailable: *\([0-9]*\) kB/\1/p' /proc/meminfo)
+[ -n "$avail_kb" ] || fail "no MemAvailable in /proc/meminfo"
+[ "$avail_kb" -ge $((min_gb * 1024 * 1024)) ] ||
+  fail "$((avail_kb / 1024)) MB of memory available, the compile needs about $min_gb GB"
+# Wall and user time and peak memory of each step, when GNU time is there
+timed() {
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -f "gl: $1 %e s wall, %U s user, %M KB peak" "${@:2}"
+  else
+    "${@:2}"
+  fi
+}
 echo "gl: compiling $netlist"
 # "sorry: ifnone" notes are about the cells' timing paths, which the check does not use
-iverilog -g2012 -o "$out/sim" -s tb_gl "${models[@]}" $macros "$netlist" dv/gl/tb_gl.sv \
-  > "$out/compile.log" 2>&1 || { tail -n 5 "$out/compile.log"; fail "iverilog failed"; }
+timed compile iverilog -g2012 -o "$out/sim" -s tb_gl "${models[@]}" $macros "$netlist" \
+  dv/gl/tb_gl.sv > "$out/compile.log" 2>&1 || { tail -n 5 "$out/compile.log"; fail "iverilog failed"; }
+grep '^gl: ' "$out/compile.log"
 echo "gl: running $prog (at most $max_cycles core cycles)"
-vvp -n "$out/sim" +hex="$out/$prog.hex" +max_cycles="$max_cycles" > "$out/run.log" 2>&1
-tail -n 3 "$out/run.log"
+timed run vvp -n "$out/sim" +hex="$out/$prog.hex" +max_cycles="$max_cycles" ${GL_PLUSARGS:-} \
+  > "$out/run.log" 2>&1
+grep -v '^gl: ' "$out/run.log" | tail -n 3
+grep '^gl: ' "$out/run.log"
 # The last line of the bench, without the note vvp adds at $finish
-[ "$(grep -v -E '\$finish called at' "$out/run.log" | tail -n 1)" = "TEST PASSED" ]
+[ "$(grep -v -E '\$finish called at|^gl: ' "$out/run.log" | tail -n 1)" = "TEST PASSED" ]

@@ -14,6 +14,7 @@
 //   zero except the finisher, writes to I/O other than the finisher are dropped. It checks
 //   nothing of the protocol (the RTL benches do). Interrupts, debug request and test
 //   enable are held low, mtime at zero. Clocks: core 400 MHz, system 250 MHz.
+// +dump=<file.vcd> writes the core's top-level nets for diagnosis (below).
 `timescale 1ns / 1ps
 module tb_gl;
   localparam longint unsigned RAM_BASE = 64'h8000_0000;
@@ -170,7 +171,7 @@ module tb_gl;
   reg sys_out = 1'b0;  // system reset released: AXI outputs checked
   reg [1023:0] hex;
 
-  task automatic finish(input bit pass, input [8*80-1:0] why);
+  task automatic finish(input bit pass, input [8*200-1:0] why);
     $display("tb_gl: %0d core cycles, %0d instructions retired", core_cycles, retired);
     if (pass) $display("TEST PASSED");
     else $display("TEST FAILED: %0s", why);
@@ -197,6 +198,27 @@ module tb_gl;
     if (core_rst_n) core_out <= 1'b1;
     if (core_cycles >= max_cycles) finish(1'b0, "cycle limit reached");
     if (core_out && trace_retire_count !== 3'bx) retired <= retired + trace_retire_count;
+    // Progress, written out at once: a gate-level run of the whole core is slow
+    if (core_cycles % 1000 == 0) begin
+      $display("tb_gl: cycle %0d, %0d instructions retired", core_cycles, retired);
+      $fflush;
+    end
+  end
+
+  // Diagnosis: +dump=<file.vcd> writes the nets of the core's top level and the ports of its
+  // units (two levels of hierarchy in a hierarchical netlist) from time 0 up to
+  // +dump_cycles core cycles [100], to find the unit whose output turns unknown first.
+  reg [1023:0] dump_file;
+  longint unsigned dump_cycles = 100;
+  initial begin
+    if ($value$plusargs("dump=%s", dump_file)) begin
+      void'($value$plusargs("dump_cycles=%d", dump_cycles));
+      $dumpfile(dump_file);
+      $dumpvars(2, u_dut);
+      wait (core_cycles >= dump_cycles);
+      $dumpoff;
+      $dumpflush;
+    end
   end
   always @(posedge sys_clk) if (sys_rst_n) sys_out <= 1'b1;
 
@@ -222,10 +244,26 @@ module tb_gl;
       if (rready === 1'bx) finish(1'b0, "X on m_axi_rready");
       if (bready === 1'bx) finish(1'b0, "X on m_axi_bready");
       if (arvalid && ^{arid, araddr, arlen, arsize, arburst} === 1'bx)
-        finish(1'b0, "X on the AR channel while m_axi_arvalid");
+        finish(1'b0, $sformatf(
+               "X on the AR channel while m_axi_arvalid: id %h addr %h len %h size %h burst %h",
+               arid,
+               araddr,
+               arlen,
+               arsize,
+               arburst
+               ));
       if (awvalid && ^{awid, awaddr, awlen, awsize, awburst} === 1'bx)
-        finish(1'b0, "X on the AW channel while m_axi_awvalid");
-      if (wvalid && ^{wlast, wstrb} === 1'bx) finish(1'b0, "X on the W channel while m_axi_wvalid");
+        finish(1'b0, $sformatf(
+               "X on the AW channel while m_axi_awvalid: id %h addr %h len %h size %h burst %h",
+               awid,
+               awaddr,
+               awlen,
+               awsize,
+               awburst
+               ));
+      if (wvalid && ^{wlast, wstrb} === 1'bx)
+        finish(1'b0, $sformatf(
+               "X on the W channel while m_axi_wvalid: last %b strb %h", wlast, wstrb));
     end
   end
 
