@@ -52,7 +52,8 @@ timed() {
 echo "gl: compiling $netlist"
 # "sorry: ifnone" notes are about the cells' timing paths, which the check does not use
 timed compile iverilog -g2012 -o "$out/sim" -s tb_gl "${models[@]}" $macros "$netlist" \
-  dv/gl/tb_gl.sv > "$out/compile.log" 2>&1 || { tail -n 5 "$out/compile.log"; fail "iverilog failed"; }
+  dv/gl/tb_gl.sv > "$out/compile.log" 2>&1 ||
+  { tail -n 5 "$out/compile.log"; fail "iverilog failed"; }
 grep '^gl: ' "$out/compile.log"
 echo "gl: running $prog (at most $max_cycles core cycles)"
 timed run vvp -n "$out/sim" +hex="$out/$prog.hex" +max_cycles="$max_cycles" ${GL_PLUSARGS:-} \
