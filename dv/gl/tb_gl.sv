@@ -171,7 +171,7 @@ module tb_gl;
   reg sys_out = 1'b0;  // system reset released: AXI outputs checked
   reg [1023:0] hex;
 
-  task automatic finish(input bit pass, input [8*200-1:0] why);
+  task automatic finish(input bit pass, input string why);
     $display("tb_gl: %0d core cycles, %0d instructions retired", core_cycles, retired);
     if (pass) $display("TEST PASSED");
     else $display("TEST FAILED: %0s", why);
