@@ -32,7 +32,8 @@
 #               and static timing at the slow corner (syn/timing.tcl): worst setup slack
 #               per clock, cell count and area, worst paths in build/synth/<config>/<top>/
 #               reports/; make synth SYN_TOPS="wh_issue wh_rename ..." synthesizes units
-#   make pnr    the flow from synthesis to routing of bringup-min (wh_core), with the
+#   make pnr    the flow from synthesis to routing of bringup-min unit by unit (PNR_TOPS,
+#               by default every syn/wh_syn_*.sv with a CONFIG parameter), with the
 #               router's DRC and setup and hold slack at both corners (syn/signoff.tcl)
 #               Neither runs in make ci.
 #
@@ -180,7 +181,8 @@ $(PNR_CHECKS): pnr-bringup_min-%:
 # Gate-level check of bringup-min (dv/gl): the flow's synthesis netlist of wh_core (made
 # by the flow into build/synth/bringup_min/wh_core/ if it is not there, or GL_NETLIST),
 # simulated in Icarus from X with the ASAP7 cell models and the project's macro models.
-# Not part of make ci: synthesis and the gate-level simulation take too long for it.
+# Not part of make ci: synthesis and the gate-level simulation take too long for it. The
+# compile needs about 7 GB (dv/gl/run_gl.sh fails without GL_MIN_MEM_GB of free memory).
 GL_NETLIST ?= $(SYN_BUILD)/bringup_min/$(TOP)/results/asap7/$(TOP)_bringup_min/base/1_2_yosys.v
 GL_PROGRAM ?= fencei
 .PHONY: gl gl-bringup_min

@@ -38,12 +38,10 @@ jobs=${JOBS:-2}
 build_timeout=${BUILD_TIMEOUT:-3600}
 run_timeout=${RUN_TIMEOUT:-600}
 verilator=${VERILATOR:-verilator}
-# A build compiles its C++ on up to half the job slots (on one with two slots or fewer), so
-# that the top-level benches' builds, which take longest, end sooner when processors are
-# free; on two processors each build compiles on one.
-build_jobs=$((jobs > 2 ? jobs / 2 : 1))
+# One compile process a build: JOBS builds at once already fill JOBS processors, and a
+# top-level bench's compile processes take up to 2 GB each
 vflags=(--binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
-  --build-jobs "$build_jobs")
+  --build-jobs 1)
 plusargs=(+verilator+seed+1 +verilator+rand+reset+2)
 coverage=${COVERAGE:-0}
 plain_list=dv/coverage/plain_builds.list
