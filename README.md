@@ -115,9 +115,23 @@ do not fail it. `.ci/run` installs the packages it needs (`gcc-riscv64-unknown-e
 `qemu-system-misc`, `python3`, `make`, `ccache`), checks the tools installed outside the
 package manager, and runs the same command. It runs up to one job per processor (at most
 8; `JOBS=2` for two). Run time: `.ci/run` on a clean clone with 8 processors took
-34 min 50 s (169 CPU-minutes, most of it the test builds with coverage), so on two
-processors it needs at least 85 minutes: inside the 120-minute limit, far above the
-half-hour aim; it has not been run on a two-processor machine.
+34 min 50 s (169 CPU-minutes, most of it the test builds with coverage) before the
+changes below, so on two processors it needs at least 85 minutes: inside the 120-minute
+limit, far above the half-hour aim; it has not been run on a two-processor machine, and
+`make ci` has not been run whole since. Since then `dv/run_tests.sh` starts the largest
+builds first (the two top-level benches), starts each test as soon as its build has ended
+and the longest first (from the instructions of its programs or random stream), and
+keeps each build's and run's wall, user and system seconds in its folder (file `time`);
+`make mutants` builds a mutant's test as the test run builds it (with coverage) from the
+tree's compiler cache, so that only the C++ the mutant changes is compiled again.
+Measured (`make mutant-<id>`, one job, after the test run's build of its test): m17 (`csr`)
+10 CPU-seconds instead of 97 for the plain build with an empty cache it had before, m22
+(`lsu`) 30 instead of about 127, m15 and m07 (`dcache_bringup_min`) 33 and 50 instead of
+about 55, m20 (`lsu`) 122 instead of about 127 (a mutation that changes the generated
+model's declarations recompiles all of it): about half of the mutants' build time, some
+20 of the 169 CPU-minutes. That puts `make ci` at about 150 CPU-minutes, 75 minutes or
+more on two processors: still inside the 120-minute limit, still far from the half-hour
+aim, an estimate from these figures, not a measurement.
 
 Outside `make ci`: `make regress SEEDS=N` (the random top-level test on N more seeds in
 each configuration, from seed 1000; test plan, section Random streams), `make gl` (the
@@ -235,9 +249,15 @@ radix 4, early termination on the leading zeros).
   D-cache (-355 ps), execute (-285 ps) and LSU (-87 ps) also fail (syn/README.rst lists
   them). The integrated tree has not been synthesized as a whole; no failing path of the
   whole core has been fixed yet.
-- Layout: bringup-min is 685,189 cells after synthesis, so its layout runs unit by unit;
-  only one unit (the AXI bridge) has been laid out (routed, no DRC violation, setup and
-  hold met at both corners; syn/README.rst); `make pnr` has not passed.
+- Layout: bringup-min is 700,159 cells after synthesis (the flop-array tree), so its
+  layout runs unit by unit (`make pnr`, syn/README.rst "Layout, unit by unit"): the PMU
+  (10,193 cells) and the bus interface (3,420) were laid out through their wrappers; the
+  PMU's detailed routing was killed once for lack of memory on the shared machine and
+  neither had finished routing at the time of writing, so no unit has passed its sign-off
+  in this round (the AXI bridge passed in the previous one).
+  The D-cache, execute, front end, scheduler, rename, decode, MMU, LSU, ROB and I-cache
+  have not been laid out (an hour to seven hours each on this machine unshared; most have
+  no bringup-min wrapper); `make pnr` has not passed.
 - Not synthesized: the decode-stage trigger compares (four 64-bit compares a slot), the
   LSU's trigger compares that gate the DTLB and D-cache request valids in the same cycle,
   the level-0 BTB and IF2 redirect logic.
@@ -284,15 +304,22 @@ radix 4, early termination on the leading zeros).
   entry, and a miss to its line, then wait for good (a compliant slave never does this).
 - CI time: `make ci` (`.ci/run` on a clean clone of the integrated tree, 8 processors)
   took 34 min 50 s and 169 CPU-minutes (the test builds with coverage take most of it);
-  on two processors that is at least 85 minutes, inside the 120-minute limit but far
-  above the half-hour aim. It has not been run on a two-processor machine.
+  on two processors that is at least 85 minutes. The test order and the mutants' builds
+  from the test run's cache (Test command) bring it to an estimated 150 CPU-minutes, 75
+  minutes or more on two processors: inside the 120-minute limit but far above the
+  half-hour aim. It has not been run whole since, nor on a two-processor machine.
 - The ROB unit benches (`rob_vision_host`, `rob_bringup_min`) fail when built with
   coverage (deterministically, at the same cycle for every seed; they pass without it), so
   `make test COVERAGE=1` builds them without coverage (`dv/coverage/plain_builds.list`);
   the cause (a race between bench and design is suspected) has not been analysed.
-- The gate-level check (`make gl`) has not run to completion: Icarus was stopped while
-  compiling the 685,189-cell bringup-min netlist at 6.7 GB of memory on the shared
-  machine; neither its X check nor its program has run. It is outside `make ci`.
+- The gate-level check (`make gl`) fails: the whole 700,159-cell netlist compiles in
+  Icarus (7.1 GB peak) and runs from X, but at core cycle 30 `m_axi_arvalid` is high with
+  an unknown AR ID, size, burst and address bits, before any instruction retires, so the
+  program has not run on the netlist either. The first unknown is bit 0 of the I-cache
+  miss unit's prefetch-probe line and set registers (no reset), loaded with the first miss;
+  the probe's tag read, the prefetch state and the I-cache's memory request turn unknown
+  two cycles later (`dv/gl/README.rst`). The program run in Verilator (2-state) was not tried on the whole
+  netlist: it would need about 14 to 18 GB. `make gl` is outside `make ci`.
 - Coverage figures count Verilator's line points (procedural blocks) and branch points;
   continuous assignments and conditional operators are not counted (`make coverage`:
   line 96.8 %, branch 98.4 %).
