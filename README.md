@@ -304,10 +304,11 @@ radix 4, early termination on the leading zeros).
   entry, and a miss to its line, then wait for good (a compliant slave never does this).
 - CI time: `make ci` (`.ci/run` on a clean clone of the integrated tree, 8 processors)
   took 34 min 50 s and 169 CPU-minutes (the test builds with coverage take most of it);
-  on two processors that is at least 85 minutes. The test order and the mutants' builds
-  from the test run's cache (Test command) bring it to an estimated 150 CPU-minutes, 75
-  minutes or more on two processors: inside the 120-minute limit but far above the
-  half-hour aim. It has not been run whole since, nor on a two-processor machine.
+  on two processors that is at least 85 minutes. The mutants' builds from the test run's
+  cache (Test command) bring it to an estimated 150 CPU-minutes, 75 minutes or more on two
+  processors: inside the 120-minute limit but far above the half-hour aim; the new test
+  order shortens only the wall time, by an amount not measured. It has not been run whole
+  since, nor on a two-processor machine.
 - The ROB unit benches (`rob_vision_host`, `rob_bringup_min`) fail when built with
   coverage (deterministically, at the same cycle for every seed; they pass without it), so
   `make test COVERAGE=1` builds them without coverage (`dv/coverage/plain_builds.list`);
