@@ -131,7 +131,9 @@ about 55, m20 (`lsu`) 122 instead of about 127 (a mutation that changes the gene
 model's declarations recompiles all of it): about half of the mutants' build time, some
 20 of the 169 CPU-minutes. That puts `make ci` at about 150 CPU-minutes, 75 minutes or
 more on two processors: still inside the 120-minute limit, still far from the half-hour
-aim, an estimate from these figures, not a measurement.
+aim, an estimate from these figures, not a measurement. Tried and not taken: the C++ of a
+build at `-O1` (no faster to compile than Verilator's `-Os`) or `-O0` (the D-cache bench in
+28 instead of 48 CPU-seconds, but its run 6.5 times slower).
 
 Outside `make ci`: `make regress SEEDS=N` (the random top-level test on N more seeds in
 each configuration, from seed 1000; test plan, section Random streams), `make gl` (the
