@@ -252,14 +252,16 @@ radix 4, early termination on the leading zeros).
   them). The integrated tree has not been synthesized as a whole; no failing path of the
   whole core has been fixed yet.
 - Layout: bringup-min is 700,159 cells after synthesis (the flop-array tree), so its
-  layout runs unit by unit (`make pnr`, syn/README.rst "Layout, unit by unit"): the PMU
-  (10,193 cells) and the bus interface (3,420) were laid out through their wrappers; the
-  PMU's detailed routing was killed once for lack of memory on the shared machine and
-  neither had finished routing at the time of writing, so no unit has passed its sign-off
-  in this round (the AXI bridge passed in the previous one).
-  The D-cache, execute, front end, scheduler, rename, decode, MMU, LSU, ROB and I-cache
-  have not been laid out (an hour to seven hours each on this machine unshared; most have
-  no bringup-min wrapper); `make pnr` has not passed.
+  layout runs unit by unit (`make pnr`, syn/README.rst "Layout, unit by unit"): the bus
+  interface (3,420 cells, `make pnr PNR_TOPS=wh_syn_biu`) passes: every net routed, no
+  router DRC violation, worst setup slack +540.4 ps (WC) and +792.7 ps (BC), worst hold
+  slack +102.9 ps and +51.1 ps at 400 MHz; the AXI bridge passed in the previous round.
+  The PMU (10,193 cells) was killed once in detailed routing for lack of memory on the
+  shared machine and was still routing at the time of writing (+265.3 ps after global
+  routing); the CSR unit and the MMU have wrappers but were not laid out (time).
+  The D-cache, execute, front end, scheduler, rename, decode, LSU, ROB and I-cache have
+  not been laid out (an hour to seven hours each on this machine unshared; they have no
+  bringup-min wrapper); `make pnr` has not passed as one target.
 - Not synthesized: the decode-stage trigger compares (four 64-bit compares a slot), the
   LSU's trigger compares that gate the DTLB and D-cache request valids in the same cycle,
   the level-0 BTB and IF2 redirect logic.
