@@ -256,9 +256,11 @@ radix 4, early termination on the leading zeros).
   interface (3,420 cells, `make pnr PNR_TOPS=wh_syn_biu`) passes: every net routed, no
   router DRC violation, worst setup slack +540.4 ps (WC) and +792.7 ps (BC), worst hold
   slack +102.9 ps and +51.1 ps at 400 MHz; the AXI bridge passed in the previous round.
-  The PMU (10,193 cells) was killed once in detailed routing for lack of memory on the
-  shared machine and was still routing at the time of writing (+265.3 ps after global
-  routing); the CSR unit and the MMU have wrappers but were not laid out (time).
+  So does the PMU (10,193 cells, `make pnr PNR_TOPS=wh_syn_pmu`, its second run after
+  the first was killed in detailed routing for lack of memory on the shared machine):
+  setup +274.4 ps (WC) and +629.5 ps (BC), hold +100.0 ps and +49.6 ps. The CSR unit's
+  layout had not ended at the time of writing; the MMU has its wrapper but was not laid
+  out (time).
   The D-cache, execute, front end, scheduler, rename, decode, LSU, ROB and I-cache have
   not been laid out (an hour to seven hours each on this machine unshared; they have no
   bringup-min wrapper); `make pnr` has not passed as one target.
