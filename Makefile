@@ -33,7 +33,8 @@
 #               and static timing at the slow corner (syn/timing.tcl): worst setup slack
 #               per clock, cell count and area, worst paths in build/synth/<config>/<top>/
 #               reports/; make synth SYN_TOPS="wh_issue wh_rename ..." synthesizes units
-#   make pnr    the flow from synthesis to routing of bringup-min (wh_core), with the
+#   make pnr    the flow from synthesis to routing of bringup-min unit by unit (PNR_TOPS,
+#               by default every syn/wh_syn_*.sv with a CONFIG parameter), with the
 #               router's DRC and setup and hold slack at both corners (syn/signoff.tcl)
 #               Neither runs in make ci.
 #
@@ -139,11 +140,13 @@ $(CONFIGS:%=elab-yosys-%): elab-yosys-%:
 # SYN_FLOW_ARGS adds settings of the flow (e.g. SYNTH_HIERARCHICAL=0).
 FLOW_HOME ?= /opt/orfs/flow
 SYN_TOPS ?= $(TOP)
-PNR_TOP ?= $(TOP)
+# bringup-min is past the 40,000 cells up to which it is laid out whole: make pnr lays out
+# the units that have a bringup-min synthesis wrapper (syn/README.rst), one after the other
+PNR_TOPS ?= $(patsubst syn/%.sv,%,$(shell grep -l 'parameter int unsigned CONFIG' syn/wh_syn_*.sv))
 SYN_BUILD := build/synth
 SYN_FLOW_ARGS ?=
 SYN_CHECKS := $(SYN_TOPS:%=synth-vision_host-%)
-PNR_CHECKS := pnr-bringup_min-$(PNR_TOP)
+PNR_CHECKS := $(PNR_TOPS:%=pnr-bringup_min-%)
 .PHONY: synth pnr $(SYN_CHECKS) $(PNR_CHECKS)
 
 # $(call flow,CONFIG,TOP,TARGETS): the flow's Makefile in the folder of CONFIG and TOP.
@@ -159,7 +162,7 @@ synth:
 	@rm -f $(addprefix $(RES)/,$(SYN_CHECKS))
 	@$(MAKE) --no-print-directory -O -j$(JOBS) $(SYN_CHECKS) || true
 	@for t in $(SYN_TOPS); do \
-	  sed -n 's/^/  /p' $(call flow_reports,vision_host,$$t)/wh_timing.rpt 2>/dev/null | \
+	  sed -n 's/^/  /p' $(call flow_reports,vision_host,$${t})/wh_timing.rpt 2>/dev/null | \
 	    sed -n '1,/^  $$/p'; \
 	done
 	@$(call summary,$(SYN_CHECKS))
@@ -175,7 +178,10 @@ $(SYN_CHECKS): synth-vision_host-%:
 pnr:
 	@rm -f $(addprefix $(RES)/,$(PNR_CHECKS))
 	@$(MAKE) --no-print-directory $(PNR_CHECKS) || true
-	@sed -n 's/^/  /p' $(call flow_reports,bringup_min,$(PNR_TOP))/wh_signoff.rpt 2>/dev/null
+	@for t in $(PNR_TOPS); do echo "  $$t"; \
+	  sed -n 's/^/    /p' $(call flow_reports,bringup_min,$${t})/wh_signoff.rpt 2>/dev/null | \
+	    sed -n '1,/^    $$/p'; \
+	done
 	@$(call summary,$(PNR_CHECKS))
 
 # The flow to the final stage, then syn/signoff.tcl on the routed design; it fails on an
@@ -189,7 +195,8 @@ $(PNR_CHECKS): pnr-bringup_min-%:
 # Gate-level check of bringup-min (dv/gl): the flow's synthesis netlist of wh_core (made
 # by the flow into build/synth/bringup_min/wh_core/ if it is not there, or GL_NETLIST),
 # simulated in Icarus from X with the ASAP7 cell models and the project's macro models.
-# Not part of make ci: synthesis and the gate-level simulation take too long for it.
+# Not part of make ci: synthesis and the gate-level simulation take too long for it. The
+# compile needs about 7 GB (dv/gl/run_gl.sh fails without GL_MIN_MEM_GB of free memory).
 GL_NETLIST ?= $(SYN_BUILD)/bringup_min/$(TOP)/results/asap7/$(TOP)_bringup_min/base/1_2_yosys.v
 GL_PROGRAM ?= fencei
 .PHONY: gl gl-bringup_min
@@ -298,10 +305,15 @@ mutants:
 	$(call summary,$$nw)
 
 # A mutant's check passes when it is killed or proved equivalent; a waived survivor is
-# reported WAIVED and counted neither as passed nor as failed.
+# reported WAIVED and counted neither as passed nor as failed. Its test is built in the copy
+# as make ci's test target builds it (with coverage, MUTANT_COVERAGE=1) and with this
+# tree's compiler cache, so that the C++ of every file the mutant leaves as it is comes
+# from the cache of the test run; only the changed files are compiled again.
+MUTANT_COVERAGE ?= 1
 $(MUTANT_CHECKS): mutant-%:
 	@mkdir -p $(LOG) $(RES); rm -f $(RES)/$@; \
-	env -u MAKEFLAGS -u MFLAGS dv/mutants/run_mutant.sh $* > $(LOG)/$@.log 2>&1; rc=$$?; \
+	env -u MAKEFLAGS -u MFLAGS CCACHE_DIR=$${CCACHE_DIR:-$(CURDIR)/build/ccache} \
+	  COVERAGE=$(MUTANT_COVERAGE) dv/mutants/run_mutant.sh $* > $(LOG)/$@.log 2>&1; rc=$$?; \
 	if [ $$rc -eq 0 ]; then echo pass > $(RES)/$@; echo "PASS  $@"; \
 	elif [ $$rc -eq 3 ]; then echo waived > $(RES)/$@; echo "WAIVED $@"; \
 	else echo fail > $(RES)/$@; echo "FAIL  $@  (log: $(LOG)/$@.log)"; fi; \
