@@ -451,10 +451,21 @@ module wh_icache_miss #(
     end
   end
 
+  // The prefetch line and set are compared with every demand (pf_hold, probe_drop) and
+  // feed the next candidate, so they are reset: no unknown value reaches that control
+  // logic before the first candidate (the gate-level X check found one)
   always_ff @(posedge clk) begin
-    if (cand_valid) begin
+    if (!rst_n) begin
+      pf_line_q <= '0;
+      pf_set_q  <= '0;
+    end else if (cand_valid) begin
       pf_line_q <= cand_line;
       pf_set_q  <= cand_set;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_valid) begin
       pf_priv_q <= fetch_priv;
     end
     if (pf_req_fire) begin
