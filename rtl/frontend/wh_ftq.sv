@@ -94,7 +94,30 @@ module wh_ftq #(
 
   vaddr_t start_pc_q[ENTRIES];
   vaddr_t next_pc_q[ENTRIES];
-  ftq_pred_t pred_q[ENTRIES];
+  // Prediction state of each entry: a flop array (32 x 142 bits at vision-host is over the
+  // synthesis flow's limit for an inferred memory). Read ports: the kill, fix and flush
+  // entries, fetch and the two training reads. Write ports in priority order: the fix and
+  // the kill rewrite their entry's resolution fields (read, modify, write), BP1 writes at
+  // the tail.
+  localparam int unsigned PRED_RD_KILL = 0;
+  localparam int unsigned PRED_RD_FIX = 1;
+  localparam int unsigned PRED_RD_FLUSH = 2;
+  localparam int unsigned PRED_RD_FETCH = 3;
+  localparam int unsigned PRED_RD_TRAIN = 4;  // and 5
+  localparam int unsigned PRED_RD_PORTS = 6;
+  localparam int unsigned PRED_WR_FIX = 0;
+  localparam int unsigned PRED_WR_KILL = 1;
+  localparam int unsigned PRED_WR_BP1 = 2;
+  localparam int unsigned PRED_WR_PORTS = 3;
+  logic [PRED_RD_PORTS-1:0][ENTRIES-1:0] pred_rd_sel;
+  logic [PRED_RD_PORTS-1:0][$bits(ftq_pred_t)-1:0] pred_rd;
+  logic [PRED_WR_PORTS-1:0][ENTRIES-1:0] pred_wr_en;
+  logic [PRED_WR_PORTS-1:0][$bits(ftq_pred_t)-1:0] pred_wr;
+  ftq_pred_t pred_fix_new;
+  ftq_pred_t pred_kill_new;
+  ftq_pred_t pred_kill;
+  ftq_pred_t pred_fix;
+  ftq_pred_t pred_flush;
   logic [PTR_BITS-1:0] head_q;
   logic [PTR_BITS-1:0] tail_q;
   logic [PTR_BITS-1:0] head_d;
@@ -206,8 +229,8 @@ module wh_ftq #(
   // ---------------------------------------------------------------------------
   // Kill: next pc, history and return stack of the resolved instruction
   // ---------------------------------------------------------------------------
-  assign kill_hist = pred_q[kill_idx].hist[GHIST_BITS-2:0];
-  assign kill_ras_ckpt = pred_q[kill_idx].ras_ptr;
+  assign kill_hist = pred_kill.hist[GHIST_BITS-2:0];
+  assign kill_ras_ckpt = pred_kill.ras_ptr;
   // The fall-through adds 2 or 4 to the offset inside the block; a carry selects the next
   // block base, computed in parallel, so that no 64-bit add follows the entry read
   assign kill_base = start_pc_q[kill_idx][63:BLOCK_OFFSET_BITS];
@@ -238,9 +261,9 @@ module wh_ftq #(
   // return found in IF2 (target from the jump's offset or the checkpointed return-stack
   // top; a call pushes its return address)
   // ---------------------------------------------------------------------------
-  assign fix_hist = pred_q[fix_idx].hist[GHIST_BITS-2:0];
-  assign fix_ras_ckpt = pred_q[fix_idx].ras_ptr;
-  assign fix_ras_top = pred_q[fix_idx].ras_top;
+  assign fix_hist = pred_fix.hist[GHIST_BITS-2:0];
+  assign fix_ras_ckpt = pred_fix.ras_ptr;
+  assign fix_ras_top = pred_fix.ras_top;
   assign fix_base = start_pc_q[fix_idx][63:BLOCK_OFFSET_BITS];
   assign fix_base_1 = fix_base + 1'b1;
   assign fix_next = {fix_base_1, BLOCK_OFFSET_BITS'(0)};
@@ -282,7 +305,7 @@ module wh_ftq #(
 
   assign btb_inv_valid_o = do_fix && fix_i.btb_inv;
   assign btb_inv_set_o = start_pc_q[fix_idx][BLOCK_OFFSET_BITS+:BTB_SET_BITS];
-  assign btb_inv_way_o = pred_q[fix_idx].btb_way[BTB_WAY_BITS-1:0];
+  assign btb_inv_way_o = pred_fix.btb_way[BTB_WAY_BITS-1:0];
 
   // ---------------------------------------------------------------------------
   // Flush: the checkpoints of the flushed instruction's entry. The ROB chooses the event
@@ -299,8 +322,8 @@ module wh_ftq #(
       cm_head_idx_q[1] : head_idx;
   assign flush_next_seq = flush_kind_i == FLUSH_REFETCH &&
       flush_pc_i[BLOCK_OFFSET_BITS] != start_pc_q[flush_idx][BLOCK_OFFSET_BITS];
-  assign flush_hist = flush_next_seq ? {pred_q[flush_idx].hist[GHIST_BITS-2:0], 1'b0} :
-      pred_q[flush_idx].hist;
+  assign flush_hist = flush_next_seq ? {pred_flush.hist[GHIST_BITS-2:0], 1'b0} :
+      pred_flush.hist;
   assign flush_next_block = {flush_pc_i[63:BLOCK_OFFSET_BITS] + 1'b1, BLOCK_OFFSET_BITS'(0)};
 
   always_ff @(posedge clk) begin
@@ -333,16 +356,16 @@ module wh_ftq #(
       bp_redirect_o.next_block = flush_next_block;
       bp_redirect_o.keep_state = head_q == tail_q;
       bp_redirect_o.hist = flush_hist;
-      bp_redirect_o.ras_ptr = pred_q[flush_idx].ras_ptr;
-      bp_redirect_o.ras_ckpt_ptr = pred_q[flush_idx].ras_ptr;
-      bp_redirect_o.ras_ckpt_top = pred_q[flush_idx].ras_top;
+      bp_redirect_o.ras_ptr = pred_flush.ras_ptr;
+      bp_redirect_o.ras_ckpt_ptr = pred_flush.ras_ptr;
+      bp_redirect_o.ras_ckpt_top = pred_flush.ras_top;
     end else if (kill_valid_i) begin
       bp_redirect_o.pc = kill_next;
       bp_redirect_o.next_block = kill_next_block;
       bp_redirect_o.hist = {kill_hist, kill_resolve_i.taken};
       bp_redirect_o.ras_ptr = kill_ras_ptr;
       bp_redirect_o.ras_ckpt_ptr = kill_ras_ckpt;
-      bp_redirect_o.ras_ckpt_top = pred_q[kill_idx].ras_top;
+      bp_redirect_o.ras_ckpt_top = pred_kill.ras_top;
       bp_redirect_o.ras_push = kill_resolve_i.cfi_type == CFI_CALL;
       bp_redirect_o.ras_push_addr = kill_fall;
     end else begin
@@ -368,11 +391,11 @@ module wh_ftq #(
   assign tail_ptr_o = tail_q;
   assign head_idx_o = to_ftq_idx(head_idx);
   assign fetch_pc_o = start_pc_q[fetch_ptr_i[IDX_BITS-1:0]];
-  assign fetch_pred_o = pred_q[fetch_ptr_i[IDX_BITS-1:0]];
+  assign fetch_pred_o = ftq_pred_t'(pred_rd[PRED_RD_FETCH]);
 
   for (genvar i = 0; i < 2; i++) begin : g_train_rd
     assign train_pc_o[i] = start_pc_q[train_idx_i[i][IDX_BITS-1:0]];
-    assign train_pred_o[i] = pred_q[train_idx_i[i][IDX_BITS-1:0]];
+    assign train_pred_o[i] = ftq_pred_t'(pred_rd[PRED_RD_TRAIN+i]);
   end
 
   for (genvar i = 0; i < EXE_N; i++) begin : g_exe_rd
@@ -425,24 +448,65 @@ module wh_ftq #(
     if (do_write) begin
       start_pc_q[tail_idx] <= wr_block_i.start_pc;
       next_pc_q[tail_idx]  <= wr_block_i.next_pc;
-      pred_q[tail_idx]     <= wr_block_i.pred;
     end
     if (do_kill) begin
-      next_pc_q[kill_idx]       <= kill_next;
-      pred_q[kill_idx].taken    <= kill_resolve_i.taken;
-      pred_q[kill_idx].pos      <= kill_resolve_i.ftq_offset;
-      pred_q[kill_idx].len32    <= !kill_resolve_i.is_rvc;
-      pred_q[kill_idx].cfi      <= kill_resolve_i.cfi_type;
+      next_pc_q[kill_idx] <= kill_next;
     end
     if (do_fix) begin
-      next_pc_q[fix_idx]    <= fix_target;
-      pred_q[fix_idx].taken <= fix_taken;
-      if (fix_taken) begin
-        pred_q[fix_idx].pos   <= fix_i.pos;
-        pred_q[fix_idx].len32 <= fix_i.len32;
-        pred_q[fix_idx].cfi   <= fix_i.cfi;
-      end
+      next_pc_q[fix_idx] <= fix_target;
     end
   end
+
+  // Prediction state: selects and the kill's and fix's rewritten words
+  always_comb begin : p_pred_ports
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      pred_rd_sel[PRED_RD_KILL][e] = 32'(kill_idx) == e;
+      pred_rd_sel[PRED_RD_FIX][e] = 32'(fix_idx) == e;
+      pred_rd_sel[PRED_RD_FLUSH][e] = 32'(flush_idx) == e;
+      pred_rd_sel[PRED_RD_FETCH][e] = 32'(fetch_ptr_i[IDX_BITS-1:0]) == e;
+      pred_rd_sel[PRED_RD_TRAIN][e] = 32'(train_idx_i[0][IDX_BITS-1:0]) == e;
+      pred_rd_sel[PRED_RD_TRAIN+1][e] = 32'(train_idx_i[1][IDX_BITS-1:0]) == e;
+      pred_wr_en[PRED_WR_FIX][e] = do_fix && 32'(fix_idx) == e;
+      pred_wr_en[PRED_WR_KILL][e] = do_kill && 32'(kill_idx) == e;
+      pred_wr_en[PRED_WR_BP1][e] = do_write && 32'(tail_idx) == e;
+    end
+    pred_fix_new = pred_fix;
+    pred_fix_new.taken = fix_taken;
+    if (fix_taken) begin
+      pred_fix_new.pos = fix_i.pos;
+      pred_fix_new.len32 = fix_i.len32;
+      pred_fix_new.cfi = fix_i.cfi;
+    end
+    pred_kill_new = pred_kill;
+    pred_kill_new.taken = kill_resolve_i.taken;
+    pred_kill_new.pos = kill_resolve_i.ftq_offset;
+    pred_kill_new.len32 = !kill_resolve_i.is_rvc;
+    pred_kill_new.cfi = kill_resolve_i.cfi_type;
+    pred_wr[PRED_WR_FIX] = pred_fix_new;
+    pred_wr[PRED_WR_KILL] = pred_kill_new;
+    pred_wr[PRED_WR_BP1] = wr_block_i.pred;
+  end
+
+  assign pred_kill = ftq_pred_t'(pred_rd[PRED_RD_KILL]);
+  assign pred_fix = ftq_pred_t'(pred_rd[PRED_RD_FIX]);
+  assign pred_flush = ftq_pred_t'(pred_rd[PRED_RD_FLUSH]);
+  // The flush reads only the history and the return-stack checkpoint of its entry
+  (* unused *) logic unused_pred_flush;
+  assign unused_pred_flush = ^pred_flush;
+
+  wh_flop_array #(
+      .ENTRIES     (ENTRIES),
+      .WIDTH       ($bits(ftq_pred_t)),
+      .RD_PORTS    (PRED_RD_PORTS),
+      .WR_PORTS    (PRED_WR_PORTS),
+      .WR_EXCLUSIVE(1'b0)
+  ) u_pred (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_en  (pred_wr_en),
+      .wr_data(pred_wr),
+      .rd_sel (pred_rd_sel),
+      .rd_data(pred_rd)
+  );
 
 endmodule
