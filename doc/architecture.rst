@@ -560,15 +560,18 @@ A load granted on P4 in cycle S:
        holds the address (word-skewed banks); store-queue address compare.
    * - S+4
      - Hit, way select, alignment and sign extension, store-to-load
-       forwarding; hit/miss resolution (``ld_resolve``) to the scheduler and
-       execute; load data on the load result path.
+       forwarding; the hit/miss resolution decided and registered; load data
+       on the load result path.
    * - S+5
      - The consumer executes with the load data from the bypass (it was
-       selected in S+3); the register file is written.
+       selected in S+3); the register file is written; the resolution
+       (``ld_resolve``) reaches the scheduler and execute, which squashes the
+       consumer in EX on a replay.
 
 The consumer executes 3 cycles after the AGU cycle: the load-to-use target.
 With load-hit speculation disabled (``mwhctl`` bit 1 = 0) the LSU broadcasts
-the tag with ``lsu_wakeup`` in S+4 and the consumer executes in S+7.
+the tag with ``lsu_wakeup`` in S+5 (from a register, the cycle after the load
+result) and the consumer executes in S+8.
 
 Branch misprediction timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -937,28 +940,32 @@ cycle mod 4) identifies the in-flight loads an instruction depends on:
 * the ready state read at rename keeps the set of the broadcast that set it,
   so a consumer renamed during the window inherits it.
 
-In S+4 the LSU reports the load's resolution (``ld_resolve``):
+In S+4 the LSU decides the load's resolution and reports it (``ld_resolve``)
+from a register in S+5 (the hit comes late in S+4 from the D-cache's tag
+compare; the receivers in the scheduler and execute do not fit the rest of
+that cycle at 400 MHz):
 
 * Hit: the slot's bit is cleared in every set (IQ sources, ready state,
   instructions in flight). The slot is reused by the load granted in S+4 at
-  the earliest, whose broadcast is in S+6.
+  the earliest, whose broadcast (which adds the slot only then) is in S+6.
 * Replay (L1 miss, including an MSHR-full refusal and a load to the I/O
   region; bank conflict, including the loss of the load pipeline slot to a
   page walker or a load-queue re-execution; DTLB miss; forwarding failure):
   every instruction carrying the slot's bit is squashed: those granted in
-  S+4, in RF, in EX and in waiting stations do not write, broadcast or
+  S+5, in RF, in EX and in waiting stations do not write, broadcast or
   complete; IQ sources whose set holds the bit clear their ready bit; the
   ready state of the registers such broadcasts set is cleared; the entries
   return to waiting. The load itself leaves the IQ and is completed by the
   LSU from the load queue.
 
 An IQ entry is freed when it issues with an empty set, or when every slot in
-its set has resolved as a hit; it is therefore held at most until S+4 of the
+its set has resolved as a hit; it is therefore held at most until S+5 of the
 loads it depends on. A load that replayed waits in the load queue: for the
 refill of its MSHR, for the walk, for the store it could not forward from to
 drain, for a free MSHR, or one cycle after a bank conflict; it then re-executes
 through the load pipeline from S+3 and is woken non-speculatively by
-``lsu_wakeup``, one cycle before its register write. Re-executions and
+``lsu_wakeup``, in the cycle of its register write (the cycle after its
+result). Re-executions and
 page-walker reads use S+3 slots with no newly issued load; one that has waited
 4 cycles takes the slot, and the newly issued load in it replays with cause
 bank conflict. A load that faults writes zero, resolves as a hit and carries

@@ -129,13 +129,16 @@ Scheduler and execute
   except squashed ones, which it reissues from the queue.
 
 ``wh_wakeup_if`` (variable-latency wakeups and load resolution)
-  Modports ``exe``, ``lsu`` and ``iq``. ``div_wakeup`` (divider) and
-  ``lsu_wakeup`` (loads that missed, replayed or were not woken speculatively)
-  broadcast a tag one cycle before the value is on the bypass network.
-  ``ld_resolve`` reports at S+4 of each speculatively woken load whether it hit;
-  on ``replay`` the scheduler returns the instructions of that load's shadow to
-  waiting and execute squashes them; on a hit the slot bit is cleared
-  everywhere.
+  Modports ``exe``, ``lsu`` and ``iq``. ``div_wakeup`` (divider) broadcasts a
+  tag one cycle before the value is on the bypass network, ``lsu_wakeup``
+  (loads that missed, replayed or were not woken speculatively, LR, SC, AMOs,
+  uncached loads) from a register in the cycle the value is in execute's
+  ``R_LOAD``.
+  ``ld_resolve`` reports at S+5 of each speculatively woken load, from a
+  register of the LSU, whether it hit in S+4; on ``replay`` the scheduler
+  returns the instructions of that load's shadow to waiting and execute
+  squashes them (in RF and in the first EX stage); on a hit the slot bit is
+  cleared everywhere.
 
 ``wh_complete_if`` (execute and LSU to the ROB, WB stage)
   Modports ``exe``, ``lsu`` and ``rob``. Seven ``complete_t`` sources:

@@ -1258,14 +1258,17 @@ this specification adds.
      - passing (both configurations)
    * - C-06
      - Replay of a pair's tail operand in the waiting station; pair granted
-       in S+3 and in S+4 of a replaying load
+       in S+3 or S+4 of a replaying load (issued when the replay comes in
+       S+5), and in the replay cycle
      - Cover points of the bench probe of the issue-queue entries:
        ``c06_pair_tail_replay`` (an issued pair's tail operand replayed before
        it reaches the waiting station), required by ``top_bringup_min_pmu_csr``,
-       and ``c06_pair_grant_s3`` (pair granted in S+3, replayed in S+4),
+       and ``c06_pair_grant_s3`` (pair granted in S+3 or S+4, replayed in
+       S+5),
        required by ``top_bringup_min_pair_corners`` and
        ``top_vision_host_pair_corners``; ``c06_pair_grant_s4`` (grant in the
-       cycle of the replay) is required by ``top_vision_host_pair_corners``.
+       cycle of the replay, S+5) is required by
+       ``top_vision_host_pair_corners``.
        ``wh_issue`` and ``execute_vision_host`` run random pairs with load
        replays.
      - passing in the ``make ci`` run of the integrated tree:

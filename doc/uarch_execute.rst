@@ -394,7 +394,7 @@ Pair sequencing:
        cycle unless the kill removes the tail or the squash removes the
        pair
    * - t+2
-     - EX
+     - EX (squashed, with its tail, by a replay of a slot of its set)
      - RF from the WS (the port has no instruction from the scheduler in
        this cycle): own source read, link operands select the lane's own
        ``R``
@@ -592,16 +592,27 @@ Speculative load sets
 ~~~~~~~~~~~~~~~~~~~~~
 
 ``ld_resolve`` in cycle c with ``replay`` = 1 *squashes* an instruction in
-RF (from the scheduler or the WS) whose ``ld_spec`` has the slot: it does not
-enter EX and its tail does not enter the WS. The slots of ``ld_resolve`` (hit
-or replay) are removed from the set of an instruction that moves on.
+RF (from the scheduler or the WS) or in the first EX stage of its port
+(ALU, branch unit, the multiplier's M1 or the divider's start, the load and
+store operands to the LSU) whose ``ld_spec`` has the slot: an instruction
+squashed in RF does not enter EX and its tail does not enter the WS; one
+squashed in EX writes no result register, sends no resolution, CSR request,
+LSU request or completion, and does not enter M1 or the divider. The slots of
+``ld_resolve`` (hit or replay) are removed from the set of an instruction
+that moves from RF to EX.
 
-The squash is applied only in RF. An instruction granted in t carries only
-slots of loads granted in S with t >= S+3 (their broadcast is in S+2) that
-did not resolve by t; they resolve in S+4 <= t+1, its RF cycle. So in EX, in
-the multiplier, the divider and the WS of the next cycle every set is empty
-(checked by an assertion), and ``ld_resolve``, which comes late in the LSU's
-S+4 cycle, enters only register inputs of the RF stage.
+An instruction granted in t carries only slots of loads granted in S with
+t >= S+3 (their broadcast is in S+2) that did not resolve by t; they resolve
+in S+5 <= t+2: in its RF cycle (t+1) or its EX cycle (t+2). A pair's tail is
+in RF from the WS in its head's EX cycle and carries the head's set, so a
+replay in that cycle squashes both. After the first EX stage every set is
+empty (the checker asserts that an instruction in RF carries only slots that
+resolve in that cycle or the next), so M2, M3, the divider's iterations and
+the result registers need no squash. ``ld_resolve`` comes from a register of
+the LSU (LSU chapter, the resolution in S+5): the squash is a slot decode, an
+AND-OR with the stage's set register and the gate into the stage's outputs,
+and it enters the RF stage's register inputs (the waiting station's load
+enable among them) only through that logic.
 
 Multiplier
 ----------
@@ -715,7 +726,8 @@ half the dividend's bits: 11 cycles for 32 bits, 19 for 64.
 Back-pressure. ``div_ready`` = the divider is idle (a register). The divider
 takes a divide granted in t in t+2 and is busy from t+3; the scheduler grants
 no divide in t+1 and t+2 on its own, and none while ``div_ready`` is 0. A
-divide in RF or EX that is killed or squashed never reaches the divider. A
+divide in RF or EX that is killed or squashed never reaches the divider (the
+squash of EX gates the divider's start). A
 divide arriving while the divider is busy is a protocol error (assertion).
 
 Kill and flush abort the divide in any state (the divider returns to idle in
@@ -889,7 +901,9 @@ never from the RTL:
   with ALU, branch and store tails (the tail must complete the cycle after
   its head with the head's value), loads with hits, replays and late
   ``ld_wb``, divides with ``div_ready`` back-pressure, CSR accesses, branch
-  mispredicts with their kills, load-replay squashes and flushes; every
+  mispredicts with their kills, load-replay squashes (the resolution one
+  cycle after ``ld_wb``, so consumers granted in S+3 are squashed in EX and
+  those granted in S+4 in RF) and flushes; every
   completion, register value (through the trace read port), resolution,
   kill, LSU request and CSR request is compared with the bench's model.
 

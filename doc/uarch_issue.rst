@@ -320,9 +320,14 @@ Signal use
 * ``div_wakeup``, ``lsu_wakeup``: broadcasts in the cycle they are valid (WK);
   their ``ld_spec`` is inherited by the sources they wake.
 * ``ld_resolve``: slot ``slot`` resolves in this cycle, as a hit
-  (``replay`` = 0) or a replay (``replay`` = 1, ``cause``). It arrives at S+4
-  of the load granted in S. It is used only in front of registers (at most a
-  decode and two gate levels before a flop), never in front of select.
+  (``replay`` = 0) or a replay (``replay`` = 1, ``cause``). It arrives at S+5
+  of the load granted in S, from a register of the LSU (the LSU decides hit or
+  replay in S+4, after the D-cache's tag compare, and registers it). It is
+  used only in front of registers (at most a decode and two gate levels before
+  a flop), never in front of select. A replayed load's ``lsu_wakeup`` comes in
+  S+6 at the earliest, after its resolution (LSU chapter): a source cleared by
+  the replay in S+5 was ready at the start of that cycle and would not take a
+  broadcast of the same cycle (`Wakeup`_).
 * ``stset_hold[k]`` (k below ``decode_width``): the load at ROB index
   ``rob_idx`` waits for the store at SQ index ``sq_idx`` (`Store-set hold`_).
   Sent by the LSU's store-set predictor two cycles after the load's DS.
@@ -493,9 +498,9 @@ A grant of entry e in t *issues* unless in t a flush is valid, kill(t) hits
 not issue leaves the port idle in t+1 and has no other effect (the entry is
 handled by the kill, flush or replay rules). This differs from the
 architecture chapter's wording, in which an entry hit by a replay of the
-cycle does not request: ``ld_resolve`` comes from the load pipeline's hit
-logic late in S+4, and putting it in front of the age-matrix select would
-chain the load pipeline's tag compare with the whole select in one cycle. For
+cycle does not request: ``ld_resolve`` is the load pipeline's hit
+decision, and putting it in front of the age-matrix select would chain it
+with the whole select in one cycle. For
 kills and flushes nothing is lost: an entry removed by the kill is younger
 than the branch, so every younger requester of its port is removed too.
 
@@ -544,7 +549,7 @@ Issued entries: in every cycle, an issued entry whose ``spec(e)`` holds a slot
 of replay_clr(t) returns to waiting (``issued`` = 0; the sources concerned are
 cleared by the wakeup rules); otherwise, when ``spec(e)`` without resolved(t)
 is empty, it is freed. Because a consumer of a load is granted no earlier than
-S+3 and the load resolves in S+4, an issued entry waits at most one cycle.
+S+3 and the load resolves in S+5, an issued entry waits at most two cycles.
 
 Port blocks
 ~~~~~~~~~~~
@@ -727,12 +732,22 @@ Speculative load slots
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A load granted in S gets slot S mod 4 (a free-running 2-bit cycle counter),
-broadcasts in S+2 with its slot added and resolves in S+4. Its consumers are
+broadcasts in S+2 with its slot added and resolves in S+5. Its consumers are
 granted in S+3 or later; every set bit is therefore removed or replayed within
-two cycles of being set, and the load granted in S+4, which reuses the slot,
-broadcasts it only in S+6, after every trace of the previous owner is gone. A
-load granted and not issued (or squashed, or killed) never resolves; the slot
-is reused by cycle count all the same. ``LD_SPEC_SLOTS`` must be at least 4.
+three cycles of being set, and the last sources that can hold the slot (woken
+in S+5 by a broadcast that keeps a replayed slot) are cleared in S+6. The load
+granted in S+4 reuses the slot. Its broadcast record keeps its own slot apart
+from its set until it broadcasts (`Broadcast records`_): in S+5, when the
+previous owner resolves, the record is in its first stage, and the hit or
+replay concerns only the set it inherited (which holds the slot only if the
+new load depends on the previous owner). It broadcasts the slot in S+6, the
+last cycle of the previous owner's clearing; the sources it wakes were not
+ready at the start of that cycle, and the clearing takes only sources that
+were (in the tag ready table a broadcast wins over the clearing), so no trace
+of the previous owner reaches them. Its own resolution comes in S+9. A load
+granted and not issued (or squashed, or killed) never resolves; the slot is
+reused by cycle count all the same. ``LD_SPEC_SLOTS`` must be at least 4
+(``LOAD_RESOLVE_DELAY`` - 1).
 
 Feedback
 ~~~~~~~~
@@ -747,14 +762,17 @@ issues as a split reports too (its tail's source is by definition the last).
 Broadcast records
 ~~~~~~~~~~~~~~~~~
 
-A record carries the tag, the set, the head branch mask and the delay (1 for
-``WAKE_FIXED1``, 2 for ``WAKE_LOAD`` and ``WAKE_CSR``, max(1,
+A record carries the tag, the set (``ld_spec`` of the issue, `Issue`_), for a
+load its own slot (kept apart from the set), the head branch mask and the
+delay (1 for ``WAKE_FIXED1``, 2 for ``WAKE_LOAD`` and ``WAKE_CSR``, max(1,
 ``MUL_LATENCY`` - 1) for ``WAKE_MUL``). The issue register is stage 1; records
 with a longer delay move one stage a cycle through the port's delay line. A
-record broadcasts in the stage equal to its delay (`Broadcast timing`_). In
-every cycle a record before its broadcast stage is dropped by the flush, by
-kill(t) on its mask or by a slot of replayed(t) in its set, and the record
-that moves on loses the slots of resolved(t) and the bits of cleared(t).
+record broadcasts in the stage equal to its delay (`Broadcast timing`_), with
+the set and the own slot together. In every cycle a record before its
+broadcast stage is dropped by the flush, by kill(t) on its mask or by a slot
+of replayed(t) in its set, and the record that moves on loses the slots of
+resolved(t) and the bits of cleared(t); the own slot takes no part in either
+(`Speculative load slots`_).
 
 Payload
 -------
@@ -816,7 +834,10 @@ Rule of the structure: no flush, kill or ``ld_resolve`` input passes a
 48-entry reduction, the age-matrix select or a high-fanout qualifier before
 reaching a register. The cycle behaviour of `Scheduling rules`_ follows from
 the structure below; the unit test's cycle-exact model is written from those
-rules.
+rules. In the core ``ld_resolve`` itself comes from a register of the LSU
+(the resolution in S+5): the whole core's synthesis showed the hit decision
+of S+4 (D-cache tag compare and the LSU's result logic) and these receivers
+to be too long for one cycle (syn/README.rst).
 
 Kill decode. The kill bit is decoded once in ``wh_issue`` into ``kill_mask``
 (a one-hot ``br_mask_t``, empty without a kill). Every kill test (the head and
@@ -883,9 +904,20 @@ differently or leaves open:
 * Replay in the SL cycle. The architecture chapter's select rules say that an
   entry whose set holds a slot replayed in the cycle does not request. Here the
   entry may still win select and its grant is cancelled (`Select`_): the
-  replay comes from the load pipeline's hit logic late in S+4, and the
-  request path would chain it with the whole age-matrix select. The cost is an
-  idle port in that cycle when a younger entry of the same port was ready.
+  replay is the load pipeline's hit decision, and the request path would
+  chain it with the whole age-matrix select. The cost is an idle port in that
+  cycle when a younger entry of the same port was ready.
+* Resolution in S+5. The architecture chapter has the LSU report the
+  resolution in S+4 and the squash of the instructions granted in S+4. Here it
+  is reported in S+5 from the LSU's register: the hit is decided late in S+4
+  after the D-cache's tag compare, and the scheduler and execute apply the
+  resolution to every entry and every stage, which does not fit the rest of
+  that cycle at 400 MHz. The speculative wakeup is unchanged (consumers
+  granted in S+3, load to use 3 cycles). The replay shadow grows by one cycle:
+  the instructions granted in S+3 are squashed in EX, those granted in S+4 in
+  RF, a grant of S+5 does not issue, and an issued entry waits up to two
+  cycles for its load. The slot of the load granted in S+4 is kept apart in its
+  record until its broadcast (`Speculative load slots`_).
 * Ready state. The architecture chapter reads the ready state "at rename". The
   interfaces give rename no broadcast, and ``iq_src_t`` carries no speculative
   set, so the ready state is the scheduler's tag ready table, read at DS
@@ -911,7 +943,9 @@ Verification
 Unit test ``tb_wh_issue`` (``dv/unit/issue``) and bound checker
 ``wh_issue_chk`` (``dv/assert``). The bench plays rename/dispatch, the ROB,
 execute, the branch unit, the divider and the LSU around one ``wh_issue`` per
-configuration (vision-host with ``MUL_LATENCY`` 3, bringup-min with 4). A
+configuration (vision-host with ``MUL_LATENCY`` 3, bringup-min with 4); its
+LSU resolves each speculative load in S+5 and its execute squashes an issued
+instruction whose set holds a slot replayed in its RF or its EX cycle. A
 cycle-exact model of the rules above, written from this chapter, predicts
 every cycle's issue registers (which instruction on which port, pair flag,
 set, slot), ``free_count`` and the feedback; the bench fails on the first

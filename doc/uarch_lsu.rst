@@ -199,8 +199,8 @@ Interfaces
    * - ``wh_dcache_head_if.lsu dcache_head_o``
      - Head accesses.
    * - ``wh_wakeup_if.lsu wakeup_o``
-     - ``ld_resolve`` (WB, combinational), ``lsu_wakeup`` (WB,
-       combinational), ``stset_hold`` (P2 of the predictor, combinational
+     - ``ld_resolve`` (decided in WB, registered: S+5), ``lsu_wakeup`` (the
+       cycle after WB, registered), ``stset_hold`` (P2 of the predictor, combinational
        from its registers) and ``st_addr`` (WB).
    * - ``wh_complete_if.lsu complete_o``
      - ``load``, ``store``, ``lsu_head`` (registered).
@@ -314,17 +314,25 @@ LR, SC or AMO (``req_io`` = 0). A failing SC is not sent.
 
 ``wh_wakeup_if``
 
-* ``ld_resolve`` (WB): for every load that entered AG from the scheduler with
-  ``mwhctl.load_spec_en`` = 1 and was neither killed, flushed nor squashed: at
-  its S+4, ``replay`` = 0 when it produced its data (hit, forwarding, or a
+* ``ld_resolve`` (decided in WB, sent from a register in the next cycle): for
+  every load that entered AG from the scheduler with ``mwhctl.load_spec_en`` =
+  1 and was neither killed, flushed nor squashed up to its WB: in its S+5,
+  ``replay`` = 0 when it produced its data in S+4 (hit, forwarding, or a
   fault that writes zero), else ``replay`` = 1 with the cause of the table in
-  `WB stage`_. ``slot`` = the ``ld_slot`` it arrived with.
+  `WB stage`_. ``slot`` = the ``ld_slot`` it arrived with. It is not gated
+  again by the kill or flush of S+5: every instruction that carries the slot
+  is younger than the load and is removed by the same kill or flush. The
+  register is there for timing: the hit comes from the D-cache's tag compare
+  late in S+4, and the scheduler and execute apply the resolution to every
+  entry and every stage (scheduler chapter, "Speculative load slots").
 * ``lsu_wakeup`` (WB): ``valid`` with ``tag`` = ``pdst`` and ``ld_spec`` = 0
   for every register write that the scheduler did not time itself: a load
   re-executed from the LQ, a load issued with ``load_spec_en`` = 0, and LR,
-  SC, AMO and uncached-load results. It is in the same cycle as ``ld_wb``,
-  one cycle before the register-file write, so the consumer executes three
-  cycles later.
+  SC, AMO and uncached-load results. It is sent from a register in the cycle
+  after ``ld_wb`` (its valid depends on the D-cache's hit, late in WB, and
+  goes to every source comparator of the scheduler), the cycle of the
+  register-file write, so the consumer executes three cycles after the
+  wakeup, four after ``ld_wb``.
 * ``stset_hold[k]`` (P2, DS+2): for a load of the group in P2 that the
   predictor makes wait (``pred_valid``, ``store_set_en`` = 1), ``rob_idx`` of
   the load and ``sq_idx`` of the predicted store; not sent when that store
@@ -630,18 +638,20 @@ A load granted by the scheduler in cycle S:
      - WB
      - DTLB response; ``s4_paddr``/``s4_kill``; the cache's hit and way
        select; page-number check of the forwarding candidate; merge,
-       alignment and extension; ``ld_wb``, ``ld_resolve``, ``lsu_wakeup``;
-       the LQ update.
+       alignment and extension; ``ld_wb``; the resolution and
+       ``lsu_wakeup`` decided and registered; the LQ update.
    * - S+5
      -
-     - ``complete.load``; the consumer executes with the load data from the
-       bypass; the register file is written.
+     - ``complete.load``; ``ld_resolve``; ``lsu_wakeup`` of a
+       non-speculative load; the consumer executes with the load data from
+       the bypass (squashed by execute in this cycle on a replay); the
+       register file is written.
 
 The consumer executes three cycles after the AGU cycle (the load-to-use
 target). With ``load_spec_en`` = 0 the load broadcasts with ``lsu_wakeup`` in
-S+4 and its consumer executes in S+7. A load re-executed from the LQ enters
-TR directly (its address is in the VA RAM) and writes back in its WB cycle
-with ``lsu_wakeup`` in the same cycle.
+S+5 and its consumer executes in S+8. A load re-executed from the LQ enters
+TR directly (its address is in the VA RAM), writes back in its WB cycle and
+sends ``lsu_wakeup`` in the next cycle.
 
 S+3 slot arbiter
 ~~~~~~~~~~~~~~~~
@@ -659,9 +669,14 @@ arbiter runs in the AG cycle and writes the TR register. Requesters:
 Priority: L, then H, T, R. A counter counts consecutive cycles in which one
 of H, T, R requested and was not granted; when it has reached 4, the best of
 H, T, R takes the slot and a new load in AG is *bumped*: its LQ entry goes to
-``LQ_READY`` and, if it was speculative, its ``ld_resolve`` in its S+4 is a
+``LQ_READY`` and, if it was speculative, its ``ld_resolve`` in its S+5 is a
 replay with cause ``REPLAY_BANK_CONFLICT`` (the architecture's loss of the
-load pipeline slot to a load-queue re-execution). A new store in AG that does
+load pipeline slot to a load-queue re-execution). The bumped entry may be
+re-executed from the next cycle (AG S+3, WB S+5); its ``lsu_wakeup``, one
+cycle after its WB, comes in S+6 at the earliest, after its replay in S+5, as
+the scheduler needs (a source that the replay of a cycle clears does not take
+a broadcast of that cycle). Every other replayed load writes back in S+7 or
+later (its LQ update is in S+4). A new store in AG that does
 not get the slot sets ``xlate_pending``. The counter is cleared when one of H,
 T, R is granted or none requests.
 
@@ -828,8 +843,8 @@ byte and a fill select, about three levels), the zero force and the final
 head/load 2:1 multiplexer: about 8 gate levels after ``resp_data``, ending in
 execute's ``R_LOAD`` register. The page-number check (a 28-bit equality from
 the DTLB's output register, about 5 levels) runs in parallel with the cache's
-own tag compare and feeds only control: ``ld_wb.valid``, ``ld_resolve``,
-``lsu_wakeup`` and the LQ next state. ``s4_kill`` depends only on flops and the
+own tag compare and feeds only control: ``ld_wb.valid``, the resolution
+register, ``lsu_wakeup`` and the LQ next state. ``s4_kill`` depends only on flops and the
 DTLB response (no page compare), so it reaches the cache's MSHR logic early:
 the store-set hold is a flop from TR, and the late-conflict test compares the
 WB register with the previous cycle's store key (a 9-bit equality, a byte AND
@@ -848,10 +863,17 @@ levels): about 20 levels from the TR register and the RAM output (one 2:1
 multiplexer in front), within the cycle by the same estimate. No sequential
 search is made.
 
-Other paths: ``ld_resolve`` and ``lsu_wakeup.valid`` depend on the cache's
-``resp_hit`` in S+4 and go to the scheduler's registers (the scheduler
-chapter allows a decode and two gate levels there; ``lsu_wakeup.tag`` is
-from a flop, only ``valid`` is late). ``complete_*`` are registered.
+Other paths: the resolution depends on the cache's ``resp_hit`` in S+4 and
+is registered in the LSU: the whole core's synthesis measured the path from
+the D-cache's tag macro through the hit, the LSU and the scheduler's
+speculative-set registers and free count at -1,360 ps, and into execute's
+waiting station at -285 ps (syn/README.rst), so ``ld_resolve`` is sent in
+S+5. ``lsu_wakeup.valid`` also depends on ``resp_hit``; into the scheduler's
+ready registers and tag ready table in the same cycle the same netlist
+measured -885 ps and -711 ps (the broadcast qualifier of every source
+comparator and of dispatch), so it is registered as well and sent in the
+cycle after ``ld_wb``, which costs a non-speculative consumer one cycle.
+``complete_*`` are registered.
 
 Store pipeline
 --------------
@@ -1158,12 +1180,12 @@ Kill, flush and replay
 * Ordering check: the registered hit is dropped by the kill of its load or a
   flush in the search cycle, the record by the kill of its load or a flush in
   the next cycle.
-* Squash: a load reaches AG only once every load it was woken by has
-  resolved (the scheduler's timing resolves every slot before S+2; execute's
-  checker asserts it in RF), so ``wh_lsu_issue_if`` carries no speculative
-  load set and the LSU never squashes a load. A squash in AG or TR would put
-  the late ``ld_resolve`` (after the cache's hit) in front of the slot
-  arbiter or the cache request.
+* Squash: a load or store reaches AG (its EX cycle) with at most the slots
+  that resolve in that cycle, and execute removes it from ``ld_valid`` or
+  ``st_valid`` when one of them replays (execute chapter, "Speculative load
+  sets"); ``ld_resolve`` is a register, so that squash is a slot decode and an
+  AND in front of the slot arbiter. ``wh_lsu_issue_if`` carries no
+  speculative load set and the LSU itself never squashes a load.
 
 Deadlock freedom: a load waits only for older stores (the address of the
 predicted store, the drain of a partial-overlap source), for the D-cache or
@@ -1194,8 +1216,9 @@ Assertions
   outstanding, responses only when one is;
 * ``done`` only with an outstanding drain;
 * the late-data rule of ``st_data_valid``;
-* ``ld_resolve`` replay never with ``ld_wb.valid``; ``lsu_wakeup`` only with
-  ``ld_wb`` of the same register; no ``ld_wb``, ``ld_resolve`` or completion
+* ``ld_resolve`` replay never in the cycle after a speculative ``ld_wb``
+  (an ``ld_wb`` without ``lsu_wakeup``); ``lsu_wakeup`` only in the cycle
+  after the ``ld_wb`` of the same register; no ``ld_wb``, ``ld_resolve`` or completion
   in the cycle after a flush;
 * one-hot internal selects: the slot arbiter grant, the forwarding candidate,
   the re-execution select, the drain ``done`` target and the ordering-check

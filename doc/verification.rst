@@ -683,12 +683,12 @@ the point's count above zero.
        waiting station)
      - ``top_bringup_min_pair_corners``
    * - ``c06_pair_grant_s3``
-     - C-06: an issued pair entry that returns to waiting in the cycle after
-       its grant (granted in S+3 of the replaying load, replayed in S+4)
+     - C-06: an issued pair entry that returns to waiting (granted in S+3 or
+       S+4 of the replaying load, replayed in S+5)
      - ``top_<config>_pair_corners``
    * - ``c06_pair_grant_s4``
      - C-06: a grant of a pair entry in the cycle of a replay of its load set
-       (granted in S+4; the grant does not issue)
+       (granted in S+5; the grant does not issue)
      - ``top_vision_host_pair_corners``
    * - ``c03_irq_between_pair``
      - C-03: an interrupt taken while a formed pair's head has retired and

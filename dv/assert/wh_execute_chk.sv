@@ -136,15 +136,28 @@ module wh_execute_chk (
       iss_valid[P5] |-> iss_uop[P5].fu inside {FU_STORE, FU_AMO})
   else $error("wh_execute_chk: P5 gets an instruction of another unit");
 
-  // Every slot of an instruction in RF resolves in that cycle (a load's consumers are granted
-  // no earlier than S+3 and the load resolves in S+4), so no later stage needs a squash. An
-  // instruction removed in its RF cycle is exempt: its load may be removed with it.
+  // Every slot of an instruction in RF resolves in that cycle or the next, its EX cycle (a
+  // load's consumers are granted no earlier than S+3 and the load resolves in S+5), so no
+  // stage after the first EX stage needs a squash. An instruction removed in its RF or EX
+  // cycle is exempt: its load may be removed with it.
+  ld_spec_t [NUM_PORTS-1:0] rf_left_q;
+  br_mask_t [NUM_PORTS-1:0] rf_mask_q;
+  logic [NUM_PORTS-1:0] rf_live_q;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      rf_live_q[p] <= rst_n && iss_valid[p] && !is_killed(iss_uop[p].br_mask, kill_now);
+      rf_left_q[p] <= iss_spec[p] & ~resolved;
+      rf_mask_q[p] <= iss_uop[p].br_mask;
+    end
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    a_rf_set_resolves :
-    assert property (@(posedge clk) disable iff (!rst_n) iss_valid[p] && !is_killed(
-        iss_uop[p].br_mask, kill_now
-    ) |-> (iss_spec[p] & ~resolved) == '0)
-    else $error("wh_execute_chk: port %0d instruction has a slot that does not resolve in RF", p);
+    a_set_resolves :
+    assert property (@(posedge clk) disable iff (!rst_n) rf_live_q[p] && !is_killed(
+        rf_mask_q[p], kill_now
+    ) |-> (rf_left_q[p] & ~resolved) == '0)
+    else $error("wh_execute_chk: port %0d instruction has a slot that resolves after its EX", p);
   end
 
   // ---------------------------------------------------------------------------

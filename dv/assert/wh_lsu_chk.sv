@@ -5,10 +5,10 @@
 //   pointer, committed loads done; free counts within N; sq_empty only with no committed
 //   entry left; drain and head requests stable until taken (a head request may be
 //   withdrawn only after a flush), one head access outstanding, responses and done pulses
-//   only when outstanding; the late-data rule of st_data_valid; no slot of a load at AG
-//   replayed in that cycle; an ld_resolve replay only with a non-speculative ld_wb (of
-//   another load), lsu_wakeup only with the ld_wb of the same register; no result,
-//   resolution or completion after a flush; head captures only when the head engine can
+//   only when outstanding; the late-data rule of st_data_valid; an ld_resolve replay
+//   (registered) only after a cycle without a speculative ld_wb, lsu_wakeup (registered)
+//   only after the ld_wb of the same register; no result, resolution or completion after
+//   a flush; head captures only when the head engine can
 //   take them, LR/SC/AMO only at the ROB head; one-hot slot grant, forwarding select,
 //   re-execution select, done target and ordering-check select; an ordering-violation
 //   record only in the cycle after a store address write, never with a WB load completion,
@@ -243,16 +243,26 @@ module wh_lsu_chk #(
   // ---------------------------------------------------------------------------
   // Results
   // ---------------------------------------------------------------------------
+  // ld_resolve and lsu_wakeup are registered: they belong to the op of the previous
+  // cycle's WB and its ld_wb
+  logic prev_wb_q;
+  wh_core_pkg::preg_t prev_wb_pdst_q;
+
+  always_ff @(posedge clk) begin
+    prev_wb_q <= rst_n && ld_wb.valid;
+    prev_wb_pdst_q <= ld_wb.pdst;
+  end
+
   a_replay_no_wb :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ld_resolve.valid && ld_resolve.replay |-> !ld_wb.valid || lsu_wakeup.valid)
+      ld_resolve.valid && ld_resolve.replay |-> !prev_wb_q || lsu_wakeup.valid)
   else $error("wh_lsu_chk: a replayed load writes its register");
 
   a_wakeup_wb :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_wakeup.valid |-> ld_wb.valid && (ld_wb.pdst == lsu_wakeup.tag) &&
+      lsu_wakeup.valid |-> prev_wb_q && (prev_wb_pdst_q == lsu_wakeup.tag) &&
       (lsu_wakeup.ld_spec == '0))
-  else $error("wh_lsu_chk: lsu_wakeup without the register write of the same tag");
+  else $error("wh_lsu_chk: lsu_wakeup without the previous cycle's write of its tag");
 
   a_quiet_after_flush :
   assert property (@(posedge clk) disable iff (!rst_n)

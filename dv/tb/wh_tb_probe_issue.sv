@@ -7,10 +7,10 @@
 // - c06_pair_tail_replay (C-06): a pair entry that issued holds a tail source (2) whose
 //   load set has a slot of this cycle's replay (the tail's operand is replayed with the
 //   pair, before it reaches the waiting station);
-// - c06_pair_grant_s3 (C-06): a pair granted in S+3 of a replaying load: an issued pair
-//   entry returns to waiting in the cycle after its grant (S+4, the load's resolution);
-// - c06_pair_grant_s4 (C-06): a pair granted in S+4 of a replaying load: the grant and
-//   the replay of a slot of its load set in the same cycle (the grant does not issue).
+// - c06_pair_grant_s3 (C-06): a pair granted in S+3 (or S+4) of a replaying load: an
+//   issued pair entry returns to waiting (S+5, the load's resolution);
+// - c06_pair_grant_s4 (C-06): a pair granted in the cycle of the replay of a slot of its
+//   load set (S+5; the grant does not issue).
 module wh_tb_probe_issue (
   input logic                                       clk,
   input logic                                       rst_n,

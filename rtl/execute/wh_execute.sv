@@ -8,7 +8,8 @@
 //   the ROB. Pairs execute head and tail on consecutive cycles in one lane with the head's
 //   result forwarded locally. Branches resolve in EX (resolve[0] branch unit, resolve[1]
 //   lane 0's branch tail); the oldest mispredict of a cycle is the kill of the next cycle.
-//   Kill and flush remove instructions in every stage; a load replay squashes in RF.
+//   Kill and flush remove instructions in every stage; a load replay (ld_resolve, a register
+//   of the LSU, in S+5 of the load) squashes in RF and in the first EX stage of every port.
 // Latency: ALU and branch WB 2 cycles after RF; multiply 4; divide variable (div_wakeup one
 //   cycle before R_MDU); loads to the LSU 1 cycle after RF, ld_wb into R_LOAD 1 cycle later.
 // Handshakes: div_ready to the scheduler; CSR request and response on the next cycle. See the
@@ -69,7 +70,7 @@ module wh_execute #(
     $fatal(1, "wh_execute: the trace read interface must have decode_width ports");
   end
   if (LD_SPEC_SLOTS < 4) begin : g_check_slots
-    $fatal(1, "wh_execute: a load resolves 4 cycles after its grant; need 4 or more slots");
+    $fatal(1, "wh_execute: a slot is reused 4 grant cycles later; need 4 or more slots");
   end
   if (MUL_LATENCY != 3) begin : g_check_mul
     $fatal(1, "wh_execute: the multiplier datapath has exactly 3 stages");
@@ -133,6 +134,7 @@ module wh_execute #(
   logic [1:0] lane_ex_valid;
   logic [1:0] csr_wait;
   wp_sel_t [1:0][2:0] lane_ex_sel;
+  logic [1:0][1:0] lane_replay_drop;
 
   assign csr_resp.valid = csr_o.resp_valid;
   assign csr_resp.rdata = csr_o.resp_rdata;
@@ -172,7 +174,8 @@ module wh_execute #(
       .ws_valid_o   (ws_valid[0]),
       .ex_valid_o   (lane_ex_valid[0]),
       .csr_wait_o   (csr_wait[0]),
-      .ex_sel_o     (lane_ex_sel[0])
+      .ex_sel_o     (lane_ex_sel[0]),
+      .replay_drop_o(lane_replay_drop[0])
   );
 
   wh_execute_lane #(
@@ -209,7 +212,8 @@ module wh_execute #(
       .ws_valid_o   (ws_valid[1]),
       .ex_valid_o   (lane_ex_valid[1]),
       .csr_wait_o   (csr_wait[1]),
-      .ex_sel_o     (lane_ex_sel[1])
+      .ex_sel_o     (lane_ex_sel[1]),
+      .replay_drop_o(lane_replay_drop[1])
   );
 
   always_comb begin : p_csr_out
@@ -227,6 +231,7 @@ module wh_execute #(
   // Branch unit (P2)
   // ---------------------------------------------------------------------------
   logic bru_ex_valid;
+  logic bru_replay_drop;
   wp_sel_t [1:0] bru_ex_sel;
 
   wh_execute_bru #(
@@ -239,6 +244,7 @@ module wh_execute #(
       .iss_spec    (issue_i.ld_spec[P2]),
       .kill        (kill),
       .cleared     (cleared),
+      .resolved    (resolved),
       .replayed    (replayed),
       .rf_addr     (rf_addr[RP_BRU_B:RP_BRU_A]),
       .rf_data     (rf_data[RP_BRU_B:RP_BRU_A]),
@@ -253,7 +259,8 @@ module wh_execute #(
       .resolve_o   (resolve[0]),
       .complete_o  (complete_o.bru),
       .ex_valid_o  (bru_ex_valid),
-      .ex_sel_o    (bru_ex_sel)
+      .ex_sel_o    (bru_ex_sel),
+      .replay_drop_o(bru_replay_drop)
   );
 
   // ---------------------------------------------------------------------------
@@ -265,6 +272,7 @@ module wh_execute #(
   logic mul_done;
   logic mul_m3_busy;
   logic mdu_ex_valid;
+  logic mdu_replay_drop;
   wp_sel_t [1:0] mdu_ex_sel;
 
   wh_execute_mdu #(
@@ -278,6 +286,7 @@ module wh_execute #(
       .div_ready   (issue_i.div_ready),
       .kill        (kill),
       .cleared     (cleared),
+      .resolved    (resolved),
       .replayed    (replayed),
       .rf_addr     (rf_addr[RP_MDU_B:RP_MDU_A]),
       .rf_data     (rf_data[RP_MDU_B:RP_MDU_A]),
@@ -294,7 +303,8 @@ module wh_execute #(
       .mul_done_o  (mul_done),
       .mul_m3_busy_o(mul_m3_busy),
       .ex_valid_o  (mdu_ex_valid),
-      .ex_sel_o    (mdu_ex_sel)
+      .ex_sel_o    (mdu_ex_sel),
+      .replay_drop_o(mdu_replay_drop)
   );
 
   // ---------------------------------------------------------------------------
@@ -302,6 +312,7 @@ module wh_execute #(
   // ---------------------------------------------------------------------------
   logic st_port_valid;
   logic [1:0] mem_ex_valid;
+  logic [1:0] mem_replay_drop;
   wp_sel_t [2:0] mem_ex_sel;
 
   wh_execute_mem #(
@@ -318,6 +329,7 @@ module wh_execute #(
       .st_iss_spec       (issue_i.ld_spec[P5]),
       .kill              (kill),
       .cleared           (cleared),
+      .resolved          (resolved),
       .replayed          (replayed),
       .ld_rf_addr        (rf_addr[RP_LOAD_A]),
       .ld_rf_data        (rf_data[RP_LOAD_A]),
@@ -342,22 +354,31 @@ module wh_execute #(
       .wr_o              (wr[WP_LOAD]),
       .st_port_valid_o   (st_port_valid),
       .ex_valid_o        (mem_ex_valid),
-      .ex_sel_o          (mem_ex_sel)
+      .ex_sel_o          (mem_ex_sel),
+      .replay_drop_o     (mem_replay_drop)
   );
 
   // ---------------------------------------------------------------------------
-  // Instructions dropped in RF because a load of their speculative set replays (a pair
-  // in an ALU lane counts two): performance event only
+  // Instructions dropped in RF or EX because a load of their speculative set replays (a
+  // pair in RF counts two; a pair in EX counts its head there and its tail, from the
+  // waiting station, in RF): performance event only, saturated
   // ---------------------------------------------------------------------------
+  logic [4:0] replay_drop_sum;
   logic [3:0] replay_squashed;
 
   always_comb begin : p_squashed
-    replay_squashed = '0;
+    replay_drop_sum = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (issue_i.valid[p] && ((issue_i.ld_spec[p] & replayed) != '0)) begin
-        replay_squashed += (p < 2 && issue_i.is_pair[p%2]) ? 4'd2 : 4'd1;
+        replay_drop_sum += (p < 2 && issue_i.is_pair[p%2]) ? 5'd2 : 5'd1;
       end
     end
+    for (int unsigned l = 0; l < 2; l++) begin
+      replay_drop_sum += 5'(lane_replay_drop[l][0]) + 5'(lane_replay_drop[l][1]);
+    end
+    replay_drop_sum += 5'(bru_replay_drop) + 5'(mdu_replay_drop) + 5'(mem_replay_drop[0]) +
+        5'(mem_replay_drop[1]);
+    replay_squashed = replay_drop_sum[4] ? 4'hf : replay_drop_sum[3:0];
   end
 
   // ---------------------------------------------------------------------------

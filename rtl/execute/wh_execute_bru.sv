@@ -5,7 +5,7 @@
 //   (wh_execute_brcheck) and drives resolve[0]; the link value of a JAL/JALR with a
 //   destination enters the result register R_BRU; WB writes the register file and completes
 //   on complete.bru. Kill and flush remove an instruction in any stage; a load replay squashes
-//   it in RF.
+//   it in RF or EX (no resolution is sent for a squashed branch).
 // Latency: granted in t: RF t+1, EX t+2 (resolution), WB t+3.
 // Handshakes: none.
 module wh_execute_bru #(
@@ -18,9 +18,10 @@ module wh_execute_bru #(
   input logic iss_valid,
   input wh_core_pkg::exe_uop_t iss_uop,
   input wh_core_pkg::ld_spec_t iss_spec,
-  // Kill, flush, mask bits cleared and load slots replayed in this cycle
+  // Kill, flush, mask bits cleared and load slots resolved or replayed in this cycle
   input wh_execute_pkg::exe_kill_t kill,
   input wh_core_pkg::br_mask_t cleared,
+  input wh_core_pkg::ld_spec_t resolved,
   input wh_core_pkg::ld_spec_t replayed,
   // Register-file read ports (rs1, rs2)
   output wh_core_pkg::preg_t [1:0] rf_addr,
@@ -41,7 +42,9 @@ module wh_execute_bru #(
   output wh_core_pkg::complete_t complete_o,
   // Status for the checker
   output logic ex_valid_o,
-  output wh_execute_pkg::wp_sel_t [1:0] ex_sel_o
+  output wh_execute_pkg::wp_sel_t [1:0] ex_sel_o,
+  // Performance: the EX instruction is squashed by a replay
+  output logic replay_drop_o
 );
 
   import wh_isa_pkg::*;
@@ -54,6 +57,7 @@ module wh_execute_bru #(
 
   logic ex_valid_q;
   exe_uop_t ex_uop_q;
+  ld_spec_t ex_spec_q;
   opnd_t ex_opa_q;
   opnd_t ex_opb_q;
   vaddr_t ex_pc_q;
@@ -93,6 +97,7 @@ module wh_execute_bru #(
     if (iss_valid) begin
       ex_uop_q <= iss_uop;
       ex_uop_q.br_mask <= iss_uop.br_mask & ~cleared;
+      ex_spec_q <= iss_spec & ~resolved;
       ex_opa_q <= rf_opa;
       ex_opb_q <= rf_opb;
       ex_pc_q <= insn_pc(ftq_block_base, iss_uop.ftq_offset);
@@ -104,6 +109,7 @@ module wh_execute_bru #(
   // EX stage
   // ---------------------------------------------------------------------------
   logic ex_live;
+  logic ex_squash;
   xlen_t ex_a;
   xlen_t ex_b;
   logic br_taken;
@@ -113,7 +119,8 @@ module wh_execute_bru #(
   xlen_t br_link;
 
   always_comb begin : p_ex
-    ex_live = ex_valid_q && !is_killed(ex_uop_q.br_mask, kill);
+    ex_squash = ex_valid_q && is_squashed(ex_spec_q, replayed);
+    ex_live = ex_valid_q && !is_killed(ex_uop_q.br_mask, kill) && !ex_squash;
     ex_a = opnd_value(ex_opa_q, wb);
     ex_b = opnd_value(ex_opb_q, wb);
   end
@@ -190,6 +197,7 @@ module wh_execute_bru #(
   assign ex_sel_o[0] = ex_opa_q.sel;
   assign ex_sel_o[1] = ex_opb_q.sel;
   assign ex_valid_o = ex_valid_q;
+  assign replay_drop_o = ex_squash;
 
   // exe_uop_t fields that this unit does not read (memory, queue-index and other units'
   // fields); synthesis removes their flops.

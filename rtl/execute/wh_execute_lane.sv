@@ -7,7 +7,8 @@
 //   branch tails (resolve_o, EX) and executes CSR accesses and SFENCE.VMA (request in EX, the
 //   CSR unit's response in the next cycle written as the result); lane 1 computes store-tail
 //   addresses (st_o, EX, address in base). Kill and flush remove an instruction in any stage;
-//   a load replay squashes it in RF.
+//   a load replay squashes it in RF or EX (ld_resolve comes in the RF or the EX cycle of an
+//   instruction woken by the load; a pair's tail is squashed in RF, in its head's EX cycle).
 // Latency: result register (WB) two cycles after RF; completion and register write from WB.
 // Handshakes: none; the scheduler's port rules keep the RF stage free for the tail and lane 0's
 //   EX stage free in the cycle of a CSR response (the checker asserts both).
@@ -56,7 +57,9 @@ module wh_execute_lane #(
   output logic ws_valid_o,
   output logic ex_valid_o,
   output logic csr_wait_o,
-  output wh_execute_pkg::wp_sel_t [2:0] ex_sel_o
+  output wh_execute_pkg::wp_sel_t [2:0] ex_sel_o,
+  // Performance: [0] the EX instruction, [1] a waiting-station tail in RF, squashed by a replay
+  output logic [1:0] replay_drop_o
 );
 
   import wh_isa_pkg::*;
@@ -83,6 +86,7 @@ module wh_execute_lane #(
   // EX stage
   logic ex_valid_q;
   exe_uop_t ex_uop_q;
+  ld_spec_t ex_spec_q;
   opnd_t ex_opa_q;
   opnd_t ex_opb_q;
   opnd_t ex_opd_q;
@@ -181,6 +185,7 @@ module wh_execute_lane #(
     if (rf_valid) begin
       ex_uop_q <= rf_uop;
       ex_uop_q.br_mask <= rf_uop.br_mask & ~cleared;
+      ex_spec_q <= rf_spec & ~resolved;
       ex_opa_q <= rf_opa;
       ex_opb_q <= rf_opb;
       ex_opd_q <= rf_opd;
@@ -193,6 +198,7 @@ module wh_execute_lane #(
   // EX stage
   // ---------------------------------------------------------------------------
   logic ex_live;
+  logic ex_squash;
   xlen_t ex_a;
   xlen_t ex_b;
   alu_op_e alu_op;
@@ -202,7 +208,9 @@ module wh_execute_lane #(
   logic ex_cpl;
 
   always_comb begin : p_ex
-    ex_live = ex_valid_q && !is_killed(ex_uop_q.br_mask, kill);
+    // ld_resolve is a register: the replay reaches the EX outputs after a slot decode
+    ex_squash = ex_valid_q && is_squashed(ex_spec_q, replayed);
+    ex_live = ex_valid_q && !is_killed(ex_uop_q.br_mask, kill) && !ex_squash;
     ex_a = opnd_value(ex_opa_q, wb);
     ex_b = opnd_value(ex_opb_q, wb);
     // A store tail's address is rs1 + imm on the ALU adder.
@@ -415,6 +423,8 @@ module wh_execute_lane #(
   // ---------------------------------------------------------------------------
   assign ws_valid_o = ws_valid_q;
   assign ex_valid_o = ex_valid_q;
+  assign replay_drop_o[0] = ex_squash;
+  assign replay_drop_o[1] = ws_valid_q && is_squashed(ws_spec_q, replayed);
   assign ex_sel_o[0] = ex_opa_q.sel;
   assign ex_sel_o[1] = ex_opb_q.sel;
   assign ex_sel_o[2] = ex_opd_q.sel;

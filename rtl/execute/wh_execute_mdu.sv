@@ -6,7 +6,7 @@
 //   FIN; div_wakeup is sent in the cycle the divider's result is taken, one cycle before it is
 //   in R_MDU. WB writes the register file and completes on complete.mdu. div_ready is the
 //   divider's idle state (a register). Kill and flush remove an instruction in any stage; a
-//   load replay squashes it in RF.
+//   load replay squashes it in RF or EX (before M1 or the divider start).
 // Latency: multiply granted in t: RF t+1, M1 t+2, M2 t+3, M3 t+4, WB t+5. Divide: see
 //   wh_execute_div; WB one cycle after its FIN cycle.
 // Handshakes: div_ready to the scheduler.
@@ -21,9 +21,10 @@ module wh_execute_mdu #(
   input wh_core_pkg::exe_uop_t iss_uop,
   input wh_core_pkg::ld_spec_t iss_spec,
   output logic div_ready,
-  // Kill, flush, mask bits cleared and load slots replayed in this cycle
+  // Kill, flush, mask bits cleared and load slots resolved or replayed in this cycle
   input wh_execute_pkg::exe_kill_t kill,
   input wh_core_pkg::br_mask_t cleared,
+  input wh_core_pkg::ld_spec_t resolved,
   input wh_core_pkg::ld_spec_t replayed,
   // Register-file read ports (rs1, rs2)
   output wh_core_pkg::preg_t [1:0] rf_addr,
@@ -46,7 +47,9 @@ module wh_execute_mdu #(
   output logic mul_done_o,
   output logic mul_m3_busy_o,
   output logic ex_valid_o,
-  output wh_execute_pkg::wp_sel_t [1:0] ex_sel_o
+  output wh_execute_pkg::wp_sel_t [1:0] ex_sel_o,
+  // Performance: the EX instruction is squashed by a replay
+  output logic replay_drop_o
 );
 
   import wh_isa_pkg::*;
@@ -59,6 +62,7 @@ module wh_execute_mdu #(
 
   logic ex_valid_q;
   exe_uop_t ex_uop_q;
+  ld_spec_t ex_spec_q;
   opnd_t ex_opa_q;
   opnd_t ex_opb_q;
 
@@ -89,6 +93,7 @@ module wh_execute_mdu #(
     if (iss_valid) begin
       ex_uop_q <= iss_uop;
       ex_uop_q.br_mask <= iss_uop.br_mask & ~cleared;
+      ex_spec_q <= iss_spec & ~resolved;
       ex_opa_q <= rf_opa;
       ex_opb_q <= rf_opb;
     end
@@ -99,6 +104,7 @@ module wh_execute_mdu #(
   // ---------------------------------------------------------------------------
   xlen_t ex_a;
   xlen_t ex_b;
+  logic ex_squash;
   logic mul_start;
   logic div_start;
   logic div_idle;
@@ -106,9 +112,10 @@ module wh_execute_mdu #(
   always_comb begin : p_ex
     ex_a = opnd_value(ex_opa_q, wb);
     ex_b = opnd_value(ex_opb_q, wb);
-    mul_start = ex_valid_q && (ex_uop_q.fu == FU_MUL);
+    ex_squash = ex_valid_q && is_squashed(ex_spec_q, replayed);
+    mul_start = ex_valid_q && (ex_uop_q.fu == FU_MUL) && !ex_squash;
     div_start = ex_valid_q && (ex_uop_q.fu == FU_DIV) && !is_killed(ex_uop_q.br_mask, kill) &&
-        div_idle;
+        !ex_squash && div_idle;
   end
 
   logic mul_valid;
@@ -248,6 +255,7 @@ module wh_execute_mdu #(
   assign ex_sel_o[1] = ex_opb_q.sel;
   assign mul_m3_busy_o = mul_m3_busy;
   assign ex_valid_o = ex_valid_q;
+  assign replay_drop_o = ex_squash;
 
   // exe_uop_t fields that this unit does not read (memory, queue-index and other units'
   // fields); synthesis removes their flops.

@@ -6,7 +6,7 @@
 //   cycle in which lane 1 sends a store tail, the tail's computed address and data go instead
 //   (st_addr_computed). ld_wb from the LSU is registered into R_LOAD (the load write port) and
 //   written into the register file from there. Kill and flush remove an instruction in RF and
-//   EX; a load replay squashes it in RF.
+//   EX; a load replay squashes it in RF or EX (nothing is sent to the LSU).
 // Latency: granted in S: RF S+1, ld_valid / st_valid in S+2; ld_wb in x -> R_LOAD in x+1.
 // Handshakes: none (the LSU takes every request; the scheduler keeps P5 idle when a store tail
 //   needs the store pipeline).
@@ -24,9 +24,10 @@ module wh_execute_mem #(
   input logic st_iss_valid,
   input wh_core_pkg::exe_uop_t st_iss_uop,
   input wh_core_pkg::ld_spec_t st_iss_spec,
-  // Kill, flush, mask bits cleared and load slots replayed in this cycle
+  // Kill, flush, mask bits cleared and load slots resolved or replayed in this cycle
   input wh_execute_pkg::exe_kill_t kill,
   input wh_core_pkg::br_mask_t cleared,
+  input wh_core_pkg::ld_spec_t resolved,
   input wh_core_pkg::ld_spec_t replayed,
   // Register-file read ports: P4 base, P5 base and data
   output wh_core_pkg::preg_t ld_rf_addr,
@@ -57,7 +58,9 @@ module wh_execute_mem #(
   // Status for the checker
   output logic st_port_valid_o,
   output logic [1:0] ex_valid_o,
-  output wh_execute_pkg::wp_sel_t [2:0] ex_sel_o
+  output wh_execute_pkg::wp_sel_t [2:0] ex_sel_o,
+  // Performance: [0] the P4 EX instruction, [1] the P5 EX instruction, squashed by a replay
+  output logic [1:0] replay_drop_o
 );
 
   import wh_isa_pkg::*;
@@ -73,6 +76,7 @@ module wh_execute_mem #(
   // ---------------------------------------------------------------------------
   logic ld_ex_valid_q;
   exe_uop_t ld_ex_uop_q;
+  ld_spec_t ld_ex_spec_q;
   opnd_t ld_ex_base_q;
   logic [$clog2(LD_SPEC_SLOTS)-1:0] ld_ex_slot_q;
   logic ld_rf_drop;
@@ -96,13 +100,17 @@ module wh_execute_mem #(
     if (ld_iss_valid) begin
       ld_ex_uop_q <= ld_iss_uop;
       ld_ex_uop_q.br_mask <= ld_iss_uop.br_mask & ~cleared;
+      ld_ex_spec_q <= ld_iss_spec & ~resolved;
       ld_ex_base_q <= ld_rf_base;
       ld_ex_slot_q <= ld_iss_slot;
     end
   end
 
+  logic ld_ex_squash;
+
   always_comb begin : p_ld_ex
-    ld_valid_o = ld_ex_valid_q && !is_killed(ld_ex_uop_q.br_mask, kill);
+    ld_ex_squash = ld_ex_valid_q && is_squashed(ld_ex_spec_q, replayed);
+    ld_valid_o = ld_ex_valid_q && !is_killed(ld_ex_uop_q.br_mask, kill) && !ld_ex_squash;
     ld_uop_o = ld_ex_uop_q;
     ld_base_o = opnd_value(ld_ex_base_q, wb);
     ld_slot_o = ld_ex_slot_q;
@@ -113,12 +121,14 @@ module wh_execute_mem #(
   // ---------------------------------------------------------------------------
   logic st_ex_valid_q;
   exe_uop_t st_ex_uop_q;
+  ld_spec_t st_ex_spec_q;
   opnd_t st_ex_base_q;
   opnd_t st_ex_data_q;
   logic st_rf_drop;
   opnd_t st_rf_base;
   opnd_t st_rf_data_opnd;
   logic st_port_live;
+  logic st_ex_squash;
 
   always_comb begin : p_st_rf
     st_rf_drop = is_killed(st_iss_uop.br_mask, kill) || is_squashed(st_iss_spec, replayed);
@@ -141,13 +151,15 @@ module wh_execute_mem #(
     if (st_iss_valid) begin
       st_ex_uop_q <= st_iss_uop;
       st_ex_uop_q.br_mask <= st_iss_uop.br_mask & ~cleared;
+      st_ex_spec_q <= st_iss_spec & ~resolved;
       st_ex_base_q <= st_rf_base;
       st_ex_data_q <= st_rf_data_opnd;
     end
   end
 
   always_comb begin : p_st_ex
-    st_port_live = st_ex_valid_q && !is_killed(st_ex_uop_q.br_mask, kill);
+    st_ex_squash = st_ex_valid_q && is_squashed(st_ex_spec_q, replayed);
+    st_port_live = st_ex_valid_q && !is_killed(st_ex_uop_q.br_mask, kill) && !st_ex_squash;
     if (st_tail.valid) begin
       st_valid_o = 1'b1;
       st_uop_o = st_tail.uop;
@@ -196,6 +208,7 @@ module wh_execute_mem #(
 
   assign st_port_valid_o = st_port_live;
   assign ex_valid_o = {st_ex_valid_q, ld_ex_valid_q};
+  assign replay_drop_o = {st_ex_squash, ld_ex_squash};
   assign ex_sel_o[0] = ld_ex_base_q.sel;
   assign ex_sel_o[1] = st_ex_base_q.sel;
   assign ex_sel_o[2] = st_ex_data_q.sel;

@@ -63,7 +63,7 @@ module wh_issue #(
   if (MUL_LATENCY < 1 || MUL_LATENCY > 8) begin : g_check_mul
     $fatal(1, "wh_issue: MUL_LATENCY must be between 1 and 8");
   end
-  if (LD_SPEC_SLOTS < LOAD_RESOLVE_DELAY) begin : g_check_slots
+  if (LD_SPEC_SLOTS + 1 < LOAD_RESOLVE_DELAY) begin : g_check_slots
     $fatal(1, "wh_issue: a slot is reused LD_SPEC_SLOTS cycles later; need 4 or more");
   end
 
@@ -87,8 +87,11 @@ module wh_issue #(
     hits = resolved & ~replayed;
     // The broadcasts are not qualified by the replay of their cycle, so a source woken in
     // the replay cycle may hold the replayed slot: every set holding the slot replayed in
-    // this or in the previous cycle is cleared. The slot is not reused before the cycle
-    // after that (a load granted in S + 4 broadcasts it in S + 6).
+    // this or in the previous cycle is cleared (S + 5 and S + 6 for a load granted in S).
+    // A load granted in S + 4 reuses the slot and broadcasts it first in S + 6: the sources
+    // it wakes were not ready at the start of that cycle, and the clear takes only sources
+    // ready at the start (in the tag ready table a broadcast wins over the clear), so the
+    // old replay cannot clear them.
     replay_clr = replayed | replayed_q;
     cleared = '0;
     for (int unsigned i = 0; i < 2; i++) begin

@@ -13,9 +13,10 @@ package wh_issue_pkg;
   localparam int unsigned WAKE_POS_DIV = 6;
   localparam int unsigned WAKE_POS_LSU = 7;
 
-  // A load granted in S broadcasts in S+2 and is resolved by ld_resolve in S+4.
+  // A load granted in S broadcasts in S+2 and is resolved by ld_resolve in S+5 (the LSU
+  // decides hit or replay in S+4 and sends it from a register).
   localparam int unsigned LOAD_WAKE_DELAY = 2;
-  localparam int unsigned LOAD_RESOLVE_DELAY = 4;
+  localparam int unsigned LOAD_RESOLVE_DELAY = 5;
   // A CSR access granted in t broadcasts in t+2 (the CSR unit answers in t+3).
   localparam int unsigned CSR_WAKE_DELAY = 2;
   // Cycles after a divide grant in which the scheduler itself grants no divide.
@@ -118,7 +119,8 @@ package wh_issue_pkg;
   typedef struct packed {
     logic valid;
     preg_t tag;
-    ld_spec_t spec;
+    ld_spec_t spec;   // the producer's speculative set
+    ld_spec_t own;    // a load's own slot, added to the set at its broadcast
     br_mask_t mask;
     wake_delay_t delay;
   } wake_rec_t;

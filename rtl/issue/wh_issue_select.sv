@@ -185,10 +185,10 @@ module wh_issue_select #(
           ((cap[p].wake_kind != WAKE_LOAD) || load_spec_en);
       rec_start[p].tag = cap[p].dst_tag;
       rec_start[p].spec = spec_left[p];
-      if (cap[p].wake_kind == WAKE_LOAD) begin
-        // The load's own broadcast adds its slot.
-        rec_start[p].spec |= ld_spec_t'(1) << slot_q;
-      end
+      // The load's own broadcast adds its slot. It is kept apart from the set until the
+      // broadcast: the slot's previous owner, granted four cycles earlier, resolves in the
+      // cycle after this grant, and its hit or replay concerns only the set.
+      rec_start[p].own = (cap[p].wake_kind == WAKE_LOAD) ? (ld_spec_t'(1) << slot_q) : '0;
       rec_start[p].mask = cap[p].head_mask & ~cleared;
       rec_start[p].delay = wake_delay_of(cap[p].wake_kind);
     end

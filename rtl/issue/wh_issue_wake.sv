@@ -1,8 +1,9 @@
 // wh_issue_wake: fixed-latency broadcasts of the scheduler and the effective wakeup bus.
 //
 // Function: every issued grant that has a destination to broadcast starts a record
-//   (tag, speculative load set, branch mask, delay). Stage 1 of a port's delay line is the
-//   RF-stage issue register; a record moves one stage a cycle and broadcasts in the stage
+//   (tag, speculative load set, a load's own slot, branch mask, delay). Stage 1 of a port's
+//   delay line is the RF-stage issue register; a record moves one stage a cycle and
+//   broadcasts, its set with a load's own slot added, in the stage
 //   equal to its delay (1 for single-cycle producers, 2 for loads and CSR accesses,
 //   MUL_LATENCY - 1 for multiplies). A record in its broadcast stage broadcasts whatever
 //   this cycle's flush, kill and replay do: every receiver that a flushed or killed
@@ -68,6 +69,7 @@ module wh_issue_wake #(
     logic [DEPTH:1] valid_q;
     preg_t [DEPTH:1] tag_q;
     ld_spec_t [DEPTH:1] spec_q;
+    ld_spec_t [DEPTH:1] own_q;
     br_mask_t [DEPTH:1] mask_q;
     wake_delay_t [DEPTH:1] delay_q;
     logic [DEPTH:1] killed;
@@ -103,7 +105,7 @@ module wh_issue_wake #(
         if (bcast[s]) begin
           bus.valid = 1'b1;
           bus.tag = tag_q[s];
-          bus.ld_spec = spec_q[s];
+          bus.ld_spec = spec_q[s] | own_q[s];
           bus_ok = 1'b1;
         end
       end
@@ -123,11 +125,13 @@ module wh_issue_wake #(
     always_ff @(posedge clk) begin
       tag_q[1] <= rec_start[p].tag;
       spec_q[1] <= rec_start[p].spec;
+      own_q[1] <= rec_start[p].own;
       mask_q[1] <= rec_start[p].mask;
       delay_q[1] <= rec_start[p].delay;
       for (int unsigned s = 2; s <= DEPTH; s++) begin
         tag_q[s] <= tag_q[s-1];
         spec_q[s] <= spec_q[s-1] & ~resolved;
+        own_q[s] <= own_q[s-1];
         mask_q[s] <= mask_q[s-1] & ~cleared;
         delay_q[s] <= delay_q[s-1];
       end

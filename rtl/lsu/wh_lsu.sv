@@ -11,9 +11,9 @@
 //   against the LQ; the oldest younger overlapping load that has read a stale value gets an
 //   ordering-violation record on complete.load, and the predictor is trained.
 // Latency: load result (ld_wb) in S+4 for a load granted in S (AG in S+2); ld_resolve in
-//   S+4; lsu_wakeup with ld_wb for non-speculative register writes; completions one cycle
-//   after WB; store address visible to loads the cycle after its WB; ordering-violation
-//   record in the cycle of the store's completion.
+//   S+5 (registered); lsu_wakeup one cycle after ld_wb for non-speculative register writes
+//   (registered); completions one cycle after WB; store address visible to loads the cycle
+//   after its WB; ordering-violation record in the cycle of the store's completion.
 // Handshakes: wh_dcache_st_if and wh_dcache_head_if valid/ready; allocation within the
 //   published free counts; everything else fixed timing.
 module wh_lsu #(

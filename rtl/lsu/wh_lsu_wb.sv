@@ -10,10 +10,11 @@
 //   ordering check (a store to a page with D clear that is not yet the ROB head waits for
 //   the head: dirty wait), and LR, SC, AMOs and an uncached store at the ROB head are handed to the
 //   head engine; a head write-back drives the register write. Drives s4_paddr/s4_kill, the
-//   DTLB req_kill, ld_wb, ld_resolve (speculative loads and bumped loads), lsu_wakeup
-//   (every other register write), and registers the completions.
-// Latency: ld_wb, ld_resolve, lsu_wakeup and the queue updates in S+4; completions and the
-//   forwarding event registered (S+5), gated by the kill and flush of that cycle.
+//   DTLB req_kill, ld_wb, and registers the load resolution (speculative loads and bumped
+//   loads), lsu_wakeup (every other register write) and the completions.
+// Latency: ld_wb and the queue updates in S+4; ld_resolve and lsu_wakeup registered (S+5,
+//   not gated again); completions and the forwarding event registered (S+5), gated by the
+//   kill and flush of that cycle.
 // Handshakes: none.
 module wh_lsu_wb #(
   parameter int unsigned NSQ = 24
@@ -390,24 +391,68 @@ module wh_lsu_wb #(
   assign ld_wb.pdst  = op.pdst;
   assign ld_wb.data  = is_hw ? hw_data : ld_value;
 
-  assign lsu_wakeup.valid   = ld_wb.valid && (is_hw || !op.spec);
-  assign lsu_wakeup.tag     = op.pdst;
-  assign lsu_wakeup.ld_spec = '0;
+  // The non-speculative wakeup is registered for the same reason as the resolution below
+  // (its valid depends on the hit): it is sent in the cycle after ld_wb, when the value is
+  // in execute's R_LOAD, and the consumer executes three cycles after the wakeup.
+  logic  wakeup_q;
+  preg_t wakeup_tag_q;
 
-  always_comb begin : p_resolve
-    ld_resolve = '0;
-    if (live && is_ld && op.spec) begin
-      ld_resolve.valid  = 1'b1;
-      ld_resolve.slot   = op.slot;
-      ld_resolve.replay = !ld_finish;
-      ld_resolve.cause  = ld_finish ? REPLAY_NONE : ld_cause;
-    end else if (bump_live) begin
-      ld_resolve.valid  = 1'b1;
-      ld_resolve.slot   = bump_slot;
-      ld_resolve.replay = 1'b1;
-      ld_resolve.cause  = REPLAY_BANK_CONFLICT;
+  always_ff @(posedge clk) begin : p_wakeup_ctrl
+    if (!rst_n) begin
+      wakeup_q <= 1'b0;
+    end else begin
+      wakeup_q <= ld_wb.valid && (is_hw || !op.spec);
     end
   end
+
+  always_ff @(posedge clk) begin : p_wakeup_data
+    if (ld_wb.valid) begin
+      wakeup_tag_q <= op.pdst;
+    end
+  end
+
+  assign lsu_wakeup.valid   = wakeup_q;
+  assign lsu_wakeup.tag     = wakeup_tag_q;
+  assign lsu_wakeup.ld_spec = '0;
+
+  // The resolution is decided here (S+4) and sent from a register in S+5: the hit comes
+  // from the D-cache's tag compare late in S+4, and the scheduler and execute apply the
+  // resolution to every entry and stage, which leaves no room for it in the same cycle.
+  ld_resolve_t resolve_d;
+  ld_resolve_t resolve_q;
+
+  always_comb begin : p_resolve
+    resolve_d = '0;
+    if (live && is_ld && op.spec) begin
+      resolve_d.valid  = 1'b1;
+      resolve_d.slot   = op.slot;
+      resolve_d.replay = !ld_finish;
+      resolve_d.cause  = ld_finish ? REPLAY_NONE : ld_cause;
+    end else if (bump_live) begin
+      resolve_d.valid  = 1'b1;
+      resolve_d.slot   = bump_slot;
+      resolve_d.replay = 1'b1;
+      resolve_d.cause  = REPLAY_BANK_CONFLICT;
+    end
+  end
+
+  always_ff @(posedge clk) begin : p_resolve_ctrl
+    if (!rst_n) begin
+      resolve_q.valid <= 1'b0;
+    end else begin
+      resolve_q.valid <= resolve_d.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin : p_resolve_data
+    if (resolve_d.valid) begin
+      resolve_q.slot   <= resolve_d.slot;
+      resolve_q.replay <= resolve_d.replay;
+      resolve_q.cause  <= resolve_d.cause;
+    end
+  end
+
+  assign ld_resolve = resolve_q;
 
   // ---------------------------------------------------------------------------
   // Completions (registered with the op's mask; dropped by the next cycle's kill/flush)

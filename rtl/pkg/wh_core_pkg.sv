@@ -624,7 +624,7 @@ package wh_core_pkg;
   typedef struct packed {
     logic br_resolved;
     logic br_mispredict;
-    logic [3:0] replay_squashed;    // dropped in RF by a load replay, a pair counts 2
+    logic [3:0] replay_squashed;    // dropped in RF or EX by a load replay, a pair counts 2
   } perf_execute_t;
 
   typedef struct packed {

@@ -312,7 +312,11 @@ module tb_execute;
       t.uop.rs2 = areg_t'($urandom_range(1, 31));
     end
     if (ex > last_read[p]) last_read[p] = ex;
-    if (load_rf[p] + 3 == c) t.spec |= ld_spec_t'(1) << ((load_rf[p] - 1) & 3);
+    // Woken by the load's speculative broadcast: granted in S+3 (RF S+4) or S+4 (RF S+5),
+    // the load's resolution (S+5) comes in the consumer's EX or RF cycle
+    if (load_rf[p] + 3 == c || load_rf[p] + 4 == c) begin
+      t.spec |= ld_spec_t'(1) << ((load_rf[p] - 1) & 3);
+    end
     if (pready[p] == c) n_bypass_ex++;
     return pval[p];
   endfunction
@@ -671,7 +675,7 @@ module tb_execute;
     t.base = use_src(t, 1, s1, s1 != '1 && $urandom_range(0, 15) != 0, c, c + 1);
     t.slot = (c - 1) & 3;
     t.replay = ($urandom_range(0, 4) == 0);
-    t.refill_at = c + 3 + $urandom_range(1, 12);
+    t.refill_at = c + 4 + $urandom_range(1, 12);
     t.lsu_cycle = c + 1;
     t.last = t.replay ? INF : c + 3;
     if ($urandom_range(0, 15) != 0) begin
@@ -965,18 +969,21 @@ module tb_execute;
     csr_if.resp_illegal = 1'b0;
     foreach (fl[i]) begin
       if (!fl[i].alive) continue;
-      // Load resolution in S+4 (RF + 3); no answer for a load removed in this cycle
+      // Load result in S+4 (RF + 3); its resolution from the LSU's register in S+5
+      // (RF + 4); no answer for a load removed in that cycle
       if (fl[i].kind == K_LOAD && fl[i].rf + 3 == c && !killed_now(fl[i].mask)) begin
-        wakeup_if.ld_resolve.valid = 1'b1;
-        wakeup_if.ld_resolve.slot = 2'(fl[i].slot);
-        wakeup_if.ld_resolve.replay = fl[i].replay;
-        wakeup_if.ld_resolve.cause = fl[i].replay ?
-            replay_cause_e'($urandom_range(1, 4)) : REPLAY_NONE;
         if (!fl[i].replay && fl[i].wr) begin
           lsu_if.ld_wb.valid = 1'b1;
           lsu_if.ld_wb.pdst = fl[i].uop.pdst;
           lsu_if.ld_wb.data = fl[i].value;
         end
+      end
+      if (fl[i].kind == K_LOAD && fl[i].rf + 4 == c && !killed_now(fl[i].mask)) begin
+        wakeup_if.ld_resolve.valid = 1'b1;
+        wakeup_if.ld_resolve.slot = 2'(fl[i].slot);
+        wakeup_if.ld_resolve.replay = fl[i].replay;
+        wakeup_if.ld_resolve.cause = fl[i].replay ?
+            replay_cause_e'($urandom_range(1, 4)) : REPLAY_NONE;
       end
       if (fl[i].kind == K_CSR && fl[i].rf + 2 == c) begin
         csr_if.resp_valid = 1'b1;
@@ -1269,9 +1276,28 @@ module tb_execute;
     end
   endfunction
 
+  // Load resolution of this cycle: squash of RF- and EX-stage instructions before the
+  // outputs are checked (a squashed EX instruction sends nothing), replays
+  task automatic apply_replay(int c);
+    ld_spec_t replayed;
+    // A pair's tail is in the waiting station with its head in RF, or in RF with its head
+    // in EX
+    replayed = (wakeup_if.ld_resolve.valid && wakeup_if.ld_resolve.replay) ?
+        (ld_spec_t'(1) << wakeup_if.ld_resolve.slot) : '0;
+    foreach (fl[i]) begin
+      if (!fl[i].alive) continue;
+      if ((fl[i].rf == c || fl[i].rf == c - 1 || (fl[i].is_tail && fl[i].rf == c + 1)) &&
+          (fl[i].spec & replayed) != '0) begin
+        remove(i);
+        n_squashed++;
+      end else if (fl[i].kind == K_LOAD && fl[i].rf + 4 == c && fl[i].replay && fl[i].wr) begin
+        pready[fl[i].uop.pdst] = INF;
+      end
+    end
+  endtask
+
   task automatic update_model(int c);
     br_mask_t cleared;
-    ld_spec_t replayed;
     bit mis;
     br_resolve_t mis_rec;
     int done_wr[$];
@@ -1294,19 +1320,6 @@ module tb_execute;
         end
       end
       tag_busy[kill_expected_rec.br_tag] = 1'b0;
-    end
-    // Load resolution: squash of RF-stage instructions, replays
-    replayed = (wakeup_if.ld_resolve.valid && wakeup_if.ld_resolve.replay) ?
-        (ld_spec_t'(1) << wakeup_if.ld_resolve.slot) : '0;
-    foreach (fl[i]) begin
-      if (!fl[i].alive) continue;
-      if ((fl[i].rf == c || (fl[i].is_tail && fl[i].rf == c + 1)) &&
-          (fl[i].spec & replayed) != '0) begin
-        remove(i);
-        n_squashed++;
-      end else if (fl[i].kind == K_LOAD && fl[i].rf + 3 == c && fl[i].replay && fl[i].wr) begin
-        pready[fl[i].uop.pdst] = INF;
-      end
     end
     // Resolutions of this cycle
     cleared = '0;
@@ -1386,6 +1399,7 @@ module tb_execute;
       drive_prf(cyc);
       commit_if.head = '0;
       #1;
+      apply_replay(cyc);
       check_outputs(cyc);
       check_prf(cyc);
       update_model(cyc);

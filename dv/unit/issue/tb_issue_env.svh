@@ -3,9 +3,9 @@
 //
 // It plays rename and dispatch (a random or directed program with pairs, pending pairs,
 // releases, branch checkpoints, tags with a free list), the ROB (in-order retirement, the
-// head pointer, flushes at commit), execute (squash of RF-stage instructions on a replay,
-// kill, flush; branch resolution in EX with mispredicts; a divider with a random latency
-// and div_ready), and the LSU (load resolution in S+4 with hits and replays, I/O loads
+// head pointer, flushes at commit), execute (squash of RF- and EX-stage instructions on a
+// replay, kill, flush; branch resolution in EX with mispredicts; a divider with a random latency
+// and div_ready), and the LSU (load resolution in S+5 with hits and replays, I/O loads
 // performed at the ROB head, non-speculative wakeups). The scoreboard checks, from its own
 // latency table and not from the scheduler's rules, that every instruction reads only
 // values that exist when it executes, that it executes exactly once (a squashed issue is
@@ -869,7 +869,7 @@ class tb_issue_env;
       if (b.mispredict && ((mis == null) || (b.seq < mis.seq))) mis = b;
     end
     if (in.resolve[0].valid && in.resolve[1].valid) fail("P2 and a branch tail resolve together");
-    // Load resolution in S+4
+    // Load resolution in S+5
     foreach (rob[i]) begin
       tb_issue_insn l;
       l = rob[i];
@@ -887,7 +887,7 @@ class tb_issue_env;
           lsu_q.push_back(l);
         end
       end else begin
-        l.avail = cyc + 1;
+        l.avail = cyc;
         l.complete_cycle = cyc;
         l.resolved_load = 1;
       end
@@ -1049,7 +1049,10 @@ class tb_issue_env;
       end
       K_LOAD: begin
         if (ph.load_spec_en) begin
-          x.ldres_cycle = rf + 3;
+          // The hit's data is in R_LOAD in S+5, the cycle of the resolution (sent from a
+          // register), for a consumer in EX then; the consumer's RF stage precedes it.
+          x.ldres_cycle = rf + 4;
+          if (!x.ld_replay) x.avail = rf + 4;
         end else if (!x.io) begin
           x.lsu_due = rf + 3;
           lsu_q.push_back(x);
@@ -1071,8 +1074,21 @@ class tb_issue_env;
   function void observe(tb_out_t d, tb_in_t in);
     logic [TB_SLOTS-1:0] resolved;
     logic [TB_SLOTS-1:0] replayed;
+    logic [TB_SLOTS-1:0] resolved_ex;
+    logic [TB_SLOTS-1:0] replayed_ex;
     resolved = in.ld_resolve.valid ? TB_SLOTS'(1) << in.ld_resolve.slot : '0;
     replayed = in.ld_resolve.replay ? resolved : '0;
+    // The resolutions of the next cycle, the EX cycle of this cycle's RF stage: the bench
+    // decided them when the load executed. A replay then squashes the instruction in EX
+    // (no result, no resolution, no completion), and a pair's tail with it.
+    resolved_ex = '0;
+    replayed_ex = '0;
+    foreach (rob[i]) begin
+      if ((rob[i].kind == K_LOAD) && (rob[i].ldres_cycle == cyc + 1)) begin
+        resolved_ex |= TB_SLOTS'(1) << rob[i].ld_slot;
+        if (rob[i].ld_replay) replayed_ex |= TB_SLOTS'(1) << rob[i].ld_slot;
+      end
+    end
     for (int p = 0; p < TB_PORTS; p++) begin
       tb_issue_insn x;
       if (!d.valid[p]) continue;
@@ -1099,10 +1115,17 @@ class tb_issue_env;
         n_killed_rf++;
         continue;
       end
-      // An instruction that executes carries only slots that resolve now (as hits)
-      if ((d.ld_spec[p] & ~resolved) != '0) begin
+      // An instruction carries only slots that resolve in its RF or EX cycle
+      if ((d.ld_spec[p] & ~resolved & ~resolved_ex) != '0) begin
         fail($sformatf(
-             "port %0d: RF-stage set %b holds a slot not resolved in this cycle", p, d.ld_spec[p]));
+             "port %0d: RF-stage set %b holds a slot not resolved in this or the next cycle",
+             p,
+             d.ld_spec[p]
+             ));
+      end
+      if ((d.ld_spec[p] & replayed_ex) != '0) begin
+        n_squash++;
+        continue;
       end
       if (p == TB_P4) x.ld_slot = d.ld_slot;
       execute(x, cyc, 0);

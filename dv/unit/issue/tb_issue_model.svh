@@ -19,6 +19,7 @@ class tb_issue_model;
   typedef struct {
     int unsigned tag;
     logic [TB_SLOTS-1:0] spec;
+    logic [TB_SLOTS-1:0] own;  // a load's own slot, added to the broadcast's set
     wh_core_pkg::br_mask_t mask;
     int unsigned delay;
     int unsigned stage;
@@ -195,7 +196,7 @@ class tb_issue_model;
       rec = recs[r];
       rec.stage++;
       if (rec.stage == rec.delay) begin
-        bus.push_back('{tag: rec.tag, spec: rec.spec & ~hit});
+        bus.push_back('{tag: rec.tag, spec: (rec.spec | rec.own) & ~hit});
       end else if (!flush && !(killv && rec.mask[killt]) && ((rec.spec & replayed) == '0)) begin
         rec.spec &= ~resolved;
         rec.mask &= ~cleared;
@@ -295,7 +296,7 @@ class tb_issue_model;
         rec_t rec;
         rec.tag = e.dst_tag;
         rec.spec = isp & ~resolved;
-        if (e.wake == TBW_LOAD) rec.spec |= TB_SLOTS'(1) << slot_ctr;
+        rec.own = (e.wake == TBW_LOAD) ? TB_SLOTS'(1) << slot_ctr : '0;
         rec.mask = e.head_mask & ~cleared;
         rec.delay = delay_of(e.wake);
         rec.stage = 0;

@@ -13,11 +13,11 @@
 // Checks, against a program-order model written from the LSU chapter: every committed
 // load's and head access's value (a load that read a stale value and carries no
 // ordering-violation record fails here), every exception (code and tval), every drained
-// store in commit order, ld_resolve at S+4 of every speculative load with the right slot
-// and hit state, ld_wb once per instruction and only for issued ones, lsu_wakeup for every
-// non-speculative write, completions only for live instructions, ordering-violation
-// records only for loads that have their value, the published tails, and the final memory
-// image. A minimum count of each interesting case is required.
+// store in commit order, ld_resolve at S+5 of every speculative load with the right slot
+// and hit state, ld_wb once per instruction and only for issued ones, lsu_wakeup in the
+// cycle after every non-speculative write, completions only for live instructions,
+// ordering-violation records only for loads that have their value, the published tails,
+// and the final memory image. A minimum count of each interesting case is required.
 module tb_lsu_harness #(
   parameter int unsigned CONFIG = 0,
   parameter int unsigned SEED = 1,
@@ -373,6 +373,10 @@ module tb_lsu_harness #(
   // ---------------------------------------------------------------------------
   // Model updates
   // ---------------------------------------------------------------------------
+  // Slots whose load was removed after its WB: their resolution may still come
+  logic [wh_core_pkg::LD_SPEC_SLOTS-1:0] late_slot_ok = '0;
+  int late_ok_cycle = -1;
+
   // Remove every in-flight instruction from position pos on (kill or flush)
   task automatic remove_from(int pos);
     bit lq_set;
@@ -393,6 +397,12 @@ module tb_lsu_harness #(
       if (i.kind == K_BRANCH && i.br_tag >= 0) begin
         br_busy[i.br_tag] = 0;
         live_mask[i.br_tag] = 0;
+      end
+      // The resolution of a load that was live in its WB is registered and comes in the
+      // next cycle even when that cycle's kill or flush removes the load
+      if (i.valid && i.kind == K_LOAD && i.spec && i.resolve_at == cycle + 1) begin
+        late_slot_ok[i.slot] = 1'b1;
+        late_ok_cycle = cycle + 1;
       end
       rob[ridx(c)].valid = 0;
     end
@@ -538,6 +548,12 @@ module tb_lsu_harness #(
     end
   endtask
 
+  // The register write of the previous cycle: a speculative hit writes in S+4 and is
+  // resolved, from the LSU's register, in S+5
+  bit wb_prev;
+  int wb_prev_idx;
+  bit wb_prev_wake;
+
   task automatic observe();
     int n;
     insn_t i;
@@ -573,7 +589,7 @@ module tb_lsu_harness #(
       rob[wb_idx].wb_count++;
       rob[wb_idx].wb_value = issue_if.ld_wb.data;
     end
-    // Load resolution at S+4 of every speculative load
+    // Load resolution at S+5 of every speculative load
     n = 0;
     for (int c = head_cnt; c < tail_cnt; c++) begin
       i = rob[ridx(c)];
@@ -584,24 +600,35 @@ module tb_lsu_harness #(
         end
         if (!wakeup_if.ld_resolve.replay) begin
           n_spec_hit++;
-          if (i.pdst_valid && !(wb_now && wb_idx == ridx(c))) begin
+          if (i.pdst_valid && !(wb_prev && wb_prev_idx == ridx(c))) begin
             fail($sformatf("load seq %0d resolves as a hit without its ld_wb", i.seq));
           end
-          if (wakeup_if.lsu_wakeup.valid) fail("lsu_wakeup for a speculative hit");
         end else begin
           n_spec_replay++;
         end
       end
     end
-    if (wakeup_if.ld_resolve.valid && n == 0) fail("ld_resolve for no speculative load");
+    if (wakeup_if.ld_resolve.valid && n == 0 &&
+        !(late_ok_cycle == cycle && late_slot_ok[wakeup_if.ld_resolve.slot])) begin
+      fail("ld_resolve for no speculative load");
+    end
+    if (late_ok_cycle <= cycle) late_slot_ok = '0;
+    // lsu_wakeup in the cycle after every register write that the scheduler did not time
+    // (not a speculative hit, which resolves in the next cycle)
+    if (wb_prev) begin
+      if (wb_prev_wake &&
+          !(wakeup_if.lsu_wakeup.valid && int'(wakeup_if.lsu_wakeup.tag) == wb_prev_idx)) begin
+        fail($sformatf("non-speculative write of p%0d without lsu_wakeup", wb_prev_idx));
+      end
+      if (!wb_prev_wake && wakeup_if.lsu_wakeup.valid) fail("lsu_wakeup for a speculative hit");
+    end else if (wakeup_if.lsu_wakeup.valid) begin
+      fail("lsu_wakeup without ld_wb in the previous cycle");
+    end
+    wb_prev = wb_now;
+    wb_prev_idx = wb_idx;
     if (wb_now) begin
       i = rob[wb_idx];
-      if (!(i.kind == K_LOAD && i.spec && i.resolve_at == cycle) &&
-          !(wakeup_if.lsu_wakeup.valid && int'(wakeup_if.lsu_wakeup.tag) == wb_idx)) begin
-        fail($sformatf("non-speculative write of p%0d without lsu_wakeup", wb_idx));
-      end
-    end else if (wakeup_if.lsu_wakeup.valid) begin
-      fail("lsu_wakeup without ld_wb");
+      wb_prev_wake = !(i.kind == K_LOAD && i.spec && i.resolve_at == cycle + 1);
     end
     // Drained stores, in commit order
     if (dc_st_if.req_valid && dc_st_if.req_ready) begin
@@ -944,7 +971,7 @@ module tb_lsu_harness #(
         rob[ridx(c)].issued = 1;
         rob[ridx(c)].spec = load_spec_en;
         rob[ridx(c)].slot = (cycle + 1) % 4;
-        rob[ridx(c)].resolve_at = cycle + 3;
+        rob[ridx(c)].resolve_at = cycle + 4;
       end
     end
     // --- store issue (P5 or a store tail), LR/SC/AMO only at the ROB head
@@ -1114,6 +1141,7 @@ module tb_lsu_harness #(
         rst_n <= 1'b0;
         drive_idle();
         clear_state();
+        wb_prev = 1'b0;  // the reset clears the registered lsu_wakeup
         if (reset_cycles == 0) begin
           // The memory after a reset is what the D-cache holds
           arch = new();
