@@ -289,7 +289,7 @@ Refill notification: ``refill_valid`` with ``refill_mshr`` = ``m`` pulses
   early-restart pulse, from the cycle after the beat, when no final pulse
   takes the cycle; not for a refill whose first beat failed or is its last);
 * and finally in the cycle in which MSHR ``m``'s line is written into the
-  array (R2, two cycles after the last beat at the earliest), or, for a
+  array (R2, three cycles after the last beat at the earliest), or, for a
   refill that ended with a bus error, in the cycle after the sequencer took
   it; MSHR ``m`` is free from the next cycle.
 
@@ -371,10 +371,16 @@ mask of write-back-buffer entries it waits for.
    * - ``M_FILL``
      - Beats return in wrapping order from the critical beat; beat ``k`` of
        the line fills bytes ``16k`` to ``16k+15`` except those in
-       ``st_mask``. ``rd_resp_err`` on any beat sets the error flag. The last beat moves to ``M_READY``; the
-       MSHR already counts as ready in the cycle of its last beat, so an idle
-       sequencer takes it then (R1 in the next cycle, R2, which reads the
-       buffer, in the one after).
+       ``st_mask``. ``rd_resp_err`` on any beat sets the error flag. The
+       last beat moves to ``M_READY``. The MSHR counts as ready only from
+       that state (the cycle after the last beat), so an idle sequencer takes
+       it then (R1 in the next cycle, R2, which reads the buffer, in the one
+       after): the sequencer's start decision feeds the store pipeline's
+       acceptance and the load pipeline's bank arbitration in its own cycle,
+       and a bus beat in front of it made the path from the bus interface's
+       response register to the data banks' enables and to the LSU's drain
+       too long for one cycle (-355 ps and -87 ps in the whole core's
+       synthesis, syn/README.rst).
    * - ``M_READY``
      - Waits for the sequencer.
    * - ``M_INSTALL``
@@ -737,7 +743,17 @@ compares of 34 bits), the error record, the free-MSHR encoder; the miss
 decision uses the hit only at its last gate. The store pipeline's merge (a
 byte multiplexer after the bank output) goes straight into the bank's write
 port. The AMO ALU (a 64-bit add or compare and a select) is in its own cycle
-P5 after the P4 register. Not synthesized; gate-level estimate.
+P5 after the P4 register. The paragraph above is a gate-level estimate.
+
+Synthesized figures are in the synthesis notes (syn/README.rst), which name
+the run: the whole core (``make synth``) and the unit alone through its
+wrapper (``make synth SYN_TOPS=wh_syn_dcache``; the wrapper gives the bus
+interface its 4 id bits). The whole core's synthesis found the bus response
+reaching the data banks' enables and the LSU's drain in one cycle, through a
+sequencer start decided in the cycle of an MSHR's last beat; the MSHR now
+counts as ready from the cycle after its last beat (`MSHRs`_, ``M_FILL``),
+which delays an install by one cycle. The loads' hit goes to the LSU in P4 as
+before; the LSU registers the resolution it derives from it (LSU chapter).
 
 Not built in this release
 -------------------------
