@@ -371,16 +371,11 @@ mask of write-back-buffer entries it waits for.
    * - ``M_FILL``
      - Beats return in wrapping order from the critical beat; beat ``k`` of
        the line fills bytes ``16k`` to ``16k+15`` except those in
-       ``st_mask``. ``rd_resp_err`` on any beat sets the error flag. The
-       last beat moves to ``M_READY``. The MSHR counts as ready only from
-       that state (the cycle after the last beat), so an idle sequencer takes
-       it then (R1 in the next cycle, R2, which reads the buffer, in the one
-       after): the sequencer's start decision feeds the store pipeline's
-       acceptance and the load pipeline's bank arbitration in its own cycle,
-       and a bus beat in front of it made the path from the bus interface's
-       response register to the data banks' enables and to the LSU's drain
-       too long for one cycle (-355 ps and -87 ps in the whole core's
-       synthesis, syn/README.rst).
+       ``st_mask``. ``rd_resp_err`` on any beat sets the error flag. The last
+       beat moves to ``M_READY``; the MSHR already counts as ready in the
+       cycle of its last beat, so an idle sequencer takes it then (into
+       ``S_WAIT``; R1 at the earliest in the cycle after that, R2, which reads
+       the buffer, in the one after).
    * - ``M_READY``
      - Waits for the sequencer.
    * - ``M_INSTALL``
@@ -599,11 +594,11 @@ the ``fence.i`` sweep (installs and notifies first).
      - Work
    * - ``S_IDLE``
      - Picks an operation. Error MSHR: moves it to ``M_NOTIFY`` (pulse in
-       the next cycle), stays idle. Install or eviction: checks the start
-       conditions below with the victim of this cycle; if they hold, starts
-       (R1 in the next cycle), else ``S_WAIT``.
+       the next cycle), stays idle. Install or eviction: registers its set,
+       line and MSHR index and goes to ``S_WAIT``.
    * - ``S_WAIT``
-     - Checks the start conditions each cycle with the current victim.
+     - Checks the start conditions each cycle with the current victim of
+       the registered set; when they hold, starts (R1 in the next cycle).
    * - ``S_R1``
      - Reads the store tag copy of the set and, when the victim is valid and
        dirty (or for an eviction), all banks at ``{s, v}``.
@@ -626,7 +621,15 @@ Start conditions, for set ``s``, victim way ``v``, line ``L``:
 
 In the cycle the sequencer starts, RD does not read (so WR is empty in R1 and
 R2), ST0 does not accept and the auxiliary engine does not issue an atomic
-operation.
+operation. The start is therefore decided only in ``S_WAIT``, from registers
+(the set, line and index taken in ``S_IDLE``, the victim of that set, the
+store pipeline's and the WBB's state): decided in ``S_IDLE``, it followed the
+MSHR file's ready choice and line multiplexer, and with them the bus response
+of the last beat, into the store pipeline's acceptance and the load
+pipeline's bank arbitration in one cycle (the whole core's synthesis measured
+that path at -355 ps into the data banks' enables and at -87 ps into the LSU's
+drain, syn/README.rst). Every install and eviction takes one cycle in
+``S_WAIT`` at least.
 
 ``fence.i`` sweep: while ``dcache_clean_req``, a pointer steps through the
 sets, one a cycle, while the sequencer is idle and no MSHR is ready; a set
@@ -750,9 +753,9 @@ the run: the whole core (``make synth``) and the unit alone through its
 wrapper (``make synth SYN_TOPS=wh_syn_dcache``; the wrapper gives the bus
 interface its 4 id bits). The whole core's synthesis found the bus response
 reaching the data banks' enables and the LSU's drain in one cycle, through a
-sequencer start decided in the cycle of an MSHR's last beat; the MSHR now
-counts as ready from the cycle after its last beat (`MSHRs`_, ``M_FILL``),
-which delays an install by one cycle. The loads' hit goes to the LSU in P4 as
+sequencer start decided in the cycle of an MSHR's last beat; the sequencer
+now starts only from ``S_WAIT`` with its candidate in registers (`Array
+sequencer`_), which delays an install by one cycle. The loads' hit goes to the LSU in P4 as
 before; the LSU registers the resolution it derives from it (LSU chapter).
 
 Not built in this release

@@ -241,10 +241,10 @@ module wh_dcache_mshr #(
   always_comb begin : p_masks
     for (int unsigned m = 0; m < NM; m++) begin
       req_mask[m] = (state_q[m] == M_REQ);
-      // Ready from the cycle after the last beat (M_READY, a register): the sequencer's
-      // start decision feeds the store pipeline's acceptance and the load pipeline's bank
-      // arbitration in its own cycle, so the bus response does not reach it
-      ready_mask[m] = (state_q[m] == M_READY);
+      // Ready from the cycle of the last beat: the sequencer's R2 reads the buffer two
+      // cycles later, when the beat is in it
+      ready_mask[m] = (state_q[m] == M_READY) || ((state_q[m] == M_FILL) && beat_valid &&
+                                                  beat_last && (beat_idx == IDX_BITS'(m)));
       notify_mask[m] = (state_q[m] == M_WRITE) || (state_q[m] == M_NOTIFY);
     end
   end
@@ -314,7 +314,7 @@ module wh_dcache_mshr #(
       end
     end
   end
-  assign rdy_err = err_q[rdy_idx];
+  assign rdy_err = err_q[rdy_idx] || ((state_q[rdy_idx] == M_FILL) && beat_err);
   assign inst_data = bank_words_t'(buf_q[inst_idx]);
   assign inst_dirty = (st_mask_q[inst_idx] != '0);
   assign lost_store_err = refill_valid && (state_q[refill_idx] == M_NOTIFY) &&
@@ -411,7 +411,11 @@ module wh_dcache_mshr #(
               if (!beat_err) have_q[gm][beat_cnt_q[gm]] <= 1'b1;
               if (beat_err) err_q[gm] <= 1'b1;
               if (beat_last) begin
-                state_q[gm] <= M_READY;
+                if (seq_take && rdy_idx == M) begin
+                  state_q[gm] <= (err_q[gm] || beat_err) ? M_NOTIFY : M_INSTALL;
+                end else begin
+                  state_q[gm] <= M_READY;
+                end
               end
             end
           end

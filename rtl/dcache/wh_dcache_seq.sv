@@ -8,7 +8,9 @@
 //   eviction of a dirty line for the fence.i sweep (read in R1, captured in R2, made clean).
 //   The start conditions keep stores, atomic operations and write-backs consistent with
 //   the line being replaced (see the D-cache chapter, "Array sequencer" and "Hazards").
-// Latency: an operation that can start in cycle t has R1 in t+1 and R2 in t+2.
+// Latency: an operation taken in cycle t (S_IDLE) starts from S_WAIT, at the earliest in
+//   t+1, with its candidate in registers; one that starts in cycle s has R1 in s+1 and R2
+//   in s+2.
 // Handshakes: seq_take to the MSHR file; the write-back capture needs a free entry, which
 //   the start conditions guarantee.
 module wh_dcache_seq #(
@@ -156,7 +158,7 @@ module wh_dcache_seq #(
   always_comb begin : p_victim
     logic [SET_BITS-1:0] s;
     logic found;
-    s = (state_q == S_WAIT) ? set_q : rdy_set;
+    s = set_q;
     inst_victim = plru_victim(plru_q[s], WAYS);
     found = 1'b0;
     for (int unsigned v = 0; v < WAYS; v++) begin
@@ -192,6 +194,9 @@ module wh_dcache_seq #(
     cand_set = rdy_set;
     cand_way = inst_victim;
     cand_line = rdy_line;
+    // An operation starts only from S_WAIT, with the candidate in registers: the start
+    // (seq_go) blocks the store pipeline's bank read and acceptance and takes the banks
+    // from the load pipeline in its own cycle, so it depends on no MSHR lookup or bus beat
     if (state_q == S_WAIT) begin
       cand_valid = 1'b1;
       cand_evict = op_evict_q;
@@ -202,10 +207,8 @@ module wh_dcache_seq #(
       if (rdy_valid) begin
         take_err = rdy_err;
         take_install = !rdy_err;
-        cand_valid = !rdy_err;
       end else if (clean_req && sweep_has_dirty) begin
         take_evict = 1'b1;
-        cand_valid = 1'b1;
         cand_evict = 1'b1;
         cand_set = sweep_set_q;
         cand_way = sweep_way;
@@ -322,7 +325,7 @@ module wh_dcache_seq #(
         S_IDLE: begin
           if (take_install || take_evict) begin
             op_evict_q <= take_evict;
-            state_q <= seq_go ? S_R1 : S_WAIT;
+            state_q <= S_WAIT;
           end else if (clean_req && !rdy_valid) begin
             sweep_set_q <= sweep_set_q + 1'b1;
           end
