@@ -137,6 +137,7 @@ module wh_dcache_seq #(
   logic [WAY_BITS-1:0] cand_way;
   line_addr_t cand_line;
   logic cand_vict_dirty;
+  logic [SET_BITS-1:0] take_set;
   logic take_err;
   logic take_install;
   logic take_evict;
@@ -183,37 +184,35 @@ module wh_dcache_seq #(
     end
   end
 
-  // In S_IDLE: a ready MSHR first (install or notify), else the sweep; in S_WAIT: the
-  // latched operation with the victim of this cycle
-  always_comb begin : p_candidate
+  // In S_IDLE: a ready MSHR first (install or notify), else the sweep, taken into S_WAIT
+  // with its set and line (and the sweep's way) in registers
+  always_comb begin : p_take
     take_err = 1'b0;
     take_install = 1'b0;
     take_evict = 1'b0;
-    cand_valid = 1'b0;
-    cand_evict = 1'b0;
-    cand_set = rdy_set;
-    cand_way = inst_victim;
-    cand_line = rdy_line;
-    // An operation starts only from S_WAIT, with the candidate in registers: the start
-    // (seq_go) blocks the store pipeline's bank read and acceptance and takes the banks
-    // from the load pipeline in its own cycle, so it depends on no MSHR lookup or bus beat
-    if (state_q == S_WAIT) begin
-      cand_valid = 1'b1;
-      cand_evict = op_evict_q;
-      cand_set = set_q;
-      cand_way = op_evict_q ? way_q : inst_victim;
-      cand_line = line_q;
-    end else if (state_q == S_IDLE) begin
+    take_set = rdy_set;
+    if (state_q == S_IDLE) begin
       if (rdy_valid) begin
         take_err = rdy_err;
         take_install = !rdy_err;
       end else if (clean_req && sweep_has_dirty) begin
         take_evict = 1'b1;
-        cand_evict = 1'b1;
-        cand_set = sweep_set_q;
-        cand_way = sweep_way;
+        take_set = sweep_set_q;
       end
     end
+  end
+
+  // The candidate is the operation held in S_WAIT, with the victim of this cycle: it is
+  // built from registers only. The start (seq_go) blocks the store pipeline's bank read
+  // and acceptance and takes the banks from the load pipeline in its own cycle, so no
+  // MSHR lookup or bus beat may reach it, not even through a multiplexer that a state
+  // test would make inactive (the timing is structural).
+  always_comb begin : p_candidate
+    cand_valid = (state_q == S_WAIT);
+    cand_evict = op_evict_q;
+    cand_set = set_q;
+    cand_way = op_evict_q ? way_q : inst_victim;
+    cand_line = line_q;
     cand_way_idx = cand_way[WAY_IDX_BITS-1:0];
     cand_vict_dirty = cand_evict || (valid_q[cand_set][cand_way_idx] &&
                                       dirty_q[cand_set][cand_way_idx]);
@@ -345,8 +344,8 @@ module wh_dcache_seq #(
 
   always_ff @(posedge clk) begin
     if (state_q == S_IDLE && (take_install || take_evict)) begin
-      set_q <= cand_set;
-      line_q <= cand_line;
+      set_q <= take_set;
+      line_q <= rdy_line;
       idx_q <= rdy_idx;
     end
     if (seq_go) begin
