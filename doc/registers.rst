@@ -1007,9 +1007,10 @@ bringup-min) and N the number of ROB entries.
      -
    * - 24
      - Issued instructions squashed by load replays: instructions dropped in
-       the RF stage of a port because a load of their speculative set
-       replays (a pair counts two)
-     - 8
+       the RF stage or the first EX stage of a port because a load of their
+       speculative set replays (a pair counts two: in RF its head and tail,
+       in EX its head there and its tail in RF); saturated at 15
+     - 15
      - execute
      -
    * - 25

@@ -226,15 +226,22 @@ radix 4, early termination on the leading zeros).
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
-- Timing: the whole vision-host core synthesizes (`make synth`; the register file and
-  the scheduler payload are multi-port flop arrays, nothing inferred over the flow's
-  4,096-bit limit): 1,418,401 cells, worst setup slack -1,359.7 ps at 2.5 ns, slow
-  corner, before placement, on a tree before the scheduler's 400 MHz restructuring. The
-  worst path crosses three units in one cycle: a D-cache tag read through the load's hit
-  resolution in the LSU into the scheduler's free count and ready bits (67 cells); the
-  D-cache (-355 ps), execute (-285 ps) and LSU (-87 ps) also fail (syn/README.rst lists
-  them). The integrated tree has not been synthesized as a whole; no failing path of the
-  whole core has been fixed yet.
+- Timing: the last whole vision-host core that was timed (`make synth`; the register
+  file and the scheduler payload are multi-port flop arrays, nothing inferred over the
+  flow's 4,096-bit limit) had 1,418,401 cells and a worst setup slack of -1,359.7 ps at
+  2.5 ns, slow corner, before placement, on a tree before the scheduler's 400 MHz
+  restructuring. Its failing paths (the load's hit resolution from the D-cache's tag read
+  through the LSU into the scheduler's free count and speculative sets, -1,359.7 ps, and
+  into execute's waiting station, -285 ps; the LSU's non-speculative wakeup into the
+  scheduler's ready bits, -885 ps; the bus response through the MSHRs and the D-cache
+  sequencer's start into the data banks' enables, -355 ps, and into the LSU's drain,
+  -87 ps) are fixed in the RTL: the resolution and the wakeup are registered in the LSU
+  (resolution in S+5, scheduler and execute chapters) and the sequencer starts only from
+  registers. Alone, the D-cache meets 2.5 ns (+42.5 ps, `make synth
+  SYN_TOPS=wh_syn_dcache`) and the LSU did before its wakeup register (+88.7 ps,
+  `SYN_TOPS=wh_lsu`); the scheduler and execute alone with these changes, and the whole
+  core, have not been timed yet (syn/README.rst says which runs are under way), so
+  whether 400 MHz is met is not known.
 - Layout: bringup-min is 685,189 cells after synthesis, so its layout runs unit by unit;
   only one unit (the AXI bridge) has been laid out (routed, no DRC violation, setup and
   hold met at both corners; syn/README.rst); `make pnr` has not passed.
