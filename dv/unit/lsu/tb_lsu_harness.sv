@@ -38,6 +38,8 @@ module tb_lsu_harness #(
   localparam int NROB = CFG.rob_entries;
   localparam int NBR = CFG.br_checkpoints;
   localparam int STALL_LIMIT = 20000;
+  // Share of the LRs followed by a constrained sequence ending in an SC of the same address
+  localparam int LR_PAIR_PCT = 60;
 
   logic rst_n;
 
@@ -147,6 +149,11 @@ module tb_lsu_harness #(
   bit res_valid;
   longint unsigned res_line;
   longint unsigned last_lr_va;
+  // Constrained LR/SC sequence: the retired LR's address and size, and the instructions
+  // still to generate before its SC (-1: none)
+  longint unsigned pair_va;
+  mem_size_e pair_size;
+  int lr_pair_left;
   drain_t exp_drain[$];
   bit br_busy[NBR];
   br_mask_t live_mask;
@@ -341,6 +348,24 @@ module tb_lsu_harness #(
     i.data = {rnd(), rnd()};
     i.pdst_valid = pct(92);
     i.br_tag = -1;
+    // A constrained LR/SC sequence: after an LR has retired (and its refetch flush), a few
+    // instructions that cannot trap, then an SC of the LR's address and size; the SC
+    // succeeds unless a trap or a debug entry comes in between
+    if (lr_pair_left > 0) begin
+      lr_pair_left--;
+      i.kind = K_NOP;
+      return i;
+    end
+    if (lr_pair_left == 0) begin
+      lr_pair_left = -1;
+      i.kind = K_AMO;
+      i.op = MEM_SC;
+      i.size = pair_size;
+      i.uns = 0;
+      i.pc_id = int'(rnd() % 8);
+      i.va = pair_va;
+      return i;
+    end
     r = int'(rnd() % 100);
     if (r < 38) begin
       i.kind = K_LOAD;
@@ -456,6 +481,11 @@ module tb_lsu_harness #(
           v = extract(dw, x.pa, i.size, 1'b0);
           res_valid = 1;
           res_line = x.pa >> 6;
+          if (pct(LR_PAIR_PCT)) begin
+            pair_va = i.va;
+            pair_size = i.size;
+            lr_pair_left = int'(rnd() % 5);
+          end
         end
         MEM_SC: begin
           sc_ok = res_valid && (res_line == (x.pa >> 6));
@@ -1096,6 +1126,9 @@ module tb_lsu_harness #(
     load_spec_en = 1;
     store_set_en = 1;
     last_lr_va = VA_BASE;
+    pair_va = VA_BASE;
+    pair_size = MEM_SIZE_D;
+    lr_pair_left = -1;
     reset_cycles = 5;
     finished = 0;
     stop_dispatch = 0;
