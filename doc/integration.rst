@@ -145,7 +145,8 @@ held constant while the core is out of reset.
      - out
      - 1
      - sys
-     - Always 0 (no exclusive accesses).
+     - 1 for the exclusive write of a page walk's A/D update (see `Exclusive
+       accesses`_), else 0.
    * - ``m_axi_awcache``
      - out
      - 4
@@ -197,7 +198,8 @@ held constant while the core is out of reset.
      - in
      - 2
      - sys
-     - OKAY, EXOKAY (treated as OKAY), SLVERR, DECERR. A response before the
+     - OKAY, EXOKAY, SLVERR, DECERR (EXOKAY and OKAY are told apart only for
+       an exclusive write; elsewhere EXOKAY counts as OKAY). A response before the
        write's last data beat or for an ID with no write outstanding is a
        protocol violation (see `Errors`_).
    * - ``m_axi_bvalid``, ``m_axi_bready``
@@ -237,7 +239,7 @@ held constant while the core is out of reset.
      - out
      - 1
      - sys
-     - Always 0.
+     - 1 for the exclusive read of a page walk's A/D update, else 0.
    * - ``m_axi_arcache``
      - out
      - 4
@@ -273,7 +275,8 @@ held constant while the core is out of reset.
      - in
      - 2
      - sys
-     - Read response per beat.
+     - Read response per beat (EXOKAY is told apart only for an exclusive
+       read).
    * - ``m_axi_rlast``
      - in
      - 1
@@ -641,7 +644,9 @@ IDs
 
 The bus interface keeps two pools of AXI IDs, 0 to 7 for reads and 0 to 7 for
 writes (bit 3 of every ID is 0). A transaction takes the lowest free ID of its
-pool when its address is sent and returns it with the last read beat
+pool when its address is sent (an exclusive write takes the ID of its
+exclusive read, waiting until that write ID is free) and returns it with the
+last read beat
 (``RLAST``) or with the write response. No two outstanding transactions share
 an ID, so the slave may complete them in any order and may interleave read
 beats of different IDs. The bus interface records, per ID, the requester and
@@ -674,6 +679,11 @@ waiting requesters are served round-robin.
    * - D-cache head access
      - write, 1
      - Uncached store (one beat, byte strobes).
+   * - D-cache A/D compare-and-set
+     - read 1, then write 1
+     - Exclusive read and exclusive write of one PTE (one 8-byte beat each);
+       the write takes the AXI ID of the read (`Exclusive accesses`_). The
+       uncached engine serves it and the head access one at a time.
 
 The requesters can ask for ``dcache_mshrs`` + 3 reads at once (11 in
 vision-host, 5 in bringup-min); the read pool limits the reads outstanding to
@@ -735,22 +745,91 @@ Attributes
      - 0000
      - bit 2 = 0; bit 1 = 0; bit 0 = 1 if the effective privilege (with
        MPRV) is S or M, 0 for U.
+   * - Exclusive read and write of a PTE (A/D update), ``AxLOCK`` = 1
+     - 0000
+     - bit 2 = 0; bit 1 = 0; bit 0 = 1 (walks are privileged).
    * - Uncached fetch (debug module page)
      - 0000
      - bit 2 = 1; bit 1 = 0; bit 0 = 1 if fetching in S, M or debug mode,
        0 for U.
 
 ``AxCACHE`` follows the memory map: every line transfer is to cacheable
-memory and every single beat to the I/O region, so the bus interface sets
-``AxCACHE`` from the transfer kind (line: 1111, single: 0000). The privilege
+memory and every single beat, except the exclusive pair of an A/D update, to
+the I/O region, so the bus interface sets ``AxCACHE`` from the transfer kind
+(line: 1111, single: 0000). The exclusive pair goes to cacheable memory as
+device non-bufferable (0000): it must reach the exclusive monitor, and its
+response must come from there, not from a buffer or a system cache. The privilege
 of a committed store's refill is the effective privilege in force when the
 store drains from the store queue into the D-cache; a store that drains after
 a trap or an xRET changed the privilege takes the new one (known issue).
 
 The core has no security state and issues every access as secure
 (``AxPROT`` bit 1 = 0); an SoC that needs non-secure accesses sets the bit in
-its interconnect. ``AxLOCK`` and ``AxQOS`` are always 0: LR/SC and AMOs are
-performed inside the D-cache, and AMOs to the I/O region are refused.
+its interconnect. ``AxQOS`` is always 0. ``AxLOCK`` is 1 only for the
+exclusive pair of an A/D update; LR/SC and AMOs are performed inside the
+D-cache (atomic with respect to this core only), and AMOs to the I/O region
+are refused.
+
+Exclusive accesses
+~~~~~~~~~~~~~~~~~~
+
+The hardware update of the A and D bits of a PTE must be atomic with respect
+to every other access to the PTE (the privileged architecture, on the
+hardware update of A and D). The D-cache is not coherent, so the core makes
+the update at memory with an AXI4 exclusive pair (AXI4 specification,
+"Exclusive accesses"): it first writes its copy of the PTE's line back (if
+dirty) and invalidates it, waits for that write's response, then issues an
+exclusive read of the PTE (``ARLOCK`` = 1, ``ARLEN`` 0, ``ARSIZE`` 3, 8-byte
+aligned, ``ARCACHE`` 0000, privileged data) and, if the value is the one the
+walk checked, an exclusive write of the new value with the same AXI ID and
+attributes (``AWLOCK`` = 1, one beat, 8 strobes). At most one exclusive pair
+is outstanding; nothing else of the core writes the PTE's line between the
+read and the write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Response
+     - Core
+   * - Read EXOKAY, write EXOKAY
+     - The update is made.
+   * - Read EXOKAY, value changed
+     - No write; the walk starts again and reads the current PTE.
+   * - Read EXOKAY, write OKAY
+     - The slave wrote nothing (another master wrote the location since the
+       read): the walk starts again. After 16 such answers in a row the walk
+       ends in an access fault instead (the cause is the interconnect, not the
+       program).
+   * - Read OKAY (no exclusive support at the address)
+     - If the value is the one the walk checked, an ordinary write
+       (``AWLOCK`` = 0) of the new value follows: the update is then atomic
+       only with respect to this core, not to other masters. The core makes
+       progress; it never loops on such a slave.
+   * - SLVERR or DECERR on either
+     - Access fault on the walk.
+
+What the interconnect must provide: an exclusive monitor (AXI4 exclusive
+access support) for the memory that holds page tables, keyed on the core's
+master port and AXI ID, for single 8-byte accesses; a slave or interconnect
+without it must answer OKAY to the exclusive read (the AXI4 rule for slaves
+that do not support exclusive accesses), and then another master's write to a
+PTE can still be lost against a hardware A/D update. No system cache may
+absorb the exclusive pair (``AxCACHE`` 0000 is non-modifiable,
+non-bufferable). Another master that changes a PTE must do so with one write
+of the whole doubleword (or an exclusive pair of its own), and software must
+follow the change with ``sfence.vma`` on this core.
+
+What stays non-coherent: every other access. Loads, stores, LR/SC, AMOs and
+the PTE reads of page walks use the D-cache's copies; instruction fetch the
+I-cache's. Data written by another master to a cacheable line that this core
+holds is not seen until the line leaves the cache, and a dirty line's
+write-back overwrites whatever another master wrote to the same line. The core
+has no cache-maintenance instructions (``fence.i`` writes every dirty D-cache
+line back and invalidates the I-cache, but invalidates no D-cache line), so
+memory shared with DMA engines or other processors belongs in the I/O region
+(uncached, see `Memory map`_), or its sharing needs a protocol that never lets
+the core cache a line that another master writes.
 
 Ordering the core relies on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -758,9 +837,11 @@ Ordering the core relies on
 None between IDs. The core orders its own transactions: a refill of a line
 that is in the write-back buffer is requested only after that line's write
 response; uncached accesses are performed one at a time, in program order,
-and an uncached store waits for its write response before it retires. The
-core is coherent with no other master: memory shared with DMA engines belongs
-in the I/O region.
+and an uncached store waits for its write response before it retires; the
+exclusive read of an A/D update is issued only after the write response of
+any write-back of its line. The core is coherent with no other master (see
+`Exclusive accesses`_ for what is atomic with respect to them): memory shared
+with DMA engines belongs in the I/O region.
 
 Back-pressure
 ~~~~~~~~~~~~~
@@ -780,7 +861,8 @@ that need the failing beat or a later one take the access fault. The core report
 architecture chapter's section on errors: as the matching access fault on the
 instruction that needed the access (fetch, load, page walk, uncached load or
 store, LR/SC/AMO), or, for a write-back or a refill needed only by committed
-stores, in ``mwhbuserr`` with local interrupt 16. EXOKAY is treated as OKAY.
+stores, in ``mwhbuserr`` with local interrupt 16. EXOKAY is treated as OKAY
+except on the exclusive pair of an A/D update (`Exclusive accesses`_).
 Protocol violations of the slave corrupt no state. The bus interface checks
 every response against its outstanding transactions: per read ID the number
 of beats of the burst, per write ID whether the write's last data beat has

@@ -213,15 +213,20 @@ Load-store unit and caches
   Modports ``walker`` and ``dcache``. PTE reads and the compare-and-set of the
   A/D update (``req_cas``: the doubleword is written with ``req_new_data``
   only if it still equals ``req_cmp_data``; the old value is returned either
-  way), answered in order per walker; accepted requests are never dropped.
+  way; ``resp_retry``: the compare matched at memory but another bus master
+  defeated the exclusive write, nothing was written), answered in order per
+  walker; accepted requests are never dropped.
 
 ``wh_mem_if`` (a cache to the bus interface unit)
   Modports ``requester`` and ``biu``; parameter ``ID_BITS``. Read requests
   (line or single beat, with size and requester id) and beat responses with
   ``rd_resp_err``; write requests and data (line or one beat with strobes) and
-  write responses with ``wr_resp_err``. Responses of different ids may
-  interleave. The requester reserves its buffer before it asks, so read beats
-  have no ready.
+  write responses with ``wr_resp_err``. ``rd_req_excl`` and ``wr_req_excl``
+  make a single request an AXI exclusive access (the bus interface gives the
+  exclusive write the AXI ID of the requester's last exclusive read);
+  ``rd_resp_exokay`` and ``wr_resp_exokay`` report EXOKAY. Responses of
+  different ids may interleave. The requester reserves its buffer before it
+  asks, so read beats have no ready.
 
 ``wh_axi_if`` (bus interface unit, bridge and top-level ports)
   Modports ``master`` and ``slave``; the five AXI4 channels, 128-bit data,

@@ -27,15 +27,18 @@ Read path
   WRAP at the 16-byte aligned requested address (the requester's critical
   beat), ``ARCACHE`` 1111; single requests as ``ARLEN`` 0, ``ARBURST`` INCR
   with the requester's size at its address, ``ARCACHE`` 0000. ``ARPROT`` is
-  {I-cache, 0, ``rd_req_priv``}. The register holds its content until
-  ``ARREADY``.
+  {I-cache, 0, ``rd_req_priv``}; ``ARLOCK`` is the request's ``rd_req_excl``
+  (only the D-cache's single-beat compare-and-set read sets it), and the ID of
+  an exclusive read is recorded for its exclusive write. The register holds
+  its content until ``ARREADY``.
 * **R routing.** ``RREADY`` is always high (the bridge FIFO provides the
   back-pressure towards the slave). Each beat is routed by ``RID`` to the owner
   and registered: the requester sees it one cycle later with its own id, in
   the order the slave sent it (for a line: the wrapping order). A per-ID error
   bit makes ``rd_resp_err`` sticky over the remaining beats of a transaction
   once one beat had SLVERR or DECERR, so the last beat carries the status of
-  the whole transaction. The ID is freed with ``RLAST``.
+  the whole transaction; ``rd_resp_exokay`` is set when the beat's ``RRESP``
+  is EXOKAY. The ID is freed with ``RLAST``.
 * **Burst checks.** Per read ID the unit keeps the burst length (line or
   single), the count of beats received, whether its AR has been transferred
   at the port and a drain bit. A beat is a violation when its ID is not
@@ -55,14 +58,18 @@ Write path
 * **Arbitration and IDs** as for reads, with the write pool (IDs 0 to 7), and
   one more condition: a free entry in the W-order FIFO.
 * **AW register** as for AR, always ``AWBURST`` INCR at the line address for
-  a line; ``AWPROT`` is {0, 0, ``wr_req_priv``}.
+  a line; ``AWPROT`` is {0, 0, ``wr_req_priv``}; ``AWLOCK`` is
+  ``wr_req_excl``. An exclusive write takes the AXI ID recorded for the last
+  exclusive read, not the lowest free one (the AXI4 exclusive pair uses one
+  ID), and is accepted only once that write ID is free.
 * **W order.** Every accepted write pushes its source into the W-order FIFO
   (``wh_fifo_sync``, 8 entries). The W channel takes beats only from the source
   at the FIFO head, through a W output register, and pops the FIFO with the
   beat the source marks ``wr_data_last``. W beats therefore follow AW order and
   are never interleaved.
 * **B routing.** ``BREADY`` is always high; each response is routed by ``BID``
-  and registered; ``wr_resp_err`` is ``BRESP[1]``. The ID is freed.
+  and registered; ``wr_resp_err`` is ``BRESP[1]``, ``wr_resp_exokay``
+  ``BRESP`` = EXOKAY. The ID is freed.
 * **Write response check.** ``wh_axi_wr_track`` watches the AW and W
   handshakes of the unit's own AXI port: an AW marks its ID outstanding and
   queues it, the handshake of a burst's last W beat marks the queue head as

@@ -486,31 +486,44 @@ served. The walk that waits belongs to an instruction younger than the
        Atomic operations also need the store pipeline empty (ST1, store
        buffer, WR) and the sequencer in ``S_IDLE`` without a start.
    * - ``A_P4``
-     - P4 with the operation's address. Hit, read (PTE read, LR): response
-       next cycle; an LR hit on the line an install is replacing goes back to
-       ``A_ISSUE`` (`Reservation`_). Hit, atomic: the old doubleword and the way are kept, to
-       ``A_WRITE``. Miss of an SC: response next cycle, the SC failed (no
-       write, no MSHR wait): its line was evicted since the LR, which hit.
-       Other misses: as for a load (error record: response with error;
-       MSHR held or allocated: ``A_WAIT_REFILL``; MSHR in ``M_WRITE`` or no
-       MSHR free: ``A_WAIT_FREE``).
+     - P4 with the operation's address. Compare-and-set: see
+       `Compare-and-set at memory`_ (hit: ``A_FLUSH``; an MSHR holds the line:
+       ``A_WAIT_REFILL``, or ``A_ISSUE`` while it is in ``M_WRITE``; otherwise
+       ``A_WB_WAIT``). Hit, read (PTE read, LR): response next cycle; an LR
+       hit on the line an install is replacing goes back to ``A_ISSUE``
+       (`Reservation`_). Hit, atomic (SC, AMO): the old doubleword and the way
+       are kept, to ``A_WRITE``. Miss of an SC: response next cycle, the SC
+       failed (no write, no MSHR wait): its line was evicted since the LR,
+       which hit. Other misses: as for a load (error record: response with
+       error; MSHR held or allocated: ``A_WAIT_REFILL``; MSHR in ``M_WRITE``
+       or no MSHR free: ``A_WAIT_FREE``).
    * - ``A_WRITE``
      - P5: the AMO ALU forms the new doubleword from the old one and the
        operand (SC: the operand); the bytes of the access size are written
-       into the bank; ``dirty`` set; response next cycle. A compare-and-set
-       writes ``req_new_data`` (all 8 bytes, ``dirty`` set) only if the old
-       doubleword equals ``req_cmp_data``; otherwise nothing is written and
-       the old value in the response tells the walker that the PTE changed.
+       into the bank; ``dirty`` set; response next cycle.
    * - ``A_WAIT_REFILL``
      - Waits for ``refill_valid`` of its MSHR, then ``A_ISSUE``.
    * - ``A_WAIT_FREE``
      - Waits until an MSHR is free and none is in ``M_WRITE``, then
        ``A_ISSUE``.
+   * - ``A_FLUSH``
+     - Compare-and-set whose line hit: asks the sequencer for a *flush* of
+       its set and way (`Array sequencer`_); at the flush's R2,
+       ``A_WB_WAIT``.
+   * - ``A_WB_WAIT``
+     - Compare-and-set: waits until no write-back-buffer entry holds its line
+       (the write response of a write-back of it has come), then
+       ``A_MEM_REQ``.
+   * - ``A_MEM_REQ``, ``A_MEM_WAIT``
+     - Compare-and-set: hands the address, ``req_cmp_data`` and
+       ``req_new_data`` to the uncached engine and waits for its answer (the
+       doubleword read at memory, error, retry).
    * - ``A_RESP``
      - Response (registered): ``ptw_i.resp_valid`` with ``resp_walker``,
-       ``resp_data`` (the old PTE) and ``resp_err``; or ``head_i.resp_valid``
-       with ``resp_rdata`` (the old doubleword, all lanes; for an SC 0 when it
-       wrote, 1 when it failed) and ``resp_err``. Next: ``A_IDLE``.
+       ``resp_data`` (the old PTE), ``resp_err`` and ``resp_retry``; or
+       ``head_i.resp_valid`` with ``resp_rdata`` (the old doubleword, all
+       lanes; for an SC 0 when it wrote, 1 when it failed) and ``resp_err``.
+       Next: ``A_IDLE``.
 
 AMO ALU: ``MEM_AMO_SWAP``, ``ADD``, ``XOR``, ``AND``, ``OR``, ``MIN``,
 ``MAX``, ``MINU``, ``MAXU`` on 32 bits (``MEM_SIZE_W``: the word at
@@ -520,6 +533,57 @@ AMO ALU: ``MEM_AMO_SWAP``, ``ADD``, ``XOR``, ``AND``, ``OR``, ``MIN``,
 Timing: a PTE read hit accepted in cycle t is answered in t+3; an atomic hit
 in t+4. A flush does not affect the engine (the MMU and the LSU drop what they
 no longer need).
+
+Compare-and-set at memory
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The A/D update of a page walk (``req_cas``) must be atomic with respect to
+every other access to the PTE, also those of other bus masters (the privileged
+architecture's rule for the hardware update of A and D). The cache is not
+coherent, so the update is not made on the cached copy of the line but at
+memory, with an AXI4 exclusive pair:
+
+#. *Give the line up.* The lookup in P4 finds the line in the cache (hit): the
+   sequencer flushes it (a dirty copy is captured into the write-back buffer,
+   the line is invalidated and its eviction notice sent). If an MSHR holds the
+   line, the engine waits for its install and looks up again. Then it waits
+   until no write-back of the line is outstanding (AXI does not order the
+   exclusive read after a write on another ID). Memory now holds the current
+   PTE, and no later write-back of a stale copy can overwrite the update.
+#. *Exclusive read* of the doubleword (uncached engine, ``ARLOCK`` = 1, one
+   8-byte beat, ``ARCACHE`` 0000, privileged). A value different from
+   ``req_cmp_data`` is answered as the old value: nothing is written and the
+   walker restarts from the root.
+#. *Exclusive write* of ``req_new_data`` with the same AXI ID, if the read
+   matched. ``EXOKAY``: written, answered with the old value (equal to the
+   compare value). ``OKAY``: another master wrote the location since the
+   exclusive read; the slave wrote nothing; answered with ``resp_retry``, and
+   the walker restarts from the root.
+#. SLVERR or DECERR on either answers ``resp_err`` (access fault of the walk).
+
+From the engine's acceptance of the compare-and-set to its response, no MSHR
+is allocated for its line (``cas_block`` to the load pipeline): an LSU load
+that misses it and would allocate is answered ``resp_replay``
+(``REPLAY_BANK_CONFLICT``) and tries again; the store drain is closed (the
+operation is atomic, ``atomic_held``); the auxiliary engine serves nothing else.
+A refill read issued before the exclusive write could otherwise bring the line
+back without the update. A walk that restarts after the compare-and-set finds
+the line absent and reads the current PTE from memory.
+
+Slaves without exclusive support. An exclusive read answered ``OKAY``
+(instead of ``EXOKAY``) means that no exclusive monitor serves the address:
+the engine then makes the write, if the read matched, as an ordinary write
+(``AWLOCK`` = 0), so the update is atomic only with respect to this core's
+own accesses (integration chapter, "Exclusive accesses"). It never loops on
+such a slave. An interconnect that answers ``EXOKAY`` to exclusive reads but
+``OKAY`` to every exclusive write would make walks restart without end: after
+``EXCL_LOST_MAX`` = 16 lost exclusive writes in a row (``wh_dcache_pkg``), the
+compare-and-set answers ``resp_err`` instead, and the walk ends in an access
+fault.
+
+Cost: a compare-and-set takes two bus round trips (three when the line was
+dirty), during which the store drain waits; A/D updates happen once per page
+and access kind (the first access sets A, the first store D).
 
 Reservation
 -----------
@@ -566,8 +630,11 @@ SC) and tells the LSU when a line leaves:
 Uncached engine
 ---------------
 
-``head_i`` with ``req_io`` = 1 (``MEM_LOAD`` or ``MEM_STORE``), one at a
-time, independent of the auxiliary engine. ``I_IDLE`` takes the request.
+``head_i`` with ``req_io`` = 1 (``MEM_LOAD`` or ``MEM_STORE``), and the
+memory step of a compare-and-set from the auxiliary engine, one at a time.
+``I_IDLE`` takes the request (the compare-and-set first: it keeps the store
+drain closed while it waits; ``head_i.req_ready`` for ``req_io`` = 1 is low
+while it asks).
 Load: ``I_RD_REQ`` (``rd_req_line`` = 0, ``rd_req_size`` = the access size,
 address ``req_paddr``, id ``UNC_ID``) then ``I_RD_WAIT``; the beat's 16 bytes
 contain the address, and ``resp_rdata`` is its half ``paddr[3]``. Store:
@@ -578,12 +645,25 @@ Response registered in the cycle after the beat or the write response:
 ``head_i.resp_valid``, ``resp_err`` = ``rd_resp_err`` / ``wr_resp_err``.
 Uncached accesses never use the arrays or the MSHRs.
 
+Compare-and-set (`Compare-and-set at memory`_): ``I_RD_REQ`` with
+``rd_req_excl`` = 1, size 8 bytes, then ``I_RD_WAIT``; the doubleword read is
+kept with the beat's ``rd_resp_exokay``. Equal to the compare value and no
+error: ``I_WR_REQ`` with the new value, all 8 strobes and ``wr_req_excl`` =
+the read's ``EXOKAY`` (an ordinary write after an ``OKAY`` read), then
+``I_WR_WAIT``; otherwise the answer. An exclusive write answered without error
+and without ``wr_resp_exokay`` answers retry; a counter of such answers in a
+row (cleared by any other end of a compare-and-set write) turns the
+``EXCL_LOST_MAX``-th into an error. The bus accesses of a compare-and-set are
+privileged (``AxPROT`` bit 0, a page walk's).
+
 Array sequencer
 ---------------
 
 One operation at a time: an *install* of a ready MSHR (lowest index first), a
-*notify* of an MSHR whose refill failed, or an *eviction* of a dirty line for
-the ``fence.i`` sweep (installs and notifies first).
+*notify* of an MSHR whose refill failed, a *flush* of a compare-and-set's line
+(auxiliary engine, ``flush_req`` with its set, way and line), or an
+*eviction* of a dirty line for the ``fence.i`` sweep (in that order of
+priority).
 
 .. list-table::
    :header-rows: 1
@@ -593,9 +673,10 @@ the ``fence.i`` sweep (installs and notifies first).
      - Work
    * - ``S_IDLE``
      - Picks an operation. Error MSHR: moves it to ``M_NOTIFY`` (pulse in
-       the next cycle), stays idle. Install or eviction: checks the start
-       conditions below with the victim of this cycle; if they hold, starts
-       (R1 in the next cycle), else ``S_WAIT``.
+       the next cycle), stays idle. Install, flush or eviction: checks the
+       start conditions below with the victim of this cycle (a flush and an
+       eviction have their own way); if they hold, starts (R1 in the next
+       cycle), else ``S_WAIT``.
    * - ``S_WAIT``
      - Checks the start conditions each cycle with the current victim.
    * - ``S_R1``
@@ -607,13 +688,19 @@ the ``fence.i`` sweep (installs and notifies first).
        writes the MSHR's line (rotated by ``v``) into all banks and the set's
        tag word (the victim field replaced) into both tag copies, sets
        ``valid``, sets ``dirty`` to ``st_mask != 0``, touches the way and
-       pulses ``refill_valid``. An eviction clears ``dirty``.
+       pulses ``refill_valid``. An eviction clears ``dirty``. A flush acts
+       only if the way still holds its line (valid, and the tag read in R1
+       equal to the line's; an install that started before it may have
+       replaced the line, and that install wrote it back): the dirty copy is
+       captured, ``valid`` and ``dirty`` are cleared and the eviction notice
+       is sent; ``flush_done`` pulses in R2 either way.
 
 Start conditions, for set ``s``, victim way ``v``, line ``L``:
 
 * ST1 holds no store that hit ``(s, v)`` and no miss of ``L``;
 * no store-buffer write entry for ``(s, v)``;
-* the auxiliary engine has no atomic operation in ``A_P4`` or ``A_WRITE``;
+* the auxiliary engine has no atomic operation in ``A_P4`` or ``A_WRITE`` (a
+  flush is asked for only after ``A_P4``);
 * if the victim is valid and dirty (always for an eviction): a WBB entry is
   free, and no WBB entry holds ``(s, v)`` (two write-backs of one line must
   not be on the bus together: AXI does not order writes on different ids).
@@ -630,9 +717,9 @@ in the previous cycle: no ``dirty`` bit is set, no MSHR holds store bytes, the
 WBB is empty, the store pipeline (ST1, store buffer, WR) is empty, the
 sequencer is idle and the auxiliary engine holds no atomic operation. It
 falls in the cycle after the request drops. Lines stay valid and become clean.
-During the request only page-walker A/D updates could dirty a line (stores have
-drained and the ``fence.i`` is the ROB head); they are held back (see
-`Auxiliary engine`_).
+During the request no A/D update is taken (see `Auxiliary engine`_); the A/D
+updates write memory, not the cache, but they are held back all the same, so
+that their flushes and bus accesses do not mix with the sweep.
 
 Write-back buffer and write channel
 -----------------------------------
@@ -684,6 +771,11 @@ Hazards
   ST0 closed while the engine holds the operation; the sequencer does not
   start while the operation is in P4 or P5; so nothing writes the doubleword
   or evicts the line between the read and the write.
+* Compare-and-set at memory against the core's own copies: the line is
+  flushed and its write-back completes before the exclusive read; until the
+  answer no MSHR allocates the line (LSU loads replay, stores are closed out,
+  the auxiliary engine is busy), so no refill can read the PTE before the
+  exclusive write lands and reinstall a copy without the update.
 * Read after write-back on another id: an MSHR for a line in the WBB waits in
   ``M_WAIT_WB``.
 * Two write-backs of one line: not started together (start conditions).
@@ -744,10 +836,16 @@ Not built in this release
 
 * No bypass of the store buffer: a store hit is written in t+3, not t+2.
 * Page-walker requests are served one at a time, not overlapped.
-* Coherence with other bus masters: the walker's PTE read and its
-  compare-and-set act on the cached line, so a PTE that another master
-  rewrites in memory while its line is cached is not seen, and the line's
-  later write-back overwrites it (test ``top_*_pte_rewrite``).
+* Coherence with other bus masters: only the A/D compare-and-set is made
+  at memory. Ordinary loads and stores, LR/SC, AMOs and the PTE reads of a
+  walk use the cached line: data that another master writes while its line is
+  cached is not seen, and a dirty line's write-back overwrites what another
+  master wrote to other bytes of the line. Memory shared with another master
+  belongs in the I/O region, or needs software maintenance (the core has no
+  cache-maintenance instructions: a ``fence.i`` writes every dirty line back
+  but invalidates none).
+* LR/SC and AMOs are not made with exclusive bus accesses: they are atomic
+  with respect to this core only.
 
 Assertions
 ----------

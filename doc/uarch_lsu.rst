@@ -1229,7 +1229,11 @@ fails), every head access's value, the order and content of every drained
 store, the exception codes and values, and the final memory image; overlaps
 of all sizes and offsets are drawn on a small address pool. It requires at
 least one ordering-violation record, one refetch flush from one and one
-store-set wait in each configuration.
+store-set wait in each configuration. It also requires at least one SC that
+succeeds and one that fails: after an LR retires, the bench plays a constrained
+LR/SC sequence in 60 % of the cases (up to four instructions that cannot trap,
+then an SC of the LR's address and size), besides the SCs of random
+addresses.
 
 Unit test ``lsu_order`` (``tb_lsu_order``, ``dv/unit/lsu``), both
 configurations, checker bound, deterministic DTLB and D-cache stand-ins. Its
@@ -1260,6 +1264,21 @@ prediction from the LFST (B1: the load is not held), no store older than any
 load in the search (A: no record); they were not applied again to this
 release's RTL.
 
+The end check of ``lsu`` failed after the reservation work (SC result from the
+D-cache, eviction notice) was integrated: no SC succeeded at vision-host (SC ok
+0, fail 44, seed 1). Analysis of that run: the bench's expectation (this
+chapter's reservation rules: set by the LR, cleared by every SC and by a trap
+or debug flush, kept over the other flushes) and the RTL agreed on every SC
+result that the bench checks; no SC of the run had a valid reservation for its
+line. The cause was the stimulus: the bench takes every retired AMO, LR and SC
+as serializing and flushes everything younger (a refetch flush), so an SC
+dispatched behind its LR was always removed, and the next SCs, drawn at random
+and often far later, came after a trap had cleared the reservation. Neither the
+RTL nor the expectation was wrong; the stimulus now makes the constrained
+sequence after the LR's retirement (above). ``make test TESTS=lsu`` (seed 1):
+vision-host SC ok 25, fail 55; bringup-min SC ok 29, fail 55; every value,
+order and exception check passes, and so does the end check.
+
 The bump case of the slot arbiter is required only where the LQ has more than
 ``STARVE_LIMIT`` entries: a bump needs new loads in five consecutive cycles,
 each with its own LQ entry, which an LQ of four entries cannot hold.
@@ -1268,7 +1287,8 @@ Lint: Verilator ``-Wall`` and slang (``lint/slang.flags``) of ``wh_lsu`` alone
 in both configurations report nothing in ``rtl/lsu`` (the unconnected
 interface signals of a unit linted alone aside).
 
-``tb_lsu`` with seed 2 (outside the test list): every value, order and
+``tb_lsu`` with seed 2 (outside the test list; run before the constrained
+LR/SC sequences were added, not run again since): every value, order and
 exception check passes in both configurations (vision-host 949 records, 3,200
 store-set waits; bringup-min 81 records); the run still fails because no SC
 succeeds in vision-host (0 of 57), one of the bench's required cases: the

@@ -285,9 +285,10 @@ Walk states
    * - ``AD_WAIT``
      - waits for the old PTE value
      - bus error: ``DONE`` (access fault); marked: ``DONE`` (no install); old
-       value equal to the PTE read (the D-cache wrote the new value): ``DONE``
-       with A (and D) set; changed (nothing was written): ``PTE_REQ`` at level
-       2 (the walk restarts from the root and reads the current PTEs)
+       value equal to the PTE read and ``resp_retry`` clear (the D-cache wrote
+       the new value): ``DONE`` with A (and D) set; changed, or
+       ``resp_retry`` (nothing was written): ``PTE_REQ`` at level 2 (the walk
+       restarts from the root and reads the current PTEs)
    * - ``DONE``
      - result ready
      - ``IDLE`` when the fill stage takes it
@@ -406,15 +407,25 @@ still finds D set afterwards: the store is re-executed after the handler on
 the same path. That is the architecture decision's rule (the oldest unretired
 instruction counts as non-speculative).
 
-The update is a compare-and-set in the D-cache (``wh_ptw_if``, ``req_cas``):
-the leaf PTE is written with the new value (A, and D for a non-speculative
-store, set) only if the doubleword still equals ``req_cmp_data``, the PTE
-the walker checked; the old value is returned either way. If it equals the
-PTE read, the update took place. If it differs, the PTE changed between the
-read and the update (a committed store to the page table drained in
-between) and nothing was written: the walk restarts from the root, and the
-new walk checks and updates the current PTE. A PTE that became invalid or
-lost a permission in between is therefore never written.
+The update is a compare-and-set through the D-cache (``wh_ptw_if``,
+``req_cas``): the leaf PTE is written with the new value (A, and D for a
+non-speculative store, set) only if the doubleword still equals
+``req_cmp_data``, the PTE the walker checked; the old value is returned
+either way. The D-cache makes it at memory, atomically with respect to other
+bus masters as the privileged architecture requires: it gives the PTE's line
+up (written back if dirty, invalidated) and performs an AXI exclusive read
+and exclusive write of the doubleword (D-cache chapter, "Compare-and-set at
+memory"; integration chapter, "Exclusive accesses"). If the old value equals
+the PTE read and ``resp_retry`` is clear, the update took place. If it
+differs, the PTE changed between the read and the update (a committed store
+of this core, or another master's write) and nothing was written; with
+``resp_retry`` another master wrote the location between the exclusive read
+and write, and nothing was written either. In both cases the walk restarts
+from the root, and the new walk reads the current PTEs from memory (the line
+is no longer cached), checks and updates the current PTE. A PTE that became
+invalid or lost a permission in between is therefore never written. A
+slave that defeats every exclusive write makes the D-cache answer an error
+after 16 lost writes in a row: the walk then ends in an access fault.
 
 Performance events
 ------------------
@@ -456,10 +467,14 @@ Not built, known weaknesses
   which would let it walk earlier).
 * A walk that fails its compare-and-set restarts from the root, not from the
   level that changed.
-* The page-table walks and the A/D update act on the D-cache's copy of the
-  PTE line: another bus master's rewrite of a PTE whose line is cached is not
-  seen and is overwritten by the line's write-back (D-cache chapter, "Not
-  built in this release"; test ``top_*_pte_rewrite``).
+* The PTE reads of a walk use the D-cache's copy of the line: a PTE that
+  another bus master rewrites while its line is cached is seen only once the
+  line has left the cache (an A/D update, a replacement), as for any data the
+  core shares with another master; software that changes page tables from
+  another master must not rely on the core seeing the change before an
+  ``sfence.vma`` and the line's eviction. The A/D update itself is atomic at
+  memory and never overwrites the other master's PTE (test
+  ``top_*_mmu_pte_rewrite``).
 * No page-walk cache: every walk reads all its levels (through the D-cache).
 * A walk error (bus error) is kept as a negative L1 entry until
   ``sfence.vma`` or replacement.
@@ -501,9 +516,13 @@ Top level: ``top_*_mmu_dirty_spec`` (a store on a mispredicted path to a page
 with D clear leaves D clear; a store that retires sets it; with D set again
 for speculative stores, in a copy of the RTL not kept,
 ``top_vision_host_mmu_dirty_spec`` fails: the PTE reads back with D set) and
-``top_*_mmu_pte_rewrite`` (another master rewrites a leaf PTE in memory after
-the walk's read of its line; see `Not built, known weaknesses`_ and the
-README's known issues for its result).
+``top_*_mmu_pte_rewrite`` (another master, the AXI agent, rewrites a leaf PTE
+read-only in memory after the walk's read of its line and before the A/D
+update: the compare-and-set at memory sees it, writes nothing, the walk starts
+again and the store takes a page fault; the reference model sees the write
+when it lands). The MMU bench's PTE responder also answers ``resp_retry`` to
+10 % of the matching compare-and-sets (nothing written), which the walker
+must treat as a changed PTE.
 
 Runs made on the first version of this chapter: Verilator ``--lint-only -Wall`` and slang with the
 project's flags on the unit in both configurations (only the warnings of

@@ -59,7 +59,8 @@ lint_off -rule PINCONNECTEMPTY
 // gives a block's start and predicted next PC; the ROB's and the MOP detector's ports read
 // only the start. The MOP pointer table is indexed and tagged by the 16-byte block address
 // (bits 3:0 are the offset in the block). The I-cache's wh_mem_if never writes, so nothing
-// reads the write-channel handshakes the bus interface drives on it. SFENCE.VMA selects a
+// reads the write-channel handshakes the bus interface drives on it, nor, as it makes no
+// exclusive access, the EXOKAY of its read beats. SFENCE.VMA selects a
 // page (the page offset of its address is ignored, as the privileged architecture says).
 // Page-table entries are 8-byte aligned, so the low address bits of a walker read are zero.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_ftq_read_if.sv" -match "*'rd_next_pc'*"
@@ -67,6 +68,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_mpt_if.sv" -match "*'rd_vaddr'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_mem_if.sv" -match "*'wr_req_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_mem_if.sv" -match "*'wr_data_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_mem_if.sv" -match "*'wr_resp_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_mem_if.sv" -match "*'rd_resp_exokay'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_sfence_if.sv" -match "*'vaddr'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/wh_ptw_if.sv" -match "*'req_paddr'*"
 // The store-set holds have one position per dispatch slot of the widest configuration;

@@ -6,7 +6,9 @@
 //   write id, write data never ahead of its request; refill_valid never names the MSHR of
 //   a miss answer of the same cycle; done only for an accepted store; at most one head and
 //   one walker operation outstanding; no two busy MSHRs with one line; every data bank has
-//   at most one user a cycle; dcache_clean_done only in or just after a clean request.
+//   at most one user a cycle; dcache_clean_done only in or just after a clean request;
+//   exclusive bus accesses are single aligned 8-byte beats; no MSHR is allocated for the
+//   line of a compare-and-set under way.
 // Bound into every instance of wh_dcache at the end of this file.
 module wh_dcache_chk #(
   parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST,
@@ -28,7 +30,10 @@ module wh_dcache_chk #(
   input logic [BANKS-1:0]        bank_use_ln,
   input logic [BANKS-1:0]        bank_use_dww,
   input logic [BANKS-1:0]        bank_use_ld,
-  input logic [BANKS-1:0]        bank_use_dwr
+  input logic [BANKS-1:0]        bank_use_dwr,
+  input logic                    cas_block,
+  input wh_core_pkg::line_addr_t cas_line,
+  input wh_dcache_pkg::aux_state_e aux_state
 );
 
   import wh_core_pkg::*;
@@ -210,6 +215,39 @@ module wh_dcache_chk #(
   else $error("wh_dcache_chk: write response for an id without a request");
 
   // ---------------------------------------------------------------------------
+  // Compare-and-set at memory
+  // ---------------------------------------------------------------------------
+  a_excl_read_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_o.rd_req_valid && mem_o.rd_req_excl |->
+      !mem_o.rd_req_line && mem_o.rd_req_size == 3'd3 && mem_o.rd_req_addr[2:0] == 3'd0)
+  else $error("wh_dcache_chk: exclusive read that is not one aligned 8-byte beat");
+
+  a_excl_write_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_o.wr_req_valid && mem_o.wr_req_excl |->
+      !mem_o.wr_req_line && mem_o.wr_req_size == 3'd3 && mem_o.wr_req_addr[2:0] == 3'd0)
+  else $error("wh_dcache_chk: exclusive write that is not one aligned 8-byte beat");
+
+  // From the lookup that sent the compare-and-set to memory (its line in no MSHR) to its
+  // answer, no MSHR takes the line (an allocation before the lookup is waited for there)
+  logic cas_mem_phase;
+
+  assign cas_mem_phase = cas_block && (aux_state >= wh_dcache_pkg::A_FLUSH);
+
+  for (genvar m = 0; m < NM; m++) begin : g_cas_alloc
+    a_cas_line_not_allocated :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        cas_mem_phase
+    ) && mshr_busy[m] && !$past(
+        mshr_busy[m]
+    ) |-> mshr_line[m] != $past(
+        cas_line
+    ))
+    else $error("wh_dcache_chk: MSHR %0d allocated for the line of a compare-and-set", m);
+  end
+
+  // ---------------------------------------------------------------------------
   // Data banks: one user a cycle
   // ---------------------------------------------------------------------------
   a_bank_one_user :
@@ -238,5 +276,8 @@ bind wh_dcache wh_dcache_chk #(
     .bank_use_ln (u_arrays.bank_use_ln),
     .bank_use_dww(u_arrays.bank_use_dww),
     .bank_use_ld (u_arrays.bank_use_ld),
+    .cas_block   (u_aux.cas_block),
+    .cas_line    (u_aux.cas_line),
+    .aux_state   (u_aux.state_q),
     .bank_use_dwr(u_arrays.bank_use_dwr)
 );

@@ -3,6 +3,8 @@
 // table gives them, from the bench's knowledge of the program and of the memory map:
 // - AxCACHE from the address: cacheable memory is read and written as 64-byte lines
 //   with 1111, the I/O region as single beats with 0000; AxPROT bit 1 is always 0;
+// - exclusive accesses (AxLOCK, the A/D compare-and-set of a page walk): single 8-byte
+//   beats in cacheable memory with AxCACHE 0000, data and privileged, to a page-table page;
 // - writes: a line (a write-back) is data and privileged; a single beat (an uncached
 //   store) is data with the store's effective privilege;
 // - reads: a single beat with AxPROT bit 2 set is an uncached fetch, allowed only in the
@@ -43,6 +45,7 @@ class wh_tb_axi_attr;
   longint unsigned n_checked;
   longint unsigned n_unpriv;     // transactions with AxPROT bit 0 clear
   longint unsigned n_walk;       // privileged data lines of page-table pages in U context
+  longint unsigned n_excl;       // exclusive accesses (page-walk compare-and-set)
   longint unsigned n_transition; // matched only the context before the last change
   longint unsigned n_failed;
 
@@ -57,6 +60,7 @@ class wh_tb_axi_attr;
     n_checked = 0;
     n_unpriv = 0;
     n_walk = 0;
+    n_excl = 0;
     n_transition = 0;
     n_failed = 0;
   endfunction
@@ -160,6 +164,21 @@ class wh_tb_axi_attr;
     instr = t.prot[2];
     if (!t.prot[0]) n_unpriv++;
     if (t.prot[1]) error(t, "AxPROT bit 1 (non-secure) set");
+    if (t.lock) begin
+      n_excl++;
+      if (!cacheable || line || t.size != 3'd3 || t.cache != 4'b0000)
+        error(t, "an exclusive access that is not an uncached 8-byte beat in cacheable memory");
+      if (t.prot[2] || !t.prot[0]) error(t, "an exclusive access not a privileged data access");
+      refresh_pt();
+      if (!pt_page.exists(64'(t.addr) >> 12)) begin
+        // The tables may have changed since the last walk of them
+        pt_valid = 1'b0;
+        refresh_pt();
+        if (!pt_page.exists(64'(t.addr) >> 12))
+          error(t, "an exclusive access outside the page tables");
+      end
+      return;
+    end
     if (cacheable != line) error(t, "a line outside cacheable memory or a single beat in it");
     if (t.cache != (cacheable ? 4'b1111 : 4'b0000)) error(t, "AxCACHE not that of the region");
     if (t.is_write) begin
@@ -194,8 +213,9 @@ class wh_tb_axi_attr;
   endfunction
 
   function void report();
-    $display("tb: AXI attributes: %0d transactions checked (%0d unprivileged, %0d %s, %0d %s), %s",
+    $display("tb: AXI attributes: %0d transactions checked (%0d unprivileged, %0d %s, %0d %s, %s",
              n_checked, n_unpriv, n_walk, "page-table reads in a user context", n_transition,
-             "matched the previous context", n_failed == 0 ? "no errors" : "ERRORS");
+             "matched the previous context", $sformatf("%0d exclusive), %s", n_excl,
+                                                       n_failed == 0 ? "no errors" : "ERRORS"));
   endfunction
 endclass

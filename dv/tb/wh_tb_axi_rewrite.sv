@@ -3,16 +3,21 @@
 // covers the doubleword (+axi_rewrite_read, default 1), so that it lands between the
 // core's read of the PTE (a page walk) and anything the core does with it afterwards.
 // Configured by plusargs: +axi_rewrite_addr=<hex> (8-byte aligned physical address),
-// +axi_rewrite_value=<hex>; without +axi_rewrite_addr the agent has no hook.
+// +axi_rewrite_value=<hex>; without +axi_rewrite_addr the agent has no hook. The write goes
+// through the environment's external_write: into the agent's memory (clearing the exclusive
+// monitors it overlaps) and into the reference model's memory in the same cycle.
 // Check (fails the test): once rewritten, every later write of the core that covers the
 // doubleword must leave it equal to the rewritten value, except for A and D being set
 // when the rewritten value is a valid PTE (the hardware update may set them on the new
 // value); any other value means the core wrote back a stale copy over the other master's
 // PTE, or set A or D on a PTE that is not valid.
+typedef class wh_tb_env;
+
 class wh_tb_axi_rewrite;
   localparam bit [63:0] PTE_V = 64'h1;
   localparam bit [63:0] PTE_AD = 64'hC0;
 
+  wh_tb_env        env;
   wh_tb_mem        mem;
   wh_tb_status     status;
   bit [63:0]       addr;
@@ -22,8 +27,9 @@ class wh_tb_axi_rewrite;
   bit              rewritten;
   longint unsigned n_checked_writes;
 
-  function new(wh_tb_mem mem_arg, wh_tb_status status_arg, bit [63:0] addr_arg,
+  function new(wh_tb_env env_arg, wh_tb_mem mem_arg, wh_tb_status status_arg, bit [63:0] addr_arg,
                bit [63:0] value_arg, int unsigned after_reads_arg);
+    env = env_arg;
     mem = mem_arg;
     status = status_arg;
     addr = addr_arg & ~64'h7;
@@ -35,7 +41,8 @@ class wh_tb_axi_rewrite;
   endfunction
 
   // The hook the plusargs ask for, or null.
-  static function wh_tb_axi_rewrite from_plusargs(wh_tb_mem mem_arg, wh_tb_status status_arg);
+  static function wh_tb_axi_rewrite from_plusargs(wh_tb_env env_arg, wh_tb_mem mem_arg,
+                                                  wh_tb_status status_arg);
     bit [63:0] a;
     bit [63:0] v;
     int unsigned n;
@@ -43,7 +50,7 @@ class wh_tb_axi_rewrite;
     if (!$value$plusargs("axi_rewrite_addr=%h", a)) return null;
     if (!$value$plusargs("axi_rewrite_value=%h", v)) v = 64'd0;
     if (!$value$plusargs("axi_rewrite_read=%d", n)) n = 1;
-    r = new(mem_arg, status_arg, a, v, n);
+    r = new(env_arg, mem_arg, status_arg, a, v, n);
     return r;
   endfunction
 
@@ -60,7 +67,7 @@ class wh_tb_axi_rewrite;
     if (n_reads < after_reads) return;
     $display("tb: AXI rewrite: %h := %h after read %0d of its line (was %h)", addr, value, n_reads,
              mem.read(addr, 8));
-    mem.write(addr, value, 8);
+    env.external_write(addr, value, 8);
     rewritten = 1'b1;
   endfunction
 

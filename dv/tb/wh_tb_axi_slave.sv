@@ -20,12 +20,24 @@
 //   WLAST.
 // - Attributes: every AR and AW goes to wh_tb_axi_attr (AxCACHE and AxPROT against the
 //   access that caused it).
+// - Exclusive accesses (AXI4 specification, "Exclusive accesses"): an exclusive read sets
+//   the monitor of its ID on its bytes when its data is read and answers EXOKAY; an
+//   exclusive write answers EXOKAY and writes only if its ID's monitor still covers the same
+//   bytes, else OKAY and nothing is written; any write to monitored bytes (the core's own
+//   write-backs, another master's write through external_write) clears the monitors it
+//   overlaps. +axi_excl=0: no exclusive support (OKAY to both; an exclusive write writes, as
+//   at a slave that ignores AxLOCK). +axi_excl_fail=<percent>: exclusive writes whose
+//   monitor holds fail anyway at that rate (a monitor lost to another master's access).
+//   The core may lock only single 8-byte beats, and an exclusive write must follow an
+//   exclusive read of the same ID and bytes (checked).
 // - Protocol violations on purpose (wh_tb_axi_violation, +axi_violations): extra R
 //   beats and B responses for IDs with nothing outstanding, an extra B before a write's
 //   data, and RLAST early or missing on the line reads of violation regions.
 typedef class wh_tb_axi_attr;
 
 class wh_tb_axi_slave;
+  localparam bit [1:0] RESP_EXOKAY = 2'b01;
+
   virtual wh_tb_axi_if vif;
   wh_tb_cfg            cfg;
   wh_tb_mem            mem;
@@ -48,6 +60,14 @@ class wh_tb_axi_slave;
   protected bit awready_q;
   protected bit wready_q;
   protected longint unsigned seq;
+  // Exclusive monitor per ID: valid, first byte, byte count; the last exclusive read per ID
+  protected bit              mon_valid[16];
+  protected bit [39:0]       mon_addr[16];
+  protected bit [63:0]       mon_bytes[16];
+  protected bit              excl_rd_seen[16];
+  protected bit [39:0]       excl_rd_addr[16];
+  bit                        excl_enabled;
+  int unsigned               excl_fail_pct;
 
   // Statistics
   longint unsigned n_reads;
@@ -56,6 +76,10 @@ class wh_tb_axi_slave;
   longint unsigned n_write_beats;
   longint unsigned n_err_reads;
   longint unsigned n_err_writes;
+  longint unsigned n_excl_reads;
+  longint unsigned n_excl_ok;      // exclusive writes performed (EXOKAY)
+  longint unsigned n_excl_lost;    // exclusive writes refused (OKAY, nothing written)
+  longint unsigned n_excl_plain;   // exclusive writes without exclusive support (written)
   longint unsigned n_out_of_order;
   longint unsigned n_interleaved;
   longint unsigned n_ar_stall;   // cycles with ARVALID high and ARREADY low
@@ -77,6 +101,8 @@ class wh_tb_axi_slave;
     status = status_arg;
     clk = clk_arg;
     rng = new(64'(cfg.seed), 64'hA71);
+    if (!$value$plusargs("axi_excl=%d", excl_enabled)) excl_enabled = 1'b1;
+    if (!$value$plusargs("axi_excl_fail=%d", excl_fail_pct)) excl_fail_pct = 0;
     clear_stats();
     drop_all();
   endfunction
@@ -88,6 +114,10 @@ class wh_tb_axi_slave;
     n_write_beats = 0;
     n_err_reads = 0;
     n_err_writes = 0;
+    n_excl_reads = 0;
+    n_excl_ok = 0;
+    n_excl_lost = 0;
+    n_excl_plain = 0;
     n_out_of_order = 0;
     n_interleaved = 0;
     n_ar_stall = 0;
@@ -119,6 +149,35 @@ class wh_tb_axi_slave;
     arready_q = 1'b0;
     awready_q = 1'b0;
     wready_q = 1'b0;
+    foreach (mon_valid[i]) begin
+      mon_valid[i] = 1'b0;
+      excl_rd_seen[i] = 1'b0;
+    end
+  endfunction
+
+  // A write of bytes [addr, addr + bytes) clears every monitor it overlaps
+  function void monitor_clear(bit [63:0] addr, bit [63:0] bytes);
+    foreach (mon_valid[i]) begin
+      if (mon_valid[i] && addr < 64'(mon_addr[i]) + mon_bytes[i] &&
+          64'(mon_addr[i]) < addr + bytes) begin
+        mon_valid[i] = 1'b0;
+      end
+    end
+  endfunction
+
+  // Another bus master's write: into the memory, clearing the monitors it overlaps
+  function void external_write(bit [63:0] addr, bit [63:0] data, int unsigned size);
+    mem.write(addr, data, size);
+    monitor_clear(addr, 64'(size));
+  endfunction
+
+  // The exclusive accesses the core may make: one beat of 8 bytes, aligned, INCR
+  protected function void check_exclusive(wh_tb_axi_txn t);
+    if (t.len != 8'd0 || t.size != 3'd3 || t.addr[2:0] != 3'd0)
+      protocol_error({"an exclusive access that is not one aligned 8-byte beat: ", t.to_string()});
+    if (t.is_write && (!excl_rd_seen[t.id] || excl_rd_addr[t.id] != t.addr))
+      protocol_error(
+          {"an exclusive write without an exclusive read of its ID and address: ", t.to_string()});
   endfunction
 
   protected function void protocol_error(string m);
@@ -203,6 +262,7 @@ class wh_tb_axi_slave;
     t.burst = vif.cb.arburst;
     t.cache = vif.cb.arcache;
     t.prot = vif.cb.arprot;
+    t.lock = vif.cb.arlock;
     t.addr_cycle = clk.core;
     t.ready_cycle = clk.core + 64'(cfg.mem_latency) + rng.range(0, 64'(cfg.mem_jitter));
     t.seq = seq++;
@@ -210,12 +270,18 @@ class wh_tb_axi_slave;
       if (reads[i].id == t.id)
         protocol_error($sformatf("read ID %0d reused while outstanding: %s", t.id, t.to_string()));
     end
-    if (vif.cb.arlock || vif.cb.arqos != 4'd0)
-      protocol_error({"ARLOCK or ARQOS set: ", t.to_string()});
+    if (vif.cb.arqos != 4'd0) protocol_error({"ARQOS set: ", t.to_string()});
     check_addr_channel(t);
+    if (t.lock) check_exclusive(t);
     if (attr != null) attr.check(t);
     t.resp = resp_of(t);
     if (t.resp != 2'b00) n_err_reads++;
+    else if (t.lock && excl_enabled) t.resp = RESP_EXOKAY;
+    if (t.lock) begin
+      n_excl_reads++;
+      excl_rd_seen[t.id] = 1'b1;
+      excl_rd_addr[t.id] = t.addr;
+    end
     // A line read of a violation region answers its error with its RLAST broken as well
     foreach (regions[i]) begin
       if (regions[i].rlast_break != 3'd0 && t.len == 8'd3 && regions[i].overlaps(
@@ -239,6 +305,7 @@ class wh_tb_axi_slave;
     t.burst = vif.cb.awburst;
     t.cache = vif.cb.awcache;
     t.prot = vif.cb.awprot;
+    t.lock = vif.cb.awlock;
     t.addr_cycle = clk.core;
     t.seq = seq++;
     foreach (aw_wait[i]) begin
@@ -249,9 +316,9 @@ class wh_tb_axi_slave;
       if (writes[i].id == t.id)
         protocol_error($sformatf("write ID %0d reused: %s", t.id, t.to_string()));
     end
-    if (vif.cb.awlock || vif.cb.awqos != 4'd0)
-      protocol_error({"AWLOCK or AWQOS set: ", t.to_string()});
+    if (vif.cb.awqos != 4'd0) protocol_error({"AWQOS set: ", t.to_string()});
     check_addr_channel(t);
+    if (t.lock) check_exclusive(t);
     if (attr != null) attr.check(t);
     t.resp = resp_of(t);
     if (t.resp != 2'b00) n_err_writes++;
@@ -275,7 +342,25 @@ class wh_tb_axi_slave;
     end
     if (t.beat < int'(t.len) + 1) return;
     void'(aw_wait.pop_front());
-    if (t.resp == 2'b00) perform_write(t);
+    if (t.lock && t.resp == 2'b00) begin
+      excl_rd_seen[t.id] = 1'b0;
+      if (!excl_enabled) begin
+        n_excl_plain++;
+        perform_write(t);
+      end else if (mon_valid[t.id] && mon_addr[t.id] == t.addr && mon_bytes[t.id] == t.bytes()
+                   && !rng.chance(
+              excl_fail_pct
+          )) begin
+        n_excl_ok++;
+        t.resp = RESP_EXOKAY;
+        perform_write(t);
+      end else begin
+        n_excl_lost++;
+      end
+      mon_valid[t.id] = 1'b0;
+    end else if (t.resp == 2'b00) begin
+      perform_write(t);
+    end
     t.ready_cycle = clk.core + 64'(cfg.mem_write_latency) + rng.range(0, 64'(cfg.mem_jitter));
     writes.push_back(t);
     if (writes.size() > max_outstanding_writes) max_outstanding_writes = writes.size();
@@ -295,6 +380,7 @@ class wh_tb_axi_slave;
         mem.write_beat(64'(a), t.wdata[k], t.wstrb[k]);
       end
     end
+    monitor_clear(64'(t.start_addr()), t.bytes());
     if (rewrite != null) rewrite.write_done(t);
   endfunction
 
@@ -302,7 +388,13 @@ class wh_tb_axi_slave;
     bit [39:0] a;
     a = t.beat_addr(t.beat);
     a[3:0] = 4'd0;
-    if (t.resp != 2'b00) return '0;
+    if (t.resp[1]) return '0;
+    // An exclusive read sets its ID's monitor when its data is read
+    if (t.lock && t.resp == RESP_EXOKAY) begin
+      mon_valid[t.id] = 1'b1;
+      mon_addr[t.id] = t.addr;
+      mon_bytes[t.id] = t.bytes();
+    end
     if (wh_tb_io::is_io(64'(a))) return {io.read_dw(64'(a) + 64'd8), io.read_dw(64'(a))};
     return mem.read_beat(64'(a));
   endfunction
@@ -496,5 +588,8 @@ class wh_tb_axi_slave;
     $display("tb: AXI: stall cycles AR %0d AW %0d W %0d, withheld R %0d B %0d, %s R %0d B %0d",
              n_ar_stall, n_aw_stall, n_w_stall, n_r_withheld, n_b_withheld, "outstanding max",
              max_outstanding_reads, max_outstanding_writes);
+    $display("tb: AXI: exclusive reads %0d, writes performed %0d, refused %0d, %s %0d (%s)",
+             n_excl_reads, n_excl_ok, n_excl_lost, "written without exclusive support",
+             n_excl_plain, excl_enabled ? "monitor on" : "no exclusive support");
   endfunction
 endclass

@@ -10,6 +10,7 @@ class wh_tb_axi_txn;
   bit [1:0]        burst;
   bit [3:0]        cache;
   bit [2:0]        prot;
+  bit              lock;         // AxLOCK: an exclusive access
   longint unsigned addr_cycle;   // core cycle of the address handshake
   longint unsigned ready_cycle;  // core cycle from which the response may be offered
   bit [1:0]        resp;
@@ -64,7 +65,8 @@ class wh_tb_axi_txn;
 
   function string to_string();
     return $sformatf(
-        "%s id %0d addr 0x%010h len %0d size %0d burst %0d cache %b prot %b",
+        "%s%s id %0d addr 0x%010h len %0d size %0d burst %0d cache %b prot %b",
+        lock ? "exclusive " : "",
         is_write ? "write" : "read",
         id,
         addr,

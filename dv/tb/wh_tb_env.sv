@@ -53,7 +53,7 @@ class wh_tb_env;
     mem = new();
     io = new(mem);
     slave = new(axi_vif, cfg, mem, io, status, clk);
-    slave.rewrite = wh_tb_axi_rewrite::from_plusargs(mem, status);
+    slave.rewrite = wh_tb_axi_rewrite::from_plusargs(this, mem, status);
     mtime = new(mtime_vif, io);
     irq = new(irq_vif, io, cfg.seed);
     debug = new(debug_vif, io, status, cfg.seed);
@@ -127,12 +127,15 @@ class wh_tb_env;
   endfunction
 
   // A write by another bus master (for example a PTE rewritten between a page walk's
-  // read and its A/D update): it goes into the memory agent's memory and into the
-  // reference model's, which otherwise holds its own copy of the image and sees only
-  // the core's stores. The model sees it at the point of the retired stream that the
-  // scoreboard has reached, a few cycles behind the core.
+  // read and its A/D update): it goes into the memory agent's memory (clearing the
+  // exclusive monitors it overlaps) and, in the same cycle, into the reference model's,
+  // which otherwise holds its own copy of the image and sees only the core's stores. The
+  // model is then at the point of the retired stream that the scoreboard has reached, a
+  // few cycles behind the core: an instruction that retired before the write lands but
+  // is checked after it sees the new value in the model (none of the tests that use this
+  // has such an access).
   function void external_write(bit [63:0] paddr, bit [63:0] data, int unsigned size);
-    mem.write(paddr, data, size);
+    slave.external_write(paddr, data, size);
     model.write_mem(paddr, data, size);
   endfunction
 

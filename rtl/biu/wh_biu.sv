@@ -7,7 +7,10 @@
 //   interleave them in any order. Line reads become WRAP bursts of LINE_BEATS beats of 16 bytes
 //   from the requested (critical) beat, line writes INCR bursts at the line address; single
 //   requests one beat of the given size. AxPROT from the requester and the access's privilege,
-//   AxCACHE from the kind (line: write-back allocate; single: device). W beats follow AW order
+//   AxCACHE from the kind (line: write-back allocate; single: device). An exclusive request
+//   (single beats only) sets AxLOCK; an exclusive write takes the AXI ID of the last exclusive
+//   read (the AXI4 exclusive pair), waiting until that write ID is free; EXOKAY is passed
+//   back with the beat or the write response. W beats follow AW order
 //   without interleaving (a FIFO of the granted writes selects the W source). SLVERR/DECERR:
 //   rd_resp_err is set on a beat if it or an earlier beat of the same transaction failed;
 //   wr_resp_err from BRESP. Protocol violations of the slave (read data or write response for an ID
@@ -56,6 +59,7 @@ module wh_biu #(
   localparam int unsigned BEAT_OFFSET_BITS = $clog2(BUS_DATA_BITS / 8);
   localparam logic [3:0] CACHE_WB_ALLOC = 4'b1111;
   localparam logic [3:0] CACHE_DEVICE = 4'b0000;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
 
   if (wh_cfg_pkg::cfg_check(CFG) != wh_cfg_pkg::CFG_OK) begin : g_check_cfg
     $fatal(1, "wh_biu: unsupported configuration record");
@@ -84,6 +88,7 @@ module wh_biu #(
     logic line;
     logic [2:0] size;
     logic priv;
+    logic excl;
     src_id_t src_id;
   } mem_req_t;
 
@@ -100,6 +105,7 @@ module wh_biu #(
         line: icache.rd_req_line,
         size: icache.rd_req_size,
         priv: icache.rd_req_priv,
+        excl: icache.rd_req_excl,
         src_id: src_id_t'(icache.rd_req_id)
     };
     rd_req[SRC_DCACHE] = '{
@@ -107,6 +113,7 @@ module wh_biu #(
         line: dcache.rd_req_line,
         size: dcache.rd_req_size,
         priv: dcache.rd_req_priv,
+        excl: dcache.rd_req_excl,
         src_id: src_id_t'(dcache.rd_req_id)
     };
     wr_req[SRC_ICACHE] = '{
@@ -114,6 +121,7 @@ module wh_biu #(
         line: icache.wr_req_line,
         size: icache.wr_req_size,
         priv: icache.wr_req_priv,
+        excl: icache.wr_req_excl,
         src_id: src_id_t'(icache.wr_req_id)
     };
     wr_req[SRC_DCACHE] = '{
@@ -121,6 +129,7 @@ module wh_biu #(
         line: dcache.wr_req_line,
         size: dcache.wr_req_size,
         priv: dcache.wr_req_priv,
+        excl: dcache.wr_req_excl,
         src_id: src_id_t'(dcache.wr_req_id)
     };
   end
@@ -135,7 +144,6 @@ module wh_biu #(
   logic [NUM_IDS-1:0] rd_id_free_onehot;
   logic wr_id_free_valid;
   pool_idx_t wr_id_free;
-  logic [NUM_IDS-1:0] wr_id_free_onehot;
 
   wh_prio_enc #(
       .N(NUM_IDS)
@@ -152,7 +160,7 @@ module wh_biu #(
       .in    (~wr_id_busy_q),
       .valid (wr_id_free_valid),
       .index (wr_id_free),
-      .onehot(wr_id_free_onehot)
+      .onehot()
   );
 
   // ---------------------------------------------------------------------------
@@ -204,11 +212,21 @@ module wh_biu #(
       axi.ar_cache <= ar_req_sel.line ? CACHE_WB_ALLOC : CACHE_DEVICE;
       // Instruction, secure, privileged
       axi.ar_prot <= {rd_grant_src == 1'(SRC_ICACHE), 1'b0, ar_req_sel.priv};
+      axi.ar_lock <= ar_req_sel.excl;
+    end
+  end
+
+  // AXI ID of the last exclusive read: its exclusive write must carry the same ID. Only the
+  // D-cache makes exclusive accesses, one pair at a time.
+  pool_idx_t excl_id_q;
+
+  always_ff @(posedge clk) begin
+    if (ar_take && ar_req_sel.excl) begin
+      excl_id_q <= rd_id_free;
     end
   end
 
   assign axi.ar_valid = ar_out_valid_q;
-  assign axi.ar_lock = 1'b0;
   assign axi.ar_qos = '0;
 
   // ---------------------------------------------------------------------------
@@ -297,6 +315,7 @@ module wh_biu #(
   bus_data_t rd_resp_data_q;
   logic rd_resp_last_q;
   logic rd_resp_err_q;
+  logic rd_resp_exokay_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -313,6 +332,7 @@ module wh_biu #(
       rd_resp_data_q <= axi.r_data;
       rd_resp_last_q <= r_end;
       rd_resp_err_q <= r_beat_err;
+      rd_resp_exokay_q <= (axi.r_resp == AXI_RESP_EXOKAY) && !r_early && !r_missing;
     end
   end
 
@@ -321,11 +341,13 @@ module wh_biu #(
   assign icache.rd_resp_data = rd_resp_data_q;
   assign icache.rd_resp_last = rd_resp_last_q;
   assign icache.rd_resp_err = rd_resp_err_q;
+  assign icache.rd_resp_exokay = rd_resp_exokay_q;
   assign dcache.rd_resp_valid = rd_resp_valid_q[SRC_DCACHE];
   assign dcache.rd_resp_id = rd_resp_id_q[dcache.ID_BITS-1:0];
   assign dcache.rd_resp_data = rd_resp_data_q;
   assign dcache.rd_resp_last = rd_resp_last_q;
   assign dcache.rd_resp_err = rd_resp_err_q;
+  assign dcache.rd_resp_exokay = rd_resp_exokay_q;
 
   // ---------------------------------------------------------------------------
   // Write address: arbitration, ID allocation, output register, W order
@@ -347,9 +369,16 @@ module wh_biu #(
   logic w_order_pop_ready;
   w_order_t w_order_head;
 
+  // An exclusive write takes the ID of its exclusive read, once that write ID is free
+  pool_idx_t aw_id;
+  logic aw_id_ok;
+  logic [NUM_IDS-1:0] aw_id_onehot;
+
+  assign aw_id = aw_req_sel.excl ? excl_id_q : wr_id_free;
+  assign aw_id_ok = aw_req_sel.excl ? !wr_id_busy_q[excl_id_q] : wr_id_free_valid;
+  assign aw_id_onehot = NUM_IDS'(1) << aw_id;
   assign aw_out_free = !aw_out_valid_q || axi.aw_ready;
-  assign aw_take = (|wr_req_valid) && wr_id_free_valid && aw_out_free && w_order_push_ready
-      && sys_ready;
+  assign aw_take = (|wr_req_valid) && aw_id_ok && aw_out_free && w_order_push_ready && sys_ready;
 
   wh_arb_rr #(
       .N(NUM_SRC)
@@ -376,7 +405,7 @@ module wh_biu #(
 
   always_ff @(posedge clk) begin
     if (aw_take) begin
-      axi.aw_id <= AXI_ID_BITS'(wr_id_free);
+      axi.aw_id <= AXI_ID_BITS'(aw_id);
       axi.aw_addr <= aw_req_sel.line ? {aw_req_sel.addr[PADDR_BITS-1:6], 6'b0}
                                      : aw_req_sel.addr;
       axi.aw_len <= aw_req_sel.line ? LEN_LINE : 8'd0;
@@ -384,12 +413,12 @@ module wh_biu #(
       axi.aw_cache <= aw_req_sel.line ? CACHE_WB_ALLOC : CACHE_DEVICE;
       // Data, secure, privileged
       axi.aw_prot <= {1'b0, 1'b0, aw_req_sel.priv};
+      axi.aw_lock <= aw_req_sel.excl;
     end
   end
 
   assign axi.aw_valid = aw_out_valid_q;
   assign axi.aw_burst = BURST_INCR;
-  assign axi.aw_lock = 1'b0;
   assign axi.aw_qos = '0;
 
   wh_fifo_sync #(
@@ -484,7 +513,7 @@ module wh_biu #(
 
   always_ff @(posedge clk) begin
     if (aw_take) begin
-      wr_owner_q[wr_id_free] <= '{src: wr_grant_src, src_id: aw_req_sel.src_id};
+      wr_owner_q[aw_id] <= '{src: wr_grant_src, src_id: aw_req_sel.src_id};
     end
   end
 
@@ -493,7 +522,7 @@ module wh_biu #(
       wr_id_busy_q <= '0;
     end else begin
       for (int unsigned i = 0; i < NUM_IDS; i++) begin
-        if (aw_take && wr_id_free_onehot[i]) begin
+        if (aw_take && aw_id_onehot[i]) begin
           wr_id_busy_q[i] <= 1'b1;
         end else if (b_resp_valid && b_idx == pool_idx_t'(i)) begin
           wr_id_busy_q[i] <= 1'b0;
@@ -505,6 +534,7 @@ module wh_biu #(
   logic [NUM_SRC-1:0] wr_resp_valid_q;
   src_id_t wr_resp_id_q;
   logic wr_resp_err_q;
+  logic wr_resp_exokay_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -519,15 +549,18 @@ module wh_biu #(
     if (b_resp_valid) begin
       wr_resp_id_q <= b_owner.src_id;
       wr_resp_err_q <= axi.b_resp[1];
+      wr_resp_exokay_q <= (axi.b_resp == AXI_RESP_EXOKAY);
     end
   end
 
   assign icache.wr_resp_valid = wr_resp_valid_q[SRC_ICACHE];
   assign icache.wr_resp_id = wr_resp_id_q[icache.ID_BITS-1:0];
   assign icache.wr_resp_err = wr_resp_err_q;
+  assign icache.wr_resp_exokay = wr_resp_exokay_q;
   assign dcache.wr_resp_valid = wr_resp_valid_q[SRC_DCACHE];
   assign dcache.wr_resp_id = wr_resp_id_q[dcache.ID_BITS-1:0];
   assign dcache.wr_resp_err = wr_resp_err_q;
+  assign dcache.wr_resp_exokay = wr_resp_exokay_q;
 
   // ---------------------------------------------------------------------------
   // Protocol violations of the slave: registered report, read channel first

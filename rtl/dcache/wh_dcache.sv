@@ -6,9 +6,10 @@
 //   (wh_dcache_store); non-blocking misses with secondary-miss and store merging
 //   (wh_dcache_mshr); installs, victim write-backs and the fence.i clean (wh_dcache_seq);
 //   the write-back buffer and write channel (wh_dcache_wbb); uncached accesses
-//   (wh_dcache_io). This module routes the bus port: read requests (uncached first, then
-//   MSHRs, id = MSHR index or UNC_ID), beats and write responses by id; it reports
-//   imprecise bus errors and drives the performance record.
+//   and the page walkers' compare-and-set at memory as an AXI exclusive pair (wh_dcache_io).
+//   This module routes the bus port: read requests (uncached first, then MSHRs, id = MSHR
+//   index or UNC_ID), beats and write responses by id; it reports imprecise bus errors and
+//   drives the performance record.
 // Latency: load answer in S+4; store done in t+3 (hit) or t+2 (miss) after acceptance;
 //   PTE read hit answered 3 cycles after acceptance; see the D-cache chapter.
 // Handshakes: interfaces of rtl/if; ld_i has no back-pressure; flush_i.valid is not used
@@ -26,7 +27,7 @@ module wh_dcache #(
   wh_dcache_st_if.dcache          st_i,
   // AMO, LR, SC and uncached accesses at the ROB head
   wh_dcache_head_if.dcache        head_i,
-  // Page walkers (PTE reads, A/D update by atomic OR)
+  // Page walkers (PTE reads, A/D update by compare-and-set at memory)
   wh_ptw_if.dcache                ptw_i,
   // dcache_clean_req/done for fence.i
   wh_flush_if.dcache              flush_i,
@@ -121,6 +122,8 @@ module wh_dcache #(
   logic [SET_BITS-1:0] p4_set;
   logic [63:0] p4_data;
   logic p4_wait_mshr;
+  logic p4_held;
+  logic p4_retry;
   logic [IDX_BITS-1:0] p4_mshr;
   logic p4_err;
   logic touch_ld_en;
@@ -201,6 +204,7 @@ module wh_dcache #(
   logic lost_store_err;
   line_addr_t lost_store_line;
   logic mshr_all_busy;
+  logic mshr_err_hold;
   logic store_bytes_pending;
   // Sequencer
   logic seq_go;
@@ -236,6 +240,26 @@ module wh_dcache #(
   logic aux_atomic_held;
   logic aux_atomic_busy;
   logic resv_hold;
+  logic flush_req;
+  logic [SET_BITS-1:0] flush_set;
+  logic [WAY_BITS-1:0] flush_way;
+  line_addr_t flush_line;
+  logic flush_done;
+  logic flush_wb_pending;
+  logic cas_block;
+  line_addr_t cas_line;
+  logic cas_valid;
+  logic cas_ready;
+  paddr_t cas_paddr;
+  logic [63:0] cas_cmp;
+  logic [63:0] cas_new;
+  logic cas_resp_valid;
+  logic [63:0] cas_resp_rdata;
+  logic cas_resp_err;
+  logic cas_resp_retry;
+  logic io_walk;
+  logic io_rd_excl;
+  logic io_wr_excl;
   logic repl_valid;
   logic [SET_BITS-1:0] repl_set;
   logic [WAY_BITS-1:0] repl_way;
@@ -368,16 +392,20 @@ module wh_dcache #(
       .wake_now          (wake_valid),
       .wake_idx          (wake_idx),
       .refill_now        (refill_valid),
+      .err_hold          (mshr_err_hold),
       .full_wait         (full_wait),
+      .cas_block         (cas_block),
+      .cas_line          (cas_line),
       .p4_aux            (p4_aux),
       .p4_hit            (p4_hit),
       .p4_way            (p4_way),
       .p4_set            (p4_set),
       .p4_data           (p4_data),
       .p4_wait_mshr      (p4_wait_mshr),
+      .p4_held           (p4_held),
       .p4_mshr           (p4_mshr),
       .p4_err            (p4_err),
-      .p4_retry          (),
+      .p4_retry          (p4_retry),
       .touch_en          (touch_ld_en),
       .touch_way         (touch_ld_way),
       .perf_bank_conflict(perf_bank_conflict),
@@ -509,6 +537,7 @@ module wh_dcache #(
       .lost_store_err     (lost_store_err),
       .lost_store_line    (lost_store_line),
       .all_busy           (mshr_all_busy),
+      .err_hold           (mshr_err_hold),
       .store_bytes_pending(store_bytes_pending),
       .busy_mask          (),
       .line_of            ()
@@ -591,6 +620,11 @@ module wh_dcache #(
       .touch_ld_en    (touch_ld_en),
       .touch_ld_set   (p4_set),
       .touch_ld_way   (touch_ld_way),
+      .flush_req      (flush_req),
+      .flush_set      (flush_set),
+      .flush_way      (flush_way),
+      .flush_line     (flush_line),
+      .flush_done     (flush_done),
       .clean_req      (flush_i.dcache_clean_req),
       .any_dirty      (any_dirty),
       .evict_capture  (evict_capture),
@@ -685,6 +719,8 @@ module wh_dcache #(
       .p4_set         (p4_set),
       .p4_data        (p4_data),
       .p4_wait_mshr   (p4_wait_mshr),
+      .p4_held        (p4_held),
+      .p4_retry       (p4_retry),
       .p4_mshr        (p4_mshr),
       .p4_err         (p4_err),
       .refill_valid   (refill_valid),
@@ -708,8 +744,33 @@ module wh_dcache #(
       .repl_way       (repl_way),
       .resv_hold      (resv_hold),
       .resv_set       (resv_set),
-      .resv_way       (resv_way)
+      .resv_way       (resv_way),
+      .flush_req      (flush_req),
+      .flush_set      (flush_set),
+      .flush_way      (flush_way),
+      .flush_line     (flush_line),
+      .flush_done     (flush_done),
+      .wb_pending     (flush_wb_pending),
+      .cas_block      (cas_block),
+      .cas_line       (cas_line),
+      .cas_valid      (cas_valid),
+      .cas_ready      (cas_ready),
+      .cas_paddr      (cas_paddr),
+      .cas_cmp        (cas_cmp),
+      .cas_new        (cas_new),
+      .cas_resp_valid (cas_resp_valid),
+      .cas_resp_rdata (cas_resp_rdata),
+      .cas_resp_err   (cas_resp_err),
+      .cas_resp_retry (cas_resp_retry)
   );
+
+  // A write-back of the compare-and-set's line still in the write-back buffer
+  always_comb begin : p_flush_wb_pending
+    flush_wb_pending = 1'b0;
+    for (int unsigned e = 0; e < NWB; e++) begin
+      if (wbb_valid[e] && wbb_line[e] == flush_line) flush_wb_pending = 1'b1;
+    end
+  end
 
   assign io_beat = mem_o.rd_resp_valid && (mem_o.rd_resp_id == ID_BITS'(UNC_ID));
 
@@ -725,21 +786,35 @@ module wh_dcache #(
       .head_resp_valid(io_resp_valid),
       .head_resp_rdata(io_resp_rdata),
       .head_resp_err  (io_resp_err),
+      .cas_valid      (cas_valid),
+      .cas_ready      (cas_ready),
+      .cas_paddr      (cas_paddr),
+      .cas_cmp        (cas_cmp),
+      .cas_new        (cas_new),
+      .cas_resp_valid (cas_resp_valid),
+      .cas_resp_rdata (cas_resp_rdata),
+      .cas_resp_err   (cas_resp_err),
+      .cas_resp_retry (cas_resp_retry),
+      .walk_op        (io_walk),
       .rd_valid       (io_rd_valid),
       .rd_addr        (io_rd_addr),
       .rd_size        (io_rd_size),
+      .rd_excl        (io_rd_excl),
       .rd_take        (io_rd_take),
       .beat_valid     (io_beat),
       .beat_data      (mem_o.rd_resp_data),
       .beat_err       (mem_o.rd_resp_err),
+      .beat_exokay    (mem_o.rd_resp_exokay),
       .wr_valid       (io_wr_valid),
       .wr_addr        (io_wr_addr),
       .wr_size        (io_wr_size),
+      .wr_excl        (io_wr_excl),
       .wr_data        (io_wr_data),
       .wr_strb        (io_wr_strb),
       .wr_take        (io_wr_take),
       .wr_resp_valid  (io_wr_resp_valid),
-      .wr_resp_err    (io_wr_resp_err)
+      .wr_resp_err    (io_wr_resp_err),
+      .wr_resp_exokay (mem_o.wr_resp_exokay)
   );
 
   // ---------------------------------------------------------------------------
@@ -751,9 +826,13 @@ module wh_dcache #(
   // A line from its critical beat (the BIU makes it a wrapping burst)
   assign mem_o.rd_req_addr = rd_sel_io ? io_rd_addr :
       {mshr_rd_line, mshr_rd_beat, 4'b0};
-  assign mem_o.rd_req_priv = rd_sel_io ? data_priv : mshr_rd_priv;
+  // The compare-and-set of a page walk is privileged, as its walk
+  assign mem_o.rd_req_priv = rd_sel_io ? (data_priv || io_walk) : mshr_rd_priv;
+  assign mem_o.rd_req_excl = rd_sel_io && io_rd_excl;
   // Write-backs are the cache's own (privileged); an uncached store has the head's privilege
-  assign mem_o.wr_req_priv = mem_o.wr_req_line || data_priv;
+  assign mem_o.wr_req_priv = mem_o.wr_req_line || data_priv || io_walk;
+  // The single-beat write is the uncached engine's
+  assign mem_o.wr_req_excl = !mem_o.wr_req_line && io_wr_excl;
   assign mem_o.rd_req_line = !rd_sel_io;
   assign mem_o.rd_req_size = rd_sel_io ? io_rd_size : SIZE_BEAT;
   assign mem_o.rd_req_id = rd_sel_io ? ID_BITS'(UNC_ID) : ID_BITS'(mshr_rd_idx);

@@ -4,14 +4,14 @@
 // Function: one operation at a time, taken from the page-walker port (PTE read, or the
 //   compare-and-set of the A/D update) or from the head port (LR, SC, AMOs), alternating
 //   when both ask. The operation asks for the load pipeline's P3 slot, is looked up in P4
-//   and, on a hit, answers (reads) or writes the new doubleword formed by the AMO ALU in P5
-//   (atomic operations; a compare-and-set writes only if the old doubleword equals the
-//   compare value). A miss waits for the refill of the MSHR holding the line (or for a free
-//   MSHR) and asks again; a failed refill answers with an error. An SC that misses fails
-//   (its line was evicted since the LR) and answers 1; a successful SC answers 0. An LR hit
-//   holds its line for RESV_HOLD_CYCLES (resv_*: the sequencer does not choose it as a
-//   victim) until then or until the next SC is looked up. Atomic operations issue only with
-//   the store pipeline empty, close ST0 while held, and keep the sequencer from starting
+//   and, on a hit, answers (reads) or writes the new doubleword formed by the AMO ALU in P5.
+//   A miss waits for the refill of the MSHR holding the line (or for a free MSHR) and asks
+//   again; a failed refill answers with an error. An SC that misses fails and answers 1. An
+//   LR hit holds its line for RESV_HOLD_CYCLES (resv_*). A compare-and-set is made at
+//   memory: its line is written back if dirty and invalidated (flush_*), the write-back
+//   completes, then the uncached engine performs the exclusive pair (cas_*); no MSHR is
+//   allocated for the line meanwhile (cas_block). Atomic operations issue only with the
+//   store pipeline empty, close ST0 while held, and keep the sequencer from starting
 //   between their read and their write.
 // Latency: a read hit accepted in t answers in t+3, an atomic hit in t+4 (at the earliest).
 // Handshakes: req_valid/req_ready on both ports (ready in A_IDLE for the granted side);
@@ -47,6 +47,8 @@ module wh_dcache_aux #(
   input  logic [SET_BITS-1:0]         p4_set,
   input  logic [63:0]                 p4_data,
   input  logic                        p4_wait_mshr,
+  input  logic                        p4_held,       // an MSHR holds the line
+  input  logic                        p4_retry,      // its holder writes it, or no MSHR free
   input  logic [IDX_BITS-1:0]         p4_mshr,
   input  logic                        p4_err,
   // MSHR events
@@ -75,7 +77,27 @@ module wh_dcache_aux #(
   // Line held after an LR (no victim of an install)
   output logic                        resv_hold,
   output logic [SET_BITS-1:0]         resv_set,
-  output logic [WAY_BITS-1:0]         resv_way
+  output logic [WAY_BITS-1:0]         resv_way,
+  // Compare-and-set: write-back and invalidation of its line by the sequencer
+  output logic                        flush_req,
+  output logic [SET_BITS-1:0]         flush_set,
+  output logic [WAY_BITS-1:0]         flush_way,
+  output wh_core_pkg::line_addr_t     flush_line,
+  input  logic                        flush_done,
+  input  logic                        wb_pending,    // a write-back of flush_line is in the WBB
+  // Compare-and-set: no MSHR is allocated for its line while it is under way
+  output logic                        cas_block,
+  output wh_core_pkg::line_addr_t     cas_line,
+  // Compare-and-set at memory (uncached engine)
+  output logic                        cas_valid,
+  input  logic                        cas_ready,
+  output wh_core_pkg::paddr_t         cas_paddr,
+  output logic [63:0]                 cas_cmp,
+  output logic [63:0]                 cas_new,
+  input  logic                        cas_resp_valid,
+  input  logic [63:0]                 cas_resp_rdata,
+  input  logic                        cas_resp_err,
+  input  logic                        cas_resp_retry
 );
 
   import wh_core_pkg::*;
@@ -90,6 +112,7 @@ module wh_dcache_aux #(
   logic cas_q;               // page-walker compare-and-set (A/D update)
   logic [63:0] cmp_q;        // its compare value
   logic sc_fail_q;           // SC missed: no write, answers 1
+  logic retry_q;             // compare-and-set: the exclusive write was lost
   mem_op_e op_q;
   mem_size_e size_q;
   paddr_t paddr_q;
@@ -110,6 +133,7 @@ module wh_dcache_aux #(
   logic issue_ok;
   logic [63:0] new_value;
   logic [7:0] wr_mask;
+  logic is_cas;
 
   // ---------------------------------------------------------------------------
   // Request capture, alternating between the walkers and the head port
@@ -135,23 +159,11 @@ module wh_dcache_aux #(
   assign atomic_busy = atomic_q && ((state_q == A_P4) || (state_q == A_WRITE));
 
   // ---------------------------------------------------------------------------
-  // P5: atomic write (a compare-and-set writes only if the PTE is unchanged)
+  // P5: atomic write of an SC or an AMO
   // ---------------------------------------------------------------------------
-  logic cas_equal;
-
-  assign cas_equal = (data_q == cmp_q);
-
-  always_comb begin : p_new_value
-    if (cas_q) begin
-      new_value = operand_q;
-      wr_mask = 8'hFF;
-    end else begin
-      new_value = amo_result(op_q, size_q == MEM_SIZE_W, paddr_q[2], data_q, operand_q);
-      wr_mask = size_mask(size_q, paddr_q[2:0]);
-    end
-  end
-
-  assign dw_wr_en = (state_q == A_WRITE) && (!cas_q || cas_equal);
+  assign new_value = amo_result(op_q, size_q == MEM_SIZE_W, paddr_q[2], data_q, operand_q);
+  assign wr_mask = size_mask(size_q, paddr_q[2:0]);
+  assign dw_wr_en = (state_q == A_WRITE);
   assign dw_wr_set = set_q;
   assign dw_wr_way = way_q;
   assign dw_wr_word = paddr_q[5:3];
@@ -170,6 +182,7 @@ module wh_dcache_aux #(
   assign ptw_i.resp_walker = walker_q;
   assign ptw_i.resp_data = data_q;
   assign ptw_i.resp_err = err_q;
+  assign ptw_i.resp_retry = retry_q;
   assign head_resp_valid = (state_q == A_RESP) && !src_ptw_q;
   assign head_resp_rdata = (op_q == MEM_SC) ? {63'd0, sc_fail_q} : data_q;
   assign head_resp_err = err_q;
@@ -184,6 +197,7 @@ module wh_dcache_aux #(
       atomic_q <= 1'b0;
       src_ptw_q <= 1'b0;
       err_q <= 1'b0;
+      retry_q <= 1'b0;
       wait_q <= '0;
     end else begin
       case (state_q)
@@ -194,6 +208,7 @@ module wh_dcache_aux #(
             atomic_q <= new_atomic;
             prefer_ptw_q <= !take_ptw;
             err_q <= 1'b0;
+            retry_q <= 1'b0;
             wait_q <= '0;
           end
         end
@@ -206,7 +221,15 @@ module wh_dcache_aux #(
           end
         end
         A_P4: begin
-          if (lr_on_victim) begin
+          if (is_cas) begin
+            // The line leaves the cache before the exclusive pair: written back if dirty
+            // and invalidated when it hits; after the refill of an MSHR holding it, looked up
+            // again; otherwise only an outstanding write-back of it is waited for
+            if (p4_hit) state_q <= A_FLUSH;
+            else if (p4_held && !p4_retry) state_q <= A_WAIT_REFILL;
+            else if (p4_held) state_q <= A_ISSUE;
+            else state_q <= A_WB_WAIT;
+          end else if (lr_on_victim) begin
             state_q <= A_ISSUE;
           end else if (p4_hit) begin
             state_q <= atomic_q ? A_WRITE : A_RESP;
@@ -227,6 +250,23 @@ module wh_dcache_aux #(
         end
         A_WAIT_FREE: begin
           if (mshr_any_free) state_q <= A_ISSUE;
+        end
+        A_FLUSH: begin
+          if (flush_done) state_q <= A_WB_WAIT;
+        end
+        // AXI does not order the exclusive read after a write-back on another ID
+        A_WB_WAIT: begin
+          if (!wb_pending) state_q <= A_MEM_REQ;
+        end
+        A_MEM_REQ: begin
+          if (cas_ready) state_q <= A_MEM_WAIT;
+        end
+        A_MEM_WAIT: begin
+          if (cas_resp_valid) begin
+            err_q <= cas_resp_err;
+            retry_q <= cas_resp_retry;
+            state_q <= A_RESP;
+          end
         end
         A_RESP: state_q <= A_IDLE;
         default: state_q <= A_IDLE;
@@ -258,8 +298,30 @@ module wh_dcache_aux #(
       set_q <= p4_set;
       mshr_q <= p4_mshr;
       sc_fail_q <= !p4_hit;
+    end else if (state_q == A_MEM_WAIT && cas_resp_valid) begin
+      data_q <= cas_resp_rdata;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Compare-and-set at memory. The PTE's line leaves the cache first (a dirty copy is
+  // written back: memory is then current, and no later write-back can overwrite the
+  // update), and no MSHR may allocate the line until the pair has ended: a refill read
+  // issued before the exclusive write could bring the line back without the update. The
+  // store drain is closed (atomic_held), and LSU loads that would allocate replay. A walk
+  // after a failed compare re-reads the line from memory.
+  // ---------------------------------------------------------------------------
+  assign is_cas = src_ptw_q && cas_q;
+  assign flush_req = (state_q == A_FLUSH);
+  assign flush_set = set_q;
+  assign flush_way = way_q;
+  assign flush_line = paddr_q[PADDR_BITS-1:LINE_OFFSET_BITS];
+  assign cas_block = (state_q != A_IDLE) && is_cas;
+  assign cas_line = paddr_q[PADDR_BITS-1:LINE_OFFSET_BITS];
+  assign cas_valid = (state_q == A_MEM_REQ);
+  assign cas_paddr = paddr_q;
+  assign cas_cmp = cmp_q;
+  assign cas_new = operand_q;
 
   // ---------------------------------------------------------------------------
   // Reserved line: an LR hit holds its line against eviction for RESV_HOLD_CYCLES, so

@@ -59,8 +59,13 @@ module wh_dcache_load #(
   input  logic                          wake_now,
   input  logic [IDX_BITS-1:0]           wake_idx,
   input  logic                          refill_now,
+  // An idle MSHR is held for its error record (it frees without a notification)
+  input  logic                          err_hold,
   // LSU loads may wait for any refill (an MSHR-full replay since the last final pulse)
   output logic                          full_wait,
+  // Line of a compare-and-set under way: not allocated (a miss of it replays)
+  input  logic                          cas_block,
+  input  wh_core_pkg::line_addr_t       cas_line,
   // P4 outcome of an auxiliary access
   output logic                          p4_aux,
   output logic                          p4_hit,
@@ -68,6 +73,7 @@ module wh_dcache_load #(
   output logic [SET_BITS-1:0]           p4_set,
   output logic [63:0]                   p4_data,
   output logic                          p4_wait_mshr,  // held or allocated: wait for it
+  output logic                          p4_held,       // an MSHR holds the line
   output logic [IDX_BITS-1:0]           p4_mshr,
   output logic                          p4_err,
   output logic                          p4_retry,      // conflict, M_WRITE, or no MSHR
@@ -103,6 +109,7 @@ module wh_dcache_load #(
   logic [63:0] hit_data;
   logic miss_wait;      // secondary miss or allocation
   logic miss_retry;     // the holder is writing, or no MSHR free
+  logic blocked;        // the line of a compare-and-set under way, in no MSHR
 
   // ---------------------------------------------------------------------------
   // P3: slot, bank conflicts, array read
@@ -181,13 +188,17 @@ module wh_dcache_load #(
   assign b_word = p4_paddr[5:3];
   assign miss_wait = b_match ? !b_match_writing : (!b_err && b_free);
   assign miss_retry = b_match ? b_match_writing : (!b_err && !b_free);
+  // A refill of the line of a compare-and-set at memory could read it before the exclusive
+  // write and bring back a copy without the update (the compare-and-set itself never
+  // allocates: its line is the blocked one)
+  assign blocked = cas_block && (b_line == cas_line) && !b_match;
 
   always_comb begin : p_alloc
     b_alloc = 1'b0;
     if (p4_aux_q) begin
-      b_alloc = !hit && !b_match && !b_err && b_free;
+      b_alloc = !hit && !b_match && !b_err && b_free && !blocked;
     end else if (p4_ld_q && !p4_replay_q) begin
-      b_alloc = !hit && !b_match && !b_err && b_free && !ld_i.s4_kill;
+      b_alloc = !hit && !b_match && !b_err && b_free && !blocked && !ld_i.s4_kill;
     end
   end
 
@@ -214,13 +225,16 @@ module wh_dcache_load #(
         ld_i.resp_miss = !ld_i.resp_replay;
       end else if (b_err) begin
         ld_i.resp_err = 1'b1;
+      end else if (blocked) begin
+        ld_i.resp_replay = 1'b1;
       end else if (b_free) begin
         ld_i.resp_miss = 1'b1;
       end else begin
         // No MSHR free: the LSU waits for the next refill_valid; in a cycle with one the
-        // load is sent back as a conflict, so that it cannot miss its wake-up
+        // load is sent back as a conflict, so that it cannot miss its wake-up, and so while
+        // an MSHR is held for its error record (it frees without a notification)
         ld_i.resp_replay = 1'b1;
-        ld_i.resp_cause = wake_now ? REPLAY_BANK_CONFLICT : REPLAY_DCACHE_MISS;
+        ld_i.resp_cause = (wake_now || err_hold) ? REPLAY_BANK_CONFLICT : REPLAY_DCACHE_MISS;
       end
     end
   end
@@ -254,6 +268,7 @@ module wh_dcache_load #(
   assign p4_set = p4_set_q;
   assign p4_data = hit_data;
   assign p4_wait_mshr = !hit && miss_wait;
+  assign p4_held = !hit && b_match;
   assign p4_mshr = b_match ? b_match_idx : b_free_idx;
   assign p4_err = !hit && !b_match && b_err;
   assign p4_retry = !hit && miss_retry;

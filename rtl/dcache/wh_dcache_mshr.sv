@@ -9,7 +9,8 @@
 //   wraps the burst); beats fill the buffer except the store bytes, and port B reports the
 //   beats that have arrived (b_buf_hit, b_buf_word) so that a load is served from the
 //   buffer before the install (early restart). The sequencer takes ready MSHRs (install,
-//   or notify after an error) and frees them with refill_valid. wake_* is the refill
+//   or notify after an error) and frees them with refill_valid; a failed one is not
+//   allocated for ERR_HOLD_CYCLES after its notify (err_hold). wake_* is the refill
 //   notification of the LSU: refill_valid, or else a pending early-restart pulse of an
 //   MSHR whose critical beat has arrived.
 // Latency: an allocation in cycle t presents its read request in t+1 (or after the
@@ -81,6 +82,7 @@ module wh_dcache_mshr #(
   output logic                        lost_store_err,  // failed refill with store bytes
   output wh_core_pkg::line_addr_t     lost_store_line,
   output logic                        all_busy,
+  output logic                        err_hold,    // an idle MSHR is held for its record
   output logic                        store_bytes_pending,
   output logic [NM-1:0]               busy_mask,
   output wh_core_pkg::line_addr_t     line_of[NM]
@@ -95,6 +97,7 @@ module wh_dcache_mshr #(
   logic [LINE_BYTES-1:0] st_mask_q[NM];
   logic [NM-1:0] err_q;        // refill failed (while busy)
   logic [NM-1:0] err_rec_q;    // error record (while idle)
+  logic [$clog2(ERR_HOLD_CYCLES+1)-1:0] err_hold_q[NM];  // record held: not allocated
   logic [BEAT_BITS-1:0] beat_cnt_q[NM];  // buffer beat of the next bus beat (wrapping)
   logic [BEAT_BITS-1:0] crit_q[NM];      // first beat of the burst
   logic [LINE_BEATS-1:0] have_q[NM];     // beats received without error
@@ -108,6 +111,7 @@ module wh_dcache_mshr #(
   logic [NM-1:0] b_hit;
   logic [NM-1:0] free_clean;
   logic [NM-1:0] free_any;
+  logic [NM-1:0] idle;
   logic [NM-1:0] a_free_pick;
   logic a_match;
   logic [IDX_BITS-1:0] a_match_idx;
@@ -130,7 +134,8 @@ module wh_dcache_mshr #(
       is_busy[m] = (state_q[m] != M_IDLE) && (state_q[m] != M_NOTIFY);
       a_hit[m] = is_busy[m] && (line_q[m] == a_line);
       b_hit[m] = is_busy[m] && (line_q[m] == b_line);
-      free_any[m] = (state_q[m] == M_IDLE);
+      idle[m] = (state_q[m] == M_IDLE);
+      free_any[m] = idle[m] && (err_hold_q[m] == '0);
       free_clean[m] = free_any[m] && !err_rec_q[m];
     end
   end
@@ -192,7 +197,7 @@ module wh_dcache_mshr #(
         b_match_writing = (state_q[m] == M_WRITE);
       end
       // Error record: an idle MSHR whose refill failed, also in its M_NOTIFY cycle
-      if (((free_any[m] && err_rec_q[m]) || state_q[m] == M_NOTIFY) && (line_q[m] == b_line)) begin
+      if (((idle[m] && err_rec_q[m]) || state_q[m] == M_NOTIFY) && (line_q[m] == b_line)) begin
         b_err = 1'b1;
       end
     end
@@ -323,8 +328,10 @@ module wh_dcache_mshr #(
 
   always_comb begin : p_status
     all_busy = 1'b1;
+    err_hold = 1'b0;
     store_bytes_pending = 1'b0;
     for (int unsigned m = 0; m < NM; m++) begin
+      if (state_q[m] == M_IDLE && err_hold_q[m] != '0) err_hold = 1'b1;
       busy_mask[m] = (state_q[m] != M_IDLE);
       if (state_q[m] == M_IDLE) all_busy = 1'b0;
       if (state_q[m] != M_IDLE && st_mask_q[m] != '0) store_bytes_pending = 1'b1;
@@ -377,7 +384,13 @@ module wh_dcache_mshr #(
         wake_pend_q[gm] <= 1'b0;
         wb_wait_q[gm] <= '0;
         st_mask_q[gm] <= '0;
+        err_hold_q[gm] <= '0;
       end else begin
+        if (state_q[gm] == M_NOTIFY) begin
+          err_hold_q[gm] <= ($bits(err_hold_q[gm]))'(ERR_HOLD_CYCLES);
+        end else if (err_hold_q[gm] != '0) begin
+          err_hold_q[gm] <= err_hold_q[gm] - 1'b1;
+        end
         // Early-restart pulse: pending from the critical beat (unless it failed or is the
         // last, whose install pulses anyway) until given or superseded by refill_valid
         if (alloc_now || wake_take[gm] || notify_mask[gm]) begin

@@ -25,6 +25,15 @@ package wh_dcache_pkg;
   // Cycles an LR hit keeps its line from being chosen as a victim (the LR/SC forward-
   // progress window; see the D-cache chapter, "Reservation")
   localparam int unsigned RESV_HOLD_CYCLES = 128;
+  // A compare-and-set whose exclusive write another bus master defeated (OKAY after an
+  // EXOKAY read) answers a retry; after this many in a row it answers an error instead, so
+  // that an interconnect whose monitor never lets an exclusive write through cannot keep a
+  // walk restarting for ever
+  localparam int unsigned EXCL_LOST_MAX = 16;
+  // An MSHR whose refill failed keeps its error record unallocatable for this many cycles,
+  // so that the accesses its notification woke find the record (and take their fault)
+  // before another miss reuses the MSHR
+  localparam int unsigned ERR_HOLD_CYCLES = 16;
   // Bus id of the uncached read and write (MSHRs use read ids 0..NM-1, the write-back
   // buffer write ids 0..NWB-1)
   localparam int unsigned UNC_ID = 8;
@@ -65,13 +74,17 @@ package wh_dcache_pkg;
   } wbb_state_e;
 
   // Auxiliary engine (page walkers, LR/SC/AMO) states
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     A_IDLE,
     A_ISSUE,       // asks for the P3 slot
     A_P4,          // in P4 this cycle
     A_WRITE,       // P5: atomic write of the new doubleword
     A_WAIT_REFILL, // waits for refill_valid of its MSHR
     A_WAIT_FREE,   // waits until an MSHR is free
+    A_FLUSH,       // compare-and-set: its line is written back (if dirty) and invalidated
+    A_WB_WAIT,     // compare-and-set: waits until no write-back of its line is outstanding
+    A_MEM_REQ,     // compare-and-set: handed to the uncached engine (exclusive pair)
+    A_MEM_WAIT,    // compare-and-set: waits for the uncached engine's answer
     A_RESP         // response registered this cycle
   } aux_state_e;
 

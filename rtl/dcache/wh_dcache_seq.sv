@@ -4,8 +4,10 @@
 //   install of a ready MSHR (victim: lowest invalid way, else pseudo-LRU, never the line an
 //   LR holds; a dirty victim is read in R1 and captured into the write-back buffer in R2,
 //   where the MSHR's line and the set's tag word are written, and a valid victim's line
-//   address is sent as an eviction notice), the notify of an MSHR whose refill failed, and the
-//   eviction of a dirty line for the fence.i sweep (read in R1, captured in R2, made clean).
+//   address is sent as an eviction notice), the notify of an MSHR whose refill failed, the
+//   eviction of a dirty line for the fence.i sweep (read in R1, captured in R2, made clean),
+//   and the flush of a compare-and-set's line (if the way still holds it in R2: a dirty copy
+//   captured, the line invalidated, an eviction notice).
 //   The start conditions keep stores, atomic operations and write-backs consistent with
 //   the line being replaced (see the D-cache chapter, "Array sequencer" and "Hazards").
 // Latency: an operation that can start in cycle t has R1 in t+1 and R2 in t+2.
@@ -94,6 +96,12 @@ module wh_dcache_seq #(
   input  logic                          touch_ld_en,   // P4 hit
   input  logic [SET_BITS-1:0]           touch_ld_set,
   input  logic [WAY_BITS-1:0]           touch_ld_way,
+  // Flush of a compare-and-set's line (auxiliary engine); flush_done in its R2
+  input  logic                          flush_req,
+  input  logic [SET_BITS-1:0]           flush_set,
+  input  logic [WAY_BITS-1:0]           flush_way,
+  input  wh_core_pkg::line_addr_t       flush_line,
+  output logic                          flush_done,
   // fence.i sweep
   input  logic                          clean_req,
   output logic                          any_dirty,
@@ -120,6 +128,7 @@ module wh_dcache_seq #(
 
   seq_state_e state_q;
   logic op_evict_q;              // the operation is a sweep eviction
+  logic op_flush_q;              // the operation is a compare-and-set's flush
   logic [SET_BITS-1:0] set_q;
   logic [WAY_BITS-1:0] way_q;
   line_addr_t line_q;
@@ -131,6 +140,7 @@ module wh_dcache_seq #(
   // Candidate operation of this cycle
   logic cand_valid;
   logic cand_evict;
+  logic cand_flush;
   logic [SET_BITS-1:0] cand_set;
   logic [WAY_BITS-1:0] cand_way;
   line_addr_t cand_line;
@@ -138,6 +148,7 @@ module wh_dcache_seq #(
   logic take_err;
   logic take_install;
   logic take_evict;
+  logic take_flush;
   logic sweep_has_dirty;
   logic [WAY_BITS-1:0] sweep_way;
   logic [WAY_BITS-1:0] inst_victim;
@@ -181,28 +192,38 @@ module wh_dcache_seq #(
     end
   end
 
-  // In S_IDLE: a ready MSHR first (install or notify), else the sweep; in S_WAIT: the
-  // latched operation with the victim of this cycle
+  // In S_IDLE: a ready MSHR first (install or notify), then a flush, else the sweep; in
+  // S_WAIT: the latched operation with the victim of this cycle
   always_comb begin : p_candidate
     take_err = 1'b0;
     take_install = 1'b0;
     take_evict = 1'b0;
+    take_flush = 1'b0;
     cand_valid = 1'b0;
     cand_evict = 1'b0;
+    cand_flush = 1'b0;
     cand_set = rdy_set;
     cand_way = inst_victim;
     cand_line = rdy_line;
     if (state_q == S_WAIT) begin
       cand_valid = 1'b1;
       cand_evict = op_evict_q;
+      cand_flush = op_flush_q;
       cand_set = set_q;
-      cand_way = op_evict_q ? way_q : inst_victim;
+      cand_way = (op_evict_q || op_flush_q) ? way_q : inst_victim;
       cand_line = line_q;
     end else if (state_q == S_IDLE) begin
       if (rdy_valid) begin
         take_err = rdy_err;
         take_install = !rdy_err;
         cand_valid = !rdy_err;
+      end else if (flush_req) begin
+        take_flush = 1'b1;
+        cand_valid = 1'b1;
+        cand_flush = 1'b1;
+        cand_set = flush_set;
+        cand_way = flush_way;
+        cand_line = flush_line;
       end else if (clean_req && sweep_has_dirty) begin
         take_evict = 1'b1;
         cand_valid = 1'b1;
@@ -248,15 +269,15 @@ module wh_dcache_seq #(
   // its line); an LR that hits it is not taken as a hit (the auxiliary engine retries it)
   logic repl_arr;
 
-  assign repl_arr = ((state_q == S_R1) || (state_q == S_R2)) && !op_evict_q;
-  assign repl_valid = repl_arr || (seq_go && !cand_evict);
+  assign repl_arr = ((state_q == S_R1) || (state_q == S_R2)) && !op_evict_q && !op_flush_q;
+  assign repl_valid = repl_arr || (seq_go && !cand_evict && !cand_flush);
   assign repl_set = repl_arr ? set_q : cand_set;
   assign repl_way = repl_arr ? way_q : cand_way;
   assign seq_take = take_err || take_install;
   assign seq_active = (state_q != S_IDLE);
   assign seq_idle = (state_q == S_IDLE);
   assign seq_arr = (state_q == S_R1) || (state_q == S_R2);
-  assign seq_r1 = (state_q == S_R1) && !op_evict_q;
+  assign seq_r1 = (state_q == S_R1) && !op_evict_q && !op_flush_q;
   assign inst_idx = idx_q;
   assign way_idx_q = way_q[WAY_IDX_BITS-1:0];
 
@@ -266,7 +287,7 @@ module wh_dcache_seq #(
   assign ts_rd_en = (state_q == S_R1);
   assign ts_rd_set = set_q;
   assign ln_rd_en = (state_q == S_R1) && vict_dirty_q;
-  assign ln_wr_en = (state_q == S_R2) && !op_evict_q;
+  assign ln_wr_en = (state_q == S_R2) && !op_evict_q && !op_flush_q;
   assign ln_set = set_q;
   assign ln_way = way_q;
   assign ln_wr_line = inst_data;
@@ -280,7 +301,17 @@ module wh_dcache_seq #(
     tag_wr_tags[way_idx_q] = line_q[PADDR_BITS-1:TAG_LSB];
   end
 
-  assign cap_valid = (state_q == S_R2) && vict_dirty_q;
+  // A flush acts only if the way still holds its line (an install may have replaced it
+  // since the compare-and-set's lookup; that install wrote the line back)
+  logic flush_match;
+  logic flush_inval;
+
+  assign flush_match = valid_q[set_q][way_idx_q] &&
+      (ts_tags[way_idx_q] == line_q[PADDR_BITS-1:TAG_LSB]);
+  assign flush_inval = (state_q == S_R2) && op_flush_q && flush_match;
+  assign flush_done = (state_q == S_R2) && op_flush_q;
+
+  assign cap_valid = (state_q == S_R2) && vict_dirty_q && (!op_flush_q || flush_match);
   assign cap_line = {ts_tags[way_idx_q], set_q};
   assign cap_set = set_q;
   assign cap_way = way_q;
@@ -295,12 +326,12 @@ module wh_dcache_seq #(
     if (!rst_n) begin
       evict_valid_q <= 1'b0;
     end else begin
-      evict_valid_q <= ln_wr_en && valid_q[set_q][way_idx_q];
+      evict_valid_q <= (ln_wr_en && valid_q[set_q][way_idx_q]) || flush_inval;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ln_wr_en) begin
+    if (ln_wr_en || flush_inval) begin
       evict_line_q <= {ts_tags[way_idx_q], set_q};
     end
   end
@@ -315,13 +346,15 @@ module wh_dcache_seq #(
     if (!rst_n) begin
       state_q <= S_IDLE;
       op_evict_q <= 1'b0;
+      op_flush_q <= 1'b0;
       vict_dirty_q <= 1'b0;
       sweep_set_q <= '0;
     end else begin
       case (state_q)
         S_IDLE: begin
-          if (take_install || take_evict) begin
+          if (take_install || take_evict || take_flush) begin
             op_evict_q <= take_evict;
+            op_flush_q <= take_flush;
             state_q <= seq_go ? S_R1 : S_WAIT;
           end else if (clean_req && !rdy_valid) begin
             sweep_set_q <= sweep_set_q + 1'b1;
@@ -341,7 +374,7 @@ module wh_dcache_seq #(
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == S_IDLE && (take_install || take_evict)) begin
+    if (state_q == S_IDLE && (take_install || take_evict || take_flush)) begin
       set_q <= cand_set;
       line_q <= cand_line;
       idx_q <= rdy_idx;
@@ -350,6 +383,8 @@ module wh_dcache_seq #(
       way_q <= cand_way;
     end else if (state_q == S_IDLE && take_evict) begin
       way_q <= sweep_way;
+    end else if (state_q == S_IDLE && take_flush) begin
+      way_q <= flush_way;
     end
   end
 
@@ -373,7 +408,8 @@ module wh_dcache_seq #(
           logic d;
           d = dirty_q[s][v];
           if (state_q == S_R2 && set_q == SET_BITS'(s) && way_q == WAY_BITS'(v)) begin
-            d = op_evict_q ? 1'b0 : inst_dirty;
+            if (op_flush_q) d = d && !flush_match;
+            else d = op_evict_q ? 1'b0 : inst_dirty;
           end
           if (dirty_st_en && dirty_st_set == SET_BITS'(s) && dirty_st_way == WAY_BITS'(v)) begin
             d = 1'b1;
@@ -384,6 +420,8 @@ module wh_dcache_seq #(
           dirty_q[s][v] <= d;
           if (ln_wr_en && set_q == SET_BITS'(s) && way_q == WAY_BITS'(v)) begin
             valid_q[s][v] <= 1'b1;
+          end else if (flush_inval && set_q == SET_BITS'(s) && way_q == WAY_BITS'(v)) begin
+            valid_q[s][v] <= 1'b0;
           end
         end
       end

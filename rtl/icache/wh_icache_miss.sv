@@ -185,6 +185,7 @@ module wh_icache_miss #(
   // Both engines serve fetches of the privilege the demand had (the prefetch follows the
   // demand that queued it)
   assign mem_o.rd_req_priv = sel_pf_req ? pf_priv_q : rf_priv_q;
+  assign mem_o.rd_req_excl = 1'b0;
   assign req_fire = mem_o.rd_req_valid && mem_o.rd_req_ready;
   assign rf_req_fire = req_fire && !sel_pf_req;
   assign pf_req_fire = req_fire && sel_pf_req;
@@ -196,6 +197,7 @@ module wh_icache_miss #(
   assign mem_o.wr_req_size = '0;
   assign mem_o.wr_req_id = '0;
   assign mem_o.wr_req_priv = 1'b0;
+  assign mem_o.wr_req_excl = 1'b0;
   assign mem_o.wr_data_valid = 1'b0;
   assign mem_o.wr_data = '0;
   assign mem_o.wr_strb = '0;

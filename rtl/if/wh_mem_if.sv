@@ -17,6 +17,9 @@
 // uses its exact size so that devices see the access as issued); a line request uses the full bus
 // width. rd_req_priv / wr_req_priv: the access is privileged (AxPROT bit 0): the effective
 // privilege of the access that caused it is S or M, or it is a page-table walk or a write-back.
+// rd_req_excl / wr_req_excl (single requests only): an AXI4 exclusive access (AxLOCK); the BIU
+// gives an exclusive write the AXI id of the requester's last exclusive read. rd_resp_exokay /
+// wr_resp_exokay: the slave answered EXOKAY (an exclusive access that its monitor served).
 // ID_BITS bounds the requester's outstanding transactions; the BIU maps ids to AXI ids.
 interface wh_mem_if #(
   parameter int unsigned ID_BITS = 3
@@ -31,11 +34,13 @@ interface wh_mem_if #(
   logic [2:0] rd_req_size;
   logic [ID_BITS-1:0] rd_req_id;
   logic rd_req_priv;
+  logic rd_req_excl;
   logic rd_resp_valid;
   logic [ID_BITS-1:0] rd_resp_id;
   bus_data_t rd_resp_data;
   logic rd_resp_last;
   logic rd_resp_err;
+  logic rd_resp_exokay;
   // Write request, data and response
   logic wr_req_valid;
   logic wr_req_ready;
@@ -44,6 +49,7 @@ interface wh_mem_if #(
   logic [2:0] wr_req_size;
   logic [ID_BITS-1:0] wr_req_id;
   logic wr_req_priv;
+  logic wr_req_excl;
   logic wr_data_valid;
   logic wr_data_ready;
   bus_data_t wr_data;
@@ -52,26 +58,31 @@ interface wh_mem_if #(
   logic wr_resp_valid;
   logic [ID_BITS-1:0] wr_resp_id;
   logic wr_resp_err;
+  logic wr_resp_exokay;
 
   modport requester(
       output rd_req_valid, rd_req_addr, rd_req_line, rd_req_size, rd_req_id, rd_req_priv,
+      output rd_req_excl,
       input rd_req_ready,
-      input rd_resp_valid, rd_resp_id, rd_resp_data, rd_resp_last, rd_resp_err,
+      input rd_resp_valid, rd_resp_id, rd_resp_data, rd_resp_last, rd_resp_err, rd_resp_exokay,
       output wr_req_valid, wr_req_addr, wr_req_line, wr_req_size, wr_req_id, wr_req_priv,
+      output wr_req_excl,
       input wr_req_ready,
       output wr_data_valid, wr_data, wr_strb, wr_data_last,
       input wr_data_ready,
-      input wr_resp_valid, wr_resp_id, wr_resp_err
+      input wr_resp_valid, wr_resp_id, wr_resp_err, wr_resp_exokay
   );
 
   modport biu(
       input rd_req_valid, rd_req_addr, rd_req_line, rd_req_size, rd_req_id, rd_req_priv,
+      input rd_req_excl,
       output rd_req_ready,
-      output rd_resp_valid, rd_resp_id, rd_resp_data, rd_resp_last, rd_resp_err,
+      output rd_resp_valid, rd_resp_id, rd_resp_data, rd_resp_last, rd_resp_err, rd_resp_exokay,
       input wr_req_valid, wr_req_addr, wr_req_line, wr_req_size, wr_req_id, wr_req_priv,
+      input wr_req_excl,
       output wr_req_ready,
       input wr_data_valid, wr_data, wr_strb, wr_data_last,
       output wr_data_ready,
-      output wr_resp_valid, wr_resp_id, wr_resp_err
+      output wr_resp_valid, wr_resp_id, wr_resp_err, wr_resp_exokay
   );
 endinterface

@@ -397,6 +397,7 @@ module wh_mmu #(
         .resp_valid    (wk_resp_valid[w]),
         .resp_data     (ptw.resp_data),
         .resp_err      (ptw.resp_err),
+        .resp_retry    (ptw.resp_retry),
         .done          (wk_done[w]),
         .done_ack      (wk_done_ack[w]),
         .result        (wk_result[w]),

@@ -9,8 +9,9 @@
 //   fault or access fault for the region of the level where it stopped). When the access
 //   is permitted and A is clear (or, for a non-speculative store, D is clear) it sets the
 //   bits by a compare-and-set in the D-cache: the PTE is written only if it still equals
-//   the value checked; if the old value returned differs, nothing was written, the PTE
-//   changed in between and the walk restarts from the root. An sfence.vma marks a
+//   the value checked; if the old value returned differs, or the D-cache answers retry
+//   (another bus master wrote it), nothing was written and the walk restarts from the
+//   root. An sfence.vma marks a
 //   walk under way: it completes its outstanding request, makes no further one and
 //   installs nothing.
 // Latency: one PTE request per level; the result is held in DONE until done_ack.
@@ -45,6 +46,7 @@ module wh_mmu_walker (
   input  logic                        resp_valid,
   input  wh_isa_pkg::xlen_t           resp_data,
   input  logic                        resp_err,
+  input  logic                        resp_retry,   // the exclusive write was lost
   // Result
   output logic                        done,
   input  logic                        done_ack,
@@ -164,6 +166,11 @@ module wh_mmu_walker (
   assign pte_d = resp_data[PTE_D_BIT];
   assign pte_ppn = resp_data[PTE_PPN_MSB:PTE_PPN_LSB];
   assign pte_bad = !pte_v || (!pte_r && pte_w) || (resp_data[63:PTE_HIGH_LSB] != '0);
+  // The compare-and-set wrote the new value: the PTE was unchanged and no other master
+  // defeated the exclusive write
+  logic ad_written;
+
+  assign ad_written = (resp_data == pte_q) && !resp_retry;
   assign pte_leaf = pte_r || pte_x;
   assign leaf_misaligned = (level_q == 2'd2 && pte_ppn[17:0] != '0) ||
       (level_q == 2'd1 && pte_ppn[8:0] != '0);
@@ -224,7 +231,7 @@ module wh_mmu_walker (
       end
       W_AD_WAIT: begin
         if (resp_valid) begin
-          if (resp_err || stale_q || sfence_valid || resp_data == pte_q) begin
+          if (resp_err || stale_q || sfence_valid || ad_written) begin
             state_d = W_DONE;
           end else begin
             state_d = W_PTE_REQ;
@@ -294,7 +301,7 @@ module wh_mmu_walker (
     end else if (state_q == W_AD_WAIT && resp_valid) begin
       if (resp_err) begin
         result_q <= fault_entry(vpn_q, asid_q, level_q, 1'b1);
-      end else if (resp_data == pte_q) begin
+      end else if (ad_written) begin
         result_q.a <= 1'b1;
         result_q.d <= result_q.d || sets_d_q;
       end else begin

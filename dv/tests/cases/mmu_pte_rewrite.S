@@ -8,10 +8,16 @@
  * with R, W, A set and D clear), evicts the tables' lines from the D-cache with loads of
  * lines of the same set, enters S-mode with translation on and serves the exit call.
  * S-mode stores to 0x4000_0000: its walk reads the leaf PTE from memory (AXI read 2),
- * the agent rewrites it, and the walk then sets D. A fence.i writes every dirty line
- * back. The agent fails the test if a write of the core leaves the PTE different from
- * the other master's value (A and D aside). On QEMU (no other master) the program only
- * checks that the store and its D bit are seen.
+ * and the agent rewrites it read-only before the walk's A/D compare-and-set. The
+ * compare-and-set is made at memory (the D-cache gives the line up first), finds the
+ * other master's value, writes nothing, and the walk starts again: it reads the
+ * read-only PTE and the store takes a store page fault. The M-mode handler accepts that
+ * fault at 0x4000_0000 only if the PTE then reads back valid with W and D clear (the
+ * other master's PTE, not overwritten). The agent also fails the test if a write of the
+ * core leaves the PTE different from the other master's value (A and D aside), and the
+ * reference model, which sees the other master's write when it lands, checks that the
+ * store faults. On QEMU (no other master) the store retires: the program checks that the
+ * store and its D bit are seen and writes every dirty line back with a fence.i.
  * Ends with PASS.
  */
 #include "wh_test.h"
@@ -56,7 +62,33 @@ main:
 
   ENTER_S_SV39 pt_root, s_main
 
-  M_EXIT_TRAP m_trap
+  /* M-mode handler: the exit call, or the store page fault of the rewritten PTE. */
+  .balign 4
+m_trap:
+  csrr t0, mcause
+  li t1, 9
+  bne t0, t1, 1f
+  li t1, SBI_EXIT
+  bne a7, t1, 2f
+  j wh_exit
+1:
+  li t1, 15
+  bne t0, t1, 2f
+  csrr t1, mtval
+  li t2, PAGE_VA
+  bne t1, t2, 2f
+  la t1, pt_l0
+  ld t1, 0(t1)
+  andi t2, t1, PTE_W | PTE_D
+  bnez t2, 2f
+  andi t2, t1, PTE_V
+  beqz t2, 2f
+  li a0, 0
+  j wh_exit
+2:
+  li a0, WH_TRAP_FAIL_BASE
+  add a0, a0, t0
+  j wh_exit
 
   .balign 4
 s_main:

@@ -109,6 +109,12 @@ module tb_biu;
 
   wh_mem_if #(.ID_BITS(1)) ic_if ();
   wh_mem_if #(.ID_BITS(4)) dc_if ();
+
+  // The requesters make no exclusive accesses (the D-cache bench and the top level do)
+  assign ic_if.rd_req_excl = 1'b0;
+  assign ic_if.wr_req_excl = 1'b0;
+  assign dc_if.rd_req_excl = 1'b0;
+  assign dc_if.wr_req_excl = 1'b0;
   wh_axi_if axi_core ();
   wh_axi_if axi_sys ();
 

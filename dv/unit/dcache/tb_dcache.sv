@@ -7,7 +7,9 @@
 // MSHR, for any refill after an MSHR-full replay, or retry after a bank conflict); the
 // committed-store drain (in order, random masks, a small footprint that overflows the
 // sets); the head port (AMOs, LR, SC on cacheable lines, uncached loads and stores in the
-// I/O region); the walker port (PTE reads and A/D ORs, one per walker); fence.i cleans;
+// I/O region); the walker port (PTE reads and A/D compare-and-sets, one per walker; the
+// cache makes a compare-and-set at memory, and this memory answers its exclusive read
+// OKAY, so its write is an ordinary one); fence.i cleans;
 // random flushes. Expected values come from a reference memory updated by every store
 // at its done, every atomic and uncached store at its response. A load whose doubleword
 // has a store or atomic in flight is killed in S+4, as the LSU's store-queue search
@@ -198,6 +200,8 @@ module tb_dcache;
   assign imem_if.wr_req_line = 1'b0;
   assign imem_if.wr_req_size = '0;
   assign imem_if.wr_req_id = '0;
+  assign imem_if.rd_req_excl = 1'b0;
+  assign imem_if.wr_req_excl = 1'b0;
   assign imem_if.wr_data_valid = 1'b0;
   assign imem_if.wr_data = '0;
   assign imem_if.wr_strb = '0;
@@ -220,6 +224,14 @@ module tb_dcache;
     bus_data_t b;
     b = read_beat(pa);
     return pa[3] ? b[127:64] : b[63:0];
+  endfunction
+
+  // Every byte of v equals the byte of a or of b
+  function automatic bit bytes_of_either(xlen_t v, xlen_t a, xlen_t b);
+    for (int i = 0; i < 8; i++) begin
+      if (v[8*i+:8] != a[8*i+:8] && v[8*i+:8] != b[8*i+:8]) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   function automatic xlen_t ref_rd64(paddr_t pa);
@@ -476,13 +488,15 @@ module tb_dcache;
         tb_fail($sformatf("load hit on failed line %h", l.pa));
       end
       // Stores into a failing line are lost with its refill (reported as bus_err): its
-      // buffer then holds the bus memory's bytes, which a load served early may read
+      // buffer then holds the bus memory's bytes, which a load served early may read, with
+      // the bytes of later stores merged into the buffer over them (each byte is the
+      // reference's or the bus memory's)
       if (ld_if.resp_data != ref_rd64(
               l.pa
           ) && !(area_of(
               l.pa
-          ) == AREA_RD_ERR && ld_if.resp_data == bus_rd64(
-              l.pa
+          ) == AREA_RD_ERR && bytes_of_either(
+              ld_if.resp_data, ref_rd64(l.pa), bus_rd64(l.pa)
           ))) begin
         find_value(ld_if.resp_data);
         tb_fail($sformatf("load at %h: data %h, expected %h", l.pa, ld_if.resp_data, ref_rd64(l.pa)
@@ -842,6 +856,7 @@ module tb_dcache;
   always @(posedge core_clk) begin : p_walk
     int unsigned w;
     bit exp_err;
+    xlen_t exp_data;
     if (!core_rst_n || in_reset) begin
       ptw_if.req_valid <= 1'b0;
       pw_req_valid = 1'b0;
@@ -854,23 +869,31 @@ module tb_dcache;
         w = int'(ptw_if.resp_walker);
         if (w >= NWALK || !pw_taken[w]) tb_fail($sformatf("walker response for walker %0d", w));
         exp_err = area_of(pw_pa[w]) == AREA_RD_ERR;
+        exp_data = ref_rd64(pw_pa[w]);
+        // A compare-and-set is made at memory with one 8-byte read and, if it matches, one
+        // write: in the read-error page (no line of which is ever cached, so memory holds its
+        // value) it fails only when the beat of its doubleword fails or its write is made
+        if (pw_or[w] && exp_err) begin
+          exp_data = bus_rd64(pw_pa[w]);
+          exp_err = beat_resp(pw_pa[w]) != RESP_OKAY ||
+              (exp_data == pw_cmp[w] && write_resp(pw_pa[w]) != RESP_OKAY);
+        end
         if (ptw_if.resp_err != exp_err) begin
           tb_fail($sformatf("walker %0d at %h: resp_err %0b", w, pw_pa[w], ptw_if.resp_err));
         end
-        if (!exp_err && ptw_if.resp_data != ref_rd64(pw_pa[w])) begin
+        if (!exp_err && ptw_if.resp_data != exp_data) begin
+          tb_fail(
+              $sformatf(
+              "walker %0d at %h: resp_data %h, expected %h", w, pw_pa[w], ptw_if.resp_data, exp_data
+              ));
+        end
+        if (pw_or[w] && !exp_err && ptw_if.resp_retry) begin
           tb_fail($sformatf(
-                  "walker %0d at %h: resp_data %h, expected %h",
-                  w,
-                  pw_pa[w],
-                  ptw_if.resp_data,
-                  ref_rd64(
-                      pw_pa[w]
-                  )
-                  ));
+                  "walker %0d at %h: retry from a slave without exclusive support", w, pw_pa[w]));
         end
         if (exp_err) n_pw_err++;
         if (pw_or[w]) begin
-          if (!exp_err && ref_rd64(pw_pa[w]) == pw_cmp[w]) ref_wr64(pw_pa[w], pw_mask[w], 8'hFF);
+          if (!exp_err && exp_data == pw_cmp[w]) ref_wr64(pw_pa[w], pw_mask[w], 8'hFF);
           else if (!exp_err) n_pw_cas_fail++;
           dec(xclaim, pw_pa[w]);
           n_pw_or++;

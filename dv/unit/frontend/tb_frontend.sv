@@ -346,6 +346,8 @@ module tb_frontend;
   assign mem_if.wr_resp_valid = 1'b0;
   assign mem_if.wr_resp_id = '0;
   assign mem_if.wr_resp_err = 1'b0;
+  assign mem_if.rd_resp_exokay = 1'b0;
+  assign mem_if.wr_resp_exokay = 1'b0;
 
   function automatic bus_data_t code_beat(paddr_t pa);
     bus_data_t d;

@@ -126,6 +126,7 @@ module tb_mmu;
     int unsigned ready;
     longint unsigned data;
     bit err;
+    bit retry;
   } ptw_resp_t;
 
   typedef struct {
@@ -296,6 +297,7 @@ module tb_mmu;
   int unsigned n_ad_race;
   int unsigned n_spec_d;
   int unsigned n_cas_fail;
+  int unsigned n_cas_lost;
   int unsigned hw_d_cyc[longint unsigned];  // PTE address: cycle its D was set by a walk
   int unsigned n_dwait;
   int unsigned n_sfence;
@@ -767,7 +769,8 @@ module tb_mmu;
         "mutation_pointer",
         "probe_after_fence",
         "status_change",
-        "reset_traffic"
+        "reset_traffic",
+        "cas_lost"
     };
     if (CFG.page_walkers > 1) need.push_back("walkers_concurrent");
     missing = "";
@@ -782,7 +785,8 @@ module tb_mmu;
     $display("walk events ITLB %0d DTLB %0d", n_walk_ev[PORT_I], n_walk_ev[PORT_D]);
     $display("D set without a live non-speculative store %0d, A/D write on a changed PTE %0d",
              n_spec_d, n_ad_race);
-    $display("compare-and-set not written (PTE changed) %0d, dirty waits %0d", n_cas_fail, n_dwait);
+    $display("compare-and-set not written (PTE changed) %0d, (exclusive write lost) %0d, %s %0d",
+             n_cas_fail, n_cas_lost, "dirty waits", n_dwait);
     if (missing != "") tb_fail($sformatf("event classes not seen:%s", missing));
     for (int p = 0; p < NPORT; p++) begin
       if (n_walk_ev[p] == 0) tb_fail($sformatf("no walk event on port %0d", p));
@@ -829,6 +833,7 @@ module tb_mmu;
     n_ad_race = 0;
     n_spec_d = 0;
     n_cas_fail = 0;
+    n_cas_lost = 0;
     n_dwait = 0;
     n_sfence = 0;
     n_mut = 0;

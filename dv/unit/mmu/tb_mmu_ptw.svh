@@ -1,6 +1,8 @@
 // tb_mmu_ptw: the PTE responder of the MMU bench (tb_mmu) behind wh_ptw_if.dcache: random
 // back-pressure and latency, bus errors by address, the A/D compare-and-set (written only
-// when the PTE still equals the compare value), in order per walker.
+// when the PTE still equals the compare value; in CAS_LOST_PCT of the cases where it does,
+// not written and answered retry, as when another bus master defeats the D-cache's
+// exclusive write), in order per walker.
 // Included in the body of tb_mmu.
 // ---------------------------------------------------------------------------
 // PTE responder (wh_ptw_if.dcache)
@@ -13,9 +15,12 @@ function automatic int unsigned ptw_latency();
   return urand(1, 6);
 endfunction
 
+localparam int unsigned CAS_LOST_PCT = 10;
+
 task automatic ptw_step(bit v, paddr_t pa, bit amo, xlen_t cmp, xlen_t mask, bit w);
   bit accepted;
   bit err;
+  bit retry;
   longint unsigned old;
   int unsigned ready;
   int unsigned cands[$];
@@ -64,6 +69,7 @@ task automatic ptw_step(bit v, paddr_t pa, bit amo, xlen_t cmp, xlen_t mask, bit
     if (pq[1-w].size() > 0) hit("walkers_concurrent");
     err = model.bus_error(64'(pa));
     old = 64'd0;
+    retry = 1'b0;
     if (!err) begin
       old = model.peek(64'(pa));
       if (amo) begin
@@ -75,7 +81,11 @@ task automatic ptw_step(bit v, paddr_t pa, bit amo, xlen_t cmp, xlen_t mask, bit
               ));
         if ((cmp & ~mask) != 64'd0)
           tb_fail($sformatf("A/D compare-and-set at %h clears bits (%h -> %h)", pa, cmp, mask));
-        if (old == cmp) begin
+        if (old == cmp && chance(CAS_LOST_PCT)) begin
+          retry = 1'b1;
+          n_cas_lost++;
+          hit("cas_lost");
+        end else if (old == cmp) begin
           check_amo(pa, mask & ~cmp, old, w);
           model.write(64'(pa), mask);
           if (mask[PTE_D] && !cmp[PTE_D]) hw_d_cyc[64'(pa)] = cyc;
@@ -98,7 +108,7 @@ task automatic ptw_step(bit v, paddr_t pa, bit amo, xlen_t cmp, xlen_t mask, bit
     end else hit(amo ? "ptw_error_amo" : "ptw_error");
     ready = cyc - 1 + ptw_latency();
     if (pq[w].size() > 0 && ready <= pq_last[w]) ready = pq_last[w] + 1;
-    pq[w].push_back('{ready: ready, data: old, err: err});
+    pq[w].push_back('{ready: ready, data: old, err: err, retry: retry});
     pq_last[w] = ready;
   end
   // Response of this cycle: one of the walkers whose oldest answer is due.
@@ -110,12 +120,14 @@ task automatic ptw_step(bit v, paddr_t pa, bit amo, xlen_t cmp, xlen_t mask, bit
     ptw_if.resp_walker <= ww[0];
     ptw_if.resp_data <= pq[ww][0].data;
     ptw_if.resp_err <= pq[ww][0].err;
+    ptw_if.resp_retry <= pq[ww][0].retry;
     void'(pq[ww].pop_front());
   end else begin
     ptw_if.resp_valid <= 1'b0;
     ptw_if.resp_walker <= 1'(urand(0, 1));
     ptw_if.resp_data <= rand64();
     ptw_if.resp_err <= 1'(urand(0, 1));
+    ptw_if.resp_retry <= 1'(urand(0, 1));
   end
   // Ready of this cycle
   if (bp_left > 0) begin

@@ -216,10 +216,6 @@ radix 4, early termination on the leading zeros).
   returns one byte that differs from the bench's memory. Not analysed (a race between
   bench and design, as suspected for the ROB benches, or a real fault that the plain
   build's timing does not reach); until it is, it blocks a release.
-- `lsu` (the LSU unit bench) fails its end check in the integrated tree: the SC-success
-  case it requires is no longer reached (not analysed).
-- Mutants m20, m22 and m28 are caught by `lsu`, which fails on the unmutated tree
-  too (above): their kills in `make mutants` prove nothing until `lsu` passes again.
 - `top_vision_host_triggers` fails in the integrated tree (the program reports failure
   code 0x2c; it passed on its own before the integration, also after an LSU trigger-path
   change of the integration was reverted); not analysed.
@@ -241,12 +237,21 @@ radix 4, early termination on the leading zeros).
 - Not synthesized: the decode-stage trigger compares (four 64-bit compares a slot), the
   LSU's trigger compares that gate the DTLB and D-cache request valids in the same cycle,
   the level-0 BTB and IF2 redirect logic.
-- The D-cache is not coherent with other bus masters: page walks and the A/D
-  compare-and-set act on the cached copy of a PTE line, so a PTE that another master
-  rewrites in memory while its line is cached is not seen and is overwritten by the line's
-  write-back (`top_vision_host_mmu_pte_rewrite` fails on it). Where the line has left the
-  cache the core sees the new PTE, but the reference model has no view of another master's
-  writes (`top_bringup_min_mmu_pte_rewrite` fails on that). No PMP.
+- Non-coherent memory system: only the hardware A/D update of a PTE is atomic with
+  respect to other bus masters (made at memory with an AXI exclusive pair after the D-cache
+  gives the line up; integration chapter, "Exclusive accesses"). Everything else stays
+  non-coherent: ordinary cached loads and stores, LR/SC and AMOs (atomic with respect to
+  this core only), the PTE reads of page walks (a PTE that another master rewrites while
+  its line is cached is not seen until the line leaves the cache), and instruction fetch.
+  Cacheable data shared with another master needs software maintenance, and the core has
+  no cache-maintenance instructions (`fence.i` writes dirty D-cache lines back but
+  invalidates none), so shared buffers belong in the I/O region. No PMP.
+- A/D update at memory: on an interconnect without an exclusive monitor (OKAY to the
+  exclusive read) the update is an ordinary write after the compare, atomic only with
+  respect to this core; after 16 exclusive writes in a row answered OKAY the walk ends in
+  an access fault. The store drain waits for the two or three bus round trips of each A/D
+  update. Only the top-level AXI agent has an exclusive monitor; the unit benches' memory
+  (D-cache bench) answers OKAY, so there the fallback write is what runs.
 - A store to a page whose D bit is clear waits until it is the ROB head before its walk
   sets D (stores proven free of older branches and exceptions earlier are not used); a
   walk whose A/D compare-and-set fails restarts from the root.
