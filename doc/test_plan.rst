@@ -782,13 +782,19 @@ Sv39 model. Each fails if a required event class was never reached.
      - passing (both configurations)
    * - MM-04
      - Hardware A/D update: A speculative, D only at the ROB head;
-       conditional update and restart on a changed PTE
+       conditional update and restart on a changed PTE; atomic at memory with
+       respect to other bus masters (AXI exclusive pair; a lost exclusive
+       write restarts the walk; no exclusive support: ordinary write)
      - ``mmu_vision_host`` (every A/D update justified, A and D found set
        after the access), ``mmu_vision_host_ad_exact``,
        ``top_vision_host_smode_kernel`` (A after loads and fetches, D after
        stores only), ``top_vision_host_pair_corners`` (A/D set under an
        ordering violation), ``top_vision_host_mmu_dirty_spec``,
-       ``top_vision_host_mmu_pte_rewrite``
+       ``top_vision_host_mmu_pte_rewrite``,
+       ``top_vision_host_mmu_dirty_spec_excl_lost`` (half the exclusive
+       writes refused), ``top_bringup_min_mmu_dirty_spec_no_excl`` (no
+       exclusive support), ``mmu_vision_host`` (``resp_retry`` on 10 % of the
+       matching compare-and-sets)
      - passing: ``mmu``, ``mmu_vision_host_ad_exact``, ``smode_kernel``,
        ``top_*_mmu_dirty_spec`` (a store on a mispredicted path leaves D
        clear), both configurations; ``pair_corners`` not rerun after the

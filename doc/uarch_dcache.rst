@@ -266,10 +266,13 @@ load, killed or not), in priority order:
        allocated)
    * - the line matches the error record of an idle MSHR
      - ``resp_err``
+   * - the line of a compare-and-set under way (`Compare-and-set at memory`_)
+     - ``resp_replay``, ``REPLAY_BANK_CONFLICT`` (nothing allocated)
    * - an MSHR is free
      - ``resp_miss``, ``resp_mshr`` = the allocated MSHR (primary miss),
        unless ``s4_kill``
-   * - no MSHR free, one of them ending (``refill_valid`` in this cycle)
+   * - no MSHR free, one of them ending (``refill_valid`` in this cycle), or
+       an idle MSHR held for its error record (it frees without a pulse)
      - ``resp_replay``, ``REPLAY_BANK_CONFLICT``
    * - no MSHR free
      - ``resp_replay``, ``REPLAY_DCACHE_MISS``
@@ -402,7 +405,11 @@ refill beats, also in the same cycle. The install writes the line dirty when
 
 Errors: a refill with an error is not installed. Loads that wait on it are
 woken by ``refill_valid`` and get ``resp_err`` (the record matches) until
-that MSHR is allocated again. If store bytes were merged (``st_mask`` not
+that MSHR is allocated again. For ``ERR_HOLD_CYCLES`` = 16 cycles after its
+notification the MSHR is not free for any allocation, so that the loads it
+woke find the record on their replay even when other misses keep every MSHR
+busy (without the hold, such a load could lose the record to another miss on
+every attempt). If store bytes were merged (``st_mask`` not
 zero), they are lost: ``bus_err_valid`` pulses with ``bus_err_refill`` = 1
 and the line (``mwhbuserr`` CAUSE 1), in the cycle of ``refill_valid``.
 A load served from the line buffer before a later beat of the same refill
@@ -933,6 +940,26 @@ constrained loop fails); ``top_bringup_min_lrsc_evict`` still passes (its
 4-entry load queue puts too few misses in flight around the LR). The first
 version of the top-level program also showed an LR hitting the line that an
 install was replacing, which the retry of `Reservation`_ now covers.
+
+Compare-and-set at memory and the error-record hold (this release): the unit
+bench's AXI memory has no exclusive monitor (it answers ``OKAY`` to the
+exclusive read), so there the compare-and-set runs its ordinary-write path; the
+bench now expects, for a compare-and-set in the read-error page, the answer of
+the one 8-byte read and write at memory (an error only when the beat of its
+doubleword fails or its write is made) and accepts a load served early from a
+failing line whose bytes are each the reference's or the bus memory's (later
+stores merged over a buffer that lost earlier ones). ``dcache_vision_host``,
+``dcache_bringup_min``, ``dcache_stream_vision_host`` (4.26 bytes per core
+cycle, as before), ``dcache_stream_bringup_min``, ``dcache_resv_vision_host``
+and ``dcache_resv_bringup_min`` pass (plain builds, ``make test``). Before the
+error-record hold, ``dcache_bringup_min`` failed its 2,000-try limit: a load of
+a failing line woke by its MSHR's notification found the MSHR reallocated by
+another miss each time (two MSHRs under constant misses), so it never saw the
+error record. The checker's new property (no MSHR allocated for the line of a
+compare-and-set under way) fired in ``dcache_vision_host`` on a copy of the RTL
+with the load pipeline's block removed (not kept). The exclusive-monitor paths
+(EXOKAY, a lost exclusive write) run at the top level only, against the AXI
+agent's monitor.
 
 Not run: coverage, formal, synthesis and timing; the figures of `Timing`_ are
 estimates.

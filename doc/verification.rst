@@ -135,8 +135,19 @@ region from the sparse memory and the I/O region from the devices.
   read that is not WRAP or another burst that is not INCR, a 4-beat burst that
   is not a line of 16-byte beats in cacheable memory (a write at the line
   address, a read at a beat address), a single beat not aligned to its size, a
-  length other than 1 or 4 beats, a burst crossing 4 KiB, AxLOCK or AxQOS
-  set, a W beat with no AW accepted before it, a wrong WLAST.
+  length other than 1 or 4 beats, a burst crossing 4 KiB, AxQOS set, an
+  exclusive access (AxLOCK) that is not one aligned 8-byte beat, an exclusive
+  write without an exclusive read of its ID and address before it, a W beat
+  with no AW accepted before it, a wrong WLAST.
+* **Exclusive monitor** (AXI4 specification, "Exclusive accesses"): an
+  exclusive read sets its ID's monitor on its bytes when its data is read and
+  answers EXOKAY; an exclusive write answers EXOKAY and writes only if its ID's
+  monitor still covers the same bytes, else OKAY without writing; every write
+  to monitored bytes (the core's write-backs, another master's write through
+  ``wh_tb_env::external_write``) clears the monitors it overlaps.
+  ``+axi_excl=0`` removes exclusive support (OKAY to both, the exclusive write
+  then writes, as at a slave that ignores AxLOCK); ``+axi_excl_fail=<percent>``
+  refuses that share of the exclusive writes whose monitor holds.
 * **Attributes** (``wh_tb_axi_attr``): every AR and AW against the access that
   caused it, from the memory map and the reference model's state, not from
   the RTL: ``AxCACHE`` 1111 for lines of cacheable memory and 0000 for single
@@ -144,9 +155,11 @@ region from the sparse memory and the I/O region from the devices.
   data, uncached stores and loads with the model's effective data privilege
   (MPRV), uncached fetches only from the debug module page, instruction lines
   with the fetch privilege, data lines with the data privilege or, for a
-  privileged line of a page-table page (walked from ``satp`` in the bench's
-  memory), a walk. The model's privilege after the last retired record is the
-  context of the instructions in flight; the context before the last change
+  privileged line of a page-table page (walked from ``satp`` in the reference
+  model's memory, which holds the stores that wrote the tables), a walk;
+  exclusive accesses, and the ordinary write after an exclusive read answered
+  OKAY, only as uncached (0000), privileged 8-byte data beats to a page-table
+  page. The model's privilege after the last retired record is the context of the instructions in flight; the context before the last change
   is also accepted for 400 core cycles after it (an access made before a
   change and transferred after it); the summary line counts those.
 * **Protocol violations on purpose** (``wh_tb_axi_violation``,

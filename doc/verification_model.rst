@@ -481,6 +481,10 @@ What the model does not implement
   only the core's stores. A bench component that changes memory as another
   master would (a PTE rewritten between a walk's read and its update) must
   write it through ``wh_tb_env::external_write``, which writes the memory
-  agent's and the model's memory; a write straight into the memory agent is
-  not seen by the model.
+  agent's and the model's memory in the same cycle (the AXI agent's PTE
+  rewrite does so); a write straight into the memory agent is not seen by the
+  model. The model is then a few cycles behind the core (at the record the
+  scoreboard has reached): an access that the core made before the write
+  landed but that the model checks after it would see the new value in the
+  model; the tests that use another master's write have no such access.
 * Misaligned accesses are never emulated.

@@ -3,16 +3,17 @@
 // table gives them, from the bench's knowledge of the program and of the memory map:
 // - AxCACHE from the address: cacheable memory is read and written as 64-byte lines
 //   with 1111, the I/O region as single beats with 0000; AxPROT bit 1 is always 0;
-// - exclusive accesses (AxLOCK, the A/D compare-and-set of a page walk): single 8-byte
-//   beats in cacheable memory with AxCACHE 0000, data and privileged, to a page-table page;
+// - exclusive accesses (AxLOCK, the A/D compare-and-set of a page walk), and the ordinary
+//   write that follows an exclusive read answered OKAY: single 8-byte beats in cacheable
+//   memory with AxCACHE 0000, data and privileged, to a page-table page;
 // - writes: a line (a write-back) is data and privileged; a single beat (an uncached
 //   store) is data with the store's effective privilege;
 // - reads: a single beat with AxPROT bit 2 set is an uncached fetch, allowed only in the
 //   debug module page and only as a 16-byte beat; a line with bit 2 set is a refill or
 //   prefetch of instructions and carries the fetch privilege; a data line or beat
 //   carries the effective data privilege (with MPRV), except that a line of a page-table
-//   page (found by walking the Sv39 tables from satp in the bench's memory) may be a
-//   privileged walk read.
+//   page (found by walking the Sv39 tables from satp in the reference model's memory) may
+//   be a privileged walk read.
 // The privilege of the program is the reference model's after the last retired record:
 // instructions in flight share it, since every privilege or MPRV change flushes them.
 // A transaction may be made before a change and arrive after it (a speculative access
@@ -116,7 +117,7 @@ class wh_tb_axi_attr;
         pt_page[level[i]] = 1'b1;
         if (l == 0) continue;
         for (int e = 0; e < 512; e++) begin
-          pte = mem.read((level[i] << 12) + 64'(8 * e), 8);
+          pte = sb.model.read_mem((level[i] << 12) + 64'(8 * e), 8);
           // Valid and not a leaf (R, W, X clear): a pointer to the next level
           if (pte[0] && pte[3:1] == 3'b000) next.push_back({20'd0, pte[53:10]});
         end
@@ -164,7 +165,7 @@ class wh_tb_axi_attr;
     instr = t.prot[2];
     if (!t.prot[0]) n_unpriv++;
     if (t.prot[1]) error(t, "AxPROT bit 1 (non-secure) set");
-    if (t.lock) begin
+    if (t.lock || t.excl_plain) begin
       n_excl++;
       if (!cacheable || line || t.size != 3'd3 || t.cache != 4'b0000)
         error(t, "an exclusive access that is not an uncached 8-byte beat in cacheable memory");

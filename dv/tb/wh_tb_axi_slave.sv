@@ -66,6 +66,10 @@ class wh_tb_axi_slave;
   protected bit [63:0]       mon_bytes[16];
   protected bit              excl_rd_seen[16];
   protected bit [39:0]       excl_rd_addr[16];
+  // The last exclusive read answered OKAY (no exclusive support): the core may follow it
+  // with an ordinary write of the same doubleword
+  protected bit              okay_excl_valid;
+  protected bit [39:0]       okay_excl_addr;
   bit                        excl_enabled;
   int unsigned               excl_fail_pct;
 
@@ -153,6 +157,7 @@ class wh_tb_axi_slave;
       mon_valid[i] = 1'b0;
       excl_rd_seen[i] = 1'b0;
     end
+    okay_excl_valid = 1'b0;
   endfunction
 
   // A write of bytes [addr, addr + bytes) clears every monitor it overlaps
@@ -281,6 +286,8 @@ class wh_tb_axi_slave;
       n_excl_reads++;
       excl_rd_seen[t.id] = 1'b1;
       excl_rd_addr[t.id] = t.addr;
+      okay_excl_valid = t.resp == 2'b00;
+      okay_excl_addr = t.addr;
     end
     // A line read of a violation region answers its error with its RLAST broken as well
     foreach (regions[i]) begin
@@ -319,6 +326,11 @@ class wh_tb_axi_slave;
     if (vif.cb.awqos != 4'd0) protocol_error({"AWQOS set: ", t.to_string()});
     check_addr_channel(t);
     if (t.lock) check_exclusive(t);
+    if (!t.lock && okay_excl_valid && t.addr == okay_excl_addr && t.len == 8'd0 &&
+        t.size == 3'd3) begin
+      t.excl_plain = 1'b1;
+    end
+    if (t.lock || t.excl_plain) okay_excl_valid = 1'b0;
     if (attr != null) attr.check(t);
     t.resp = resp_of(t);
     if (t.resp != 2'b00) n_err_writes++;

@@ -11,6 +11,7 @@ class wh_tb_axi_txn;
   bit [3:0]        cache;
   bit [2:0]        prot;
   bit              lock;         // AxLOCK: an exclusive access
+  bit              excl_plain;   // an ordinary write after an exclusive read answered OKAY
   longint unsigned addr_cycle;   // core cycle of the address handshake
   longint unsigned ready_cycle;  // core cycle from which the response may be offered
   bit [1:0]        resp;
