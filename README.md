@@ -152,7 +152,7 @@ figure misses it.
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 720 hit restarts, mean 9.85 (sort), 11.26 (crc32), 9.38 (linked list), 9.35 (matrix multiply) cycles; 2 over 14 (one in crc32, one in the linked list): not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.552 (sort 1.795, crc32 0.921, linked list 1.484, matrix multiply 2.364; checked) | `top_vision_host_kernels_ipc` |
 | store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 1.465 at vision-host (6 in 4,096 iterations, 4,089 loads held): not met, a known failure; 0.488 at bringup-min (2; 2,880 held) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
-| 400 MHz core clock on ASAP7 | not known for this tree: the last whole-core timing gave -1,359.7 ps (a tree before the scheduler's restructuring); its failing paths are fixed in the RTL, and the units alone with the fixes give: scheduler +235.9 ps, D-cache +42.5 ps (rename +487 ps before); the whole core with the fixes has not been timed yet (see the known issues) | `make synth`, `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_dcache`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
+| 400 MHz core clock on ASAP7 | not known for this tree: the last whole-core timing gave -1,359.7 ps (a tree before the scheduler's restructuring); its failing paths are fixed in the RTL, and the units alone with the fixes give: scheduler +235.9 ps, D-cache +42.5 ps, execute +319.0 ps (rename +487 ps before); the whole core with the fixes has not been timed yet (see the known issues) | `make synth`, `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_dcache`, `SYN_TOPS=wh_syn_execute`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
 
 These figures are from the `make ci` run of this tree (its test runs are built with
 coverage, which changes no cycle). With the load resolution in S+5 and the D-cache
@@ -236,10 +236,12 @@ radix 4, early termination on the leading zeros).
   -87 ps) are fixed in the RTL: the resolution and the wakeup are registered in the LSU
   (resolution in S+5, scheduler and execute chapters) and the sequencer starts only from
   registers. Alone, the D-cache meets 2.5 ns (+42.5 ps, `make synth
-  SYN_TOPS=wh_syn_dcache`), the scheduler too (+235.9 ps, `SYN_TOPS=wh_issue`), and the
-  LSU did before its wakeup register (+88.7 ps, `SYN_TOPS=wh_lsu`); execute alone with
-  these changes and the whole core have not been timed yet (syn/README.rst says which
-  runs were under way), so whether the whole core meets 400 MHz is not known.
+  SYN_TOPS=wh_syn_dcache`), the scheduler too (+235.9 ps, `SYN_TOPS=wh_issue`), execute
+  too (+319.0 ps, `SYN_TOPS=wh_syn_execute`; its worst path is the squash of a store tail
+  into the store address sent to the LSU's adder, one to watch in the whole core), and
+  the LSU did before its wakeup register (+88.7 ps, `SYN_TOPS=wh_lsu`); the whole core
+  with the fixes has not been timed yet (syn/README.rst says which run was under way),
+  so whether it meets 400 MHz is not known.
 - Layout: bringup-min is 685,189 cells after synthesis, so its layout runs unit by unit;
   only one unit (the AXI bridge) has been laid out (routed, no DRC violation, setup and
   hold met at both corners; syn/README.rst); `make pnr` has not passed.
