@@ -129,13 +129,16 @@ Scheduler and execute
   except squashed ones, which it reissues from the queue.
 
 ``wh_wakeup_if`` (variable-latency wakeups and load resolution)
-  Modports ``exe``, ``lsu`` and ``iq``. ``div_wakeup`` (divider) and
-  ``lsu_wakeup`` (loads that missed, replayed or were not woken speculatively)
-  broadcast a tag one cycle before the value is on the bypass network.
-  ``ld_resolve`` reports at S+4 of each speculatively woken load whether it hit;
-  on ``replay`` the scheduler returns the instructions of that load's shadow to
-  waiting and execute squashes them; on a hit the slot bit is cleared
-  everywhere.
+  Modports ``exe``, ``lsu`` and ``iq``. ``div_wakeup`` (divider) broadcasts a
+  tag one cycle before the value is on the bypass network, ``lsu_wakeup``
+  (loads that missed, replayed or were not woken speculatively, LR, SC, AMOs,
+  uncached loads) from a register in the cycle the value is in execute's
+  ``R_LOAD``.
+  ``ld_resolve`` reports at S+5 of each speculatively woken load, from a
+  register of the LSU, whether it hit in S+4; on ``replay`` the scheduler
+  returns the instructions of that load's shadow to waiting and execute
+  squashes them (in RF and in the first EX stage); on a hit the slot bit is
+  cleared everywhere.
 
 ``wh_complete_if`` (execute and LSU to the ROB, WB stage)
   Modports ``exe``, ``lsu`` and ``rob``. Seven ``complete_t`` sources:
@@ -213,15 +216,20 @@ Load-store unit and caches
   Modports ``walker`` and ``dcache``. PTE reads and the compare-and-set of the
   A/D update (``req_cas``: the doubleword is written with ``req_new_data``
   only if it still equals ``req_cmp_data``; the old value is returned either
-  way), answered in order per walker; accepted requests are never dropped.
+  way; ``resp_retry``: the compare matched at memory but another bus master
+  defeated the exclusive write, nothing was written), answered in order per
+  walker; accepted requests are never dropped.
 
 ``wh_mem_if`` (a cache to the bus interface unit)
   Modports ``requester`` and ``biu``; parameter ``ID_BITS``. Read requests
   (line or single beat, with size and requester id) and beat responses with
   ``rd_resp_err``; write requests and data (line or one beat with strobes) and
-  write responses with ``wr_resp_err``. Responses of different ids may
-  interleave. The requester reserves its buffer before it asks, so read beats
-  have no ready.
+  write responses with ``wr_resp_err``. ``rd_req_excl`` and ``wr_req_excl``
+  make a single request an AXI exclusive access (the bus interface gives the
+  exclusive write the AXI ID of the requester's last exclusive read);
+  ``rd_resp_exokay`` and ``wr_resp_exokay`` report EXOKAY. Responses of
+  different ids may interleave. The requester reserves its buffer before it
+  asks, so read beats have no ready.
 
 ``wh_axi_if`` (bus interface unit, bridge and top-level ports)
   Modports ``master`` and ``slave``; the five AXI4 channels, 128-bit data,

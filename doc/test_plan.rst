@@ -992,13 +992,19 @@ Sv39 model. Each fails if a required event class was never reached.
      - passing (both configurations)
    * - MM-04
      - Hardware A/D update: A speculative, D only at the ROB head;
-       conditional update and restart on a changed PTE
+       conditional update and restart on a changed PTE; atomic at memory with
+       respect to other bus masters (AXI exclusive pair; a lost exclusive
+       write restarts the walk; no exclusive support: ordinary write)
      - ``mmu_vision_host`` (every A/D update justified, A and D found set
        after the access), ``mmu_vision_host_ad_exact``,
        ``top_vision_host_smode_kernel`` (A after loads and fetches, D after
        stores only), ``top_vision_host_pair_corners`` (A/D set under an
        ordering violation), ``top_vision_host_mmu_dirty_spec``,
-       ``top_vision_host_mmu_pte_rewrite``
+       ``top_vision_host_mmu_pte_rewrite``,
+       ``top_vision_host_mmu_dirty_spec_excl_lost`` (half the exclusive
+       writes refused), ``top_bringup_min_mmu_dirty_spec_no_excl`` (no
+       exclusive support), ``mmu_vision_host`` (``resp_retry`` on 10 % of the
+       matching compare-and-sets)
      - passing: ``mmu``, ``mmu_vision_host_ad_exact``, ``smode_kernel``,
        ``top_*_mmu_dirty_spec`` (a store on a mispredicted path leaves D
        clear), both configurations; ``pair_corners`` not rerun after the
@@ -1692,14 +1698,17 @@ this specification adds.
      - passing (both configurations)
    * - C-06
      - Replay of a pair's tail operand in the waiting station; pair granted
-       in S+3 and in S+4 of a replaying load
+       in S+3 or S+4 of a replaying load (issued when the replay comes in
+       S+5), and in the replay cycle
      - Cover points of the bench probe of the issue-queue entries:
        ``c06_pair_tail_replay`` (an issued pair's tail operand replayed before
        it reaches the waiting station), required by ``top_bringup_min_pmu_csr``,
-       and ``c06_pair_grant_s3`` (pair granted in S+3, replayed in S+4),
+       and ``c06_pair_grant_s3`` (pair granted in S+3 or S+4, replayed in
+       S+5),
        required by ``top_bringup_min_pair_corners`` and
        ``top_vision_host_pair_corners``; ``c06_pair_grant_s4`` (grant in the
-       cycle of the replay) is required by ``top_vision_host_pair_corners``.
+       cycle of the replay, S+5) is required by
+       ``top_vision_host_pair_corners``.
        ``wh_issue`` and ``execute_vision_host`` run random pairs with load
        replays.
      - passing in the ``make ci`` run of the integrated tree:

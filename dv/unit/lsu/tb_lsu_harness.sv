@@ -13,11 +13,11 @@
 // Checks, against a program-order model written from the LSU chapter: every committed
 // load's and head access's value (a load that read a stale value and carries no
 // ordering-violation record fails here), every exception (code and tval), every drained
-// store in commit order, ld_resolve at S+4 of every speculative load with the right slot
-// and hit state, ld_wb once per instruction and only for issued ones, lsu_wakeup for every
-// non-speculative write, completions only for live instructions, ordering-violation
-// records only for loads that have their value, the published tails, and the final memory
-// image. A minimum count of each interesting case is required.
+// store in commit order, ld_resolve at S+5 of every speculative load with the right slot
+// and hit state, ld_wb once per instruction and only for issued ones, lsu_wakeup in the
+// cycle after every non-speculative write, completions only for live instructions,
+// ordering-violation records only for loads that have their value, the published tails,
+// and the final memory image. A minimum count of each interesting case is required.
 module tb_lsu_harness #(
   parameter int unsigned CONFIG = 0,
   parameter int unsigned SEED = 1,
@@ -38,6 +38,8 @@ module tb_lsu_harness #(
   localparam int NROB = CFG.rob_entries;
   localparam int NBR = CFG.br_checkpoints;
   localparam int STALL_LIMIT = 20000;
+  // Share of the LRs followed by a constrained sequence ending in an SC of the same address
+  localparam int LR_PAIR_PCT = 60;
 
   logic rst_n;
 
@@ -147,6 +149,11 @@ module tb_lsu_harness #(
   bit res_valid;
   longint unsigned res_line;
   longint unsigned last_lr_va;
+  // Constrained LR/SC sequence: the retired LR's address and size, and the instructions
+  // still to generate before its SC (-1: none)
+  longint unsigned pair_va;
+  mem_size_e pair_size;
+  int lr_pair_left;
   drain_t exp_drain[$];
   bit br_busy[NBR];
   br_mask_t live_mask;
@@ -341,6 +348,24 @@ module tb_lsu_harness #(
     i.data = {rnd(), rnd()};
     i.pdst_valid = pct(92);
     i.br_tag = -1;
+    // A constrained LR/SC sequence: after an LR has retired (and its refetch flush), a few
+    // instructions that cannot trap, then an SC of the LR's address and size; the SC
+    // succeeds unless a trap or a debug entry comes in between
+    if (lr_pair_left > 0) begin
+      lr_pair_left--;
+      i.kind = K_NOP;
+      return i;
+    end
+    if (lr_pair_left == 0) begin
+      lr_pair_left = -1;
+      i.kind = K_AMO;
+      i.op = MEM_SC;
+      i.size = pair_size;
+      i.uns = 0;
+      i.pc_id = int'(rnd() % 8);
+      i.va = pair_va;
+      return i;
+    end
     r = int'(rnd() % 100);
     if (r < 38) begin
       i.kind = K_LOAD;
@@ -373,6 +398,10 @@ module tb_lsu_harness #(
   // ---------------------------------------------------------------------------
   // Model updates
   // ---------------------------------------------------------------------------
+  // Slots whose load was removed after its WB: their resolution may still come
+  logic [wh_core_pkg::LD_SPEC_SLOTS-1:0] late_slot_ok = '0;
+  int late_ok_cycle = -1;
+
   // Remove every in-flight instruction from position pos on (kill or flush)
   task automatic remove_from(int pos);
     bit lq_set;
@@ -393,6 +422,12 @@ module tb_lsu_harness #(
       if (i.kind == K_BRANCH && i.br_tag >= 0) begin
         br_busy[i.br_tag] = 0;
         live_mask[i.br_tag] = 0;
+      end
+      // The resolution of a load that was live in its WB is registered and comes in the
+      // next cycle even when that cycle's kill or flush removes the load
+      if (i.valid && i.kind == K_LOAD && i.spec && i.resolve_at == cycle + 1) begin
+        late_slot_ok[i.slot] = 1'b1;
+        late_ok_cycle = cycle + 1;
       end
       rob[ridx(c)].valid = 0;
     end
@@ -456,6 +491,11 @@ module tb_lsu_harness #(
           v = extract(dw, x.pa, i.size, 1'b0);
           res_valid = 1;
           res_line = x.pa >> 6;
+          if (pct(LR_PAIR_PCT)) begin
+            pair_va = i.va;
+            pair_size = i.size;
+            lr_pair_left = int'(rnd() % 5);
+          end
         end
         MEM_SC: begin
           sc_ok = res_valid && (res_line == (x.pa >> 6));
@@ -538,6 +578,12 @@ module tb_lsu_harness #(
     end
   endtask
 
+  // The register write of the previous cycle: a speculative hit writes in S+4 and is
+  // resolved, from the LSU's register, in S+5
+  bit wb_prev;
+  int wb_prev_idx;
+  bit wb_prev_wake;
+
   task automatic observe();
     int n;
     insn_t i;
@@ -573,7 +619,7 @@ module tb_lsu_harness #(
       rob[wb_idx].wb_count++;
       rob[wb_idx].wb_value = issue_if.ld_wb.data;
     end
-    // Load resolution at S+4 of every speculative load
+    // Load resolution at S+5 of every speculative load
     n = 0;
     for (int c = head_cnt; c < tail_cnt; c++) begin
       i = rob[ridx(c)];
@@ -584,24 +630,35 @@ module tb_lsu_harness #(
         end
         if (!wakeup_if.ld_resolve.replay) begin
           n_spec_hit++;
-          if (i.pdst_valid && !(wb_now && wb_idx == ridx(c))) begin
+          if (i.pdst_valid && !(wb_prev && wb_prev_idx == ridx(c))) begin
             fail($sformatf("load seq %0d resolves as a hit without its ld_wb", i.seq));
           end
-          if (wakeup_if.lsu_wakeup.valid) fail("lsu_wakeup for a speculative hit");
         end else begin
           n_spec_replay++;
         end
       end
     end
-    if (wakeup_if.ld_resolve.valid && n == 0) fail("ld_resolve for no speculative load");
+    if (wakeup_if.ld_resolve.valid && n == 0 &&
+        !(late_ok_cycle == cycle && late_slot_ok[wakeup_if.ld_resolve.slot])) begin
+      fail("ld_resolve for no speculative load");
+    end
+    if (late_ok_cycle <= cycle) late_slot_ok = '0;
+    // lsu_wakeup in the cycle after every register write that the scheduler did not time
+    // (not a speculative hit, which resolves in the next cycle)
+    if (wb_prev) begin
+      if (wb_prev_wake &&
+          !(wakeup_if.lsu_wakeup.valid && int'(wakeup_if.lsu_wakeup.tag) == wb_prev_idx)) begin
+        fail($sformatf("non-speculative write of p%0d without lsu_wakeup", wb_prev_idx));
+      end
+      if (!wb_prev_wake && wakeup_if.lsu_wakeup.valid) fail("lsu_wakeup for a speculative hit");
+    end else if (wakeup_if.lsu_wakeup.valid) begin
+      fail("lsu_wakeup without ld_wb in the previous cycle");
+    end
+    wb_prev = wb_now;
+    wb_prev_idx = wb_idx;
     if (wb_now) begin
       i = rob[wb_idx];
-      if (!(i.kind == K_LOAD && i.spec && i.resolve_at == cycle) &&
-          !(wakeup_if.lsu_wakeup.valid && int'(wakeup_if.lsu_wakeup.tag) == wb_idx)) begin
-        fail($sformatf("non-speculative write of p%0d without lsu_wakeup", wb_idx));
-      end
-    end else if (wakeup_if.lsu_wakeup.valid) begin
-      fail("lsu_wakeup without ld_wb");
+      wb_prev_wake = !(i.kind == K_LOAD && i.spec && i.resolve_at == cycle + 1);
     end
     // Drained stores, in commit order
     if (dc_st_if.req_valid && dc_st_if.req_ready) begin
@@ -944,7 +1001,7 @@ module tb_lsu_harness #(
         rob[ridx(c)].issued = 1;
         rob[ridx(c)].spec = load_spec_en;
         rob[ridx(c)].slot = (cycle + 1) % 4;
-        rob[ridx(c)].resolve_at = cycle + 3;
+        rob[ridx(c)].resolve_at = cycle + 4;
       end
     end
     // --- store issue (P5 or a store tail), LR/SC/AMO only at the ROB head
@@ -1096,6 +1153,9 @@ module tb_lsu_harness #(
     load_spec_en = 1;
     store_set_en = 1;
     last_lr_va = VA_BASE;
+    pair_va = VA_BASE;
+    pair_size = MEM_SIZE_D;
+    lr_pair_left = -1;
     reset_cycles = 5;
     finished = 0;
     stop_dispatch = 0;
@@ -1114,6 +1174,7 @@ module tb_lsu_harness #(
         rst_n <= 1'b0;
         drive_idle();
         clear_state();
+        wb_prev = 1'b0;  // the reset clears the registered lsu_wakeup
         if (reset_cycles == 0) begin
           // The memory after a reset is what the D-cache holds
           arch = new();

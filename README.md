@@ -179,10 +179,15 @@ figure misses it.
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 720 hit restarts, mean 9.85 (sort), 11.26 (crc32), 9.38 (linked list), 9.35 (matrix multiply) cycles; 2 over 14 (one in crc32, one in the linked list): not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.552 (sort 1.795, crc32 0.921, linked list 1.484, matrix multiply 2.364; checked) | `top_vision_host_kernels_ipc` |
 | store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.732 at vision-host (3 in 4,096 iterations, 4,078 loads held): met; 0.488 at bringup-min (2; 2,880 held) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
-| 400 MHz core clock on ASAP7 | not met: worst setup slack -1,359.7 ps after synthesis of the whole core (a tree before the scheduler's restructuring; the restructured scheduler alone +352 ps, rename +487 ps; see the known issues) | `make synth`, `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
+| 400 MHz core clock on ASAP7 | not known for this tree: the whole core before the timing fixes of syn/README.rst gave -713.2 ps (1,592,163 cells; -1,359.7 ps before the scheduler's restructuring); its failing paths are fixed in the RTL, and the units alone with the fixes give: scheduler +235.9 ps, D-cache +42.5 ps, execute +319.0 ps (rename +487 ps before); the whole core with the fixes has not been timed yet (see the known issues) | `make synth`, `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_dcache`, `SYN_TOPS=wh_syn_execute`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
 
 These figures are from the `make ci` run of this tree (its test runs are built with
-coverage, which changes no cycle).
+coverage, which changes no cycle). With the load resolution in S+5 and the D-cache
+sequencer's registered start (the timing fixes of syn/README.rst), the same tests gave, in
+plain builds before the merge with the exclusive A/D update and the trigger changes: add
+chain 0.978, 0.499 with grouping off, load to use 2.990 (slope; 3.062 with the setup),
+streaming 4.177 bytes a cycle, kernels 1.548 (sort 1.797, crc32 0.924, linked list
+1.484, matrix multiply 2.330); every met target is still met.
 
 Before the front-end work of this release the kernels gave 1.436 (sort 1.695, crc32 0.925,
 linked list 1.485, matrix multiply 1.824), with the same test.
@@ -240,22 +245,27 @@ radix 4, early termination on the leading zeros).
   40,000 cycles) fail on it (4 of 32 stimulus seeds tried by hand). In the core the load
   queue is finite and frees in order, so younger misses run out and the starving load gets
   an MSHR; that bound is an argument, not a test.
-- `lsu` (the LSU unit bench) fails its end check in the integrated tree: the SC-success
-  case it requires is no longer reached (not analysed).
-- Mutants m20, m22 and m28 are caught by `lsu`, which fails on the unmutated tree
-  too (above): their kills in `make mutants` prove nothing until `lsu` passes again.
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
-- Timing: the whole vision-host core synthesizes (`make synth`; the register file and
-  the scheduler payload are multi-port flop arrays, nothing inferred over the flow's
-  4,096-bit limit): 1,418,401 cells, worst setup slack -1,359.7 ps at 2.5 ns, slow
-  corner, before placement, on a tree before the scheduler's 400 MHz restructuring. The
-  worst path crosses three units in one cycle: a D-cache tag read through the load's hit
-  resolution in the LSU into the scheduler's free count and ready bits (67 cells); the
-  D-cache (-355 ps), execute (-285 ps) and LSU (-87 ps) also fail (syn/README.rst lists
-  them). The integrated tree has not been synthesized as a whole; no failing path of the
-  whole core has been fixed yet.
+- Timing: the last whole vision-host core that was timed (`make synth`; the register
+  file, the scheduler payload and the FTQ's prediction state are multi-port flop arrays,
+  nothing inferred over the flow's 4,096-bit limit), the tree before the fixes below, had
+  1,592,163 cells and a worst setup slack of -713.2 ps at 2.5 ns, slow corner, before
+  placement (-1,359.7 ps before the scheduler's 400 MHz restructuring). Its failing paths (the load's hit resolution from the D-cache's tag read
+  through the LSU into the scheduler's free count and speculative sets, -1,359.7 ps, and
+  into execute's waiting station, -285 ps; the LSU's non-speculative wakeup into the
+  scheduler's ready bits, -885 ps; the bus response through the MSHRs and the D-cache
+  sequencer's start into the data banks' enables, -355 ps, and into the LSU's drain,
+  -87 ps) are fixed in the RTL: the resolution and the wakeup are registered in the LSU
+  (resolution in S+5, scheduler and execute chapters) and the sequencer starts only from
+  registers. Alone, the D-cache meets 2.5 ns (+42.5 ps, `make synth
+  SYN_TOPS=wh_syn_dcache`), the scheduler too (+235.9 ps, `SYN_TOPS=wh_issue`), execute
+  too (+319.0 ps, `SYN_TOPS=wh_syn_execute`; its worst path is the squash of a store tail
+  into the store address sent to the LSU's adder, one to watch in the whole core), and
+  the LSU did before its wakeup register (+88.7 ps, `SYN_TOPS=wh_lsu`); the whole core
+  with the fixes has not been timed yet (syn/README.rst says which run was under way),
+  so whether it meets 400 MHz is not known.
 - Layout: bringup-min is 700,159 cells after synthesis (the flop-array tree), so its
   layout runs unit by unit (`make pnr`, syn/README.rst "Layout, unit by unit"): the bus
   interface (3,420 cells, `make pnr PNR_TOPS=wh_syn_biu`) passes: every net routed, no
@@ -270,12 +280,22 @@ radix 4, early termination on the leading zeros).
   not been laid out (an hour to seven hours each on this machine unshared; they have no
   bringup-min wrapper); `make pnr` has not passed as one target.
 - Not synthesized: the level-0 BTB and IF2 redirect logic.
-- The D-cache is not coherent with other bus masters: page walks and the A/D
-  compare-and-set act on the cached copy of a PTE line, so a PTE that another master
-  rewrites in memory while its line is cached is not seen and is overwritten by the line's
-  write-back (`top_vision_host_mmu_pte_rewrite` fails on it). Where the line has left the
-  cache the core sees the new PTE, but the reference model has no view of another master's
-  writes (`top_bringup_min_mmu_pte_rewrite` fails on that). No PMP.
+- Non-coherent memory system: only the hardware A/D update of a PTE is atomic with
+  respect to other bus masters (made at memory with an AXI exclusive pair after the D-cache
+  gives the line up; integration chapter, "Exclusive accesses"). Everything else stays
+  non-coherent: ordinary cached loads and stores, LR/SC and AMOs (atomic with respect to
+  this core only), the PTE reads of page walks (a PTE that another master rewrites while
+  its line is cached is not seen until the line leaves the cache), and instruction fetch.
+  Cacheable data shared with another master needs software maintenance, and the core has
+  no cache-maintenance instructions (`fence.i` writes dirty D-cache lines back but
+  invalidates none), so shared buffers belong in the I/O region. No PMP.
+- A/D update at memory: on an interconnect without an exclusive monitor (OKAY to the
+  exclusive read) the update is an ordinary write after the compare, atomic only with
+  respect to this core; after 16 exclusive writes in a row answered OKAY the walk ends in
+  an access fault. The store drain waits for the two or three bus round trips of each A/D
+  update, and loads that miss the PTE's line replay (as bank conflicts) until it ends.
+  Only the top-level AXI agent has an exclusive monitor; the unit benches' memory
+  (D-cache bench) answers OKAY, so there the fallback write is what runs.
 - A store to a page whose D bit is clear waits until it is the ROB head before its walk
   sets D (stores proven free of older branches and exceptions earlier are not used); a
   walk whose A/D compare-and-set fails restarts from the root.
