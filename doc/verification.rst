@@ -158,8 +158,9 @@ region from the sparse memory and the I/O region from the devices.
   privileged line of a page-table page (walked from ``satp`` in the reference
   model's memory, which holds the stores that wrote the tables), a walk;
   exclusive accesses, and the ordinary write after an exclusive read answered
-  OKAY, only as uncached (0000), privileged 8-byte data beats to a page-table
-  page. The model's privilege after the last retired record is the context of the instructions in flight; the context before the last change
+  OKAY, only as uncached (0000), privileged 8-byte data beats to a page that
+  held page tables under the current ``satp`` or an earlier one of the run (a
+  walk under way when ``satp`` changed may still update A or D). The model's privilege after the last retired record is the context of the instructions in flight; the context before the last change
   is also accepted for 400 core cycles after it (an access made before a
   change and transferred after it); the summary line counts those.
 * **Protocol violations on purpose** (``wh_tb_axi_violation``,

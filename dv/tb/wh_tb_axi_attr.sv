@@ -5,7 +5,8 @@
 //   with 1111, the I/O region as single beats with 0000; AxPROT bit 1 is always 0;
 // - exclusive accesses (AxLOCK, the A/D compare-and-set of a page walk), and the ordinary
 //   write that follows an exclusive read answered OKAY: single 8-byte beats in cacheable
-//   memory with AxCACHE 0000, data and privileged, to a page-table page;
+//   memory with AxCACHE 0000, data and privileged, to a page that held page tables under
+//   the current satp or an earlier one of the run (a walk under way when satp changed);
 // - writes: a line (a write-back) is data and privileged; a single beat (an uncached
 //   store) is data with the store's effective privilege;
 // - reads: a single beat with AxPROT bit 2 set is an uncached fetch, allowed only in the
@@ -39,6 +40,9 @@ class wh_tb_axi_attr;
   protected bit              prev_data_p;
   protected longint unsigned change_cycle;
   protected bit              pt_page[bit [63:0]];  // page-table pages (page numbers)
+  // Page-table pages found under any satp of the run: a walk started before a satp write
+  // may still make its A/D update after it
+  protected bit              pt_page_run[bit [63:0]];
   protected bit [63:0]       pt_satp;
   protected longint unsigned pt_cycle;
   protected bit              pt_valid;
@@ -93,6 +97,7 @@ class wh_tb_axi_attr;
   function void restart();
     ctx_valid = 1'b0;
     pt_valid = 1'b0;
+    pt_page_run.delete();
   endfunction
 
   // Page-table pages reachable from satp (Sv39), recomputed when satp changes or the
@@ -115,6 +120,7 @@ class wh_tb_axi_attr;
       foreach (level[i]) begin
         if (pt_page.exists(level[i])) continue;
         pt_page[level[i]] = 1'b1;
+        pt_page_run[level[i]] = 1'b1;
         if (l == 0) continue;
         for (int e = 0; e < 512; e++) begin
           pte = sb.model.read_mem((level[i] << 12) + 64'(8 * e), 8);
@@ -175,7 +181,7 @@ class wh_tb_axi_attr;
         // The tables may have changed since the last walk of them
         pt_valid = 1'b0;
         refresh_pt();
-        if (!pt_page.exists(64'(t.addr) >> 12))
+        if (!pt_page_run.exists(64'(t.addr) >> 12))
           error(t, "an exclusive access outside the page tables");
       end
       return;
