@@ -795,12 +795,15 @@ Sv39 model. Each fails if a required event class was never reached.
        writes refused), ``top_bringup_min_mmu_dirty_spec_no_excl`` (no
        exclusive support), ``mmu_vision_host`` (``resp_retry`` on 10 % of the
        matching compare-and-sets)
-     - passing: ``mmu``, ``mmu_vision_host_ad_exact``, ``smode_kernel``,
-       ``top_*_mmu_dirty_spec`` (a store on a mispredicted path leaves D
-       clear), both configurations; ``pair_corners`` not rerun after the
-       compare-and-set. failing: ``top_*_mmu_pte_rewrite`` (another bus
-       master's rewrite; the D-cache is not coherent, the reference model does
-       not see the rewrite; README known issues)
+     - passing: ``mmu``, ``mmu_vision_host_ad_exact``, ``top_*_mmu_dirty_spec``
+       (a store on a mispredicted path leaves D clear), ``top_*_mmu_pte_rewrite``
+       (vision-host: the compare-and-set at memory finds the other master's
+       PTE, the walk restarts and the store faults; bringup-min: the walk
+       already reads the rewritten PTE, no compare-and-set),
+       ``top_vision_host_mmu_dirty_spec_excl_lost`` (4 of 5 exclusive writes
+       refused), ``top_bringup_min_mmu_dirty_spec_no_excl``,
+       ``top_*_smode_kernel``, ``top_*_pair_corners``, both configurations
+       where listed
    * - MM-05
      - ``sfence.vma`` with and without address and ASID; global entries kept
        by an ASID fence
