@@ -250,7 +250,11 @@ radix 4, early termination on the leading zeros).
   exclusive read) the update is an ordinary write after the compare, atomic only with
   respect to this core; after 16 exclusive writes in a row answered OKAY the walk ends in
   an access fault. The store drain waits for the two or three bus round trips of each A/D
-  update, and loads that miss the PTE's line replay (as bank conflicts) until it ends. Only the top-level AXI agent has an exclusive monitor; the unit benches' memory
+  update, and loads that miss the PTE's line replay (as bank conflicts) until it ends.
+  `top_bringup_min_mmu_pte_rewrite` does not reach the compare-and-set (its walk already
+  reads the rewritten PTE from memory); only `top_vision_host_mmu_pte_rewrite` runs the
+  path where the compare-and-set at memory finds another master's PTE. The lost-write
+  error after 16 refusals in a row is not reached by any test. Only the top-level AXI agent has an exclusive monitor; the unit benches' memory
   (D-cache bench) answers OKAY, so there the fallback write is what runs.
 - A store to a page whose D bit is clear waits until it is the ROB head before its walk
   sets D (stores proven free of older branches and exceptions earlier are not used); a
