@@ -384,6 +384,14 @@ radix 4, early termination on the leading zeros).
   empty while it waits for a pair's tail; the CPI stack printed for a kernel comes from
   counters read around the mcycle/minstret pair, so its slots exceed W x cycles of the
   region by the few hundred slots of those reads.
+- F and D are not in the core: the FP execution units of `rtl/fpu` are built and tested
+  alone, but `wh_core` decodes no F or D instruction (they trap as illegal), has no FP
+  register file, FP issue ports or fcsr, and `misa` shows neither extension.
+- The FMA pipe's waiting station relies on the issuer's port rule (no new operation in the
+  cycle a tail enters): an operation presented in that cycle overwrites the waiting
+  tail; only the bound checker (`wh_fpu_fma_chk`) catches it.
+- No release 1.0 tag: `make pnr` has not passed (only four units of bringup-min are laid
+  out, above) and the gate-level check fails (above), both conditions of a release.
 - The unit chapters list further items not built under "Not implemented".
 - Random streams: the reference model keeps its own memory; a bench component acting as
   another bus master must write through `wh_tb_env::external_write` to be seen by it.
