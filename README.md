@@ -390,7 +390,7 @@ radix 4, early termination on the leading zeros).
 - The FMA pipe's waiting station relies on the issuer's port rule (no new operation in the
   cycle a tail enters): an operation presented in that cycle overwrites the waiting
   tail; only the bound checker (`wh_fpu_fma_chk`) catches it.
-- No release 1.0 tag: `make pnr` has not passed (only four units of bringup-min are laid
+- No release 1.0 tag: `make pnr` has not passed (only three units of bringup-min are laid
   out, above) and the gate-level check fails (above), both conditions of a release.
 - The unit chapters list further items not built under "Not implemented".
 - Random streams: the reference model keeps its own memory; a bench component acting as
