@@ -234,7 +234,9 @@ run_weight() {
     case $a in
       +program=* | +program_list=*)
         for p in $(tr , ' ' <<< "${a#*=}"); do
-          n=$(wc -l < "build/programs/$p/qemu.commits" 2> /dev/null || echo 0)
+          n=0
+          # Programs run without QEMU have no QEMU log: weight 0
+          [ -f "build/programs/$p/qemu.commits" ] && n=$(wc -l < "build/programs/$p/qemu.commits")
           w=$((w + n))
         done
         ;;
