@@ -245,6 +245,12 @@ radix 4, early termination on the leading zeros).
   40,000 cycles) fail on it (4 of 32 stimulus seeds tried by hand). In the core the load
   queue is finite and frees in order, so younger misses run out and the starving load gets
   an MSHR; that bound is an argument, not a test.
+- `dcache_bringup_min_s2` fails (it passed before the A/D update moved to memory): a load
+  of a PTE doubleword is killed by the bench 2,000 times in a row while the walkers'
+  compare-and-sets on it are in flight (the bench kills a load whose doubleword has a
+  store or atomic claim outstanding). Whether those updates complete and the load only
+  starves under the bench's rule, or one update never completes (a hang), has not been
+  analysed; until it is, it blocks a release.
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
