@@ -358,9 +358,11 @@ radix 4, early termination on the leading zeros).
   miss unit's prefetch-probe line and set registers (no reset), loaded with the first miss;
   the probe's tag read, the prefetch state and the I-cache's memory request turn unknown
   two cycles later (`dv/gl/README.rst`). Those two registers are now reset (they feed
-  the prefetch's compares with every demand); the bringup-min netlist has not been
-  synthesized and `make gl` has not been run again since, so whether the X check now
-  passes is not known. The program run in Verilator (2-state) was not
+  the prefetch's compares with every demand). `make gl` on a netlist of that tree (before
+  the timing fixes and the exclusive A/D update were merged; 79 s compile at 7.1 GB, 94 s
+  run) leaves reset with the AXI outputs known and retires 34 instructions of `fencei`,
+  then fails at core cycle 99 on an unknown `trace_valid`; that unknown has not been
+  traced, so the check and the program both still fail. The program run in Verilator (2-state) was not
   tried on the whole netlist: it would need about 14 to 18 GB. `make gl` is outside `make ci`.
 - Coverage figures count Verilator's line points (procedural blocks) and branch points;
   continuous assignments and conditional operators are not counted (`make coverage`:
