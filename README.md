@@ -125,26 +125,21 @@ of `dv/mutants/mutants.list`, each on a copy of the tree), and ends with a line
 do not fail it. `.ci/run` installs the packages it needs (`gcc-riscv64-unknown-elf`,
 `qemu-system-misc`, `python3`, `make`, `ccache`), checks the tools installed outside the
 package manager, and runs the same command. It runs up to one job per processor (at most
-8; `JOBS=2` for two). Run time: `.ci/run` on a clean clone with 8 processors took
-34 min 50 s (169 CPU-minutes, most of it the test builds with coverage) before the
-changes below, so on two processors it needs at least 85 minutes: inside the 120-minute
-limit, far above the half-hour aim; it has not been run on a two-processor machine, and
-`make ci` has not been run whole since. Since then `dv/run_tests.sh` starts the largest
-builds first (the two top-level benches), starts each test as soon as its build has ended
-and the longest first (from the instructions of its programs or random stream), and
-keeps each build's and run's wall, user and system seconds in its folder (file `time`);
-`make mutants` builds a mutant's test as the test run builds it (with coverage) from the
-tree's compiler cache, so that only the C++ the mutant changes is compiled again.
-Measured (`make mutant-<id>`, one job, after the test run's build of its test): m17 (`csr`)
-10 CPU-seconds instead of 97 for the plain build with an empty cache it had before, m22
-(`lsu`) 30 instead of about 127, m15 and m07 (`dcache_bringup_min`) 33 and 50 instead of
-about 55, m20 (`lsu`) 122 instead of about 127 (a mutation that changes the generated
-model's declarations recompiles all of it): about half of the mutants' build time, some
-20 of the 169 CPU-minutes. That puts `make ci` at about 150 CPU-minutes, 75 minutes or
-more on two processors: still inside the 120-minute limit, still far from the half-hour
-aim, an estimate from these figures, not a measurement. Tried and not taken: the C++ of a
-build at `-O1` (no faster to compile than Verilator's `-Os`) or `-O0` (the D-cache bench in
-28 instead of 48 CPU-seconds, but its run 6.5 times slower).
+8; `JOBS=2` for two). Run time: `.ci/run` on a clean clone of this tree with `JOBS=6`, on
+a machine shared with a synthesis and a layout, took 42 min 58 s and 186 CPU-minutes
+(user and system; most of it the test builds with coverage; lint 23 s, test 1,639 s,
+elab 64 s, coverage 14 s, formal 314 s, mutants 520 s wall). On two processors that is at
+least 93 minutes: inside the 120-minute limit, not well inside it, and far above the
+half-hour aim; it has not been run on a two-processor machine. `dv/run_tests.sh` starts
+the largest builds first (the two top-level benches), starts each test as soon as its
+build has ended and the longest first (from the instructions of its programs or random
+stream), and keeps each build's and run's wall, user and system seconds in its folder
+(file `time`); `make mutants` builds a mutant's test as the test run builds it (with
+coverage) from the tree's compiler cache, so that only the C++ the mutant changes is
+compiled again (`make mutant-m17`: 10 CPU-seconds instead of 97 for a plain build with an
+empty cache). Tried and not taken: the C++ of a build at `-O1` (no faster to compile than
+Verilator's `-Os`) or `-O0` (the D-cache bench in 28 instead of 48 CPU-seconds, but its
+run 6.5 times slower).
 
 Outside `make ci`: `make regress SEEDS=N` (the random top-level test on N more seeds in
 each configuration, from seed 1000; test plan, section Random streams), `make gl` (the
@@ -174,20 +169,17 @@ figure misses it.
 | dependent single-cycle adds, grouping on: at least 0.9 per cycle per chain | 0.978 (checked) | `top_vision_host_add_chain` |
 | the same with grouping off (0.5 expected) | 0.499 (checked: at most 0.5) | `top_vision_host_add_chain_nogroup` |
 | L1-hit load to its consumer: 3 cycles | 2.990 cycles per load, slope between a 1024- and a 512-load run (checked: 3 per load within 8 cycles over the 512 extra loads, since the two regions' boundaries differ by a few cycles); 3.06 with the region's setup | `top_vision_host_load_use` |
-| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.215 (checked; whole core; 4.26 for the D-cache, BIU and bridge alone) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
+| streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.177 (checked; whole core; 4.26 for the D-cache, BIU and bridge alone before the timing fixes, 4.19 after) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
 | (no target) miss latency of an isolated load, S+3 request to data, critical beat first with early restart | 116.6 cycles (122.9 with the line installed before the replay) | `dcache_stream_vision_host` (D-cache, BIU and bridge) |
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 720 hit restarts, mean 9.85 (sort), 11.26 (crc32), 9.38 (linked list), 9.35 (matrix multiply) cycles; 2 over 14 (one in crc32, one in the linked list): not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
-| integer kernels, geometric-mean IPC at least 1.5 | 1.552 (sort 1.795, crc32 0.921, linked list 1.484, matrix multiply 2.364; checked) | `top_vision_host_kernels_ipc` |
-| store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.732 at vision-host (3 in 4,096 iterations, 4,078 loads held): met; 0.488 at bringup-min (2; 2,880 held) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
+| integer kernels, geometric-mean IPC at least 1.5 | 1.548 (sort 1.797, crc32 0.924, linked list 1.484, matrix multiply 2.330; checked) | `top_vision_host_kernels_ipc` |
+| store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.977 at vision-host (4 in 4,096 iterations, 4,088 loads held): met, by a small margin; 0.488 at bringup-min (2; 4,111 held) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
 | 400 MHz core clock on ASAP7 | not known for this tree: the whole core before the timing fixes of syn/README.rst gave -713.2 ps (1,592,163 cells; -1,359.7 ps before the scheduler's restructuring); its failing paths are fixed in the RTL, and the units alone with the fixes give: scheduler +235.9 ps, D-cache +42.5 ps, execute +319.0 ps (rename +487 ps before); the whole core with the fixes has not been timed yet (see the known issues) | `make synth`, `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_dcache`, `SYN_TOPS=wh_syn_execute`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
 
-These figures are from the `make ci` run of this tree (its test runs are built with
-coverage, which changes no cycle). With the load resolution in S+5 and the D-cache
-sequencer's registered start (the timing fixes of syn/README.rst), the same tests gave, in
-plain builds before the merge with the exclusive A/D update and the trigger changes: add
-chain 0.978, 0.499 with grouping off, load to use 2.990 (slope; 3.062 with the setup),
-streaming 4.177 bytes a cycle, kernels 1.548 (sort 1.797, crc32 0.924, linked list
-1.484, matrix multiply 2.330); every met target is still met.
+These figures are from the `.ci/run` of this tree (its test runs are built with coverage,
+which changes no cycle). The timing fixes of syn/README.rst (load resolution in S+5, the
+D-cache sequencer's registered start) cost the kernels 1.552 to 1.548 and streaming 4.215
+to 4.177 bytes a cycle; add chain and load to use are unchanged.
 
 Before the front-end work of this release the kernels gave 1.436 (sort 1.695, crc32 0.925,
 linked list 1.485, matrix multiply 1.824), with the same test.
@@ -213,7 +205,7 @@ radix 4, early termination on the leading zeros).
   both are split at the ROB head and the first split tail issues only once it is the
   oldest instruction (the scheduler's ROB-head request). Correct, but such a couple runs in
   commit order; refusing crossing pairs in formation is not done.
-- Integer kernels: the geometric mean (1.552) meets the 1.5 target by 3 %. Measured
+- Integer kernels: the geometric mean (1.548) meets the 1.5 target by 3 %. Measured
   losses left in the back end: the CRC loop (0.93) runs 10 to 11 cycles an iteration
   against its 9-cycle dependence chain, because a shift woken with the chain's pair is
   bound to the same ALU port and issued first (one cycle an iteration), and because a
@@ -344,13 +336,10 @@ radix 4, early termination on the leading zeros).
 - A write response that a slave sends before the write's last data beat is dropped as a
   protocol violation and nothing completes that write afterwards: the write-back buffer
   entry, and a miss to its line, then wait for good (a compliant slave never does this).
-- CI time: `make ci` (`.ci/run` on a clean clone of the integrated tree, 8 processors)
-  took 34 min 50 s and 169 CPU-minutes (the test builds with coverage take most of it);
-  on two processors that is at least 85 minutes. The mutants' builds from the test run's
-  cache (Test command) bring it to an estimated 150 CPU-minutes, 75 minutes or more on two
-  processors: inside the 120-minute limit but far above the half-hour aim; the new test
-  order shortens only the wall time, by an amount not measured. It has not been run whole
-  since, nor on a two-processor machine.
+- CI time: `.ci/run` on a clean clone of this tree (`JOBS=6`, shared machine) took
+  42 min 58 s and 186 CPU-minutes, so at least 93 minutes on two processors: inside the
+  120-minute limit but not well inside it, and far above the half-hour aim (Test command).
+  It has not been run on a two-processor machine.
 - The gate-level check (`make gl`) fails: the whole 700,159-cell netlist compiles in
   Icarus (7.1 GB peak) and runs from X, but at core cycle 30 `m_axi_arvalid` is high with
   an unknown AR ID, size, burst and address bits, before any instruction retires, so the
