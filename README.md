@@ -171,7 +171,7 @@ figure misses it.
 | L1-hit load to its consumer: 3 cycles | 2.990 cycles per load, slope between a 1024- and a 512-load run (checked: 3 per load within 8 cycles over the 512 extra loads, since the two regions' boundaries differ by a few cycles); 3.06 with the region's setup | `top_vision_host_load_use` |
 | streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.177 (checked; whole core; 4.26 for the D-cache, BIU and bridge alone before the timing fixes, 4.19 after) | `top_vision_host_stream` (`dcache_stream_vision_host`) |
 | (no target) miss latency of an isolated load, S+3 request to data, critical beat first with early restart | 116.6 cycles (122.9 with the line installed before the replay) | `dcache_stream_vision_host` (D-cache, BIU and bridge) |
-| mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 720 hit restarts, mean 9.85 (sort), 11.26 (crc32), 9.38 (linked list), 9.35 (matrix multiply) cycles; 2 over 14 (one in crc32, one in the linked list): not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
+| mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 753 hit restarts, mean 9.84 (sort), 11.22 (crc32), 9.38 (linked list), 9.06 (matrix multiply) cycles; 2 over 14 (one in crc32, one in the linked list): not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.548 (sort 1.797, crc32 0.924, linked list 1.484, matrix multiply 2.330; checked) | `top_vision_host_kernels_ipc` |
 | store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.977 at vision-host (4 in 4,096 iterations, 4,088 loads held): met, by a small margin; 0.488 at bringup-min (2; 4,111 held) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
 | 400 MHz core clock on ASAP7 | not known for this tree: the whole core before the timing fixes of syn/README.rst gave -713.2 ps (1,592,163 cells; -1,359.7 ps before the scheduler's restructuring); its failing paths are fixed in the RTL, and the units alone with the fixes give: scheduler +235.9 ps, D-cache +42.5 ps, execute +319.0 ps (rename +487 ps before); the whole core with the fixes has not been timed yet (see the known issues) | `make synth`, `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_dcache`, `SYN_TOPS=wh_syn_execute`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
@@ -222,7 +222,7 @@ radix 4, early termination on the leading zeros).
   to the first issue of an instruction younger than the killed branch; the bench's
   independent measurement agrees with them in every top-level test. Most restarts take 9
   cycles, but two hit restarts of the kernels' measured regions (one in crc32, one in the
-  linked list, of 720) are longer than the 14-cycle target, so the target is not met;
+  linked list, of 753) are longer than the 14-cycle target, so the target is not met;
   their cause has not been analysed. The bench also reports apart the restarts that older
   instructions held up (every correct-path instruction waiting for an older result or the
   ROB head, or dispatch stalled on a full resource); the counters do not separate those.
