@@ -271,9 +271,9 @@ radix 4, early termination on the leading zeros).
   slack +102.9 ps and +51.1 ps at 400 MHz; the AXI bridge passed in the previous round.
   So does the PMU (10,193 cells, `make pnr PNR_TOPS=wh_syn_pmu`, its second run after
   the first was killed in detailed routing for lack of memory on the shared machine):
-  setup +274.4 ps (WC) and +629.5 ps (BC), hold +100.0 ps and +49.6 ps. The CSR unit's
-  layout had not ended at the time of writing; the MMU has its wrapper but was not laid
-  out (time).
+  setup +274.4 ps (WC) and +629.5 ps (BC), hold +100.0 ps and +49.6 ps. So does the CSR
+  unit (11,531 cells, `make pnr PNR_TOPS=wh_syn_csr`): setup +58.2 ps (WC) and +556.7 ps
+  (BC), hold +95.0 ps and +47.6 ps. The MMU has its wrapper but was not laid out (time).
   The D-cache, execute, front end, scheduler, rename, decode, LSU, ROB and I-cache have
   not been laid out (an hour to seven hours each on this machine unshared; they have no
   bringup-min wrapper); `make pnr` has not passed as one target.
@@ -387,7 +387,7 @@ radix 4, early termination on the leading zeros).
 - The FMA pipe's waiting station relies on the issuer's port rule (no new operation in the
   cycle a tail enters): an operation presented in that cycle overwrites the waiting
   tail; only the bound checker (`wh_fpu_fma_chk`) catches it.
-- No release 1.0 tag: `make pnr` has not passed (only three units of bringup-min are laid
+- No release 1.0 tag: `make pnr` has not passed (only four units of bringup-min are laid
   out, above) and the gate-level check fails (above), both conditions of a release.
 - The unit chapters list further items not built under "Not implemented".
 - Random streams: the reference model keeps its own memory; a bench component acting as
