@@ -174,7 +174,7 @@ figure misses it.
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 753 hit restarts, mean 9.84 (sort), 11.22 (crc32), 9.38 (linked list), 9.06 (matrix multiply) cycles; 2 over 14 (one in crc32, one in the linked list): not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.548 (sort 1.797, crc32 0.924, linked list 1.484, matrix multiply 2.330; checked) | `top_vision_host_kernels_ipc` |
 | store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.977 at vision-host (4 in 4,096 iterations, 4,088 loads held): met, by a small margin; 0.488 at bringup-min (2; 4,111 held) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
-| 400 MHz core clock on ASAP7 | not known for this tree: the whole core before the timing fixes of syn/README.rst gave -713.2 ps (1,592,163 cells; -1,359.7 ps before the scheduler's restructuring); its failing paths are fixed in the RTL, and the units alone with the fixes give: scheduler +235.9 ps, D-cache +42.5 ps, execute +319.0 ps (rename +487 ps before); the whole core with the fixes has not been timed yet (see the known issues) | `make synth`, `make synth SYN_TOPS=wh_issue`, `SYN_TOPS=wh_syn_dcache`, `SYN_TOPS=wh_syn_execute`, `SYN_TOPS=wh_syn_rename` (`syn/README.rst`) |
+| 400 MHz core clock on ASAP7 | met after synthesis, before placement: worst setup slack +144.8 ps for the whole vision-host core (1,591,463 cells; worst path rename's checkpoint state into the scheduler's free count), on the tree with the timing fixes before the last D-cache and I-cache merges (syn/README.rst, "Whole core with the fixes"); -713.2 ps before those fixes. No layout of vision-host | `make synth` (`syn/README.rst`) |
 
 These figures are from the `.ci/run` of this tree (its test runs are built with coverage,
 which changes no cycle). The timing fixes of syn/README.rst (load resolution in S+5, the
@@ -246,24 +246,14 @@ radix 4, early termination on the leading zeros).
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
-- Timing: the last whole vision-host core that was timed (`make synth`; the register
-  file, the scheduler payload and the FTQ's prediction state are multi-port flop arrays,
-  nothing inferred over the flow's 4,096-bit limit), the tree before the fixes below, had
-  1,592,163 cells and a worst setup slack of -713.2 ps at 2.5 ns, slow corner, before
-  placement (-1,359.7 ps before the scheduler's 400 MHz restructuring). Its failing paths (the load's hit resolution from the D-cache's tag read
-  through the LSU into the scheduler's free count and speculative sets, -1,359.7 ps, and
-  into execute's waiting station, -285 ps; the LSU's non-speculative wakeup into the
-  scheduler's ready bits, -885 ps; the bus response through the MSHRs and the D-cache
-  sequencer's start into the data banks' enables, -355 ps, and into the LSU's drain,
-  -87 ps) are fixed in the RTL: the resolution and the wakeup are registered in the LSU
-  (resolution in S+5, scheduler and execute chapters) and the sequencer starts only from
-  registers. Alone, the D-cache meets 2.5 ns (+42.5 ps, `make synth
-  SYN_TOPS=wh_syn_dcache`), the scheduler too (+235.9 ps, `SYN_TOPS=wh_issue`), execute
-  too (+319.0 ps, `SYN_TOPS=wh_syn_execute`; its worst path is the squash of a store tail
-  into the store address sent to the LSU's adder, one to watch in the whole core), and
-  the LSU did before its wakeup register (+88.7 ps, `SYN_TOPS=wh_lsu`); the whole core
-  with the fixes has not been timed yet (syn/README.rst says which run was under way),
-  so whether it meets 400 MHz is not known.
+- Timing: the whole vision-host core with the timing fixes meets 2.5 ns at the slow corner
+  after synthesis (`make synth`, +144.8 ps; -713.2 ps before the fixes), before placement
+  and without wires or buffer trees, so the margin is small; the vision-host core has not
+  been laid out. That run is of the tree before the last D-cache changes of the exclusive
+  A/D update and the I-cache's prefetch-register reset, which have not been synthesized
+  in the whole core. The fixes (load resolution and the LSU's non-speculative wakeup from
+  registers, resolution in S+5; the D-cache sequencer started from registers) cost the
+  kernels 1.552 to 1.548 and streaming 4.215 to 4.177 bytes a cycle (syn/README.rst).
 - Layout: bringup-min is 700,159 cells after synthesis (the flop-array tree), so its
   layout runs unit by unit (`make pnr`, syn/README.rst "Layout, unit by unit"): the bus
   interface (3,420 cells, `make pnr PNR_TOPS=wh_syn_biu`) passes: every net routed, no
