@@ -126,10 +126,10 @@ do not fail it. `.ci/run` installs the packages it needs (`gcc-riscv64-unknown-e
 `qemu-system-misc`, `python3`, `make`, `ccache`), checks the tools installed outside the
 package manager, and runs the same command. It runs up to one job per processor (at most
 8; `JOBS=2` for two). Run time: `.ci/run` on a clean clone of this tree with `JOBS=6`, on
-a machine shared with a synthesis and a layout, took 42 min 58 s and 186 CPU-minutes
-(user and system; most of it the test builds with coverage; lint 23 s, test 1,639 s,
-elab 64 s, coverage 14 s, formal 314 s, mutants 520 s wall). On two processors that is at
-least 93 minutes: inside the 120-minute limit, not well inside it, and far above the
+a machine shared with a synthesis, took 36 min 47 s and 181 CPU-minutes (user and system;
+most of it the test builds with coverage; lint 19 s, test 1,369 s, elab 62 s, coverage
+12 s, formal 300 s, mutants 442 s wall; 240 passed, 0 failed). On two processors that is
+at least 90 minutes: inside the 120-minute limit, not well inside it, and far above the
 half-hour aim; it has not been run on a two-processor machine. `dv/run_tests.sh` starts
 the largest builds first (the two top-level benches), starts each test as soon as its
 build has ended and the longest first (from the instructions of its programs or random
@@ -327,7 +327,7 @@ radix 4, early termination on the leading zeros).
   protocol violation and nothing completes that write afterwards: the write-back buffer
   entry, and a miss to its line, then wait for good (a compliant slave never does this).
 - CI time: `.ci/run` on a clean clone of this tree (`JOBS=6`, shared machine) took
-  42 min 58 s and 186 CPU-minutes, so at least 93 minutes on two processors: inside the
+  36 min 47 s and 181 CPU-minutes, so at least 90 minutes on two processors: inside the
   120-minute limit but not well inside it, and far above the half-hour aim (Test command).
   It has not been run on a two-processor machine.
 - The gate-level check (`make gl`) fails: the whole 700,159-cell netlist compiles in
