@@ -57,9 +57,14 @@ result=$(cat "$work/tree/build/tests/$test/result" 2> /dev/null || echo "FAIL no
 find "$work/tree/build/tests" -mindepth 1 -maxdepth 1 -name 'build-*' -exec \
   sh -c 'cp "$1/build.log" "$1.build.log" 2> /dev/null; rm -rf "$1"' _ {} \;
 
+# The first error line of the mutant's build, so that the verdict says why a build failed
+build_error=$(cat "$work"/tree/build/tests/build-*.build.log 2> /dev/null |
+  grep -m 1 -E 'error|Error|Killed|No space|Cannot allocate' | cut -c1-200)
+
 case $result in
   PASS) ;;
-  "FAIL build"* | "FAIL file list"*) verdict "NO KILL (build did not complete: ${result#FAIL })" ;;
+  "FAIL build"* | "FAIL file list"*)
+    verdict "NO KILL (build did not complete: ${result#FAIL }; first error: ${build_error:-none})" ;;
   "FAIL timed out"*) verdict "NO KILL (wall-clock time-out: ${result#FAIL })" ;;
   FAIL*) verdict "KILLED by $test: ${result#FAIL } (in $work/tree)" ;;
 esac

@@ -624,6 +624,12 @@ module tb_dcache;
   // ---------------------------------------------------------------------------
   st_t sq[$];  // committed, not yet taken
   st_t st_out[$];  // taken, done pending
+  // A cacheable head access (LR, SC, AMO) is the ROB head: the stores committed before it
+  // (those in sq when it starts) still drain, no store commits after it until it answers,
+  // as in the core. Without this, a stream of younger stores would keep the store pipeline
+  // busy and the atomic, which the cache issues only with that pipeline empty, would starve.
+  bit st_hold_atomic;
+  int unsigned st_older_left;  // stores in sq that are older than the held atomic
   longint unsigned st_head_t0;
   longint unsigned rd_err_store_t[longint unsigned];  // last store taken, per failing line
   longint unsigned wr_err_store_t[longint unsigned];  // last store done, per failing line
@@ -664,20 +670,26 @@ module tb_dcache;
       end
       if (st_if.req_valid && st_if.req_ready) begin
         s = sq.pop_front();
+        if (st_hold_atomic) begin
+          if (st_older_left == 0) tb_fail("bench: a store younger than a head atomic was taken");
+          st_older_left--;
+        end
         trace(s.pa, $sformatf("store taken %h mask %h", s.data, s.mask));
         st_out.push_back(s);
         if (area_of(s.pa) == AREA_RD_ERR) rd_err_store_t[64'(s.pa>>6)] = cycle;
         st_head_t0 = cycle;
       end
-      if (stores_on && sq.size() < SQ_MAX && rng_chance(rng_st, st_pct)) begin
+      if (stores_on && !st_hold_atomic && sq.size() < SQ_MAX && rng_chance(rng_st, st_pct)) begin
         if (gen_store(s)) begin
           if (sq.size() == 0) st_head_t0 = cycle;
           sq.push_back(s);
+          trace(s.pa, $sformatf("store queued %h mask %h", s.data, s.mask));
           inc(sclaim, s.pa);
         end
       end
       if (!st_if.req_valid || st_if.req_ready) begin
-        if (sq.size() != 0 && rng_chance(rng_st, 80)) begin
+        if (sq.size() != 0 && (!st_hold_atomic || st_older_left != 0) &&
+            rng_chance(rng_st, 80)) begin
           st_if.req_valid <= 1'b1;
           st_if.req_paddr <= sq[0].pa;
           st_if.req_data <= sq[0].data;
@@ -788,12 +800,15 @@ module tb_dcache;
     if (!core_rst_n || in_reset) begin
       hd_if.req_valid <= 1'b0;
       hd_busy = 1'b0;
+      st_hold_atomic = 1'b0;
       hd_taken = 1'b0;
     end else begin
       if (hd_if.resp_valid) begin
         if (!hd_taken) tb_fail("head response with no request taken");
         check_head_resp();
+        trace(hd_pa, "head access answered");
         if (!hd_io) dec(xclaim, hd_pa);
+        st_hold_atomic = 1'b0;
         hd_busy = 1'b0;
         hd_taken = 1'b0;
       end
@@ -806,7 +821,12 @@ module tb_dcache;
         if (gen_head()) begin
           hd_busy = 1'b1;
           hd_t0 = cycle;
-          if (!hd_io) inc(xclaim, hd_pa);
+          trace(hd_pa, "head access requested");
+          if (!hd_io) begin
+            inc(xclaim, hd_pa);
+            st_hold_atomic = 1'b1;
+            st_older_left = sq.size();
+          end
         end
       end
       hd_if.req_valid <= hd_busy && !hd_taken && !(hd_if.req_valid && hd_if.req_ready);
@@ -901,6 +921,7 @@ module tb_dcache;
                   "walker %0d at %h: retry from a slave without exclusive support", w, pw_pa[w]));
         end
         if (exp_err) n_pw_err++;
+        trace(pw_pa[w], $sformatf("walker %0d %s answered", w, pw_or[w] ? "CAS" : "read"));
         if (pw_or[w]) begin
           if (!exp_err && exp_data == pw_cmp[w]) ref_wr64(pw_pa[w], pw_mask[w], 8'hFF);
           else if (!exp_err) n_pw_cas_fail++;
@@ -922,6 +943,7 @@ module tb_dcache;
         if (!pw_busy[w] && rng_chance(rng_pw, pw_pct) && gen_walk(w)) begin
           pw_busy[w] = 1'b1;
           pw_t0[w] = cycle;
+          trace(pw_pa[w], $sformatf("walker %0d %s requested", w, pw_or[w] ? "CAS" : "read"));
           if (pw_or[w]) inc(xclaim, pw_pa[w]);
           else inc(rclaim, pw_pa[w]);
           pw_req_valid = 1'b1;
