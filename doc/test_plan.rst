@@ -905,9 +905,11 @@ reference memory. Each fails if a required event class was never reached.
 ``wh_dcache_chk`` is bound. ``+seed=<hex>`` changes the stimulus seed (the bus
 memory's stays): ``dcache_vision_host_s9``, ``_s13`` and ``dcache_bringup_min_s2``,
 ``_s21``, ``_s25`` run other seeds. Of 48 vision-host and 32 bringup-min seeds
-tried by hand, every vision-host seed passes; at bringup-min 4 fail on MSHR
-starvation (``_s21`` and ``_s25`` are listed known failures; README, known
-issues). A load served early from a failing line's refill may return, per byte,
+tried by hand, every vision-host seed passed; at bringup-min 4 failed while the bench
+kept committing stores behind a pending LR, SC or AMO (which the core never does: such
+an access is the ROB head and waits for the older stores to drain). Since the bench
+holds younger stores back until the atomic answers, ``_s2``, ``_s21``, ``_s25`` and 40
+further bringup-min seeds run by hand pass. A load served early from a failing line's refill may return, per byte,
 the bus memory's value or the latest store's (a store merged into an earlier
 failed refill of the line is lost with it, as the D-cache chapter says).
 

@@ -231,18 +231,15 @@ radix 4, early termination on the leading zeros).
   miss of a later correct-path block before the first issue (registers chapter,
   "Misprediction restarts").
 - D-cache forward progress: a miss that finds every MSHR busy is replayed, and no MSHR is
-  reserved for a miss that keeps losing the race for a freed one. Under the D-cache
-  bench's unbounded miss traffic at bringup-min (two MSHRs) a load starves:
-  `dcache_bringup_min_s21` (2,000 replays) and `dcache_bringup_min_s25` (no answer in
-  40,000 cycles) fail on it (4 of 32 stimulus seeds tried by hand). In the core the load
-  queue is finite and frees in order, so younger misses run out and the starving load gets
-  an MSHR; that bound is an argument, not a test.
-- `dcache_bringup_min_s2` fails (it passed before the A/D update moved to memory): a load
-  of a PTE doubleword is killed by the bench 2,000 times in a row while the walkers'
-  compare-and-sets on it are in flight (the bench kills a load whose doubleword has a
-  store or atomic claim outstanding). Whether those updates complete and the load only
-  starves under the bench's rule, or one update never completes (a hang), has not been
-  analysed; until it is, it blocks a release.
+  reserved for a miss that keeps losing the race for a freed one. In the core the load
+  queue is finite and frees in order, so younger misses run out and a waiting load gets an
+  MSHR; that bound is an argument, not a test. The D-cache bench's seeds that failed on
+  it (`dcache_bringup_min_s21`, `_s25`) and on a PTE load killed 2,000 times
+  (`dcache_bringup_min_s2`) pass since the bench no longer commits stores behind a pending
+  LR, SC or AMO (the core never does: such an access is the ROB head and waits for the
+  older stores to drain); the atomic, which the cache issues only with its store pipeline
+  empty, had waited behind an endless stream of younger stores. 40 further bringup-min
+  seeds run by hand passed (`+seed=<hex>` on the bench's binary).
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
