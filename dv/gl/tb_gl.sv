@@ -78,6 +78,7 @@ module tb_gl;
   wire [W*64-1:0] trace_pc;
   wire [W*32-1:0] trace_insn;
   wire [W-1:0] trace_rd_valid;
+  wire [W-1:0] trace_rd_fp;
   wire [W*5-1:0] trace_rd;
   wire [W*64-1:0] trace_rd_data;
   wire [1:0] trace_priv;
@@ -146,6 +147,7 @@ module tb_gl;
       .trace_pc            (trace_pc),
       .trace_insn          (trace_insn),
       .trace_rd_valid      (trace_rd_valid),
+      .trace_rd_fp         (trace_rd_fp),
       .trace_rd            (trace_rd),
       .trace_rd_data       (trace_rd_data),
       .trace_priv          (trace_priv),

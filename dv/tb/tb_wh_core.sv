@@ -34,6 +34,7 @@ module tb_wh_core #(
   logic [W-1:0][63:0] trace_pc;
   logic [W-1:0][31:0] trace_insn;
   logic [W-1:0]       trace_rd_valid;
+  logic [W-1:0]       trace_rd_fp;
   logic [W-1:0][4:0]  trace_rd;
   logic [W-1:0][63:0] trace_rd_data;
 
@@ -118,6 +119,7 @@ module tb_wh_core #(
       .trace_pc            (trace_pc),
       .trace_insn          (trace_insn),
       .trace_rd_valid      (trace_rd_valid),
+      .trace_rd_fp         (trace_rd_fp),
       .trace_rd            (trace_rd),
       .trace_rd_data       (trace_rd_data),
       .trace_priv          (u_trace_if.priv),
@@ -138,6 +140,7 @@ module tb_wh_core #(
       assign u_trace_if.pc[s] = trace_pc[s];
       assign u_trace_if.insn[s] = trace_insn[s];
       assign u_trace_if.rd_valid[s] = trace_rd_valid[s];
+      assign u_trace_if.rd_fp[s] = trace_rd_fp[s];
       assign u_trace_if.rd[s] = trace_rd[s];
       assign u_trace_if.rd_data[s] = trace_rd_data[s];
     end else begin : g_unused
@@ -145,6 +148,7 @@ module tb_wh_core #(
       assign u_trace_if.pc[s] = '0;
       assign u_trace_if.insn[s] = '0;
       assign u_trace_if.rd_valid[s] = 1'b0;
+      assign u_trace_if.rd_fp[s] = 1'b0;
       assign u_trace_if.rd[s] = '0;
       assign u_trace_if.rd_data[s] = '0;
     end

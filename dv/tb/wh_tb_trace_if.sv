@@ -11,6 +11,7 @@ interface wh_tb_trace_if (
   logic [3:0][63:0] pc;
   logic [3:0][31:0] insn;
   logic [3:0]       rd_valid;
+  logic [3:0]       rd_fp;
   logic [3:0][4:0]  rd;
   logic [3:0][63:0] rd_data;
   logic [1:0]       priv;
@@ -24,7 +25,7 @@ interface wh_tb_trace_if (
 
   clocking cb @(posedge clk);
     default input #1step;
-    input rst_n, valid, retire_count, pc, insn, rd_valid, rd, rd_data, priv;
+    input rst_n, valid, retire_count, pc, insn, rd_valid, rd_fp, rd, rd_data, priv;
     input trap_valid, trap_interrupt, trap_debug, trap_cause, trap_tval, trap_epc, trap_priv;
   endclocking
 endinterface

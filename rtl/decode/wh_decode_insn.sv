@@ -416,6 +416,9 @@ module wh_decode_insn (
           endcase
         end
       end
+      OPC_LOAD_FP, OPC_STORE_FP, OPC_MADD, OPC_MSUB, OPC_NMSUB, OPC_NMADD, OPC_OP_FP: begin
+        legal = 1'b0;
+      end
       default: legal = 1'b0;
     endcase
   end

@@ -73,6 +73,14 @@ module wh_decode_slot (
     uop_o.mop_ptr.valid = mop_ptr_i.valid && group_en_i;
     uop_o.trig = trig_i;
     uop_o.trig_exec = trig_exec_i;
+    uop_o.rs3 = '0;
+    uop_o.rs3_valid = 1'b0;
+    uop_o.rd_fp = 1'b0;
+    uop_o.rs1_fp = 1'b0;
+    uop_o.rs2_fp = 1'b0;
+    uop_o.fp_fmt = FP_FMT_S;
+    uop_o.fp_rm = '0;
+    uop_o.fp_dirty = 1'b0;
     if (no_exec) begin
       uop_o.fu = FU_SYS;
       uop_o.op = '0;

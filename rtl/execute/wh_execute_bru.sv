@@ -155,6 +155,7 @@ module wh_execute_bru #(
     resolve_o.target = br_target;
     resolve_o.mispredict = br_mispredict;
     wb_next_o.valid = ex_live && ex_uop_q.pdst_valid;
+    wb_next_o.fp = 1'b0;
     wb_next_o.pdst = ex_uop_q.pdst;
     wb_next_o.data = br_link;
   end

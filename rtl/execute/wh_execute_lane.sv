@@ -218,6 +218,7 @@ module wh_execute_lane #(
     alu_op32 = (ex_uop_q.fu == FU_ALU) && ex_uop_q.op32;
     ex_wb_next.valid = ex_live && (ex_uop_q.fu == FU_ALU) && ex_uop_q.pdst_valid;
     ex_wb_next.pdst = ex_uop_q.pdst;
+    ex_wb_next.fp = 1'b0;
     ex_wb_next.data = alu_result;
     // ALU ops and branch tails complete here; a store tail is completed by the LSU; a CSR
     // access completes with its response.
@@ -335,6 +336,7 @@ module wh_execute_lane #(
       if (csr_wait_q) begin
         lane_wb_next.valid = csr_live && csr_pdst_valid_q && !csr_resp_i.illegal;
         lane_wb_next.pdst = csr_pdst_q;
+        lane_wb_next.fp = 1'b0;
         lane_wb_next.data = csr_resp_i.rdata;
         lane_cpl = csr_live;
         lane_cpl_exc = csr_resp_i.illegal;

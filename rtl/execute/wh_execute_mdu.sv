@@ -197,6 +197,7 @@ module wh_execute_mdu #(
     if (mul_m3_busy) begin
       cpl_next = mul_valid;
       wb_next_o.valid = mul_valid && mul_pdst_valid;
+      wb_next_o.fp = 1'b0;
       wb_next_o.pdst = mul_pdst;
       wb_next_o.data = mul_data;
       cpl_rob_idx_next = mul_rob_idx;
@@ -204,6 +205,7 @@ module wh_execute_mdu #(
     end else begin
       cpl_next = div_valid;
       wb_next_o.valid = div_valid && div_pdst_valid;
+      wb_next_o.fp = 1'b0;
       wb_next_o.pdst = div_pdst;
       wb_next_o.data = div_data;
       cpl_rob_idx_next = div_rob_idx;
@@ -211,6 +213,7 @@ module wh_execute_mdu #(
     end
     div_wakeup_o.valid = div_valid && div_pdst_valid;
     div_wakeup_o.tag = div_pdst;
+    div_wakeup_o.fp = 1'b0;
     div_wakeup_o.ld_spec = '0;
   end
 

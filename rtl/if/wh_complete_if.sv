@@ -14,8 +14,11 @@ interface wh_complete_if;
   complete_t load;
   complete_t store;       // store address and data both written into the store queue
   complete_t lsu_head;    // AMO, LR/SC and I/O accesses performed at the ROB head
+  complete_t fp0;         // P6: FMA pipe 0 (a pair's head and tail in turn), FMISC, FCVT
+  complete_t fp1;         // P7: FMA pipe 1, FMV.F.X, FCVT from integer
+  complete_t fdiv;        // FP divide and square root
 
-  modport exe(output alu0, alu1, bru, mdu);
+  modport exe(output alu0, alu1, bru, mdu, fp0, fp1, fdiv);
   modport lsu(output load, store, lsu_head);
-  modport rob(input alu0, alu1, bru, mdu, load, store, lsu_head);
+  modport rob(input alu0, alu1, bru, mdu, load, store, lsu_head, fp0, fp1, fdiv);
 endinterface

@@ -15,7 +15,11 @@ interface wh_csr_status_if;
   mwhctl_t mwhctl;            // feature enables
   // Debug triggers (decode matches the PC, the LSU load and store addresses)
   trig_cfg_t [NUM_TRIGGERS-1:0] trig;
+  // FP state: decode makes F and D instructions illegal when FS is Off, and substitutes frm
+  // for a DYN rounding mode (illegal when frm holds a reserved value)
+  fs_e fs;
+  logic [2:0] frm;
 
-  modport csr(output priv, ld_st_priv, sum, mxr, satp, mwhctl, trig);
-  modport sink(input priv, ld_st_priv, sum, mxr, satp, mwhctl, trig);
+  modport csr(output priv, ld_st_priv, sum, mxr, satp, mwhctl, trig, fs, frm);
+  modport sink(input priv, ld_st_priv, sum, mxr, satp, mwhctl, trig, fs, frm);
 endinterface

@@ -11,6 +11,7 @@ interface wh_trace_if #(
   vaddr_t [WIDTH-1:0] pc;
   insn_t [WIDTH-1:0] insn;
   logic [WIDTH-1:0] rd_valid;
+  logic [WIDTH-1:0] rd_fp;    // rd is an FP register
   areg_t [WIDTH-1:0] rd;
   xlen_t [WIDTH-1:0] rd_data;
   priv_e priv;
@@ -23,12 +24,12 @@ interface wh_trace_if #(
   priv_e trap_priv;
 
   modport rob(
-      output valid, retire_count, pc, insn, rd_valid, rd, rd_data, priv,
+      output valid, retire_count, pc, insn, rd_valid, rd_fp, rd, rd_data, priv,
       output trap_valid, trap_interrupt, trap_debug, trap_cause, trap_tval,
       output trap_epc, trap_priv
   );
   modport sink(
-      input valid, retire_count, pc, insn, rd_valid, rd, rd_data, priv,
+      input valid, retire_count, pc, insn, rd_valid, rd_fp, rd, rd_data, priv,
       input trap_valid, trap_interrupt, trap_debug, trap_cause, trap_tval,
       input trap_epc, trap_priv
   );

@@ -14,7 +14,9 @@
 // retire_count feeds minstret. ecall's cause is computed here from the privilege level.
 // tsr and tw (mstatus) and ebreak_debug (ebreak enters debug mode at the current privilege,
 // or debug mode) let the ROB check sret, wfi and ebreak at the head; sq_empty is the LSU's
-// sq_empty forwarded by the ROB, used for the debug halted status.
+// sq_empty forwarded by the ROB, used for the debug halted status. fflags_accrue is the OR of
+// the FP exception flags of the instructions retired this cycle (ORed into fflags);
+// fp_dirty is set when one of them writes FP state (mstatus.FS becomes Dirty).
 interface wh_trap_if;
   import wh_isa_pkg::*;
   import wh_core_pkg::*;
@@ -46,19 +48,21 @@ interface wh_trap_if;
   logic wfi_wait;
   logic [2:0] retire_count;
   logic sq_empty;
+  fflags_t fflags_accrue;
+  logic fp_dirty;
 
   modport rob(
       input irq_pending, irq_cause, debug_req, debug_step, wfi_wakeup, target_pc,
       input target_priv, priv, debug_mode, tsr, tw, ebreak_debug,
       output trap_valid, trap_interrupt, trap_cause, trap_tval, trap_epc,
       output xret_valid, xret_op, debug_entry, debug_cause, debug_pc, wfi_wait,
-      output retire_count, sq_empty
+      output retire_count, sq_empty, fflags_accrue, fp_dirty
   );
   modport csr(
       output irq_pending, irq_cause, debug_req, debug_step, wfi_wakeup, target_pc,
       output target_priv, priv, debug_mode, tsr, tw, ebreak_debug,
       input trap_valid, trap_interrupt, trap_cause, trap_tval, trap_epc,
       input xret_valid, xret_op, debug_entry, debug_cause, debug_pc, wfi_wait,
-      input retire_count, sq_empty
+      input retire_count, sq_empty, fflags_accrue, fp_dirty
   );
 endinterface

@@ -374,7 +374,7 @@ module wh_issue #(
       issued_count += 4'(iss_ctrl[p].valid && iss_ctrl[p].is_pair);
     end
     perf_d = '0;
-    perf_d.issued = (issued_count > 4'd7) ? 3'd7 : issued_count[2:0];
+    perf_d.issued = issued_count;
     perf_d.pair_split = (iss_ctrl[0].valid && iss_ctrl[0].split) ||
         (iss_ctrl[1].valid && iss_ctrl[1].split);
     perf_d.pair_harmful_feedback = feedback_o.valid;

@@ -202,6 +202,7 @@ module wh_issue_alloc #(
         FU_CSR: kind = WAKE_CSR;
         // Divides and LR/SC/AMOs are woken by the divider and the LSU.
         FU_DIV, FU_STORE, FU_AMO, FU_SYS: kind = WAKE_NONE;
+        FU_FMA, FU_FDIV, FU_FMISC, FU_FCVT: kind = WAKE_NONE;
         default: kind = WAKE_NONE;
       endcase
     end
@@ -213,6 +214,7 @@ module wh_issue_alloc #(
       FU_BRU: return TAIL_BRANCH;
       FU_STORE: return TAIL_STORE;
       FU_ALU, FU_MUL, FU_DIV, FU_LOAD, FU_AMO, FU_CSR, FU_SYS: return TAIL_ALU;
+      FU_FMA, FU_FDIV, FU_FMISC, FU_FCVT: return TAIL_ALU;
       default: return TAIL_ALU;
     endcase
   endfunction

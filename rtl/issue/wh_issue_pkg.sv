@@ -9,9 +9,9 @@ package wh_issue_pkg;
 
   // Positions on the effective broadcast bus: one per issue port, then the two wakeups
   // that come from outside the scheduler.
-  localparam int unsigned NUM_WAKE = 8;
-  localparam int unsigned WAKE_POS_DIV = 6;
-  localparam int unsigned WAKE_POS_LSU = 7;
+  localparam int unsigned NUM_WAKE = NUM_PORTS + 2;
+  localparam int unsigned WAKE_POS_DIV = NUM_PORTS;
+  localparam int unsigned WAKE_POS_LSU = NUM_PORTS + 1;
 
   // A load granted in S broadcasts in S+2 and is resolved by ld_resolve in S+5 (the LSU
   // decides hit or replay in S+4 and sends it from a register).

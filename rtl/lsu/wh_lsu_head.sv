@@ -270,6 +270,7 @@ module wh_lsu_head (
       comp_q.tval            <= cap_q.vaddr;
       comp_q.order_violation <= 1'b0;
       comp_q.is_io           <= cap_is_io;
+      comp_q.fflags          <= '0;
     end
   end
 

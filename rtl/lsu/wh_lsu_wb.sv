@@ -391,6 +391,7 @@ module wh_lsu_wb #(
 
   assign ld_wb.valid = live && op.pdst_valid && ((is_ld && ld_finish) || is_hw);
   assign ld_wb.pdst  = op.pdst;
+  assign ld_wb.fp    = 1'b0;
   assign ld_wb.data  = is_hw ? hw_data : ld_value;
 
   // The non-speculative wakeup is registered for the same reason as the resolution below
@@ -415,6 +416,7 @@ module wh_lsu_wb #(
 
   assign lsu_wakeup.valid   = wakeup_q;
   assign lsu_wakeup.tag     = wakeup_tag_q;
+  assign lsu_wakeup.fp      = 1'b0;
   assign lsu_wakeup.ld_spec = '0;
 
   // The resolution is decided here (S+4) and sent from a register in S+5: the hit comes

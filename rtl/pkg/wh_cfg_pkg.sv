@@ -17,6 +17,7 @@ package wh_cfg_pkg;
     int unsigned decode_width;      // decode, rename, dispatch and commit width
     // Back end sizes
     int unsigned phys_regs;         // physical integer registers
+    int unsigned fp_phys_regs;      // physical FP registers
     int unsigned rob_entries;
     int unsigned iq_entries;        // issue-queue entries; a pair is one entry
     int unsigned lq_entries;
@@ -52,6 +53,7 @@ package wh_cfg_pkg;
   localparam cfg_t VISION_HOST = '{
       decode_width: 4,
       phys_regs: 128,
+      fp_phys_regs: 96,
       rob_entries: 128,
       iq_entries: 48,
       lq_entries: 32,
@@ -83,6 +85,7 @@ package wh_cfg_pkg;
   localparam cfg_t BRINGUP_MIN = '{
       decode_width: 2,
       phys_regs: 48,
+      fp_phys_regs: 48,
       rob_entries: 24,
       iq_entries: 8,
       lq_entries: 4,
@@ -159,6 +162,8 @@ package wh_cfg_pkg;
     if (cfg.decode_width != 2 && cfg.decode_width != 4) return CFG_BAD_DECODE_WIDTH;
     if (cfg.phys_regs > MAX_PHYS_REGS) return CFG_BAD_PHYS_REGS;
     if (cfg.phys_regs < 32 + 2 * cfg.decode_width) return CFG_BAD_PHYS_REGS;
+    if (cfg.fp_phys_regs > MAX_PHYS_REGS) return CFG_BAD_PHYS_REGS;
+    if (cfg.fp_phys_regs < 32 + 2 * cfg.decode_width) return CFG_BAD_PHYS_REGS;
     if (cfg.rob_entries > MAX_ROB_ENTRIES) return CFG_BAD_ROB_ENTRIES;
     if (cfg.rob_entries < 2 * cfg.decode_width) return CFG_BAD_ROB_ENTRIES;
     if (cfg.iq_entries > MAX_IQ_ENTRIES) return CFG_BAD_IQ_ENTRIES;

@@ -108,7 +108,11 @@ package wh_core_pkg;
     FU_STORE,
     FU_AMO,     // LR, SC, AMOs: executed at the ROB head
     FU_CSR,     // CSR access and SFENCE.VMA: executed at the ROB head through lane 0
-    FU_SYS      // no execution: FENCE, FENCE.I, ECALL, EBREAK, xRET, WFI (handled at commit)
+    FU_SYS,     // no execution: FENCE, FENCE.I, ECALL, EBREAK, xRET, WFI (handled at commit)
+    FU_FMA,     // FMA pipe (P6 or P7): FADD, FSUB, FMUL, FMADD, FMSUB, FNMSUB, FNMADD
+    FU_FDIV,    // divide and square root (P7): FDIV, FSQRT
+    FU_FMISC,   // non-arithmetic FP unit: sign injection, min/max, compares, FCLASS, FMV
+    FU_FCVT     // conversion unit: FCVT between the formats and to and from integers
   } fu_e;
 
   // Issue ports
@@ -118,9 +122,12 @@ package wh_core_pkg;
     PORT_BRU   = 3'd2,  // branch unit
     PORT_MDU   = 3'd3,  // multiply / divide
     PORT_LOAD  = 3'd4,
-    PORT_STORE = 3'd5   // store address and data, AMOs
+    PORT_STORE = 3'd5,  // store address and data, AMOs
+    PORT_FP0   = 3'd6,  // FP port P6: FMA pipe 0, FMISC, FCVT to integer and between formats
+    PORT_FP1   = 3'd7   // FP port P7: FMA pipe 1, FDIV/FSQRT, FMV.F.X, FCVT from integer
   } port_e;
-  localparam int unsigned NUM_PORTS = 6;
+  localparam int unsigned NUM_PORTS = 8;
+  localparam int unsigned NUM_INT_PORTS = 6;  // P0 .. P5
 
   typedef enum logic [4:0] {
     ALU_ADD,
@@ -191,6 +198,48 @@ package wh_core_pkg;
     SYS_WFI
   } sys_op_e;
 
+  // FP operations (FU_FMA, FU_FDIV, FU_FMISC, FU_FCVT). Execute maps them onto the requests of
+  // the FP units (wh_fpu_pkg). FP_CVT_X_F and FP_CVT_F_X take the integer format from the
+  // rs2 field (W, WU, L, LU in rs2[1:0]); FP_CVT_F_F converts to fp_fmt from the other format.
+  typedef enum logic [4:0] {
+    FP_MADD,
+    FP_MSUB,
+    FP_NMSUB,
+    FP_NMADD,
+    FP_ADD,
+    FP_SUB,
+    FP_MUL,
+    FP_DIV,
+    FP_SQRT,
+    FP_SGNJ,
+    FP_SGNJN,
+    FP_SGNJX,
+    FP_MIN,
+    FP_MAX,
+    FP_EQ,        // integer result
+    FP_LT,        // integer result
+    FP_LE,        // integer result
+    FP_CLASS,     // integer result
+    FP_MV_X_F,    // FMV.X.W, FMV.X.D: integer result
+    FP_MV_F_X,    // FMV.W.X, FMV.D.X: FP result from an integer source
+    FP_CVT_F_F,   // FCVT.S.D, FCVT.D.S
+    FP_CVT_X_F,   // FCVT.{W,WU,L,LU}.{S,D}: integer result
+    FP_CVT_F_X    // FCVT.{S,D}.{W,WU,L,LU}: FP result from an integer source
+  } fp_op_e;
+
+  // FP format of an FP operation (the fmt field of OP-FP and the R4 forms)
+  typedef enum logic [1:0] {
+    FP_FMT_S = 2'b00,
+    FP_FMT_D = 2'b01
+  } fp_fmt_e;
+
+  // Rounding mode of an FP operation, resolved at decode (frm substituted for DYN): one of
+  // RNE 0, RTZ 1, RDN 2, RUP 3, RMM 4; never DYN in a uop
+  typedef logic [2:0] fp_rm_t;
+
+  // Accrued exception flags in fflags order: NV, DZ, OF, UF, NX (bit 4 to bit 0)
+  typedef logic [4:0] fflags_t;
+
   // The operation, interpreted by the functional-unit class
   typedef union packed {
     alu_op_e alu;
@@ -199,6 +248,7 @@ package wh_core_pkg;
     mem_op_e mem;
     csr_op_e csr;
     sys_op_e sys;
+    fp_op_e fp;
   } uop_op_u;
 
   typedef enum logic [1:0] {
@@ -378,9 +428,17 @@ package wh_core_pkg;
     areg_t rd;
     areg_t rs1;
     areg_t rs2;
-    logic rd_valid;         // writes rd and rd != x0
+    areg_t rs3;             // third FP source of the R4 forms (FMADD .. FNMADD)
+    logic rd_valid;         // writes rd: an integer rd != x0, or any FP rd (f0 too)
     logic rs1_valid;        // reads rs1 (false for x0: x0 reads as zero, never renamed)
     logic rs2_valid;
+    logic rs3_valid;
+    logic rd_fp;            // rd, rs1, rs2 name FP registers (rs3 is always one)
+    logic rs1_fp;
+    logic rs2_fp;
+    fp_fmt_e fp_fmt;
+    fp_rm_t fp_rm;
+    logic fp_dirty;         // sets mstatus.FS to Dirty when it retires (writes FP state)
     logic pred_taken;       // the BPU predicted this control transfer taken
     logic serialize;        // executed alone at the ROB head, flush after commit
     early_exc_t exc;
@@ -407,8 +465,15 @@ package wh_core_pkg;
     preg_t prs2;
     logic prs1_valid;
     logic prs2_valid;
+    preg_t prs3;            // third FP source (R4 forms)
+    logic prs3_valid;
+    logic prs1_fp;          // the source or destination is in the FP register file
+    logic prs2_fp;
     preg_t pdst;
     logic pdst_valid;
+    logic pdst_fp;
+    fp_fmt_e fp_fmt;
+    fp_rm_t fp_rm;
     rob_idx_t rob_idx;
     br_mask_t br_mask;      // older unresolved branches
     br_tag_t br_tag;        // checkpoint of this branch (FU_BRU only)
@@ -420,10 +485,12 @@ package wh_core_pkg;
     logic pred_taken;
   } exe_uop_t;
 
-  // Which operand of a pair's tail is the head's result (local forwarding)
+  // Which operands of a pair's tail are the head's result (local forwarding); src3 only for
+  // an FP tail (the FMA addend)
   typedef struct packed {
     logic src1;
     logic src2;
+    logic src3;
   } tail_link_t;
 
   // ---------------------------------------------------------------------------
@@ -433,6 +500,7 @@ package wh_core_pkg;
   // produced by a pair); `ready` is set when the value is already available.
   typedef struct packed {
     logic valid;
+    logic fp;               // the tag is an FP physical register
     preg_t tag;
     logic ready;
   } iq_src_t;
@@ -447,6 +515,7 @@ package wh_core_pkg;
     iq_src_t [IQ_SRCS-1:0] src;   // [0],[1] head (or single) sources, [2] tail's own
     preg_t dst_tag;         // broadcast tag: the single op's pdst or the head's (MOP tag)
     logic dst_valid;
+    logic dst_fp;           // the broadcast tag is an FP physical register
     logic at_head_only;     // issue only when the head is the oldest ROB entry
     exe_uop_t head;         // the single instruction, or the pair's head
     exe_uop_t tail;
@@ -470,6 +539,8 @@ package wh_core_pkg;
     uop_op_u op;
     areg_t rd;
     logic rd_valid;
+    logic rd_fp;            // rd, pdst and stale_pdst are FP registers
+    logic fp_dirty;         // sets mstatus.FS to Dirty at retirement
     preg_t pdst;
     preg_t stale_pdst;      // previous mapping of rd, freed at retirement
     logic serialize;
@@ -491,6 +562,7 @@ package wh_core_pkg;
     logic is_load;
     logic is_store;         // stores, SC and AMOs take a store-queue entry
     logic is_amo;           // LR, SC, AMO (executed at the ROB head)
+    logic fp;               // FLW/FLD (FP destination, FLW NaN-boxed) or FSW/FSD (FP data)
     mem_op_e mem_op;
     mem_size_e mem_size;
     logic mem_unsigned;
@@ -554,11 +626,13 @@ package wh_core_pkg;
     vaddr_t tval;
     logic order_violation;  // load marked by an older store: flush from this load
     logic is_io;            // memory access to the I/O region (performed at the head)
+    fflags_t fflags;        // FP exception flags of the instruction, accrued at commit
   } complete_t;
 
   // Register write (to the physical register file) and non-speculative wakeup
   typedef struct packed {
     logic valid;
+    logic fp;               // write to the FP register file
     preg_t pdst;
     xlen_t data;
   } reg_write_t;
@@ -567,6 +641,7 @@ package wh_core_pkg;
   // load dependence set, inherited by the consumers that this broadcast wakes.
   typedef struct packed {
     logic valid;
+    logic fp;               // the tag is an FP physical register
     preg_t tag;
     ld_spec_t ld_spec;
   } wakeup_t;
@@ -622,6 +697,7 @@ package wh_core_pkg;
     rob_idx_t rob_idx;
     areg_t rd;
     logic rd_valid;
+    logic rd_fp;            // rd, pdst and stale_pdst are FP registers
     preg_t pdst;
     preg_t stale_pdst;
     logic is_load;
@@ -650,6 +726,7 @@ package wh_core_pkg;
     logic refuse_two_taken;
     logic refuse_harmful;
     logic mpt_pointer_stale;        // pointer did not validate at formation
+    logic refuse_fp_sources;        // FP pair needing more than the entry's source fields
   } perf_decode_t;
 
   typedef struct packed {
@@ -661,12 +738,15 @@ package wh_core_pkg;
     logic dispatch_stall_preg;
     logic dispatch_stall_checkpoint;
     logic [2:0] pointers_rejected;  // valid MOP pointers that formed no pair (0..5)
+    logic [2:0] fp_pairs_formed;    // FP pairs among pairs_formed
+    logic dispatch_stall_fp_preg;   // no free FP physical register
   } perf_rename_t;
 
   typedef struct packed {
     logic pair_split;               // deadlock breaker split a pair
     logic pair_harmful_feedback;    // last-arriving tail operand reported
-    logic [2:0] issued;             // instructions issued this cycle (0..6 capped at 7)
+    logic [3:0] issued;             // instructions issued this cycle, a pair counts 2 (0..12)
+    logic [1:0] fp_issued;          // issued on P6 and P7 this cycle (a pair counts 1)
     logic replay_dcache_miss;       // scheduler replays by cause
     logic replay_bank_conflict;
     logic replay_dtlb_miss;
@@ -703,6 +783,7 @@ package wh_core_pkg;
 
   typedef struct packed {
     logic [2:0] insn_committed;     // 0..4 a cycle
+    logic [2:0] fp_committed;       // F and D instructions retired, 0..4 a cycle
     logic [1:0] pairs_committed;    // tails of pairs retired, 0..2 a cycle
     logic exception;
     logic interrupt;

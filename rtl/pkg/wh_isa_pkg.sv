@@ -1,4 +1,4 @@
-// wh_isa_pkg: RISC-V encodings used by the wh_core (RV64IMAC, Zicsr, Zifencei,
+// wh_isa_pkg: RISC-V encodings used by the wh_core (RV64IMAFDC, Zicsr, Zifencei,
 // privileged architecture with M/S/U and Sv39, debug CSRs) and the core's custom CSRs.
 //
 // Names follow the RISC-V unprivileged and privileged specifications. No logic.
@@ -29,7 +29,14 @@ package wh_isa_pkg;
     OPC_BRANCH   = 7'b1100011,
     OPC_JALR     = 7'b1100111,
     OPC_JAL      = 7'b1101111,
-    OPC_SYSTEM   = 7'b1110011
+    OPC_SYSTEM   = 7'b1110011,
+    OPC_LOAD_FP  = 7'b0000111,
+    OPC_STORE_FP = 7'b0100111,
+    OPC_MADD     = 7'b1000011,
+    OPC_MSUB     = 7'b1000111,
+    OPC_NMSUB    = 7'b1001011,
+    OPC_NMADD    = 7'b1001111,
+    OPC_OP_FP    = 7'b1010011
   } opcode_e;
 
   // Compressed quadrants (bits 1:0 of a 16-bit parcel; 2'b11 marks a 32-bit instruction)
@@ -140,6 +147,10 @@ package wh_isa_pkg;
   localparam csr_addr_t CSR_INSTRET = 12'hC02;
   localparam csr_addr_t CSR_HPMCOUNTER3 = 12'hC03;
   localparam csr_addr_t CSR_HPMCOUNTER10 = 12'hC0A;
+  // Floating point (F and D)
+  localparam csr_addr_t CSR_FFLAGS = 12'h001;
+  localparam csr_addr_t CSR_FRM = 12'h002;
+  localparam csr_addr_t CSR_FCSR = 12'h003;
   // Supervisor
   localparam csr_addr_t CSR_SSTATUS = 12'h100;
   localparam csr_addr_t CSR_SIE = 12'h104;
@@ -204,7 +215,19 @@ package wh_isa_pkg;
   } mwhctl_t;
   localparam int unsigned MWHCTL_BITS = $bits(mwhctl_t);
 
-  // mstatus fields (RV64, no F/D/V: FS, VS, XS and SD are hardwired to zero)
+  // mstatus.FS (and the FP state it describes): Off makes every F and D instruction and
+  // every access to fflags, frm and fcsr illegal
+  typedef enum logic [1:0] {
+    FS_OFF     = 2'd0,
+    FS_INITIAL = 2'd1,
+    FS_CLEAN   = 2'd2,
+    FS_DIRTY   = 2'd3
+  } fs_e;
+
+  // Rounding-mode field values (rm, frm); 5 and 6 are reserved, 7 (DYN) selects frm
+  localparam logic [2:0] RM_FIELD_DYN = 3'b111;
+
+  // mstatus fields (RV64 with F and D: FS and SD are implemented; VS and XS are zero)
   typedef struct packed {
     logic sd;
     logic [24:0] wpri63;

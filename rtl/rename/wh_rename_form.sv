@@ -284,6 +284,7 @@ module wh_rename_form #(
     end
     ptail_link.src1 = l1;
     ptail_link.src2 = l2;
+    ptail_link.src3 = 1'b0;
     no_write = 1'b1;
     no_barrier = 1'b1;
     no_bad = 1'b1;

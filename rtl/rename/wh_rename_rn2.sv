@@ -322,8 +322,8 @@ module wh_rename_rn2 #(
       case (rn2_slot[i].own)
         OWN_RS1: own_src[i] = src1[i];
         OWN_RS2: own_src[i] = src2[i];
-        OWN_NONE: own_src[i] = '{valid: 1'b0, tag: '0, ready: 1'b1};
-        default: own_src[i] = '{valid: 1'b0, tag: '0, ready: 1'b1};
+        OWN_NONE: own_src[i] = '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
+        default: own_src[i] = '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
       endcase
       rob_e[i] = '0;
       rob_e[i].ftq_idx = rn2_slot[i].uop.ftq_idx;
@@ -378,6 +378,7 @@ module wh_rename_rn2 #(
       FU_STORE, FU_AMO: return PCLS_P5;
       FU_CSR: return PCLS_P0;
       FU_ALU, FU_SYS: return PCLS_ALT;
+      FU_FMA, FU_FDIV, FU_FMISC, FU_FCVT: return PCLS_ALT;
       default: return PCLS_ALT;
     endcase
   endfunction
@@ -405,7 +406,7 @@ module wh_rename_rn2 #(
       iq_e[i].port = PORT_ALU0;
       iq_e[i].src[0] = src1[i];
       iq_e[i].src[1] = src2[i];
-      iq_e[i].src[2] = '{valid: 1'b0, tag: '0, ready: 1'b1};
+      iq_e[i].src[2] = '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
       iq_e[i].dst_tag = new_preg[i];
       iq_e[i].dst_valid = rn2_slot[i].alloc;
       iq_e[i].at_head_only = (rn2_slot[i].uop.fu == FU_CSR) || (rn2_slot[i].uop.fu == FU_AMO);

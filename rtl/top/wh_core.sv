@@ -85,6 +85,7 @@ module wh_core #(
   output logic [COMMIT_W-1:0][63:0]                     trace_pc,
   output logic [COMMIT_W-1:0][31:0]                     trace_insn,
   output logic [COMMIT_W-1:0]                           trace_rd_valid,
+  output logic [COMMIT_W-1:0]                           trace_rd_fp,
   output logic [COMMIT_W-1:0][4:0]                      trace_rd,
   output logic [COMMIT_W-1:0][63:0]                     trace_rd_data,
   output logic [1:0]                                    trace_priv,
@@ -580,6 +581,7 @@ module wh_core #(
   assign trace_pc = trace.pc;
   assign trace_insn = trace.insn;
   assign trace_rd_valid = trace.rd_valid;
+  assign trace_rd_fp = trace.rd_fp;
   assign trace_rd = trace.rd;
   assign trace_rd_data = trace.rd_data;
   assign trace_priv = trace.priv;
