@@ -52,6 +52,7 @@ Chapters
    uarch_biu
    uarch_rob
    uarch_fpu
+   uarch_fp_core
    verification_model
    verification
    test_plan
