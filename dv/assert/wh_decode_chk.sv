@@ -3,10 +3,11 @@
 // Checks: both interface widths equal CFG.decode_width; fetch and decode slots in
 //   program order (slot i valid only with slot i-1); fetch ready exactly when the ID
 //   register is empty or taken; an offered decode group held unchanged while rename is
-//   not ready and nothing drops it; no valid register field names x0; an instruction
-//   with an exception names no register, executes nothing and does not serialize;
-//   serialize set exactly for CSR, SYS and AMO instructions without an exception; the ID
-//   register empty after a kill or a flush.
+//   not ready and nothing drops it; no valid integer register field names x0; an
+//   instruction with an exception names no register, executes nothing, does not
+//   serialize and sets no FP field; serialize set exactly for CSR, SYS and AMO
+//   instructions without an exception; a rounding mode never DYN or reserved; rs3 read
+//   only by FMA operations; the ID register empty after a kill or a flush.
 // Bind:
 //   bind wh_decode wh_decode_chk #(.W(W), .FETCH_W($bits(fetch_i.valid)),
 //       .DECODE_W($bits(decode_o.valid))) u_chk (.clk(clk), .rst_n(rst_n),
@@ -71,17 +72,28 @@ module wh_decode_chk #(
     a_no_x0 :
     assert property (@(posedge clk) disable iff (!rst_n)
         decode_valid[i] |->
-        (!decode_uop[i].rd_valid || (decode_uop[i].rd != '0)) &&
-        (!decode_uop[i].rs1_valid || (decode_uop[i].rs1 != '0)) &&
-        (!decode_uop[i].rs2_valid || (decode_uop[i].rs2 != '0)))
+        (!decode_uop[i].rd_valid || decode_uop[i].rd_fp || (decode_uop[i].rd != '0)) &&
+        (!decode_uop[i].rs1_valid || decode_uop[i].rs1_fp || (decode_uop[i].rs1 != '0)) &&
+        (!decode_uop[i].rs2_valid || decode_uop[i].rs2_fp || (decode_uop[i].rs2 != '0)))
     else $error("wh_decode_chk: slot %0d has a valid register field naming x0", i);
 
     a_exc_no_exec :
     assert property (@(posedge clk) disable iff (!rst_n)
         decode_valid[i] && decode_uop[i].exc.valid |->
         !decode_uop[i].rd_valid && !decode_uop[i].rs1_valid && !decode_uop[i].rs2_valid &&
+        !decode_uop[i].rs3_valid && !decode_uop[i].fp_dirty &&
         (decode_uop[i].fu == FU_SYS) && !decode_uop[i].serialize)
     else $error("wh_decode_chk: slot %0d has an exception but names a register", i);
+
+    a_fp_rm :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        decode_valid[i] |-> (decode_uop[i].fp_rm <= 3'd4))
+    else $error("wh_decode_chk: slot %0d has a DYN or reserved rounding mode", i);
+
+    a_rs3_fma :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        decode_valid[i] && decode_uop[i].rs3_valid |-> (decode_uop[i].fu == FU_FMA))
+    else $error("wh_decode_chk: slot %0d reads rs3 but is no FMA operation", i);
 
     a_serialize :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,7 +1,8 @@
 // wh_decode: decode unit (ID stage, MOP detector, MOP pointer table).
 //
-// Function: W = CFG.decode_width decoders (RV64IMAC, Zicsr, Zifencei, privileged, RVC
-//   expansion, illegal-instruction detection) into the ID output register that drives
+// Function: W = CFG.decode_width decoders (RV64IMAFDC, Zicsr, Zifencei, privileged, RVC
+//   expansion, illegal-instruction detection, FP rounding-mode resolution) into the ID
+//   output register that drives
 //   wh_decode_if; a copy of every group that transfers to rename feeds the MOP detector,
 //   whose decisions train the MPT (wh_decode_mop_train). The MPT is read by the front
 //   end (wh_mpt_if) and marked by the scheduler's last-arriving-operand feedback.
@@ -32,7 +33,7 @@ module wh_decode #(
   // Flush from commit (and fence.i), branch kill
   wh_flush_if.sink            flush_i,
   wh_branch_if.sink           branch_i,
-  // mwhctl.mop_group_en
+  // mwhctl.mop_group_en, mstatus.FS, frm, execute triggers
   wh_csr_status_if.sink       csr_status_i,
   // Performance events
   wh_perf_if.decode_src       perf_o
@@ -102,6 +103,8 @@ module wh_decode #(
         .trig_i      (slot_trig[s]),
         .trig_exec_i (slot_exec_hit[s]),
         .group_en_i  (group_en),
+        .fs_i        (csr_status_i.fs),
+        .frm_i       (csr_status_i.frm),
         .uop_o       (dec_uop[s])
     );
   end
@@ -148,19 +151,25 @@ module wh_decode #(
   assign mop_in_valid = (xfer && group_en) ? out_valid_q : '0;
 
   // Attributes of the transferred instructions for the detector (decode chapter,
-  // "Instruction attributes"); an instruction with an exception is no candidate.
+  // "Instruction attributes"); an instruction with an exception is no candidate. Register
+  // numbers carry their class: x5 and f5 are different registers.
   always_comb begin : p_mop_attr
     logic ok;
     logic cond_branch;
+    logic fma;
     for (int unsigned s = 0; s < W; s++) begin
       ok = !out_uop_q[s].exc.valid;
       cond_branch = (out_uop_q[s].op.br == BR_BEQ) || (out_uop_q[s].op.br == BR_BNE) ||
           (out_uop_q[s].op.br == BR_BLT) || (out_uop_q[s].op.br == BR_BGE) ||
           (out_uop_q[s].op.br == BR_BLTU) || (out_uop_q[s].op.br == BR_BGEU);
-      mop_attr[s].head_cand = ok && (out_uop_q[s].fu == FU_ALU) && out_uop_q[s].rd_valid;
+      fma = ok && (out_uop_q[s].fu == FU_FMA);
+      mop_attr[s].head_cand = (ok && (out_uop_q[s].fu == FU_ALU) && out_uop_q[s].rd_valid) ||
+          (fma && out_uop_q[s].rd_valid);
       mop_attr[s].tail_alu = ok && (out_uop_q[s].fu == FU_ALU);
-      mop_attr[s].tail_store = ok && (out_uop_q[s].fu == FU_STORE);
+      // FP stores are never tails
+      mop_attr[s].tail_store = ok && (out_uop_q[s].fu == FU_STORE) && !out_uop_q[s].rs2_fp;
       mop_attr[s].tail_branch = ok && (out_uop_q[s].fu == FU_BRU) && cond_branch;
+      mop_attr[s].tail_fma = fma;
       mop_attr[s].is_store = (out_uop_q[s].fu == FU_STORE);
       mop_attr[s].is_load = (out_uop_q[s].fu == FU_LOAD);
       mop_attr[s].is_serial = out_uop_q[s].serialize || out_uop_q[s].exc.valid;
@@ -168,11 +177,19 @@ module wh_decode #(
       mop_attr[s].taken = out_uop_q[s].pred_taken;
       mop_attr[s].harmful = out_uop_q[s].mop_ptr.harmful;
       mop_attr[s].wr = out_uop_q[s].rd_valid;
+      mop_attr[s].rd_fp = out_uop_q[s].rd_fp;
       mop_attr[s].rd = out_uop_q[s].rd;
       mop_attr[s].rs1_v = out_uop_q[s].rs1_valid;
+      mop_attr[s].rs1_fp = out_uop_q[s].rs1_fp;
       mop_attr[s].rs1 = out_uop_q[s].rs1;
       mop_attr[s].rs2_v = out_uop_q[s].rs2_valid;
+      mop_attr[s].rs2_fp = out_uop_q[s].rs2_fp;
       mop_attr[s].rs2 = out_uop_q[s].rs2;
+      mop_attr[s].rs3_v = out_uop_q[s].rs3_valid;
+      mop_attr[s].rs3 = out_uop_q[s].rs3;
+      mop_attr[s].eq12 = (out_uop_q[s].rs1 == out_uop_q[s].rs2);
+      mop_attr[s].eq13 = (out_uop_q[s].rs1 == out_uop_q[s].rs3);
+      mop_attr[s].eq23 = (out_uop_q[s].rs2 == out_uop_q[s].rs3);
       mop_attr[s].blk = out_blk_q[s];
       mop_attr[s].ftq_idx = out_uop_q[s].ftq_idx;
       mop_attr[s].pos = out_uop_q[s].ftq_offset;

@@ -1,13 +1,15 @@
-// wh_decode_insn: decoder of one 32-bit RV64IMA, Zicsr, Zifencei or privileged
+// wh_decode_insn: decoder of one 32-bit RV64IMAFD, Zicsr, Zifencei or privileged
 // instruction.
 //
 // Function: the operation fields of dec_uop_t (functional-unit class, operation,
-//   operand selects, immediate, memory size, W form, CSR immediate form, serialize) and
-//   which of the rd, rs1 and rs2 fields the instruction uses, after the decode table of
-//   the decode chapter. illegal_o is set for every encoding that the table does not list
-//   (reserved function fields, other major opcodes, bits 1:0 not 11); the fields are
-//   then those of an instruction that executes nothing. Privilege and CSR-state rules
-//   are not checked here.
+//   operand selects, immediate, memory size, W form, CSR immediate form, serialize, FP
+//   format, static rounding mode, FP dirty) and which of the rd, rs1, rs2 and rs3 fields
+//   the instruction uses and in which register class, after the decode table of the
+//   decode chapter. illegal_o is set for every encoding that the table does not list
+//   (reserved function fields, reserved FP formats and static rounding modes, other major
+//   opcodes, bits 1:0 not 11); the fields are then those of an instruction that executes
+//   nothing. Rules on state (mstatus.FS, frm for a DYN rounding mode, privilege) are
+//   applied by wh_decode_slot from is_fp and rm_dyn.
 // Latency: combinational.
 // Handshakes: none.
 module wh_decode_insn (
@@ -64,6 +66,15 @@ module wh_decode_insn (
       rd_used: 1'b0,
       rs1_used: 1'b0,
       rs2_used: 1'b0,
+      rs3_used: 1'b0,
+      rd_fp: 1'b0,
+      rs1_fp: 1'b0,
+      rs2_fp: 1'b0,
+      is_fp: 1'b0,
+      rm_dyn: 1'b0,
+      fp_fmt: FP_FMT_S,
+      fp_rm: '0,
+      fp_dirty: 1'b0,
       serialize: 1'b0
   };
 
@@ -257,6 +268,166 @@ module wh_decode_insn (
     end
   end
 
+
+  // ---------------------------------------------------------------------------
+  // F and D: OP-FP, the R4 forms (FMADD .. FNMADD), LOAD-FP, STORE-FP
+  // ---------------------------------------------------------------------------
+  localparam logic [4:0] F5_FADD = 5'b00000;
+  localparam logic [4:0] F5_FSUB = 5'b00001;
+  localparam logic [4:0] F5_FMUL = 5'b00010;
+  localparam logic [4:0] F5_FDIV = 5'b00011;
+  localparam logic [4:0] F5_FSGNJ = 5'b00100;
+  localparam logic [4:0] F5_FMINMAX = 5'b00101;
+  localparam logic [4:0] F5_FCVT_FF = 5'b01000;
+  localparam logic [4:0] F5_FSQRT = 5'b01011;
+  localparam logic [4:0] F5_FCMP = 5'b10100;
+  localparam logic [4:0] F5_FCVT_XF = 5'b11000;
+  localparam logic [4:0] F5_FCVT_FX = 5'b11010;
+  localparam logic [4:0] F5_FMV_XF = 5'b11100;
+  localparam logic [4:0] F5_FMV_FX = 5'b11110;
+
+  logic [4:0] fp_funct5;
+  logic [1:0] fp_fmt_field;
+  logic fmt_ok;  // fmt S or D (10 is H, 11 is Q: not implemented)
+  logic rm_ok;  // the rm field is not a reserved value (5, 6)
+
+  assign fp_funct5 = insn_i[31:27];
+  assign fp_fmt_field = insn_i[26:25];
+  assign fmt_ok = !fp_fmt_field[1];
+  assign rm_ok = (funct3 != 3'd5) && (funct3 != 3'd6);
+
+  // OP-FP by funct5. fp_uses_rm: funct3 is a rounding mode (checked against the reserved
+  // values); otherwise it is a function field. fp_two_src: rs2 is an FP source.
+  dec_fields_t op_fp_f;
+  logic op_fp_legal;
+
+  always_comb begin : p_op_fp
+    logic fp_uses_rm;
+    logic fp_two_src;
+    logic fn_legal;
+    op_fp_f = NO_OP_FIELDS;
+    op_fp_f.is_fp = 1'b1;
+    op_fp_f.fp_fmt = fp_fmt_e'({1'b0, fp_fmt_field[0]});
+    op_fp_f.fp_dirty = 1'b1;
+    op_fp_f.rd_used = 1'b1;
+    op_fp_f.rs1_used = 1'b1;
+    op_fp_f.rd_fp = 1'b1;
+    op_fp_f.rs1_fp = 1'b1;
+    fp_uses_rm = 1'b0;
+    fp_two_src = 1'b0;
+    fn_legal = 1'b1;
+    case (fp_funct5)
+      F5_FADD, F5_FSUB, F5_FMUL, F5_FDIV: begin
+        op_fp_f.fu = (fp_funct5 == F5_FDIV) ? FU_FDIV : FU_FMA;
+        case (fp_funct5[1:0])
+          2'b00: op_fp_f.op.fp = FP_ADD;
+          2'b01: op_fp_f.op.fp = FP_SUB;
+          2'b10: op_fp_f.op.fp = FP_MUL;
+          default: op_fp_f.op.fp = FP_DIV;
+        endcase
+        fp_uses_rm = 1'b1;
+        fp_two_src = 1'b1;
+      end
+      F5_FSQRT: begin
+        op_fp_f.fu = FU_FDIV;
+        op_fp_f.op.fp = FP_SQRT;
+        fp_uses_rm = 1'b1;
+        fn_legal = (rs2 == 5'd0);
+      end
+      F5_FSGNJ: begin
+        op_fp_f.fu = FU_FMISC;
+        case (funct3)
+          3'b000: op_fp_f.op.fp = FP_SGNJ;
+          3'b001: op_fp_f.op.fp = FP_SGNJN;
+          default: op_fp_f.op.fp = FP_SGNJX;
+        endcase
+        fp_two_src = 1'b1;
+        fn_legal = (funct3 <= 3'b010);
+      end
+      F5_FMINMAX: begin
+        op_fp_f.fu = FU_FMISC;
+        op_fp_f.op.fp = funct3[0] ? FP_MAX : FP_MIN;
+        fp_two_src = 1'b1;
+        fn_legal = (funct3[2:1] == 2'b00);
+      end
+      F5_FCVT_FF: begin
+        // FCVT.S.D (fmt S, rs2 = 1) and FCVT.D.S (fmt D, rs2 = 0); fmt is the result's
+        op_fp_f.fu = FU_FCVT;
+        op_fp_f.op.fp = FP_CVT_F_F;
+        fp_uses_rm = 1'b1;
+        fn_legal = (rs2 == {4'b0000, !fp_fmt_field[0]});
+      end
+      F5_FCMP: begin
+        op_fp_f.fu = FU_FMISC;
+        case (funct3)
+          3'b010: op_fp_f.op.fp = FP_EQ;
+          3'b001: op_fp_f.op.fp = FP_LT;
+          default: op_fp_f.op.fp = FP_LE;
+        endcase
+        op_fp_f.rd_fp = 1'b0;
+        fp_two_src = 1'b1;
+        fn_legal = (funct3 <= 3'b010);
+      end
+      F5_FCVT_XF, F5_FCVT_FX: begin
+        // The integer format W, WU, L, LU is rs2[1:0]
+        op_fp_f.fu = FU_FCVT;
+        op_fp_f.op.fp = (fp_funct5 == F5_FCVT_XF) ? FP_CVT_X_F : FP_CVT_F_X;
+        op_fp_f.rd_fp = (fp_funct5 == F5_FCVT_FX);
+        op_fp_f.rs1_fp = (fp_funct5 == F5_FCVT_XF);
+        fp_uses_rm = 1'b1;
+        fn_legal = (rs2[4:2] == 3'b000);
+      end
+      F5_FMV_XF: begin
+        // FMV.X.W / FMV.X.D (funct3 000) and FCLASS (001): integer result, no flag
+        op_fp_f.fu = FU_FMISC;
+        op_fp_f.op.fp = funct3[0] ? FP_CLASS : FP_MV_X_F;
+        op_fp_f.rd_fp = 1'b0;
+        op_fp_f.fp_dirty = 1'b0;
+        fn_legal = (funct3[2:1] == 2'b00) && (rs2 == 5'd0);
+      end
+      F5_FMV_FX: begin
+        op_fp_f.fu = FU_FMISC;
+        op_fp_f.op.fp = FP_MV_F_X;
+        op_fp_f.rs1_fp = 1'b0;
+        fn_legal = (funct3 == 3'b000) && (rs2 == 5'd0);
+      end
+      default: fn_legal = 1'b0;
+    endcase
+    op_fp_f.rs2_used = fp_two_src;
+    op_fp_f.rs2_fp = fp_two_src;
+    if (fp_uses_rm) begin
+      op_fp_f.rm_dyn = (funct3 == RM_FIELD_DYN);
+      op_fp_f.fp_rm = funct3;
+    end
+    op_fp_legal = fmt_ok && fn_legal && (rm_ok || !fp_uses_rm);
+  end
+
+  // R4 forms: rd = +-(rs1 * rs2) +- rs3, one rounding
+  dec_fields_t r4_f;
+
+  always_comb begin : p_r4
+    r4_f = NO_OP_FIELDS;
+    r4_f.fu = FU_FMA;
+    case (opcode)
+      OPC_MADD: r4_f.op.fp = FP_MADD;
+      OPC_MSUB: r4_f.op.fp = FP_MSUB;
+      OPC_NMSUB: r4_f.op.fp = FP_NMSUB;
+      default: r4_f.op.fp = FP_NMADD;
+    endcase
+    r4_f.rd_used = 1'b1;
+    r4_f.rs1_used = 1'b1;
+    r4_f.rs2_used = 1'b1;
+    r4_f.rs3_used = 1'b1;
+    r4_f.rd_fp = 1'b1;
+    r4_f.rs1_fp = 1'b1;
+    r4_f.rs2_fp = 1'b1;
+    r4_f.is_fp = 1'b1;
+    r4_f.rm_dyn = (funct3 == RM_FIELD_DYN);
+    r4_f.fp_fmt = fp_fmt_e'({1'b0, fp_fmt_field[0]});
+    r4_f.fp_rm = funct3;
+    r4_f.fp_dirty = 1'b1;
+  end
+
   // ---------------------------------------------------------------------------
   // Major opcode
   // ---------------------------------------------------------------------------
@@ -416,8 +587,42 @@ module wh_decode_insn (
           endcase
         end
       end
-      OPC_LOAD_FP, OPC_STORE_FP, OPC_MADD, OPC_MSUB, OPC_NMSUB, OPC_NMADD, OPC_OP_FP: begin
-        legal = 1'b0;
+      OPC_LOAD_FP: begin
+        // FLW, FLD (the other widths are vector loads: not implemented)
+        f.fu = FU_LOAD;
+        f.op.mem = MEM_LOAD;
+        f.src2_sel = SRC2_IMM;
+        f.imm = imm_i;
+        f.mem_size = mem_size_e'(funct3[1:0]);
+        f.rd_used = 1'b1;
+        f.rs1_used = 1'b1;
+        f.rd_fp = 1'b1;
+        f.is_fp = 1'b1;
+        f.fp_fmt = funct3[0] ? FP_FMT_D : FP_FMT_S;
+        f.fp_dirty = 1'b1;
+        legal = (funct3 == 3'b010) || (funct3 == 3'b011);
+      end
+      OPC_STORE_FP: begin
+        // FSW, FSD: integer base in rs1, FP data in rs2
+        f.fu = FU_STORE;
+        f.op.mem = MEM_STORE;
+        f.src2_sel = SRC2_IMM;
+        f.imm = imm_s;
+        f.mem_size = mem_size_e'(funct3[1:0]);
+        f.rs1_used = 1'b1;
+        f.rs2_used = 1'b1;
+        f.rs2_fp = 1'b1;
+        f.is_fp = 1'b1;
+        f.fp_fmt = funct3[0] ? FP_FMT_D : FP_FMT_S;
+        legal = (funct3 == 3'b010) || (funct3 == 3'b011);
+      end
+      OPC_MADD, OPC_MSUB, OPC_NMSUB, OPC_NMADD: begin
+        f = r4_f;
+        legal = fmt_ok && rm_ok;
+      end
+      OPC_OP_FP: begin
+        f = op_fp_f;
+        legal = op_fp_legal;
       end
       default: legal = 1'b0;
     endcase

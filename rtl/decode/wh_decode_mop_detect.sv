@@ -3,11 +3,12 @@
 // Function: pairs each head candidate with at most one later tail (distance 1..7) of
 //   the decoded stream (attributes formed by wh_decode), oldest head first, after the
 //   pairing rule of the decode chapter (consumers, tail candidates, refusal rules 1 to
-//   6, claimed tails). Stages: D0 holds the attributes of the group that transferred
-//   to rename in the previous cycle; D1 (same cycle as D0) finds each source's nearest
-//   earlier writer within 7 instructions and appends the group to the window (W+7
-//   entries); D2 decides every head whose 7 successors are in the window and registers
-//   the decisions.
+//   7, claimed tails): integer pairs and FP pairs of FMA operations. A register is its
+//   class and number throughout (x5 and f5 are different registers). Stages: D0 holds
+//   the attributes of the group that transferred to rename in the previous cycle; D1
+//   (same cycle as D0) finds each of the three sources' nearest earlier writer within 7
+//   instructions and appends the group to the window (W+7 entries); D2 decides every
+//   head whose 7 successors are in the window and registers the decisions.
 // Latency: decisions of a head are visible two cycles after the group holding its 7th
 //   successor is in D0 (three after its transfer). Throughput: W a cycle; the window
 //   never overflows, so the detector never stalls decode.
@@ -81,48 +82,61 @@ module wh_decode_mop_detect #(
   // the last 7 instructions of the stream (newest in entry 0)
   // ---------------------------------------------------------------------------
   logic [MOP_DIST-1:0] hist_wr_q;  // entry writes a register (cleared by a break)
+  logic [MOP_DIST-1:0] hist_fp_q;  // the register is an FP register
   areg_t [MOP_DIST-1:0] hist_rd_q;
   logic [MOP_DIST-1:0] hist_wr_d;
+  logic [MOP_DIST-1:0] hist_fp_d;
   areg_t [MOP_DIST-1:0] hist_rd_d;
   dist_vec_t [W-1:0] d0_prod1;
   dist_vec_t [W-1:0] d0_prod2;
+  dist_vec_t [W-1:0] d0_prod3;
 
-  // Writer of register r at distance d (1..7) before slot s of D0
-  function automatic logic writes_at(int unsigned s, int unsigned d, areg_t r, logic [W-1:0] vld,
-                                     mop_attr_t [W-1:0] grp, logic [MOP_DIST-1:0] hwr,
-                                     areg_t [MOP_DIST-1:0] hrd);
+  // Writer of register (fp, r) at distance d (1..7) before slot s of D0
+  function automatic logic writes_at(
+      int unsigned s, int unsigned d, logic fp, areg_t r, logic [W-1:0] vld, mop_attr_t [W-1:0] grp,
+      logic [MOP_DIST-1:0] hwr, logic [MOP_DIST-1:0] hfp, areg_t [MOP_DIST-1:0] hrd);
     if (d <= s) begin
-      return vld[s-d] && grp[s-d].wr && (grp[s-d].rd == r);
+      return vld[s-d] && grp[s-d].wr && (grp[s-d].rd_fp == fp) && (grp[s-d].rd == r);
     end
-    return hwr[d-s-1] && (hrd[d-s-1] == r);
+    return hwr[d-s-1] && (hfp[d-s-1] == fp) && (hrd[d-s-1] == r);
   endfunction
 
   always_comb begin : p_producers
     dist_vec_t m1;
     dist_vec_t m2;
+    dist_vec_t m3;
     for (int unsigned s = 0; s < W; s++) begin
       m1 = '0;
       m2 = '0;
+      m3 = '0;
       for (int unsigned d = 1; d <= MOP_DIST; d++) begin
-        m1[d-1] = writes_at(s, d, d0_attr_q[s].rs1, d0_valid_q, d0_attr_q, hist_wr_q, hist_rd_q);
-        m2[d-1] = writes_at(s, d, d0_attr_q[s].rs2, d0_valid_q, d0_attr_q, hist_wr_q, hist_rd_q);
+        m1[d-1] = writes_at(s, d, d0_attr_q[s].rs1_fp, d0_attr_q[s].rs1, d0_valid_q, d0_attr_q,
+                            hist_wr_q, hist_fp_q, hist_rd_q);
+        m2[d-1] = writes_at(s, d, d0_attr_q[s].rs2_fp, d0_attr_q[s].rs2, d0_valid_q, d0_attr_q,
+                            hist_wr_q, hist_fp_q, hist_rd_q);
+        m3[d-1] = writes_at(s, d, 1'b1, d0_attr_q[s].rs3, d0_valid_q, d0_attr_q, hist_wr_q,
+                            hist_fp_q, hist_rd_q);
       end
       d0_prod1[s] = (d0_valid_q[s] && d0_attr_q[s].rs1_v) ? first_one(m1) : '0;
       d0_prod2[s] = (d0_valid_q[s] && d0_attr_q[s].rs2_v) ? first_one(m2) : '0;
+      d0_prod3[s] = (d0_valid_q[s] && d0_attr_q[s].rs3_v) ? first_one(m3) : '0;
     end
   end
 
   // The slots of D0 enter the history in order
   always_comb begin : p_history_next
     hist_wr_d = hist_wr_q;
+    hist_fp_d = hist_fp_q;
     hist_rd_d = hist_rd_q;
     for (int unsigned s = 0; s < W; s++) begin
       if (d0_valid_q[s]) begin
         for (int unsigned i = MOP_DIST - 1; i > 0; i--) begin
           hist_wr_d[i] = hist_wr_d[i-1];
+          hist_fp_d[i] = hist_fp_d[i-1];
           hist_rd_d[i] = hist_rd_d[i-1];
         end
         hist_wr_d[0] = d0_attr_q[s].wr;
+        hist_fp_d[0] = d0_attr_q[s].rd_fp;
         hist_rd_d[0] = d0_attr_q[s].rd;
       end
     end
@@ -140,6 +154,7 @@ module wh_decode_mop_detect #(
   end
 
   always_ff @(posedge clk) begin : p_history_rd
+    hist_fp_q <= hist_fp_d;
     hist_rd_q <= hist_rd_d;
   end
 
@@ -161,7 +176,9 @@ module wh_decode_mop_detect #(
   end
 
   // Per head h (window entry h) and distance d: tail candidate and the first rule
-  // that refuses the tail at d; bit d-1 of each vector.
+  // that refuses the tail at d; bit d-1 of each vector. The producer distances already
+  // compare class and number, so an integer head is never linked to an FMA tail and an
+  // FP head never to an integer tail.
   dist_vec_t [W-1:0] cand;
   dist_vec_t [W-1:0] allowed;
   dist_vec_t [W-1:0] ctrl_at;
@@ -178,6 +195,11 @@ module wh_decode_mop_detect #(
     logic src_b;  // the tail reads a value produced between
     logic e_tail_reg;  // entry at distance d: ALU or branch tail kind
     logic e_tail_st;
+    logic e_tail_fma;
+    logic fp_src_bad;  // an FMA tail at d: the pair needs more source fields than an entry
+    logic nl1;  // tail source not linked to the head: it needs field 2
+    logic nl2;
+    logic nl3;
     logic e_load;
     logic e_store;
     logic e_serial;
@@ -185,6 +207,8 @@ module wh_decode_mop_detect #(
     logic e_taken;
     dist_vec_t p1;
     dist_vec_t p2;
+    dist_vec_t p3;
+    dist_vec_t below;
     for (int unsigned h = 0; h < W; h++) begin
       cons_b = 1'b0;
       st_b = 1'b0;
@@ -195,6 +219,7 @@ module wh_decode_mop_detect #(
       for (int unsigned d = 1; d <= MOP_DIST; d++) begin
         e_tail_reg = win_q[h+d].attr.tail_alu || win_q[h+d].attr.tail_branch;
         e_tail_st = win_q[h+d].attr.tail_store;
+        e_tail_fma = win_q[h+d].attr.tail_fma;
         e_load = win_q[h+d].attr.is_load;
         e_store = win_q[h+d].attr.is_store;
         e_serial = win_q[h+d].attr.is_serial;
@@ -202,10 +227,23 @@ module wh_decode_mop_detect #(
         e_taken = win_q[h+d].attr.taken;
         p1 = win_q[h+d].prod1;
         p2 = win_q[h+d].prod2;
-        cons_d = p1[d-1] || p2[d-1];
-        src_b = |(p1 & dist_vec_t'((1 << (d - 1)) - 1)) || |(p2 & dist_vec_t'((1 << (d - 1)) - 1));
-        cand[h][d-1] = (e_tail_reg && cons_d) || (e_tail_st && p1[d-1]);
+        p3 = win_q[h+d].prod3;
+        below = dist_vec_t'((1 << (d - 1)) - 1);
+        cons_d = p1[d-1] || p2[d-1] || p3[d-1];
+        src_b = |(p1 & below) || |(p2 & below) || |(p3 & below);
+        cand[h][d-1] = ((e_tail_reg || e_tail_fma) && cons_d) || (e_tail_st && p1[d-1]);
         ctrl_at[h][d-1] = (tk_b == 2'd1);
+        // Source fields of an FP pair: 0 and 1 hold the head's rs1 and rs2, 2 the head's
+        // rs3 or the one register that the tail's unlinked operands name
+        nl1 = win_q[h+d].attr.rs1_v && !p1[d-1];
+        nl2 = win_q[h+d].attr.rs2_v && !p2[d-1];
+        nl3 = win_q[h+d].attr.rs3_v && !p3[d-1];
+        if (win_q[h].attr.rs3_v) begin
+          fp_src_bad = e_tail_fma && (nl1 || nl2 || nl3);
+        end else begin
+          fp_src_bad = e_tail_fma && ((nl1 && nl2 && !win_q[h+d].attr.eq12) ||
+              (nl1 && nl3 && !win_q[h+d].attr.eq13) || (nl2 && nl3 && !win_q[h+d].attr.eq23));
+        end
         if (cons_b && src_b) begin
           reason_at[h][d-1] = REFUSE_CYCLE;
         end else if (sl_b) begin
@@ -218,6 +256,8 @@ module wh_decode_mop_detect #(
           reason_at[h][d-1] = REFUSE_TWO_TAKEN;
         end else if (win_q[h].attr.harmful) begin
           reason_at[h][d-1] = REFUSE_HARMFUL;
+        end else if (fp_src_bad) begin
+          reason_at[h][d-1] = REFUSE_FP_SOURCES;
         end else begin
           reason_at[h][d-1] = REFUSE_NONE;
         end
@@ -301,6 +341,7 @@ module wh_decode_mop_detect #(
           win_d[i].attr = d0_attr_q[s];
           win_d[i].prod1 = d0_prod1[s];
           win_d[i].prod2 = d0_prod2[s];
+          win_d[i].prod3 = d0_prod3[s];
           win_d[i].claimed = 1'b0;
         end
       end

@@ -179,10 +179,10 @@ module wh_decode_mop_train #(
   end
 
   // ---------------------------------------------------------------------------
-  // Event backlog counters: refusal reasons 1..6 and stale delivered pointers
+  // Event backlog counters: refusal reasons 1..7 and stale delivered pointers
   // ---------------------------------------------------------------------------
-  localparam int unsigned NUM_EVENTS = 7;
-  localparam int unsigned EV_STALE = 6;
+  localparam int unsigned NUM_EVENTS = 8;
+  localparam int unsigned EV_STALE = 7;
   typedef logic [EVENT_CNT_BITS-1:0] ev_cnt_t;
 
   logic [NUM_EVENTS-1:0][PUSH_BITS-1:0] ev_add;
@@ -231,6 +231,7 @@ module wh_decode_mop_train #(
     perf_o.refuse_indirect = (ev_cnt_q[3] != '0);
     perf_o.refuse_two_taken = (ev_cnt_q[4] != '0);
     perf_o.refuse_harmful = (ev_cnt_q[5] != '0);
+    perf_o.refuse_fp_sources = (ev_cnt_q[6] != '0);
     perf_o.mpt_pointer_stale = (ev_cnt_q[EV_STALE] != '0);
   end
 

@@ -49,6 +49,15 @@ package wh_decode_pkg;
     logic rd_used;      // writes the rd field
     logic rs1_used;     // reads the rs1 field
     logic rs2_used;     // reads the rs2 field
+    logic rs3_used;     // reads the rs3 field (R4 forms)
+    logic rd_fp;        // the rd, rs1, rs2 fields name FP registers (rs3 always does)
+    logic rs1_fp;
+    logic rs2_fp;
+    logic is_fp;        // F or D instruction: illegal while mstatus.FS is Off
+    logic rm_dyn;       // the rm field is DYN: the rounding mode is frm
+    fp_fmt_e fp_fmt;
+    fp_rm_t fp_rm;      // static rounding mode (0 for instructions without an rm field)
+    logic fp_dirty;     // writes an FP register or may raise a flag
     logic serialize;
   } dec_fields_t;
 
@@ -57,33 +66,43 @@ package wh_decode_pkg;
   // ---------------------------------------------------------------------------
   // Attributes of one decoded instruction, as the detector uses them
   typedef struct packed {
-    logic head_cand;    // single-cycle ALU op with a destination, no exception
+    logic head_cand;    // single-cycle ALU op with a destination or FMA op, no exception
     logic tail_alu;     // single-cycle ALU op, no exception
-    logic tail_store;   // store, no exception (link through rs1)
+    logic tail_store;   // integer store, no exception (link through rs1)
     logic tail_branch;  // conditional branch, no exception
+    logic tail_fma;     // FMA op, no exception (an FP pair's tail)
     logic is_store;
     logic is_load;
     logic is_serial;    // serialize or an exception
     logic is_indirect;  // JALR
     logic taken;        // predicted taken
     logic harmful;      // pointer position marked harmful at fetch
-    logic wr;           // writes rd (rd != x0)
+    logic wr;           // writes rd (an integer rd != x0, or an FP rd)
+    logic rd_fp;        // rd is an FP register
     areg_t rd;
     logic rs1_v;
+    logic rs1_fp;
     areg_t rs1;
     logic rs2_v;
+    logic rs2_fp;
     areg_t rs2;
+    logic rs3_v;        // reads rs3 (always an FP register): an R4 form
+    areg_t rs3;
+    logic eq12;         // source register numbers equal: rs1 and rs2, rs1 and rs3, rs2
+    logic eq13;         // and rs3 (the FP pair's source-field rule)
+    logic eq23;
     blk_addr_t blk;     // fetch-block address of the instruction
     ftq_idx_t ftq_idx;
     ftq_offset_t pos;   // parcel position of its first parcel in the block
     mpt_ptr_t old_ptr;  // pointer delivered with the instruction
   } mop_attr_t;
 
-  // Window entry: attributes, producer distances of the sources, claimed mark
+  // Window entry: attributes, producer distances of the three sources, claimed mark
   typedef struct packed {
     mop_attr_t attr;
     dist_vec_t prod1;   // one-hot distance to the nearest earlier writer of rs1, or 0
     dist_vec_t prod2;
+    dist_vec_t prod3;
     logic claimed;      // taken as a tail by an older head
   } mop_entry_t;
 
@@ -95,7 +114,8 @@ package wh_decode_pkg;
     REFUSE_SERIAL,      // rule 3: serializing instruction between
     REFUSE_INDIRECT,    // rule 4: indirect jump between
     REFUSE_TWO_TAKEN,   // rule 5: two or more taken transfers between
-    REFUSE_HARMFUL      // rule 6: head marked harmful
+    REFUSE_HARMFUL,     // rule 6: head marked harmful
+    REFUSE_FP_SOURCES   // rule 7: FP pair needing more source fields than an entry has
   } refuse_e;
 
   // Decision for one instruction of the stream

@@ -4,9 +4,11 @@
 //   of the unprivileged manual), or reserved = 1 for a reserved or unsupported code
 //   point: the all-zero parcel and C.ADDI4SPN with nzuimm = 0, C.ADDIW with rd = x0,
 //   C.ADDI16SP and C.LUI with a zero immediate, C.LWSP/C.LDSP with rd = x0, C.JR with
-//   rs1 = x0, quadrant 0 funct3 = 100, the two reserved CA forms after C.SUBW/C.ADDW,
-//   and the D-extension forms (C.FLD, C.FSD, C.FLDSP, C.FSDSP). HINT code points expand
-//   to the instruction they are encoded as. insn_o is 0 when reserved.
+//   rs1 = x0, quadrant 0 funct3 = 100 and the two reserved CA forms after C.SUBW/C.ADDW.
+//   The D-extension forms C.FLD, C.FSD, C.FLDSP, C.FSDSP expand to FLD and FSD (f0 is a
+//   valid C.FLDSP destination); whether F and D are enabled is decided on the expansion.
+//   HINT code points expand to the instruction they are encoded as. insn_o is 0 when
+//   reserved.
 // Latency: combinational.
 // Handshakes: none.
 module wh_decode_rvc (
@@ -35,8 +37,9 @@ module wh_decode_rvc (
     return {imm, rs1, f3, rd, opc};
   endfunction
 
-  function automatic insn_t enc_s(logic [11:0] imm, areg_t rs2, areg_t rs1, logic [2:0] f3);
-    return {imm[11:5], rs2, rs1, f3, imm[4:0], OPC_STORE};
+  function automatic insn_t enc_s(logic [11:0] imm, areg_t rs2, areg_t rs1, logic [2:0] f3,
+                                  opcode_e opc);
+    return {imm[11:5], rs2, rs1, f3, imm[4:0], opc};
   endfunction
 
   // Branch offset bits 12:1
@@ -117,11 +120,13 @@ module wh_decode_rvc (
         q0_insn = enc_i({2'b00, addi4spn_imm}, X2, 3'b000, rd_prime, OPC_OP_IMM);
         q0_reserved = (addi4spn_imm == '0);
       end
+      3'b001: q0_insn = enc_i({4'b0, ld_imm}, rs1_prime, 3'b011, rd_prime, OPC_LOAD_FP);  // C.FLD
       3'b010: q0_insn = enc_i({5'b0, lw_imm}, rs1_prime, 3'b010, rd_prime, OPC_LOAD);
       3'b011: q0_insn = enc_i({4'b0, ld_imm}, rs1_prime, 3'b011, rd_prime, OPC_LOAD);
-      3'b110: q0_insn = enc_s({5'b0, lw_imm}, rd_prime, rs1_prime, 3'b010);
-      3'b111: q0_insn = enc_s({4'b0, ld_imm}, rd_prime, rs1_prime, 3'b011);
-      // C.FLD, reserved, C.FSD
+      3'b101: q0_insn = enc_s({4'b0, ld_imm}, rd_prime, rs1_prime, 3'b011, OPC_STORE_FP);  // C.FSD
+      3'b110: q0_insn = enc_s({5'b0, lw_imm}, rd_prime, rs1_prime, 3'b010, OPC_STORE);
+      3'b111: q0_insn = enc_s({4'b0, ld_imm}, rd_prime, rs1_prime, 3'b011, OPC_STORE);
+      // funct3 = 100
       default: q0_reserved = 1'b1;
     endcase
   end
@@ -200,6 +205,7 @@ module wh_decode_rvc (
     q2_reserved = 1'b0;
     case (funct3)
       3'b000: q2_insn = enc_i({6'b000000, imm6}, rd_full, 3'b001, rd_full, OPC_OP_IMM);
+      3'b001: q2_insn = enc_i({3'b0, ldsp_imm}, X2, 3'b011, rd_full, OPC_LOAD_FP);  // C.FLDSP
       3'b010: begin  // C.LWSP
         q2_insn = enc_i({4'b0, lwsp_imm}, X2, 3'b010, rd_full, OPC_LOAD);
         q2_reserved = (rd_full == X0);
@@ -226,10 +232,9 @@ module wh_decode_rvc (
           q2_insn = enc_r(7'b0000000, rs2_full, rd_full, 3'b000, rd_full, OPC_OP);
         end
       end
-      3'b110: q2_insn = enc_s({4'b0, swsp_imm}, rs2_full, X2, 3'b010);
-      3'b111: q2_insn = enc_s({3'b0, sdsp_imm}, rs2_full, X2, 3'b011);
-      // C.FLDSP, C.FSDSP
-      default: q2_reserved = 1'b1;
+      3'b101: q2_insn = enc_s({3'b0, sdsp_imm}, rs2_full, X2, 3'b011, OPC_STORE_FP);  // C.FSDSP
+      3'b110: q2_insn = enc_s({4'b0, swsp_imm}, rs2_full, X2, 3'b010, OPC_STORE);
+      default: q2_insn = enc_s({3'b0, sdsp_imm}, rs2_full, X2, 3'b011, OPC_STORE);  // C.SDSP
     endcase
   end
 

@@ -5,13 +5,16 @@
 // compressed), then random 32-bit words (half uniform, half a random row of the decode
 // table with random free bits and a bit flipped now and then), with random fetch
 // exceptions, pointers, FTQ fields and predictions in every phase. Rename back-pressure,
-// branch kills, flushes and the grouping enable are random. A group dropped by a kill or
-// flush is offered again, so every instruction is checked once.
+// branch kills, flushes, the grouping enable, mstatus.FS (Off now and then) and frm (all
+// eight values) are random. A group dropped by a kill or flush is offered again, so every
+// instruction is checked once.
 // Checks every cycle: fetch ready (empty or taken ID register), the decode valid bits,
 // and every slot of every transferred group against expect_uop (all dec_uop_t fields).
 // The bench's RVC table is also compared with the reference model's expander for every
-// parcel. The test fails if an instruction class of the table was never seen, or a kill,
-// flush or stall never happened.
+// parcel (the four FP forms only where the model expands them; the count of those it
+// does not is printed). The test fails if an instruction of the table was never decoded
+// legal, an FP illegal case (FS Off, reserved rm, DYN with a reserved frm) or a DYN
+// resolution never happened, or a kill, flush or stall never happened.
 module tb_decode #(
   parameter int unsigned CONFIG = 0
 );
@@ -98,6 +101,11 @@ module tb_decode #(
   longint unsigned rng;
   int unsigned class_seen[string];
   int unsigned rvc_checked;
+  int unsigned rvc_fp_not_in_model;
+  int unsigned fs_off_illegal;
+  int unsigned rm_reserved_illegal;
+  int unsigned frm_reserved_illegal;
+  int unsigned dyn_resolved;
 
   function automatic fetch_slot_t make_slot(bit [31:0] insn, bit is_rvc);
     fetch_slot_t s;
@@ -130,7 +138,10 @@ module tb_decode #(
       if (p[1:0] != 2'b11) begin
         tb_ok = tb_rvc_expand(16'(p), tb_x);
         ref_ok = tb_decode_rvc_ref_pkg::wh_model_rvc::expand(16'(p), ref_x);
-        if ((tb_ok != ref_ok) || (tb_ok && (tb_x != ref_x))) begin
+        if (tb_ok && !ref_ok && (tb_x[6:0] == O_LOAD_FP || tb_x[6:0] == O_STORE_FP)) begin
+          // C.FLD, C.FSD, C.FLDSP, C.FSDSP: not compared where the model lacks them
+          rvc_fp_not_in_model++;
+        end else if ((tb_ok != ref_ok) || (tb_ok && (tb_x != ref_x))) begin
           tb_fail($sformatf(
                   "RVC table: parcel %04x: bench %0d %08x, model %0d %08x",
                   p,
@@ -164,6 +175,7 @@ module tb_decode #(
   fetch_slot_t offer[$];  // group offered on wh_fetch_if
   fetch_slot_t pend[$];  // group held in the ID register (model)
   dec_uop_t pend_exp[$];
+  int pend_case[$];
   int unsigned checked;
   int unsigned kills;
   int unsigned flushes;
@@ -187,6 +199,9 @@ module tb_decode #(
     flush_if.valid = rng_chance(rng, 1);
     flush_if.fence_i = flush_if.valid && rng_chance(rng, 30);
     if (rng_chance(rng, 2)) csr_if.mwhctl.mop_group_en = ~csr_if.mwhctl.mop_group_en;
+    // FS Off about a tenth of the time; frm takes every value, the reserved ones too
+    if (rng_chance(rng, 3)) csr_if.fs = rng_chance(rng, 10) ? FS_OFF : fs_e'(rng_range(rng, 1, 3));
+    if (rng_chance(rng, 5)) csr_if.frm = 3'(rng_range(rng, 0, 7));
   endtask
 
   function automatic string show(dec_uop_t u);
@@ -197,6 +212,8 @@ module tb_decode #(
                   u.src2_sel);
     b = $sformatf(" imm %08x ci %0d rd %0d/%0d rs1 %0d/%0d rs2 %0d/%0d ser %0d", u.imm, u.csr_imm,
                   u.rd, u.rd_valid, u.rs1, u.rs1_valid, u.rs2, u.rs2_valid, u.serialize);
+    b = {b, $sformatf(" rs3 %0d/%0d fp %b%b%b fmt %0d rm %0d dirty %0d", u.rs3, u.rs3_valid,
+                      u.rd_fp, u.rs1_fp, u.rs2_fp, u.fp_fmt, u.fp_rm, u.fp_dirty)};
     return {
       a,
       b,
@@ -211,6 +228,37 @@ module tb_decode #(
           u.pred_taken
       )
     };
+  endfunction
+
+  // FP case of an instruction taken with FS = fs: 0 none, 1 illegal with FS Off, 2 illegal
+  // reserved rm, 3 illegal DYN with a reserved frm, 4 DYN resolved to frm
+  function automatic int fp_case(fetch_slot_t sl, dec_uop_t e, fs_e fs);
+    int r;
+    bit [31:0] x;
+    bit ok;
+    if (sl.exc.valid) return 0;
+    if (sl.is_rvc) ok = tb_rvc_expand(sl.insn[15:0], x);
+    else begin
+      ok = 1;
+      x = sl.insn;
+    end
+    if (!ok) return 0;
+    r = lookup(x);
+    if (r < 0 || !rows[r].is_fp) return 0;
+    if (fs == FS_OFF) return 1;
+    if (rows[r].has_rm && (x[14:12] == 3'd5 || x[14:12] == 3'd6)) return 2;
+    if (rows[r].has_rm && x[14:12] == 3'd7) return e.exc.valid ? 3 : 4;
+    return 0;
+  endfunction
+
+  function automatic void count_fp_case(int c);
+    case (c)
+      1: fs_off_illegal++;
+      2: rm_reserved_illegal++;
+      3: frm_reserved_illegal++;
+      4: dyn_resolved++;
+      default: ;
+    endcase
   endfunction
 
   task automatic check();
@@ -239,6 +287,7 @@ module tb_decode #(
       // Dropped instructions are offered again after the current offer
       while (pend.size() != 0) todo.push_front(pend.pop_back());
       pend_exp.delete();
+      pend_case.delete();
       return;
     end
     if (pend.size() != 0) begin
@@ -258,18 +307,22 @@ module tb_decode #(
               ok = 1;
               x = pend[i].insn;
             end
-            class_seen[ok?row_name(lookup(x)) : "illegal"]++;
+            class_seen[(ok&&!pend_exp[i].exc.valid)?row_name(lookup(x)) : "illegal"]++;
+            count_fp_case(pend_case[i]);
           end
         end
         pend.delete();
         pend_exp.delete();
+        pend_case.delete();
       end
     end
     if (fetch_if.ready && fetch_if.valid[0]) begin
       for (int unsigned i = 0; i < W; i++) begin
         if (fetch_if.valid[i]) begin
           pend.push_back(offer[i]);
-          pend_exp.push_back(expect_uop(offer[i], csr_if.mwhctl.mop_group_en));
+          pend_exp.push_back(expect_uop(offer[i], csr_if.mwhctl.mop_group_en, csr_if.fs, csr_if.frm
+                             ));
+          pend_case.push_back(fp_case(offer[i], pend_exp[pend_exp.size()-1], csr_if.fs));
         end
       end
       for (int unsigned i = 0; i < pend.size(); i++) void'(offer.pop_front());
@@ -285,6 +338,8 @@ module tb_decode #(
     flushes = 0;
     stalls = 0;
     csr_if.mwhctl = '1;
+    csr_if.fs = FS_INITIAL;
+    csr_if.frm = 3'd0;
     fetch_if.valid = '0;
     fetch_if.slot = '0;
     decode_if.ready = 1'b0;
@@ -308,6 +363,10 @@ module tb_decode #(
       if (!class_seen.exists(rows[i].name)) tb_fail({"instruction never decoded: ", rows[i].name});
     end
     if (!class_seen.exists("illegal")) tb_fail("no illegal instruction decoded");
+    if (fs_off_illegal == 0 || rm_reserved_illegal == 0 || frm_reserved_illegal == 0 ||
+        dyn_resolved == 0) begin
+      tb_fail("an FP illegal case or a DYN resolution never happened");
+    end
     if (kills == 0 || flushes == 0 || stalls == 0) tb_fail("no kill, flush or stall");
     if (checked != 65536 + NUM_RANDOM) begin
       tb_fail($sformatf("%0d instructions checked, %0d expected", checked, 65536 + NUM_RANDOM));
@@ -315,7 +374,12 @@ module tb_decode #(
     $display("tb_decode: W=%0d, %0d instructions checked (%0d illegal)", W, checked,
              class_seen["illegal"]);
     $display("  %0d RVC parcels vs model, %0d kills, %0d flushes, %0d stall cycles, %0d cycles",
-             rvc_checked, kills, flushes, stalls, cycle);
+             rvc_checked - rvc_fp_not_in_model, kills, flushes, stalls, cycle);
+    $display("  %0d RVC FP parcels not compared (the model does not expand them)",
+             rvc_fp_not_in_model);
+    $display("  FP: %0d illegal with FS Off, %0d reserved rm, %0d DYN with reserved frm,",
+             fs_off_illegal, rm_reserved_illegal, frm_reserved_illegal);
+    $display("    %0d DYN resolved", dyn_resolved);
     $display("TEST PASSED");
     $finish;
   end

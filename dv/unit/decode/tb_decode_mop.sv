@@ -597,7 +597,7 @@ module tb_decode_mop #(
       for (int unsigned i = 0; i < W; i++) begin
         if (fetch_if.valid[i]) begin
           pend.push_back(fetch_if.slot[i]);
-          pend_exp.push_back(expect_uop(fetch_if.slot[i], en));
+          pend_exp.push_back(expect_uop(fetch_if.slot[i], en, csr_if.fs, csr_if.frm));
           void'(ibuf.pop_front());
         end
       end
@@ -673,6 +673,8 @@ module tb_decode_mop #(
     flush_if.valid = 1'b0;
     flush_if.fence_i = 1'b0;
     csr_if.mwhctl = '1;
+    csr_if.fs = FS_DIRTY;
+    csr_if.frm = 3'd0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);

@@ -1,5 +1,5 @@
 // tb_decode_pkg: decode table of the decode-unit benches, written from the RISC-V
-// unprivileged manual (RV64I, M, A, Zicsr, Zifencei, the C listings) and the privileged
+// unprivileged manual (RV64I, M, A, F, D, Zicsr, Zifencei, the C listings) and the privileged
 // manual (ECALL, EBREAK, MRET, SRET, WFI, SFENCE.VMA; DRET from the debug
 // specification), and the output conventions of the decode chapter.
 //
@@ -8,8 +8,10 @@
 // matching rows are a table error. Compressed parcels are expanded by tb_rvc_expand,
 // which computes each immediate's value from the manual's bit positions and assembles
 // the 32-bit instruction from that value. expect_uop gives the dec_uop_t the decoder
-// must produce for a fetch slot. The random helpers step a caller-owned splitmix64
-// state so that stimulus depends only on the fixed seeds.
+// must produce for a fetch slot, given mstatus.FS and frm (F and D instructions are
+// illegal with FS Off; a reserved static rm, or DYN with frm 5 to 7, is illegal; DYN takes
+// frm). The random helpers step a caller-owned splitmix64 state so that stimulus depends
+// only on the fixed seeds.
 package tb_decode_pkg;
   import wh_isa_pkg::*;
   import wh_core_pkg::*;
@@ -72,12 +74,21 @@ package tb_decode_pkg;
     bit munsigned;
     bit serialize;
     bit csr_imm;
+    bit use_rs3;
+    bit rd_fp;
+    bit rs1_fp;
+    bit rs2_fp;
+    bit is_fp;    // F or D instruction
+    bit has_rm;   // funct3 is a rounding mode
+    bit fmt_d;    // fp_fmt D
+    bit dirty;    // fp_dirty
   } row_t;
 
   row_t rows[$];
 
-  // regs: letters d, 1, 2 for rd, rs1, rs2; flags: w (W form), u (unsigned load),
-  // s (serialize), c (CSR immediate form)
+  // regs: letters d, 1, 2 for integer rd, rs1, rs2 and D, A, B, C for FP rd, rs1, rs2,
+  // rs3; flags: w (W form), u (unsigned load), s (serialize), c (CSR immediate form),
+  // f (F or D instruction), r (rm field), e (format D), y (fp_dirty)
   function automatic void add(string name, bit [31:0] mask, bit [31:0] match, fu_e fu, bit [4:0] op,
                               string regs, imm_kind_e imm, src1_sel_e src1, src2_sel_e src2,
                               mem_size_e msize, string flags);
@@ -90,10 +101,18 @@ package tb_decode_pkg;
     r.use_rd = 0;
     r.use_rs1 = 0;
     r.use_rs2 = 0;
+    r.use_rs3 = 0;
+    r.rd_fp = 0;
+    r.rs1_fp = 0;
+    r.rs2_fp = 0;
     for (int i = 0; i < regs.len(); i++) begin
       if (regs[i] == "d") r.use_rd = 1;
       if (regs[i] == "1") r.use_rs1 = 1;
       if (regs[i] == "2") r.use_rs2 = 1;
+      if (regs[i] == "D") {r.use_rd, r.rd_fp} = 2'b11;
+      if (regs[i] == "A") {r.use_rs1, r.rs1_fp} = 2'b11;
+      if (regs[i] == "B") {r.use_rs2, r.rs2_fp} = 2'b11;
+      if (regs[i] == "C") r.use_rs3 = 1;
     end
     r.imm = imm;
     r.src1 = src1;
@@ -103,11 +122,19 @@ package tb_decode_pkg;
     r.munsigned = 0;
     r.serialize = 0;
     r.csr_imm = 0;
+    r.is_fp = 0;
+    r.has_rm = 0;
+    r.fmt_d = 0;
+    r.dirty = 0;
     for (int i = 0; i < flags.len(); i++) begin
       if (flags[i] == "w") r.op32 = 1;
       if (flags[i] == "u") r.munsigned = 1;
       if (flags[i] == "s") r.serialize = 1;
       if (flags[i] == "c") r.csr_imm = 1;
+      if (flags[i] == "f") r.is_fp = 1;
+      if (flags[i] == "r") r.has_rm = 1;
+      if (flags[i] == "e") r.fmt_d = 1;
+      if (flags[i] == "y") r.dirty = 1;
     end
     rows.push_back(r);
   endfunction
@@ -119,6 +146,69 @@ package tb_decode_pkg;
   localparam bit [31:0] M_AMO = 32'hf800_707f;  // opcode, funct3, funct5
   localparam bit [31:0] M_LR = 32'hf9f0_707f;  // ... and rs2 = 0
   localparam bit [31:0] M_ALL = 32'hffff_ffff;
+  localparam bit [31:0] M_R4 = 32'h0600_007f;  // opcode, fmt (rm free)
+  localparam bit [31:0] M_FP7 = 32'hfe00_007f;  // opcode, funct7 (rm free)
+  localparam bit [31:0] M_FP7R2 = 32'hfff0_007f;  // opcode, funct7, rs2 (rm free)
+  localparam bit [31:0] M_FP7R2F3 = 32'hfff0_707f;  // opcode, funct7, rs2, funct3
+
+  // F and D rows of one format (fmt S: suffix .s, funct7 bit 25 = 0; fmt D: .d, 1)
+  function automatic void add_fp_format(bit d);
+    string x;
+    string e;
+    bit [31:0] f;
+    x = d ? ".d" : ".s";
+    e = d ? "e" : "";
+    f = d ? 32'h0200_0000 : 32'h0;
+    add({"fmadd", x}, M_R4, 32'h43 | f, FU_FMA, FP_MADD, "DABC", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, {"fry", e});
+    add({"fmsub", x}, M_R4, 32'h47 | f, FU_FMA, FP_MSUB, "DABC", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, {"fry", e});
+    add({"fnmsub", x}, M_R4, 32'h4b | f, FU_FMA, FP_NMSUB, "DABC", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, {"fry", e});
+    add({"fnmadd", x}, M_R4, 32'h4f | f, FU_FMA, FP_NMADD, "DABC", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, {"fry", e});
+    add({"fadd", x}, M_FP7, 32'h0000_0053 | f, FU_FMA, FP_ADD, "DAB", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, {"fry", e});
+    add({"fsub", x}, M_FP7, 32'h0800_0053 | f, FU_FMA, FP_SUB, "DAB", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, {"fry", e});
+    add({"fmul", x}, M_FP7, 32'h1000_0053 | f, FU_FMA, FP_MUL, "DAB", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, {"fry", e});
+    add({"fdiv", x}, M_FP7, 32'h1800_0053 | f, FU_FDIV, FP_DIV, "DAB", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, {"fry", e});
+    add({"fsqrt", x}, M_FP7R2, 32'h5800_0053 | f, FU_FDIV, FP_SQRT, "DA", IMM_NONE, SRC1_REG,
+        SRC2_REG, MEM_SIZE_B, {"fry", e});
+    add({"fsgnj", x}, M_F7, 32'h2000_0053 | f, FU_FMISC, FP_SGNJ, "DAB", IMM_NONE, SRC1_REG,
+        SRC2_REG, MEM_SIZE_B, {"fy", e});
+    add({"fsgnjn", x}, M_F7, 32'h2000_1053 | f, FU_FMISC, FP_SGNJN, "DAB", IMM_NONE, SRC1_REG,
+        SRC2_REG, MEM_SIZE_B, {"fy", e});
+    add({"fsgnjx", x}, M_F7, 32'h2000_2053 | f, FU_FMISC, FP_SGNJX, "DAB", IMM_NONE, SRC1_REG,
+        SRC2_REG, MEM_SIZE_B, {"fy", e});
+    add({"fmin", x}, M_F7, 32'h2800_0053 | f, FU_FMISC, FP_MIN, "DAB", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, {"fy", e});
+    add({"fmax", x}, M_F7, 32'h2800_1053 | f, FU_FMISC, FP_MAX, "DAB", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, {"fy", e});
+    add({"feq", x}, M_F7, 32'ha000_2053 | f, FU_FMISC, FP_EQ, "dAB", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, {"fy", e});
+    add({"flt", x}, M_F7, 32'ha000_1053 | f, FU_FMISC, FP_LT, "dAB", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, {"fy", e});
+    add({"fle", x}, M_F7, 32'ha000_0053 | f, FU_FMISC, FP_LE, "dAB", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, {"fy", e});
+    add({"fclass", x}, M_FP7R2F3, 32'he000_1053 | f, FU_FMISC, FP_CLASS, "dA", IMM_NONE, SRC1_REG,
+        SRC2_REG, MEM_SIZE_B, {"f", e});
+    add(d ? "fmv.x.d" : "fmv.x.w", M_FP7R2F3, 32'he000_0053 | f, FU_FMISC, FP_MV_X_F, "dA",
+        IMM_NONE, SRC1_REG, SRC2_REG, MEM_SIZE_B, {"f", e});
+    add(d ? "fmv.d.x" : "fmv.w.x", M_FP7R2F3, 32'hf000_0053 | f, FU_FMISC, FP_MV_F_X, "D1",
+        IMM_NONE, SRC1_REG, SRC2_REG, MEM_SIZE_B, {"fy", e});
+    // Conversions to and from W, WU, L, LU (rs2 = 0 .. 3)
+    for (int k = 0; k < 4; k++) begin
+      string it;
+      it = (k == 0) ? "w" : (k == 1) ? "wu" : (k == 2) ? "l" : "lu";
+      add({"fcvt.", it, x}, M_FP7R2, 32'hc000_0053 | f | (32'(k) << 20), FU_FCVT, FP_CVT_X_F, "dA",
+          IMM_NONE, SRC1_REG, SRC2_REG, MEM_SIZE_B, {"fry", e});
+      add({"fcvt", x, ".", it}, M_FP7R2, 32'hd000_0053 | f | (32'(k) << 20), FU_FCVT, FP_CVT_F_X,
+          "D1", IMM_NONE, SRC1_REG, SRC2_REG, MEM_SIZE_B, {"fry", e});
+    end
+  endfunction
 
   function automatic void build_table();
     if (rows.size() != 0) return;
@@ -253,6 +343,21 @@ package tb_decode_pkg;
         "sc");
     add("csrrci", M_F3, 32'h7073, FU_CSR, CSR_OP_RC, "d", IMM_CSR, SRC1_REG, SRC2_IMM, MEM_SIZE_B,
         "sc");
+    // F and D
+    add("flw", M_F3, 32'h2007, FU_LOAD, MEM_LOAD, "D1", IMM_I, SRC1_REG, SRC2_IMM, MEM_SIZE_W,
+        "fy");
+    add("fld", M_F3, 32'h3007, FU_LOAD, MEM_LOAD, "D1", IMM_I, SRC1_REG, SRC2_IMM, MEM_SIZE_D,
+        "fye");
+    add("fsw", M_F3, 32'h2027, FU_STORE, MEM_STORE, "1B", IMM_S, SRC1_REG, SRC2_IMM, MEM_SIZE_W,
+        "f");
+    add("fsd", M_F3, 32'h3027, FU_STORE, MEM_STORE, "1B", IMM_S, SRC1_REG, SRC2_IMM, MEM_SIZE_D,
+        "fe");
+    add_fp_format(0);
+    add_fp_format(1);
+    add("fcvt.s.d", M_FP7R2, 32'h4010_0053, FU_FCVT, FP_CVT_F_F, "DA", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, "fry");
+    add("fcvt.d.s", M_FP7R2, 32'h4200_0053, FU_FCVT, FP_CVT_F_F, "DA", IMM_NONE, SRC1_REG, SRC2_REG,
+        MEM_SIZE_B, "frye");
     // A: word (funct3 010) and doubleword (011) forms
     for (int sz = 2; sz <= 3; sz++) begin
       bit [31:0] f3;
@@ -338,6 +443,8 @@ package tb_decode_pkg;
   localparam bit [6:0] O_BRANCH = 7'h63;
   localparam bit [6:0] O_JALR = 7'h67;
   localparam bit [6:0] O_JAL = 7'h6f;
+  localparam bit [6:0] O_LOAD_FP = 7'h07;
+  localparam bit [6:0] O_STORE_FP = 7'h27;
 
   function automatic bit [31:0] asm_i(bit [6:0] opc, int f3, int rd, int rs1, int imm);
     bit [31:0] v;
@@ -345,10 +452,10 @@ package tb_decode_pkg;
     return {v[11:0], 5'(rs1), 3'(f3), 5'(rd), opc};
   endfunction
 
-  function automatic bit [31:0] asm_s(int f3, int rs1, int rs2, int imm);
+  function automatic bit [31:0] asm_s(int f3, int rs1, int rs2, int imm, bit [6:0] opc = O_STORE);
     bit [31:0] v;
     v = 32'(imm);
-    return {v[11:5], 5'(rs2), 5'(rs1), 3'(f3), v[4:0], O_STORE};
+    return {v[11:5], 5'(rs2), 5'(rs1), 3'(f3), v[4:0], opc};
   endfunction
 
   function automatic bit [31:0] asm_b(int f3, int rs1, int rs2, int imm);
@@ -395,6 +502,8 @@ package tb_decode_pkg;
         if (imm == 0) return 0;
         x = asm_i(O_OPIMM, 0, rdp, 2, imm);
       end
+      5'b00_001: x = asm_i(O_LOAD_FP, 3, rdp, rs1p, fld(p, 12, 10, 3) | fld(p, 6, 5, 6));  // C.FLD
+      5'b00_101: x = asm_s(3, rs1p, rdp, fld(p, 12, 10, 3) | fld(p, 6, 5, 6), O_STORE_FP);  // C.FSD
       5'b00_010: x = asm_i(O_LOAD, 2, rdp, rs1p, fld(p, 12, 10, 3) | fld(p, 6, 6, 2) |
                            fld(p, 5, 5, 6));
       5'b00_011: x = asm_i(O_LOAD, 3, rdp, rs1p, fld(p, 12, 10, 3) | fld(p, 6, 5, 6));
@@ -450,6 +559,10 @@ package tb_decode_pkg;
       end
       // Quadrant 2
       5'b10_000: x = asm_i(O_OPIMM, 1, rd, rd, fld(p, 12, 12, 5) | fld(p, 6, 2, 0));
+      5'b10_001: begin  // C.FLDSP (f0 is a valid destination)
+        x = asm_i(O_LOAD_FP, 3, rd, 2, fld(p, 12, 12, 5) | fld(p, 6, 5, 3) | fld(p, 4, 2, 6));
+      end
+      5'b10_101: x = asm_s(3, 2, rs2, fld(p, 12, 10, 3) | fld(p, 9, 7, 6), O_STORE_FP);  // C.FSDSP
       5'b10_010: begin  // C.LWSP
         if (rd == 0) return 0;
         x = asm_i(O_LOAD, 2, rd, 2, fld(p, 12, 12, 5) | fld(p, 6, 4, 2) | fld(p, 3, 2, 6));
@@ -474,7 +587,7 @@ package tb_decode_pkg;
       end
       5'b10_110: x = asm_s(2, 2, rs2, fld(p, 12, 9, 2) | fld(p, 8, 7, 6));  // C.SWSP
       5'b10_111: x = asm_s(3, 2, rs2, fld(p, 12, 10, 3) | fld(p, 9, 7, 6));  // C.SDSP
-      // C.FLD, quadrant 0 funct3 100, C.FSD, C.FLDSP, C.FSDSP, and quadrant 3
+      // Quadrant 0 funct3 100, and quadrant 3
       default: return 0;
     endcase
     return 1;
@@ -483,7 +596,7 @@ package tb_decode_pkg;
   // ---------------------------------------------------------------------------
   // Expected decoder output for a fetch slot
   // ---------------------------------------------------------------------------
-  function automatic dec_uop_t expect_uop(fetch_slot_t s, bit group_en);
+  function automatic dec_uop_t expect_uop(fetch_slot_t s, bit group_en, fs_e fs, bit [2:0] frm);
     dec_uop_t u;
     bit [31:0] x;
     bit ok;
@@ -511,6 +624,10 @@ package tb_decode_pkg;
       ok = 1;
     end
     r = ok ? lookup(x) : -1;
+    // State rules of F and D: FS Off, a reserved rm, DYN with a reserved frm
+    if (r >= 0 && rows[r].is_fp && fs == FS_OFF) r = -1;
+    if (r >= 0 && rows[r].has_rm && (x[14:12] == 3'd5 || x[14:12] == 3'd6)) r = -1;
+    if (r >= 0 && rows[r].has_rm && x[14:12] == 3'd7 && frm > 3'd4) r = -1;
     if (r < 0) begin
       u.exc.valid = 1;
       u.exc.code = EXC_ILLEGAL_INSN;
@@ -529,9 +646,18 @@ package tb_decode_pkg;
     u.rd = x[11:7];
     u.rs1 = x[19:15];
     u.rs2 = x[24:20];
-    u.rd_valid = rows[r].use_rd && (x[11:7] != 0);
-    u.rs1_valid = rows[r].use_rs1 && (x[19:15] != 0);
-    u.rs2_valid = rows[r].use_rs2 && (x[24:20] != 0);
+    u.rs3 = x[31:27];
+    // An FP register is valid for register 0 too; x0 never is
+    u.rd_valid = rows[r].use_rd && (rows[r].rd_fp || x[11:7] != 0);
+    u.rs1_valid = rows[r].use_rs1 && (rows[r].rs1_fp || x[19:15] != 0);
+    u.rs2_valid = rows[r].use_rs2 && (rows[r].rs2_fp || x[24:20] != 0);
+    u.rs3_valid = rows[r].use_rs3;
+    u.rd_fp = rows[r].rd_fp;
+    u.rs1_fp = rows[r].rs1_fp;
+    u.rs2_fp = rows[r].rs2_fp;
+    u.fp_fmt = rows[r].fmt_d ? FP_FMT_D : FP_FMT_S;
+    u.fp_rm = !rows[r].has_rm ? 3'd0 : (x[14:12] == 3'd7) ? frm : x[14:12];
+    u.fp_dirty = rows[r].dirty;
     u.serialize = rows[r].serialize;
     return u;
   endfunction
