@@ -2,14 +2,17 @@ Decode and MOP detection microarchitecture
 ==========================================
 
 This chapter specifies the decode unit in ``rtl/decode`` (top module
-``wh_decode``): the ID stage with ``decode_width`` decoders for RV64IMAC,
+``wh_decode``): the ID stage with ``decode_width`` decoders for RV64IMAFDC,
 Zicsr, Zifencei and the privileged instructions, the expansion of every RV64C
-encoding, illegal-instruction detection, the macro-op (MOP) detector, its
-training path and the MOP pointer table (MPT). It refines the architecture
-chapter's sections "Stages", "Macro-op scheme" (subsections "Candidates",
-"Detector", "MOP pointer table", "Last-arriving-operand feedback", "Grouping
-enable") and "Flush at commit". Formation and dependence conversion are the
-rename unit's and are not specified here.
+encoding, illegal-instruction detection, the resolution of FP rounding modes,
+the macro-op (MOP) detector with integer and FP pairs, its training path and
+the MOP pointer table (MPT). It refines the architecture chapter's sections
+"Stages", "Macro-op scheme" (subsections "Candidates", "Detector", "MOP
+pointer table", "Last-arriving-operand feedback", "Grouping enable"), "Flush
+at commit" and "Next release: F and D", and the chapter "F and D in the
+core" (sections "Register classes and tags", "Decode" and "FP pairs"), which
+fixes the records and rules shared with the other units. Formation and
+dependence conversion are the rename unit's and are not specified here.
 
 The detector follows the dissertation *Macro-op Scheduling and Execution*
 (I. Kim, University of Wisconsin-Madison, 2004), chapter "Macro-op
@@ -22,11 +25,14 @@ section "The effects of last-arriving operands" for the harmful-pointer
 filter. The instruction encodings follow *The RISC-V Instruction Set Manual,
 Volume I: Unprivileged ISA*, chapters "RV32I Base Integer Instruction Set",
 "RV64I Base Integer Instruction Set", "M Standard Extension", "A Standard
-Extension", "Zicsr", "Zifencei" and "C Standard Extension for Compressed
-Instructions" (section "RVC Instruction Set Listings"), and *Volume II:
-Privileged Architecture*, chapter "Machine-Level ISA" and "Supervisor-Level
-ISA" for the privileged instructions, and *RISC-V External Debug Support*,
-section "Core Debug" for ``dret``.
+Extension", "F Standard Extension for Single-Precision Floating-Point", "D
+Standard Extension for Double-Precision Floating-Point", "Zicsr", "Zifencei"
+and "C Standard Extension for Compressed Instructions" (section "RVC
+Instruction Set Listings"), and *Volume II: Privileged Architecture*, chapter
+"Machine-Level ISA" and "Supervisor-Level ISA" for the privileged
+instructions and the FS field of mstatus (section "Extension Context Status in
+mstatus Register"), and *RISC-V External Debug Support*, section "Core
+Debug" for ``dret``.
 
 The rules of `MOP detector`_ and `Training`_ are complete enough to build a
 cycle-exact reference model from; the unit tests do that.
@@ -180,7 +186,9 @@ Interfaces
        (decode holds no branch mask: everything in ID is younger than any
        branch that resolves).
    * - ``wh_csr_status_if.sink csr_status_i``
-     - ``mwhctl.mop_group_en``. No other field is used (see `Illegal
+     - ``mwhctl.mop_group_en``; ``fs`` (mstatus.FS) and ``frm`` for the FP
+       rules of `Illegal instructions`_ and `Rounding mode`_; ``trig`` for the
+       execute triggers. The other fields are not used (see `Illegal
        instructions`_ for the privilege rules).
    * - ``wh_perf_if.decode_src perf_o``
      - ``perf_decode_t`` (see `Performance events`_).
@@ -241,11 +249,24 @@ Conventions for every ``dec_uop_t`` produced:
   31:16 zero. ``is_rvc`` is copied from the slot; a slot with ``is_rvc`` = 1 is
   decoded from its parcel by the expander (a parcel with bits 1:0 = ``11`` is
   then illegal), any other slot by the 32-bit decoder.
-* ``rd``, ``rs1``, ``rs2`` are the instruction fields 11:7, 19:15 and 24:20 of
-  the (expanded) 32-bit instruction, whatever the instruction. ``rd_valid``,
-  ``rs1_valid``, ``rs2_valid`` are set only for a register the instruction
-  writes or reads and only when the field is not ``x0``. A source with valid
-  0 reads zero: the consumer supplies zero, never a renamed value.
+* ``rd``, ``rs1``, ``rs2``, ``rs3`` are the instruction fields 11:7, 19:15,
+  24:20 and 31:27 of the (expanded) 32-bit instruction, whatever the
+  instruction. ``rd_valid``, ``rs1_valid``, ``rs2_valid``, ``rs3_valid`` are
+  set only for a register the instruction writes or reads; an integer
+  register only when the field is not ``x0``, an FP register also for f0 (f0
+  is an ordinary register). An integer source with valid 0 reads zero: the
+  consumer supplies zero, never a renamed value.
+* ``rd_fp``, ``rs1_fp``, ``rs2_fp`` are set for a used field that names an FP
+  register (table below); ``rs3`` is read only by the R4 forms and is always
+  an FP register. They are 0 for fields the instruction does not use.
+* ``fp_fmt``: the instruction's format, the fmt field of OP-FP and the R4
+  forms (S or D; for FCVT.S.D and FCVT.D.S the result's format, for the
+  conversions to and from integers the FP side's), S for FLW and FSW, D for
+  FLD and FSD; S for every other instruction.
+* ``fp_rm``: the resolved rounding mode of an instruction with an rm field
+  (`Rounding mode`_), 0 for every other instruction. It is never 5, 6 or 7.
+* ``fp_dirty``: set for every F and D instruction except FSW, FSD, FMV.X.W,
+  FMV.X.D and FCLASS.
 * ``imm`` is the immediate of the format, sign-extended to 32 bits (bits
   31:12 of a U-type immediate with bits 11:0 zero); for shifts by an
   immediate the shift amount zero-extended (6 bits, 5 for the W forms); for
@@ -262,7 +283,8 @@ Conventions for every ``dec_uop_t`` produced:
 * An instruction with ``exc.valid`` executes nothing: ``fu`` = ``FU_SYS``,
   ``op`` = 0, ``op32`` = 0, ``mem_size`` = ``MEM_SIZE_B``, ``mem_unsigned`` = 0,
   ``src1_sel`` = ``SRC1_REG``, ``src2_sel`` = ``SRC2_REG``, ``imm`` = 0,
-  ``csr_imm`` = 0, ``rd`` = ``rs1`` = ``rs2`` = 0, every register valid bit 0,
+  ``csr_imm`` = 0, ``rd`` = ``rs1`` = ``rs2`` = ``rs3`` = 0, every register
+  valid and class bit 0, ``fp_fmt`` = S, ``fp_rm`` = 0, ``fp_dirty`` = 0,
   ``serialize`` = 0.
 * ``serialize`` is 1 exactly for ``FU_CSR``, ``FU_SYS`` and ``FU_AMO``
   instructions without an exception.
@@ -272,7 +294,8 @@ Decode table (32-bit)
 
 Fields not named are 0 (``op32``, ``mem_unsigned``, ``csr_imm``), ``MEM_SIZE_B``
 (``mem_size``), ``SRC1_REG`` / ``SRC2_REG``. "rd", "rs1", "rs2" mark the
-registers whose valid bit follows the field (valid when not ``x0``).
+integer registers whose valid bit follows the field (valid when not ``x0``);
+"frd", "frs1", "frs2", "frs3" mark FP registers (valid, class bit set).
 
 .. list-table::
    :header-rows: 1
@@ -420,6 +443,85 @@ registers whose valid bit follows the field (valid when not ``x0``).
      - rd
      - imm = CSR address; ``csr_imm``; the ``rs1`` field is the uimm
        (``rs1_valid`` = 0); ``serialize``
+   * - FLW, FLD
+     - LOAD
+     - MEM_LOAD
+     - REG / IMM
+     - frd, rs1
+     - I-immediate; ``mem_size`` W, D; ``fp_fmt`` S, D; ``fp_dirty``
+   * - FSW, FSD
+     - STORE
+     - MEM_STORE
+     - REG / IMM
+     - rs1 (base), frs2 (data)
+     - S-immediate; ``mem_size`` W, D; ``fp_fmt`` S, D
+   * - FMADD, FMSUB, FNMSUB, FNMADD (.S/.D)
+     - FMA
+     - FP_MADD, FP_MSUB, FP_NMSUB, FP_NMADD
+     - REG / REG
+     - frd, frs1, frs2, frs3
+     - ``fp_fmt``; ``fp_rm``; ``fp_dirty``
+   * - FADD, FSUB, FMUL (.S/.D)
+     - FMA
+     - FP_ADD, FP_SUB, FP_MUL
+     - REG / REG
+     - frd, frs1, frs2
+     - ``fp_fmt``; ``fp_rm``; ``fp_dirty``
+   * - FDIV; FSQRT (rs2 = 0) (.S/.D)
+     - FDIV
+     - FP_DIV; FP_SQRT
+     - REG / REG
+     - frd, frs1, frs2; frd, frs1
+     - ``fp_fmt``; ``fp_rm``; ``fp_dirty``
+   * - FSGNJ, FSGNJN, FSGNJX; FMIN, FMAX (.S/.D)
+     - FMISC
+     - FP_SGNJ, FP_SGNJN, FP_SGNJX; FP_MIN, FP_MAX
+     - REG / REG
+     - frd, frs1, frs2
+     - ``fp_fmt``; ``fp_dirty`` (funct3 selects the operation)
+   * - FEQ, FLT, FLE (.S/.D)
+     - FMISC
+     - FP_EQ, FP_LT, FP_LE
+     - REG / REG
+     - rd, frs1, frs2
+     - ``fp_fmt``; ``fp_dirty``
+   * - FCLASS (.S/.D), FMV.X.W, FMV.X.D (rs2 = 0)
+     - FMISC
+     - FP_CLASS, FP_MV_X_F
+     - REG / REG
+     - rd, frs1
+     - ``fp_fmt`` (not ``fp_dirty``)
+   * - FMV.W.X, FMV.D.X (rs2 = 0)
+     - FMISC
+     - FP_MV_F_X
+     - REG / REG
+     - frd, rs1
+     - ``fp_fmt``; ``fp_dirty``
+   * - FCVT.W, FCVT.WU, FCVT.L, FCVT.LU (.S/.D; rs2 = 0 .. 3)
+     - FCVT
+     - FP_CVT_X_F
+     - REG / REG
+     - rd, frs1
+     - ``fp_fmt`` (source); ``fp_rm``; ``fp_dirty``; integer format in
+       ``rs2[1:0]``
+   * - FCVT.S.W, .S.WU, .S.L, .S.LU, FCVT.D.W, .D.WU, .D.L, .D.LU (rs2 = 0 .. 3)
+     - FCVT
+     - FP_CVT_F_X
+     - REG / REG
+     - frd, rs1
+     - ``fp_fmt`` (result); ``fp_rm``; ``fp_dirty``; integer format in
+       ``rs2[1:0]``
+   * - FCVT.S.D (fmt S, rs2 = 1), FCVT.D.S (fmt D, rs2 = 0)
+     - FCVT
+     - FP_CVT_F_F
+     - REG / REG
+     - frd, frs1
+     - ``fp_fmt`` (result); ``fp_rm``; ``fp_dirty``
+
+Every F and D instruction has an rm field but the sign injections, FMIN, FMAX,
+the compares, FCLASS and the FMV moves, whose funct3 is a function field. The
+rm field is decoded (`Rounding mode`_) for every instruction that has it,
+FCVT.D.S, FCVT.D.W and FCVT.D.WU included, whose results are exact.
 
 Illegal instructions
 ~~~~~~~~~~~~~~~~~~~~
@@ -427,10 +529,10 @@ Illegal instructions
 The decoder flags every encoding that the table above does not list:
 
 * a 32-bit instruction whose bits 1:0 are not ``11``, and every major opcode
-  other than LOAD, MISC-MEM, OP-IMM, AUIPC, OP-IMM-32, STORE, AMO, OP, LUI,
-  OP-32, BRANCH, JALR, JAL and SYSTEM (this covers the floating-point
-  opcodes LOAD-FP, STORE-FP, MADD, MSUB, NMSUB, NMADD, OP-FP, the custom
-  opcodes and the 48-bit and longer encodings);
+  other than LOAD, LOAD-FP, MISC-MEM, OP-IMM, AUIPC, OP-IMM-32, STORE,
+  STORE-FP, AMO, OP, LUI, OP-32, MADD, MSUB, NMSUB, NMADD, OP-FP, BRANCH,
+  JALR, JAL and SYSTEM (this covers the custom opcodes and the 48-bit and
+  longer encodings);
 * JALR with funct3 not 0; BRANCH with funct3 010 or 011; LOAD with funct3
   111; STORE with funct3 100 to 111;
 * OP-IMM SLLI with imm[11:6] not 0, SRLI/SRAI with imm[11:6] not 000000 or
@@ -450,9 +552,44 @@ The decoder flags every encoding that the table above does not list:
 * SYSTEM funct3 000 other than the six exact encodings of ECALL, EBREAK,
   MRET, SRET, DRET, WFI and SFENCE.VMA (funct7 0001001, rd = 0); SYSTEM
   funct3 100;
+* LOAD-FP and STORE-FP with funct3 other than 010 (FLW, FSW) and 011 (FLD,
+  FSD) (the other widths are vector loads and stores);
+* MADD, MSUB, NMSUB, NMADD and OP-FP with fmt 10 or 11 (half and quad
+  precision);
+* an instruction with an rm field (table above) whose rm is 5 or 6;
+* OP-FP with funct5 other than the thirteen of the table; FSGNJ with funct3
+  011 to 111; FMIN/FMAX with funct3 010 to 111; FEQ/FLT/FLE with funct3 011
+  to 111; funct5 11100 with funct3 other than 000 (FMV.X) and 001 (FCLASS);
+  FMV.W.X/FMV.D.X with funct3 other than 000; FSQRT, FCLASS, FMV.X.W/D and
+  FMV.W.X/D.X with rs2 not 0; FCVT to or from an integer with rs2 4 to 31;
+  FCVT between the formats with rs2 other than 1 (fmt S) or 0 (fmt D);
 * every reserved RVC form (see `RVC expansion`_).
 
-Rules that depend on the privilege mode or on CSR state are not decided here:
+State rules applied in the ID stage from ``csr_status_i``, with the same
+exception (``EXC_ILLEGAL_INSN``, trap value ``insn``):
+
+* every F and D instruction (FP loads and stores, C.FLD, C.FSD, C.FLDSP and
+  C.FSDSP included) while ``csr_status.fs`` is ``FS_OFF``;
+* an instruction whose rm field is DYN (111) while ``csr_status.frm`` holds
+  5, 6 or 7.
+
+The accesses to fflags, frm and fcsr are CSR instructions; the CSR unit makes
+them illegal while FS is Off.
+
+Rounding mode
+~~~~~~~~~~~~~
+
+``fp_rm`` = the rm field for a static mode (0 to 4); for DYN (7) it is
+``csr_status.frm``, read in the cycle the instruction is decoded. frm changes
+only through a CSR write, which is serializing and flushes the younger
+instructions after it retires, so no instruction in flight was decoded with an
+older frm. No uop carries DYN: the FP units never see it.
+
+Other state rules
+~~~~~~~~~~~~~~~~~
+
+Rules that depend on the privilege mode or on CSR state other than FS and frm
+are not decided here:
 the CSR access rules, ``mret`` below M, ``sret`` in U or with TSR,
 ``sfence.vma`` in U or with TVM, ``wfi`` in U or with TW, ``dret`` outside
 debug mode. All of these instructions are serializing and are performed alone
@@ -483,8 +620,8 @@ bit). Reserved code points raise an illegal-instruction exception.
      - nzuimm = 0 (includes the all-zero parcel)
    * - 0, 001 / 101
      - C.FLD / C.FSD
-     - none
-     - always (no D extension)
+     - ``fld frd', uimm(rs1')`` / ``fsd frs2', uimm(rs1')``
+     - (illegal with FS Off, as FLD and FSD)
    * - 0, 010 / 011
      - C.LW / C.LD
      - ``lw`` / ``ld rd', uimm(rs1')``
@@ -547,8 +684,8 @@ bit). Reserved code points raise an illegal-instruction exception.
      -
    * - 2, 001 / 101
      - C.FLDSP / C.FSDSP
-     - none
-     - always (no D extension)
+     - ``fld frd, uimm(x2)`` / ``fsd frs2, uimm(x2)``
+     - (f0 is a valid C.FLDSP destination; illegal with FS Off)
    * - 2, 010 / 011
      - C.LWSP / C.LDSP
      - ``lw`` / ``ld rd, uimm(x2)``
@@ -587,14 +724,23 @@ nzimm[16:12] in 6:2; shifts shamt[5] in 12 and shamt[4:0] in 6:2; C.J
 offset[11|4|9:8|10|6|7|3:1|5] in 12:2; C.BEQZ/C.BNEZ offset[8|4:3] in 12:10
 and offset[7:6|2:1|5] in 6:2; C.LWSP uimm[5] in 12 and uimm[4:2|7:6] in 6:2;
 C.LDSP uimm[5] in 12 and uimm[4:3|8:6] in 6:2; C.SWSP uimm[5:2|7:6] in 12:7;
-C.SDSP uimm[5:3|8:6] in 12:7.
+C.SDSP uimm[5:3|8:6] in 12:7. C.FLD and C.FSD have the immediates of C.LD and
+C.SD, C.FLDSP and C.FSDSP those of C.LDSP and C.SDSP; rd', rs2' of C.FLD and
+C.FSD name ``f8 + field``.
 
 MOP detector
 ------------
 
 The detector examines the decoded stream (see `ID stage`_) and decides for
 every instruction, in program order, whether it is the head of a pair and
-where the pair's tail is. It sits off the critical path: nothing in ID, RN1
+where the pair's tail is. It forms integer pairs (a single-cycle ALU head)
+and FP pairs (an FMA head and an FMA tail) with the same scope, pointer
+format and rules, and one more refusal for FP pairs (rule 7).
+
+A register is its class and number everywhere in the detector: ``x5`` and
+``f5`` are different registers. The producer search, the consumer relation,
+the head-to-tail link and the cycle heuristic compare the class bit
+(``rd_fp``, ``rs1_fp``, ``rs2_fp``; ``rs3`` is FP) as well as the number. It sits off the critical path: nothing in ID, RN1
 or later waits for it, and its decisions reach formation only through the MPT,
 the next time the block is fetched.
 
@@ -611,21 +757,26 @@ Computed from each transferred ``dec_uop_t`` (an instruction with
    * - Attribute
      - Definition
    * - head candidate
-     - ``fu`` = ``FU_ALU``, ``rd_valid``, no exception. This covers OP,
-       OP-IMM, OP-32, OP-IMM-32, LUI, AUIPC and their RVC forms.
+     - ``fu`` = ``FU_ALU``, ``rd_valid``, no exception (OP, OP-IMM, OP-32,
+       OP-IMM-32, LUI, AUIPC and their RVC forms); or ``fu`` = ``FU_FMA``,
+       no exception (FADD, FSUB, FMUL and the four R4 forms, both formats).
    * - ALU tail kind
      - ``fu`` = ``FU_ALU``, no exception (a destination is not required).
+   * - FMA tail kind
+     - ``fu`` = ``FU_FMA``, no exception.
    * - store tail kind
-     - ``fu`` = ``FU_STORE``, no exception; its link is ``rs1`` (the base).
+     - ``fu`` = ``FU_STORE`` with ``rs2_fp`` = 0 (an integer store: FP stores
+       are never tails), no exception; its link is ``rs1`` (the base).
    * - branch tail kind
      - ``fu`` = ``FU_BRU`` with ``op`` a conditional branch (BEQ ... BGEU), no
        exception.
    * - writes r
-     - ``rd_valid`` and ``rd`` = r.
+     - ``rd_valid`` and (``rd_fp``, ``rd``) = r.
    * - reads r
-     - (``rs1_valid`` and ``rs1`` = r) or (``rs2_valid`` and ``rs2`` = r).
+     - (``rs1_valid`` and (``rs1_fp``, ``rs1``) = r) or (``rs2_valid`` and
+       (``rs2_fp``, ``rs2``) = r) or (``rs3_valid`` and (FP, ``rs3``) = r).
    * - store / load
-     - ``fu`` = ``FU_STORE`` / ``FU_LOAD``.
+     - ``fu`` = ``FU_STORE`` / ``FU_LOAD`` (FP stores and loads included).
    * - serializing
      - ``serialize`` or ``exc.valid`` (CSR access, FENCE, FENCE.I,
        SFENCE.VMA, AMO, LR, SC, ECALL, EBREAK, WFI, MRET, SRET, DRET; and an
@@ -647,9 +798,11 @@ head candidate h and an instruction t with 1 <= t - h <= 7 (the scope):
 * t is a *consumer* of h if t reads ``rd``\ (h) and no instruction strictly
   between h and t writes ``rd``\ (h). Equivalently, h is the nearest
   instruction before t that writes the register t reads.
-* t is a *tail candidate* of h if it is a consumer of h and either has ALU or
-  branch tail kind, or has store tail kind and reads ``rd``\ (h) through
-  ``rs1``.
+* t is a *tail candidate* of h if it is a consumer of h and either has ALU,
+  branch or FMA tail kind, or has store tail kind and reads ``rd``\ (h)
+  through ``rs1``. Since the relation compares classes, an integer head only
+  has ALU, branch and store tail candidates and an FMA head only FMA tail
+  candidates (an integer head never has an FP tail).
 * Rule 1 (cycle heuristic): some instruction strictly between h and t is a
   consumer of h, and t has a source whose nearest earlier writer lies
   strictly between h and t.
@@ -658,7 +811,14 @@ head candidate h and an instruction t with 1 <= t - h <= 7 (the scope):
 * Rule 4: an indirect jump lies strictly between h and t.
 * Rule 5: two or more taken instructions lie strictly between h and t.
 * Rule 6: h is harmful.
-* (h, t) is *allowed* if t is a tail candidate of h and none of rules 1 to 6
+* Rule 7 (FP sources): t has FMA tail kind and the pair does not fit the
+  issue-queue entry's three source fields. Fields 0 and 1 hold h's ``rs1``
+  and ``rs2``; field 2 holds h's ``rs3`` (an R4 head) or the one register
+  named by t's operands that are not h's result (its *other* operands: rs1,
+  rs2, and rs3 for an R4 tail, whose register is not ``rd``\ (h)). Rule 7
+  holds when h is an R4 form and t has an other operand, or when t's other
+  operands name two or more different registers.
+* (h, t) is *allowed* if t is a tail candidate of h and none of rules 1 to 7
   holds.
 
 Heads are decided one at a time in stream order. Each instruction carries a
@@ -671,17 +831,19 @@ h, in stream order:
    allowed t is h's tail: the pointer of h is {valid, offset = t - h, ctrl =
    one taken instruction lies strictly between h and t} and t is claimed.
 3. If no unclaimed t is allowed but some unclaimed tail candidate exists, h is
-   *refused*; the reason counted is the first of rules 1 to 6 (in that order)
+   *refused*; the reason counted is the first of rules 1 to 7 (in that order)
    that holds for the nearest unclaimed tail candidate. Its pointer is
    invalid.
 4. Otherwise (no unclaimed tail candidate) h has an invalid pointer and no
    event.
 
-The scan passes over a candidate that rule 1 refuses and may pick a later one
-(as the dissertation's priority scan over dependence marks does); rules 2 to
-5 hold for every later candidate once they hold for one, and rule 6 for all.
-Consumers that are not candidates (loads, multiplies, jumps, stores that use
-the value as data, claimed instructions) count for rule 1. A tail is never a
+The scan passes over a candidate that rule 1 or rule 7 refuses and may pick a
+later one (as the dissertation's priority scan over dependence marks does);
+rules 2 to 5 hold for every later candidate once they hold for one, and rule
+6 for all. Consumers that are not candidates (loads, multiplies, jumps,
+stores that use the value as data, FP stores, FDIV, FMISC and FCVT
+instructions, claimed instructions) count for rule 1. Rule 2 counts FP
+stores as stores and FP loads as loads. A tail is never a
 head (it is claimed before its own turn), and a head has one tail. Offsets
 count instructions along the decoded stream, which follows the predicted
 path, so a tail behind a predicted-taken direct transfer is counted along that
@@ -705,11 +867,12 @@ Pipeline and timing
        enabled); its attributes are written into the detector input register
        D0 at the end of t.
    * - t+1
-     - D1: producer search for the D0 group: for each valid source of each
-       instruction, the distance (1 to 7) to its nearest earlier writer among
-       the earlier slots of the group and the 7-entry history of the stream's
-       last instructions (``rd``, write flag); none if there is no writer
-       within 7. The group is appended to the window and to the history at the
+     - D1: producer search for the D0 group: for each valid source (rs1,
+       rs2, rs3) of each instruction, the distance (1 to 7) to its nearest
+       earlier writer of the same class and number among the earlier slots of
+       the group and the 7-entry history of the stream's last instructions
+       (``rd``, its class bit, write flag); none if there is no writer within
+       7. The group is appended to the window and to the history at the
        end of t+1.
    * - u
      - D2: every head whose 7th successor is in the window at the start of u
@@ -735,7 +898,7 @@ Window
 
 The window holds the undecided instructions of the stream in order, W + 7
 entries in flops, entry 0 the oldest. An entry holds the attributes, the
-producer distances of its two sources (one-hot over 1..7, or zero), the
+producer distances of its three sources (one-hot over 1..7, or zero), the
 claimed mark and the training fields (block address bits 63:4 from the slot's
 ``pc``, ``ftq_idx``, ``ftq_offset``, delivered pointer).
 
@@ -750,7 +913,11 @@ Decision logic of one cycle, from the window registers: for each of the W
 oldest entries h and each distance d = 1..7 the consumer, tail-candidate and
 rule bits are formed from the producer distances of entry h + d and prefix ORs
 over entries h + 1 .. h + d - 1 (stores, loads after a store, serializing,
-indirect, taken count 0 / 1 / 2 or more, consumers). The claimed marks are
+indirect, taken count 0 / 1 / 2 or more, consumers). Rule 7 needs no register
+compare in D2: an operand of entry h + d is linked to h exactly when its
+producer distance is d, and the equalities of the entry's own source numbers
+(rs1 = rs2, rs1 = rs3, rs2 = rs3) are computed with its attributes, before
+D0. The claimed marks are
 then resolved oldest first: head h's search mask is its allowed vector less
 the claims of the older heads of the cycle, and a find-first gives its tail,
 whose claim is passed on to the younger heads. That chain is W steps of a
@@ -904,6 +1071,8 @@ Performance events
      - A head refused by rule 5.
    * - ``refuse_harmful``
      - A head refused by rule 6.
+   * - ``refuse_fp_sources``
+     - A head refused by rule 7.
    * - ``mpt_pointer_stale``
      - A decided instruction whose delivered pointer is stale (see `Pairing
        rule`_).
@@ -966,20 +1135,31 @@ configurations (``decode_*``, ``decode_mop_*``, ``mpt_*``):
   a random row of the table with random free bits and an occasional flipped
   bit) go through the decoders in groups of 1 to W with random rename
   back-pressure, kills, flushes, fetch exceptions, pointers, FTQ fields,
-  predictions and grouping enable; a group dropped by a kill or flush is offered
+  predictions, grouping enable, mstatus.FS (Off about a tenth of the time) and
+  frm (all eight values); a group dropped by a kill or flush is offered
   again. Every transferred slot is compared, all ``dec_uop_t`` fields, with a
-  decode table written in the bench from the manuals (mask/match rows, and an
-  RVC expander that computes each immediate's value and re-assembles the
-  instruction); fetch ready and the decode valid bits are checked every cycle.
-  The bench's RVC expander is also compared, for every parcel of quadrants 0
-  to 2, with the reference model's expander (``dv/model``, written by other
-  engineers). The test fails if any row of the table was never decoded.
+  decode table written in the bench from the manuals (mask/match rows with
+  their register classes, rm and format flags, the FS and rounding-mode rules,
+  and an RVC expander that computes each immediate's value and re-assembles
+  the instruction); fetch ready and the decode valid bits are checked every
+  cycle. The bench's RVC expander is also compared, for every parcel of
+  quadrants 0 to 2, with the reference model's expander (``dv/model``,
+  written by other engineers); that expander does not expand C.FLD, C.FSD,
+  C.FLDSP and C.FSDSP, so those 8,192 parcels are compared only with the
+  bench's own expander (the bench prints the count). The test fails if any
+  row of the table was never decoded legal, or no instruction was illegal for
+  FS Off, for a reserved rm, for DYN with a reserved frm, or no DYN was
+  resolved.
 * ``tb_decode_mop``: the unit top with the bench as front end, rename and
-  scheduler. A random program of 40 fetch blocks (16- and 32-bit instructions
+  scheduler. A random program of 43 fetch blocks (16- and 32-bit instructions
   on few registers; stores, loads, multiplies, CSR accesses, fences, indirect
-  jumps, branches, illegal encodings) with directed blocks for rules 1, 2, 4 and
-  5, an offset-7 pair and a chain of short visits that changes its pointers on
-  every visit, is walked along random predicted paths; each visit takes a new
+  jumps, branches, illegal encodings; FMA, R4, FDIV, sign-injection, compare,
+  conversion and move instructions, FP loads and stores, compressed ones too,
+  on FP registers with the same numbers as the integer ones and f0) with
+  directed blocks for rules 1, 2, 4, 5 and 7, FP pairs (an R4 head too),
+  integer and FP registers of the same number between a head and its
+  consumer, an offset-7 pair and a chain of short visits that changes its
+  pointers on every visit, is walked along random predicted paths; each visit takes a new
   FTQ index, reads the MPT through ``wh_mpt_if`` (IF0/IF1, one visit a cycle)
   and delivers its instructions with the pointers read. Rename stalls (random
   and 24-cycle periods), kills, flushes (a quarter with ``fence_i``), periods
@@ -987,7 +1167,9 @@ configurations (``decode_*``, ``decode_mop_*``, ``mpt_*``):
   port are random. Cycle models of this chapter (detector, training, table,
   written over register numbers rather than producer distances) are compared
   every cycle with the detector's decisions, the training write, the event
-  pulses and the MPT read data. The test fails if a refusal rule, an offset of
+  pulses and the MPT read data. The model states rule 7 over register numbers
+  (the set of the tail's other registers), the RTL over producer distances.
+  The test fails if a refusal rule (1 to 7), an FP pair, an offset of
   1 or 7, a pair with ``ctrl`` = 1, a stale pointer, a harmful mark, an
   eviction, a read hit, a fence.i or a disabled period never happened, and in
   vision-host if the write queue never dropped a record (with W = 2 a cycle
@@ -1004,8 +1186,10 @@ Checkers in ``dv/assert``, bound by these tests: ``wh_decode_chk`` (interface
 widths equal to ``decode_width``, slot order of ``fetch_i`` and ``decode_o``,
 fetch ready exactly when the ID register is empty or taken, an offered group
 held while rename is not ready, the ID register empty after a kill or flush,
-no valid register field naming ``x0``, an excepting instruction naming no
-register and not serializing, ``serialize`` exactly for CSR/SYS/AMO),
+no valid integer register field naming ``x0``, an excepting instruction
+naming no register, setting no ``fp_dirty`` and not serializing,
+``serialize`` exactly for CSR/SYS/AMO, ``fp_rm`` never 5, 6 or 7, ``rs3``
+read only by ``FU_FMA``),
 ``wh_decode_mop_detect_chk`` (window count at most W + 7, decisions in order, a
 valid computed pointer with an offset of 1 to 7 and no refusal, a break
 emptying D0, the window and the decisions), ``wh_decode_mop_train_chk`` (queue

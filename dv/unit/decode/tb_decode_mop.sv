@@ -3,17 +3,20 @@
 //
 // The bench plays the front end, rename and the scheduler. A random program of fetch
 // blocks (16- and 32-bit instructions on few registers, so that dependences are dense;
-// stores, loads, serializing instructions, jumps, branches, illegal encodings) is
+// stores, loads, serializing instructions, jumps, branches, illegal encodings, and F and
+// D instructions on FP registers with the same numbers as the integer ones) is
 // walked along random paths: each block visit gets a new FTQ index, reads the MPT
 // through wh_mpt_if in IF0/IF1 and delivers its instructions with the pointers read.
 // Rename back-pressure, branch kills, flushes (some with fence.i), grouping disable
 // periods and last-arriving-operand reports for recently transferred instructions are
-// random. Expected decoder outputs come from tb_decode_pkg, the detector, training and
-// table behaviour from the models.
+// random. Directed blocks make FP pairs (with an R4 head too), FP pairs refused for their
+// sources, and integer and FP registers of the same number between a head and its tail.
+// Expected decoder outputs come from tb_decode_pkg, the detector, training and table
+// behaviour from the models.
 // Checks every cycle: the detector's decisions, the training write, the performance
-// event pulses and the MPT read data. The test fails if any refusal rule, an offset of 1
-// or 7, a pair with ctrl = 1, a stale pointer, a queue drop, a harmful mark, an eviction
-// or a read hit never happened.
+// event pulses and the MPT read data. The test fails if any refusal rule (1 to 7), an
+// FP pair, an offset of 1 or 7, a pair with ctrl = 1, a stale pointer, a queue drop, a
+// harmful mark, an eviction or a read hit never happened.
 module tb_decode_mop #(
   parameter int unsigned CONFIG = 0
 );
@@ -26,7 +29,7 @@ module tb_decode_mop #(
   localparam int unsigned W = CFG.decode_width;
   localparam int unsigned RUN_CYCLES = 80000;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
-  localparam int unsigned NUM_BLOCKS = 40;
+  localparam int unsigned NUM_BLOCKS = 43;
   localparam int unsigned IBUF_SLOTS = 32;
   localparam int RULE2_BLK = 25;
   localparam int RULE5_BLK = 26;  // three blocks
@@ -35,6 +38,9 @@ module tb_decode_mop #(
   localparam int OFFSET7_BLK = 31;
   localparam int CHAIN_BLK = 32;
   localparam int CHAIN_LEN = 8;
+  localparam int FP_PAIR_BLK = 40;
+  localparam int FP_SRC_BLK = 41;
+  localparam int CLASS_BLK = 42;
   localparam longint unsigned SEED = 64'h0A0B_0C0D_1234_5678;
 
   // Checkers
@@ -129,6 +135,70 @@ module tb_decode_mop #(
     return rng_chance(rng, 50) ? 8 : 9;
   endfunction
 
+  // FP registers: the numbers of the integer ones, and f0 (a real register)
+  function automatic int freg();
+    if (rng_chance(rng, 10)) return 0;
+    return REGS[rng_range(rng, 0, 4)];
+  endfunction
+
+  // F and D encodings (manual F and D chapters): OP-FP R type and the R4 forms
+  localparam bit [6:0] O_OP_FP = 7'h53;
+
+  function automatic bit [31:0] fp_r(int funct5, bit d, int rm, int rd, int rs1, int rs2);
+    return asm_r(O_OP_FP, (funct5 << 2) | int'(d), rm, rd, rs1, rs2);
+  endfunction
+
+  function automatic bit [31:0] fp_r4(bit [6:0] opc, bit d, int rm, int rd, int rs1, int rs2,
+                                      int rs3);
+    return {5'(rs3), 1'b0, d, 5'(rs2), 5'(rs1), 3'(rm), 5'(rd), opc};
+  endfunction
+
+  // One random F or D instruction; rm is RNE or DYN (frm holds a valid mode)
+  function automatic bit [31:0] gen_fp(bit rvc);
+    bit d;
+    int rm;
+    d = rng_chance(rng, 50);
+    rm = rng_chance(rng, 50) ? 0 : 7;
+    case (rng_range(
+        rng, 0, 9
+    ))
+      0, 1, 2: begin  // FADD, FSUB, FMUL
+        return fp_r(int'(rng_range(rng, 0, 2)), d, rm, freg(), freg(), freg());
+      end
+      3, 4: begin  // FMADD, FMSUB, FNMSUB, FNMADD
+        return
+            fp_r4({2'b10, 2'(rng_range(rng, 0, 3)), 3'b011}, d, rm, freg(), freg(), freg(), freg());
+      end
+      5: begin  // not FMA: FDIV, FSGNJ, FEQ, FCVT.W, FCVT.S.W, FMV.X.W, FMV.W.X
+        case (rng_range(
+            rng, 0, 6
+        ))
+          0: return fp_r(5'b00011, d, rm, freg(), freg(), freg());
+          1: return fp_r(5'b00100, d, 0, freg(), freg(), freg());
+          2: return fp_r(5'b10100, d, 2, rreg(), freg(), freg());
+          3: return fp_r(5'b11000, d, rm, rreg(), freg(), 0);
+          4: return fp_r(5'b11010, d, rm, freg(), rreg(), 2);
+          5: return fp_r(5'b11100, d, 0, rreg(), freg(), 0);
+          default: return fp_r(5'b11110, d, 0, freg(), rreg(), 0);
+        endcase
+      end
+      6, 7: begin  // FP loads: FLW, FLD, C.FLD, C.FLDSP
+        if (rvc && rng_chance(rng, 50)) begin
+          return 32'({3'b001, 3'b000, 3'(rprime() - 8), 2'b00, 3'(rprime() - 8), 2'b00});
+        end
+        if (rvc) return 32'({3'b001, 1'b0, 5'(freg()), 5'b00000, 2'b10});
+        return asm_i(7'h07, d ? 3 : 2, freg(), rreg(), 8);
+      end
+      default: begin  // FP stores: FSW, FSD, C.FSD, C.FSDSP
+        if (rvc && rng_chance(rng, 50)) begin
+          return 32'({3'b101, 3'b000, 3'(rprime() - 8), 2'b00, 3'(rprime() - 8), 2'b00});
+        end
+        if (rvc) return 32'({3'b101, 6'b000000, 5'(freg()), 2'b10});
+        return asm_s(d ? 3 : 2, rreg(), freg(), 0, 7'h27);
+      end
+    endcase
+  endfunction
+
   // Compressed encodings used by the program (manual RVC listings)
   function automatic bit [15:0] c_ci(int f3, int rd, int imm6, int quadrant);
     return {3'(f3), 1'(imm6 >> 5), 5'(rd), 5'(imm6), 2'(quadrant)};
@@ -150,7 +220,7 @@ module tb_decode_mop #(
     p.cfi = 0;
     p.always_taken = 0;
     rvc = !allow32 || rng_chance(rng, 40);
-    k = int'(rng_range(rng, 0, 99));
+    k = int'(rng_range(rng, 0, 129));
     if (last && rng_chance(rng, 45)) k = 200;  // block-ending transfer
     if (k < 40) begin  // single-cycle ALU
       if (rvc) begin
@@ -197,6 +267,8 @@ module tb_decode_mop #(
       p.insn = rvc ? 32'h0000_0000 : 32'hffff_ffff;
     end else if (k < 100) begin  // more ALU heads with immediates
       p.insn = rvc ? 32'(c_ci(0, rreg(), 1, 1)) : asm_i(7'h13, 0, rreg(), rreg(), 1);
+    end else if (k < 130) begin  // F and D
+      p.insn = gen_fp(rvc);
     end else begin  // block-ending transfer
       p.cfi = 1;
       case (rng_range(
@@ -314,6 +386,43 @@ module tb_decode_mop #(
                               always_taken: 0});
     code[RULE4_BLK].push_back('{insn: 32'(c_ci(0, 10, 1, 1)), rvc: 1, pos: 2, cfi: 0,
                               always_taken: 0});
+    // FP_PAIR_BLK: an FADD head with an FMUL tail reading one other register; an FMADD
+    // head with an FADD tail whose operands are both the head's result
+    code[FP_PAIR_BLK].delete();
+    code[FP_PAIR_BLK].push_back('{insn: fp_r(0, 1, 0, 1, 2, 3), rvc: 0, pos: 0, cfi: 0,
+                                always_taken: 0});
+    code[FP_PAIR_BLK].push_back('{insn: fp_r(2, 1, 0, 4, 1, 5), rvc: 0, pos: 2, cfi: 0,
+                                always_taken: 0});
+    code[FP_PAIR_BLK].push_back('{insn: fp_r4(7'h43, 1, 0, 8, 2, 3, 9), rvc: 0, pos: 4, cfi: 0,
+                                always_taken: 0});
+    code[FP_PAIR_BLK].push_back('{insn: fp_r(0, 1, 7, 9, 8, 8), rvc: 0, pos: 6, cfi: 0,
+                                always_taken: 0});
+    // FP_SRC_BLK: an FMADD head with an FADD tail reading another register; an FADD head
+    // with an FMADD tail reading two other registers (both refused for their sources)
+    code[FP_SRC_BLK].delete();
+    code[FP_SRC_BLK].push_back('{insn: fp_r4(7'h43, 1, 0, 1, 2, 3, 4), rvc: 0, pos: 0, cfi: 0,
+                               always_taken: 0});
+    code[FP_SRC_BLK].push_back('{insn: fp_r(0, 1, 0, 5, 1, 6), rvc: 0, pos: 2, cfi: 0,
+                               always_taken: 0});
+    code[FP_SRC_BLK].push_back('{insn: fp_r(0, 0, 0, 7, 2, 3), rvc: 0, pos: 4, cfi: 0,
+                               always_taken: 0});
+    code[FP_SRC_BLK].push_back('{insn: fp_r4(7'h43, 0, 0, 8, 7, 9, 10), rvc: 0, pos: 6, cfi: 0,
+                               always_taken: 0});
+    // CLASS_BLK: c.li x9 and its consumer c.addi x9 with fadd.s f9 (writing f9) between;
+    // an FP head fadd.d f8 followed by c.addi x8 (no consumer) and c.fsd f8 (its data)
+    code[CLASS_BLK].delete();
+    code[CLASS_BLK].push_back('{insn: 32'(c_ci(2, 9, 1, 1)), rvc: 1, pos: 0, cfi: 0,
+                              always_taken: 0});
+    code[CLASS_BLK].push_back('{insn: fp_r(0, 0, 0, 9, 9, 9), rvc: 0, pos: 1, cfi: 0,
+                              always_taken: 0});
+    code[CLASS_BLK].push_back('{insn: 32'(c_ci(0, 9, 1, 1)), rvc: 1, pos: 3, cfi: 0,
+                              always_taken: 0});
+    code[CLASS_BLK].push_back('{insn: fp_r(0, 1, 0, 8, 2, 3), rvc: 0, pos: 4, cfi: 0,
+                              always_taken: 0});
+    code[CLASS_BLK].push_back('{insn: 32'(c_ci(0, 8, 1, 1)), rvc: 1, pos: 6, cfi: 0,
+                              always_taken: 0});
+    code[CLASS_BLK].push_back('{insn: 32'({3'b101, 3'b000, 3'b001, 2'b00, 3'b000, 2'b00}), rvc: 1,
+                              pos: 7, cfi: 0, always_taken: 0});
     // Targets: the start of an instruction of the target block
     for (b = 0; b < NUM_BLOCKS; b++) begin
       int t;
@@ -477,9 +586,9 @@ module tb_decode_mop #(
     m_dec_t dec_exp[$];
     bit wr_valid;
     m_wr_t wr;
-    bit pulse[7];
+    bit pulse[NUM_EV];
     mop_ptr_t rd_exp[8];
-    bit [6:0] perf_bits;
+    bit [NUM_EV-1:0] perf_bits;
     drop = branch_if.kill.valid || flush_if.valid;
     en = csr_if.mwhctl.mop_group_en;
     brk = drop || !en;
@@ -559,12 +668,15 @@ module tb_decode_mop #(
       perf_if.decode.refuse_indirect,
       perf_if.decode.refuse_two_taken,
       perf_if.decode.refuse_harmful,
+      perf_if.decode.refuse_fp_sources,
       perf_if.decode.mpt_pointer_stale
     };
-    for (int e = 0; e < 7; e++) begin
-      if (perf_bits[6-e] !== pulse[e]) begin
-        tb_fail($sformatf(
-                "cycle %0d: event %0d pulse %0b, model %0b", cycle, e, perf_bits[6-e], pulse[e]));
+    for (int e = 0; e < NUM_EV; e++) begin
+      if (perf_bits[NUM_EV-1-e] !== pulse[e]) begin
+        tb_fail(
+            $sformatf(
+            "cycle %0d: event %0d pulse %0b, model %0b", cycle, e, perf_bits[NUM_EV-1-e], pulse[e]
+            ));
       end
     end
     // MPT
@@ -691,7 +803,8 @@ module tb_decode_mop #(
     $display("  refusals: cycle %0d, store-load %0d, serializing %0d, indirect %0d,",
              detect_m.refusals[1], detect_m.refusals[2], detect_m.refusals[3],
              detect_m.refusals[4]);
-    $display("    two taken %0d, harmful %0d", detect_m.refusals[5], detect_m.refusals[6]);
+    $display("    two taken %0d, harmful %0d, FP sources %0d; FP pairs %0d", detect_m.refusals[5],
+             detect_m.refusals[6], detect_m.refusals[7], detect_m.fp_pairs);
     $display("  offsets 1..7: %0d %0d %0d %0d %0d %0d %0d, ctrl pairs %0d, window max %0d",
              detect_m.offset_seen[1], detect_m.offset_seen[2], detect_m.offset_seen[3],
              detect_m.offset_seen[4], detect_m.offset_seen[5], detect_m.offset_seen[6],
@@ -702,9 +815,10 @@ module tb_decode_mop #(
     $display("  MPT: allocations %0d, evictions %0d, hit writes %0d, marks %0d, read hits %0d,",
              mpt_m.allocations, mpt_m.evictions, mpt_m.hit_writes, mpt_m.marks, mpt_m.read_hits);
     $display("    fence.i %0d, reports %0d", fences, n_fb);
-    for (int r = 1; r <= 6; r++) begin
+    for (int r = 1; r <= 7; r++) begin
       if (detect_m.refusals[r] == 0) tb_fail($sformatf("refusal rule %0d never seen", r));
     end
+    if (detect_m.fp_pairs == 0) tb_fail("no FP pair");
     if (detect_m.offset_seen[1] == 0 || detect_m.offset_seen[7] == 0)
       tb_fail("offset 1 or 7 never paired");
     if (detect_m.ctrl_pairs == 0) tb_fail("no pair with ctrl = 1");

@@ -7,7 +7,8 @@ class tb_mop_detect_model;
   m_dec_t dec_reg[$];  // decisions registered in the previous cycle
   // Statistics
   int unsigned pairs;
-  int unsigned refusals[7];
+  int unsigned fp_pairs;
+  int unsigned refusals[8];
   int unsigned offset_seen[8];
   int unsigned ctrl_pairs;
   int unsigned max_window;
@@ -16,26 +17,42 @@ class tb_mop_detect_model;
     w = width;
   endfunction
 
-  static function bit reads(m_insn_t t, int r);
-    return (t.rs1_v && t.rs1 == r) || (t.rs2_v && t.rs2 == r);
+  // t reads register (fp, r); rs3 is always an FP register
+  static function bit reads(m_insn_t t, bit fp, int r);
+    return (t.rs1_v && t.rs1_fp == fp && t.rs1 == r) || (t.rs2_v && t.rs2_fp == fp && t.rs2 == r)
+        || (t.rs3_v && fp && t.rs3 == r);
   endfunction
 
-  // Some instruction strictly between window entries a and b writes register r
-  function bit written_between(int a, int b, int r);
+  // Some instruction strictly between window entries a and b writes register (fp, r)
+  function bit written_between(int a, int b, bit fp, int r);
     for (int k = a + 1; k < b; k++) begin
-      if (win[k].wr && win[k].rd == r) return 1;
+      if (win[k].wr && win[k].rd_fp == fp && win[k].rd == r) return 1;
     end
     return 0;
   endfunction
 
   function bit consumer(int h, int t);
-    return reads(win[t], win[h].rd) && !written_between(h, t, win[h].rd);
+    return reads(win[t], win[h].rd_fp, win[h].rd) &&
+        !written_between(h, t, win[h].rd_fp, win[h].rd);
   endfunction
 
   function bit tail_candidate(int h, int t);
     if (!consumer(h, t)) return 0;
-    if (win[t].tail_alu || win[t].tail_branch) return 1;
-    return win[t].tail_store && win[t].rs1_v && (win[t].rs1 == win[h].rd);
+    if (win[t].tail_alu || win[t].tail_branch || win[t].tail_fma) return 1;
+    return win[t].tail_store && win[t].rs1_v && !win[t].rs1_fp && (win[t].rs1 == win[h].rd);
+  endfunction
+
+  // FP pair (h, t) needs more than the entry's three source fields: the tail's operands
+  // other than the head's result name registers other than rd(h); with an R4 head (rs3 in
+  // field 2) there may be none, otherwise at most one distinct register
+  function bit fp_sources_bad(int h, int t);
+    int others[$];
+    if (!win[t].tail_fma) return 0;
+    if (win[t].rs1_v && win[t].rs1 != win[h].rd) others.push_back(win[t].rs1);
+    if (win[t].rs2_v && win[t].rs2 != win[h].rd) others.push_back(win[t].rs2);
+    if (win[t].rs3_v && win[t].rs3 != win[h].rd) others.push_back(win[t].rs3);
+    others = others.unique();
+    return win[h].rs3_v ? (others.size() >= 1) : (others.size() >= 2);
   endfunction
 
   // First refusal rule that holds for the pair (h, t), or R_NONE
@@ -47,8 +64,9 @@ class tb_mop_detect_model;
     int taken;
     cons_between = 0;
     for (int k = h + 1; k < t; k++) cons_between |= consumer(h, k);
-    src_between = (win[t].rs1_v && written_between(h, t, win[t].rs1)) ||
-        (win[t].rs2_v && written_between(h, t, win[t].rs2));
+    src_between = (win[t].rs1_v && written_between(h, t, win[t].rs1_fp, win[t].rs1)) ||
+        (win[t].rs2_v && written_between(h, t, win[t].rs2_fp, win[t].rs2)) ||
+        (win[t].rs3_v && written_between(h, t, 1, win[t].rs3));
     if (cons_between && src_between) return R_CYCLE;
     store_seen = 0;
     store_load = 0;
@@ -63,6 +81,7 @@ class tb_mop_detect_model;
     for (int k = h + 1; k < t; k++) taken += int'(win[k].taken);
     if (taken >= 2) return R_TWO_TAKEN;
     if (win[h].harmful) return R_HARMFUL;
+    if (fp_sources_bad(h, t)) return R_FP_SOURCES;
     return R_NONE;
   endfunction
 
@@ -103,6 +122,7 @@ class tb_mop_detect_model;
       d.new_ptr.ctrl = (taken == 1);
       win[tail].claimed = 1;
       pairs++;
+      fp_pairs += int'(win[h].tail_fma);
       offset_seen[tail-h]++;
       ctrl_pairs += int'(taken == 1);
     end else if (first_found) begin

@@ -3,7 +3,8 @@
 // "Training", "MOP pointer table", "Performance events"). They are cycle models: step()
 // takes the inputs of one cycle, returns the outputs that the unit shows in that cycle
 // and advances the state. The pairing rule is evaluated on register numbers over the
-// window (a scan for writers and readers), not on producer distances as in the RTL.
+// window (a scan for writers and readers), not on producer distances as in the RTL; a
+// register is its class (integer or FP) and number.
 package tb_mop_model_pkg;
   import wh_isa_pkg::*;
   import wh_core_pkg::*;
@@ -22,7 +23,9 @@ package tb_mop_model_pkg;
   localparam int R_INDIRECT = 4;
   localparam int R_TWO_TAKEN = 5;
   localparam int R_HARMFUL = 6;
-  localparam int EV_STALE = 6;  // event counter index of stale pointers
+  localparam int R_FP_SOURCES = 7;
+  localparam int NUM_EV = 8;  // event counters: refusal reasons 1..7 and stale pointers
+  localparam int EV_STALE = 7;  // event counter index of stale pointers
 
   typedef struct packed {
     bit valid;
@@ -37,6 +40,7 @@ package tb_mop_model_pkg;
     bit tail_alu;
     bit tail_store;
     bit tail_branch;
+    bit tail_fma;
     bit is_store;
     bit is_load;
     bit is_serial;
@@ -44,11 +48,16 @@ package tb_mop_model_pkg;
     bit taken;
     bit harmful;
     bit wr;
+    bit rd_fp;
     int rd;
     bit rs1_v;
+    bit rs1_fp;
     int rs1;
     bit rs2_v;
+    bit rs2_fp;
     int rs2;
+    bit rs3_v;
+    int rs3;
     bit [63:4] blk;
     int ftq;
     int pos;
@@ -81,9 +90,12 @@ package tb_mop_model_pkg;
     m_insn_t a;
     bit ok;
     ok = !u.exc.valid;
-    a.head_cand = ok && u.fu == FU_ALU && u.rd_valid;
+    // Integer heads: single-cycle ALU ops with a destination; FP heads: FMA operations
+    a.head_cand = ok && ((u.fu == FU_ALU && u.rd_valid) || u.fu == FU_FMA);
     a.tail_alu = ok && u.fu == FU_ALU;
-    a.tail_store = ok && u.fu == FU_STORE;
+    // FP stores are never tails
+    a.tail_store = ok && u.fu == FU_STORE && !u.rs2_fp;
+    a.tail_fma = ok && u.fu == FU_FMA;
     a.tail_branch = ok && u.fu == FU_BRU && u.op.br inside {BR_BEQ, BR_BNE, BR_BLT, BR_BGE,
                                                              BR_BLTU, BR_BGEU};
     a.is_store = u.fu == FU_STORE;
@@ -93,11 +105,16 @@ package tb_mop_model_pkg;
     a.taken = u.pred_taken;
     a.harmful = u.mop_ptr.harmful;
     a.wr = u.rd_valid;
+    a.rd_fp = u.rd_fp;
     a.rd = int'(u.rd);
     a.rs1_v = u.rs1_valid;
+    a.rs1_fp = u.rs1_fp;
     a.rs1 = int'(u.rs1);
     a.rs2_v = u.rs2_valid;
+    a.rs2_fp = u.rs2_fp;
     a.rs2 = int'(u.rs2);
+    a.rs3_v = u.rs3_valid;
+    a.rs3 = int'(u.rs3);
     a.blk = blk;
     a.ftq = int'(u.ftq_idx);
     a.pos = int'(u.ftq_offset);

@@ -11,12 +11,12 @@ class tb_mop_train_model;
   bit rec_any;
   // Write queue and event counters
   m_wr_t q[$];
-  int ev[7];
+  int ev[NUM_EV];
   // Statistics
   int unsigned writes_pushed;
   int unsigned writes_dropped;
   int unsigned records_unchanged;
-  int unsigned events[7];
+  int unsigned events[NUM_EV];
 
   function void open(m_dec_t d);
     rec_valid = 1;
@@ -41,15 +41,15 @@ class tb_mop_train_model;
   // One cycle: in are the detector's decisions shown in this cycle. Returns the write
   // presented to the MPT and the event pulses of this cycle.
   function void step(m_dec_t in[$], bit brk, bit clear, output bit wr_valid, output m_wr_t wr,
-                     output bit pulse[7]);
+                     output bit pulse[NUM_EV]);
     m_wr_t closed[$];
-    int add[7];
+    int add[NUM_EV];
     wr_valid = (q.size() != 0) && !clear;
     wr.blk = '0;
     wr.any_valid = 0;
     foreach (wr.ptr[p]) wr.ptr[p] = '0;
     if (q.size() != 0) wr = q[0];
-    for (int e = 0; e < 7; e++) begin
+    for (int e = 0; e < NUM_EV; e++) begin
       pulse[e] = (ev[e] != 0);
       add[e] = 0;
     end
@@ -70,7 +70,7 @@ class tb_mop_train_model;
         if (in[i].old_ptr.valid && !ptr_eq(in[i].new_ptr, in[i].old_ptr)) add[EV_STALE]++;
       end
     end
-    for (int e = 0; e < 7; e++) begin
+    for (int e = 0; e < NUM_EV; e++) begin
       events[e] += add[e];
       ev[e] = ev[e] - int'(ev[e] != 0) + add[e];
       if (ev[e] > EV_MAX) ev[e] = EV_MAX;
