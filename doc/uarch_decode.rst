@@ -1156,7 +1156,8 @@ configurations (``decode_*``, ``decode_mop_*``, ``mpt_*``):
   jumps, branches, illegal encodings; FMA, R4, FDIV, sign-injection, compare,
   conversion and move instructions, FP loads and stores, compressed ones too,
   on FP registers with the same numbers as the integer ones and f0) with
-  directed blocks for rules 1, 2, 4, 5 and 7, FP pairs (an R4 head too),
+  directed blocks for rules 1, 2, 4, 5 and 7 (an R4 tail whose only other
+  register is its rs3 among them), FP pairs (an R4 head and an R4 tail too),
   integer and FP registers of the same number between a head and its
   consumer, an offset-7 pair and a chain of short visits that changes its
   pointers on every visit, is walked along random predicted paths; each visit takes a new
@@ -1199,25 +1200,52 @@ mark; at most one way written a cycle; no write or allocation while disabled
 or invalidating; no valid entry after an invalidation; no valid pointer read
 while disabled).
 
-What was run on this chapter's RTL: ``verilator --lint-only -Wall`` and slang
-(``lint/slang.flags``) on ``wh_decode`` in both configurations, inside a
-wrapper that drives every interface signal, with no warning in
-``rtl/decode``; Yosys ``read_slang`` + ``syn/elab.ys`` on the same wrapper in
-both configurations (no latch, loop, undriven or multiply driven net); the six
-tests above through ``dv/run_tests.sh`` (all pass). A one-line fault in each of
-six places (rule 1 disabled, ``ctrl`` at two taken transfers, the change test
-of a record, the harmful mask of a read, the C.LWSP reserved form, the SLLIW
-function field) was applied to a copy: the tests fail on five; the sixth (the
-``ctrl`` bit computed as "one or more taken" instead of "exactly one") is
-equivalent, because a pair with two taken transfers is refused. Not run: the
-unit inside ``wh_core`` (the top-level file list does not include it yet),
-synthesis with timing, formal proofs.
+What was run on this chapter's RTL with F and D (the commands of the
+Makefile and ``dv/run_tests.sh``):
+
+* ``decode_vision_host``, ``decode_bringup_min``, ``decode_mop_vision_host``,
+  ``decode_mop_bringup_min`` through ``dv/run_tests.sh``: pass. The
+  ``mpt_*`` tests were not re-run (``wh_mpt`` is unchanged; its bench
+  compiles the changed model package).
+* The bench's F and D encodings were checked once against the GNU assembler
+  (``riscv64-unknown-elf-as -march=rv64imafdc``): one instruction of every
+  F and D row and eight C.FLD, C.FSD, C.FLDSP, C.FSDSP parcels, assembled and
+  disassembled; every word matched its row of the bench's table and every
+  compressed parcel expanded, in the bench, to the assembler's 32-bit form.
+  This check is not part of the test suite.
+* One-line faults applied to a copy of the tree (deliberate test bugs, not
+  product switches): the producer search without the class compare of the
+  history, DYN accepted with frm = 5, FP stores taken as store tails (caught
+  by ``decode_mop_vision_host``, ``decode_bringup_min`` and
+  ``decode_mop_vision_host``); rule 7 ignoring an R4 tail's rs3 (survived
+  the first program; the directed R4 tail of ``FP_SRC_BLK`` was added for
+  it, see the report of the re-run below).
+* ``verilator --lint-only -Wall`` on ``wh_decode`` alone
+  (``dv/unit/decode/decode_rtl.f``): no warning in ``rtl/decode``; the
+  warnings left are those of interface signals that the unit top does not
+  drive or read.
+* The top-level integer tests ``top_vision_host_rv64i_alu``,
+  ``top_vision_host_random_s1``, ``top_bringup_min_rv64i_alu`` and
+  ``top_bringup_min_random_s1``: see the report below.
+
+Not run: FP programs at the top level (the FP execution, rename and
+scheduler parts are not in this tree), synthesis, timing analysis, formal
+proofs. The six one-line faults run on the integer RTL before F and D (rule 1
+disabled, ``ctrl`` at two taken transfers, the change test of a record, the
+harmful mask of a read, the C.LWSP reserved form, the SLLIW function field)
+were not re-run.
 
 Not implemented
 ---------------
 
-* Privilege- and state-dependent illegal-instruction rules are left to the
-  trap and CSR unit (see `Illegal instructions`_).
+* Privilege- and state-dependent illegal-instruction rules other than FS and
+  frm are left to the trap and CSR unit (see `Illegal instructions`_).
+* Rule 7 counts the distinct registers of a tail's other operands (an FMADD
+  tail reading f2 twice besides the head's result needs field 2 once);
+  formation re-checks every pointer and may apply its own rule.
+* No timing analysis of the F and D additions: the producer search compares
+  class and number for three sources per instruction, and the window holds a
+  third producer distance.
 * Pointers of block positions not seen in a visit are cleared when the visit
   writes the entry (the RAM has no write mask and the detector sees only the
   pointers delivered with the visit's instructions). A block entered at

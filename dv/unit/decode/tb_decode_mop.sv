@@ -387,7 +387,7 @@ module tb_decode_mop #(
     code[RULE4_BLK].push_back('{insn: 32'(c_ci(0, 10, 1, 1)), rvc: 1, pos: 2, cfi: 0,
                               always_taken: 0});
     // FP_PAIR_BLK: an FADD head with an FMUL tail reading one other register; an FMADD
-    // head with an FADD tail whose operands are both the head's result
+    // head with an FMSUB tail (DYN rounding) whose three operands are the head's result
     code[FP_PAIR_BLK].delete();
     code[FP_PAIR_BLK].push_back('{insn: fp_r(0, 1, 0, 1, 2, 3), rvc: 0, pos: 0, cfi: 0,
                                 always_taken: 0});
@@ -395,14 +395,15 @@ module tb_decode_mop #(
                                 always_taken: 0});
     code[FP_PAIR_BLK].push_back('{insn: fp_r4(7'h43, 1, 0, 8, 2, 3, 9), rvc: 0, pos: 4, cfi: 0,
                                 always_taken: 0});
-    code[FP_PAIR_BLK].push_back('{insn: fp_r(0, 1, 7, 9, 8, 8), rvc: 0, pos: 6, cfi: 0,
+    code[FP_PAIR_BLK].push_back('{insn: fp_r4(7'h47, 1, 7, 9, 8, 8, 8), rvc: 0, pos: 6, cfi: 0,
                                 always_taken: 0});
-    // FP_SRC_BLK: an FMADD head with an FADD tail reading another register; an FADD head
-    // with an FMADD tail reading two other registers (both refused for their sources)
+    // FP_SRC_BLK: an FMADD head with an FMADD tail whose rs1 and rs2 are the head's result
+    // and rs3 another register; an FADD head with an FMADD tail reading two other
+    // registers (both refused for their sources)
     code[FP_SRC_BLK].delete();
     code[FP_SRC_BLK].push_back('{insn: fp_r4(7'h43, 1, 0, 1, 2, 3, 4), rvc: 0, pos: 0, cfi: 0,
                                always_taken: 0});
-    code[FP_SRC_BLK].push_back('{insn: fp_r(0, 1, 0, 5, 1, 6), rvc: 0, pos: 2, cfi: 0,
+    code[FP_SRC_BLK].push_back('{insn: fp_r4(7'h43, 1, 0, 5, 1, 1, 6), rvc: 0, pos: 2, cfi: 0,
                                always_taken: 0});
     code[FP_SRC_BLK].push_back('{insn: fp_r(0, 0, 0, 7, 2, 3), rvc: 0, pos: 4, cfi: 0,
                                always_taken: 0});
