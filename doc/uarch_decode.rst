@@ -1204,9 +1204,11 @@ What was run on this chapter's RTL with F and D (the commands of the
 Makefile and ``dv/run_tests.sh``):
 
 * ``decode_vision_host``, ``decode_bringup_min``, ``decode_mop_vision_host``,
-  ``decode_mop_bringup_min`` through ``dv/run_tests.sh``: pass. The
-  ``mpt_*`` tests were not re-run (``wh_mpt`` is unchanged; its bench
-  compiles the changed model package).
+  ``decode_mop_bringup_min``, ``mpt_vision_host`` and ``mpt_bringup_min``
+  through ``dv/run_tests.sh``: all pass. The ``decode_mop_*`` and ``mpt_*``
+  runs were made before the last RTL edit (the R4 operation taken from
+  opcode bits 3:2 instead of a case over the opcode enumeration, for slang's
+  enumeration rule); ``decode_*`` was run after it.
 * The bench's F and D encodings were checked once against the GNU assembler
   (``riscv64-unknown-elf-as -march=rv64imafdc``): one instruction of every
   F and D row and eight C.FLD, C.FSD, C.FLDSP, C.FSDSP parcels, assembled and
@@ -1214,19 +1216,25 @@ Makefile and ``dv/run_tests.sh``):
   compressed parcel expanded, in the bench, to the assembler's 32-bit form.
   This check is not part of the test suite.
 * One-line faults applied to a copy of the tree (deliberate test bugs, not
-  product switches): the producer search without the class compare of the
-  history, DYN accepted with frm = 5, FP stores taken as store tails (caught
-  by ``decode_mop_vision_host``, ``decode_bringup_min`` and
-  ``decode_mop_vision_host``); rule 7 ignoring an R4 tail's rs3 (survived
-  the first program; the directed R4 tail of ``FP_SRC_BLK`` was added for
-  it, see the report of the re-run below).
-* ``verilator --lint-only -Wall`` on ``wh_decode`` alone
-  (``dv/unit/decode/decode_rtl.f``): no warning in ``rtl/decode``; the
-  warnings left are those of interface signals that the unit top does not
-  drive or read.
+  product switches), each against one test: the producer search without the
+  class compare of the history (caught by ``decode_mop_vision_host``), DYN
+  accepted with frm = 5 (caught by ``decode_bringup_min``), FP stores taken as
+  store tails (caught by ``decode_mop_vision_host``), rule 7 ignoring an R4
+  tail's rs3 (survived the random program; caught by
+  ``decode_mop_bringup_min`` after the directed R4 tail of ``FP_SRC_BLK`` was
+  added).
+* ``make lint``: Verilator ``-Wall`` and slang on both configurations and
+  Verible's format check. No warning or error in ``rtl/decode``; the
+  warnings and errors left are F and D interface signals of other units
+  (``wh_complete_if``, ``wh_issue_if``, ``wh_trap_if``, ``wh_wakeup_if``,
+  ``wh_prf_read_if``, ``wh_trace_if``, ``fs`` and ``frm`` of
+  ``wh_csr_status_if`` not yet driven by the CSR unit) and fields those
+  units do not yet use, so the two lint targets fail in this tree. Verible
+  passes.
 * The top-level integer tests ``top_vision_host_rv64i_alu``,
   ``top_vision_host_random_s1``, ``top_bringup_min_rv64i_alu`` and
-  ``top_bringup_min_random_s1``: see the report below.
+  ``top_bringup_min_random_s1`` (``make test``): pass, on the RTL before the
+  last edit above (which changes only the decoding of the R4 opcodes).
 
 Not run: FP programs at the top level (the FP execution, rename and
 scheduler parts are not in this tree), synthesis, timing analysis, formal

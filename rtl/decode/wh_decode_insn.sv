@@ -408,10 +408,11 @@ module wh_decode_insn (
   always_comb begin : p_r4
     r4_f = NO_OP_FIELDS;
     r4_f.fu = FU_FMA;
-    case (opcode)
-      OPC_MADD: r4_f.op.fp = FP_MADD;
-      OPC_MSUB: r4_f.op.fp = FP_MSUB;
-      OPC_NMSUB: r4_f.op.fp = FP_NMSUB;
+    // Opcode bits 3:2 tell the four R4 opcodes (MADD, MSUB, NMSUB, NMADD) apart
+    case (insn_i[3:2])
+      2'b00: r4_f.op.fp = FP_MADD;
+      2'b01: r4_f.op.fp = FP_MSUB;
+      2'b10: r4_f.op.fp = FP_NMSUB;
       default: r4_f.op.fp = FP_NMADD;
     endcase
     r4_f.rd_used = 1'b1;
