@@ -7,6 +7,7 @@ rtl/rename/wh_rename_map.sv
 rtl/rename/wh_rename_freelist.sv
 rtl/rename/wh_rename_ckpt.sv
 rtl/rename/wh_rename_ptab.sv
+rtl/rename/wh_rename_src.sv
 rtl/rename/wh_rename_rn2.sv
 rtl/rename/wh_rename_ds.sv
 rtl/rename/wh_rename.sv

@@ -1,11 +1,13 @@
 // wh_rename: register rename, macro-op formation and dispatch (RN1, RN2, DS).
 //
-// Function: renames decode_width instructions a cycle onto CFG.phys_regs physical
-//   registers (map table, committed map, circular free list, one branch checkpoint per
-//   branch restored in one cycle on a kill), checks every MOP pointer against the decoded
-//   instructions and converts the dependences of the pairs it forms to the MOP tag, and
-//   dispatches ROB, IQ (a pair is one entry; a pair across two groups through the pending
-//   bit), LQ and SQ entries. The three stages move as one pipeline with bubbles removed.
+// Function: renames decode_width instructions a cycle, integer registers onto
+//   CFG.phys_regs and FP registers onto CFG.fp_phys_regs physical registers (per class a
+//   map table, a committed map and a circular free list; one branch checkpoint per branch,
+//   holding both maps, restored in one cycle on a kill), checks every MOP pointer against
+//   the decoded instructions and converts the dependences of the integer and FP pairs it
+//   forms to the MOP tag, and dispatches ROB, IQ (a pair is one entry; a pair across two
+//   groups through the pending bit), LQ and SQ entries, binding each IQ entry to its port.
+//   The three stages move as one pipeline with bubbles removed.
 // Latency: a group taken from decode in cycle c is written into the ROB, IQ, LQ and SQ
 //   in c+2 without a stall; a kill or flush in cycle r is repaired for a group taken in r+1.
 // Handshakes: decode_i.ready is a register (the input skid buffer is empty): a group
@@ -42,6 +44,7 @@ module wh_rename #(
 
   localparam int unsigned W = CFG.decode_width;
   localparam int unsigned NP = CFG.phys_regs;
+  localparam int unsigned NPF = CFG.fp_phys_regs;
   localparam int unsigned NC = CFG.br_checkpoints;
 
   // ---------------------------------------------------------------------------
@@ -88,6 +91,7 @@ module wh_rename #(
   logic cand_claimed;
   pcls_e cand_tail_cls;
   logic fl_ok;
+  logic ffl_ok;
   logic ck_ok;
 
   logic rn2_valid;
@@ -99,10 +103,13 @@ module wh_rename #(
   logic ds_valid;
 
   localparam int unsigned FL_PTR_BITS = $clog2(1 << $clog2(NP - 32)) + 1;
+  localparam int unsigned FFL_PTR_BITS = $clog2(1 << $clog2(NPF - 32)) + 1;
   logic [FL_PTR_BITS-1:0] fl_count;
+  logic [FFL_PTR_BITS-1:0] fp_fl_count;
 
   assign fl_ok = (fl_count >= FL_PTR_BITS'(rn2_cnt.n_alloc));
-  assign rn2_ok = fl_ok && ck_ok;
+  assign ffl_ok = (fp_fl_count >= FFL_PTR_BITS'(rn2_cnt.n_falloc));
+  assign rn2_ok = fl_ok && ffl_ok && ck_ok;
   assign rn2_adv = rn2_valid && rn2_ok && (!ds_valid || ds_go) && !clear;
   assign rn2_free = !rn2_valid || rn2_adv;
 
@@ -148,6 +155,7 @@ module wh_rename #(
   // RN1 and the RN2 registers
   // ---------------------------------------------------------------------------
   preg_t [31:1] map;
+  preg_t [31:0] fmap;
 
   wh_rename_rn1 #(
       .W(W)
@@ -158,6 +166,7 @@ module wh_rename #(
       .dec_uop       (in_uop),
       .group_en      (csr_status_i.mwhctl.mop_group_en),
       .map           (map),
+      .fmap          (fmap),
       .take          (take),
       .rn2_adv       (rn2_adv),
       .clear         (clear),
@@ -175,16 +184,22 @@ module wh_rename #(
   // RN2, the DS registers and the rename state
   // ---------------------------------------------------------------------------
   preg_t [W-1:0] fl_preg;
+  preg_t [W-1:0] ffl_preg;
   br_mask_t ckpt_busy;
   logic [BR_TAG_BITS-1:0] ckpt_idx[W];
   preg_t [2*W-1:0] pt_rd_preg;
   logic [2*W-1:0] pt_rd_written;
   preg_t [2*W-1:0] pt_rd_wake;
+  preg_t [3*W-1:0] fpt_rd_preg;
+  logic [3*W-1:0] fpt_rd_written;
+  preg_t [3*W-1:0] fpt_rd_wake;
   logic [W-1:0] wr_valid;
+  logic [W-1:0] wr_fp;
   areg_t [W-1:0] wr_rd;
   preg_t [W-1:0] wr_preg;
   preg_t [W-1:0] wr_wake;
   cnt_t [W-1:0] alloc_upto;
+  cnt_t [W-1:0] falloc_upto;
   logic [NC-1:0] ck_we;
   slot_t [NC-1:0] ck_slot;
   br_mask_t [NC-1:0] ck_mask;
@@ -205,6 +220,7 @@ module wh_rename #(
   logic ds_forced;
   iq_tail_t ds_ptail;
   cnt_t ds_n_pairs;
+  cnt_t ds_n_fp_pairs;
 
   wh_rename_rn2 #(
       .CFG(CFG)
@@ -222,22 +238,28 @@ module wh_rename #(
       .cand_tail_cls (cand_tail_cls),
       .pend_confirm  (pend_confirm),
       .fl_preg       (fl_preg),
+      .ffl_preg      (ffl_preg),
       .ckpt_busy     (ckpt_busy),
       .ckpt_idx      (ckpt_idx),
       .cleared       (cleared),
       .pt_rd_preg    (pt_rd_preg),
       .pt_rd_written (pt_rd_written),
       .pt_rd_wake    (pt_rd_wake),
+      .fpt_rd_preg   (fpt_rd_preg),
+      .fpt_rd_written(fpt_rd_written),
+      .fpt_rd_wake   (fpt_rd_wake),
       .ftq_rd_idx    (ftq_o.rd_idx),
       .ftq_rd_block_pc(ftq_o.rd_block_pc),
       .rob_tail      (rob_o.tail),
       .lq_tail       (lsq_o.lq_tail),
       .sq_tail       (lsq_o.sq_tail),
       .wr_valid      (wr_valid),
+      .wr_fp         (wr_fp),
       .wr_rd         (wr_rd),
       .wr_preg       (wr_preg),
       .wr_wake       (wr_wake),
       .alloc_upto    (alloc_upto),
+      .falloc_upto   (falloc_upto),
       .ck_we         (ck_we),
       .ck_slot       (ck_slot),
       .ck_mask       (ck_mask),
@@ -256,7 +278,8 @@ module wh_rename #(
       .ds_pend_rob   (ds_pend_rob),
       .ds_forced     (ds_forced),
       .ds_ptail      (ds_ptail),
-      .ds_n_pairs    (ds_n_pairs)
+      .ds_n_pairs    (ds_n_pairs),
+      .ds_n_fp_pairs (ds_n_fp_pairs)
   );
 
   assign rn2_ds_cnt = '{
@@ -266,19 +289,38 @@ module wh_rename #(
           n_sq: rn2_cnt.n_sq
       };
 
-  logic [W-1:0] wr_en_slots;
-  assign wr_en_slots = rn2_adv ? wr_valid : '0;
+  // Writes and retirements split by register class
+  logic [W-1:0] wr_int;
+  logic [W-1:0] wr_flt;
+  logic [W-1:0] wr_en_int;
+  logic [W-1:0] wr_en_flt;
+  commit_slot_t [W-1:0] commit_int;
+  commit_slot_t [W-1:0] commit_flt;
+
+  always_comb begin : p_class_split
+    for (int unsigned i = 0; i < W; i++) begin
+      wr_int[i] = wr_valid[i] && !wr_fp[i];
+      wr_flt[i] = wr_valid[i] && wr_fp[i];
+      commit_int[i] = commit_i.slot[i];
+      commit_int[i].rd_valid = commit_i.slot[i].rd_valid && !commit_i.slot[i].rd_fp;
+      commit_flt[i] = commit_i.slot[i];
+      commit_flt[i].rd_valid = commit_i.slot[i].rd_valid && commit_i.slot[i].rd_fp;
+    end
+    wr_en_int = rn2_adv ? wr_int : '0;
+    wr_en_flt = rn2_adv ? wr_flt : '0;
+  end
 
   wh_rename_map #(
-      .W (W),
-      .NC(NC),
-      .CW(W)
+      .W    (W),
+      .NC   (NC),
+      .CW   (W),
+      .FIRST(1)
   ) u_map (
       .clk     (clk),
       .rst_n   (rst_n),
       .map     (map),
       .wr_en   (rn2_adv),
-      .wr_valid(wr_valid),
+      .wr_valid(wr_int),
       .wr_rd   (wr_rd),
       .wr_preg (wr_preg),
       .ck_we   (ck_we),
@@ -286,7 +328,28 @@ module wh_rename #(
       .kill    (kill),
       .kill_tag(kill_tag),
       .flush   (flush),
-      .commit  (commit_i.slot)
+      .commit  (commit_int)
+  );
+
+  wh_rename_map #(
+      .W    (W),
+      .NC   (NC),
+      .CW   (W),
+      .FIRST(0)
+  ) u_fmap (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .map     (fmap),
+      .wr_en   (rn2_adv),
+      .wr_valid(wr_flt),
+      .wr_rd   (wr_rd),
+      .wr_preg (wr_preg),
+      .ck_we   (ck_we),
+      .ck_slot (ck_slot),
+      .kill    (kill),
+      .kill_tag(kill_tag),
+      .flush   (flush),
+      .commit  (commit_flt)
   );
 
   wh_rename_freelist #(
@@ -307,7 +370,28 @@ module wh_rename #(
       .kill      (kill),
       .kill_tag  (kill_tag),
       .flush     (flush),
-      .commit    (commit_i.slot)
+      .commit    (commit_int)
+  );
+
+  wh_rename_freelist #(
+      .NP(NPF),
+      .W (W),
+      .NC(NC),
+      .CW(W)
+  ) u_ffreelist (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_preg   (ffl_preg),
+      .count     (fp_fl_count),
+      .alloc_en  (rn2_adv),
+      .alloc_n   (rn2_cnt.n_falloc),
+      .ck_we     (ck_we),
+      .ck_slot   (ck_slot),
+      .alloc_upto(falloc_upto),
+      .kill      (kill),
+      .kill_tag  (kill_tag),
+      .flush     (flush),
+      .commit    (commit_flt)
   );
 
   wh_rename_ckpt #(
@@ -341,10 +425,27 @@ module wh_rename #(
       .rd_preg   (pt_rd_preg),
       .rd_written(pt_rd_written),
       .rd_wake   (pt_rd_wake),
-      .wr_valid  (wr_en_slots),
+      .wr_valid  (wr_en_int),
       .wr_preg   (wr_preg),
       .wr_wake   (wr_wake),
-      .commit    (commit_i.slot)
+      .commit    (commit_int)
+  );
+
+  wh_rename_ptab #(
+      .NP (NPF),
+      .W  (W),
+      .NRD(3 * W),
+      .CW (W)
+  ) u_fptab (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_preg   (fpt_rd_preg),
+      .rd_written(fpt_rd_written),
+      .rd_wake   (fpt_rd_wake),
+      .wr_valid  (wr_en_flt),
+      .wr_preg   (wr_preg),
+      .wr_wake   (wr_wake),
+      .commit    (commit_flt)
   );
 
   // ---------------------------------------------------------------------------
@@ -370,6 +471,7 @@ module wh_rename #(
       .ds_forced         (ds_forced),
       .ds_ptail          (ds_ptail),
       .ds_n_pairs        (ds_n_pairs),
+      .ds_n_fp_pairs     (ds_n_fp_pairs),
       .rn2_valid         (rn2_valid),
       .rn2_ok            (rn2_ok),
       .rn2_cnt           (rn2_ds_cnt),
@@ -394,6 +496,7 @@ module wh_rename #(
       .lsq_entry         (lsq_o.entry),
       .rn2_ptr_rejected  (ptr_rejected),
       .stall_preg        (rn2_valid && !fl_ok),
+      .stall_fp_preg     (rn2_valid && !ffl_ok),
       .stall_ckpt        (rn2_valid && !ck_ok),
       .perf              (perf_o.rename)
   );

@@ -5,7 +5,8 @@
 //   with its tail's group leaving RN2 and when the counts cover both groups (the pending
 //   rule); a group that completes a pending pair is always written (its resources were
 //   covered in the previous cycle), and its own pending head is released when its pending
-//   rule fails. Binds ALU entries to P0/P1 by alternation, drives the ROB, IQ and LSQ
+//   rule fails. Binds ALU entries to P0/P1 and FMA entries to P6/P7 by alternation (each
+//   pair of ports with its own alternation), drives the ROB, IQ and LSQ
 //   writes with this cycle's resolved mask bits removed, and registers the performance
 //   events.
 // Latency: combinational from the DS registers and the published counts; events are
@@ -33,6 +34,7 @@ module wh_rename_ds #(
   input logic ds_forced,
   input wh_core_pkg::iq_tail_t ds_ptail,
   input wh_rename_pkg::cnt_t ds_n_pairs,
+  input wh_rename_pkg::cnt_t ds_n_fp_pairs,
   // RN2 group (the pending head's tail group)
   input logic rn2_valid,
   input logic rn2_ok,
@@ -63,6 +65,7 @@ module wh_rename_ds #(
   // Performance events
   input wh_rename_pkg::cnt_t rn2_ptr_rejected,
   input logic stall_preg,
+  input logic stall_fp_preg,
   input logic stall_ckpt,
   output wh_core_pkg::perf_rename_t perf
 );
@@ -117,32 +120,49 @@ module wh_rename_ds #(
   end
 
   // ---------------------------------------------------------------------------
-  // Port binding: ALU entries alternate between P0 and P1
+  // Port binding: ALU entries alternate between P0 and P1, FMA entries between P6 and P7;
+  // an entry bound to one port of a pair by its class moves that pair's alternation to
+  // the other port. A released pending head is bound as a single of its class.
   // ---------------------------------------------------------------------------
   logic alu_next_q;
   logic alu_next_d;
+  logic fp_next_q;
+  logic fp_next_d;
   port_e [W-1:0] port;
 
   always_comb begin : p_ports
     logic t;
+    logic f;
     t = alu_next_q;
+    f = fp_next_q;
     for (int unsigned k = 0; k < W; k++) begin
       pcls_e c;
       c = ds_iq_cls[k];
-      if (release_pend && (ds_pend_iq == slot_t'(k))) c = PCLS_ALT;
-      port[k] = pcls_port(c, t);
+      if (release_pend && (ds_pend_iq == slot_t'(k))) begin
+        c = (ds_iq[k].head.fu == FU_FMA) ? PCLS_FALT : PCLS_ALT;
+      end
+      port[k] = pcls_port(c, t, f);
       if (ds_iq_v[k]) begin
         if (c == PCLS_ALT) t = ~t;
         else if (c == PCLS_P0) t = 1'b1;
         else if (c == PCLS_P1) t = 1'b0;
+        if (c == PCLS_FALT) f = ~f;
+        else if (c == PCLS_P6) f = 1'b1;
+        else if (c == PCLS_P7) f = 1'b0;
       end
     end
     alu_next_d = go ? t : alu_next_q;
+    fp_next_d = go ? f : fp_next_q;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) alu_next_q <= 1'b0;
-    else alu_next_q <= alu_next_d;
+    if (!rst_n) begin
+      alu_next_q <= 1'b0;
+      fp_next_q <= 1'b0;
+    end else begin
+      alu_next_q <= alu_next_d;
+      fp_next_q <= fp_next_d;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -184,11 +204,14 @@ module wh_rename_ds #(
     end
     perf_d = '0;
     perf_d.pairs_formed = go ? (3'(ds_n_pairs) + 3'(ds_forced)) : 3'd0;
+    perf_d.fp_pairs_formed = go ?
+        (3'(ds_n_fp_pairs) + 3'(ds_forced && (ds_ptail.tail.fu == FU_FMA))) : 3'd0;
     perf_d.dispatch_stall_rob = (s == SHORT_ROB);
     perf_d.dispatch_stall_iq = (s == SHORT_IQ);
     perf_d.dispatch_stall_lq = (s == SHORT_LQ);
     perf_d.dispatch_stall_sq = (s == SHORT_SQ);
     perf_d.dispatch_stall_preg = stall_preg;
+    perf_d.dispatch_stall_fp_preg = stall_fp_preg;
     perf_d.dispatch_stall_checkpoint = stall_ckpt;
     perf_d.pointers_rejected = 3'(rn2_ptr_rejected) + 3'(release_pend);
   end

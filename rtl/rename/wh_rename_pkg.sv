@@ -3,7 +3,9 @@
 // Records passed between the rename stages RN1, RN2 and DS: where each source comes
 // from, the macro-op role of each slot, the pending candidate summary that a group
 // carries to the check of its tail in the next group, and the port classes resolved
-// at DS. The unit supports groups of at most 4 slots (2-bit slot indices).
+// at DS. A register is named by its class and number (reg_key_t), so that integer and FP
+// dependences are found by one compare. The unit supports groups of at most 4 slots
+// (2-bit slot indices).
 package wh_rename_pkg;
 
   import wh_isa_pkg::*;
@@ -15,6 +17,14 @@ package wh_rename_pkg;
 
   typedef logic [SLOT_BITS-1:0] slot_t;
   typedef logic [CNT_BITS-1:0] cnt_t;
+
+  // Architectural register with its class: {fp, number}; x5 and f5 are different keys
+  typedef logic [5:0] reg_key_t;
+  localparam int unsigned NUM_KEYS = 64;
+
+  function automatic reg_key_t reg_key(logic fp, areg_t r);
+    return {fp, r};
+  endfunction
 
   // Where a source (or the stale destination) of a slot is read from
   typedef enum logic [1:0] {
@@ -42,18 +52,23 @@ package wh_rename_pkg;
   typedef enum logic [1:0] {
     OWN_NONE,
     OWN_RS1,
-    OWN_RS2
+    OWN_RS2,
+    OWN_RS3    // FP tail: the FMA addend
   } own_sel_e;
 
-  // Issue-port class of an IQ entry; ALT alternates between P0 and P1 at DS
-  typedef enum logic [2:0] {
+  // Issue-port class of an IQ entry; ALT alternates between P0 and P1 at DS, FALT between
+  // P6 and P7
+  typedef enum logic [3:0] {
     PCLS_ALT,
     PCLS_P0,
     PCLS_P1,
     PCLS_P2,
     PCLS_P3,
     PCLS_P4,
-    PCLS_P5
+    PCLS_P5,
+    PCLS_FALT,
+    PCLS_P6,
+    PCLS_P7
   } pcls_e;
 
   // Summary of a group's pending candidate, for the check of its tail in the next group
@@ -62,11 +77,12 @@ package wh_rename_pkg;
     slot_t head;           // head slot in its group
     slot_t pos;            // tail position in the next group
     logic ctrl;            // pointer's taken-transfer bit
-    areg_t rd;             // head's destination
+    reg_key_t rd;          // head's destination (an FP register for an FP head)
+    logic r4;              // FP head with three sources: its rs3 takes IQ source field 2
     logic consumer;        // an instruction after the head in its group reads rd
     logic store;           // a store after the head in its group
     logic taken;           // a predicted-taken transfer after the head in its group
-    logic [31:0] wmask;    // registers written after the head in its group
+    logic [NUM_KEYS-1:0] wmask;  // registers written after the head in its group
   } cand_t;
 
   // Decoded fields carried past RN1 (the MOP pointer and decode's valid bits are used in
@@ -88,6 +104,12 @@ package wh_rename_pkg;
     areg_t rd;
     areg_t rs1;
     areg_t rs2;
+    logic rd_fp;
+    logic rs1_fp;
+    logic rs2_fp;
+    fp_fmt_e fp_fmt;
+    fp_rm_t fp_rm;
+    logic fp_dirty;
     logic pred_taken;
     logic serialize;
     early_exc_t exc;
@@ -99,19 +121,21 @@ package wh_rename_pkg;
   typedef struct packed {
     rn2_uop_t uop;
     logic rob_only;        // FU_SYS or early exception: ROB entry only, written complete
-    logic alloc;           // takes a physical register
+    logic alloc;           // takes a physical register (of the class of rd_fp)
     logic is_br;           // takes a checkpoint
     logic is_load;
     logic is_squser;       // store-queue user (store, AMO)
-    slot_t dst_off;        // allocating slots before this one
+    slot_t dst_off;        // allocating slots of the same class before this one
     slot_t br_rank;        // branch slots before this one
     slot_t ld_off;         // loads before this one
     slot_t sq_off;         // store-queue users before this one
     src_ref_t src1;
     src_ref_t src2;
+    src_ref_t src3;        // FP rs3 of the R4 forms
     src_ref_t dst;         // previous mapping of rd (stale register)
     logic rs1_v;           // effective source valid bits (register not x0)
     logic rs2_v;
+    logic rs3_v;
     role_e role;
     slot_t partner;
     tail_link_t link;      // for a tail: which operands are the head's result
@@ -129,7 +153,8 @@ package wh_rename_pkg;
   // Per-group counts
   typedef struct packed {
     cnt_t n_rob;           // instructions
-    cnt_t n_alloc;         // physical registers
+    cnt_t n_alloc;         // integer physical registers
+    cnt_t n_falloc;        // FP physical registers
     cnt_t n_br;            // checkpoints
     cnt_t n_iq;            // IQ entries (a pair or a pending head counts 1)
     cnt_t n_lq;
@@ -146,13 +171,13 @@ package wh_rename_pkg;
 
   // Last-group register of one slot
   typedef struct packed {
-    areg_t rd;
+    reg_key_t rd;
     logic alloc;
     preg_t preg;
     preg_t wake;
   } last_slot_t;
 
-  function automatic port_e pcls_port(pcls_e cls, logic alu_port1);
+  function automatic port_e pcls_port(pcls_e cls, logic alu_port1, logic fp_port1);
     case (cls)
       PCLS_P0: return PORT_ALU0;
       PCLS_P1: return PORT_ALU1;
@@ -161,6 +186,9 @@ package wh_rename_pkg;
       PCLS_P4: return PORT_LOAD;
       PCLS_P5: return PORT_STORE;
       PCLS_ALT: return alu_port1 ? PORT_ALU1 : PORT_ALU0;
+      PCLS_P6: return PORT_FP0;
+      PCLS_P7: return PORT_FP1;
+      PCLS_FALT: return fp_port1 ? PORT_FP1 : PORT_FP0;
       default: return PORT_ALU0;
     endcase
   endfunction

@@ -1,9 +1,8 @@
 // wh_rename_rn2: RN2 of the rename pipeline, the DS registers and the last-group registers.
 //
-// Function: allocates the group's physical registers (free list at the head) and
-//   checkpoints (lowest free), resolves every source to its physical register, wake tag
-//   and ready bit (map, older slot, or the group that left RN2 last), sets the wake tag
-//   of each destination (the MOP tag for both instructions of a pair), gives the ROB, LQ
+// Function: allocates the group's physical registers (integer or FP free list at the
+//   head, by the class of rd) and checkpoints (lowest free), resolves every source to its
+//   physical register, wake tag and ready bit (wh_rename_src), gives the ROB, LQ
 //   and SQ indices, and builds the ROB entries, the compacted IQ entries (a pair is one;
 //   a confirmed pending tail goes to the pending completion record instead) and the
 //   compacted LSQ entries, with the PC bits of each load and store that the store-set
@@ -33,14 +32,18 @@ module wh_rename_rn2 #(
   input logic cand_claimed,
   input wh_rename_pkg::pcls_e cand_tail_cls,
   input logic pend_confirm,
-  // Free list, checkpoints, physical register tables
+  // Free lists (integer, FP), checkpoints, physical register tables (integer, FP)
   input wh_core_pkg::preg_t [W-1:0] fl_preg,
+  input wh_core_pkg::preg_t [W-1:0] ffl_preg,
   input wh_core_pkg::br_mask_t ckpt_busy,
   input logic [wh_core_pkg::BR_TAG_BITS-1:0] ckpt_idx[W],
   input wh_core_pkg::br_mask_t cleared,
   output wh_core_pkg::preg_t [2*W-1:0] pt_rd_preg,
   input logic [2*W-1:0] pt_rd_written,
   input wh_core_pkg::preg_t [2*W-1:0] pt_rd_wake,
+  output wh_core_pkg::preg_t [3*W-1:0] fpt_rd_preg,
+  input logic [3*W-1:0] fpt_rd_written,
+  input wh_core_pkg::preg_t [3*W-1:0] fpt_rd_wake,
   // FTQ PC reads, one per slot (block start address of the slot's FTQ entry)
   output wh_core_pkg::ftq_idx_t [W-1:0] ftq_rd_idx,
   input wh_core_pkg::vaddr_t [W-1:0] ftq_rd_block_pc,
@@ -48,12 +51,14 @@ module wh_rename_rn2 #(
   input wh_core_pkg::rob_ptr_t rob_tail,
   input wh_core_pkg::lq_idx_t lq_tail,
   input wh_core_pkg::sq_idx_t sq_tail,
-  // Writes when the group leaves RN2
+  // Writes when the group leaves RN2 (wr_fp: the slot's destination is an FP register)
   output logic [W-1:0] wr_valid,
+  output logic [W-1:0] wr_fp,
   output wh_isa_pkg::areg_t [W-1:0] wr_rd,
   output wh_core_pkg::preg_t [W-1:0] wr_preg,
   output wh_core_pkg::preg_t [W-1:0] wr_wake,
   output wh_rename_pkg::cnt_t [W-1:0] alloc_upto,
+  output wh_rename_pkg::cnt_t [W-1:0] falloc_upto,
   output logic [NC-1:0] ck_we,
   output wh_rename_pkg::slot_t [NC-1:0] ck_slot,
   output wh_core_pkg::br_mask_t [NC-1:0] ck_mask,
@@ -73,7 +78,8 @@ module wh_rename_rn2 #(
   output wh_rename_pkg::slot_t ds_pend_rob,
   output logic ds_forced,
   output wh_core_pkg::iq_tail_t ds_ptail,
-  output wh_rename_pkg::cnt_t ds_n_pairs
+  output wh_rename_pkg::cnt_t ds_n_pairs,
+  output wh_rename_pkg::cnt_t ds_n_fp_pairs
 );
 
   import wh_core_pkg::*;
@@ -119,11 +125,6 @@ module wh_rename_rn2 #(
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Last-group registers
-  // ---------------------------------------------------------------------------
-  last_slot_t [W-1:0] last_q;
-
-  // ---------------------------------------------------------------------------
   // Allocation, masks, indices
   // ---------------------------------------------------------------------------
   preg_t [W-1:0] new_preg;
@@ -149,7 +150,9 @@ module wh_rename_rn2 #(
     for (int unsigned i = 0; i < W; i++) begin
       new_preg[i] = '0;
       for (int unsigned k = 0; k < W; k++) begin
-        if (rn2_slot[i].alloc && (rn2_slot[i].dst_off == slot_t'(k))) new_preg[i] = fl_preg[k];
+        if (rn2_slot[i].alloc && (rn2_slot[i].dst_off == slot_t'(k))) begin
+          new_preg[i] = rn2_slot[i].uop.rd_fp ? ffl_preg[k] : fl_preg[k];
+        end
       end
       br_tag[i] = '0;
       for (int unsigned k = 0; k < W; k++) begin
@@ -160,7 +163,21 @@ module wh_rename_rn2 #(
       rob_ptr[i] = rob_add(rob_base, 4'(i));
       lq_idx[i] = lq_add(lq_base, 4'(rn2_slot[i].ld_off));
       sq_idx[i] = sq_add(sq_base, 4'(rn2_slot[i].sq_off));
-      alloc_upto[i] = cnt_t'(rn2_slot[i].dst_off) + cnt_t'(rn2_slot[i].alloc);
+    end
+  end
+
+  // Registers of each class allocated by the slots up to and including slot i (the free-list
+  // heads of a checkpoint taken by slot i)
+  always_comb begin : p_alloc_upto
+    cnt_t n_int;
+    cnt_t n_fp;
+    n_int = '0;
+    n_fp = '0;
+    for (int unsigned i = 0; i < W; i++) begin
+      if (rn2_slot[i].alloc && !rn2_slot[i].uop.rd_fp) n_int++;
+      if (rn2_slot[i].alloc && rn2_slot[i].uop.rd_fp) n_fp++;
+      alloc_upto[i] = n_int;
+      falloc_upto[i] = n_fp;
     end
   end
 
@@ -184,97 +201,38 @@ module wh_rename_rn2 #(
   // Wake tags and sources
   // ---------------------------------------------------------------------------
   preg_t [W-1:0] self_wake;
-
-  always_comb begin : p_self_wake
-    for (int unsigned i = 0; i < W; i++) begin
-      self_wake[i] = new_preg[i];
-      if (rn2_slot[i].role == ROLE_TAIL) begin
-        for (int unsigned k = 0; k < W; k++) begin
-          if (rn2_slot[i].partner == slot_t'(k)) self_wake[i] = new_preg[k];
-        end
-      end else if ((rn2_slot[i].role == ROLE_PTAIL) && conv) begin
-        for (int unsigned k = 0; k < W; k++) begin
-          if (rn2_slot[i].partner == slot_t'(k)) self_wake[i] = last_q[k].preg;
-        end
-      end
-    end
-  end
-
-  always_comb begin : p_pt_addr
-    for (int unsigned i = 0; i < W; i++) begin
-      pt_rd_preg[2*i] = rn2_slot[i].src1.map_preg;
-      pt_rd_preg[2*i+1] = rn2_slot[i].src2.map_preg;
-    end
-  end
-
-  // Source state: the physical register, and the tag and ready bit for the IQ
-  function automatic iq_src_t mk_src(src_ref_t r, logic v, logic wr, preg_t wk, preg_t [W-1:0] np,
-                                     preg_t [W-1:0] sw, last_slot_t [W-1:0] lg, output preg_t prs);
-    iq_src_t s;
-    s.valid = v;
-    s.ready = 1'b1;
-    s.tag = '0;
-    prs = '0;
-    if (v) begin
-      case (r.from)
-        SRC_GRP: begin
-          s.ready = 1'b0;
-          for (int unsigned k = 0; k < W; k++) begin
-            if (r.slot == slot_t'(k)) begin
-              prs = np[k];
-              s.tag = sw[k];
-            end
-          end
-        end
-        SRC_PREV: begin
-          s.ready = 1'b0;
-          for (int unsigned k = 0; k < W; k++) begin
-            if (r.slot == slot_t'(k)) begin
-              prs = lg[k].preg;
-              s.tag = lg[k].wake;
-            end
-          end
-        end
-        SRC_MAP: begin
-          prs = r.map_preg;
-          s.ready = wr;
-          s.tag = wr ? r.map_preg : wk;
-        end
-        default: begin
-          prs = r.map_preg;
-          s.ready = wr;
-          s.tag = wr ? r.map_preg : wk;
-        end
-      endcase
-    end
-    return s;
-  endfunction
-
-  function automatic preg_t stale_of(src_ref_t r, preg_t [W-1:0] np, last_slot_t [W-1:0] lg);
-    preg_t p;
-    p = r.map_preg;
-    for (int unsigned k = 0; k < W; k++) begin
-      if ((r.from == SRC_GRP) && (r.slot == slot_t'(k))) p = np[k];
-      if ((r.from == SRC_PREV) && (r.slot == slot_t'(k))) p = lg[k].preg;
-    end
-    return p;
-  endfunction
-
   iq_src_t [W-1:0] src1;
   iq_src_t [W-1:0] src2;
+  iq_src_t [W-1:0] src3;
   preg_t [W-1:0] prs1;
   preg_t [W-1:0] prs2;
+  preg_t [W-1:0] prs3;
   preg_t [W-1:0] stale;
 
-  always_comb begin : p_sources
-    for (int unsigned i = 0; i < W; i++) begin
-      src1[i] = mk_src(rn2_slot[i].src1, rn2_slot[i].rs1_v, pt_rd_written[2*i],
-                       pt_rd_wake[2*i], new_preg, self_wake, last_q, prs1[i]);
-      src2[i] = mk_src(rn2_slot[i].src2, rn2_slot[i].rs2_v, pt_rd_written[2*i+1],
-                       pt_rd_wake[2*i+1], new_preg, self_wake, last_q, prs2[i]);
-      stale[i] = rn2_slot[i].alloc ? stale_of(rn2_slot[i].dst, new_preg, last_q) : '0;
-    end
-  end
+  wh_rename_src #(
+      .W(W)
+  ) u_src (
+      .clk           (clk),
+      .rn2_slot      (rn2_slot),
+      .rn2_adv       (rn2_adv),
+      .conv          (conv),
+      .new_preg      (new_preg),
+      .wr_valid      (wr_valid),
+      .pt_rd_preg    (pt_rd_preg),
+      .pt_rd_written (pt_rd_written),
+      .pt_rd_wake    (pt_rd_wake),
+      .fpt_rd_preg   (fpt_rd_preg),
+      .fpt_rd_written(fpt_rd_written),
+      .fpt_rd_wake   (fpt_rd_wake),
+      .self_wake     (self_wake),
+      .src1          (src1),
+      .src2          (src2),
+      .src3          (src3),
+      .prs1          (prs1),
+      .prs2          (prs2),
+      .prs3          (prs3),
+      .stale         (stale)
+  );
 
   // ---------------------------------------------------------------------------
   // Per-slot records
@@ -308,8 +266,15 @@ module wh_rename_rn2 #(
       exe[i].prs2 = prs2[i];
       exe[i].prs1_valid = rn2_slot[i].rs1_v;
       exe[i].prs2_valid = rn2_slot[i].rs2_v;
+      exe[i].prs3 = prs3[i];
+      exe[i].prs3_valid = rn2_slot[i].rs3_v;
+      exe[i].prs1_fp = rn2_slot[i].rs1_v && rn2_slot[i].uop.rs1_fp;
+      exe[i].prs2_fp = rn2_slot[i].rs2_v && rn2_slot[i].uop.rs2_fp;
       exe[i].pdst = new_preg[i];
       exe[i].pdst_valid = rn2_slot[i].alloc;
+      exe[i].pdst_fp = rn2_slot[i].alloc && rn2_slot[i].uop.rd_fp;
+      exe[i].fp_fmt = rn2_slot[i].uop.fp_fmt;
+      exe[i].fp_rm = rn2_slot[i].uop.fp_rm;
       exe[i].rob_idx = rob_ptr[i][ROB_IDX_BITS-1:0];
       exe[i].br_mask = br_mask[i];
       exe[i].br_tag = br_tag[i];
@@ -322,6 +287,7 @@ module wh_rename_rn2 #(
       case (rn2_slot[i].own)
         OWN_RS1: own_src[i] = src1[i];
         OWN_RS2: own_src[i] = src2[i];
+        OWN_RS3: own_src[i] = src3[i];
         OWN_NONE: own_src[i] = '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
         default: own_src[i] = '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
       endcase
@@ -334,6 +300,8 @@ module wh_rename_rn2 #(
       rob_e[i].op = rn2_slot[i].uop.op;
       rob_e[i].rd = rn2_slot[i].uop.rd;
       rob_e[i].rd_valid = rn2_slot[i].alloc;
+      rob_e[i].rd_fp = rn2_slot[i].alloc && rn2_slot[i].uop.rd_fp;
+      rob_e[i].fp_dirty = rn2_slot[i].uop.fp_dirty;
       rob_e[i].pdst = new_preg[i];
       rob_e[i].stale_pdst = stale[i];
       rob_e[i].serialize = rn2_slot[i].uop.serialize;
@@ -354,6 +322,9 @@ module wh_rename_rn2 #(
       lsq_e[i].is_load = rn2_slot[i].is_load;
       lsq_e[i].is_store = rn2_slot[i].is_squser;
       lsq_e[i].is_amo = (rn2_slot[i].uop.fu == FU_AMO);
+      // FP load (FP destination) or FP store (FP data)
+      lsq_e[i].fp = (rn2_slot[i].is_load && rn2_slot[i].uop.rd_fp) ||
+          ((rn2_slot[i].uop.fu == FU_STORE) && rn2_slot[i].rs2_v && rn2_slot[i].uop.rs2_fp);
       lsq_e[i].mem_op = rn2_slot[i].uop.op.mem;
       lsq_e[i].mem_size = rn2_slot[i].uop.mem_size;
       lsq_e[i].mem_unsigned = rn2_slot[i].uop.mem_unsigned;
@@ -369,8 +340,11 @@ module wh_rename_rn2 #(
     end
   end
 
-  // Port class of a single instruction
-  function automatic pcls_e single_cls(fu_e fu);
+  // Port class of a single instruction: FMA operations alternate between P6 and P7; an
+  // FP operation with an integer source (FMV.W.X, FMV.D.X, FCVT from integer) and the
+  // divide and square root are on P7, every other FP operation on P6. FP loads and
+  // stores use the load and store ports.
+  function automatic pcls_e single_cls(fu_e fu, fp_op_e fop);
     case (fu)
       FU_BRU: return PCLS_P2;
       FU_MUL, FU_DIV: return PCLS_P3;
@@ -378,7 +352,10 @@ module wh_rename_rn2 #(
       FU_STORE, FU_AMO: return PCLS_P5;
       FU_CSR: return PCLS_P0;
       FU_ALU, FU_SYS: return PCLS_ALT;
-      FU_FMA, FU_FDIV, FU_FMISC, FU_FCVT: return PCLS_ALT;
+      FU_FMA: return PCLS_FALT;
+      FU_FDIV: return PCLS_P7;
+      FU_FMISC: return (fop == FP_MV_F_X) ? PCLS_P7 : PCLS_P6;
+      FU_FCVT: return (fop == FP_CVT_F_X) ? PCLS_P7 : PCLS_P6;
       default: return PCLS_ALT;
     endcase
   endfunction
@@ -395,6 +372,14 @@ module wh_rename_rn2 #(
   slot_t nx_pend_iq;
   iq_tail_t nx_ptail;
   cnt_t nx_pairs;
+  cnt_t nx_fp_pairs;
+  // Source field 2 of the pending head in DS when it is an R4 FMA: its completion repeats
+  // it as the tail's source, since the head's rs3 holds the field the completion writes.
+  iq_src_t ds_pend_src2;
+  logic ds_pend_r4;
+  iq_src_t nx_pend_src2;
+  logic nx_pend_r4;
+  localparam iq_src_t SRC_NONE = '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
 
   always_comb begin : p_iq_entries
     for (int unsigned i = 0; i < W; i++) begin
@@ -406,18 +391,20 @@ module wh_rename_rn2 #(
       iq_e[i].port = PORT_ALU0;
       iq_e[i].src[0] = src1[i];
       iq_e[i].src[1] = src2[i];
-      iq_e[i].src[2] = '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
+      // Field 2: the rs3 of an R4 FMA (single or pair head), else a pair tail's own source
+      iq_e[i].src[2] = rn2_slot[i].rs3_v ? src3[i] : SRC_NONE;
       iq_e[i].dst_tag = new_preg[i];
       iq_e[i].dst_valid = rn2_slot[i].alloc;
+      iq_e[i].dst_fp = rn2_slot[i].alloc && rn2_slot[i].uop.rd_fp;
       iq_e[i].at_head_only = (rn2_slot[i].uop.fu == FU_CSR) || (rn2_slot[i].uop.fu == FU_AMO);
       iq_e[i].head = exe[i];
-      iq_c[i] = single_cls(rn2_slot[i].uop.fu);
+      iq_c[i] = single_cls(rn2_slot[i].uop.fu, rn2_slot[i].uop.op.fp);
       if (rl == ROLE_HEAD) begin
         iq_e[i].is_pair = 1'b1;
         iq_c[i] = rn2_slot[i].tail_cls;
         for (int unsigned k = 0; k < W; k++) begin
           if (rn2_slot[i].partner == slot_t'(k)) begin
-            iq_e[i].src[2] = own_src[k];
+            if (!rn2_slot[i].rs3_v) iq_e[i].src[2] = own_src[k];
             iq_e[i].tail = exe[k];
             iq_e[i].tail_link = rn2_slot[k].link;
           end
@@ -437,6 +424,7 @@ module wh_rename_rn2 #(
     nx_iq_v = '0;
     nx_pend_iq = '0;
     nx_pairs = '0;
+    nx_fp_pairs = '0;
     for (int unsigned i = 0; i < W; i++) begin
       if (iq_need[i]) begin
         for (int unsigned k = 0; k < W; k++) begin
@@ -448,13 +436,14 @@ module wh_rename_rn2 #(
         end
         if (rn2_slot[i].role == ROLE_CAND) nx_pend_iq = slot_t'(q);
         if (rn2_slot[i].role == ROLE_HEAD) nx_pairs++;
+        if ((rn2_slot[i].role == ROLE_HEAD) && rn2_slot[i].uop.rd_fp) nx_fp_pairs++;
         q++;
       end
     end
     nx_ptail = '0;
     for (int unsigned i = 0; i < W; i++) begin
       if ((rn2_slot[i].role == ROLE_PTAIL) && conv) begin
-        nx_ptail.tail_src = own_src[i];
+        nx_ptail.tail_src = ds_pend_r4 ? ds_pend_src2 : own_src[i];
         nx_ptail.tail = exe[i];
         nx_ptail.tail_link = rn2_slot[i].link;
       end
@@ -496,14 +485,19 @@ module wh_rename_rn2 #(
     rej = '0;
     cand_present = 1'b0;
     cand_slot = '0;
+    nx_pend_src2 = SRC_NONE;
+    nx_pend_r4 = 1'b0;
     for (int unsigned i = 0; i < W; i++) begin
       wr_valid[i] = rn2_slot_valid[i] && rn2_slot[i].alloc;
+      wr_fp[i] = rn2_slot[i].uop.rd_fp;
       wr_rd[i] = rn2_slot[i].uop.rd;
       wr_preg[i] = new_preg[i];
       wr_wake[i] = self_wake[i];
       if (rn2_slot[i].role == ROLE_CAND) begin
         cand_present = 1'b1;
         cand_slot = slot_t'(i);
+        nx_pend_src2 = src3[i];
+        nx_pend_r4 = rn2_slot[i].rs3_v;
       end
       if (rn2_slot[i].ptr_used && (rn2_slot[i].role != ROLE_HEAD) &&
           !((rn2_slot[i].role == ROLE_CAND) && cand_kept)) begin
@@ -526,17 +520,6 @@ module wh_rename_rn2 #(
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (rn2_adv) begin
-      for (int unsigned i = 0; i < W; i++) begin
-        last_q[i].rd <= rn2_slot[i].uop.rd;
-        last_q[i].alloc <= wr_valid[i];
-        last_q[i].preg <= new_preg[i];
-        last_q[i].wake <= self_wake[i];
-      end
-    end
-  end
-
   // DS control
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -582,6 +565,9 @@ module wh_rename_rn2 #(
       ds_pend_rob <= cand_slot;
       ds_ptail <= nx_ptail;
       ds_n_pairs <= nx_pairs;
+      ds_n_fp_pairs <= nx_fp_pairs;
+      ds_pend_src2 <= nx_pend_src2;
+      ds_pend_r4 <= nx_pend_r4;
     end else if (ds_valid) begin
       for (int unsigned k = 0; k < W; k++) begin
         ds_iq[k].head <= clr_exe(ds_iq[k].head, cleared);

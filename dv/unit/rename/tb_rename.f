@@ -12,9 +12,11 @@ rtl/if/wh_csr_status_if.sv
 rtl/if/wh_perf_if.sv
 rtl/if/wh_ftq_read_if.sv
 rtl/common/wh_prio_enc_multi.sv
+rtl/common/wh_flop_array.sv
 -f rtl/rename/wh_rename.f
 dv/assert/wh_rename_chk.sv
 dv/assert/wh_prio_enc_multi_chk.sv
+dv/assert/wh_flop_array_chk.sv
 +incdir+dv/unit/rename
 dv/unit/rename/tb_rename_pkg.sv
 dv/unit/rename/tb_rename_harness.sv

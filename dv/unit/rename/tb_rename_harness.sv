@@ -391,7 +391,7 @@ module tb_rename_harness #(
     bit retired;
     bit at_reset;
     int unsigned cycle;
-    s = '{valid: 1'b0, tag: '0, ready: 1'b1};
+    s = '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
     prs = '0;
     if (!v) return s;
     lookup(a, pdst, wake, retired, cycle, at_reset);
@@ -802,7 +802,7 @@ module tb_rename_harness #(
         check_exe("IQ tail", e.tail, g.u[t], ex[t].ptr, ex[t].prs1, ex[t].prs2, ex[t].alloc,
                   ex[t].pdst, ex[t].mask, ex[t].tag, ex[t].lqi, ex[t].sqi);
         void'(tb_rename_rules::tail_cand(g.u[t], hu.rd, l1, l2, os));
-        own = (os == 1) ? ex[t].s1 : (os == 2) ? ex[t].s2 : '{valid: 1'b0, tag: '0, ready: 1'b1};
+        own = (os == 1) ? ex[t].s1 : (os == 2) ? ex[t].s2 : '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
         check_src("IQ src2", g.u[t].insn, e.src[2], own);
         if ((e.tail_link.src1 != l1) || (e.tail_link.src2 != l2)) begin
           fail($sformatf("seq %0d: tail_link differs", g.u[t].insn));
@@ -844,7 +844,7 @@ module tb_rename_harness #(
       check_exe("pend tail", iq_if.pend_tail.tail, g.u[p], ex[p].ptr, ex[p].prs1, ex[p].prs2,
                 ex[p].alloc, ex[p].pdst, ex[p].mask, ex[p].tag, ex[p].lqi, ex[p].sqi);
       void'(tb_rename_rules::tail_cand(g.u[p], g.prev.u[g.prev.cand_slot].rd, l1, l2, os));
-      own = (os == 1) ? ex[p].s1 : (os == 2) ? ex[p].s2 : '{valid: 1'b0, tag: '0, ready: 1'b1};
+      own = (os == 1) ? ex[p].s1 : (os == 2) ? ex[p].s2 : '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
       check_src("pend tail src", g.u[p].insn, iq_if.pend_tail.tail_src, own);
       if ((iq_if.pend_tail.tail_link.src1 != l1) || (iq_if.pend_tail.tail_link.src2 != l2)) begin
         fail($sformatf("seq %0d: pending tail_link differs", g.u[p].insn));
