@@ -4,17 +4,21 @@
 //   written in a kill or flush cycle; at most one pending head a cycle, completed or
 //   released in the next cycle, and no completion without one; a group that completes a
 //   pending pair is written unless a kill or flush removes it; a pending head in DS has its
-//   tail group in RN2; pairs on P0 or P1 only, a branch tail on P0, a store tail on P1;
-//   at_head_only only for CSR and AMO entries; distinct non-zero destinations and distinct
-//   checkpoints within a group; kills and correct resolutions name busy checkpoints; the
-//   free-list count within its capacity; decode ready whenever RN2 is empty.
+//   tail group in RN2; integer pairs on P0 or P1 only, a branch tail on P0, a store tail
+//   on P1; FP pairs of two FMA operations on P6 or P7 with an FP MOP tag, and the head's
+//   rs3 in source field 2 with no own tail source; the fixed ports of the FP operations;
+//   source and destination classes as in the entry's uop; at_head_only only for CSR and
+//   AMO entries; distinct destinations of one class (non-zero for integer) and distinct
+//   checkpoints within a group; kills and correct resolutions name busy checkpoints; both
+//   free-list counts within their capacities; decode ready whenever RN2 is empty.
 // Bind (from a bench):
 //   bind wh_rename wh_rename_chk #(.CFG(CFG)) u_chk (.clk(clk), .rst_n(rst_n), ...
 //       see tb_rename.sv);
 module wh_rename_chk #(
   parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST,
   localparam int unsigned W = CFG.decode_width,
-  localparam int unsigned FL_BITS = $clog2(CFG.phys_regs - 32) + 1
+  localparam int unsigned FL_BITS = $clog2(CFG.phys_regs - 32) + 1,
+  localparam int unsigned FFL_BITS = $clog2(CFG.fp_phys_regs - 32) + 1
 ) (
   // Clock and synchronous reset
   input logic clk,
@@ -47,7 +51,8 @@ module wh_rename_chk #(
   input logic ds_forced,
   input logic ds_go,
   input wh_core_pkg::br_mask_t ckpt_busy,
-  input logic [FL_BITS-1:0] fl_count
+  input logic [FL_BITS-1:0] fl_count,
+  input logic [FFL_BITS-1:0] fp_fl_count
 );
 
   import wh_core_pkg::*;
@@ -135,11 +140,74 @@ module wh_rename_chk #(
   // ---------------------------------------------------------------------------
   // Entry contents
   // ---------------------------------------------------------------------------
+  function automatic logic fp_fu(fu_e fu);
+    return (fu == FU_FMA) || (fu == FU_FDIV) || (fu == FU_FMISC) || (fu == FU_FCVT);
+  endfunction
+
+  // Port of an FP operation or an FP load or store, by the integration specification
+  function automatic logic fp_port_ok(exe_uop_t u, port_e p);
+    case (u.fu)
+      FU_FMA: return (p == PORT_FP0) || (p == PORT_FP1);
+      FU_FDIV: return p == PORT_FP1;
+      FU_FMISC: return p == ((u.op.fp == FP_MV_F_X) ? PORT_FP1 : PORT_FP0);
+      FU_FCVT: return p == ((u.op.fp == FP_CVT_F_X) ? PORT_FP1 : PORT_FP0);
+      default: return (p != PORT_FP0) && (p != PORT_FP1);
+    endcase
+  endfunction
+
   for (genvar k = 0; k < W; k++) begin : g_entry
+    logic grouped;
+    logic fp_head;
+    assign grouped = iq_valid[k] && (iq_entry[k].is_pair || iq_entry[k].pending);
+    assign fp_head = iq_entry[k].head.fu == FU_FMA;
     a_pair_port :
     assert property (
-        iq_valid[k] && (iq_entry[k].is_pair || iq_entry[k].pending) |->
-        (iq_entry[k].port == PORT_ALU0) || (iq_entry[k].port == PORT_ALU1));
+        grouped && !fp_head |-> (iq_entry[k].port == PORT_ALU0) ||
+        (iq_entry[k].port == PORT_ALU1));
+    a_fp_pair_port :
+    assert property (
+        grouped && fp_head |-> (iq_entry[k].port == PORT_FP0) || (iq_entry[k].port == PORT_FP1));
+    a_fp_pair_classes :
+    assert property (
+        grouped && fp_head |-> iq_entry[k].dst_fp &&
+        (!iq_entry[k].is_pair || (iq_entry[k].tail.fu == FU_FMA)));
+    a_int_pair_classes :
+    assert property (
+        grouped && !fp_head |-> !iq_entry[k].dst_fp &&
+        (!iq_entry[k].is_pair || (!fp_fu(iq_entry[k].tail.fu) && !iq_entry[k].tail.prs2_fp)));
+    a_fp_pair_link :
+    assert property (
+        iq_valid[k] && iq_entry[k].is_pair && fp_head |->
+        (iq_entry[k].tail_link != '0) &&
+        (!iq_entry[k].tail_link.src3 || iq_entry[k].tail.prs3_valid));
+    a_int_pair_link :
+    assert property (
+        iq_valid[k] && iq_entry[k].is_pair && !fp_head |->
+        !iq_entry[k].tail_link.src3 && (iq_entry[k].tail_link != '0));
+    // An R4 head keeps its rs3 in field 2, so the tail reads the head's result only
+    a_fp_pair_r4_field :
+    assert property (
+        iq_valid[k] && iq_entry[k].is_pair && fp_head && iq_entry[k].head.prs3_valid |->
+        iq_entry[k].src[2].valid && iq_entry[k].src[2].fp &&
+        ((iq_entry[k].tail.prs1_valid && !iq_entry[k].tail_link.src1) ||
+         (iq_entry[k].tail.prs2_valid && !iq_entry[k].tail_link.src2) ||
+         (iq_entry[k].tail.prs3_valid && !iq_entry[k].tail_link.src3)) == 1'b0);
+    a_port_fixed :
+    assert property (iq_valid[k] |-> fp_port_ok(iq_entry[k].head, iq_entry[k].port));
+    a_src_classes :
+    assert property (
+        iq_valid[k] |->
+        (iq_entry[k].src[0].fp == (iq_entry[k].head.prs1_valid && iq_entry[k].head.prs1_fp)) &&
+        (iq_entry[k].src[1].fp == (iq_entry[k].head.prs2_valid && iq_entry[k].head.prs2_fp)) &&
+        (iq_entry[k].src[0].valid == iq_entry[k].head.prs1_valid) &&
+        (iq_entry[k].src[1].valid == iq_entry[k].head.prs2_valid) &&
+        (!iq_entry[k].head.prs3_valid || (iq_entry[k].src[2].valid && iq_entry[k].src[2].fp)));
+    a_dst_class :
+    assert property (
+        iq_valid[k] |-> (iq_entry[k].dst_fp == (iq_entry[k].dst_valid &&
+        iq_entry[k].head.pdst_fp)) && (iq_entry[k].dst_valid == iq_entry[k].head.pdst_valid));
+    a_lsq_fp :
+    assert property (lsq_valid[k] && lsq_entry[k].fp |-> !lsq_entry[k].is_amo);
     a_branch_tail_p0 :
     assert property (
         iq_valid[k] && iq_entry[k].is_pair && (iq_entry[k].tail.fu == FU_BRU) |->
@@ -154,22 +222,24 @@ module wh_rename_chk #(
         ((iq_entry[k].head.fu == FU_CSR) || (iq_entry[k].head.fu == FU_AMO)));
     a_pair_head_alu :
     assert property (
-        iq_valid[k] && (iq_entry[k].is_pair || iq_entry[k].pending) |->
-        (iq_entry[k].head.fu == FU_ALU) && iq_entry[k].dst_valid);
+        grouped |-> ((iq_entry[k].head.fu == FU_ALU) || fp_head) && iq_entry[k].dst_valid);
     a_no_sys_in_iq :
     assert property (iq_valid[k] |-> iq_entry[k].head.fu != FU_SYS);
     for (genvar j = 0; j < k; j++) begin : g_pairwise
       a_distinct_pdst :
       assert property (
-          rob_valid[k] && rob_valid[j] && rob_entry[k].rd_valid && rob_entry[j].rd_valid |->
-          rob_entry[k].pdst != rob_entry[j].pdst);
+          rob_valid[k] && rob_valid[j] && rob_entry[k].rd_valid && rob_entry[j].rd_valid &&
+          (rob_entry[k].rd_fp == rob_entry[j].rd_fp) |-> rob_entry[k].pdst != rob_entry[j].pdst);
       a_distinct_br_tag :
       assert property (
           rob_valid[k] && rob_valid[j] && rob_entry[k].is_branch && rob_entry[j].is_branch |->
           rob_entry[k].br_tag != rob_entry[j].br_tag);
     end
     a_pdst_nonzero :
-    assert property (rob_valid[k] && rob_entry[k].rd_valid |-> rob_entry[k].pdst != '0);
+    assert property (
+        rob_valid[k] && rob_entry[k].rd_valid && !rob_entry[k].rd_fp |-> rob_entry[k].pdst != '0);
+    a_rd_fp_valid :
+    assert property (rob_valid[k] && rob_entry[k].rd_fp |-> rob_entry[k].rd_valid);
     a_complete_only_rob :
     assert property (
         rob_valid[k] && rob_entry[k].complete |-> !rob_entry[k].rd_valid &&
@@ -190,6 +260,8 @@ module wh_rename_chk #(
   assert property ((ckpt_busy >> CFG.br_checkpoints) == '0);
   a_fl_capacity :
   assert property (32'(fl_count) <= CFG.phys_regs - 32);
+  a_fp_fl_capacity :
+  assert property (32'(fp_fl_count) <= CFG.fp_phys_regs - 32);
   a_ready_when_empty :
   assert property (!rn2_valid |-> dec_ready);
   a_dec_valid_packed :
@@ -227,5 +299,6 @@ bind wh_rename wh_rename_chk #(
     .ds_forced         (ds_forced),
     .ds_go             (ds_go),
     .ckpt_busy         (ckpt_busy),
-    .fl_count          (fl_count)
+    .fl_count          (fl_count),
+    .fp_fl_count       (fp_fl_count)
 );
