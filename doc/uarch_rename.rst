@@ -2,13 +2,16 @@ Rename, macro-op formation and dispatch
 =======================================
 
 This chapter specifies the unit in ``rtl/rename`` (top module ``wh_rename``,
-file list ``rtl/rename/wh_rename.f``): register renaming with a map table, a
-committed map, a circular free list and branch checkpoints; macro-op (MOP)
-formation with dependence conversion to the MOP tag; and dispatch into the
-ROB, the issue queue (IQ) and the load and store queues (LQ, SQ). It refines
-the architecture chapter's sections "Stages", "Issue ports", "Formation and
-dependence conversion", "Flow control", "Branch-mask kill" and "Flush at
-commit". The decoders, the MOP detector and the MOP pointer table (MPT) are in
+file list ``rtl/rename/wh_rename.f``): register renaming of the integer and
+the FP registers, each class with its own map table, committed map and circular
+free list, and branch checkpoints that hold both maps; macro-op (MOP)
+formation of integer and FP pairs with dependence conversion to the MOP tag;
+and dispatch into the ROB, the issue queue (IQ) and the load and store queues
+(LQ, SQ). It refines the architecture chapter's sections "Stages", "Issue
+ports", "Formation and dependence conversion", "Flow control", "Branch-mask
+kill", "Flush at commit" and "F and D", and the chapter "F and D in the core"
+(sections "Register classes and tags", "FP pairs", "FP issue ports" and
+"Completion, commit, fflags and mstatus.FS"). The decoders, the MOP detector and the MOP pointer table (MPT) are in
 the decode unit; this unit receives the decoded group with one MOP pointer per
 instruction and trusts none of the pointers.
 
@@ -43,9 +46,10 @@ Overview
    RN2        v  (RN2 registers)     |        +-------------------+  +--------------------+
    +----------------------+----------+------->| wh_rename_freelist|  | wh_rename_ptab     |
    | wh_rename_rn2        |  allocate          | circular list,    |  | per physical reg:  |
-   | new registers, wake  |<-------------------| committed head    |  | written bit, wake  |
-   | tags, sources, ROB / |<-------------------------------------------| tag                |
-   | IQ / LSQ entries     |                    +-------------------+  +--------------------+
+   | new registers, ROB / |<-------------------| committed head    |  | written bit, wake  |
+   | IQ / LSQ entries;    |<-------------------------------------------| tag                |
+   | wh_rename_src: wake  |                    +-------------------+  +--------------------+
+   | tags, sources        |
    +----------+-----------+
    DS         v  (DS registers)
    +----------------------+
@@ -54,6 +58,15 @@ Overview
    | pending-pair rule,   |--> wh_perf_if.rename
    | port binding         |
    +----------------------+
+
+``wh_rename_map``, ``wh_rename_freelist`` and ``wh_rename_ptab`` are instanced
+once per register class: ``u_map``, ``u_freelist``, ``u_ptab`` for the integer
+registers (x1..x31 renamed) and ``u_fmap``, ``u_ffreelist``, ``u_fptab`` for
+the FP registers (f0..f31 renamed). Both classes are allocated by the same RN2
+group, checkpointed by the same branch slots (one ``ck_we``/``ck_slot`` for
+both maps and both free-list heads) and restored by the same kill or flush in
+the same cycle. The class of each register is the class bit beside it in
+``dec_uop_t`` (``rd_fp``, ``rs1_fp``, ``rs2_fp``; ``rs3`` is always FP).
 
 The three stages move as one pipeline with bubbles collapsed: a stage takes a
 new group when it is empty or when its group moves on in the same cycle. RN1 is
@@ -91,6 +104,19 @@ Parameters
      - 16
      - Power of two at least NP - 32, so that pointers wrap without a
        modulo.
+   * - ``CFG.fp_phys_regs`` (NPF)
+     - 96
+     - 48
+     - FP physical registers. Registers 0 to 31 hold f0 to f31 after reset
+       (ready); FP register 0 is an ordinary register.
+   * - FP free-list capacity (NPF - 32)
+     - 64
+     - 16
+     - FP registers that can be free at once.
+   * - FP free-list storage
+     - 64
+     - 16
+     - Power of two at least NPF - 32.
    * - ``CFG.br_checkpoints`` (NC)
      - 16
      - 4
@@ -191,24 +217,34 @@ Storage
      - Physical register of x1..x31. Reset: x\ *i* -> *i*. Written by RN2
        (youngest slot wins), restored from a checkpoint on a kill and from
        the committed map on a flush.
-   * - Committed map
-     - 31 x 7 bits, flops
+   * - FP map table
+     - 32 x 7 bits, flops
+     - Physical FP register of f0..f31. Reset: f\ *i* -> *i*. Updated as the
+       integer map table, by the slots with an FP destination.
+   * - Committed maps
+     - 31 x 7 and 32 x 7 bits, flops
      - Written at commit: ``rd -> pdst`` for each retiring slot with
-       ``rd_valid`` (youngest slot wins). Reset as the map table.
-   * - Free list
-     - ``FL_DEPTH`` x 7 bits, flops
-     - Circular list of free registers. ``head`` (allocation) and ``tail``
-       (release) with a wrap bit; free count ``tail - head``. Reset: registers
-       32..NP-1 in order, ``head`` = 0, ``tail`` = NP - 32.
-   * - Committed head
-     - pointer
+       ``rd_valid``, into the map of the slot's ``rd_fp`` class (youngest slot
+       wins). Reset as the map tables.
+   * - Free lists
+     - ``FL_DEPTH`` x 7 and 64 x 7 bits, flops
+     - Circular lists of free registers, one per class. ``head`` (allocation)
+       and ``tail`` (release) with a wrap bit; free count ``tail - head``.
+       Reset: registers 32..NP-1 (32..NPF-1) in order, ``head`` = 0,
+       ``tail`` = NP - 32 (NPF - 32).
+   * - Committed heads
+     - 2 pointers
      - ``head`` as seen by the retired instructions: advanced by the number of
-       retiring slots with ``rd_valid``. A flush sets ``head`` to it.
+       retiring slots with ``rd_valid`` of the class. A flush sets ``head`` to
+       it.
    * - Checkpoints
-     - NC x (31 x 7 + 8) bits, flops (3,600 bits)
-     - Map table and free-list head just after the branch (the branch's own
-       link register included). Written in RN2, read on a kill. Not reset
-       (written before use).
+     - NC x (31 x 7 + 8 + 32 x 7 + 7) bits (7,296 bits): the two maps in a
+       ``wh_flop_array`` each (NC x 217 and NC x 224 bits), the heads in flops
+     - Both map tables and both free-list heads just after the branch (the
+       branch's own link register included). Written in RN2 (one write port
+       per slot: the snapshot after that slot), read on a kill (one read
+       port, one-hot by the kill's checkpoint). Not reset (written before
+       use).
    * - Checkpoint masks
      - NC x NC bits, flops
      - For each checkpoint, the mask of the older checkpoints still
@@ -219,20 +255,21 @@ Storage
      - Allocated and unresolved checkpoints; also the branch mask given to
        the next renamed instruction.
    * - Written bits
-     - NP bits
-     - Set when the register's producer retires (``wh_commit_if``), cleared
+     - NP + NPF bits
+     - One table per class. Set when the register's producer retires (``wh_commit_if``), cleared
        when the register is allocated. Reset: all set. A set bit means the
        value is in the register file and no wakeup is needed.
-   * - Wake-tag table
-     - NP x 7 bits, flops
-     - For each allocated register, the tag its consumers wait on: the
+   * - Wake-tag tables
+     - NP x 7 and NPF x 7 bits, flops
+     - One table per class. For each allocated register, the tag its
+       consumers wait on (a register of the same class): the
        register itself, or the head's register (the MOP tag) for a register
        written by an instruction of a pair. Written in RN2. Read only while
        the written bit is clear, which is only after the register has been
        allocated and written here; not reset.
    * - Last-group registers
-     - W x (5 + 1 + 7 + 7) bits
-     - rd, allocation flag, physical register and wake tag of each slot of
+     - W x (6 + 1 + 7 + 7) bits
+     - rd with its class, allocation flag, physical register and wake tag of each slot of
        the group that last left RN2, for the sources of the group that read
        the map while that group was in RN2.
 
@@ -243,12 +280,16 @@ while it is allocated, so the lookup ``map[a] -> p -> wake[p]`` gives the same
 tag. A mapped register cannot be freed and reallocated while a checkpoint that
 maps it can still be restored (its release needs a younger writer of the same
 architectural register to retire, and that writer is younger than the
-checkpoint's branch, which has not resolved). The checkpoints therefore need
-no wake tags, which keeps their storage under 4,096 bits.
+checkpoint's branch, which has not resolved). The same holds for each class.
+The checkpoints therefore need no wake tags. Their maps exceed 4,096 bits
+together, so they are instances of the common multi-port flop-array cell
+(architecture chapter, "Decisions after the first integration"), as the
+physical register files are.
 
-Register 0 is never allocated and never written: sources that read x0 (decode
-clears ``rs1_valid``/``rs2_valid`` for them) carry physical register 0 with
-``prs1_valid``/``prs2_valid`` = 0.
+Integer register 0 is never allocated and never written: sources that read x0
+(decode clears ``rs1_valid``/``rs2_valid`` for them) carry physical register 0
+with ``prs1_valid``/``prs2_valid`` = 0. f0 is renamed like every FP register:
+an FP ``rd`` or source names a valid register for register number 0 too.
 
 RN1
 ---
@@ -261,21 +302,25 @@ For each valid slot ``i`` of ``wh_decode_if`` (slots are packed from 0):
 * ROB-only: ``fu == FU_SYS`` or ``exc.valid``. The instruction takes a ROB
   entry written complete, and nothing else: no physical register, no
   checkpoint, no IQ, LQ or SQ entry. Its ``rd_valid`` in the ROB is 0.
-* Allocating: ``rd_valid`` and not ROB-only. It takes a physical register.
+* Allocating: ``rd_valid``, ``rd_fp`` or ``rd != 0``, and not ROB-only. It
+  takes a physical register of its ``rd_fp`` class.
 * Branch: ``fu == FU_BRU`` (conditional branch, JAL, JALR) and not ROB-only.
   It takes a checkpoint.
 * Load: ``FU_LOAD``; store-queue user: ``FU_STORE`` or ``FU_AMO``; each not
   ROB-only.
 
-``dst_off[i]`` is the number of allocating slots before ``i`` and
-``br_rank[i]`` the number of branch slots before ``i``.
+``dst_off[i]`` is the number of allocating slots of the same class before
+``i`` and ``br_rank[i]`` the number of branch slots before ``i``. A source is
+read when its valid bit is set and it is FP or not x0.
 
 Dependences
 ~~~~~~~~~~~
 
-For every source ``rs1`` (if ``rs1_valid``), ``rs2`` (if ``rs2_valid``) and for
-``rd`` (if allocating, for the stale register) of slot ``i``, RN1 records where
-the value comes from, in this priority:
+For every source ``rs1`` (if ``rs1_valid``), ``rs2`` (if ``rs2_valid``),
+``rs3`` (if ``rs3_valid``) and for ``rd`` (if allocating, for the stale
+register) of slot ``i``, RN1 records where the value comes from, in this
+priority. A register is compared as the pair (class, number), so x5 and f5
+never match:
 
 1. the youngest older slot ``k < i`` of the group that is allocating with
    ``rd`` equal to the register (code ``GRP k``);
@@ -283,7 +328,8 @@ the value comes from, in this priority:
    that ``rd``, when an RN2 group is present and leaves RN2 in this cycle
    (code ``PREV k``): that group writes the map at the end of this cycle, after
    this group's map read;
-3. else the map table (code ``MAP``), with the physical register read now.
+3. else the map table of the register's class (code ``MAP``), with the
+   physical register read now.
 
 A group is taken from decode only in a cycle in which RN2 is empty or its group
 leaves, so the group recorded as ``PREV`` is always the group that next leaves
@@ -298,21 +344,37 @@ instructions; the pointer is a hint and is never trusted. No pair is formed
 and no pointer is used when ``wh_csr_status_if.mwhctl.mop_group_en`` is 0.
 
 Definitions, for instructions H (head candidate) and T (tail candidate) with
-``rd(H) = r``:
+``rd(H) = r``. Every register compare below is of the pair (class, number):
+a register is the same only when its class bit is the same too.
 
-* Head candidate: ``fu == FU_ALU``, ``rd_valid``, no ``exc.valid``.
+* Head candidate: ``fu == FU_ALU`` with an integer ``rd`` (an *integer
+  head*), or ``fu == FU_FMA`` with an FP ``rd`` (an *FP head*); ``rd_valid``
+  and no ``exc.valid`` in both cases. An FP head with ``rs3_valid`` (FMADD,
+  FMSUB, FNMSUB, FNMADD) is an *R4 head*.
 * Tail candidate for ``r``, no ``exc.valid``, with link bits
-  ``l1 = rs1_valid && rs1 == r`` and ``l2 = rs2_valid && rs2 == r``:
+  ``l1 = rs1_valid && rs1 == r``, ``l2 = rs2_valid && rs2 == r`` and
+  ``l3 = rs3_valid && rs3 == r``. For an integer head:
 
   * ``FU_ALU`` with ``l1 || l2``;
-  * ``FU_STORE`` with ``l1`` (the address base; ``l2`` may also be set: the
-    data is then the head's result too);
+  * ``FU_STORE`` with an integer ``rs2`` (not an FP store) and ``l1`` (the
+    address base; ``l2`` may also be set: the data is then the head's result
+    too);
   * ``FU_BRU`` with a conditional branch operation (``BR_BEQ`` ..
     ``BR_BGEU``) and ``l1 || l2``.
 
-  ``tail_link = {l1, l2}``. The tail's own source is rs1 when ``rs1_valid``
+  ``tail_link = {l1, l2, 0}``. The tail's own source is rs1 when ``rs1_valid``
   and not ``l1``, else rs2 when ``rs2_valid`` and not ``l2``, else none (at
   most one exists, because a link bit is set).
+
+  For an FP head: ``FU_FMA`` with ``l1 || l2 || l3``, whose *own operands*
+  (the valid operands among rs1, rs2, rs3 whose link bit is clear) name at most
+  one register (two own operands that name the same register count once), and
+  none when H is an R4 head, whose rs3 takes IQ source field 2.
+  ``tail_link = {l1, l2, l3}``; the tail's own source is the first own operand
+  (rs1, rs2, rs3), else none. Every other kind of tail (loads, FP stores,
+  FMISC, FCVT, FDIV, integer instructions) is refused, and so is a pair of an
+  integer head with an FP tail or of an FP head with an integer tail: the
+  link compares already refuse the latter, since the classes differ.
 * Between: the instructions strictly after H and before T in program order.
 * Serializing: ``fu`` is ``FU_CSR``, ``FU_SYS`` or ``FU_AMO``, or
   ``serialize`` is set.
@@ -331,12 +393,13 @@ A pair (H, T) satisfies the rules when all of these hold:
 5. there is no ``FU_STORE`` between that is followed by a ``FU_LOAD``
    between;
 6. not both: an instruction between reads ``rd(H)`` (``rs1_valid`` and
-   ``rs1 == rd(H)``, or the same for rs2), and an instruction between has
-   ``rd_valid`` with ``rd`` equal to T's own source register (the
+   ``rs1 == rd(H)``, or the same for rs2 or rs3), and an instruction between
+   has ``rd_valid`` with ``rd`` equal to T's own source register (the
    dissertation's cycle heuristic, detector rule 1).
 
 Rules 3 to 6 are the detector's refusal rules 1 to 5; the harmful mark (rule
-6 of the detector) is the detector's alone. The rules use the decoded fields
+6 of the detector) is the detector's alone; the FP source rule of rule 1 is the
+detector's ``refuse_fp_sources``. The rules use the decoded fields
 of the instructions between even when those have an exception.
 
 Choice of pairs in a group G (slots ``0 .. n-1``):
@@ -363,15 +426,16 @@ A claimed slot is never a head; a head has at most one tail; a tail has one
 head. A pointer with offset 0, or with ``harmful`` set, forms nothing.
 
 Pending candidate summary, registered with G into RN2: head slot, tail
-position, ctrl, ``rd(H)``, and over G's slots after the head: whether one
-reads ``rd(H)``, whether one is a store, whether one has ``pred_taken`` (at
-most one, else there is no candidate), and the set of architectural registers
-written (a 32-bit mask).
+position, ctrl, ``rd(H)`` with its class, whether H is an R4 head, and over
+G's slots after the head: whether one reads ``rd(H)``, whether one is a store,
+whether one has ``pred_taken`` (at most one, else there is no candidate), and
+the set of architectural registers written (a 64-bit mask over both
+classes).
 
 Per-group counts registered into RN2: instructions (ROB entries), allocating
-slots, branches, loads, store-queue users, and IQ entries assuming the pending
-tail (if claimed) joins its head: non-ROB-only slots minus in-group tails minus
-the claimed pending tail.
+slots of each class, branches, loads, store-queue users, and IQ entries
+assuming the pending tail (if claimed) joins its head: non-ROB-only slots minus
+in-group tails minus the claimed pending tail.
 
 RN2
 ---
@@ -379,8 +443,8 @@ RN2
 Allocation
 ~~~~~~~~~~
 
-The free list is read at ``head + 0 .. head + W-1``; allocating slot ``i`` takes
-entry ``dst_off[i]``. The group's checkpoints are the ``n_br`` lowest free
+Each free list is read at ``head + 0 .. head + W-1``; allocating slot ``i``
+takes entry ``dst_off[i]`` of the free list of its class. The group's checkpoints are the ``n_br`` lowest free
 checkpoint indices (``wh_prio_enc_multi`` over ``~ckpt_busy``); branch slot
 ``i`` takes the one of rank ``br_rank[i]`` as its ``br_tag``.
 
@@ -388,8 +452,12 @@ checkpoint indices (``wh_prio_enc_multi`` over ``~ckpt_busy``); branch slot
 slots before ``i`` added, and with the bits of this cycle's correct
 resolutions removed. A branch's own tag is not in its mask.
 
-``rn2_ok`` holds when ``tail - head >= n_alloc`` and at least ``n_br``
-checkpoints are free; otherwise RN2 stalls.
+``rn2_ok`` holds when each free list covers the group's allocating slots of
+its class (``tail - head >= n_alloc`` for the integer list, ``>= n_falloc``
+for the FP list) and at least ``n_br`` checkpoints are free; otherwise RN2
+stalls (``dispatch_stall_preg`` or ``dispatch_stall_fp_preg``,
+``dispatch_stall_checkpoint``). A group with no FP destination never waits
+for the FP list, so integer code sees no new stall or bubble.
 
 Sources and wake tags
 ~~~~~~~~~~~~~~~~~~~~~
@@ -402,10 +470,12 @@ consumers of slot ``i`` wait on:
   whose pair is confirmed this cycle (`Pending pairs`_);
 * ``new[i]`` otherwise (singles, heads, pending candidates).
 
-For a source with code:
+For a source with code (the source's ``fp`` bit is its class bit):
 
 * ``MAP`` and physical register ``p`` read in RN1: ``prs = p``; ``ready =
-  written[p]``; ``tag = written[p] ? p : wake[p]``;
+  written[p]``; ``tag = written[p] ? p : wake[p]``, with the written bits and
+  wake tags of the source's class (the integer table is read for rs1 and rs2
+  of every slot, the FP table for rs1, rs2 and rs3);
 * ``GRP k``: ``prs = new[k]``, ``ready = 0``, ``tag = self_wake[k]``;
 * ``PREV k``: ``prs``, ``tag`` = physical register and wake tag of slot
   ``k`` in the last-group registers; ``ready = 0``.
@@ -421,11 +491,13 @@ table"). Using the written bit for ``ready`` also ends the use of a wake tag
 once its producer has retired: a wake tag is consulted only while the
 register's written bit is clear.
 
-Updates when the group leaves RN2 (``rn2_adv``): ``head += n_alloc``; map
-``[rd] = new[i]`` in slot order; ``written[new[i]] = 0``, ``wake[new[i]] =
+Updates when the group leaves RN2 (``rn2_adv``), each in the tables of the
+destination's class: ``head += n_alloc`` (``n_falloc``); map ``[rd] =
+new[i]`` in slot order; ``written[new[i]] = 0``, ``wake[new[i]] =
 self_wake[i]``; last-group registers; checkpoint of each branch slot ``i``:
-the map with the writes of slots ``0 .. i`` applied, ``head + (allocating
-slots 0 .. i)``, and its ``br_mask``; ``ckpt_busy`` gains the group's tags.
+both maps with the writes of slots ``0 .. i`` applied, both heads advanced by
+the allocating slots ``0 .. i`` of their class, and its ``br_mask``;
+``ckpt_busy`` gains the group's tags.
 
 ROB, LQ and SQ indices
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -446,34 +518,47 @@ Entries
 ~~~~~~~
 
 ROB entry (``rob_entry_t``) of every valid slot: decoded fields, ``rd``,
-``rd_valid`` = allocating, ``pdst`` = ``new[i]``, ``stale_pdst``, ``serialize``,
+``rd_valid`` = allocating, ``rd_fp`` = allocating with an FP ``rd`` (``pdst``
+and ``stale_pdst`` are then FP registers), ``fp_dirty`` from decode, ``pdst`` =
+``new[i]``, ``stale_pdst`` (of the class of ``rd``), ``serialize``,
 ``is_branch`` = branch, ``br_tag``, ``is_load``, ``is_store`` (store-queue
 user), ``lq_idx``, ``sq_idx``, ``exc``, ``complete`` = ROB-only, ``pair_head``,
 ``pair_tail`` (in-group pairs, pending pairs as confirmed).
 
-``exe_uop_t`` of a slot: decoded fields, ``prs1``/``prs2`` with their valid bits,
-``pdst``/``pdst_valid``, ``rob_idx``, ``br_mask``, ``br_tag`` (0 for
-non-branches), ``lq_idx``, ``sq_idx``.
+``exe_uop_t`` of a slot: decoded fields (``fp_fmt``, ``fp_rm`` included),
+``prs1``/``prs2``/``prs3`` with their valid bits, ``prs1_fp``/``prs2_fp`` (set
+only with the valid bit; ``prs3`` is always FP), ``pdst``/``pdst_valid``,
+``pdst_fp`` (set only with ``pdst_valid``), ``rob_idx``, ``br_mask``,
+``br_tag`` (0 for non-branches), ``lq_idx``, ``sq_idx``.
 
 IQ entries (``iq_entry_t``), one per slot that is not ROB-only, not the tail of
 an in-group pair and not a confirmed pending tail, compacted from IQ slot 0 in
 program order:
 
 * single: ``src[0]``, ``src[1]`` = the slot's rs1, rs2 sources (``valid`` =
-  ``rs1_valid``/``rs2_valid``); ``src[2]`` invalid; ``dst_tag`` = ``new[i]``,
-  ``dst_valid`` = allocating; ``head`` = its ``exe_uop_t``;
+  ``rs1_valid``/``rs2_valid``, ``fp`` = their class); ``src[2]`` = the rs3
+  source of an R4 FMA, else invalid; ``dst_tag`` = ``new[i]``, ``dst_valid`` =
+  allocating, ``dst_fp`` = allocating with an FP ``rd``; ``head`` = its
+  ``exe_uop_t``;
 * in-group pair: as a single for the head, plus ``is_pair`` = 1, ``src[2]`` =
-  the tail's own source (invalid if none), ``tail``, ``tail_link``;
+  the tail's own source (invalid if none) unless the head is an R4 head (then
+  ``src[2]`` stays the head's rs3 and the tail has no own source), ``tail``,
+  ``tail_link``. For an FP pair the entry's tag is the head's FP register
+  (``dst_fp`` = 1): ``src[0]``, ``src[1]`` = head rs1, rs2; ``src[2]`` = head
+  rs3 or the tail's own source; ``tail_link.src1/src2/src3`` mark the tail's
+  operands a, b, c that take the head's result, every other tail operand reads
+  ``src[2]``;
 * pending head: as a single plus ``pending`` = 1 (`Pending pairs`_);
 * ``at_head_only`` = 1 for ``FU_CSR`` and ``FU_AMO``;
 * ``port`` from the port class (`Port binding`_).
 
-An invalid source is written ``valid`` = 0, ``tag`` = 0, ``ready`` = 1.
+An invalid source is written ``valid`` = 0, ``fp`` = 0, ``tag`` = 0, ``ready`` = 1.
 
 LSQ entries (``lsq_alloc_t``), one per load or store-queue user, compacted from
 slot 0 in program order: ``is_load``, ``is_store``, ``is_amo`` (``FU_AMO``;
-it is also ``is_store``), ``mem_op``, ``mem_size``, ``mem_unsigned``,
-``rob_idx``, ``br_mask``, ``lq_idx``, ``sq_idx``, ``ftq_idx``, ``ftq_offset``.
+it is also ``is_store``), ``fp`` (an FP load, FLW or FLD, or an FP store,
+FSW or FSD), ``mem_op``, ``mem_size``, ``mem_unsigned``, ``rob_idx``,
+``br_mask``, ``lq_idx``, ``sq_idx``, ``ftq_idx``, ``ftq_offset``.
 
 Dispatch
 --------
@@ -527,13 +612,20 @@ two groups A (head) and B (tail):
   cycle after the ROB takes an event at commit, in which the ROB publishes no
   free entries and drops the group, and the flush of the next cycle removes
   it from the other queues.
+* FP pairs cross groups in the same way. When the pending head is an R4 head,
+  its rs3 holds IQ source field 2, which the completion writes: the
+  completion's ``pend_tail.tail_src`` then repeats the head's rs3 source (the
+  one written with the head; the scheduler looks its tag up again), so the
+  entry keeps it whatever the scheduler does with the field. The formation
+  rules give such a tail no own source.
 
 This is the architecture's rule (section "Formation and dependence
 conversion"), with one addition for a group that is forced and also holds a
 pending head (B above, whose own head points into the group C after it): B
 cannot wait for C. If the pending rule for B and C does not hold in that
 cycle, B's pending candidate is *released*: B's head is written as a single
-(``pending`` = 0, port class of a single ALU instruction, ``pair_head`` = 0),
+(``pending`` = 0, port class of a single ALU or FMA instruction, ``pair_head``
+= 0),
 and C's claimed tail is renamed as an ordinary instruction: if C leaves RN2 in
 that cycle its tail is not converted, and if C stays in RN2 its claim is
 dropped and its IQ count grows by one. The decision in the cycle is made
@@ -583,12 +675,26 @@ Each IQ entry has a port class:
      - P4
    * - ``FU_STORE`` (single), ``FU_AMO``
      - P5 (``FU_AMO``: ``at_head_only``)
+   * - ``FU_FMA`` single, FP pair, pending FP head (``FALT``)
+     - P6 or P7, alternating
+   * - ``FU_FDIV``; ``FU_FMISC`` with ``FP_MV_F_X`` (FMV.W.X, FMV.D.X);
+       ``FU_FCVT`` with ``FP_CVT_F_X`` (from integer)
+     - P7
+   * - ``FU_FMISC`` otherwise; ``FU_FCVT`` otherwise (to integer, between
+       the formats)
+     - P6
+   * - FP loads (``FU_LOAD``), FP stores (``FU_STORE``)
+     - P4, P5, as the integer ones
 
 A register ``alu_next`` (reset P0) gives the port of the next ``ALT`` entry.
 In IQ slot order, an ``ALT`` entry takes ``alu_next`` and flips it; an entry
 bound to P0 by its class sets ``alu_next`` to P1, one bound to P1 sets it to P0.
 ``alu_next`` is updated when the group is written. A released pending head is
-an ``ALT`` entry.
+an ``ALT`` entry (a released FP head a ``FALT`` entry). The FP ports have their
+own register ``fp_next`` (reset P6) with the same rule: a ``FALT`` entry takes
+it and flips it, an entry bound to P6 sets it to P7 and one bound to P7 sets it
+to P6, so the FMA work is balanced between the two FMA pipes as the ALU work
+is between the ALU lanes.
 
 The architecture starts the alternation of each group at the port with fewer
 waiting entries. The IQ does not publish its waiting entries per port on
@@ -613,8 +719,8 @@ Kill
 With ``kill.valid`` in cycle r+1 for checkpoint ``k``:
 
 * RN2 and DS are emptied; nothing is taken from decode or written;
-* map table := checkpoint ``k``'s map; free-list ``head`` := checkpoint ``k``'s
-  head;
+* both map tables := checkpoint ``k``'s maps; both free-list ``head``
+  pointers := checkpoint ``k``'s heads;
 * ``ckpt_busy`` := checkpoint ``k``'s mask without this cycle's correct
   resolutions: ``k`` and every younger checkpoint are freed (every busy
   checkpoint is either older than ``k``, and in its mask, or younger);
@@ -630,14 +736,14 @@ correct because the free list is allocated and released in program order:
 every entry between the checkpoint's head and the current head was taken by
 an instruction younger than the branch, and the list never overwrites them,
 since at most NP - 32 registers are free at once and ``FL_DEPTH`` is at least
-that.
+that. The same holds for the FP list with NPF - 32.
 
 Flush
 ~~~~~
 
-With ``wh_flush_if.valid``: RN2 and DS emptied, nothing taken or written; map
-table := committed map (including the retirements of the cycle); ``head`` :=
-committed head (likewise); ``ckpt_busy`` := 0; last-group registers invalid.
+With ``wh_flush_if.valid``: RN2 and DS emptied, nothing taken or written; each
+map table := its committed map (including the retirements of the cycle); each
+``head`` := its committed head (likewise); ``ckpt_busy`` := 0; last-group registers invalid.
 After a flush every mapped register has retired, so its written bit is set and
 every source of the next groups is ready or produced by the new groups.
 
@@ -645,9 +751,12 @@ Commit
 ~~~~~~
 
 For each slot of ``wh_commit_if.slot`` with ``valid`` and ``rd_valid``, in slot
-order: committed map ``[rd] = pdst``; ``written[pdst] = 1``; ``stale_pdst`` is
-written at the free-list tail (``tail`` advances by the count); committed head
-advances by the count. The register becomes allocatable in the next cycle.
+order, in the tables of the slot's ``rd_fp`` class (``pdst`` and
+``stale_pdst`` are registers of that class): committed map ``[rd] = pdst``;
+``written[pdst] = 1``; ``stale_pdst`` is written at the free-list tail
+(``tail`` advances by the count of the class); committed head advances by the
+same count. The register becomes allocatable in the next cycle. ``rd_fp`` is
+driven by the ROB from the ROB entry's ``rd_fp``.
 
 Interfaces
 ----------
@@ -683,7 +792,8 @@ Interfaces
    * - ``wh_flush_if.sink flush_i``
      - ``valid``.
    * - ``wh_commit_if.sink commit_i``
-     - ``slot[]``: ``valid``, ``rd``, ``rd_valid``, ``pdst``, ``stale_pdst``.
+     - ``slot[]``: ``valid``, ``rd``, ``rd_valid``, ``rd_fp``, ``pdst``,
+       ``stale_pdst``.
    * - ``wh_csr_status_if.sink csr_status_i``
      - ``mwhctl.mop_group_en``.
    * - ``wh_perf_if.rename_src perf_o``
@@ -714,6 +824,8 @@ Performance events
    * - ``pairs_formed``
      - IQ entries written as a pair (in-group pairs) plus a pending pair
        completed (``pend_tail_valid``) in the cycle; at most 2.
+   * - ``fp_pairs_formed``
+     - The FP pairs (FMA head and tail) among ``pairs_formed``.
    * - ``pointers_rejected``
      - Valid MOP pointers (grouping enabled) that formed no pair: counted
        for a group when it leaves RN2 (pointers that formed nothing, pointers
@@ -725,7 +837,11 @@ Performance events
        LQ or SQ, checked for the group alone, or for A and B together when A
        waits for the pending rule and B could leave RN2.
    * - ``dispatch_stall_preg``
-     - RN2 holds a group that has fewer free registers than it allocates.
+     - RN2 holds a group that has fewer free integer registers than it
+       allocates.
+   * - ``dispatch_stall_fp_preg``
+     - RN2 holds a group that has fewer free FP registers than it allocates
+       (both preg events can be set in one cycle).
    * - ``dispatch_stall_checkpoint``
      - RN2 holds a group that has fewer free checkpoints than it has
        branches.
@@ -736,14 +852,17 @@ Timing
 Estimates of logic depth (the synthesized figures are in the synthesis notes,
 ``syn/README.rst``, and in `Results`_):
 
-* RN1: decode registers -> 5-bit comparators (W x 3 against the older slots
-  and the RN2 group), 31:1 map read (7 bits), pointer decode and the pair
-  rules (comparators shared with the dependence check, OR over at most 6
-  slots), the greedy choice over 4 heads (a chain of 4 small stages): about 18
-  gate levels, registered.
+* RN1: decode registers -> 6-bit comparators of (class, number) (W x 4
+  against the older slots and the RN2 group), 63:1 map read over both map
+  tables (7 bits), pointer decode and the pair rules (comparators shared with
+  the dependence check, the FP tail's own-operand compare of three 6-bit
+  registers, OR over at most 6 slots), the greedy choice over 4 heads (a chain
+  of 4 small stages): about 19 gate levels, registered.
 * RN2: free-list read (``FL_DEPTH``:1 multiplexer from the head register,
-  W entries), 4:1 slot select, wake-tag and written-bit reads (NP:1 from the
-  registered map values, in parallel), source select, compaction of IQ and
+  W entries, integer or FP list by the slot's class), 4:1 slot select,
+  wake-tag and written-bit reads (NP:1 and NPF:1 from the registered map
+  values, in parallel, 2 x W integer and 3 x W FP reads), 2:1 class select,
+  source select, compaction of IQ and
   LSQ entries (W:1 per slot, selects from a prefix count of registered
   flags), map-table write decode and the checkpoint snapshot select (W:1 per
   checkpoint): about 16 levels. The pending-pair decision of the cycle
@@ -755,8 +874,9 @@ Estimates of logic depth (the synthesized figures are in the synthesis notes,
   ``rn2_adv``, ``take`` and the skid buffer's load enable: about 12 levels.
   ``wh_decode_if.ready`` is a register; the skid buffer adds a 2:1
   multiplexer in front of RN1.
-* Kill restore: 16:1 multiplexer of 225 bits from the registered ``kill``
-  into the map and head registers.
+* Kill restore: one-hot 16:1 AND-OR read of the two checkpoint
+  ``wh_flop_array`` cells (217 and 224 bits) and of the two heads from the
+  registered ``kill`` into the map and head registers.
 
 Verification
 ------------
@@ -797,6 +917,16 @@ Differences from the specification
   fails (`Pending pairs`_); the architecture does not cover this case.
 * ``pend_release`` is used only in the kill case described in `Pending
   pairs`_.
+* FP tails whose own operands name one register in two operands (for
+  example an FMADD tail reading another register as b and c) are accepted:
+  the register fits IQ source field 2 once. The integration chapter counts
+  the registers the own operands name, which is the same rule; a detector
+  that counts operands instead refuses a few more pairs, never fewer.
+* A pending FP pair with an R4 head repeats the head's rs3 source as the
+  completion's ``tail_src`` (`Pending pairs`_); the integration chapter does
+  not say what the completion carries in that case.
+* The FP port alternation follows the ALU rule (continued across groups,
+  moved by entries bound to P6 or P7 by their class).
 
 Not implemented
 ---------------

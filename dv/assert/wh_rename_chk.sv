@@ -158,8 +158,10 @@ module wh_rename_chk #(
   for (genvar k = 0; k < W; k++) begin : g_entry
     logic grouped;
     logic fp_head;
+    logic int_tail;    // an integer pair's tail: no FP operation, no FP store data
     assign grouped = iq_valid[k] && (iq_entry[k].is_pair || iq_entry[k].pending);
     assign fp_head = iq_entry[k].head.fu == FU_FMA;
+    assign int_tail = !fp_fu(iq_entry[k].tail.fu) && !iq_entry[k].tail.prs2_fp;
     a_pair_port :
     assert property (
         grouped && !fp_head |-> (iq_entry[k].port == PORT_ALU0) ||
@@ -173,8 +175,7 @@ module wh_rename_chk #(
         (!iq_entry[k].is_pair || (iq_entry[k].tail.fu == FU_FMA)));
     a_int_pair_classes :
     assert property (
-        grouped && !fp_head |-> !iq_entry[k].dst_fp &&
-        (!iq_entry[k].is_pair || (!fp_fu(iq_entry[k].tail.fu) && !iq_entry[k].tail.prs2_fp)));
+        grouped && !fp_head |-> !iq_entry[k].dst_fp && (!iq_entry[k].is_pair || int_tail));
     a_fp_pair_link :
     assert property (
         iq_valid[k] && iq_entry[k].is_pair && fp_head |->

@@ -33,7 +33,6 @@ module wh_rename_form #(
   output wh_rename_pkg::cand_t cand
 );
 
-  import wh_isa_pkg::*;
   import wh_core_pkg::*;
   import wh_rename_pkg::*;
 
@@ -126,10 +125,9 @@ module wh_rename_form #(
   // source and the port class of the pair. An FP tail's operands that do not take the
   // head's result must name one register at most (IQ source field 2), and none when the
   // head's rs3 takes that field.
-  function automatic logic tail_check(logic h_fp, logic h_r4, logic t_alu, logic t_st,
-                                      logic t_br, logic t_fma, logic [NSRC-1:0] l,
-                                      logic [NSRC-1:0] sv, reg_key_t [NSRC-1:0] k,
-                                      output own_sel_e os, output pcls_e cls);
+  function automatic logic tail_check(
+      logic h_fp, logic h_r4, logic t_alu, logic t_st, logic t_br, logic t_fma, logic [NSRC-1:0] l,
+      logic [NSRC-1:0] sv, reg_key_t [NSRC-1:0] k, output own_sel_e os, output pcls_e cls);
     logic [NSRC-1:0] o;
     logic fits;
     o = sv & ~l;

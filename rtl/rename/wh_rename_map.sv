@@ -57,6 +57,7 @@ module wh_rename_map #(
   localparam int unsigned CK_BITS = NA * PREG_BITS;
 
   typedef preg_t [31:FIRST] map_t;
+  typedef logic [CK_BITS-1:0] ck_word_t;
 
   map_t map_q;
   map_t cmap_q;
@@ -128,7 +129,7 @@ module wh_rename_map #(
 
   always_comb begin : p_ck_ports
     for (int unsigned i = 0; i < W; i++) begin
-      ck_wr_data[i] = snap[i];
+      ck_wr_data[i] = ck_word_t'(snap[i]);
       for (int unsigned e = 0; e < NC; e++) begin
         ck_wr_en[i][e] = ck_we[e] && (ck_slot[e] == slot_t'(i));
       end
@@ -136,7 +137,7 @@ module wh_rename_map #(
     for (int unsigned e = 0; e < NC; e++) begin
       ck_rd_sel[0][e] = (kill_tag == BR_TAG_BITS'(e));
     end
-    ck_rd = ck_rd_data[0];
+    ck_rd = map_t'(ck_rd_data[0]);
   end
 
   wh_flop_array #(

@@ -213,8 +213,7 @@ module wh_rename_rn1 #(
 
   function automatic src_ref_t find_src(reg_key_t r, int unsigned i, reg_key_t [W-1:0] g_rd,
                                         logic [W-1:0] g_alloc, reg_key_t [W-1:0] p_rd,
-                                        logic [W-1:0] p_alloc, preg_t [31:1] mp,
-                                        preg_t [31:0] fmp);
+                                        logic [W-1:0] p_alloc, preg_t [31:1] mp, preg_t [31:0] fmp);
     src_ref_t s;
     s.from = SRC_MAP;
     s.slot = '0;

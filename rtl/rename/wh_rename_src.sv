@@ -95,40 +95,34 @@ module wh_rename_src #(
 
   // Source state: the physical register, and the tag and ready bit for the IQ
   function automatic iq_src_t mk_src(src_ref_t r, logic v, logic fp, logic wr, preg_t wk,
-                                     preg_t [W-1:0] np, preg_t [W-1:0] sw,
-                                     last_slot_t [W-1:0] lg, output preg_t prs);
+                                     preg_t [W-1:0] np, preg_t [W-1:0] sw, last_slot_t [W-1:0] lg,
+                                     output preg_t prs);
     iq_src_t s;
     s.valid = v;
     s.fp = v && fp;
     s.ready = 1'b1;
     s.tag = '0;
     prs = '0;
-    if (v) begin
-      case (r.from)
-        SRC_GRP: begin
-          s.ready = 1'b0;
-          for (int unsigned k = 0; k < W; k++) begin
-            if (r.slot == slot_t'(k)) begin
-              prs = np[k];
-              s.tag = sw[k];
-            end
-          end
+    if (v && (r.from == SRC_GRP)) begin
+      s.ready = 1'b0;
+      for (int unsigned k = 0; k < W; k++) begin
+        if (r.slot == slot_t'(k)) begin
+          prs = np[k];
+          s.tag = sw[k];
         end
-        SRC_PREV: begin
-          s.ready = 1'b0;
-          for (int unsigned k = 0; k < W; k++) begin
-            if (r.slot == slot_t'(k)) begin
-              prs = lg[k].preg;
-              s.tag = lg[k].wake;
-            end
-          end
+      end
+    end else if (v && (r.from == SRC_PREV)) begin
+      s.ready = 1'b0;
+      for (int unsigned k = 0; k < W; k++) begin
+        if (r.slot == slot_t'(k)) begin
+          prs = lg[k].preg;
+          s.tag = lg[k].wake;
         end
-        default: begin
-          prs = r.map_preg;
-          s.ready = wr;
-          s.tag = wr ? r.map_preg : wk;
-        end
-      endcase
+      end
+    end else if (v) begin
+      prs = r.map_preg;
+      s.ready = wr;
+      s.tag = wr ? r.map_preg : wk;
     end
     return s;
   endfunction
