@@ -26,6 +26,7 @@ class tb_rename_group;
   bit pend_written;      // this group's candidate was written pending
   bit released;          // this group's candidate was released in DS
   preg_t head_pdst;      // register of the candidate's head, once written pending
+  iq_src_t head_s3;      // rs3 source of the candidate's head as written (an R4 FMA head)
 
   function new(int unsigned id_i, int unsigned width_i, bit en_i, int unsigned cycle);
     id = id_i;
@@ -41,6 +42,7 @@ class tb_rename_group;
     pend_written = 0;
     released = 0;
     head_pdst = '0;
+    head_s3 = '0;
   endfunction
 
   function int unsigned n();

@@ -11,7 +11,12 @@
 // before the group left RN2, otherwise the producer's wake tag (the MOP tag for an
 // instruction of a pair); the pairs exactly those the formation rules choose (written from
 // the chapter in tb_rename_rules, with the pending tail checked across the two groups);
-// the pending-pair protocol; port alternation; the performance events. The bench reads
+// the pending-pair protocol; port alternation; the performance events. Registers are
+// modelled as (class, number) keys (tb_rename_rules): integer and FP destinations come
+// from their own free lists, FP sources carry their class bit, an R4 FMA's rs3 is IQ
+// source field 2, FP pairs follow the integration chapter's source-field rule, FMA
+// entries alternate between P6 and P7 and the other FP operations have fixed ports. The
+// bench reads
 // two strobes of the unit (the RN2 advance) to know which group is in RN2 in a cycle, and
 // the free-list count, checkpoint state and map after a drain.
 module tb_rename_harness #(
@@ -33,6 +38,7 @@ module tb_rename_harness #(
   localparam wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::cfg_select(CONFIG);
   localparam int unsigned W = CFG.decode_width;
   localparam int unsigned NP = CFG.phys_regs;
+  localparam int unsigned NPF = CFG.fp_phys_regs;
   localparam int unsigned NC = CFG.br_checkpoints;
   localparam int unsigned ROB_N = CFG.rob_entries;
   localparam int unsigned IQ_N = CFG.iq_entries;
@@ -99,8 +105,9 @@ module tb_rename_harness #(
   tb_rename_group ds_grp;
   rob_rec_t rob[$];
   rob_ptr_t rob_tail;
-  cm_rec_t cmap[32];
+  cm_rec_t cmap[64];              // by register key: x0..x31 at 0..31, f0..f31 at 32..63
   bit inuse[NP];
+  bit finuse[NPF];
   int unsigned iq_held[$];    // head sequence number of each held IQ entry
   int unsigned lq_head;
   int unsigned lq_occ;
@@ -108,6 +115,7 @@ module tb_rename_harness #(
   int unsigned sq_occ;
   int unsigned sq_committed;
   bit alu_next;
+  bit fp_next;
   bit group_en;
   preg_t stale_of[int unsigned];  // previous mapping of each dispatched destination
   int unsigned last_latency;      // decode-to-dispatch cycles of the last dispatched group
@@ -143,8 +151,10 @@ module tb_rename_harness #(
   // Expected performance events of the previous cycle
   int unsigned exp_pairs;
   int unsigned exp_rejected;
+  int unsigned exp_fp_pairs;
   int unsigned nx_pairs;
   int unsigned nx_rejected;
+  int unsigned nx_fp_pairs;
 
   // Statistics
   int unsigned st_dispatched;
@@ -155,6 +165,8 @@ module tb_rename_harness #(
   int unsigned st_flushes;
   int unsigned st_ready_src;
   int unsigned st_mop_tag_src;
+  int unsigned st_fp_dispatched;
+  int unsigned st_fp_pairs;
   int unsigned last_disp_cycle;
 
   // ---------------------------------------------------------------------------
@@ -206,12 +218,11 @@ module tb_rename_harness #(
     return -1;
   endfunction
 
-  // Producer of register a for the next instruction in program order
-  function automatic void lookup(areg_t a, output preg_t pdst, output preg_t wake,
-                                 output bit retired, output int unsigned cycle,
-                                 output bit at_reset);
+  // Producer of register key a for the next instruction in program order
+  function automatic void lookup(int a, output preg_t pdst, output preg_t wake, output bit retired,
+                                 output int unsigned cycle, output bit at_reset);
     for (int i = rob.size() - 1; i >= 0; i--) begin
-      if (rob[i].alloc && (rob[i].u.rd == a)) begin
+      if (rob[i].alloc && (tb_rename_rules::rd_key(rob[i].u) == a)) begin
         pdst = rob[i].pdst;
         wake = rob[i].wake;
         retired = 0;
@@ -237,13 +248,14 @@ module tb_rename_harness #(
     ds_grp = null;
     rob.delete();
     rob_tail = '0;
-    for (int a = 0; a < 32; a++) begin
-      cmap[a].pdst = preg_t'(a);
-      cmap[a].wake = preg_t'(a);
+    for (int a = 0; a < 64; a++) begin
+      cmap[a].pdst = preg_t'(a % 32);
+      cmap[a].wake = preg_t'(a % 32);
       cmap[a].cycle = 0;
       cmap[a].at_reset = 1;
     end
     for (int p = 0; p < int'(NP); p++) inuse[p] = (p >= 1) && (p < 32);
+    for (int p = 0; p < int'(NPF); p++) finuse[p] = (p < 32);
     iq_held.delete();
     lq_head = 0;
     lq_occ = 0;
@@ -251,12 +263,15 @@ module tb_rename_harness #(
     sq_occ = 0;
     sq_committed = 0;
     alu_next = 0;
+    fp_next = 0;
     kill_next = 0;
     flush_next = 0;
     exp_pairs = 0;
     exp_rejected = 0;
+    exp_fp_pairs = 0;
     nx_pairs = 0;
     nx_rejected = 0;
+    nx_fp_pairs = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -301,6 +316,7 @@ module tb_rename_harness #(
         cs[n_commit].rob_idx = rob[i].ptr[ROB_IDX_BITS-1:0];
         cs[n_commit].rd = rob[i].u.rd;
         cs[n_commit].rd_valid = rob[i].alloc;
+        cs[n_commit].rd_fp = rob[i].alloc && rob[i].u.rd_fp;
         cs[n_commit].pdst = rob[i].pdst;
         cs[n_commit].stale_pdst = '0;
         cs[n_commit].is_load = rob[i].is_load;
@@ -384,7 +400,7 @@ module tb_rename_harness #(
   // ---------------------------------------------------------------------------
   // Dispatch check
   // ---------------------------------------------------------------------------
-  function automatic iq_src_t exp_src(bit v, areg_t a, int unsigned exit_cycle, output preg_t prs);
+  function automatic iq_src_t exp_src(bit v, int a, int unsigned exit_cycle, output preg_t prs);
     iq_src_t s;
     preg_t pdst;
     preg_t wake;
@@ -397,18 +413,35 @@ module tb_rename_harness #(
     lookup(a, pdst, wake, retired, cycle, at_reset);
     prs = pdst;
     s.valid = 1;
+    s.fp = (a >= 32);
     s.ready = retired && (at_reset || (cycle < exit_cycle));
     s.tag = s.ready ? pdst : wake;
     return s;
   endfunction
 
   function automatic void check_exe(
-      string what, exe_uop_t e, dec_uop_t u, rob_ptr_t ptr, preg_t prs1, preg_t prs2, bit alloc,
-      preg_t pdst, br_mask_t mask, br_tag_t tag, int unsigned lqi, int unsigned sqi);
+      string what, exe_uop_t e, dec_uop_t u, rob_ptr_t ptr, preg_t prs1, preg_t prs2, preg_t prs3,
+      bit alloc, preg_t pdst, br_mask_t mask, br_tag_t tag, int unsigned lqi, int unsigned sqi);
     bit r1v;
     bit r2v;
-    r1v = tb_rename_rules::eff(u.rs1_valid, u.rs1);
-    r2v = tb_rename_rules::eff(u.rs2_valid, u.rs2);
+    r1v = tb_rename_rules::src_v(u, 0);
+    r2v = tb_rename_rules::src_v(u, 1);
+    if ((e.prs1_fp != (r1v && u.rs1_fp)) || (e.prs2_fp != (r2v && u.rs2_fp)) ||
+        (e.pdst_fp != (alloc && u.rd_fp)) || (e.prs3_valid != u.rs3_valid) ||
+        (u.rs3_valid && (e.prs3 != prs3)) || (e.fp_fmt != u.fp_fmt) || (e.fp_rm != u.fp_rm)) begin
+      fail($sformatf(
+           "%s seq %0d: FP fields (classes %0b%0b%0b, prs3 %0d/%0b, expected %0d/%0b)",
+           what,
+           u.insn,
+           e.prs1_fp,
+           e.prs2_fp,
+           e.pdst_fp,
+           e.prs3,
+           e.prs3_valid,
+           prs3,
+           u.rs3_valid
+           ));
+    end
     if ((e.fu != u.fu) || (e.op != u.op) || (e.op32 != u.op32) || (e.mem_size != u.mem_size) ||
         (e.mem_unsigned != u.mem_unsigned) || (e.src1_sel != u.src1_sel) ||
         (e.src2_sel != u.src2_sel) || (e.imm != u.imm) || (e.csr_imm != u.csr_imm) ||
@@ -467,7 +500,7 @@ module tb_rename_harness #(
   endfunction
 
   function automatic void check_src(string what, int unsigned seq, iq_src_t got, iq_src_t exp);
-    if ((got.valid != exp.valid) || (got.ready != exp.ready) ||
+    if ((got.valid != exp.valid) || (got.ready != exp.ready) || (got.fp != exp.fp) ||
         (exp.valid && (got.tag != exp.tag))) begin
       fail($sformatf(
            "%s seq %0d: source {v %0b, r %0b, tag %0d}, expected {v %0b, r %0b, tag %0d}",
@@ -487,8 +520,10 @@ module tb_rename_harness #(
   typedef struct {
     iq_src_t s1;
     iq_src_t s2;
+    iq_src_t s3;
     preg_t prs1;
     preg_t prs2;
+    preg_t prs3;
     rob_ptr_t ptr;
     br_mask_t mask;
     br_tag_t tag;
@@ -669,13 +704,15 @@ module tb_rename_harness #(
       ex[i].lqi = (lq_t0 + nld) % LQ_N;
       ex[i].sqi = (sq_t0 + nsq) % SQ_N;
       ex[i].alloc = tb_rename_rules::alloc(u);
-      ex[i].s1 = exp_src(tb_rename_rules::eff(u.rs1_valid, u.rs1), u.rs1, g.exit_cycle,
-                         ex[i].prs1);
-      ex[i].s2 = exp_src(tb_rename_rules::eff(u.rs2_valid, u.rs2), u.rs2, g.exit_cycle,
-                         ex[i].prs2);
+      ex[i].s1 = exp_src(tb_rename_rules::src_v(u, 0), tb_rename_rules::src_key(u, 0),
+                         g.exit_cycle, ex[i].prs1);
+      ex[i].s2 = exp_src(tb_rename_rules::src_v(u, 1), tb_rename_rules::src_key(u, 1),
+                         g.exit_cycle, ex[i].prs2);
+      ex[i].s3 = exp_src(tb_rename_rules::src_v(u, 2), tb_rename_rules::src_key(u, 2),
+                         g.exit_cycle, ex[i].prs3);
       if (ex[i].s1.valid && !ex[i].s1.ready && (ex[i].s1.tag != ex[i].prs1)) st_mop_tag_src++;
       stale = '0;
-      if (ex[i].alloc) lookup(u.rd, stale, wk, rt, cy, ar);
+      if (ex[i].alloc) lookup(tb_rename_rules::rd_key(u), stale, wk, rt, cy, ar);
       ex[i].mask = '0;
       foreach (rob[m]) if (rob[m].is_br && !rob[m].resolved) ex[i].mask[rob[m].tag] = 1'b1;
       ex[i].mask &= ~resolving;
@@ -701,7 +738,8 @@ module tb_rename_harness #(
           ((g.role[i] == tb_rename_group::ROLE_PTAIL) && completes);
       if ((re.ftq_idx != u.ftq_idx) || (re.ftq_offset != u.ftq_offset) ||
           (re.is_rvc != u.is_rvc) || (re.fu != u.fu) || (re.op != u.op) || (re.rd != u.rd) ||
-          (re.serialize != u.serialize) || (re.exc != u.exc)) begin
+          (re.serialize != u.serialize) || (re.exc != u.exc) || (re.fp_dirty != u.fp_dirty) ||
+          (re.rd_fp != (ex[i].alloc && u.rd_fp))) begin
         fail($sformatf("seq %0d: ROB decoded fields differ", u.insn));
       end
       if ((re.rd_valid != ex[i].alloc) || (re.complete != tb_rename_rules::rob_only(
@@ -728,7 +766,19 @@ module tb_rename_harness #(
              pair_tail
              ));
       end
-      if (ex[i].alloc) begin
+      if (ex[i].alloc && u.rd_fp) begin
+        if ((32'(re.pdst) >= NPF) || finuse[re.pdst]) begin
+          fail($sformatf("seq %0d: FP destination %0d is in use or out of range", u.insn, re.pdst));
+        end else begin
+          finuse[re.pdst] = 1;
+        end
+        if (re.stale_pdst != stale) begin
+          fail($sformatf(
+               "seq %0d: stale FP register %0d, expected %0d", u.insn, re.stale_pdst, stale));
+        end
+        stale_of[u.insn] = stale;
+        st_fp_dispatched++;
+      end else if (ex[i].alloc) begin
         if ((re.pdst == '0) || (32'(re.pdst) >= NP) || inuse[re.pdst]) begin
           fail($sformatf("seq %0d: destination %0d is in use or out of range", u.insn, re.pdst));
         end
@@ -762,6 +812,14 @@ module tb_rename_harness #(
     end
     if (n_pairs + (completes ? 1 : 0) > 0) st_pairs += n_pairs + (completes ? 1 : 0);
     nx_pairs = n_pairs + (completes ? 1 : 0);
+    nx_fp_pairs = 0;
+    for (int i = 0; i < int'(n); i++) begin
+      if ((pair_tail_of[i] >= 0) && g.u[i].rd_fp) nx_fp_pairs++;
+    end
+    if (completes) begin
+      if (g.prev.u[g.prev.cand_slot].rd_fp) nx_fp_pairs++;
+    end
+    st_fp_pairs += nx_fp_pairs;
     if (g.released) nx_rejected++;
     // IQ entry contents
     foreach (exp_iq[k]) begin
@@ -772,11 +830,12 @@ module tb_rename_harness #(
       e = iq_if.entry[k];
       i = exp_iq[k];
       hu = g.u[i];
-      check_exe("IQ head", e.head, hu, ex[i].ptr, ex[i].prs1, ex[i].prs2, ex[i].alloc, ex[i].pdst,
-                ex[i].mask, ex[i].tag, ex[i].lqi, ex[i].sqi);
+      check_exe("IQ head", e.head, hu, ex[i].ptr, ex[i].prs1, ex[i].prs2, ex[i].prs3, ex[i].alloc,
+                ex[i].pdst, ex[i].mask, ex[i].tag, ex[i].lqi, ex[i].sqi);
       check_src("IQ src0", hu.insn, e.src[0], ex[i].s1);
       check_src("IQ src1", hu.insn, e.src[1], ex[i].s2);
-      if ((e.dst_valid != ex[i].alloc) || (ex[i].alloc && (e.dst_tag != ex[i].pdst))) begin
+      if ((e.dst_valid != ex[i].alloc) || (ex[i].alloc && (e.dst_tag != ex[i].pdst)) ||
+          (e.dst_fp != (ex[i].alloc && hu.rd_fp))) begin
         fail($sformatf("seq %0d: IQ destination differs", hu.insn));
       end
       if (e.at_head_only != ((hu.fu == FU_CSR) || (hu.fu == FU_AMO))) begin
@@ -784,12 +843,17 @@ module tb_rename_harness #(
       end
       cls = 3;
       fixed = PORT_ALU0;
+      // FP: 4 alternating P6/P7 (FMA), 5 P6, 6 P7
       case (hu.fu)
         FU_BRU: fixed = PORT_BRU;
         FU_MUL, FU_DIV: fixed = PORT_MDU;
         FU_LOAD: fixed = PORT_LOAD;
         FU_STORE, FU_AMO: fixed = PORT_STORE;
         FU_CSR: cls = 1;
+        FU_FMA: cls = 4;
+        FU_FDIV: cls = 6;
+        FU_FMISC: cls = (hu.op.fp == FP_MV_F_X) ? 6 : 5;
+        FU_FCVT: cls = (hu.op.fp == FP_CVT_F_X) ? 6 : 5;
         default: cls = 0;
       endcase
       if (g.role[i] == tb_rename_group::ROLE_HEAD) begin
@@ -797,27 +861,49 @@ module tb_rename_harness #(
         iq_src_t own;
         bit l1;
         bit l2;
+        bit l3;
         int os;
         t = g.partner[i];
-        check_exe("IQ tail", e.tail, g.u[t], ex[t].ptr, ex[t].prs1, ex[t].prs2, ex[t].alloc,
-                  ex[t].pdst, ex[t].mask, ex[t].tag, ex[t].lqi, ex[t].sqi);
-        void'(tb_rename_rules::tail_cand(g.u[t], hu.rd, l1, l2, os));
-        own = (os == 1) ? ex[t].s1 : (os == 2) ? ex[t].s2 : '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
+        check_exe("IQ tail", e.tail, g.u[t], ex[t].ptr, ex[t].prs1, ex[t].prs2, ex[t].prs3,
+                  ex[t].alloc, ex[t].pdst, ex[t].mask, ex[t].tag, ex[t].lqi, ex[t].sqi);
+        void'(tb_rename_rules::tail_cand3(hu, g.u[t], l1, l2, l3, os));
+        own = (os == 1) ? ex[t].s1 : (os == 2) ? ex[t].s2 : (os == 3) ? ex[t].s3 : '{
+            valid: 1'b0,
+            fp: 1'b0,
+            tag: '0,
+            ready: 1'b1
+        };
+        // An R4 head keeps its rs3 in field 2
+        if (hu.rs3_valid) own = ex[i].s3;
         check_src("IQ src2", g.u[t].insn, e.src[2], own);
-        if ((e.tail_link.src1 != l1) || (e.tail_link.src2 != l2)) begin
+        if ((e.tail_link.src1 != l1) || (e.tail_link.src2 != l2) || (e.tail_link.src3 != l3)) begin
           fail($sformatf("seq %0d: tail_link differs", g.u[t].insn));
         end
-        cls = (g.u[t].fu == FU_BRU) ? 1 : (g.u[t].fu == FU_STORE) ? 2 : 0;
+        cls = (hu.fu == FU_FMA) ? 4 : (g.u[t].fu == FU_BRU) ? 1 : (g.u[t].fu == FU_STORE) ? 2 : 0;
       end else begin
-        if (e.src[2].valid) fail($sformatf("seq %0d: src2 valid on a single", hu.insn));
+        iq_src_t exp2;
+        exp2 = hu.rs3_valid ? ex[i].s3 : '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
+        check_src("IQ src2 (single)", hu.insn, e.src[2], exp2);
         if ((g.role[i] == tb_rename_group::ROLE_CAND) && pend_obs) begin
           dec_uop_t tu;
           tu = rn2_grp.u[g.cand_pos];
-          cls = (tu.fu == FU_BRU) ? 1 : (tu.fu == FU_STORE) ? 2 : 0;
+          cls = (hu.fu == FU_FMA) ? 4 : (tu.fu == FU_BRU) ? 1 : (tu.fu == FU_STORE) ? 2 : 0;
         end
       end
-      // Port: ALT entries alternate from alu_next; P0/P1 bindings steer it
-      if (cls == 0) begin
+      // Port: ALT entries alternate from alu_next; P0/P1 bindings steer it; the FP ports
+      // likewise with fp_next
+      if (cls == 4) begin
+        if (e.port != (fp_next ? PORT_FP1 : PORT_FP0)) begin
+          fail($sformatf("seq %0d: port %0d, expected FP%0d", hu.insn, e.port, fp_next));
+        end
+        fp_next = ~fp_next;
+      end else if (cls == 5) begin
+        if (e.port != PORT_FP0) fail($sformatf("seq %0d: port %0d, expected P6", hu.insn, e.port));
+        fp_next = 1;
+      end else if (cls == 6) begin
+        if (e.port != PORT_FP1) fail($sformatf("seq %0d: port %0d, expected P7", hu.insn, e.port));
+        fp_next = 0;
+      end else if (cls == 0) begin
         if (e.port != (alu_next ? PORT_ALU1 : PORT_ALU0)) begin
           fail($sformatf("seq %0d: port %0d, expected ALU%0d", hu.insn, e.port, alu_next));
         end
@@ -838,15 +924,26 @@ module tb_rename_harness #(
       int p;
       bit l1;
       bit l2;
+      bit l3;
       int os;
       iq_src_t own;
+      dec_uop_t ph;
       p = g.claim_pos;
+      ph = g.prev.u[g.prev.cand_slot];
       check_exe("pend tail", iq_if.pend_tail.tail, g.u[p], ex[p].ptr, ex[p].prs1, ex[p].prs2,
-                ex[p].alloc, ex[p].pdst, ex[p].mask, ex[p].tag, ex[p].lqi, ex[p].sqi);
-      void'(tb_rename_rules::tail_cand(g.u[p], g.prev.u[g.prev.cand_slot].rd, l1, l2, os));
-      own = (os == 1) ? ex[p].s1 : (os == 2) ? ex[p].s2 : '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
+                ex[p].prs3, ex[p].alloc, ex[p].pdst, ex[p].mask, ex[p].tag, ex[p].lqi, ex[p].sqi);
+      void'(tb_rename_rules::tail_cand3(ph, g.u[p], l1, l2, l3, os));
+      own = (os == 1) ? ex[p].s1 : (os == 2) ? ex[p].s2 : (os == 3) ? ex[p].s3 : '{
+          valid: 1'b0,
+          fp: 1'b0,
+          tag: '0,
+          ready: 1'b1
+      };
+      // An R4 head's completion repeats the head's rs3 source (rename chapter, "Pending pairs")
+      if (ph.rs3_valid) own = g.prev.head_s3;
       check_src("pend tail src", g.u[p].insn, iq_if.pend_tail.tail_src, own);
-      if ((iq_if.pend_tail.tail_link.src1 != l1) || (iq_if.pend_tail.tail_link.src2 != l2)) begin
+      if ((iq_if.pend_tail.tail_link.src1 != l1) || (iq_if.pend_tail.tail_link.src2 != l2) ||
+          (iq_if.pend_tail.tail_link.src3 != l3)) begin
         fail($sformatf("seq %0d: pending tail_link differs", g.u[p].insn));
       end
     end
@@ -869,10 +966,14 @@ module tb_rename_harness #(
         if ((le.is_load != (g.u[i].fu == FU_LOAD)) ||
             (le.is_store != ((g.u[i].fu == FU_STORE) || (g.u[i].fu == FU_AMO))) ||
             (le.is_amo != (g.u[i].fu == FU_AMO)) || (le.mem_op != g.u[i].op.mem) ||
-            (le.mem_size != g.u[i].mem_size) || (le.mem_unsigned != g.u[i].mem_unsigned) ||
-            (le.rob_idx != ex[i].ptr[ROB_IDX_BITS-1:0]) || (le.br_mask != ex[i].mask) ||
-            (32'(le.lq_idx) != ex[i].lqi) || (32'(le.sq_idx) != ex[i].sqi) ||
-            (le.ssp_pc != ssp_pc_t'((block_pc_of(
+            (le.fp != (((g.u[i].fu == FU_LOAD) && g.u[i].rd_fp) ||
+                       ((g.u[i].fu == FU_STORE) && tb_rename_rules::src_v(
+                g.u[i], 1
+            ) && g.u[i].rs2_fp))) || (le.mem_size != g.u[i].mem_size) ||
+                (le.mem_unsigned != g.u[i].mem_unsigned) ||
+                (le.rob_idx != ex[i].ptr[ROB_IDX_BITS-1:0]) || (le.br_mask != ex[i].mask) ||
+                (32'(le.lq_idx) != ex[i].lqi) || (32'(le.sq_idx) != ex[i].sqi) ||
+                (le.ssp_pc != ssp_pc_t'((block_pc_of(
                 g.u[i].ftq_idx
             ) + 64'(2 * int'(g.u[i].ftq_offset))) >> 1))) begin
           fail($sformatf("seq %0d: LSQ entry differs", g.u[i].insn));
@@ -880,7 +981,10 @@ module tb_rename_harness #(
       end
     end
     // The candidate's head register, for the wake tag of its tail in the next group
-    if (pend_obs) g.head_pdst = rob[rob.size()-n+g.cand_slot].pdst;
+    if (pend_obs) begin
+      g.head_pdst = rob[rob.size()-n+g.cand_slot].pdst;
+      g.head_s3 = ex[g.cand_slot].s3;
+    end
     rob_tail = rob_add(rob_tail, n);
     last_disp_cycle = cyc;
     last_latency = cyc - g.xfer_cycle;
@@ -906,6 +1010,10 @@ module tb_rename_harness #(
     any_write = (rob_if.valid != '0) || (iq_if.valid != '0) || (lsq_if.valid != '0) ||
         iq_if.pend_tail_valid;
     // Performance events of the previous cycle
+    if (32'(pf_if.rename.fp_pairs_formed) != exp_fp_pairs) begin
+      fail($sformatf(
+           "perf: fp_pairs_formed %0d (expected %0d)", pf_if.rename.fp_pairs_formed, exp_fp_pairs));
+    end
     if ((32'(pf_if.rename.pairs_formed) != exp_pairs) ||
         (32'(pf_if.rename.pointers_rejected) != exp_rejected)) begin
       fail($sformatf(
@@ -918,6 +1026,7 @@ module tb_rename_harness #(
     end
     nx_pairs = 0;
     nx_rejected = 0;
+    nx_fp_pairs = 0;
     prev_rn2 = rn2_grp;
     if (kill_now || flush_now) begin
       if (any_write) fail("dispatch write in a kill or flush cycle");
@@ -974,13 +1083,20 @@ module tb_rename_harness #(
       r = rob.pop_front();
       if (r.alloc) begin
         preg_t st;
+        int a;
         st = stale_of[r.seq];
-        if (!inuse[st]) fail($sformatf("seq %0d: stale register %0d freed twice", r.seq, st));
-        inuse[st] = 0;
-        cmap[r.u.rd].pdst = r.pdst;
-        cmap[r.u.rd].wake = r.wake;
-        cmap[r.u.rd].cycle = cyc;
-        cmap[r.u.rd].at_reset = 0;
+        a = tb_rename_rules::rd_key(r.u);
+        if (r.u.rd_fp) begin
+          if (!finuse[st]) fail($sformatf("seq %0d: stale FP register %0d freed twice", r.seq, st));
+          finuse[st] = 0;
+        end else begin
+          if (!inuse[st]) fail($sformatf("seq %0d: stale register %0d freed twice", r.seq, st));
+          inuse[st] = 0;
+        end
+        cmap[a].pdst = r.pdst;
+        cmap[a].wake = r.wake;
+        cmap[a].cycle = cyc;
+        cmap[a].at_reset = 0;
         stale_of.delete(r.seq);
       end
       if (r.is_load) begin
@@ -1023,6 +1139,7 @@ module tb_rename_harness #(
     end
     exp_pairs = nx_pairs;
     exp_rejected = nx_rejected;
+    exp_fp_pairs = nx_fp_pairs;
   endfunction
 
   function automatic void remove_from(int first);
@@ -1030,7 +1147,8 @@ module tb_rename_harness #(
       rob_rec_t r;
       r = rob.pop_back();
       if (r.alloc) begin
-        inuse[r.pdst] = 0;
+        if (r.u.rd_fp) finuse[r.pdst] = 0;
+        else inuse[r.pdst] = 0;
         stale_of.delete(r.seq);
       end
       if (r.is_load) lq_occ--;
@@ -1145,11 +1263,31 @@ module tb_rename_harness #(
              ));
       end
     end
+    if (32'(u_dut.fp_fl_count) != NPF - 32) begin
+      fail(
+          $sformatf(
+          "after drain (%s): FP free-list count %0d, expected %0d", why, u_dut.fp_fl_count, NPF - 32
+          ));
+    end
+    for (int a = 0; a < 32; a++) begin
+      if (u_dut.u_fmap.map_q[a] != cmap[32+a].pdst) begin
+        fail($sformatf(
+             "after drain (%s): map f%0d = %0d, committed %0d",
+             why,
+             a,
+             u_dut.u_fmap.map_q[a],
+             cmap[32+a].pdst
+             ));
+      end
+    end
     begin
       int unsigned k;
       k = 0;
       for (int p = 0; p < int'(NP); p++) if (inuse[p]) k++;
       if (k != 31) fail($sformatf("after drain (%s): %0d registers in use", why, k));
+      k = 0;
+      for (int p = 0; p < int'(NPF); p++) if (finuse[p]) k++;
+      if (k != 32) fail($sformatf("after drain (%s): %0d FP registers in use", why, k));
     end
     stop_decode = 0;
     no_recovery = 0;
@@ -1309,6 +1447,8 @@ module tb_rename_harness #(
     st_flushes = 0;
     st_ready_src = 0;
     st_mop_tag_src = 0;
+    st_fp_dispatched = 0;
+    st_fp_pairs = 0;
     last_disp_cycle = 0;
     running = 0;
     fl_if.kind = FLUSH_TRAP;
@@ -1333,16 +1473,26 @@ module tb_rename_harness #(
     random_phase(RANDOM_CYCLES / 4, 30);
     stream.pattern_pct = 0;
     drain("after the formation phases");
+    // F and D: mixed integer and FP traffic, FP chains and FP head-between-tail patterns
+    stream.fp_pct = 35;
+    random_phase(RANDOM_CYCLES / 4, 40);
+    stream.pattern_pct = 85;
+    stream.fp_pct = 70;
+    random_phase(RANDOM_CYCLES / 4, 30);
+    stream.pattern_pct = 0;
+    stream.fp_pct = 20;
+    drain("after the FP phases");
     // Reset under traffic
     random_phase(300, 40);
     do_reset(3);
     random_phase(RANDOM_CYCLES / 4, 40);
     drain("at the end");
     $display(
-        "[%0s] %0d instructions dispatched, %0d pairs (%0d pending, %0d released), %0d kills, %0d flushes, %0d ready sources, %0d sources on a MOP tag, %0d errors",
-        CFG_NAME(), st_dispatched, st_pairs, st_pending, st_released, st_kills, st_flushes,
-        st_ready_src, st_mop_tag_src, errors);
-    if (st_pairs == 0 || st_pending == 0 || st_kills == 0 || st_flushes == 0) begin
+        "[%0s] %0d instructions dispatched (%0d with an FP destination), %0d pairs (%0d FP, %0d pending, %0d released), %0d kills, %0d flushes, %0d ready sources, %0d sources on a MOP tag, %0d errors",
+        CFG_NAME(), st_dispatched, st_fp_dispatched, st_pairs, st_fp_pairs, st_pending,
+        st_released, st_kills, st_flushes, st_ready_src, st_mop_tag_src, errors);
+    if (st_pairs == 0 || st_pending == 0 || st_kills == 0 || st_flushes == 0 ||
+        st_fp_pairs == 0 || st_fp_dispatched == 0) begin
       fail("a stimulus class never occurred");
     end
     done = 1;
