@@ -888,9 +888,20 @@ Results
 ~~~~~~~
 
 ``make test TESTS=rename`` (both configurations in one bench, seed 1): passes.
-Vision-host 32,058 instructions dispatched (1,870 pairs, 587 of them pending,
-28 released), 160 kills, 40 flushes; bringup-min 16,931 dispatched, 99 kills,
-48 flushes; 0 errors. The throughput phase gives 4.00 instructions a cycle at
+Vision-host 49,245 instructions dispatched (6,392 with an FP destination),
+2,446 pairs (170 of them FP pairs, 815 pending, 18 released), 258 kills, 75
+flushes; bringup-min 22,320 dispatched (3,033 with an FP destination), 1,129
+pairs (78 FP), 103 kills, 52 flushes; 0 errors. The bench's F and D phases mix
+integer and FP instructions (FMA with two and three sources, divide, moves and
+conversions between the classes, compares, FP loads and stores, f0 and x\ *i*
+/ f\ *i* of one number) and FP head-between-tail patterns; its model keeps the
+registers by class and number, and checks the FP sources, classes, field 2,
+``tail_link.src3``, the FP ports, ``fp_pairs_formed``, and the FP free list
+and FP map after each drain. A planted test bug (the R4 field rule removed from
+``wh_rename_form``, on a copy of the tree) was caught by the bench's model and
+by ``a_fp_pair_r4_field``. The bench does not count pending FP pairs nor R4
+heads apart, so how often the R4 completion path ran is not measured. The
+throughput phase gives 4.00 instructions a cycle at
 vision-host (2.00 at bringup-min) with a latency of 2 cycles from decode to
 DS, with the input skid buffer and decode's registered ready checked against
 the bench's model of the buffer; the LSQ entries' PC bits are checked against

@@ -1,6 +1,7 @@
 // Unit test of the rename unit (wh_rename) in both shipped configurations, side by side on
 // one clock. Each harness (tb_rename_harness) drives the unit through its interfaces with
-// random decoded groups carrying valid, stale and corrupted MOP pointers, random
+// random decoded groups of integer and F and D instructions carrying valid, stale and
+// corrupted MOP pointers, random
 // retirement, branch resolutions, kills and flushes, back-pressure from the ROB, IQ, LQ and
 // SQ, grouping enabled and disabled, and a reset under traffic; it checks every dispatched
 // entry against a model of the rename chapter (program-order producers, free registers,
