@@ -4,10 +4,12 @@ Scheduler microarchitecture
 This chapter specifies the scheduler in ``rtl/issue`` (top module
 ``wh_issue``): the unified issue queue (IQ), its two-stage wakeup/select loop,
 the payload store, the speculative load dependence tracking with replay, the
-deadlock breaker and the last-arriving-operand feedback. It refines the
-architecture chapter's sections "Wakeup and select loop", "Pair timing",
-"Other fixed latencies", "Load timing", "Issue ports", "Macro-op scheme" and
-"Load speculation and replay". The rules in `Scheduling rules`_ are complete
+deadlock breaker and the last-arriving-operand feedback, for the integer ports
+P0 to P5 and the FP ports P6 and P7. It refines the architecture chapter's
+sections "Wakeup and select loop", "Pair timing", "Other fixed latencies",
+"Load timing", "Issue ports", "Macro-op scheme", "Load speculation and replay"
+and "F and D", and the F and D integration chapter's sections "FP pairs", "FP
+issue ports" and "Timing". The rules in `Scheduling rules`_ are complete
 enough to build a cycle-exact reference model from; the unit test does that.
 
 The scheme follows the dissertation *Macro-op Scheduling and Execution*,
@@ -21,7 +23,8 @@ issue-queue-based selective replay of the same dissertation's chapter
 "Experimental Framework", section "Speculative scheduling and replay": an
 entry leaves the IQ only when its issue can no longer be replayed.
 
-Status: written before the RTL. What was run is listed in `Verification`_.
+Status: written before the RTL; the FP part (`FP ports and FP pairs`_) was
+added with the F and D integration. What was run is listed in `Verification`_.
 
 Overview
 --------
@@ -31,13 +34,14 @@ Overview
      wh_iq_alloc_if (DS)        wh_wakeup_if, wh_branch_if, wh_flush_if, wh_commit_if
           |                                  |
    +------v--------+  tag ready   +----------v-----------------------------------+
-   | wh_issue_alloc|<-- table --->| wh_issue_entry x N  (control, 3 source CAMs) |
+   | wh_issue_alloc|<-- tables -->| wh_issue_entry x N  (control, 3 source CAMs) |
    | free entries, | (wh_issue_   |   ready bits (WK, registered)                |
-   | DS readiness, |  ready_table)+---------+------------------------------------+
-   | pending pair  |                        | requests
+   | DS readiness, |  ready_table,+---------+------------------------------------+
+   | pending pair  |  int and FP)           | requests
    +------+--------+              +---------v----------+
-          | write                 | wh_issue_select    |  age matrix, 6 selectors,
-          v                       | port blocks, grants|  registered issue control
+          | write                 | wh_issue_select    |  age matrix, 8 selectors,
+          v                       | port blocks, result|  registered issue control
+          |                       | slots, grants      |
    +--------------+  grant (SL)   +---------+----------+
    | wh_issue_    |<--------------------------+
    | payload      |  head+tail flops, read at SL, issue registers (RF) --> wh_issue_if
@@ -45,14 +49,16 @@ Overview
                                   +--------------------+
                                   | wh_issue_wake      |  fixed-latency broadcast
                                   | (per-port delay    |  pipelines, effective
-                                  |  lines, bus)       |  broadcast bus (8 tags)
+                                  |  lines, bus)       |  broadcast bus (11 tags)
                                   +--------------------+
 
 The IQ has ``iq_entries`` entries (48 in vision-host, 8 in bringup-min); a pair
 is one entry. An entry holds up to three source tags (the head's two sources
-and the tail's own source), one destination tag (the single instruction's
-physical destination, or the head's for a pair: the MOP tag), its port, its
-branch masks and its speculative load set. The payload (the ``exe_uop_t`` of
+and the tail's own source, or for an R4 FMA head its three sources), one
+destination tag (the single instruction's physical destination, or the head's
+for a pair: the MOP tag), its port, its branch masks and its speculative load
+set. A tag is a register class (integer or FP) and a physical register number;
+a broadcast wakes only sources of its own class. The payload (the ``exe_uop_t`` of
 the head and of the tail and the tail's link) is held in flops beside it.
 
 Parameters
@@ -77,7 +83,11 @@ Parameters
    * - ``CFG.phys_regs``
      - 128
      - 48
-     - Tags (physical registers); size of the tag ready table.
+     - Integer tags; size of the integer tag ready table.
+   * - ``CFG.fp_phys_regs``
+     - 96
+     - 48
+     - FP tags; size of the FP tag ready table.
    * - ``CFG.br_checkpoints``
      - 16
      - 4
@@ -86,6 +96,10 @@ Parameters
      - 3
      - 3
      - Multiplier stages; set by the top to the execute unit's stage count.
+   * - ``FMA_LATENCY``
+     - 4
+     - 4
+     - FMA pipe stages (``wh_fpu_pkg``); set by the top.
    * - ``LD_SPEC_SLOTS``
      - 4
      - 4
@@ -97,10 +111,15 @@ a 4-stage multiplier (M1..M4, broadcast t+3); the top passes the execute
 unit's actual stage count, and the broadcast follows it (`Broadcast timing`_).
 The unit test runs vision-host with 3 and bringup-min with 4.
 
+``FMA_LATENCY`` is a module parameter of ``wh_issue`` (default 4, the FPU's
+``FMA_LATENCY``); the top is to pass the FPU package's value.
+
 Elaboration checks (``$fatal``): ``cfg_check(CFG) == CFG_OK``; ``iq_entries``
 between 2 and ``MAX_IQ_ENTRIES`` and at least ``decode_width``;
-``MUL_LATENCY`` between 1 and 8; ``LD_SPEC_SLOTS`` at least 4 (the resolution
-delay, see `Speculative load slots`_).
+``MUL_LATENCY`` between 1 and 8; ``FMA_LATENCY`` between 2 and 4 (an FP
+pair's broadcast delay 2 x ``FMA_LATENCY`` - 1 fits the 7-stage delay line);
+``LD_SPEC_SLOTS`` at least 4 (the resolution delay, see `Speculative load
+slots`_).
 
 Pipeline
 --------
@@ -122,14 +141,16 @@ IQ write), WK, SL and the RF-stage issue registers.
        age-matrix allocation (slot 0 oldest). A pending pair is completed or
        released. The entry takes part in select from the next cycle.
    * - WK
-     - The effective broadcasts of the cycle (at most 8 tags) are compared
+     - The effective broadcasts of the cycle (at most 11 tags) are compared
        with every valid, not-ready source of every entry; the ready bits and
        sets are registered at the end of the cycle. Replays and hit
        resolutions of ``ld_resolve`` and branch kills are applied to the
        same registers in the same cycle.
    * - SL
-     - Requests are formed from the registered ready bits; for each of the
-       six ports the age matrix grants the oldest requester; the grant is
+     - Requests are formed from the registered ready bits, masked by the
+       port blocks, the divider holds and the FP ports' result-slot
+       reservations (registers); for each of the eight ports the age matrix
+       grants the oldest requester; the grant is
        qualified by this cycle's flush, kill and replay; the payload of each
        granted entry is read with the grant and registered as the port's
        issue register; the entry is freed, marked issued, or split.
@@ -195,11 +216,34 @@ For a producer granted in t:
      - P4, P5
      - ``lsu_wakeup`` cycle w
      - w+3
+   * - FMISC, FCVT (FMV included; ``WAKE_FIXED1``)
+     - P6, P7
+     - t+1
+     - t+4
+   * - FMA single, split FP pair's tail (``WAKE_FMA``)
+     - P6, P7
+     - t + ``FMA_LATENCY`` - 1
+     - t + 2 + ``FMA_LATENCY``
+   * - FP pair (MOP tag, ``WAKE_FMA``)
+     - P6, P7
+     - t + 2 x ``FMA_LATENCY`` - 1
+     - t + 2 + 2 x ``FMA_LATENCY``
+   * - FDIV, FSQRT
+     - P7
+     - ``fdiv_wakeup`` cycle w
+     - w+3
    * - Store, conditional branch, ``sfence.vma``, any instruction without a
        destination (``WAKE_NONE``)
      - any
      - none
      - not applicable
+
+FP loads are loads (P4, ``WAKE_LOAD``) whose destination is of the FP class;
+their broadcasts, speculative and from ``lsu_wakeup``, carry the class bit.
+On P6 and P7 every broadcast is three cycles before the result it announces is
+in the port's result register (the consumer's EX cycle), so one result per
+port and cycle (`Result slots of P6 and P7`_) gives one broadcast per port and
+cycle.
 
 The CSR timing leaves one cycle for the CSR unit's response (lane 0 sends the
 request in EX t+2; the old value is returned in t+3). A CSR access is
@@ -207,11 +251,15 @@ serializing and everything younger is flushed after it retires, so its
 broadcast only marks its register ready for the instructions fetched after the
 flush; it is made at a time at which the value is written.
 
-The effective broadcast bus has 8 positions: P0 (1 or 2 cycles), P1, P2, P3
-(multiplier), P4 (load), P5 (split store tails), ``div_wakeup`` and
-``lsu_wakeup``. At most one record of a port reaches its broadcast stage in a
-cycle: P0's 2-cycle CSR broadcast cannot meet a 1-cycle broadcast because P0 is
-not granted in the cycle after a CSR (`Port blocks`_).
+The effective broadcast bus has 11 positions: P0 (1 or 2 cycles), P1, P2, P3
+(multiplier), P4 (load), P5 (split store tails), P6 and P7 (1 cycle to 2 x
+``FMA_LATENCY`` - 1), ``div_wakeup``, ``lsu_wakeup`` and ``fdiv_wakeup``. Each
+position carries a class bit; ``div_wakeup`` is integer and ``fdiv_wakeup`` FP
+whatever their class bit says, ``lsu_wakeup`` carries the load's class. At
+most one record of a port reaches its broadcast stage in a cycle: P0's 2-cycle
+CSR broadcast cannot meet a 1-cycle broadcast because P0 is not granted in the
+cycle after a CSR (`Port blocks`_); on P6 and P7 the result-slot reservation
+keeps them apart.
 
 Every record in its broadcast stage is *effective*: neither the flush, nor
 the branch kill, nor a replay of a slot of its set in that cycle cancels its
@@ -253,9 +301,10 @@ Interfaces
        (``pend_tail_valid``, ``pend_tail``) and release (``pend_release``);
        ``free_count`` out.
    * - ``wh_issue_if.iq issue_o``
-     - Issue registers at RF; ``div_ready`` in.
+     - Issue registers at RF; ``div_ready``, ``fdiv_ready`` in.
    * - ``wh_wakeup_if.iq wakeup_i``
-     - ``div_wakeup``, ``lsu_wakeup``, ``ld_resolve``.
+     - ``div_wakeup``, ``lsu_wakeup``, ``fdiv_wakeup``, ``ld_resolve``,
+       ``stset_hold``, ``st_addr``.
    * - ``wh_branch_if.sink branch_i``
      - ``resolve[1:0]`` (correct resolutions clear mask bits), ``kill``.
    * - ``wh_flush_if.sink flush_i``
@@ -276,10 +325,13 @@ Signal use
 
 * ``valid[i]``, ``entry[i]``: slot i is written in DS. Slots are packed from 0
   in program order. Fields used: ``is_pair``, ``pending``, ``port``,
-  ``src[2:0]`` (``valid``, ``tag``, ``ready``), ``dst_tag``, ``dst_valid``,
-  ``at_head_only``, ``head``, ``tail``, ``tail_link``. ``head.fu`` gives the
-  wake kind and the divide flag; ``tail.fu`` the tail kind (ALU, branch,
-  store); ``head.br_mask`` and ``tail.br_mask`` the two branch masks;
+  ``src[2:0]`` (``valid``, ``fp``, ``tag``, ``ready``), ``dst_tag``,
+  ``dst_valid``, ``dst_fp``, ``at_head_only``, ``head``, ``tail``,
+  ``tail_link``. ``head.fu`` gives the wake kind, the result kind and the
+  divide flag; ``tail.fu`` the tail kind (ALU, branch, store, FMA);
+  ``head.fu`` = ``FU_FMA`` with ``head.prs3_valid`` says that ``src[2]`` is
+  the head's third operand (an R4 head, `FP ports and FP pairs`_);
+  ``head.br_mask`` and ``tail.br_mask`` the two branch masks;
   ``head.rob_idx`` (and ``tail.rob_idx``) the ROB position.
 * ``pending``: the head of a pair whose tail is in the next group. The entry
   does not request until ``pend_tail_valid`` or ``pend_release``. ``is_pair``
@@ -288,7 +340,10 @@ Signal use
 * ``pend_tail_valid``, ``pend_tail``: the tail (``tail``, ``tail_src``,
   ``tail_link``) of the pending entry written in the previous cycle. It is
   written into that entry (the entry index is remembered at the pending
-  write); ``tail_src`` is source 2.
+  write); ``tail_src`` is source 2, except for an R4 FMA head, which wrote its
+  third operand into source 2 at its own DS: ``tail_src`` is then ignored
+  (rename gives it invalid, the tail's operands being all the head's
+  result).
 * ``pend_release``: the pending entry becomes a single instruction.
 * ``free_count``: registered; in cycle c it is the number of entries that are
   free at the start of c, except for entries freed in c-1 by the kill or the
@@ -309,16 +364,26 @@ Signal use
 * ``is_pair[1:0]``, ``tail[1:0]``, ``tail_link[1:0]``: lanes 0 and 1; the
   tail is executed by the lane one cycle after the head. ``tail.br_mask`` is
   the tail's mask.
+* ``fp_is_pair[1:0]``, ``fp_tail[1:0]``, ``fp_tail_link[1:0]``: P6 (index 0)
+  and P7 (index 1); the tail goes into the FMA pipe's waiting station and
+  enters the pipe ``FMA_LATENCY`` cycles after the head. ``fp_tail.br_mask``
+  is the tail's mask; ``fp_tail_link`` (``src1``, ``src2``, ``src3``) names
+  the tail operands that take the head's result.
 * ``ld_slot``: the slot of the load on P4 (the SL cycle number mod 4).
 * ``div_ready`` (in): sampled in SL. Low while the divider cannot accept a
   divide. The divider takes a divide granted in t in its EX cycle t+2, so
   execute keeps ``div_ready`` low from t+3 until it can take the next one;
   the scheduler itself grants no divide in t+1 and t+2 (`Port blocks`_).
+* ``fdiv_ready`` (in): the same for the FP divide and square-root unit and
+  ``FU_FDIV`` entries (``FDIV_HOLD_CYCLES`` = 2: no FDIV or FSQRT granted in
+  t+1 and t+2 after one granted in t).
 
 ``wh_wakeup_if``
 
-* ``div_wakeup``, ``lsu_wakeup``: broadcasts in the cycle they are valid (WK);
-  their ``ld_spec`` is inherited by the sources they wake.
+* ``div_wakeup``, ``lsu_wakeup``, ``fdiv_wakeup``: broadcasts in the cycle
+  they are valid (WK); their ``ld_spec`` is inherited by the sources they
+  wake. ``fdiv_wakeup`` wakes FP sources only, ``div_wakeup`` integer sources
+  only; ``lsu_wakeup.fp`` gives the load's class.
 * ``ld_resolve``: slot ``slot`` resolves in this cycle, as a hit
   (``replay`` = 0) or a replay (``replay`` = 1, ``cause``). It arrives at S+5
   of the load granted in S, from a register of the LSU (the LSU decides hit or
@@ -355,8 +420,9 @@ before it issues, so the registered value is never stale when it is 1.
 
 ``wh_mop_feedback_if``: ``valid`` in t+1 with the head's ``ftq_idx`` and
 ``ftq_offset`` when in t a pair was issued whose tail was last (`Feedback`_),
-or a pair was split. Lane 0's report wins when both lanes report in one
-cycle.
+or a pair was split, on P0, P1, P6 or P7. When several ports report in one
+cycle the first of P0, P1, P6, P7 wins; the others are lost (a lost report
+costs a later report of the same pair, never a result).
 
 ``wh_csr_status_if.mwhctl.load_spec_en``: sampled at the grant of a load;
 when 0 the load gets no broadcast from the scheduler (the LSU wakes its
@@ -366,9 +432,12 @@ CSR write.
 ``wh_perf_if.issue`` is registered: in cycle c it describes the issue
 registers and the inputs of cycle c-1 (the monitor registers it once more):
 
-* ``issued``: instructions in the issue registers in c-1, a pair counting 2,
-  saturated at 7;
-* ``pair_split``: an issue register of lane 0 or 1 held a split head in c-1;
+* ``issued``: instructions in the issue registers in c-1, a pair counting 2
+  (0 to 12);
+* ``fp_issued``: issue registers of P6 and P7 valid in c-1, a pair counting 1
+  (0 to 2);
+* ``pair_split``: an issue register of P0, P1, P6 or P7 held a split head in
+  c-1;
 * ``pair_harmful_feedback``: a feedback report was sent in c-1;
 * ``replay_dcache_miss``, ``replay_bank_conflict``, ``replay_dtlb_miss``,
   ``replay_forward_fail``: an ``ld_resolve`` replay with that cause was
@@ -395,9 +464,10 @@ Entry state
    * - ``is_pair``
      - The entry holds a complete pair.
    * - ``link_wait``
-     - Set by a split for one cycle: source 0 (the tail's link operand, now
-       read from the register file) becomes ready at the end of the next
-       cycle.
+     - Set by a split to the cycles until the tail's link operand (source 0,
+       now read from the register file or the bypass) is ready: 1 for an
+       integer pair (ready at the end of the next cycle), ``FMA_LATENCY`` - 1
+       for an FP pair; counts down to zero.
    * - ``at_head``
      - Registered "oldest in the ROB" flag (see ``wh_commit_if`` above).
    * - ``tail_last``
@@ -407,11 +477,13 @@ Entry state
        SQ index ``st_wait_idx`` has written its address.
    * - ``src[s]`` (s = 0..2)
      - ``valid``, ``ready``, ``spec`` (speculative load set of the
-       broadcast that readied it; empty while not ready), ``tag``.
+       broadcast that readied it; empty while not ready), ``fp``, ``tag``.
        Sources 0 and 1 belong to the head (or the single instruction),
-       source 2 to the tail.
-   * - ``dst_tag``, ``dst_valid``
-     - Broadcast tag.
+       source 2 to the tail, or to the head when ``src2_head``.
+   * - ``src2_head``
+     - Source 2 is the head's third operand (an R4 FMA, single or head).
+   * - ``dst_tag``, ``dst_valid``, ``dst_fp``
+     - Broadcast tag and its class.
    * - ``port``
      - Issue port (``port_e``), bound at dispatch; changed only by a split.
    * - ``wake_kind``
@@ -419,7 +491,12 @@ Entry state
        ``WAKE_CSR``, from ``head.fu`` and ``dst_valid``: ALU and branch ops
        with a destination are ``WAKE_FIXED1``; MUL ``WAKE_MUL``; loads
        ``WAKE_LOAD``; CSR ``WAKE_CSR``; divides, stores, AMOs and every
-       instruction without a destination ``WAKE_NONE``.
+       instruction without a destination ``WAKE_NONE``; FMISC and FCVT
+       ``WAKE_FIXED1``, FMA ``WAKE_FMA``, FDIV ``WAKE_NONE``.
+   * - ``res_kind``
+     - Result-register use on P6 and P7: ``RES_SHORT`` (FMISC, FCVT),
+       ``RES_FMA`` (FMA), ``RES_FDIV`` (FDIV, FSQRT), ``RES_NONE`` (the
+       rest), from ``head.fu``.
    * - ``is_div``, ``is_csr``
      - The instruction is a divide (P3, needs the divider) / a CSR access or
        ``sfence.vma`` (``head.fu`` = ``FU_CSR``).
@@ -427,7 +504,8 @@ Entry state
      - Requests only while ``at_head`` (CSR, ``sfence.vma`` on P0; LR, SC,
        AMO on P5).
    * - ``tail_kind``
-     - ``TAIL_ALU``, ``TAIL_BRANCH``, ``TAIL_STORE`` from ``tail.fu``.
+     - ``TAIL_ALU``, ``TAIL_BRANCH``, ``TAIL_STORE``, ``TAIL_FMA`` from
+       ``tail.fu``.
    * - ``head_mask``, ``tail_mask``
      - Branch masks of the head (or single) and of the tail.
    * - ``rob_idx``, ``tail_rob_idx``
@@ -461,12 +539,15 @@ held (``st_wait``, `Store-set hold`_), ``spec(e)`` holds no slot of
 replayed(t-1) (a source woken with that slot in t-1 is cleared in t; the test
 uses registers only), its
 ``port`` is p, p is not blocked in t (`Port blocks`_), it is not a divide or
-the divider may be granted in t, and one of:
+the divider may be granted in t, it is not an FDIV or the FP divider may be
+granted in t, on P6 and P7 its result slot is free (`Result slots of P6 and
+P7`_), and one of:
 
 * *normal*: every valid source is ready, and ``at_head_only`` is 0 or
   ``at_head`` is 1;
-* *split*: ``is_pair``, ``at_head``, sources 0 and 1 ready (or invalid) with
-  empty sets, and source 2 valid and not ready (the deadlock breaker).
+* *split*: ``is_pair``, ``at_head``, the head's sources (0 and 1, and 2 when
+  ``src2_head``) ready (or invalid) with empty sets, ``src2_head`` = 0 and
+  source 2 valid and not ready (the deadlock breaker).
 
 The *normal* case also holds, whatever the ready bits, for an entry that is
 not ``is_pair`` (a single instruction or a split tail) and is ``at_head``:
@@ -489,7 +570,7 @@ Select
 ~~~~~~
 
 Per port, the grant goes to the oldest requesting entry. Age is allocation
-order (the age matrix, ``wh_age_matrix`` with ``NUM_SEL`` = 6 and
+order (the age matrix, ``wh_age_matrix`` with ``NUM_SEL`` = 8 and
 ``ALLOC_W`` = W); within a DS cycle slot 0 is the oldest. A pair's age is its
 head's. Each entry requests at most one port, so no entry is granted twice.
 
@@ -519,12 +600,16 @@ register holds:
 * lanes 0 and 1: ``is_pair`` = ``is_pair`` and the grant is normal and
   kill(t) does not hit ``tail_mask``; ``tail``, ``tail_link`` from the
   payload, ``tail.br_mask`` = ``tail_mask`` without cleared(t);
+* P6 and P7: ``fp_is_pair``, ``fp_tail``, ``fp_tail_link`` by the same rule;
 * P4: ``ld_slot`` = t mod 4.
 
-The grant also starts a broadcast record (its set is ``ld_spec`` above) when
-``dst_valid`` and the wake kind
+The grant also starts a broadcast record (its set is ``ld_spec`` above, its
+class ``dst_fp``) when ``dst_valid`` and the wake kind
 is not ``WAKE_NONE``, except for a split grant (a split head does not
-broadcast), and except for a load when ``load_spec_en`` is 0. A split grant in
+broadcast), and except for a load when ``load_spec_en`` is 0. A ``WAKE_FMA``
+record has the delay 2 x ``FMA_LATENCY`` - 1 when the grant issues a pair
+(``is_pair`` above) and ``FMA_LATENCY`` - 1 otherwise (a single FMA, a split
+FP tail, an FP pair whose tail kill(t) removes). A split grant in
 a cycle in which kill(t) removes the tail is handled as a normal grant of a
 single instruction (it broadcasts).
 
@@ -534,14 +619,18 @@ Entry after its grant (in the same cycle's update):
   instruction: the head payload is replaced by the tail payload,
   ``head_mask`` by ``tail_mask`` (without cleared(t)), ``rob_idx`` by
   ``tail_rob_idx``; ``is_pair`` = 0; source 0 = {valid, not ready, empty
-  set} with ``link_wait`` = 1; source 1 invalid; source 2 unchanged (it keeps
-  waking); ``port`` = unchanged for an ALU tail, P2 for a branch tail, P5 for
-  a store tail; ``wake_kind`` = ``WAKE_FIXED1``; ``dst_valid`` unchanged (the
-  tail broadcasts the MOP tag, which marks both registers ready);
-  ``is_div``, ``is_csr``, ``at_head_only`` = 0. In t+1 ``link_wait`` sets
-  source 0 ready, so the tail is granted in t+2 at the earliest and reads the
-  head's result from the bypass, like any consumer of a single-cycle
-  instruction.
+  set} with ``link_wait`` = 1 (``FMA_LATENCY`` - 1 for an FMA tail); source 1
+  invalid; source 2 unchanged (it keeps waking); ``port`` = unchanged for an
+  ALU or FMA tail, P2 for a branch tail, P5 for a store tail; ``wake_kind`` =
+  ``WAKE_FIXED1`` (``WAKE_FMA`` for an FMA tail); ``res_kind`` = ``RES_NONE``
+  (``RES_FMA`` for an FMA tail); ``dst_valid`` and ``dst_fp`` unchanged (the
+  tail broadcasts the MOP tag, which marks both registers ready); ``is_div``,
+  ``is_csr``, ``at_head_only`` = 0. ``link_wait`` counts down by one a cycle;
+  in the cycle it is 1 it sets source 0 ready (empty set), and while it is
+  not zero source 0 takes no broadcast. An integer tail is therefore granted in
+  t+2 at the earliest and reads the head's result from the bypass, like any
+  consumer of a single-cycle instruction; an FMA tail in t + ``FMA_LATENCY``
+  at the earliest, like any consumer of an FMA.
 * any other issuing grant: if ``spec(e)`` without resolved(t) is empty, the
   entry is freed; otherwise ``issued`` = 1.
 
@@ -569,7 +658,13 @@ Registered in t from the grants that issued in t, applied in t+1:
 
 Divides: the divider may be granted in t when ``div_ready`` is 1 in t and no
 divide issued in t-1 or t-2 (the scheduler's own reservation until
-``div_ready`` reflects the divide). A blocked port or a held divide does not
+``div_ready`` reflects the divide). FDIV and FSQRT (``RES_FDIV``): the FP
+divider may be granted in t when ``fdiv_ready`` is 1 in t and no FDIV or FSQRT
+issued in t-1 or t-2.
+
+An FP pair does not block its port: its tail waits in the FMA pipe's waiting
+station, and the result-slot reservation keeps the pipe's input free for it
+(`Result slots of P6 and P7`_). A blocked port or a held divide does not
 request, so a younger entry of the same port can be granted instead (a held
 divide lets a multiply through).
 
@@ -577,7 +672,8 @@ Wakeup
 ~~~~~~
 
 For every valid source that is not ready at the start of t: if an effective
-broadcast of t carries its tag, it becomes ready with the union of the sets of
+broadcast of t carries its tag and its class, it becomes ready with the union
+of the sets of
 the matching broadcasts (a slot of replayed(t) in them stays). For every
 source that was ready at the start of t: if its set holds a slot of
 replay_clr(t) it becomes not ready with an empty set. Then the slot of hit(t)
@@ -586,8 +682,9 @@ broadcast of the same tag does not change it). A source woken in t with the
 slot of replayed(t) in its set is therefore ready at the end of t and cleared
 at the end of t+1; its entry does not request in t+1 (`Requests`_).
 
-``link_wait`` at the start of t makes source 0 ready (empty set) at the end of
-t and clears ``link_wait``.
+``link_wait`` = 1 at the start of t makes source 0 ready (empty set) at the
+end of t; ``link_wait`` decreases by one in every cycle in which it is not
+zero.
 
 Kill and flush
 ~~~~~~~~~~~~~~
@@ -597,9 +694,10 @@ In t, with kill(t):
 * an entry whose ``head_mask`` is hit is freed (a pending one included;
   its pending state is dropped);
 * a pair whose ``tail_mask`` is hit and whose ``head_mask`` is not becomes a
-  single instruction: ``is_pair`` = 0, source 2 invalid (its tag is no longer
-  waited on, as the dissertation's section "Branch and load mis-speculation
-  handling" describes), ``tail_last`` = 0; if it is issued it stays issued;
+  single instruction: ``is_pair`` = 0, source 2 invalid unless ``src2_head``
+  (its tag is no longer waited on, as the dissertation's section "Branch and
+  load mis-speculation handling" describes), ``tail_last`` = 0; if it is
+  issued it stays issued;
 * dispatch writes of t whose ``head.br_mask`` is hit are dropped; a complete
   pair slot whose ``tail.br_mask`` alone is hit is written as a single
   instruction; a ``pend_tail_valid`` whose ``tail.br_mask`` is hit acts as
@@ -668,15 +766,17 @@ start of t. The source state written for a source with ``valid``:
 
 1. if rename's ``ready`` is set: ready, empty set;
 2. else if another slot of the same group that may produce it (valid, with
-   ``dst_valid`` and ``dst_tag`` equal to the tag) exists: not ready. For the
+   ``dst_valid``, ``dst_fp`` equal to the class and ``dst_tag`` equal to the
+   tag) exists: not ready. For the
    head's sources (sources 0 and 1) these are the older slots j < i; for the
    tail's own source (source 2 of a pair) every other slot of the group, since
    the instructions between a pair's head and its tail are dispatched in the
    slots after the pair's entry (a slot younger than the tail cannot produce a
    register the tail reads);
-3. else if an effective broadcast of t carries the tag: ready with that
-   broadcast's set;
-4. else the tag ready table's state at the start of t (ready with its set, or
+3. else if an effective broadcast of t carries the tag and the class: ready
+   with that broadcast's set;
+4. else the state of the class's tag ready table at the start of t (ready with
+   its set, or
    not ready), not ready with an empty set when that set holds a slot of
    replay_clr(t);
 
@@ -685,14 +785,19 @@ taken from a broadcast stays; the entry clears the source in t+1). An invalid
 source is ready with an empty set. For the pending tail (``pend_tail_valid``
 in t), step 2 compares ``tail_src`` with every valid slot of the group of t.
 
+Source 2 of a pending head, and of a complete pair slot whose tail kill(t)
+removes alone, is written invalid unless ``src2_head``.
+
 Other fields written: ``is_pair`` = ``is_pair`` and not ``pending``,
-``pending``, ``port``, ``at_head_only``, ``dst_tag``, ``dst_valid``, the wake
-kind, ``is_div``, ``is_csr`` and ``tail_kind`` from ``head.fu``/``tail.fu``,
+``pending``, ``port``, ``at_head_only``, ``dst_tag``, ``dst_valid``,
+``dst_fp``, the wake kind, the result kind, ``src2_head``, ``is_div``,
+``is_csr`` and ``tail_kind`` from ``head.fu``/``tail.fu``,
 the masks without cleared(t) (and the tail removed if kill(t) hits it alone),
 ``rob_idx``, ``tail_rob_idx``, ``tail_last`` = 0, ``issued`` = 0.
 
 Pending completion in t (``pend_tail_valid`` for the pending entry, not
-removed): source 2 written as above, ``tail_mask``, ``tail_rob_idx``,
+removed): source 2 written as above (not for a ``src2_head`` entry, whose
+source 2 stays), ``tail_mask``, ``tail_rob_idx``,
 ``tail_kind``, the tail payload and ``tail_link`` written, ``is_pair`` = 1,
 ``pending`` = 0, ``tail_last`` = 0. ``pend_release`` in t: ``pending`` = 0.
 The IQ remembers one pending entry; a new pending slot may be written in the
@@ -701,8 +806,11 @@ same cycle in which the previous one is completed.
 Tag ready table
 ~~~~~~~~~~~~~~~
 
-The scheduler keeps, for every tag (``phys_regs`` entries), a ready bit and a
-speculative load set. This is the architecture chapter's "ready state read at
+The scheduler keeps, for every tag, a ready bit and a speculative load set, in
+two tables: one of ``phys_regs`` integer tags and one of ``fp_phys_regs`` FP
+tags (``wh_issue_ready_table`` with ``FP_CLASS`` 0 and 1). Every update below
+applies to the table of its class, and a DS read takes the table of the
+source's class (a 2:1 multiplexer after the two reads). This is the architecture chapter's "ready state read at
 rename", kept in the scheduler and read at DS: the interfaces give rename no
 broadcast and ``iq_src_t`` has no speculative set, so rename's ``ready`` bit is
 used only as "known ready without speculation" and every other source is
@@ -719,8 +827,8 @@ read and DS. Updates in t:
   wins over a broadcast of the same cycle;
 * flush empties every set.
 
-Reset: every tag ready with an empty set (the registers of the reset map are
-ready; a free register is cleared when it is next allocated). A pair's tail
+Reset: every tag ready with an empty set, in both tables (the registers of the
+reset maps are ready; a free register is cleared when it is next allocated). A pair's tail
 register is never a wake tag (its consumers wait on the MOP tag), so its table
 entry is not maintained; rename must not give it as a tag. A wake tag that
 rename keeps after its register was freed and reallocated can only make a
@@ -774,6 +882,93 @@ of replayed(t) in its set, and the record that moves on loses the slots of
 resolved(t) and the bits of cleared(t); the own slot takes no part in either
 (`Speculative load slots`_).
 
+FP ports and FP pairs
+---------------------
+
+This section collects the FP rules of the F and D integration chapter as the
+scheduler implements them; the rules above apply to P6 and P7 unchanged where
+this section says nothing.
+
+* Ports. P6 (``PORT_FP0``) and P7 (``PORT_FP1``) are two more selectors of the
+  same age matrix. The port of every FP operation is bound by rename at
+  dispatch (``iq_entry_t.port``; FMA work balanced between P6 and P7, the
+  other FP operations on their fixed port). FP loads issue on P4 and FP stores
+  on P5 as loads and stores; only the class bits of their tags differ.
+* Tags. Every source and every broadcast has a class bit (``iq_src_t.fp``,
+  ``iq_entry_t.dst_fp``, ``wakeup_t.fp``); every tag compare (entry sources,
+  dispatch sources, group dependences, the pending tail, the tag ready tables)
+  takes the class and the register number.
+* Wake and result kinds, from ``head.fu``: ``FU_FMA`` is ``WAKE_FMA`` and
+  ``RES_FMA``; ``FU_FMISC`` and ``FU_FCVT`` are ``WAKE_FIXED1`` and
+  ``RES_SHORT``; ``FU_FDIV`` is ``WAKE_NONE`` (``fdiv_wakeup``) and
+  ``RES_FDIV``.
+* FP pairs. A pair whose head is ``FU_FMA`` is an FP pair (its tail is
+  ``TAIL_FMA``); it issues on its port with ``fp_is_pair``, ``fp_tail`` and
+  ``fp_tail_link``. Source 0 and 1 are the head's rs1 and rs2; source 2 is the
+  head's rs3 when the head is an R4 operation (``src2_head``: ``head.fu`` =
+  ``FU_FMA`` and ``head.prs3_valid``), else the tail's own source. With
+  ``src2_head`` source 2 counts as a head source in the splitting rule, in
+  ``head_spec`` and in the feedback (the tail has no source of its own, so the
+  pair is never split and never reported), it is kept when the tail is killed
+  alone, and a pending completion does not write it.
+* Pair timing. An FP pair granted in t broadcasts its MOP tag once, in t + 2 x
+  ``FMA_LATENCY`` - 1, for the tail's result in t + 2 + 2 x ``FMA_LATENCY``.
+  The head's result (the MOP tag's register) is written in t + 2 +
+  ``FMA_LATENCY``; its consumers wait on the MOP tag and read it later. When
+  kill(t) removes the tail, the head issues alone and broadcasts as a single
+  FMA (t + ``FMA_LATENCY`` - 1). A tail killed after t leaves the pair's
+  record (it carries the head's mask), so the head's register is marked ready
+  at the pair's time.
+* Deadlock breaker, recovery, replay and feedback: as for integer pairs
+  (`Requests`_, `Issue`_, `Kill and flush`_, `Feedback`_). A split FP tail
+  stays on the pair's port as a single FMA; its link operand becomes ready
+  ``FMA_LATENCY`` - 1 cycles after the split (``link_wait``), so it is granted
+  no earlier than a consumer of the split head would be, and it broadcasts the
+  MOP tag as a single FMA. A replay of an issued FP pair returns the whole
+  entry to waiting, pair flag included; its tail was never written into the
+  waiting station (execute drops the head before its unit).
+* Load speculation. An FP consumer of a speculatively woken load carries the
+  load's slot in ``ld_spec`` like an integer one, and its entry stays issued
+  until the load resolves.
+* FDIV and FSQRT: granted only while ``fdiv_ready`` and not in the two cycles
+  after another one (`Port blocks`_); woken by ``fdiv_wakeup``. The FP divider
+  writes the FP file through its own port, so it takes no result slot.
+
+Result slots of P6 and P7
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each FP port has one result register (one write of its FP or integer file a
+cycle and one completion). An operation granted in t takes it in:
+
+* t + 4 (``FP_EX_DELAY`` + ``SHORT_LATENCY``): FMISC, FCVT (``RES_SHORT``);
+* t + 2 + ``FMA_LATENCY``: an FMA, a split head, a split FP tail, an FP
+  pair's head (``RES_FMA``);
+* t + 2 + 2 x ``FMA_LATENCY`` as well: an FP pair's tail.
+
+The port's reservation register ``res_q`` has one bit per future cycle (bit k
+at the start of t: the result register is taken in t + k by an operation
+granted before t, k = 1 to 2 x ``FMA_LATENCY`` + 1). In t an entry requests
+P6 or P7 only if the bit of its own result cycle is clear: bit 4 for
+``RES_SHORT``, bit 2 + ``FMA_LATENCY`` for ``RES_FMA``; ``RES_FDIV`` is masked
+by the FP divider's state instead. A grant that issues in t sets its bits
+(shifted to the next cycle's numbering) and the register moves one bit a
+cycle. A grant that does not issue sets none; an issue squashed later keeps
+its slots (its result register is idle then).
+
+An FP pair needs no more test than a single FMA: no grant before t can have
+reserved t + 2 + 2 x ``FMA_LATENCY``. Its tail enters the FMA pipe in t + 2 +
+``FMA_LATENCY``, the EX cycle of an FMA granted in t + ``FMA_LATENCY``, whose
+result would fall in the tail's slot: the slot test keeps that FMA out, so the
+F and D integration chapter's rule "no FMA operation is selected on that port
+in t + ``FMA_LATENCY``" follows from the reservation. A pair can be granted in
+up to ``FMA_LATENCY`` consecutive cycles on one port; the tails then take the
+port's next ``FMA_LATENCY`` results, as the waiting station expects.
+
+Every broadcast of P6 and P7 is three cycles before its result slot (FMISC and
+FCVT t+1 for t+4, an FMA t + ``FMA_LATENCY`` - 1 for t + 2 + ``FMA_LATENCY``,
+a pair t + 2 x ``FMA_LATENCY`` - 1 for its tail's slot), so the reservation
+also keeps one record of the port in its broadcast stage.
+
 Payload
 -------
 
@@ -781,21 +976,22 @@ Each entry has flops for the head ``exe_uop_t``, the tail ``exe_uop_t`` and
 ``tail_link``. They are written by dispatch (the
 whole entry), by a pending completion (tail and link) and by a split (head
 from tail). The read is done in SL with the combinational grant: a one-hot
-AND-OR multiplexer per port (head for all six ports, tail for P0 and P1) whose
+AND-OR multiplexer per port (head for all eight ports, tail and link for the
+pair ports P0, P1, P6 and P7) whose
 output is registered in the port's issue register, so execute receives the
 payload and the register-file read addresses from flops at the start of RF.
 This is the timing a RAM with registered read data would give (address in SL,
 data in RF).
 
 Why the payload stays in flops: it is read by every port in every cycle. The
-six grants of a cycle read six different entries (the head for all six ports,
-and the tail and link as well for lanes 0 and 1: eight reads at six
-addresses), all in the SL cycle, because each port's issue register must hold
+eight grants of a cycle read eight different entries (the head for all eight
+ports, and the tail and link as well for the four pair ports: twelve reads at
+eight addresses), all in the SL cycle, because each port's issue register must hold
 its payload at the start of RF. In the same cycle up to W dispatch slots, a
 pending completion and a split (the tail copied into the head of the same
 entry) write it. The platform's RAM macros have one port (one read or one write
 a cycle) or one read and one write port, and the RAM wrappers offer the same.
-One macro serves one of the six reads; six copies, one per port, would each
+One macro serves one of the eight reads; eight copies, one per port, would each
 still need every write of the cycle (W + 1 writes a cycle on a one-write-port
 macro), and no copy can be read twice in one cycle by time-multiplexing, since
 all the reads fall in the same cycle. Banking by port does not help: the
@@ -810,9 +1006,9 @@ selected by ``split_now`` (at most one entry a cycle: the pair whose head is the
 oldest in the ROB). No two ports write one entry in a cycle (the arrays'
 checkers assert it). Its stored ``br_mask`` bits have no reader (the
 entry control keeps the masks and overrides ``br_mask`` at the read) and are
-removed by synthesis; what remains, two 119-bit instructions and the 2-bit link
-per entry (``exe_uop_t`` is 135 bits with its 16-bit mask), is 11,520 bits in
-vision-host and 1,920 in bringup-min. The vision-host array is therefore an
+removed by synthesis; what remains, two 135-bit instructions and the 3-bit link
+per entry (``exe_uop_t`` is 151 bits with its 16-bit mask, ``$bits`` of the
+package types), is 13,104 bits in vision-host and 2,184 in bringup-min. The vision-host array is therefore an
 exception to the requirement that every array over 4,096 bits be a RAM wrapper
 instance: a multi-ported register structure that the one-port macros cannot
 implement. The synthesis flow does not count it against its memory limit (a register per
@@ -850,12 +1046,13 @@ position as a candidate (valid, tag, set) from registers only; the broadcast
 stage of a port is chosen by the registered condition "valid and delay equal
 to the stage" (at most one record of a port is in its broadcast stage: P0 is
 not granted in the cycle after a CSR access, P3 holds only multiplies and P4
-only loads; the bound checker asserts the last two). The flush, the kill and
+only loads, P6 and P7 have one result a cycle; the bound checker asserts the
+last three). The flush, the kill and
 the replay do not cancel a broadcast (`Broadcast timing`_): the only qualifier
-left is the valid of ``div_wakeup`` and ``lsu_wakeup``. The receivers (144
-entry sources, the dispatch sources, the 128 tags of the tag ready table)
-compare registered tags; ``ld_resolve`` reaches them only at their register
-inputs: the hit removes its slot from the new set (one AND), and a replay
+left is the valid of ``div_wakeup``, ``lsu_wakeup`` and ``fdiv_wakeup``. The
+receivers (144 entry sources, the dispatch sources, the 128 integer and 96 FP
+tags of the tag ready tables) compare registered tags and classes;
+``ld_resolve`` reaches them only at their register inputs: the hit removes its slot from the new set (one AND), and a replay
 clears a source or tag whose registered set holds the slot replayed in this or
 the previous cycle (``replay_clr``, one AND-OR and the clear). The kill and the
 flush reach the delay-line records only at their register inputs (the record
@@ -870,19 +1067,27 @@ kill therefore drives one AND per entry instead of the write enables of about
 
 Select and capture. Each entry's status for select comes from its registers
 only (``entry_stat_t``); the 48:1 capture of the granted entry's status is
-followed by the late qualification of the six captured values: ``issue`` (the
+followed by the late qualification of the eight captured values: ``issue`` (the
 flush, the kill of the captured head mask, ``replay_clr`` against the
 captured set), the tail kill, the split, the set without the resolved slot,
 the masks without the cleared bits. The kill and ``ld_resolve`` paths into the
-issue registers, the broadcast records and the port blocks are therefore a
-mask test and a few gates after the input, not the capture.
+issue registers, the broadcast records, the port blocks and the result-slot
+reservations are therefore a mask test and a few gates after the input, not
+the capture.
+
+Result-slot reservations. The request of an entry on P6 or P7 is masked by one
+bit of a reservation register of the port, chosen by the entry's registered
+``res_kind`` (`Result slots of P6 and P7`_): the same depth as the divider
+hold, in front of the age matrix, and no term of the cycle's grants. The
+grants enter only the next state of the reservation register, after the
+capture, like the port blocks.
 
 Free count (`Free count`_). The count of the next cycle is N minus the valid
 entries minus the dispatch slots (registers and inputs only), plus the issued
 entries freed by the hit of this cycle (four per-slot population counts of
 the issued entries whose set is one slot, from registers; ``ld_resolve`` selects
 one of them), plus the grants that free their entry whatever the kill and the
-flush do (a 6-input count after the capture). The multiplexer of the
+flush do (an 8-input count after the capture). The multiplexer of the
 resolution term keeps the population counts and the late terms apart, so the
 grant-free count enters only the final 7-bit adder. Entries freed by the kill
 or the flush alone are counted one cycle later, from their valid bits; the
@@ -936,6 +1141,19 @@ differently or leaves open:
 * CSR accesses broadcast in t+2 and block P0 for one cycle, and LR, SC and AMOs
   on P5 are ``at_head_only`` entries like CSR accesses on P0; the architecture
   chapter gives no CSR latency.
+* FP pair's port. The F and D integration chapter blocks FMA selection on a
+  pair's port ``FMA_LATENCY`` cycles after the pair; here that block is the
+  result-slot test of the pair's tail (`Result slots of P6 and P7`_), which
+  blocks the same FMA grants and also FMISC and FCVT grants whose result would
+  fall in the tail's slot.
+* Split FP pairs. The integration chapter applies the deadlock breaker to FP
+  pairs as to integer pairs without timing the split tail; here the split FP
+  tail waits ``FMA_LATENCY`` - 1 cycles for its link operand (`FP ports and FP
+  pairs`_).
+* R4 heads. The integration chapter puts an R4 head's rs3 in source field 2;
+  here ``head.fu`` = ``FU_FMA`` with ``head.prs3_valid`` marks that case
+  (``src2_head``), and for a pending R4 head source 2 is written at the head's
+  DS, not by the pending completion.
 
 Verification
 ------------
@@ -977,6 +1195,18 @@ head carries its own set, `Issue`_). After a drain the bench waits two more
 cycles before it requires ``free_count`` = N (the count returns a flushed
 entry one cycle later). Top-level tests run with it: see the synthesis and
 test notes of the README.
+
+FP ports. The bench dispatches integer instructions only; it checks every
+cycle that P6 and P7 stay idle (no FP traffic) and that ``fp_issued`` is zero,
+so its model covers the FP rules only in that they leave the integer behaviour
+unchanged. The FP rules (class-separated wakeup, FP wake and result timing,
+result-slot reservations, FP pairs, the FP split, ``fdiv_ready``) are not
+exercised by the unit bench. The bound checker asserts, wherever the scheduler
+runs (the unit bench and the top-level tests with FP programs): FP operations
+only on P6 and P7 and nothing else there, FP pair outputs only with an FMA head
+and tail, one result per FP port and cycle (from its own model of the result
+cycles), no FMA entering the pipe with a pair's tail, and FDIV only with
+``fdiv_ready`` and not within two cycles of the previous one.
 
 Not implemented
 ---------------

@@ -12,11 +12,17 @@
 //   bit of the previous cycle's kill; resolved slots absent from the next cycle's sets;
 //   only multiplies and divides on P3 and only loads on P4 (with the lane 0 rule after a
 //   CSR access, this keeps at most one record of a port in its broadcast stage, which
-//   the broadcast bus relies on when it picks the stage from registers alone).
+//   the broadcast bus relies on when it picks the stage from registers alone); FP
+//   operations only on P6 and P7 (FP loads and stores excepted) and nothing else there;
+//   FP pair outputs only with an FMA head and tail; one result per FP port and cycle
+//   (which keeps one record of P6 and P7 in its broadcast stage) and no FMA entering the
+//   pipe with a pair's tail; FDIV only with fdiv_ready and not within two cycles of the
+//   previous one; feedback only with an issue on a pair port.
 // Bind: at the end of this file, into every instance of wh_issue.
 module wh_issue_chk #(
   parameter int unsigned N = 8,
-  parameter int unsigned W = 2
+  parameter int unsigned W = 2,
+  parameter int unsigned FMA_LATENCY = 4
 ) (
   // Clock and synchronous reset
   input logic clk,
@@ -33,7 +39,10 @@ module wh_issue_chk #(
   input wh_core_pkg::ld_spec_t [wh_core_pkg::NUM_PORTS-1:0] iss_ld_spec,
   input logic [1:0] iss_is_pair,
   input wh_core_pkg::exe_uop_t [1:0] iss_tail,
+  input logic [1:0] iss_fp_is_pair,
+  input wh_core_pkg::exe_uop_t [1:0] iss_fp_tail,
   input logic div_ready,
+  input logic fdiv_ready,
   // Kill, flush, load resolution, ROB head
   input wh_core_pkg::br_kill_t kill,
   input logic flush,
@@ -57,6 +66,17 @@ module wh_issue_chk #(
   localparam int unsigned P3 = 32'(PORT_MDU);
   localparam int unsigned P4 = 32'(PORT_LOAD);
   localparam int unsigned P5 = 32'(PORT_STORE);
+  localparam int unsigned P6 = 32'(PORT_FP0);
+  localparam int unsigned P7 = 32'(PORT_FP1);
+  // Result register of an FP port, in cycles after the issue register (RF): FMISC and FCVT,
+  // FMA, a pair's tail
+  localparam int unsigned RES_SHORT = 3;
+  localparam int unsigned RES_FMA = 1 + FMA_LATENCY;
+  localparam int unsigned RES_TAIL = 1 + 2 * FMA_LATENCY;
+
+  function automatic logic is_fp_fu(fu_e fu);
+    return fu inside {FU_FMA, FU_FDIV, FU_FMISC, FU_FCVT};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Select
@@ -217,15 +237,97 @@ module wh_issue_chk #(
 
   a_feedback_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-      feedback_valid |-> (iss_valid[P0] || iss_valid[P1]))
-  else $error("wh_issue_chk: feedback without an issue on lane 0 or 1");
+      feedback_valid |-> (iss_valid[P0] || iss_valid[P1] || iss_valid[P6] || iss_valid[P7]))
+  else $error("wh_issue_chk: feedback without an issue on a pair port");
+
+  // ---------------------------------------------------------------------------
+  // FP ports
+  // ---------------------------------------------------------------------------
+  for (genvar p = 0; p < P6; p++) begin : g_int_port
+    a_no_fp_op :
+    assert property (@(posedge clk) disable iff (!rst_n) iss_valid[p] |-> !is_fp_fu(iss_uop[p].fu))
+    else $error("wh_issue_chk: FP operation issued on integer port %0d", p);
+  end
+
+  logic [1:0][RES_TAIL:0] res_busy_q;
+  logic [1:0][RES_TAIL:0] res_new;
+  logic [1:0] res_conflict;
+  logic fdiv_issue;
+
+  always_comb begin : p_fp_results
+    fdiv_issue = 1'b0;
+    for (int unsigned f = 0; f < 2; f++) begin
+      res_new[f] = '0;
+      if (iss_valid[P6+f]) begin
+        case (iss_uop[P6+f].fu)
+          FU_FMA: begin
+            res_new[f][RES_FMA] = 1'b1;
+            if (iss_fp_is_pair[f]) begin
+              res_new[f][RES_TAIL] = 1'b1;
+            end
+          end
+          FU_FMISC, FU_FCVT: res_new[f][RES_SHORT] = 1'b1;
+          FU_FDIV: fdiv_issue = 1'b1;
+          default: ;
+        endcase
+      end
+      res_conflict[f] = (res_new[f] & res_busy_q[f]) != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      res_busy_q <= '0;
+    end else begin
+      for (int unsigned f = 0; f < 2; f++) begin
+        res_busy_q[f] <= (res_busy_q[f] | res_new[f]) >> 1;
+      end
+    end
+  end
+
+  for (genvar f = 0; f < 2; f++) begin : g_fp_port
+    a_fp_port_fu :
+    assert property (@(posedge clk) disable iff (!rst_n) iss_valid[P6+f] |-> is_fp_fu(
+        iss_uop[P6+f].fu
+    ))
+    else $error("wh_issue_chk: port %0d issues an instruction that is not an FP operation", P6 + f);
+
+    a_fp_pair_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        iss_fp_is_pair[f] |-> (iss_valid[P6+f] && (iss_uop[P6+f].fu == FU_FMA) &&
+        (iss_fp_tail[f].fu == FU_FMA)))
+    else $error("wh_issue_chk: FP pair flag on port %0d without an FMA head and tail", P6 + f);
+
+    a_fp_one_result :
+    assert property (@(posedge clk) disable iff (!rst_n) !res_conflict[f])
+    else $error("wh_issue_chk: two results in one cycle on port %0d", P6 + f);
+
+    a_fp_tail_pipe_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (iss_valid[P6+f] && (iss_uop[P6+f].fu == FU_FMA)) |->
+        !$past(
+        iss_fp_is_pair[f], FMA_LATENCY
+    ))
+    else $error("wh_issue_chk: FMA on port %0d enters the pipe with a pair's tail", P6 + f);
+  end
+
+  a_fdiv_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fdiv_issue |-> ($past(
+      fdiv_ready
+  ) && !$past(
+      fdiv_issue
+  ) && !$past(
+      fdiv_issue, 2
+  )))
+  else $error("wh_issue_chk: FP divide granted while the FP divider is busy");
 
 endmodule
 
 // Bound into every instance of wh_issue (unit and top-level benches).
 bind wh_issue wh_issue_chk #(
-    .N(CFG.iq_entries),
-    .W(CFG.decode_width)
+    .N          (CFG.iq_entries),
+    .W          (CFG.decode_width),
+    .FMA_LATENCY(FMA_LATENCY)
 ) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -239,7 +341,10 @@ bind wh_issue wh_issue_chk #(
     .iss_ld_spec    (issue_o.ld_spec),
     .iss_is_pair    (issue_o.is_pair),
     .iss_tail       (issue_o.tail),
+    .iss_fp_is_pair (issue_o.fp_is_pair),
+    .iss_fp_tail    (issue_o.fp_tail),
     .div_ready      (issue_o.div_ready),
+    .fdiv_ready     (issue_o.fdiv_ready),
     .kill           (branch_i.kill),
     .flush          (flush_i.valid),
     .ld_resolve     (wakeup_i.ld_resolve),

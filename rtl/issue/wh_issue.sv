@@ -1,24 +1,26 @@
-// wh_issue: the scheduler. Unified issue queue with two-stage wakeup/select, six ports.
+// wh_issue: the scheduler. Unified issue queue with two-stage wakeup/select, eight ports.
 //
 // Function: DS writes single instructions and pairs (one entry each) with up to three
-//   source tags; WK sets source ready bits from the cycle's broadcasts (registered); SL
-//   grants the oldest ready entry of each port with an age matrix; the granted payload is
-//   registered as the RF-stage issue register of the port (wh_issue_if). Fixed-latency
-//   producers are broadcast by the scheduler (ALU and pairs t+1, loads t+2 assuming a hit,
-//   multiplies t + MUL_LATENCY - 1, CSR t+2); the divider and the LSU broadcast through
-//   wh_wakeup_if. Speculative load sets are tracked per source and replayed on
-//   ld_resolve; entries leave only when their issue can no longer be replayed. Pairs
-//   block their port (and P2 or P5 for a branch or store tail) in the next cycle; a pair
-//   whose head is the oldest ROB entry and whose tail waits is split. Kill and flush act in
-//   one cycle. Last-arriving tail operands are reported to the MOP detector.
+//   source tags (class and physical register); WK sets source ready bits from the cycle's
+//   broadcasts (registered); SL grants the oldest ready entry of each port with an age
+//   matrix; the granted payload is registered as the RF-stage issue register of the port
+//   (wh_issue_if). Fixed-latency producers are broadcast by the scheduler (ALU, integer
+//   pairs, FMISC and FCVT t+1, loads t+2 assuming a hit, multiplies t + MUL_LATENCY - 1,
+//   CSR t+2, FMA t + FMA_LATENCY - 1, FP pairs t + 2 * FMA_LATENCY - 1); the dividers and
+//   the LSU broadcast through wh_wakeup_if. Speculative load sets are tracked per source
+//   and replayed on ld_resolve; entries leave only when their issue can no longer be
+//   replayed. Integer pairs block their port (and P2 or P5 for a branch or store tail) in
+//   the next cycle; P6 and P7 keep one result a cycle by result-slot reservations. Pairs
+//   at the ROB head with a waiting tail are split; last-arriving tail operands reported.
 // Latency: grant in t -> issue register (RF) in t+1; a broadcast in t lets a consumer be
 //   granted in t+1; a DS write in t is selectable from t+1.
 // Handshakes: dispatch writes at most free_count entries (free_count registered); the
-//   divider is granted only with div_ready and not within 2 cycles of a divide grant.
-//   See the scheduler chapter of the specification.
+//   divider is granted only with div_ready and not within 2 cycles of a divide grant, the
+//   FP divide and square-root unit likewise with fdiv_ready.
 module wh_issue #(
   parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST,
-  parameter int unsigned MUL_LATENCY = 3
+  parameter int unsigned MUL_LATENCY = 3,
+  parameter int unsigned FMA_LATENCY = 4
 ) (
   // Clock and synchronous reset
   input logic clk,
@@ -27,7 +29,7 @@ module wh_issue #(
   wh_iq_alloc_if.iq alloc_i,
   // Issue ports (RF) to execute
   wh_issue_if.iq issue_o,
-  // Divider and LSU wakeups, load resolution
+  // Divider, FP divider and LSU wakeups, load resolution
   wh_wakeup_if.iq wakeup_i,
   // Branch resolution and kill
   wh_branch_if.sink branch_i,
@@ -62,6 +64,9 @@ module wh_issue #(
   end
   if (MUL_LATENCY < 1 || MUL_LATENCY > 8) begin : g_check_mul
     $fatal(1, "wh_issue: MUL_LATENCY must be between 1 and 8");
+  end
+  if (FMA_LATENCY < 2 || FMA_LATENCY > 4) begin : g_check_fma
+    $fatal(1, "wh_issue: FMA_LATENCY must be between 2 and 4");
   end
   if (LD_SPEC_SLOTS + 1 < LOAD_RESOLVE_DELAY) begin : g_check_slots
     $fatal(1, "wh_issue: a slot is reused LD_SPEC_SLOTS cycles later; need 4 or more");
@@ -136,21 +141,25 @@ module wh_issue #(
   logic alloc_valid[W];
   logic [INDEX_BITS-1:0] alloc_index[W];
   logic [W-1:0] clr_valid;
+  logic [W-1:0] clr_fp;
   preg_t [W-1:0] clr_tag;
   preg_t [NUM_RD-1:0] rd_tag;
+  logic [NUM_RD-1:0] rd_fp;
   logic [NUM_RD-1:0] rd_ready;
   ld_spec_t [NUM_RD-1:0] rd_spec;
+  logic [1:0][NUM_RD-1:0] cls_rd_ready;
+  ld_spec_t [1:0][NUM_RD-1:0] cls_rd_spec;
   ld_spec_t [N-1:0] entry_spec;
   logic [N-1:0] grant_port[NUM_PORTS];
   logic [N-1:0] grant_entry;
   logic [NUM_PORTS-1:0] capture_en;
-  logic [2:0] grant_free_count;
+  logic [3:0] grant_free_count;
   iss_ctrl_t [NUM_PORTS-1:0] iss_ctrl;
   ld_slot_t iss_ld_slot;
   wake_rec_t [NUM_PORTS-1:0] rec_start;
   exe_uop_t [NUM_PORTS-1:0] iss_uop;
-  exe_uop_t [1:0] iss_tail;
-  tail_link_t [1:0] iss_tail_link;
+  exe_uop_t [NUM_PAIR_PORTS-1:0] iss_tail;
+  tail_link_t [NUM_PAIR_PORTS-1:0] iss_tail_link;
 
   // ---------------------------------------------------------------------------
   // DS: allocation and the tag ready table
@@ -184,6 +193,7 @@ module wh_issue #(
       .kill_mask       (kill_mask),
       .flush           (flush),
       .rd_tag          (rd_tag),
+      .rd_fp           (rd_fp),
       .rd_ready        (rd_ready),
       .rd_spec         (rd_spec),
       .wr_sel          (wr_sel),
@@ -197,34 +207,49 @@ module wh_issue #(
       .alloc_valid     (alloc_valid),
       .alloc_index     (alloc_index),
       .clr_valid       (clr_valid),
+      .clr_fp          (clr_fp),
       .clr_tag         (clr_tag)
   );
 
-  wh_issue_ready_table #(
-      .CFG    (CFG),
-      .NUM_RD (NUM_RD),
-      .NUM_CLR(W)
-  ) u_ready_table (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .wake     (wake),
-      .wake_ok  (wake_ok),
-      .clr_valid(clr_valid),
-      .clr_tag  (clr_tag),
-      .hits     (hits),
-      .replay_clr(replay_clr),
-      .flush    (flush),
-      .rd_tag   (rd_tag),
-      .rd_ready (rd_ready),
-      .rd_spec  (rd_spec)
-  );
+  // One tag ready table per register class (0 integer, 1 FP); a read takes the table of the
+  // source's class.
+  for (genvar c = 0; c < 2; c++) begin : g_class
+    wh_issue_ready_table #(
+        .CFG     (CFG),
+        .NUM_RD  (NUM_RD),
+        .NUM_CLR (W),
+        .FP_CLASS(c == 1)
+    ) u_ready_table (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .wake      (wake),
+        .wake_ok   (wake_ok),
+        .clr_valid (clr_valid),
+        .clr_fp    (clr_fp),
+        .clr_tag   (clr_tag),
+        .hits      (hits),
+        .replay_clr(replay_clr),
+        .flush     (flush),
+        .rd_tag    (rd_tag),
+        .rd_ready  (cls_rd_ready[c]),
+        .rd_spec   (cls_rd_spec[c])
+    );
+  end
+
+  always_comb begin : p_ready_class
+    for (int unsigned r = 0; r < NUM_RD; r++) begin
+      rd_ready[r] = cls_rd_ready[rd_fp[r]][r];
+      rd_spec[r] = cls_rd_spec[rd_fp[r]][r];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Entries (WK)
   // ---------------------------------------------------------------------------
   for (genvar e = 0; e < N; e++) begin : g_entry
     wh_issue_entry #(
-        .CFG(CFG)
+        .CFG        (CFG),
+        .FMA_LATENCY(FMA_LATENCY)
     ) u_entry (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -263,7 +288,8 @@ module wh_issue #(
   // ---------------------------------------------------------------------------
   wh_issue_select #(
       .CFG        (CFG),
-      .MUL_LATENCY(MUL_LATENCY)
+      .MUL_LATENCY(MUL_LATENCY),
+      .FMA_LATENCY(FMA_LATENCY)
   ) u_select (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -271,6 +297,7 @@ module wh_issue #(
       .alloc_valid     (alloc_valid),
       .alloc_index     (alloc_index),
       .div_ready       (issue_o.div_ready),
+      .fdiv_ready      (issue_o.fdiv_ready),
       .load_spec_en    (csr_status_i.mwhctl.load_spec_en),
       .resolved        (resolved),
       .replay_clr      (replay_clr),
@@ -308,13 +335,15 @@ module wh_issue #(
   );
 
   wh_issue_wake #(
-      .MUL_LATENCY(MUL_LATENCY)
+      .MUL_LATENCY(MUL_LATENCY),
+      .FMA_LATENCY(FMA_LATENCY)
   ) u_wake (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rec_start (rec_start),
-      .div_wakeup(wakeup_i.div_wakeup),
-      .lsu_wakeup(wakeup_i.lsu_wakeup),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rec_start  (rec_start),
+      .div_wakeup (wakeup_i.div_wakeup),
+      .lsu_wakeup (wakeup_i.lsu_wakeup),
+      .fdiv_wakeup(wakeup_i.fdiv_wakeup),
       .resolved  (resolved),
       .replayed  (replayed),
       .cleared   (cleared),
@@ -334,27 +363,42 @@ module wh_issue #(
       issue_o.uop[p].br_mask = iss_ctrl[p].head_mask;
       issue_o.ld_spec[p] = iss_ctrl[p].spec;
     end
-    for (int unsigned p = 0; p < 2; p++) begin
-      issue_o.is_pair[p] = iss_ctrl[p].valid && iss_ctrl[p].is_pair;
-      issue_o.tail[p] = iss_tail[p];
-      issue_o.tail[p].br_mask = iss_ctrl[p].tail_mask;
-      issue_o.tail_link[p] = iss_tail_link[p];
+    // ALU lanes (P0, P1: pair ports 0 and 1) and FP ports (P6, P7: pair ports 2 and 3)
+    for (int unsigned k = 0; k < NUM_ALU_LANES; k++) begin
+      issue_o.is_pair[k] = iss_ctrl[k].valid && iss_ctrl[k].is_pair;
+      issue_o.tail[k] = iss_tail[k];
+      issue_o.tail[k].br_mask = iss_ctrl[k].tail_mask;
+      issue_o.tail_link[k] = iss_tail_link[k];
+    end
+    for (int unsigned f = 0; f < NUM_PAIR_PORTS - NUM_ALU_LANES; f++) begin
+      issue_o.fp_is_pair[f] = iss_ctrl[pair_port(NUM_ALU_LANES + f)].valid &&
+          iss_ctrl[pair_port(NUM_ALU_LANES + f)].is_pair;
+      issue_o.fp_tail[f] = iss_tail[NUM_ALU_LANES + f];
+      issue_o.fp_tail[f].br_mask = iss_ctrl[pair_port(NUM_ALU_LANES + f)].tail_mask;
+      issue_o.fp_tail_link[f] = iss_tail_link[NUM_ALU_LANES + f];
     end
     issue_o.ld_slot = iss_ld_slot;
   end
 
   // ---------------------------------------------------------------------------
-  // Last-arriving-operand feedback (lane 0 wins when both lanes report)
+  // Last-arriving-operand feedback: one report a cycle, the lowest pair port wins (P0, P1,
+  // P6, P7); a report lost to another is a lost hint, never a wrong result.
   // ---------------------------------------------------------------------------
-  logic [1:0] fb_lane;
+  logic [NUM_PAIR_PORTS-1:0] fb_port;
 
   always_comb begin : p_feedback
-    for (int unsigned p = 0; p < 2; p++) begin
-      fb_lane[p] = iss_ctrl[p].valid && iss_ctrl[p].feedback;
+    for (int unsigned k = 0; k < NUM_PAIR_PORTS; k++) begin
+      fb_port[k] = iss_ctrl[pair_port(k)].valid && iss_ctrl[pair_port(k)].feedback;
     end
-    feedback_o.valid = fb_lane != '0;
-    feedback_o.ftq_idx = fb_lane[0] ? iss_uop[0].ftq_idx : iss_uop[1].ftq_idx;
-    feedback_o.ftq_offset = fb_lane[0] ? iss_uop[0].ftq_offset : iss_uop[1].ftq_offset;
+    feedback_o.valid = fb_port != '0;
+    feedback_o.ftq_idx = iss_uop[pair_port(NUM_PAIR_PORTS - 1)].ftq_idx;
+    feedback_o.ftq_offset = iss_uop[pair_port(NUM_PAIR_PORTS - 1)].ftq_offset;
+    for (int k = int'(NUM_PAIR_PORTS) - 2; k >= 0; k--) begin
+      if (fb_port[k]) begin
+        feedback_o.ftq_idx = iss_uop[pair_port(unsigned'(k))].ftq_idx;
+        feedback_o.ftq_offset = iss_uop[pair_port(unsigned'(k))].ftq_offset;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -364,19 +408,26 @@ module wh_issue #(
   perf_issue_t perf_d;
   perf_issue_t perf_q;
   logic [3:0] issued_count;
+  logic [1:0] fp_issued_count;
+  logic split_any;
 
   always_comb begin : p_perf
+    // Instructions: one per valid port, one more per pair (at most 8 + 4 = 12); FP
+    // instructions: P6 and P7, a pair counting one.
     issued_count = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       issued_count += 4'(iss_ctrl[p].valid);
     end
-    for (int unsigned p = 0; p < 2; p++) begin
-      issued_count += 4'(iss_ctrl[p].valid && iss_ctrl[p].is_pair);
+    split_any = 1'b0;
+    for (int unsigned k = 0; k < NUM_PAIR_PORTS; k++) begin
+      issued_count += 4'(iss_ctrl[pair_port(k)].valid && iss_ctrl[pair_port(k)].is_pair);
+      split_any |= iss_ctrl[pair_port(k)].valid && iss_ctrl[pair_port(k)].split;
     end
+    fp_issued_count = 2'(iss_ctrl[PORT_FP0].valid) + 2'(iss_ctrl[PORT_FP1].valid);
     perf_d = '0;
     perf_d.issued = issued_count;
-    perf_d.pair_split = (iss_ctrl[0].valid && iss_ctrl[0].split) ||
-        (iss_ctrl[1].valid && iss_ctrl[1].split);
+    perf_d.fp_issued = fp_issued_count;
+    perf_d.pair_split = split_any;
     perf_d.pair_harmful_feedback = feedback_o.valid;
     if (wakeup_i.ld_resolve.valid && wakeup_i.ld_resolve.replay) begin
       case (wakeup_i.ld_resolve.cause)

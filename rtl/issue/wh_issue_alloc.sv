@@ -1,13 +1,14 @@
 // wh_issue_alloc: DS-stage allocation of the issue queue.
 //
 // Function: chooses the W lowest free entries for the dispatch slots (slot i gets the
-//   (i+1)-th free entry), prepares each slot's entry control (wake kind, tail kind, masks
-//   without this cycle's cleared bits, the tail removed when only it is killed) and the
-//   ready bit and speculative load set of every source from rename's ready bit, the other
-//   slots of the group, this cycle's effective broadcasts and the tag ready table, with
-//   this cycle's ld_resolve applied. Drops slots hit by a kill or flush (the entry's data is
-//   selected without them, only its valid bit waits for them). Completes or releases the
-//   pending entry. Counts free entries.
+//   (i+1)-th free entry), prepares each slot's entry control (wake, result and tail kinds,
+//   masks without this cycle's cleared bits, the tail removed when only it is killed) and
+//   the ready bit and speculative load set of every source from rename's ready bit, the
+//   other slots of the group, this cycle's effective broadcasts and the tag ready table of
+//   the source's class, with this cycle's ld_resolve applied. A tag is a class (integer or
+//   FP) and a physical register: every compare takes both. Drops slots hit by a kill or
+//   flush (the entry's data is selected without them, only its valid bit waits for them).
+//   Completes or releases the pending entry. Counts free entries.
 // Latency: entries written in t take part in select from t+1. free_count is registered:
 //   in cycle c it is the number of entries free at the start of c, except that an entry
 //   freed in c-1 only by a kill or flush, and an entry of a slot dropped in c-1, is
@@ -39,7 +40,7 @@ module wh_issue_alloc #(
   input logic [N-1:0] entry_issued,
   input wh_core_pkg::ld_spec_t [N-1:0] entry_spec,
   input logic [N-1:0] entry_pending,
-  input logic [2:0] grant_free_count,
+  input logic [3:0] grant_free_count,
   // Broadcast candidates and qualifiers, load resolution, branch, flush
   input wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake,
   input logic [wh_issue_pkg::NUM_WAKE-1:0] wake_ok,
@@ -50,8 +51,10 @@ module wh_issue_alloc #(
   input wh_core_pkg::br_mask_t cleared,
   input wh_core_pkg::br_mask_t kill_mask,
   input logic flush,
-  // Tag ready table read ports (slot i source s at i * 3 + s, pending tail last)
+  // Tag ready table read ports (slot i source s at i * 3 + s, pending tail last), the
+  // class's table read by the caller
   output wh_core_pkg::preg_t [NUM_RD-1:0] rd_tag,
+  output logic [NUM_RD-1:0] rd_fp,
   input logic [NUM_RD-1:0] rd_ready,
   input wh_core_pkg::ld_spec_t [NUM_RD-1:0] rd_spec,
   // Entry writes: wr_sel and pend_sel select the entry without this cycle's kill and flush,
@@ -69,6 +72,7 @@ module wh_issue_alloc #(
   output logic [INDEX_BITS-1:0] alloc_index[W],
   // Tag ready table clears (destinations written)
   output logic [W-1:0] clr_valid,
+  output logic [W-1:0] clr_fp,
   output wh_core_pkg::preg_t [W-1:0] clr_tag
 );
 
@@ -116,13 +120,14 @@ module wh_issue_alloc #(
     bus_spec = '0;
     tbl_live = 1'b0;
     for (int unsigned b = 0; b < NUM_WAKE; b++) begin
-      bus_hit[b] = bus[b].valid && (bus[b].tag == src.tag);
+      bus_hit[b] = bus[b].valid && (bus[b].fp == src.fp) && (bus[b].tag == src.tag);
       if (bus_hit[b] && bus_ok[b]) begin
         bus_spec |= bus[b].ld_spec & ~hit;
       end
     end
     bus_match = (bus_hit & bus_ok) != '0;
     st.valid = src.valid;
+    st.fp = src.fp;
     st.tag = src.tag;
     if (!src.valid || src.ready) begin
       st.ready = 1'b1;
@@ -145,9 +150,11 @@ module wh_issue_alloc #(
     for (int unsigned i = 0; i < W; i++) begin
       for (int unsigned s = 0; s < IQ_SRCS; s++) begin
         rd_tag[i*IQ_SRCS+s] = disp_entry[i].src[s].tag;
+        rd_fp[i*IQ_SRCS+s] = disp_entry[i].src[s].fp;
       end
     end
     rd_tag[NUM_RD-1] = pend_tail_src.tag;
+    rd_fp[NUM_RD-1] = pend_tail_src.fp;
   end
 
   // Source tags produced by other slots of the group: older slots (j < i) for the head's
@@ -164,8 +171,8 @@ module wh_issue_alloc #(
         group_match[i][s] = 1'b0;
         for (int unsigned j = 0; j < W; j++) begin
           if (((j < i) || ((s == 2) && (j != i))) && disp_valid[j] &&
-              disp_entry[j].dst_valid && (disp_entry[j].dst_tag == disp_entry[i].src[s].tag))
-          begin
+              disp_entry[j].dst_valid && (disp_entry[j].dst_fp == disp_entry[i].src[s].fp) &&
+              (disp_entry[j].dst_tag == disp_entry[i].src[s].tag)) begin
             group_match[i][s] = 1'b1;
           end
         end
@@ -174,6 +181,7 @@ module wh_issue_alloc #(
     pend_group_match = 1'b0;
     for (int unsigned j = 0; j < W; j++) begin
       if (disp_valid[j] && disp_entry[j].dst_valid &&
+          (disp_entry[j].dst_fp == pend_tail_src.fp) &&
           (disp_entry[j].dst_tag == pend_tail_src.tag)) begin
         pend_group_match = 1'b1;
       end
@@ -188,6 +196,7 @@ module wh_issue_alloc #(
   logic [W-1:0] slot_drop;
   logic [W-1:0] slot_pair_in;
   logic [W-1:0] slot_tail_killed;
+  logic [W-1:0] slot_src2_head;
   iq_src_t [W-1:0][IQ_SRCS-1:0] slot_src_in;
   entry_wr_t [W-1:0] slot_data;
 
@@ -196,13 +205,16 @@ module wh_issue_alloc #(
     kind = WAKE_NONE;
     if (dst_valid) begin
       case (fu)
-        FU_ALU, FU_BRU: kind = WAKE_FIXED1;
+        // FMISC and FCVT operations (FMV included) have their result two cycles after
+        // their EX cycle, in the consumer's EX cycle when it is granted two cycles later:
+        // they broadcast like an ALU operation.
+        FU_ALU, FU_BRU, FU_FMISC, FU_FCVT: kind = WAKE_FIXED1;
         FU_MUL: kind = WAKE_MUL;
         FU_LOAD: kind = WAKE_LOAD;
         FU_CSR: kind = WAKE_CSR;
-        // Divides and LR/SC/AMOs are woken by the divider and the LSU.
-        FU_DIV, FU_STORE, FU_AMO, FU_SYS: kind = WAKE_NONE;
-        FU_FMA, FU_FDIV, FU_FMISC, FU_FCVT: kind = WAKE_NONE;
+        FU_FMA: kind = WAKE_FMA;
+        // Divides (integer and FP) and LR/SC/AMOs are woken by the dividers and the LSU.
+        FU_DIV, FU_FDIV, FU_STORE, FU_AMO, FU_SYS: kind = WAKE_NONE;
         default: kind = WAKE_NONE;
       endcase
     end
@@ -213,9 +225,21 @@ module wh_issue_alloc #(
     case (fu)
       FU_BRU: return TAIL_BRANCH;
       FU_STORE: return TAIL_STORE;
+      FU_FMA: return TAIL_FMA;
       FU_ALU, FU_MUL, FU_DIV, FU_LOAD, FU_AMO, FU_CSR, FU_SYS: return TAIL_ALU;
-      FU_FMA, FU_FDIV, FU_FMISC, FU_FCVT: return TAIL_ALU;
+      FU_FDIV, FU_FMISC, FU_FCVT: return TAIL_ALU;
       default: return TAIL_ALU;
+    endcase
+  endfunction
+
+  // Result-register use on the FP ports (the request mask of select)
+  function automatic res_kind_e res_kind_of(fu_e fu);
+    case (fu)
+      FU_FMA: return RES_FMA;
+      FU_FMISC, FU_FCVT: return RES_SHORT;
+      FU_FDIV: return RES_FDIV;
+      FU_ALU, FU_BRU, FU_MUL, FU_DIV, FU_LOAD, FU_STORE, FU_AMO, FU_CSR, FU_SYS: return RES_NONE;
+      default: return RES_NONE;
     endcase
   endfunction
 
@@ -233,12 +257,17 @@ module wh_issue_alloc #(
       slot_data[i].wake_kind = wake_kind_of(disp_entry[i].head.fu, disp_entry[i].dst_valid);
       slot_data[i].is_div = disp_entry[i].head.fu == FU_DIV;
       slot_data[i].is_csr = disp_entry[i].head.fu == FU_CSR;
+      slot_data[i].res_kind = res_kind_of(disp_entry[i].head.fu);
       slot_data[i].tail_kind = tail_kind_of(disp_entry[i].tail.fu);
+      // Source 2 of an R4 FMA (single, pair head or pending head) is its third operand;
+      // otherwise it is a pair's tail's own source.
+      slot_src2_head[i] = (disp_entry[i].head.fu == FU_FMA) && disp_entry[i].head.prs3_valid;
+      slot_data[i].src2_head = slot_src2_head[i];
       for (int unsigned s = 0; s < IQ_SRCS; s++) begin
         slot_src_in[i][s] = disp_entry[i].src[s];
         // The tail's source of a pending head arrives with the tail; a removed tail's
         // source is not waited on.
-        if ((s == 2) && (disp_entry[i].pending || slot_tail_killed[i])) begin
+        if ((s == 2) && !slot_src2_head[i] && (disp_entry[i].pending || slot_tail_killed[i])) begin
           slot_src_in[i][s].valid = 1'b0;
         end
         slot_data[i].src[s] = dispatch_src(
@@ -254,6 +283,7 @@ module wh_issue_alloc #(
       end
       slot_data[i].dst_tag = disp_entry[i].dst_tag;
       slot_data[i].dst_valid = disp_entry[i].dst_valid;
+      slot_data[i].dst_fp = disp_entry[i].dst_fp;
       slot_data[i].head_mask = disp_entry[i].head.br_mask & ~cleared;
       slot_data[i].tail_mask = (slot_pair_in[i] ? disp_entry[i].tail.br_mask :
                                 disp_entry[i].head.br_mask) & ~cleared;
@@ -288,6 +318,7 @@ module wh_issue_alloc #(
       alloc_valid[i] = slot_sel[i];
       alloc_index[i] = free_index[i];
       clr_valid[i] = slot_sel[i] && disp_entry[i].dst_valid;
+      clr_fp[i] = disp_entry[i].dst_fp;
       clr_tag[i] = disp_entry[i].dst_tag;
     end
   end

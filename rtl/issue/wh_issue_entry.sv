@@ -1,24 +1,26 @@
 // wh_issue_entry: control state of one issue-queue entry and its three source CAMs.
 //
 // Function: holds one single instruction or pair (valid, pending, issued, pair and split
-//   state, port, wake kind, masks, ROB index) and its three sources. WK: every not-ready
-//   source compares its tag with the broadcast candidates of the cycle (registers only);
-//   ready bits and load sets are registered, with the hits, replays, kills, mask clears
-//   and flush at their register inputs. SL: the entry reports its request (normal or split)
-//   and its status for the capture of a grant from registers only; a grant frees the
-//   entry, marks it issued or splits the pair. A load named by a store-set hold waits out
-//   of select until its store writes its address (st_addr). Dispatch writes and pending
-//   completions select the entry before this cycle's kill and flush (wr_sel, pend_sel: a
-//   dropped write lands in a free entry, or in the pending entry the kill removes); only
-//   the valid, pending and pair bits and the tail's source wait for the late inputs.
+//   state, port, wake and result kinds, masks, ROB index) and its three sources. WK: every
+//   not-ready source compares its class and tag with the broadcast candidates of the cycle
+//   (registers only); ready bits and load sets are registered, with the hits, replays,
+//   kills, mask clears and flush at their register inputs. SL: the entry reports its
+//   request (normal or split) and its status for the capture of a grant from registers
+//   only; a grant frees the entry, marks it issued or splits the pair. A load named by a
+//   store-set hold waits out of select until its store writes its address (st_addr).
+//   Dispatch writes and pending completions select the entry before this cycle's kill and
+//   flush (wr_sel, pend_sel); only the valid, pending and pair bits and the tail's source
+//   wait for the late inputs.
 // Latency: a broadcast in cycle t makes the source ready from t+1; a DS write in t is
-//   visible from t+1.
+//   visible from t+1; a split tail's link operand is ready from t+2 after a split in t
+//   (integer pair), from t + FMA_LATENCY (FP pair).
 // Handshakes: wr_sel only on a free entry; wr_en only with wr_sel, never with flush or a
 //   kill of the written instruction; pend_sel, pend_cpl and pend_rel only on the pending
 //   entry (pend_cpl with pend_sel, never with flush or a kill of the tail); grant only
 //   while req_*.
 module wh_issue_entry #(
-  parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST
+  parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST,
+  parameter int unsigned FMA_LATENCY = 4
 ) (
   // Clock and synchronous reset
   input logic clk,
@@ -68,6 +70,17 @@ module wh_issue_entry #(
   if (wh_cfg_pkg::cfg_check(CFG) != wh_cfg_pkg::CFG_OK) begin : g_cfg_check
     $fatal(1, "wh_issue_entry: unsupported configuration record");
   end
+  if (FMA_LATENCY < 2 || FMA_LATENCY > MAX_WAKE_DELAY + 1) begin : g_check_fma
+    $fatal(1, "wh_issue_entry: FMA_LATENCY must be between 2 and 8");
+  end
+
+  // A split head is granted in t. An integer tail reads the head's result from the bypass
+  // when granted from t+2 on, an FP tail from t + FMA_LATENCY on (the head's result is in
+  // the port's result register in t + 2 + FMA_LATENCY, the EX cycle of a grant in
+  // t + FMA_LATENCY): the link operand becomes ready at the end of t + LINK_WAIT_*, as if
+  // its producer had broadcast then.
+  localparam int unsigned LINK_WAIT_INT = 1;
+  localparam int unsigned LINK_WAIT_FP = FMA_LATENCY - 1;
 
   // ---------------------------------------------------------------------------
   // State
@@ -76,12 +89,14 @@ module wh_issue_entry #(
   logic pending_q;
   logic issued_q;
   logic is_pair_q;
-  logic link_wait_q;
+  wake_delay_t link_wait_q;  // cycles until the split tail's link operand is ready
   logic at_head_q;
   logic tail_last_q;
   logic st_wait_q;
   port_e port_q;
   wake_kind_e wake_kind_q;
+  res_kind_e res_kind_q;
+  logic src2_head_q;
   logic is_div_q;
   logic is_csr_q;
   logic at_head_only_q;
@@ -94,7 +109,9 @@ module wh_issue_entry #(
   ld_spec_t [IQ_SRCS-1:0] src_spec_q;
   // Datapath (written with enables, not reset)
   preg_t [IQ_SRCS-1:0] src_tag_q;
+  logic [IQ_SRCS-1:0] src_fp_q;
   preg_t dst_tag_q;
+  logic dst_fp_q;
   rob_idx_t rob_idx_q;
   rob_idx_t tail_rob_idx_q;
   sq_idx_t st_wait_idx_q;
@@ -103,11 +120,13 @@ module wh_issue_entry #(
   logic pending_n;
   logic issued_n;
   logic is_pair_n;
-  logic link_wait_n;
+  wake_delay_t link_wait_n;
   logic at_head_n;
   logic tail_last_n;
   port_e port_n;
   wake_kind_e wake_kind_n;
+  res_kind_e res_kind_n;
+  logic src2_head_n;
   logic is_div_n;
   logic is_csr_n;
   logic at_head_only_n;
@@ -119,6 +138,7 @@ module wh_issue_entry #(
   logic [IQ_SRCS-1:0] src_ready_n;
   ld_spec_t [IQ_SRCS-1:0] src_spec_n;
   preg_t [IQ_SRCS-1:0] src_tag_n;
+  logic [IQ_SRCS-1:0] src_fp_n;
   rob_idx_t rob_idx_n;
 
   // ---------------------------------------------------------------------------
@@ -131,7 +151,9 @@ module wh_issue_entry #(
   logic issue_ok;
   ld_spec_t spec_left;
   logic head_ready;
+  ld_spec_t head_spec;
   logic head_spec_empty;
+  logic tail_src_wait;
   logic all_ready;
   logic req_base;
   logic req_normal;
@@ -153,8 +175,13 @@ module wh_issue_entry #(
   end
 
   always_comb begin : p_request
-    head_ready = (src_ready_q[0] || !src_valid_q[0]) && (src_ready_q[1] || !src_valid_q[1]);
-    head_spec_empty = (src_spec_q[0] | src_spec_q[1]) == '0;
+    // Source 2 is the tail's own source, or the third operand of an R4 FMA head (then the
+    // tail has no own source and the pair is never split).
+    head_ready = (src_ready_q[0] || !src_valid_q[0]) && (src_ready_q[1] || !src_valid_q[1]) &&
+        (src_ready_q[2] || !src_valid_q[2] || !src2_head_q);
+    head_spec = src_spec_q[0] | src_spec_q[1] | (src2_head_q ? src_spec_q[2] : '0);
+    head_spec_empty = head_spec == '0;
+    tail_src_wait = !src2_head_q && src_valid_q[2] && !src_ready_q[2];
     all_ready = head_ready && (src_ready_q[2] || !src_valid_q[2]);
     // An entry woken in the previous cycle with the slot replayed then does not request: its
     // sources are cleared now (registered inputs only, in parallel with the ready bits).
@@ -171,7 +198,7 @@ module wh_issue_entry #(
     // Deadlock breaker: the pair's head is the oldest instruction in the ROB, its sources
     // are ready and confirmed, and the tail's own source is not ready.
     req_split = req_base && is_pair_q && at_head_q && head_ready && head_spec_empty &&
-        src_valid_q[2] && !src_ready_q[2];
+        tail_src_wait;
   end
 
   // ---------------------------------------------------------------------------
@@ -222,7 +249,8 @@ module wh_issue_entry #(
     for (int unsigned s = 0; s < IQ_SRCS; s++) begin
       src_match_spec[s] = '0;
       for (int unsigned b = 0; b < NUM_WAKE; b++) begin
-        src_hit[s][b] = wake[b].valid && (wake[b].tag == src_tag_q[s]);
+        src_hit[s][b] = wake[b].valid && (wake[b].fp == src_fp_q[s]) &&
+            (wake[b].tag == src_tag_q[s]);
         if (src_hit[s][b] && wake_ok[b]) begin
           src_match_spec[s] |= wake[b].ld_spec;
         end
@@ -239,10 +267,11 @@ module wh_issue_entry #(
       end else if (src_ready_q[s]) begin
         src_ready_w[s] = 1'b1;
         src_spec_w[s] = src_spec_q[s];
-      end else if ((s == 0) && link_wait_q) begin
-        // Split tail: the head was granted in the previous cycle and is read from the
-        // bypass by a tail granted from the next cycle on.
-        src_ready_w[s] = 1'b1;
+      end else if ((s == 0) && (link_wait_q != '0)) begin
+        // Split tail: the link operand takes no broadcast (its tag is the head's old
+        // source); it becomes ready when the head's result reaches the bypass in time for
+        // a tail granted in the next cycle.
+        src_ready_w[s] = link_wait_q == wake_delay_t'(1);
         src_spec_w[s] = '0;
       end else begin
         src_ready_w[s] = src_match[s];
@@ -264,9 +293,10 @@ module wh_issue_entry #(
       src_ready_n[s] = src_ready_w[s] && !src_replay[s];
       src_spec_n[s] = src_replay[s] ? '0 : (src_spec_w[s] & ~hits);
       src_tag_n[s] = src_tag_q[s];
+      src_fp_n[s] = src_fp_q[s];
     end
-    if (kill_tail) begin
-      // The tail is gone: its source is no longer waited on.
+    if (kill_tail && !src2_head_q) begin
+      // The tail is gone: its source is no longer waited on (an R4 head keeps source 2).
       src_valid_n[2] = 1'b0;
       src_ready_n[2] = 1'b1;
       src_spec_n[2] = '0;
@@ -281,12 +311,14 @@ module wh_issue_entry #(
       src_ready_n[1] = 1'b1;
       src_spec_n[1] = '0;
     end
-    if (pend_sel) begin
-      // A tail removed by this cycle's kill comes with an invalid source (release).
+    if (pend_sel && !src2_head_q) begin
+      // A tail removed by this cycle's kill comes with an invalid source (release). An R4
+      // head wrote its third operand into source 2 at its DS; the tail has no own source.
       src_valid_n[2] = pend.src.valid;
       src_ready_n[2] = pend.src.ready;
       src_spec_n[2] = pend.src.spec;
       src_tag_n[2] = pend.src.tag;
+      src_fp_n[2] = pend.src.fp;
     end
     if (wr_sel) begin
       for (int unsigned s = 0; s < IQ_SRCS; s++) begin
@@ -294,6 +326,7 @@ module wh_issue_entry #(
         src_ready_n[s] = wr.src[s].ready;
         src_spec_n[s] = wr.src[s].spec;
         src_tag_n[s] = wr.src[s].tag;
+        src_fp_n[s] = wr.src[s].fp;
       end
     end
   end
@@ -312,18 +345,23 @@ module wh_issue_entry #(
     pending_n = pending_q && !pend_cpl && !pend_rel;
     issued_n = (issued_q && !issued_replay) || issued_set;
     is_pair_n = (is_pair_q || pend_cpl) && !split_now && !kill_tail;
-    link_wait_n = split_now;
+    link_wait_n = (link_wait_q != '0) ? link_wait_q - wake_delay_t'(1) : '0;
+    if (split_now) begin
+      link_wait_n = wake_delay_t'((tail_kind_q == TAIL_FMA) ? LINK_WAIT_FP : LINK_WAIT_INT);
+    end
     if (wr_sel) begin
       pending_n = wr.pending;
       issued_n = 1'b0;
       is_pair_n = wr.is_pair && !wr.pending;
-      link_wait_n = 1'b0;
+      link_wait_n = '0;
     end
   end
 
   always_comb begin : p_kind_next
     port_n = port_q;
     wake_kind_n = wake_kind_q;
+    res_kind_n = res_kind_q;
+    src2_head_n = src2_head_q;
     is_div_n = is_div_q;
     is_csr_n = is_csr_q;
     at_head_only_n = at_head_only_q;
@@ -333,14 +371,17 @@ module wh_issue_entry #(
       tail_kind_n = pend.tail_kind;
     end
     if (split_now) begin
-      // The tail runs as a single instruction on its own unit and broadcasts the MOP tag.
+      // The tail runs as a single instruction on its own unit and broadcasts the MOP tag:
+      // an ALU or FMA tail on the pair's port, a branch tail on P2, a store tail on P5.
       case (tail_kind_q)
         TAIL_ALU:    port_n = port_q;
         TAIL_BRANCH: port_n = PORT_BRU;
         TAIL_STORE:  port_n = PORT_STORE;
+        TAIL_FMA:    port_n = port_q;
         default:     port_n = port_q;
       endcase
-      wake_kind_n = WAKE_FIXED1;
+      wake_kind_n = (tail_kind_q == TAIL_FMA) ? WAKE_FMA : WAKE_FIXED1;
+      res_kind_n = (tail_kind_q == TAIL_FMA) ? RES_FMA : RES_NONE;
       is_div_n = 1'b0;
       is_csr_n = 1'b0;
       at_head_only_n = 1'b0;
@@ -348,6 +389,8 @@ module wh_issue_entry #(
     if (wr_sel) begin
       port_n = wr.port;
       wake_kind_n = wr.wake_kind;
+      res_kind_n = wr.res_kind;
+      src2_head_n = wr.src2_head;
       is_div_n = wr.is_div;
       is_csr_n = wr.is_csr;
       at_head_only_n = wr.at_head_only;
@@ -380,7 +423,7 @@ module wh_issue_entry #(
     tail_last_n = tail_last_q;
     if (src_woken[0] || src_woken[1]) begin
       tail_last_n = 1'b0;
-    end else if (src_woken[2] && head_ready) begin
+    end else if (src_woken[2] && head_ready && !src2_head_q) begin
       tail_last_n = 1'b1;
     end
     if (wr_sel || pend_sel || split_now || kill_tail) begin
@@ -425,12 +468,14 @@ module wh_issue_entry #(
       pending_q <= 1'b0;
       issued_q <= 1'b0;
       is_pair_q <= 1'b0;
-      link_wait_q <= 1'b0;
+      link_wait_q <= '0;
       at_head_q <= 1'b0;
       tail_last_q <= 1'b0;
       st_wait_q <= 1'b0;
       port_q <= PORT_ALU0;
       wake_kind_q <= WAKE_NONE;
+      res_kind_q <= RES_NONE;
+      src2_head_q <= 1'b0;
       is_div_q <= 1'b0;
       is_csr_q <= 1'b0;
       at_head_only_q <= 1'b0;
@@ -452,6 +497,8 @@ module wh_issue_entry #(
       st_wait_q <= st_wait_n && valid_n;
       port_q <= port_n;
       wake_kind_q <= wake_kind_n;
+      res_kind_q <= res_kind_n;
+      src2_head_q <= src2_head_n;
       is_div_q <= is_div_n;
       is_csr_q <= is_csr_n;
       at_head_only_q <= at_head_only_n;
@@ -468,9 +515,11 @@ module wh_issue_entry #(
   always_ff @(posedge clk) begin
     if (wr_sel || pend_sel) begin
       src_tag_q <= src_tag_n;
+      src_fp_q <= src_fp_n;
     end
     if (wr_sel) begin
       dst_tag_q <= wr.dst_tag;
+      dst_fp_q <= wr.dst_fp;
     end
     if (wr_sel || split_now) begin
       rob_idx_q <= rob_idx_n;
@@ -496,12 +545,14 @@ module wh_issue_entry #(
     stat.req_split = req_split;
     stat.port = port_q;
     stat.is_div = is_div_q;
+    stat.res_kind = res_kind_q;
     stat.is_pair = is_pair_q;
     stat.tail_last = tail_last_q;
     stat.spec = spec_all;
-    stat.head_spec = src_spec_q[0] | src_spec_q[1];
+    stat.head_spec = head_spec;
     stat.has_wake = dst_valid_q && (wake_kind_q != WAKE_NONE);
     stat.wake_kind = wake_kind_q;
+    stat.dst_fp = dst_fp_q;
     stat.dst_tag = dst_tag_q;
     stat.tail_kind = tail_kind_q;
     stat.is_csr = is_csr_q;

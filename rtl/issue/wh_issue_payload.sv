@@ -2,9 +2,10 @@
 //
 // Function: per entry, the head (or single) instruction, the tail and the tail's link in
 //   three wh_flop_array instances. Written at DS (whole entry), by a pending completion
-//   (tail and link) and by a split (head from tail). Read in SL with the combinational one-hot grant of each port
-//   (head on every port, tail and link on the ALU lanes) and registered in the port's
-//   issue register, so that execute gets the payload from flops at the start of RF.
+//   (tail and link) and by a split (head from tail). Read in SL with the combinational
+//   one-hot grant of each port (head on every port, tail and link on the pair ports P0,
+//   P1, P6 and P7) and registered in the port's issue register, so that execute gets the
+//   payload from flops at the start of RF.
 //   The branch masks are kept by the entry control and replace br_mask at the output.
 // Latency: a grant in t gives the payload in the issue register in t+1.
 // Handshakes: none; the grants are one-hot per port (age matrix).
@@ -28,11 +29,12 @@ module wh_issue_payload #(
   input logic [wh_core_pkg::NUM_PORTS-1:0] capture_en,
   // Issue registers (RF)
   output wh_core_pkg::exe_uop_t [wh_core_pkg::NUM_PORTS-1:0] iss_uop,
-  output wh_core_pkg::exe_uop_t [1:0] iss_tail,
-  output wh_core_pkg::tail_link_t [1:0] iss_tail_link
+  output wh_core_pkg::exe_uop_t [wh_issue_pkg::NUM_PAIR_PORTS-1:0] iss_tail,
+  output wh_core_pkg::tail_link_t [wh_issue_pkg::NUM_PAIR_PORTS-1:0] iss_tail_link
 );
 
   import wh_core_pkg::*;
+  import wh_issue_pkg::*;
 
   if (wh_cfg_pkg::cfg_check(CFG) != wh_cfg_pkg::CFG_OK) begin : g_cfg_check
     $fatal(1, "wh_issue_payload: unsupported configuration record");
@@ -44,8 +46,9 @@ module wh_issue_payload #(
   // no two ports write one entry (the arrays' checkers assert it); the lower port would win.
   localparam int unsigned WR_PORTS = W + 1;
   localparam int unsigned LATE_PORT = W;
-  // Read ports: the grant of each issue port; the tail array also serves the split
-  localparam int unsigned PAIR_PORTS = 2;
+  // Read ports: the grant of each issue port (head), of each pair port (tail and link); the
+  // tail array also serves the split
+  localparam int unsigned PAIR_PORTS = NUM_PAIR_PORTS;
   localparam int unsigned SPLIT_RD = PAIR_PORTS;
   localparam int unsigned UOP_BITS = $bits(exe_uop_t);
   localparam int unsigned LINK_BITS = $bits(tail_link_t);
@@ -90,9 +93,9 @@ module wh_issue_payload #(
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       head_rd_sel[p] = grant_port[p];
     end
-    for (int unsigned p = 0; p < PAIR_PORTS; p++) begin
-      tail_rd_sel[p] = grant_port[p];
-      link_rd_sel[p] = grant_port[p];
+    for (int unsigned k = 0; k < PAIR_PORTS; k++) begin
+      tail_rd_sel[k] = grant_port[pair_port(k)];
+      link_rd_sel[k] = grant_port[pair_port(k)];
     end
     tail_rd_sel[SPLIT_RD] = split_now;
   end
@@ -154,10 +157,10 @@ module wh_issue_payload #(
         iss_uop[p] <= exe_uop_t'(head_rd[p]);
       end
     end
-    for (int unsigned p = 0; p < PAIR_PORTS; p++) begin
-      if (capture_en[p]) begin
-        iss_tail[p] <= exe_uop_t'(tail_rd[p]);
-        iss_tail_link[p] <= tail_link_t'(link_rd[p]);
+    for (int unsigned k = 0; k < PAIR_PORTS; k++) begin
+      if (capture_en[pair_port(k)]) begin
+        iss_tail[k] <= exe_uop_t'(tail_rd[k]);
+        iss_tail_link[k] <= tail_link_t'(link_rd[k]);
       end
     end
   end

@@ -1,8 +1,10 @@
-// wh_issue_ready_table: ready state of every wake tag, read at dispatch.
+// wh_issue_ready_table: ready state of every wake tag of one register class, read at
+// dispatch.
 //
-// Function: one ready bit and one speculative load set per tag (physical register). An
-//   effective broadcast (candidate tag decoded from registers, then its qualifier) sets
-//   its tag ready with its set; a dispatched destination clears
+// Function: one ready bit and one speculative load set per tag (physical register of the
+//   class FP_CLASS: the integer file, or the FP file). An effective broadcast of the class
+//   (candidate class and tag decoded from registers, then its qualifier) sets its tag
+//   ready with its set; a dispatched destination of the class clears
 //   its tag (this wins over a broadcast of the same cycle); a replayed slot clears every
 //   tag whose set holds it, in its cycle and in the next one (replay_clr: a broadcast of
 //   the replay cycle may have set it); a hit leaves every set; a flush empties every set
@@ -16,7 +18,8 @@ module wh_issue_ready_table #(
   parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST,
   parameter int unsigned NUM_RD = 1,
   parameter int unsigned NUM_CLR = 1,
-  localparam int unsigned NUM_TAGS = CFG.phys_regs
+  parameter logic FP_CLASS = 1'b0,
+  localparam int unsigned NUM_TAGS = FP_CLASS ? CFG.fp_phys_regs : CFG.phys_regs
 ) (
   // Clock and synchronous reset
   input logic clk,
@@ -25,11 +28,12 @@ module wh_issue_ready_table #(
   input wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake,
   input logic [wh_issue_pkg::NUM_WAKE-1:0] wake_ok,
   input logic [NUM_CLR-1:0] clr_valid,
+  input logic [NUM_CLR-1:0] clr_fp,
   input wh_core_pkg::preg_t [NUM_CLR-1:0] clr_tag,
   input wh_core_pkg::ld_spec_t hits,
   input wh_core_pkg::ld_spec_t replay_clr,
   input logic flush,
-  // Read ports
+  // Read ports (the caller selects the class)
   input wh_core_pkg::preg_t [NUM_RD-1:0] rd_tag,
   output logic [NUM_RD-1:0] rd_ready,
   output wh_core_pkg::ld_spec_t [NUM_RD-1:0] rd_spec
@@ -61,7 +65,7 @@ module wh_issue_ready_table #(
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
       match_spec[t] = '0;
       for (int unsigned b = 0; b < NUM_WAKE; b++) begin
-        hit[t][b] = wake[b].valid && (wake[b].tag == preg_t'(t));
+        hit[t][b] = wake[b].valid && (wake[b].fp == FP_CLASS) && (wake[b].tag == preg_t'(t));
         if (hit[t][b] && wake_ok[b]) begin
           match_spec[t] = wake[b].ld_spec;
         end
@@ -76,7 +80,7 @@ module wh_issue_ready_table #(
         spec_d[t] = held_live[t] ? (spec_q[t] & ~hits) : '0;
       end
       for (int unsigned c = 0; c < NUM_CLR; c++) begin
-        if (clr_valid[c] && (clr_tag[c] == preg_t'(t))) begin
+        if (clr_valid[c] && (clr_fp[c] == FP_CLASS) && (clr_tag[c] == preg_t'(t))) begin
           ready_d[t] = 1'b0;
           spec_d[t] = '0;
         end

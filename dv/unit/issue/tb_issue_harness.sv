@@ -62,7 +62,10 @@ module tb_issue_harness #(
     alloc_if.pend_tail = in.pend_tail;
     alloc_if.pend_release = in.pend_release;
     issue_if.div_ready = in.div_ready;
+    // The bench dispatches no FP instruction: the FP divide and square-root unit is idle.
+    issue_if.fdiv_ready = 1'b1;
     wakeup_if.div_wakeup = in.div_wakeup;
+    wakeup_if.fdiv_wakeup = '0;
     wakeup_if.lsu_wakeup = in.lsu_wakeup;
     wakeup_if.ld_resolve = in.ld_resolve;
     wakeup_if.stset_hold = '0;
@@ -94,11 +97,14 @@ module tb_issue_harness #(
   function automatic tb_out_t sample ();
     tb_out_t d;
     d = '{default: '0};
-    for (int p = 0; p < int'(NUM_PORTS); p++) begin
+    for (int p = 0; p < TB_PORTS; p++) begin
       d.valid[p] = issue_if.valid[p];
       d.uop[p] = issue_if.uop[p];
       d.ld_spec[p] = issue_if.ld_spec[p];
     end
+    // The FP ports P6 and P7 (no FP instruction is dispatched: never valid)
+    d.fp_valid = issue_if.valid[NUM_PORTS-1:TB_PORTS];
+    d.fp_is_pair = issue_if.fp_is_pair;
     for (int p = 0; p < 2; p++) begin
       d.is_pair[p] = issue_if.is_pair[p];
       d.tail[p] = issue_if.tail[p];
@@ -268,7 +274,7 @@ module tb_issue_harness #(
         end
         env.begin_cycle(d, in);
         if (trace) begin
-          for (int p = 0; p < int'(NUM_PORTS); p++) begin
+          for (int p = 0; p < TB_PORTS; p++) begin
             if (d.valid[p]) begin
               $display("%s c%0d RF p%0d rob %0d pair %0b spec %b tail %0d", cfg_name, env.cyc, p,
                        d.uop[p].rob_idx, (p < 2) ? d.is_pair[p] : 1'b0, d.ld_spec[p],

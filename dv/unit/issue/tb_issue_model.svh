@@ -585,7 +585,8 @@ class tb_issue_model;
       cnt = 0;
       for (int p = 0; p < TB_PORTS; p++) cnt += rf.valid[p];
       for (int p = 0; p < 2; p++) cnt += rf.is_pair[p];
-      nx.perf.issued = (cnt > 7) ? 3'd7 : 3'(cnt);
+      nx.perf.issued = 4'(cnt);
+      nx.perf.fp_issued = '0;
       nx.perf.pair_split = rf_split[0] || rf_split[1];
       nx.perf.pair_harmful_feedback = rf.fb_valid;
       if (in.ld_resolve.valid && in.ld_resolve.replay) begin
@@ -649,6 +650,10 @@ class tb_issue_model;
       if ((p == TB_P4) && (d.ld_slot !== rf.ld_slot)) begin
         return $sformatf("ld_slot %0d, expected %0d", d.ld_slot, rf.ld_slot);
       end
+    end
+    if ((d.fp_valid !== 2'b00) || (d.fp_is_pair !== 2'b00)) begin
+      return
+          $sformatf("FP port valid %b pair %b without FP instructions", d.fp_valid, d.fp_is_pair);
     end
     if (d.free_count !== rf.free_count) begin
       return $sformatf("free_count %0d, expected %0d", d.free_count, rf.free_count);

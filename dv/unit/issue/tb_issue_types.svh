@@ -41,6 +41,8 @@ typedef struct {
   logic [1:0] is_pair;
   wh_core_pkg::exe_uop_t tail[2];
   wh_core_pkg::tail_link_t tail_link[2];
+  logic [1:0] fp_valid;    // P6, P7
+  logic [1:0] fp_is_pair;
   logic [1:0] ld_slot;
   logic [wh_core_pkg::IQ_IDX_BITS:0] free_count;
   logic fb_valid;
