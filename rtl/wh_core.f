@@ -42,7 +42,8 @@ rtl/if/wh_prf_read_if.sv
 // Common cells.
 -f rtl/common/wh_common.f
 
-// Units: one file list per unit, rtl/<unit>/wh_<unit>.f.
+// Units: one file list per unit, rtl/<unit>/wh_<unit>.f. The execute unit's list includes
+// the FP execution units (rtl/fpu/wh_fpu.f) after its package.
 -f rtl/frontend/wh_frontend.f
 -f rtl/icache/wh_icache.f
 -f rtl/decode/wh_decode.f

@@ -10,7 +10,12 @@
 //   cycle after div_wakeup; every slot of an RF-stage instruction resolves in its RF cycle
 //   (so EX and later stages need no squash); nothing is in RF, EX or a waiting station in
 //   the cycle after a flush; pair tails are ALU or branch on lane 0 and ALU or store on
-//   lane 1; each port receives only its kinds of instruction.
+//   lane 1; each port receives only its kinds of instruction. FP ports: an FP pair is two FMA
+//   operations whose tail links one operand; at most one unit result per FP port and cycle
+//   (the scheduler's result-slot reservation) and no entering operation onto a taken result
+//   slot; the result slots predict every unit result (valid and destination); a divide or
+//   square root reaches its unit only when it is ready, and its result follows fdiv_wakeup
+//   by one cycle; no two FP write ports write one register; FP bypass selects one-hot.
 // Bind (from a bench), inside wh_execute so that internal nets are reachable:
 //   bind wh_execute wh_execute_chk u_chk (.clk(clk), .rst_n(rst_n), ... see tb_execute.sv);
 module wh_execute_chk (
@@ -23,6 +28,9 @@ module wh_execute_chk (
   input wh_core_pkg::ld_spec_t [wh_core_pkg::NUM_PORTS-1:0] iss_spec,
   input logic [1:0] iss_is_pair,
   input wh_core_pkg::exe_uop_t [1:0] iss_tail,
+  input logic [1:0] iss_fp_is_pair,
+  input wh_core_pkg::exe_uop_t [1:0] iss_fp_tail,
+  input wh_core_pkg::tail_link_t [1:0] iss_fp_tail_link,
   // Load resolution, flush, resolutions and kill
   input wh_core_pkg::ld_resolve_t ld_resolve,
   input logic flush,
@@ -39,6 +47,21 @@ module wh_execute_chk (
   input wh_execute_pkg::wp_sel_t [1:0] bru_ex_sel,
   input wh_execute_pkg::wp_sel_t [1:0] mdu_ex_sel,
   input wh_execute_pkg::wp_sel_t [2:0] mem_ex_sel,
+  input wh_execute_pkg::fwp_sel_t mem_st_ex_fsel,
+  // FP ports P6 and P7, FP register-file writes, divide and square root
+  input wh_core_pkg::reg_write_t [wh_execute_pkg::NUM_FP_WR_PORTS-1:0] fwr,
+  input wh_core_pkg::reg_write_t [wh_execute_pkg::NUM_FP_WR_PORTS-1:0] fwb,
+  input logic [1:0] fp_ex_valid,
+  input logic [1:0][2:0][wh_execute_pkg::NUM_WR_PORTS+wh_execute_pkg::NUM_FP_WR_PORTS-1:0]
+      fp_ex_sel,
+  input logic [1:0][2:0] fp_unit_res_valid,
+  input wh_core_pkg::preg_t [1:0] fp_res_pdst,
+  input logic [1:0] fp_slot_conflict,
+  input logic [1:0] fp_slot_now_valid,
+  input wh_core_pkg::preg_t [1:0] fp_slot_now_pdst,
+  input logic fdiv_req,
+  input logic fdiv_ready,
+  input wh_core_pkg::wakeup_t fdiv_wakeup,
   // Internal state
   input logic [1:0] ws_valid,
   input logic [1:0] lane_ex_valid,
@@ -224,6 +247,87 @@ module wh_execute_chk (
   end
 
   // ---------------------------------------------------------------------------
+  // FP ports P6 and P7
+  // ---------------------------------------------------------------------------
+  localparam int unsigned P6 = 32'(PORT_FP0);
+  localparam int unsigned P7 = 32'(PORT_FP1);
+
+  a_p6_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid[P6] |-> iss_uop[P6].fu == FU_FMA ||
+      (iss_uop[P6].fu == FU_FMISC && iss_uop[P6].op.fp != FP_MV_F_X) ||
+      (iss_uop[P6].fu == FU_FCVT && iss_uop[P6].op.fp inside {FP_CVT_X_F, FP_CVT_F_F}))
+  else $error("wh_execute_chk: P6 gets an instruction of another unit");
+
+  a_p7_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid[P7] |-> iss_uop[P7].fu inside {FU_FMA, FU_FDIV} ||
+      (iss_uop[P7].fu == FU_FMISC && iss_uop[P7].op.fp == FP_MV_F_X) ||
+      (iss_uop[P7].fu == FU_FCVT && iss_uop[P7].op.fp == FP_CVT_F_X))
+  else $error("wh_execute_chk: P7 gets an instruction of another unit");
+
+  for (genvar f = 0; f < 2; f++) begin : g_fp
+    // The FMA pipe forwards its head's result into one operand of the tail (fma_tail_t.src)
+    a_fp_pair_kind :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        iss_fp_is_pair[f] |-> iss_valid[P6+f] && iss_uop[P6+f].fu == FU_FMA &&
+        iss_fp_tail[f].fu == FU_FMA && $onehot(iss_fp_tail_link[f]))
+    else $error("wh_execute_chk: P%0d pair is not two FMA operations with one link", 6 + f);
+
+    a_fp_one_result :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fp_unit_res_valid[f]))
+    else $error("wh_execute_chk: P%0d has two unit results in one cycle", 6 + f);
+
+    a_fp_slot_free :
+    assert property (@(posedge clk) disable iff (!rst_n) !fp_slot_conflict[f])
+    else $error("wh_execute_chk: P%0d operation enters a unit onto a taken result slot", 6 + f);
+
+    a_fp_slot_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fp_slot_now_valid[f] == (fp_unit_res_valid[f] != '0))
+    else $error("wh_execute_chk: P%0d result slot and unit result disagree", 6 + f);
+
+    a_fp_slot_pdst :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fp_slot_now_valid[f] |-> fp_slot_now_pdst[f] == fp_res_pdst[f])
+    else $error("wh_execute_chk: P%0d result slot names another destination", 6 + f);
+
+    a_flush_clears_fp :
+    assert property (@(posedge clk) disable iff (!rst_n) flush |=> !fp_ex_valid[f])
+    else $error("wh_execute_chk: P%0d holds an operation after a flush", 6 + f);
+
+    for (genvar o = 0; o < 3; o++) begin : g_opnd
+      a_fp_sel_onehot :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          fp_ex_valid[f] |-> $onehot0(fp_ex_sel[f][o]))
+      else $error("wh_execute_chk: P%0d operand %0d has two bypass selects", 6 + f, o);
+    end
+  end
+
+  a_fdiv_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fdiv_req |-> fdiv_ready)
+  else $error("wh_execute_chk: divide or square root in EX while its unit is busy");
+
+  a_fdiv_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fdiv_wakeup.valid |=> fwb[FWP_FDIV].valid && fwb[FWP_FDIV].pdst == $past(fdiv_wakeup.tag))
+  else $error("wh_execute_chk: no divide result in the cycle after fdiv_wakeup");
+
+  for (genvar k = 0; k < NUM_FP_WR_PORTS; k++) begin : g_fwr
+    for (genvar j = k + 1; j < NUM_FP_WR_PORTS; j++) begin : g_other
+      a_fwr_unique :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(fwr[k].valid && fwr[j].valid && fwr[k].pdst == fwr[j].pdst))
+      else $error("wh_execute_chk: FP write ports %0d and %0d write one register", k, j);
+    end
+  end
+
+  a_st_data_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_ex_valid[1] |-> $onehot0({mem_st_ex_fsel, mem_ex_sel[2]}))
+  else $error("wh_execute_chk: store data has two bypass selects");
+
+  // ---------------------------------------------------------------------------
   // Resolutions and kill
   // ---------------------------------------------------------------------------
   a_one_resolve :
@@ -253,6 +357,9 @@ bind wh_execute wh_execute_chk u_chk (
     .iss_spec          (issue_i.ld_spec),
     .iss_is_pair       (issue_i.is_pair),
     .iss_tail          (issue_i.tail),
+    .iss_fp_is_pair    (issue_i.fp_is_pair),
+    .iss_fp_tail       (issue_i.fp_tail),
+    .iss_fp_tail_link  (issue_i.fp_tail_link),
     .ld_resolve        (wakeup_o.ld_resolve),
     .flush             (flush_i.valid),
     .resolve           (branch_o.resolve),
@@ -266,6 +373,19 @@ bind wh_execute wh_execute_chk u_chk (
     .bru_ex_sel        (bru_ex_sel),
     .mdu_ex_sel        (mdu_ex_sel),
     .mem_ex_sel        (mem_ex_sel),
+    .mem_st_ex_fsel    (mem_st_ex_fsel),
+    .fwr               (fwr),
+    .fwb               (fwb),
+    .fp_ex_valid       (fp_ex_valid),
+    .fp_ex_sel         (fp_ex_sel),
+    .fp_unit_res_valid (fp_unit_res_valid),
+    .fp_res_pdst       ({u_fp1.port_res.tag.pdst, u_fp0.port_res.tag.pdst}),
+    .fp_slot_conflict  (fp_slot_conflict),
+    .fp_slot_now_valid (fp_slot_now_valid),
+    .fp_slot_now_pdst  (fp_slot_now_pdst),
+    .fdiv_req          (fp_fdiv_req[1]),
+    .fdiv_ready        (issue_i.fdiv_ready),
+    .fdiv_wakeup       (wakeup_o.fdiv_wakeup),
     .ws_valid          (ws_valid),
     .lane_ex_valid     (lane_ex_valid),
     .csr_wait          (csr_wait[0]),

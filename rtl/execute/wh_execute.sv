@@ -1,19 +1,23 @@
-// wh_execute: execute unit. Register file, bypass network, ALU lanes 0 and 1 with waiting
-// stations, branch unit, pipelined multiplier, iterative divider, LSU operand delivery.
+// wh_execute: execute unit. Integer and FP register files, bypass networks, ALU lanes 0 and 1
+// with waiting stations, branch unit, multiplier, divider, FP ports P6 and P7, LSU operands.
 //
-// Function: each of the six issue ports takes its instruction in RF from wh_issue_if, reads
-//   the register file (11 read ports) with the RF-stage bypass from the five result registers,
-//   registers its operands with an EX-stage bypass select, executes in EX and writes its
-//   result register (WB), which writes the register file, is a bypass source and completes to
-//   the ROB. Pairs execute head and tail on consecutive cycles in one lane with the head's
-//   result forwarded locally. Branches resolve in EX (resolve[0] branch unit, resolve[1]
-//   lane 0's branch tail); the oldest mispredict of a cycle is the kill of the next cycle.
-//   Kill and flush remove instructions in every stage; a load replay (ld_resolve, a register
-//   of the LSU, in S+5 of the load) squashes in RF and in the first EX stage of every port.
+// Function: each of the eight issue ports takes its instruction in RF from wh_issue_if, reads
+//   the integer file (12 read ports) and the FP file (7) with the RF-stage bypass from the
+//   result registers of their write ports (6 integer, 4 FP), registers its operands with an
+//   EX-stage bypass select, executes in EX (the FP units: their request cycle) and writes its
+//   result register (WB), which writes a register file, is a bypass source and completes to
+//   the ROB. Pairs execute head and tail in one lane with the head's result forwarded locally
+//   (FP pairs in the FMA pipe's waiting station). Branches resolve in EX (resolve[0] branch
+//   unit, resolve[1] lane 0's branch tail); the oldest mispredict of a cycle is the kill of
+//   the next cycle. Kill and flush remove instructions in every stage and FP unit; a load
+//   replay (ld_resolve, a register of the LSU, in S+5 of the load) squashes in RF and in the
+//   first EX stage of every port.
 // Latency: ALU and branch WB 2 cycles after RF; multiply 4; divide variable (div_wakeup one
-//   cycle before R_MDU); loads to the LSU 1 cycle after RF, ld_wb into R_LOAD 1 cycle later.
-// Handshakes: div_ready to the scheduler; CSR request and response on the next cycle. See the
-//   execute chapter of the specification.
+//   cycle before R_MDU); FP: WB 1 + L after RF (FMA 4, a pair's tail 8, FMISC, FCVT, FMV 2),
+//   divide and square root variable (fdiv_wakeup one cycle before R_FDIV); loads to the LSU 1
+//   cycle after RF, ld_wb into R_LOAD or R_FLOAD 1 cycle later.
+// Handshakes: div_ready and fdiv_ready to the scheduler; CSR request and response on the next
+//   cycle. See the execute chapter of the specification.
 module wh_execute #(
   parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST
 ) (
@@ -38,7 +42,7 @@ module wh_execute #(
   wh_csr_access_if.exe csr_o,
   // FTQ PC reads: [0] lane 0, [1] lane 1, [2] branch unit
   wh_ftq_read_if.reader ftq_i,
-  // Register-file read ports for the commit trace
+  // Register-file read ports for the commit trace (either file, by rd_fp)
   wh_prf_read_if.prf prf_o,
   // Performance events
   wh_perf_if.execute_src perf_o
@@ -50,12 +54,15 @@ module wh_execute #(
 
   localparam int unsigned W = CFG.decode_width;
   localparam int unsigned NUM_RD = NUM_RD_PORTS + W;
+  localparam int unsigned NUM_FRD = NUM_FP_RD_PORTS + W;
   localparam int unsigned P0 = 32'(PORT_ALU0);
   localparam int unsigned P1 = 32'(PORT_ALU1);
   localparam int unsigned P2 = 32'(PORT_BRU);
   localparam int unsigned P3 = 32'(PORT_MDU);
   localparam int unsigned P4 = 32'(PORT_LOAD);
   localparam int unsigned P5 = 32'(PORT_STORE);
+  localparam int unsigned P6 = 32'(PORT_FP0);
+  localparam int unsigned P7 = 32'(PORT_FP1);
 
   // ---------------------------------------------------------------------------
   // Parameter checks
@@ -96,13 +103,18 @@ module wh_execute #(
   end
 
   // ---------------------------------------------------------------------------
-  // Register file and bypass buses
+  // Register files and bypass buses
   // ---------------------------------------------------------------------------
   preg_t [NUM_RD-1:0] rf_addr;
   xlen_t [NUM_RD-1:0] rf_data;
   wb_bus_t wb;
   wb_bus_t wb_next;
   wb_bus_t wr;
+  preg_t [NUM_FRD-1:0] frf_addr;
+  xlen_t [NUM_FRD-1:0] frf_data;
+  fp_wb_bus_t fwb;
+  fp_wb_bus_t fwb_next;
+  fp_wb_bus_t fwr;
 
   wh_execute_regfile #(
       .N_REGS(CFG.phys_regs),
@@ -116,9 +128,24 @@ module wh_execute #(
       .wr     (wr)
   );
 
+  wh_execute_regfile #(
+      .N_REGS(CFG.fp_phys_regs),
+      .NUM_RD(NUM_FRD),
+      .NUM_WR(NUM_FP_WR_PORTS)
+  ) u_fp_regfile (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .rd_addr(frf_addr),
+      .rd_data(frf_data),
+      .wr     (fwr)
+  );
+
+  // Trace reads: both files are read, rd_fp (a register of the ROB) selects
   for (genvar i = 0; i < W; i++) begin : g_trace_port
     assign rf_addr[NUM_RD_PORTS+i] = prf_o.rd_preg[i];
-    assign prf_o.rd_data[i] = rf_data[NUM_RD_PORTS+i];
+    assign frf_addr[NUM_FP_RD_PORTS+i] = prf_o.rd_preg[i];
+    assign prf_o.rd_data[i] = prf_o.rd_fp[i] ? frf_data[NUM_FP_RD_PORTS+i] :
+        rf_data[NUM_RD_PORTS+i];
   end
 
   // ---------------------------------------------------------------------------
@@ -314,6 +341,7 @@ module wh_execute #(
   logic [1:0] mem_ex_valid;
   logic [1:0] mem_replay_drop;
   wp_sel_t [2:0] mem_ex_sel;
+  fwp_sel_t mem_st_ex_fsel;
 
   wh_execute_mem #(
       .CFG(CFG)
@@ -335,8 +363,12 @@ module wh_execute #(
       .ld_rf_data        (rf_data[RP_LOAD_A]),
       .st_rf_addr        (rf_addr[RP_STORE_B:RP_STORE_A]),
       .st_rf_data        (rf_data[RP_STORE_B:RP_STORE_A]),
+      .st_frf_addr       (frf_addr[FRP_STORE]),
+      .st_frf_data       (frf_data[FRP_STORE]),
       .wb                (wb),
       .wb_next           (wb_next),
+      .fwb               (fwb),
+      .fwb_next          (fwb_next),
       .st_tail           (st_tail),
       .ld_valid_o        (lsu_o.ld_valid),
       .ld_uop_o          (lsu_o.ld_uop),
@@ -352,16 +384,135 @@ module wh_execute #(
       .wb_next_o         (wb_next[WP_LOAD]),
       .wb_o              (wb[WP_LOAD]),
       .wr_o              (wr[WP_LOAD]),
+      .fwb_next_o        (fwb_next[FWP_LOAD]),
+      .fwb_o             (fwb[FWP_LOAD]),
+      .fwr_o             (fwr[FWP_LOAD]),
       .st_port_valid_o   (st_port_valid),
       .ex_valid_o        (mem_ex_valid),
       .ex_sel_o          (mem_ex_sel),
+      .st_ex_fsel_o      (mem_st_ex_fsel),
       .replay_drop_o     (mem_replay_drop)
+  );
+
+  // ---------------------------------------------------------------------------
+  // FP ports P6 and P7 (the divide and square-root unit is on P7)
+  // ---------------------------------------------------------------------------
+  localparam int unsigned FP_SEL_W = NUM_WR_PORTS + NUM_FP_WR_PORTS;
+
+  logic [1:0] fp_ex_valid;
+  logic [1:0][2:0][FP_SEL_W-1:0] fp_ex_sel;
+  logic [1:0][2:0] fp_unit_res_valid;
+  logic [1:0] fp_slot_conflict;
+  logic [1:0] fp_slot_now_valid;
+  preg_t [1:0] fp_slot_now_pdst;
+  logic [1:0] fp_fdiv_req;
+  logic [1:0][1:0] fp_replay_drop;
+  preg_t unused_fp0_rf_addr;
+  reg_write_t [2:0] unused_fp1_int_wb;
+  reg_write_t [2:0] unused_fp0_fdiv_wb;
+  wakeup_t unused_fp0_fdiv_wakeup;
+  complete_t unused_fp0_fdiv_complete;
+  logic unused_fp0_fdiv_ready;
+
+  wh_execute_fp_lane #(
+      .CFG (CFG),
+      .PORT(0)
+  ) u_fp0 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .iss_valid      (issue_i.valid[P6]),
+      .iss_uop        (issue_i.uop[P6]),
+      .iss_spec       (issue_i.ld_spec[P6]),
+      .iss_is_pair    (issue_i.fp_is_pair[0]),
+      .iss_tail       (issue_i.fp_tail[0]),
+      .iss_tail_link  (issue_i.fp_tail_link[0]),
+      .kill           (kill),
+      .cleared        (cleared),
+      .resolved       (resolved),
+      .replayed       (replayed),
+      .frf_addr       (frf_addr[FRP_FP0_C:FRP_FP0_A]),
+      .frf_data       (frf_data[FRP_FP0_C:FRP_FP0_A]),
+      .rf_addr        (unused_fp0_rf_addr),
+      .rf_data        ('0),
+      .wb             (wb),
+      .wb_next        (wb_next),
+      .fwb            (fwb),
+      .fwb_next       (fwb_next),
+      .fwb_next_o     (fwb_next[FWP_FP0]),
+      .fwb_o          (fwb[FWP_FP0]),
+      .fwr_o          (fwr[FWP_FP0]),
+      .wb_next_o      (wb_next[WP_FP0]),
+      .wb_o           (wb[WP_FP0]),
+      .wr_o           (wr[WP_FP0]),
+      .fdiv_wb_next_o (unused_fp0_fdiv_wb[0]),
+      .fdiv_wb_o      (unused_fp0_fdiv_wb[1]),
+      .fdiv_wr_o      (unused_fp0_fdiv_wb[2]),
+      .fdiv_wakeup_o  (unused_fp0_fdiv_wakeup),
+      .fdiv_complete_o(unused_fp0_fdiv_complete),
+      .fdiv_ready_o   (unused_fp0_fdiv_ready),
+      .complete_o     (complete_o.fp0),
+      .ex_valid_o     (fp_ex_valid[0]),
+      .ex_sel_o       (fp_ex_sel[0]),
+      .unit_res_valid_o(fp_unit_res_valid[0]),
+      .slot_conflict_o(fp_slot_conflict[0]),
+      .slot_now_valid_o(fp_slot_now_valid[0]),
+      .slot_now_pdst_o(fp_slot_now_pdst[0]),
+      .fdiv_req_o     (fp_fdiv_req[0]),
+      .replay_drop_o  (fp_replay_drop[0])
+  );
+
+  wh_execute_fp_lane #(
+      .CFG (CFG),
+      .PORT(1)
+  ) u_fp1 (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .iss_valid      (issue_i.valid[P7]),
+      .iss_uop        (issue_i.uop[P7]),
+      .iss_spec       (issue_i.ld_spec[P7]),
+      .iss_is_pair    (issue_i.fp_is_pair[1]),
+      .iss_tail       (issue_i.fp_tail[1]),
+      .iss_tail_link  (issue_i.fp_tail_link[1]),
+      .kill           (kill),
+      .cleared        (cleared),
+      .resolved       (resolved),
+      .replayed       (replayed),
+      .frf_addr       (frf_addr[FRP_FP1_C:FRP_FP1_A]),
+      .frf_data       (frf_data[FRP_FP1_C:FRP_FP1_A]),
+      .rf_addr        (rf_addr[RP_FP1_X]),
+      .rf_data        (rf_data[RP_FP1_X]),
+      .wb             (wb),
+      .wb_next        (wb_next),
+      .fwb            (fwb),
+      .fwb_next       (fwb_next),
+      .fwb_next_o     (fwb_next[FWP_FP1]),
+      .fwb_o          (fwb[FWP_FP1]),
+      .fwr_o          (fwr[FWP_FP1]),
+      .wb_next_o      (unused_fp1_int_wb[0]),
+      .wb_o           (unused_fp1_int_wb[1]),
+      .wr_o           (unused_fp1_int_wb[2]),
+      .fdiv_wb_next_o (fwb_next[FWP_FDIV]),
+      .fdiv_wb_o      (fwb[FWP_FDIV]),
+      .fdiv_wr_o      (fwr[FWP_FDIV]),
+      .fdiv_wakeup_o  (wakeup_o.fdiv_wakeup),
+      .fdiv_complete_o(complete_o.fdiv),
+      .fdiv_ready_o   (issue_i.fdiv_ready),
+      .complete_o     (complete_o.fp1),
+      .ex_valid_o     (fp_ex_valid[1]),
+      .ex_sel_o       (fp_ex_sel[1]),
+      .unit_res_valid_o(fp_unit_res_valid[1]),
+      .slot_conflict_o(fp_slot_conflict[1]),
+      .slot_now_valid_o(fp_slot_now_valid[1]),
+      .slot_now_pdst_o(fp_slot_now_pdst[1]),
+      .fdiv_req_o     (fp_fdiv_req[1]),
+      .replay_drop_o  (fp_replay_drop[1])
   );
 
   // ---------------------------------------------------------------------------
   // Instructions dropped in RF or EX because a load of their speculative set replays (a
   // pair in RF counts two; a pair in EX counts its head there and its tail, from the
-  // waiting station, in RF): performance event only, saturated
+  // waiting station, in RF; an FP pair counts two in RF and in EX): performance event only,
+  // saturated
   // ---------------------------------------------------------------------------
   logic [4:0] replay_drop_sum;
   logic [3:0] replay_squashed;
@@ -370,11 +521,18 @@ module wh_execute #(
     replay_drop_sum = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (issue_i.valid[p] && ((issue_i.ld_spec[p] & replayed) != '0)) begin
-        replay_drop_sum += (p < 2 && issue_i.is_pair[p%2]) ? 5'd2 : 5'd1;
+        if (p < 2) begin
+          replay_drop_sum += issue_i.is_pair[p%2] ? 5'd2 : 5'd1;
+        end else if (p >= P6) begin
+          replay_drop_sum += issue_i.fp_is_pair[(p-P6)%2] ? 5'd2 : 5'd1;
+        end else begin
+          replay_drop_sum += 5'd1;
+        end
       end
     end
     for (int unsigned l = 0; l < 2; l++) begin
       replay_drop_sum += 5'(lane_replay_drop[l][0]) + 5'(lane_replay_drop[l][1]);
+      replay_drop_sum += 5'(fp_replay_drop[l][0]) + 5'(fp_replay_drop[l][1]);
     end
     replay_drop_sum += 5'(bru_replay_drop) + 5'(mdu_replay_drop) + 5'(mem_replay_drop[0]) +
         5'(mem_replay_drop[1]);
@@ -409,6 +567,11 @@ module wh_execute #(
   assign unused_signals = ^{unused_csr_req1, unused_resolve1, unused_st0, ws_valid,
                             lane_ex_valid, csr_wait, lane_ex_sel, bru_ex_valid, bru_ex_sel,
                             div_start, div_idle, div_done, mul_done, mul_m3_busy, mdu_ex_valid,
-                            mdu_ex_sel, st_port_valid, mem_ex_valid, mem_ex_sel};
+                            mdu_ex_sel, st_port_valid, mem_ex_valid, mem_ex_sel,
+                            mem_st_ex_fsel, fp_ex_valid, fp_ex_sel, fp_unit_res_valid,
+                            fp_slot_conflict, fp_slot_now_valid, fp_slot_now_pdst, fp_fdiv_req,
+                            unused_fp0_rf_addr, unused_fp1_int_wb, unused_fp0_fdiv_wb,
+                            unused_fp0_fdiv_wakeup, unused_fp0_fdiv_complete,
+                            unused_fp0_fdiv_ready};
 
 endmodule

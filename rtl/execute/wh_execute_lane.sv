@@ -409,6 +409,7 @@ module wh_execute_lane #(
   always_comb begin : p_wb_out
     wb_next_o = lane_wb_next;
     wb_o.valid = wb_valid_q;
+    wb_o.fp = 1'b0;
     wb_o.pdst = wb_pdst_q;
     wb_o.data = wb_data_q;
     wr_o = wb_o;
@@ -432,8 +433,8 @@ module wh_execute_lane #(
   assign ex_sel_o[2] = ex_opd_q.sel;
 
   // exe_uop_t fields that this unit does not read (memory, queue-index and other units'
-  // fields); synthesis removes their flops.
+  // fields; an ALU tail has no third operand); synthesis removes their flops.
   (* unused *) logic unused_uop_fields;
-  assign unused_uop_fields = ^ex_uop_q;
+  assign unused_uop_fields = ^{ex_uop_q, rf_link.src3};
 
 endmodule

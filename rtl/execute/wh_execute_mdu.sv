@@ -240,6 +240,7 @@ module wh_execute_mdu #(
 
   always_comb begin : p_wb_out
     wb_o.valid = wb_valid_q;
+    wb_o.fp = 1'b0;
     wb_o.pdst = wb_pdst_q;
     wb_o.data = wb_data_q;
     wr_o = wb_o;

@@ -1,13 +1,16 @@
-// wh_execute_mem: ports P4 (load) and P5 (store, AMO) to the LSU, and the load write port.
+// wh_execute_mem: ports P4 (load) and P5 (store, AMO) to the LSU, and the load write ports.
 //
 // Function: P4 RF reads the base register with the bypass; in EX (the load's AGU cycle, S+2)
 //   the base value, the instruction, its residual speculative set and its slot go to the LSU
-//   (ld_*). P5 RF reads base and data; in EX they go to the LSU as a store (st_*), or, in a
-//   cycle in which lane 1 sends a store tail, the tail's computed address and data go instead
-//   (st_addr_computed). ld_wb from the LSU is registered into R_LOAD (the load write port) and
-//   written into the register file from there. Kill and flush remove an instruction in RF and
-//   EX; a load replay squashes it in RF or EX (nothing is sent to the LSU).
-// Latency: granted in S: RF S+1, ld_valid / st_valid in S+2; ld_wb in x -> R_LOAD in x+1.
+//   (ld_*). P5 RF reads base and data (the data from the FP file, with the FP bypass, for an
+//   FP store: prs2_fp); in EX they go to the LSU as a store (st_*), or, in a cycle in which
+//   lane 1 sends a store tail, the tail's computed address and data go instead
+//   (st_addr_computed). ld_wb from the LSU is registered into R_LOAD (integer load write
+//   port) or, with ld_wb.fp, into R_FLOAD (FP load write port) and written into its register
+//   file from there. Kill and flush remove an instruction in RF and EX; a load replay
+//   squashes it in RF or EX (nothing is sent to the LSU).
+// Latency: granted in S: RF S+1, ld_valid / st_valid in S+2; ld_wb in x -> R_LOAD or
+//   R_FLOAD in x+1.
 // Handshakes: none (the LSU takes every request; the scheduler keeps P5 idle when a store tail
 //   needs the store pipeline).
 module wh_execute_mem #(
@@ -34,9 +37,14 @@ module wh_execute_mem #(
   input wh_isa_pkg::xlen_t ld_rf_data,
   output wh_core_pkg::preg_t [1:0] st_rf_addr,
   input wh_isa_pkg::xlen_t [1:0] st_rf_data,
-  // Bypass network
+  // FP register-file read port: P5 data of an FP store
+  output wh_core_pkg::preg_t st_frf_addr,
+  input wh_isa_pkg::xlen_t st_frf_data,
+  // Bypass networks of both files
   input wh_execute_pkg::wb_bus_t wb,
   input wh_execute_pkg::wb_bus_t wb_next,
+  input wh_execute_pkg::fp_wb_bus_t fwb,
+  input wh_execute_pkg::fp_wb_bus_t fwb_next,
   // Lane 1's store tail (EX)
   input wh_execute_pkg::st_req_t st_tail,
   // To the LSU (EX)
@@ -50,15 +58,19 @@ module wh_execute_mem #(
   output logic st_addr_computed_o,
   output logic st_data_valid_o,
   output wh_isa_pkg::xlen_t st_data_o,
-  // Load result from the LSU and the load write port
+  // Load result from the LSU and the load write ports of both files
   input wh_core_pkg::reg_write_t ld_wb_i,
   output wh_core_pkg::reg_write_t wb_next_o,
   output wh_core_pkg::reg_write_t wb_o,
   output wh_core_pkg::reg_write_t wr_o,
+  output wh_core_pkg::reg_write_t fwb_next_o,
+  output wh_core_pkg::reg_write_t fwb_o,
+  output wh_core_pkg::reg_write_t fwr_o,
   // Status for the checker
   output logic st_port_valid_o,
   output logic [1:0] ex_valid_o,
   output wh_execute_pkg::wp_sel_t [2:0] ex_sel_o,
+  output wh_execute_pkg::fwp_sel_t st_ex_fsel_o,
   // Performance: [0] the P4 EX instruction, [1] the P5 EX instruction, squashed by a replay
   output logic [1:0] replay_drop_o
 );
@@ -123,10 +135,10 @@ module wh_execute_mem #(
   exe_uop_t st_ex_uop_q;
   ld_spec_t st_ex_spec_q;
   opnd_t st_ex_base_q;
-  opnd_t st_ex_data_q;
+  xopnd_t st_ex_data_q;
   logic st_rf_drop;
   opnd_t st_rf_base;
-  opnd_t st_rf_data_opnd;
+  xopnd_t st_rf_data_opnd;
   logic st_port_live;
   logic st_ex_squash;
 
@@ -135,8 +147,14 @@ module wh_execute_mem #(
     st_rf_addr[0] = st_iss_uop.prs1;
     st_rf_addr[1] = st_iss_uop.prs2;
     st_rf_base = opnd_read(st_iss_uop.prs1_valid, st_iss_uop.prs1, st_rf_data[0], wb, wb_next);
-    st_rf_data_opnd = opnd_read(st_iss_uop.prs2_valid, st_iss_uop.prs2, st_rf_data[1], wb,
-                                wb_next);
+    st_frf_addr = st_iss_uop.prs2;
+    if (st_iss_uop.prs2_fp) begin
+      st_rf_data_opnd = fopnd_read(st_iss_uop.prs2_valid, st_iss_uop.prs2, st_frf_data, fwb,
+                                   fwb_next);
+    end else begin
+      st_rf_data_opnd = xopnd_int(opnd_read(st_iss_uop.prs2_valid, st_iss_uop.prs2,
+                                            st_rf_data[1], wb, wb_next));
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -171,23 +189,27 @@ module wh_execute_mem #(
       st_uop_o = st_ex_uop_q;
       st_base_o = opnd_value(st_ex_base_q, wb);
       st_addr_computed_o = 1'b0;
-      st_data_o = opnd_value(st_ex_data_q, wb);
+      st_data_o = xopnd_value(st_ex_data_q, wb, fwb);
     end
     st_data_valid_o = st_valid_o;
   end
 
   // ---------------------------------------------------------------------------
-  // Load write port
+  // Load write ports: R_LOAD and R_FLOAD share the destination and data registers (one load
+  // result a cycle)
   // ---------------------------------------------------------------------------
   logic wb_valid_q;
+  logic fwb_valid_q;
   preg_t wb_pdst_q;
   xlen_t wb_data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wb_valid_q <= 1'b0;
+      fwb_valid_q <= 1'b0;
     end else begin
-      wb_valid_q <= ld_wb_i.valid;
+      wb_valid_q <= ld_wb_i.valid && !ld_wb_i.fp;
+      fwb_valid_q <= ld_wb_i.valid && ld_wb_i.fp;
     end
   end
 
@@ -200,10 +222,19 @@ module wh_execute_mem #(
 
   always_comb begin : p_wb_out
     wb_next_o = ld_wb_i;
+    wb_next_o.valid = ld_wb_i.valid && !ld_wb_i.fp;
     wb_o.valid = wb_valid_q;
+    wb_o.fp = 1'b0;
     wb_o.pdst = wb_pdst_q;
     wb_o.data = wb_data_q;
     wr_o = wb_o;
+    fwb_next_o = ld_wb_i;
+    fwb_next_o.valid = ld_wb_i.valid && ld_wb_i.fp;
+    fwb_o.valid = fwb_valid_q;
+    fwb_o.fp = 1'b1;
+    fwb_o.pdst = wb_pdst_q;
+    fwb_o.data = wb_data_q;
+    fwr_o = fwb_o;
   end
 
   assign st_port_valid_o = st_port_live;
@@ -212,5 +243,6 @@ module wh_execute_mem #(
   assign ex_sel_o[0] = ld_ex_base_q.sel;
   assign ex_sel_o[1] = st_ex_base_q.sel;
   assign ex_sel_o[2] = st_ex_data_q.sel;
+  assign st_ex_fsel_o = st_ex_data_q.fsel;
 
 endmodule

@@ -1,5 +1,7 @@
 // FP execution units (rtl/fpu), relative to the repository root. Needs the packages of
-// rtl/wh_core.f before it. Not yet part of wh_core: the units are built and tested alone.
+// rtl/wh_core.f and rtl/execute/wh_execute_pkg.sv before it. Part of wh_core through the
+// execute unit's file list (rtl/execute/wh_execute.f); the unit benches and the lint of each
+// unit alone read it directly.
 rtl/fpu/wh_fpu_pkg.sv
 rtl/fpu/wh_fpu_fma_unpack.sv
 rtl/fpu/wh_fpu_fma_prep.sv

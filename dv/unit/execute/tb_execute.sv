@@ -771,6 +771,7 @@ module tb_execute;
     issue_if.uop = '0;
     issue_if.ld_spec = '0;
     issue_if.is_pair = '0;
+    issue_if.fp_is_pair = '0;
     issue_if.tail = '0;
     issue_if.tail_link = '0;
     issue_if.ld_slot = 2'((c - 1) & 3);
@@ -828,7 +829,7 @@ module tb_execute;
           chain_log.push_back(c + 3);
           issue_if.is_pair[0] = 1'b1;
           issue_if.tail[0] = t.uop;
-          issue_if.tail_link[0] = '{src1: 1'b1, src2: 1'b0};
+          issue_if.tail_link[0] = '{src1: 1'b1, src2: 1'b0, src3: 1'b0};
           fl.push_back(t);
           n_issued++;
           chain_reg = t.uop.pdst;
@@ -1223,6 +1224,7 @@ module tb_execute;
   preg_t just_written[$];  // registers written in the previous cycle
 
   task automatic drive_prf(int c);
+    prf_if.rd_fp = '0;
     for (int i = 0; i < W; i++) begin
       preg_t p;
       p = '0;
@@ -1419,6 +1421,7 @@ module tb_execute;
       drive_lsu_csr(cyc);
       issue_if.valid = '0;
       issue_if.is_pair = '0;
+      issue_if.fp_is_pair = '0;
       issue_if.ld_spec = '0;
       for (int l = 0; l < 2 && r < NREG; l++) begin
         tinsn_t t;
@@ -1482,6 +1485,7 @@ module tb_execute;
     n_pairs = '{default: 0};
     issue_if.valid = '0;
     issue_if.is_pair = '0;
+    issue_if.fp_is_pair = '0;
     flush_if.valid = 1'b0;
     flush_now = 1'b0;
     wakeup_if.ld_resolve = '0;
@@ -1548,6 +1552,7 @@ module tb_execute;
       @(posedge clk);
       #1;
       cyc++;
+      prf_if.rd_fp = '0;
       for (int i = 0; i < W; i++) begin
         prf_if.rd_preg[i] = preg_t'((r + i) % NREG);
       end
