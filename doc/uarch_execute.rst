@@ -6,7 +6,11 @@ This chapter specifies the execute unit in ``rtl/execute`` (top module
 lanes 0 and 1 with their waiting stations, the branch unit, the pipelined
 multiplier, the iterative divider, the operand delivery to the load-store unit
 (LSU) and the load write-back, the completions to the ROB, and the branch
-kill. It refines the architecture chapter's sections "Pipeline", "Pair
+kill; and, for the F and D extensions, the FP register file, the FP bypass
+network and the FP issue ports P6 and P7 with the FP execution units of
+``rtl/fpu`` (chapter "FPU microarchitecture"), as the chapter "F and D in the
+core" (sections "FP issue ports", "Register files", "Timing" and
+"Completion") fixes them. It refines the architecture chapter's sections "Pipeline", "Pair
 timing", "Other fixed latencies", "Load timing", "Branch misprediction
 timing", "Issue ports", "Sequencing and the waiting station" and "Load
 speculation and replay", and it follows the scheduler chapter's issue and
@@ -18,7 +22,9 @@ sequencing instructions" (the tail waits one cycle beside the lane and takes
 the head's result from the lane's own result register) and section "Pipeline
 Considerations".
 
-Status: written before the RTL. What was run is listed in `Verification`_.
+Status: the integer part was written before the RTL; the FP part (`FP register
+file`_, `FP bypass`_, `FP ports P6 and P7`_) was written with its RTL. What was
+run is listed in `Verification`_.
 
 Overview
 --------
@@ -48,6 +54,30 @@ Overview
        +--> wh_complete_if (alu0, alu1, bru, mdu)   resolve[0], resolve[1] -->
             wh_prf_read_if (trace read-back)         kill in r+1 ----------->
 
+FP part (``wh_execute_fp_lane``, one instance per FP port):
+
+.. code-block:: text
+
+   wh_issue_if P6 (+ fp tail)          wh_issue_if P7 (+ fp tail)       P5 store data
+     |                                   |                                 |
+   +-v-----------------------------------v---------------------------------v--+
+   | RF stage: FP register file read (7 ports: P6 a,b,c; P7 a,b,c; P5 data),  |
+   | integer read for P7, RF-stage bypass from the 4 FP result registers       |
+   | (and the 6 integer ones), EX-stage bypass selects, unit request decode    |
+   +-+--------------------------------------+---------------------------------+
+     | EX = req_i of the units              | EX = req_i of the units
+   +-v------+ +--------+ +--------+       +-v------+ +---------+ +------+ +-------+
+   | FMA 0  | | FMISC  | | FCVT   |       | FMA 1  | | FCVT    | | FMV  | | FDIV/ |
+   | (+WS)  | |        | | F->X,  |       | (+WS)  | | X->F    | | 2 reg| | FSQRT |
+   |        | |        | | F->F   |       |        | |         | |      | |       |
+   +---+----+ +---+----+ +---+----+       +---+----+ +----+----+ +--+---+ +---+---+
+       +------OR--+----------+                +------OR---+---------+         |
+              |                                      |                        |
+         R_FP0 (FP) / R_XFP0 (integer)             R_FP1                    R_FDIV
+         complete.fp0                              complete.fp1      complete.fdiv,
+                                                                     fdiv_wakeup
+   R_FLOAD: ld_wb with fp set (FP load write port)
+
 Every instruction passes RF, EX and WB in execute (the multiplier and the
 divider take more cycles between EX and WB). A result is written into the
 result register of its write port at the end of its last execute cycle; that
@@ -69,6 +99,10 @@ Parameters
      - 128
      - 48
      - PRF entries (64 bits each).
+   * - ``CFG.fp_phys_regs``
+     - 96
+     - 48
+     - FP register-file entries (64 bits each).
    * - ``CFG.decode_width`` (W)
      - 4
      - 2
@@ -86,13 +120,26 @@ Parameters
      - 3
      - Multiplier stages (EX, M2, M3); the top passes it to ``wh_issue``.
    * - ``wh_execute_pkg::NUM_RD_PORTS``
-     - 11
-     - 11
-     - PRF read ports of the six issue ports.
+     - 12
+     - 12
+     - PRF read ports of the issue ports (P7's integer operand included).
    * - ``wh_execute_pkg::NUM_WR_PORTS``
-     - 5
-     - 5
-     - PRF write ports: ALU0, ALU1, BRU, MDU, LOAD.
+     - 6
+     - 6
+     - PRF write ports: ALU0, ALU1, BRU, MDU, LOAD, FP0 (P6's integer results).
+   * - ``wh_execute_pkg::NUM_FP_RD_PORTS``
+     - 7
+     - 7
+     - FP file read ports of the issue ports: P6 a, b, c; P7 a, b, c; P5 data.
+   * - ``wh_execute_pkg::NUM_FP_WR_PORTS``
+     - 4
+     - 4
+     - FP file write ports: FP0 (P6), FP1 (P7), FDIV, LOAD.
+   * - ``wh_fpu_pkg::FMA_LATENCY``, ``MISC_LATENCY``, ``CVT_LATENCY``
+     - 4, 2, 2
+     - 4, 2, 2
+     - Unit latencies (chapter "FPU microarchitecture"); the FMV path of P7 has
+       2 as well (checked at elaboration).
 
 Elaboration checks (``$fatal``): ``cfg_check(CFG) == CFG_OK``;
 ``ftq_i.N == 3``; ``prf_o.N == CFG.decode_width``; ``MUL_LATENCY == 3`` (the
@@ -175,6 +222,30 @@ RF at t+1 from the scheduler's issue registers.
      -
      -
      - ``st_valid`` in t+2
+   * - P6/P7 FMA (single, pair head)
+     - t+1
+     - t+2 (``req_i``, FMA stage 1)
+     - t+3 .. t+5 (stages 2 to 4)
+     - t+6
+     - ``complete.fp0/1`` in t+6
+   * - P6/P7 FP pair tail
+     - t+1 (read with the head)
+     - t+6 (stage 1, from the waiting station)
+     - t+7 .. t+9
+     - t+10
+     - ``complete.fp0/1`` in t+10
+   * - P6 FMISC, FCVT; P7 FCVT, FMV
+     - t+1
+     - t+2 (``req_i``)
+     - t+3
+     - t+4
+     - ``complete.fp0/1`` in t+4
+   * - P7 FDIV, FSQRT
+     - t+1
+     - t+2 (``req_i``)
+     - unit states
+     - ``res_o``
+     - ``fdiv_wakeup`` one cycle before, ``complete.fdiv`` with ``res_o``
 
 The PRF is written at the end of the WB cycle, so a register-file read in RF
 sees a result from the cycle after its WB on.
@@ -220,9 +291,12 @@ using a port.
    * - 9, 10
      - P5 rs1 (base), rs2 (data)
      - ``uop[5]``
-   * - 11 .. 10+W
+   * - 11
+     - P7 rs1 (integer operand of FMV.W.X, FMV.D.X, FCVT from integer)
+     - ``uop[7]``
+   * - 12 .. 11+W
      - trace read-back
-     - ``wh_prf_read_if.rd_preg``
+     - ``wh_prf_read_if.rd_preg`` (used when ``rd_fp`` is 0)
 
 A pair's tail reads its own source one cycle after the head. The scheduler
 gives the lane no instruction in that cycle (the port is blocked after a
@@ -251,7 +325,11 @@ third read port per lane that a same-cycle read would need is not built.
        port`_).
    * - 4 LOAD
      - ``R_LOAD``
-     - ``ld_wb`` from the LSU, registered.
+     - ``ld_wb`` from the LSU with ``fp`` = 0, registered.
+   * - 5 FP0
+     - ``R_XFP0``
+     - P6's integer results: FEQ, FLT, FLE, FCLASS, FMV.X.W, FMV.X.D, FCVT to
+       integer (`FP ports P6 and P7`_).
 
 Each result register holds ``reg_write_t`` (``valid``, ``pdst``, ``data``).
 A write port writes entry ``pdst`` when its register is valid and the
@@ -268,6 +346,67 @@ enable per entry and AND-OR read multiplexers; no tool infers it as a memory, so
 the synthesis flow's limit on inferred arrays (4,096 bits) does not apply to it.
 The array's checker asserts that no two write ports write one entry in a cycle
 (``WR_EXCLUSIVE`` = 1); the array would give the lower-numbered port priority.
+
+FP register file
+----------------
+
+A second instance of ``wh_execute_regfile``: ``CFG.fp_phys_regs`` entries of 64
+bits (6,144 bits in vision-host, 3,072 in bringup-min) in the common flop array,
+with the same address decode, write enables and exclusive-write checker as the
+integer file. The entries are not reset (after reset the FP map names FP
+registers 0 to 31, whose values software writes before it reads them). A
+binary32 value is held NaN-boxed, as the units and the LSU produce it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Read port
+     - Issue port, operand
+     - Address
+   * - 0, 1, 2
+     - P6 a, b, c
+     - ``uop[6]``: ``prs1``, ``prs2``; c is ``prs3`` (the R4 addend) or, for a
+       pair, the tail's own operand (`FP pairs`_)
+   * - 3, 4, 5
+     - P7 a, b, c
+     - as for P6, ``uop[7]``
+   * - 6
+     - P5 data of FSW, FSD
+     - ``uop[5].prs2`` (used when ``prs2_fp`` is 1)
+   * - 7 .. 6+W
+     - trace read-back
+     - ``wh_prf_read_if.rd_preg`` (used when ``rd_fp`` is 1)
+
+The trace ports read both files at the same address; ``rd_fp`` (a register of
+the ROB) selects the value of port i.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 60
+
+   * - Write port
+     - Result register
+     - Writers
+   * - 0 FP0
+     - ``R_FP0``
+     - P6's FP results: FMA pipe 0 (singles, pair heads and tails), FMISC sign
+       injection and minimum/maximum, FCVT between the formats.
+   * - 1 FP1
+     - ``R_FP1``
+     - P7's FP results: FMA pipe 1, FCVT from integer, FMV.W.X, FMV.D.X.
+   * - 2 FDIV
+     - ``R_FDIV``
+     - The divide and square-root unit's result register.
+   * - 3 LOAD
+     - ``R_FLOAD``
+     - ``ld_wb`` from the LSU with ``fp`` = 1 (FLW NaN-boxed by the LSU),
+       registered.
+
+A port writes when its result register is valid and the operation is not
+removed by the kill or flush of that cycle (``R_FLOAD`` always writes, as
+``R_LOAD``). ``R_LOAD`` and ``R_FLOAD`` share one destination and data register
+(one ``ld_wb`` a cycle) and have a valid bit each.
 
 Bypass network
 --------------
@@ -361,6 +500,68 @@ An operand with ``prs*_valid`` = 0 is zero with no select. Operands that are
 not registers are placed in the operand register in RF: the PC
 (``SRC1_PC``), zero (``SRC1_ZERO``), the sign-extended immediate
 (``SRC2_IMM``), the zero-extended CSR immediate.
+
+FP bypass
+~~~~~~~~~
+
+The FP file has its own network of the same form over its four result
+registers (``R_FP0``, ``R_FP1``, ``R_FDIV``, ``R_FLOAD``): in RF the value is
+the FP file read or an RF-stage hit on a result register, and the EX-stage
+select ``fsel[k]`` is set when the next record ``FN[k]`` writes the source at
+the end of RF; in EX a 4-input AND-OR (registered selects) takes the result
+register. An operand that may come from either file (P7's operand a, P5's
+store data) has both select sets (``xopnd_t``: 6 integer and 4 FP bits, at most
+one set) and one 10-input AND-OR in EX. The integer network gains ``R_XFP0``,
+P6's integer result register, and its next record.
+
+Next records. ``FN[LOAD]`` is ``ld_wb`` with ``fp`` set and ``FN[FDIV]`` the
+divide unit's ``wake_o`` with its tag (one cycle before ``res_o``). The FP units
+do not show the operation in their last stage, so each FP port keeps its own
+*result slots* (``wh_execute_fp_slots``): slot d holds the destination
+(register, class, ``pdst_valid``) and mask of the operation whose result is in
+the port's result register d cycles from now. An operation entering its unit
+in EX cycle e with latency L is written into slot L - 1 (FMA 3, FMISC, FCVT and
+FMV 1, a pair's tail 7); the slots move down one a cycle, with the kill, flush
+and cleared bits applied as in the units' stage cells. Slot 1 is the next
+record ``FN[FP0]``/``FN[FP1]`` (and, for an integer destination of P6,
+``N[FP0]`` of the integer network); slot 0 gives the destination's
+``pdst_valid`` in the result cycle (an integer result with rd = x0 completes
+without a write). The checker asserts that slot 0 is valid exactly when a unit
+result of the port is, with the same destination, and that no operation enters
+a taken slot.
+
+Every FP producer's value reaches its result register no later than the EX
+cycle of its earliest consumer (chapter "F and D in the core", section
+"Timing"):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 20 22 22
+
+   * - Producer (granted in t)
+     - Broadcast B
+     - In its result register in
+     - Earliest consumer EX
+   * - FMA single or pair head
+     - t+3
+     - t+6
+     - t+6 (EX bypass)
+   * - FP pair tail
+     - t+7
+     - t+10
+     - t+10 (EX bypass)
+   * - FMISC, FCVT, FMV (FP or integer result)
+     - t+1
+     - t+4
+     - t+4 (EX bypass)
+   * - FP load, speculative (S = t)
+     - S+2
+     - S+5
+     - S+5 (EX bypass)
+   * - FDIV, FSQRT (``fdiv_wakeup`` in w)
+     - w
+     - w+1
+     - w+3 (FP file)
 
 ALU lanes
 ---------
@@ -747,6 +948,107 @@ cannot deadlock: a run of multiplies ends when no further multiply is ready
 (``complete.mdu``) is sent from the same WB stage, so a multiply and a divide
 never complete in one cycle.
 
+FP ports P6 and P7
+------------------
+
+``wh_execute_fp_lane`` with parameter ``PORT`` (0: P6, 1: P7). Both ports have
+the same RF and EX stages; the units differ:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Port
+     - Units (``req_i`` in EX)
+     - Result register, writes, completion
+   * - P6
+     - ``wh_fpu_fma`` (pipe 0, with its waiting station), ``wh_fpu_misc``
+       (``FU_FMISC``), ``wh_fpu_cvt`` (``FP_CVT_X_F`` and ``FP_CVT_F_F``)
+     - the OR of the three units' ``res_o``; FP results to ``R_FP0`` (FP file
+       port FP0), results with ``to_int`` to ``R_XFP0`` (integer file port
+       FP0); ``complete.fp0``
+   * - P7
+     - ``wh_fpu_fma`` (pipe 1), ``wh_fpu_cvt`` (``FP_CVT_F_X``), the FMV path
+       (FMV.W.X, FMV.D.X: ``FU_FMISC`` on P7), ``wh_fpu_divsqrt``
+       (``FU_FDIV``)
+     - the OR of FMA, FCVT and FMV results to ``R_FP1``, ``complete.fp1``;
+       the divide unit's ``res_o`` is ``R_FDIV`` (port FDIV),
+       ``complete.fdiv``
+
+RF stage (t+1): the uop of ``uop[6]`` or ``uop[7]`` reads operand a (``prs1``),
+b (``prs2``) and c from the FP file with the FP bypass; on P7 an operand a with
+``prs1_fp`` = 0 is read from the integer file (port 11) with the integer bypass
+instead. An operand whose ``prs*_valid`` is 0 is zero. The request fields are
+decoded from the uop here and registered with the operands: the unit (from
+``fu`` and the port), the unit's operation (``op.fp`` to ``fma_op_e``,
+``misc_op_e``, ``cvt_op_e``, ``divsqrt_op_e``), ``fp_fmt`` and ``fp_rm``
+(resolved by decode, never DYN), the conversion's integer format ``rs2[1:0]``
+(W, WU, L, LU), and the tag (``pdst``, ``rob_idx``, the mask without the bits
+cleared in RF). A kill or a replay of the RF cycle drops the operation (and its
+tail).
+
+EX stage (t+2): the EX-stage bypass gives the operand values, and exactly one
+unit gets ``req_i.valid``: the EX valid bit, gated by the squash of a replayed
+load slot (``ld_resolve`` is a register; the squash is a slot decode and an
+AND-OR). The kill and flush of the EX cycle reach the units through
+``kill_i``: each unit removes an operation in the cycle it is presented and in
+every later stage (chapter "FPU microarchitecture", section "Common rules of
+the units"), and the result slots do the same. Operand mapping: FMA a, b, c;
+FMISC a, b; FCVT a (the integer operand for ``FP_CVT_F_X``); divide a, b
+(square root a).
+
+FMV path (P7). FMV.W.X and FMV.D.X need only the integer operand, NaN-boxed
+for FMV.W.X (``{32'hFFFF_FFFF, x[31:0]}``). A second ``wh_fpu_misc`` would give
+latency 2 for the price of a whole compare unit; P7 has instead two registers
+with the FPU's stage cell (``wh_fpu_misc_stage``: valid bit, tag, kill and
+cleared bits) for each, so that the move has the scheduler's FMISC latency of
+2 and no flags.
+
+Result register. The units' ``res_o`` are registers; the port's result
+register is their OR with each gated by its valid bit (a 3-input AND-OR after
+the registers). The scheduler's result-slot reservation keeps at most one of
+them valid a cycle; the checker asserts it. A kill, flush or clear in the
+result cycle does not change ``res_o``: the write ports and the completion
+apply it (``!is_killed(res_o.tag.br_mask)``).
+
+Divide and square root (P7). ``fdiv_ready`` is ``ready_o`` (nothing in
+flight, a register of the unit). A divide granted in t reaches the unit in
+t+2; the scheduler grants none while ``fdiv_ready`` is 0 and none in the two
+cycles after a grant (as for the integer divider); a divide in EX while the
+unit is busy is a protocol error (assertion). ``fdiv_wakeup`` is the unit's
+``wake_o`` with ``fp`` = 1, ``tag`` = ``wake_tag_o.pdst`` and ``ld_spec`` = 0,
+one cycle before ``res_o``; it is also the next record ``FN[FDIV]``.
+
+FP pairs
+~~~~~~~~
+
+``fp_is_pair[f]`` (f = 0 for P6, 1 for P7) with the head in ``uop`` issues a
+pair: the head's operands are read from ports a, b, c as for a single; the
+tail's own operands (every operand that ``fp_tail_link`` does not mark) are the
+one register of IQ source field 2, read through port c. Port c therefore reads
+the head's ``prs3`` when the head is an R4 operation, else the tail's first
+source that is valid and not linked (``prs1``, ``prs2``, ``prs3`` in that
+order). In EX the head enters ``req_i`` and the tail ``tail_i`` of the same
+FMA pipe (valid only with the head's ``req_i.valid``): ``tail_i.a``, ``b`` and
+``c`` all carry operand c's value, and ``tail_i.src`` names the linked operand
+(``src1`` A, ``src2`` B, ``src3`` C). The pipe holds the tail in its waiting
+station and sends it into stage 1 in t+6 with the head's result forwarded;
+the head completes in t+6, the tail in t+10, both on the port's completion.
+
+.. code-block:: text
+
+   cycle       t+1     t+2      t+3..t+5   t+6             t+7..t+9    t+10
+   head        RF      S1       S2..S4     R_FP (complete)
+   tail        RF      WS slot  WS slot    S1 (head fwd)   S2..S4      R_FP (complete)
+   FMA req_i           pair     any        none (tail)                 any
+
+A tail killed alone in RF does not go on (its head does); a replay squashes the
+pair in RF or in the head's EX, before anything enters the pipe. The FMA pipe
+forwards the head's result into one tail operand: a tail that links two or
+more operands (``fp_tail_link`` with two bits, e.g. FMUL f2 = f1 * f1 after the
+head writing f1) cannot be issued; the checker asserts one link bit (see `Not
+implemented`_).
+
 Load and store operands
 -----------------------
 
@@ -758,20 +1060,22 @@ Load and store operands
   EX-stage bypass), ``ld_spec`` (the set after the RF-stage resolution:
   empty, see `Speculative load sets`_), ``ld_slot``. The LSU adds the
   immediate.
-* P5, RF (t+1): base (rs1) and data (rs2). EX (t+2): ``st_valid``,
+* P5, RF (t+1): base (rs1) and data (rs2; from the FP file, port 6, with the
+  FP bypass when ``prs2_fp`` is set: FSW and FSD). EX (t+2): ``st_valid``,
   ``st_uop``, ``st_base``, ``st_data``, ``st_data_valid`` = 1,
   ``st_addr_computed`` = 0. In a cycle in which lane 1 sends a store tail the
   lane's values are sent instead (``st_addr_computed`` = 1).
 * ``ld_wb`` (S+4, or any cycle for a load the LSU completes) is registered
-  into ``R_LOAD`` (``N[LOAD]`` = ``ld_wb``) and written into the PRF in the
-  next cycle. The LSU completes loads itself (``complete.load``); ``ld_wb``
+  into ``R_LOAD`` (``N[LOAD]`` = ``ld_wb`` when ``fp`` is 0), or into
+  ``R_FLOAD`` (``FN[LOAD]``) when ``ld_wb.fp`` is set (FLW, FLD), and written
+  into its file in the next cycle. The LSU completes loads itself (``complete.load``); ``ld_wb``
   carries no branch mask and is written as received.
 
 Completions
 -----------
 
-Execute drives ``complete.alu0``, ``alu1``, ``bru`` and ``mdu`` from its WB
-registers, one per source and cycle, in the WB cycle of the instruction,
+Execute drives ``complete.alu0``, ``alu1``, ``bru``, ``mdu``, ``fp0``,
+``fp1`` and ``fdiv`` from its WB registers, one per source and cycle, in the WB cycle of the instruction,
 which is also the cycle of its register write (the ROB's trace read-back
 needs the write no later than the cycle after the completion).
 
@@ -795,8 +1099,19 @@ needs the write no later than the cycle after the completion).
    * - ``mdu``
      - Multiplies and divides
      - none (divide-by-zero is not an exception)
+   * - ``fp0``
+     - P6: FMA pipe 0 (a pair's head and tail in turn), FMISC, FCVT to integer
+       and between the formats
+     - none; ``fflags`` = the unit's flags
+   * - ``fp1``
+     - P7: FMA pipe 1, FCVT from integer, FMV.W.X, FMV.D.X
+     - none; ``fflags`` = the unit's flags (0 for the moves)
+   * - ``fdiv``
+     - FDIV, FSQRT
+     - none; ``fflags`` = the unit's flags
 
-``tval``, ``order_violation`` and ``is_io`` are 0. A completion is not sent
+``tval``, ``order_violation`` and ``is_io`` are 0; ``fflags`` is 0 for the
+integer sources. A completion is not sent
 for an instruction removed by the kill or flush of its WB cycle.
 
 Interfaces
@@ -811,11 +1126,13 @@ Interfaces
    * - ``clk``, ``rst_n``
      - Core clock; synchronous active-low reset.
    * - ``wh_issue_if.exe issue_i``
-     - RF-stage instructions of the six ports; ``div_ready`` out.
+     - RF-stage instructions of the eight ports, ``fp_is_pair``, ``fp_tail``,
+       ``fp_tail_link``; ``div_ready`` and ``fdiv_ready`` out.
    * - ``wh_wakeup_if.exe wakeup_o``
-     - ``div_wakeup`` out; ``ld_resolve`` in (squash, set update).
+     - ``div_wakeup`` and ``fdiv_wakeup`` out; ``ld_resolve`` in (squash, set
+       update).
    * - ``wh_complete_if.exe complete_o``
-     - ``alu0``, ``alu1``, ``bru``, ``mdu``.
+     - ``alu0``, ``alu1``, ``bru``, ``mdu``, ``fp0``, ``fp1``, ``fdiv``.
    * - ``wh_branch_if.exe branch_o``
      - ``resolve[1:0]``, ``kill``, ``kill_resolve``.
    * - ``wh_flush_if.sink flush_i``
@@ -830,7 +1147,7 @@ Interfaces
      - PC and predicted next PC: port 0 lane 0, port 1 lane 1, port 2
        branch unit; ``rd_idx`` from the RF-stage instruction's ``ftq_idx``.
    * - ``wh_prf_read_if.prf prf_o`` (N = W)
-     - Trace read-back of the ROB.
+     - Trace read-back of the ROB; ``rd_fp`` selects the FP file.
    * - ``wh_perf_if.execute_src perf_o``
      - ``perf_execute_t``.
 
@@ -872,11 +1189,36 @@ Logic depth estimates (no synthesis of this unit has been run):
 * Divider: accept: the AND-OR, the W extension and a 64-bit negation; NORM:
   leading-zero tree, 7-bit subtract, 64-bit barrel shift; ITER: a 64-bit
   subtract and multiplexers; FIN: a 64-bit negation and multiplexers.
+* FP RF: the port c address select (three 7-bit 2:1 levels from the issue
+  register) and a 96:1 FP file read (48:1 in bringup-min), in parallel with
+  the four RF-stage tag compares against the result registers (each the
+  3-input AND-OR of its units' ``res_o`` tags) and the four EX-select compares
+  against the next records (result-slot and ``wake_o`` flops, ``ld_wb``), then
+  the bypass AND-OR into the operand register; P7's operand a adds the
+  integer file's read and bypass and a 2:1 select. The request decode (small
+  tables on ``op.fp``) is registered beside the operands.
+* FP EX: the AND-OR of the registered selects (10 inputs at most) in front of
+  the units' ``req_i``; the valid bits see the squash (slot decode, AND-OR).
+  The FMA pipe's stage 1 has +964 ps of slack from ``req_i`` at synthesis
+  alone (chapter "FPU microarchitecture"); the AND-OR is one level of that.
+  ``fma_tail`` takes operand c's value, so the station's write has the same
+  depth.
+* FP WB: the 3-input AND-OR of the units' result registers, then the register
+  files' write data and the RF-stage bypass, and the kill compare for the
+  write enables and the completion. No synthesis of the execute unit with the
+  FP ports has been run.
 
 Verification
 ------------
 
-Bound checker ``wh_execute_chk`` (``dv/assert``): no RF instruction from the
+Bound checker ``wh_execute_chk`` (``dv/assert``), FP ports: P6 and P7 get
+only their operations; an FP pair is two FMA operations whose tail links one
+operand; at most one unit result per FP port and cycle; no operation enters a
+taken result slot; slot 0 agrees with the units' results (valid and
+destination); a divide reaches its unit only when it is ready and its result
+follows ``fdiv_wakeup`` by one cycle with that tag; no two FP write ports write
+one register; FP and store-data bypass selects one-hot or empty; nothing in
+an FP port's EX stage after a flush. Integer part: no RF instruction from the
 scheduler while the lane's WS is valid; lane 1's store tail and P5 never send
 in one cycle; a divide enters the divider only when it is idle; a CSR response
 exactly one cycle after each request and never otherwise; at most one
@@ -886,8 +1228,8 @@ two PRF write ports on one register; one-hot0 EX-stage bypass selects;
 speculative sets in EX.
 
 Unit tests (``dv/unit/execute``), with expected values from reference
-computations written in the benches from this chapter and the ISA manual,
-never from the RTL:
+computations written in the benches from this chapter and the ISA manual (the
+FP values from the FPU benches' DPI-C reference), never from the RTL:
 
 * ``tb_execute_fu``: ``wh_execute_alu`` and ``wh_execute_brcheck`` on random
   and corner operands (0, -1, most negative, most positive, shift amounts 0,
@@ -905,10 +1247,39 @@ never from the RTL:
   cycle after ``ld_wb``, so consumers granted in S+3 are squashed in EX and
   those granted in S+4 in RF) and flushes; every
   completion, register value (through the trace read port), resolution,
-  kill, LSU request and CSR request is compared with the bench's model.
+  kill, LSU request and CSR request is compared with the bench's model. Its
+  FP ports stay idle.
+* ``tb_execute_fp`` (tests ``execute_fp_vision_host``,
+  ``execute_fp_bringup_min``): the FP ports with a bench that plays the
+  scheduler's FP timing (its own result-slot reservation, the FMA input kept
+  free for a pair's tail, one divide in flight with ``fdiv_ready``), the LSU
+  (FP and integer ``ld_wb``, load-replay resolutions in the RF or EX cycle of
+  the operations that carry the slot) and the ROB (completions, trace reads of
+  both files). Every FP register and the integer registers are first written
+  through ``ld_wb``; then random FMA singles (all seven operations), FP pairs
+  on both ports (tail ADD, SUB, MUL or an R4 form linking one operand, its
+  other operands one register), FMISC with FP and integer results (rd = x0
+  too), FCVT in the three directions, FMV.W.X/FMV.D.X, FDIV and FSQRT, FP
+  stores on P5 and FP loads, with operands read in the first cycle the timing
+  allows (EX-stage and RF-stage bypass), flushes and replays. Every completion
+  (source, cycle, ROB index, flags), every store's data and base in its EX
+  cycle and register values through the trace ports are compared with the
+  model; the result values and flags come from the DPI-C reference of the FPU
+  benches. Not exercised by it: branch kills and mask clears of FP operations
+  (no branches are issued: ``kill_i`` is only exercised by flushes; the units'
+  own benches test the kill and clear paths), FP results consumed by the
+  integer ports (only P7 reads P6's integer results), lane 1's store tails.
 
 Not implemented
 ---------------
+
+* An FP pair's tail that links two or more operands to its head (for example
+  FMUL f2, f1, f1 after the head writing f1, or any R4 head with a tail, whose
+  tail's own operands cannot use source field 2 otherwise): the chapter "F and
+  D in the core" allows it ("one or more of its operands"), but the FMA pipe's
+  ``fma_tail_t.src`` names one operand. Execute forwards into the first linked
+  operand only; the checker fails on such a pair. Decode's MOP detector must
+  refuse these pairs until the pipe forwards into a set of operands.
 
 * The architecture chapter's latency table gives a 4-stage multiplier
   (M1..M4, broadcast t+3); this unit has three stages (``MUL_LATENCY`` = 3,

@@ -271,7 +271,9 @@ module wh_execute_chk (
     a_fp_pair_kind :
     assert property (@(posedge clk) disable iff (!rst_n)
         iss_fp_is_pair[f] |-> iss_valid[P6+f] && iss_uop[P6+f].fu == FU_FMA &&
-        iss_fp_tail[f].fu == FU_FMA && $onehot(iss_fp_tail_link[f]))
+        iss_fp_tail[f].fu == FU_FMA && $onehot(
+        iss_fp_tail_link[f]
+    ))
     else $error("wh_execute_chk: P%0d pair is not two FMA operations with one link", 6 + f);
 
     a_fp_one_result :
@@ -298,8 +300,9 @@ module wh_execute_chk (
 
     for (genvar o = 0; o < 3; o++) begin : g_opnd
       a_fp_sel_onehot :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          fp_ex_valid[f] |-> $onehot0(fp_ex_sel[f][o]))
+      assert property (@(posedge clk) disable iff (!rst_n) fp_ex_valid[f] |-> $onehot0(
+          fp_ex_sel[f][o]
+      ))
       else $error("wh_execute_chk: P%0d operand %0d has two bypass selects", 6 + f, o);
     end
   end
@@ -310,7 +313,9 @@ module wh_execute_chk (
 
   a_fdiv_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fdiv_wakeup.valid |=> fwb[FWP_FDIV].valid && fwb[FWP_FDIV].pdst == $past(fdiv_wakeup.tag))
+      fdiv_wakeup.valid |=> fwb[FWP_FDIV].valid && fwb[FWP_FDIV].pdst == $past(
+      fdiv_wakeup.tag
+  ))
   else $error("wh_execute_chk: no divide result in the cycle after fdiv_wakeup");
 
   for (genvar k = 0; k < NUM_FP_WR_PORTS; k++) begin : g_fwr
@@ -323,8 +328,9 @@ module wh_execute_chk (
   end
 
   a_st_data_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mem_ex_valid[1] |-> $onehot0({mem_st_ex_fsel, mem_ex_sel[2]}))
+  assert property (@(posedge clk) disable iff (!rst_n) mem_ex_valid[1] |-> $onehot0(
+      {mem_st_ex_fsel, mem_ex_sel[2]}
+  ))
   else $error("wh_execute_chk: store data has two bypass selects");
 
   // ---------------------------------------------------------------------------

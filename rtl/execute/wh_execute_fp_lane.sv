@@ -233,8 +233,8 @@ module wh_execute_fp_lane #(
   end
 
   always_comb begin : p_rf_operands
-    rf_a = fopnd_read(iss_uop.prs1_valid && iss_uop.prs1_fp, iss_uop.prs1, frf_data[0], fwb,
-                      fwb_next);
+    rf_a =
+        fopnd_read(iss_uop.prs1_valid && iss_uop.prs1_fp, iss_uop.prs1, frf_data[0], fwb, fwb_next);
     if (PORT == 1 && !iss_uop.prs1_fp) begin
       rf_a = xopnd_int(opnd_read(iss_uop.prs1_valid, iss_uop.prs1, rf_data, wb, wb_next));
     end
@@ -509,8 +509,7 @@ module wh_execute_fp_lane #(
     assign fdiv_req_o = ds_req.valid;
 
     (* unused *) logic unused_p7;
-    assign unused_p7 = ^{ds_wake_tag.rob_idx, ds_wake_tag.br_mask, ds_res.to_int,
-                         ex_ctl_q.misc_op};
+    assign unused_p7 = ^{ds_wake_tag.rob_idx, ds_wake_tag.br_mask, ds_res.to_int, ex_ctl_q.misc_op};
   end
 
   // ---------------------------------------------------------------------------

@@ -149,11 +149,11 @@ module wh_execute_mem #(
     st_rf_base = opnd_read(st_iss_uop.prs1_valid, st_iss_uop.prs1, st_rf_data[0], wb, wb_next);
     st_frf_addr = st_iss_uop.prs2;
     if (st_iss_uop.prs2_fp) begin
-      st_rf_data_opnd = fopnd_read(st_iss_uop.prs2_valid, st_iss_uop.prs2, st_frf_data, fwb,
-                                   fwb_next);
+      st_rf_data_opnd =
+          fopnd_read(st_iss_uop.prs2_valid, st_iss_uop.prs2, st_frf_data, fwb, fwb_next);
     end else begin
-      st_rf_data_opnd = xopnd_int(opnd_read(st_iss_uop.prs2_valid, st_iss_uop.prs2,
-                                            st_rf_data[1], wb, wb_next));
+      st_rf_data_opnd =
+          xopnd_int(opnd_read(st_iss_uop.prs2_valid, st_iss_uop.prs2, st_rf_data[1], wb, wb_next));
     end
   end
 

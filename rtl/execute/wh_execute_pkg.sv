@@ -177,8 +177,8 @@ package wh_execute_pkg;
 
   // RF stage, FP file: as opnd_read, over the FP result registers `fwb` and their next
   // records `fwb_next`.
-  function automatic xopnd_t fopnd_read(logic valid, preg_t prs, xlen_t rf_data,
-                                        fp_wb_bus_t fwb, fp_wb_bus_t fwb_next);
+  function automatic xopnd_t fopnd_read(logic valid, preg_t prs, xlen_t rf_data, fp_wb_bus_t fwb,
+                                        fp_wb_bus_t fwb_next);
     xopnd_t o;
     logic [NUM_FP_WR_PORTS-1:0] hit;
     xlen_t byp;
