@@ -1028,12 +1028,28 @@ tail's own operands (every operand that ``fp_tail_link`` does not mark) are the
 one register of IQ source field 2, read through port c. Port c therefore reads
 the head's ``prs3`` when the head is an R4 operation, else the tail's first
 source that is valid and not linked (``prs1``, ``prs2``, ``prs3`` in that
-order). In EX the head enters ``req_i`` and the tail ``tail_i`` of the same
-FMA pipe (valid only with the head's ``req_i.valid``): ``tail_i.a``, ``b`` and
-``c`` all carry operand c's value, and ``tail_i.src`` names the linked operand
-(``src1`` A, ``src2`` B, ``src3`` C). The pipe holds the tail in its waiting
-station and sends it into stage 1 in t+6 with the head's result forwarded;
-the head completes in t+6, the tail in t+10, both on the port's completion.
+order). In EX the head enters the FMA pipe's ``req_i`` and the tail, with
+operand c's value as its own operand, enters the port's waiting station
+``wh_execute_fp_ws``. The station is a ring of ``FMA_LATENCY`` slots indexed by
+a free-running counter (as the pipe's own station, chapter "FPU
+microarchitecture", section "Waiting station and local forwarding"): the slot
+written in t+2 is read in t+6, the cycle the head's result is on the pipe's
+``res_o``, and the tail enters ``req_i`` then with that result in every operand
+that ``fp_tail_link`` marks and its own operand value in the others. The select
+into ``req_i`` is the slot's valid bit (a flop); the kill of that cycle reaches
+only the request's valid bit. The scheduler keeps the FMA input free in t+6
+(the result-slot rule); the checker asserts it. The head completes in t+6, the
+tail in t+10, both on the port's completion.
+
+Why not the pipe's own station: ``fma_tail_t.src`` names one operand, while
+the rename chapter forms FP pairs whose tail links two or three operands (FMUL
+f2, f1, f1 after the head writing f1; FMADD f3, f1, f1, f1; every tail of an R4
+head, whose own operands cannot use source field 2). The port's station
+forwards into any set of operands; the pipe's ``tail_i`` is tied off, so its
+station is idle and synthesis removes it. The station costs
+``FMA_LATENCY`` x (64-bit own operand, operation, format, rounding mode, link,
+destination, ROB index, mask) per port, and one 2:1 multiplexer level (the
+station or the head) in front of ``req_i``, after the EX-stage bypass.
 
 .. code-block:: text
 
@@ -1043,11 +1059,8 @@ the head completes in t+6, the tail in t+10, both on the port's completion.
    FMA req_i           pair     any        none (tail)                 any
 
 A tail killed alone in RF does not go on (its head does); a replay squashes the
-pair in RF or in the head's EX, before anything enters the pipe. The FMA pipe
-forwards the head's result into one tail operand: a tail that links two or
-more operands (``fp_tail_link`` with two bits, e.g. FMUL f2 = f1 * f1 after the
-head writing f1) cannot be issued; the checker asserts one link bit (see `Not
-implemented`_).
+pair in RF or in the head's EX, before anything enters the pipe or the
+station.
 
 Load and store operands
 -----------------------
@@ -1200,9 +1213,9 @@ Logic depth estimates (no synthesis of this unit has been run):
 * FP EX: the AND-OR of the registered selects (10 inputs at most) in front of
   the units' ``req_i``; the valid bits see the squash (slot decode, AND-OR).
   The FMA pipe's stage 1 has +964 ps of slack from ``req_i`` at synthesis
-  alone (chapter "FPU microarchitecture"); the AND-OR is one level of that.
-  ``fma_tail`` takes operand c's value, so the station's write has the same
-  depth.
+  alone (chapter "FPU microarchitecture"); the AND-OR and the station's 2:1
+  select are two levels of that. A due tail's operands are the pipe's
+  ``res_o`` (a register) through two 2:1 levels (link, station select).
 * FP WB: the 3-input AND-OR of the units' result registers, then the register
   files' write data and the RF-stage bypass, and the kill compare for the
   write enables and the completion. No synthesis of the execute unit with the
@@ -1212,8 +1225,9 @@ Verification
 ------------
 
 Bound checker ``wh_execute_chk`` (``dv/assert``), FP ports: P6 and P7 get
-only their operations; an FP pair is two FMA operations whose tail links one
-operand; at most one unit result per FP port and cycle; no operation enters a
+only their operations; an FP pair is two FMA operations whose tail links an
+operand; no FMA request in the cycle a pair's tail leaves the station; at most
+one unit result per FP port and cycle; no operation enters a
 taken result slot; slot 0 agrees with the units' results (valid and
 destination); a divide reaches its unit only when it is ready and its result
 follows ``fdiv_wakeup`` by one cycle with that tag; no two FP write ports write
@@ -1257,8 +1271,8 @@ FP values from the FPU benches' DPI-C reference), never from the RTL:
   the operations that carry the slot) and the ROB (completions, trace reads of
   both files). Every FP register and the integer registers are first written
   through ``ld_wb``; then random FMA singles (all seven operations), FP pairs
-  on both ports (tail ADD, SUB, MUL or an R4 form linking one operand, its
-  other operands one register), FMISC with FP and integer results (rd = x0
+  on both ports (tail ADD, SUB, MUL or an R4 form linking one, two or three
+  operands, its other operands one register), FMISC with FP and integer results (rd = x0
   too), FCVT in the three directions, FMV.W.X/FMV.D.X, FDIV and FSQRT, FP
   stores on P5 and FP loads, with operands read in the first cycle the timing
   allows (EX-stage and RF-stage bypass), flushes and replays. Every completion
@@ -1273,13 +1287,10 @@ FP values from the FPU benches' DPI-C reference), never from the RTL:
 Not implemented
 ---------------
 
-* An FP pair's tail that links two or more operands to its head (for example
-  FMUL f2, f1, f1 after the head writing f1, or any R4 head with a tail, whose
-  tail's own operands cannot use source field 2 otherwise): the chapter "F and
-  D in the core" allows it ("one or more of its operands"), but the FMA pipe's
-  ``fma_tail_t.src`` names one operand. Execute forwards into the first linked
-  operand only; the checker fails on such a pair. Decode's MOP detector must
-  refuse these pairs until the pipe forwards into a set of operands.
+* The chapter "F and D in the core" has an FP pair's tail wait in the FMA
+  pipe's waiting station; it waits in the port's own station in front of the
+  pipe instead (`FP pairs`_), with the same timing, because the pipe's station
+  forwards into one operand only.
 
 * The architecture chapter's latency table gives a 4-stage multiplier
   (M1..M4, broadcast t+3); this unit has three stages (``MUL_LATENCY`` = 3,

@@ -11,7 +11,8 @@
 //   (so EX and later stages need no squash); nothing is in RF, EX or a waiting station in
 //   the cycle after a flush; pair tails are ALU or branch on lane 0 and ALU or store on
 //   lane 1; each port receives only its kinds of instruction. FP ports: an FP pair is two FMA
-//   operations whose tail links one operand; at most one unit result per FP port and cycle
+//   operations whose tail links an operand; no FMA request in the cycle in which a pair's
+//   tail leaves the port's waiting station; at most one unit result per FP port and cycle
 //   (the scheduler's result-slot reservation) and no entering operation onto a taken result
 //   slot; the result slots predict every unit result (valid and destination); a divide or
 //   square root reaches its unit only when it is ready, and its result follows fdiv_wakeup
@@ -57,6 +58,7 @@ module wh_execute_chk (
   input logic [1:0][2:0] fp_unit_res_valid,
   input wh_core_pkg::preg_t [1:0] fp_res_pdst,
   input logic [1:0] fp_slot_conflict,
+  input logic [1:0] fp_fma_conflict,
   input logic [1:0] fp_slot_now_valid,
   input wh_core_pkg::preg_t [1:0] fp_slot_now_pdst,
   input logic fdiv_req,
@@ -267,14 +269,15 @@ module wh_execute_chk (
   else $error("wh_execute_chk: P7 gets an instruction of another unit");
 
   for (genvar f = 0; f < 2; f++) begin : g_fp
-    // The FMA pipe forwards its head's result into one operand of the tail (fma_tail_t.src)
     a_fp_pair_kind :
     assert property (@(posedge clk) disable iff (!rst_n)
         iss_fp_is_pair[f] |-> iss_valid[P6+f] && iss_uop[P6+f].fu == FU_FMA &&
-        iss_fp_tail[f].fu == FU_FMA && $onehot(
-        iss_fp_tail_link[f]
-    ))
-    else $error("wh_execute_chk: P%0d pair is not two FMA operations with one link", 6 + f);
+        iss_fp_tail[f].fu == FU_FMA && iss_fp_tail_link[f] != '0)
+    else $error("wh_execute_chk: P%0d pair is not two linked FMA operations", 6 + f);
+
+    a_fp_tail_port :
+    assert property (@(posedge clk) disable iff (!rst_n) !fp_fma_conflict[f])
+    else $error("wh_execute_chk: P%0d FMA request in the cycle its pair's tail is due", 6 + f);
 
     a_fp_one_result :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fp_unit_res_valid[f]))
@@ -387,6 +390,7 @@ bind wh_execute wh_execute_chk u_chk (
     .fp_unit_res_valid (fp_unit_res_valid),
     .fp_res_pdst       ({u_fp1.port_res.tag.pdst, u_fp0.port_res.tag.pdst}),
     .fp_slot_conflict  (fp_slot_conflict),
+    .fp_fma_conflict   (fp_fma_conflict),
     .fp_slot_now_valid (fp_slot_now_valid),
     .fp_slot_now_pdst  (fp_slot_now_pdst),
     .fdiv_req          (fp_fdiv_req[1]),

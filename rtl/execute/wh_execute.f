@@ -14,5 +14,6 @@ rtl/execute/wh_execute_mdu.sv
 rtl/execute/wh_execute_mem.sv
 rtl/execute/wh_execute_kill.sv
 rtl/execute/wh_execute_fp_slots.sv
+rtl/execute/wh_execute_fp_ws.sv
 rtl/execute/wh_execute_fp_lane.sv
 rtl/execute/wh_execute.sv

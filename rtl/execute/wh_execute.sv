@@ -406,6 +406,7 @@ module wh_execute #(
   logic [1:0] fp_slot_now_valid;
   preg_t [1:0] fp_slot_now_pdst;
   logic [1:0] fp_fdiv_req;
+  logic [1:0] fp_fma_conflict;
   logic [1:0][1:0] fp_replay_drop;
   preg_t unused_fp0_rf_addr;
   reg_write_t [2:0] unused_fp1_int_wb;
@@ -458,6 +459,7 @@ module wh_execute #(
       .slot_now_valid_o(fp_slot_now_valid[0]),
       .slot_now_pdst_o(fp_slot_now_pdst[0]),
       .fdiv_req_o     (fp_fdiv_req[0]),
+      .fma_conflict_o (fp_fma_conflict[0]),
       .replay_drop_o  (fp_replay_drop[0])
   );
 
@@ -505,6 +507,7 @@ module wh_execute #(
       .slot_now_valid_o(fp_slot_now_valid[1]),
       .slot_now_pdst_o(fp_slot_now_pdst[1]),
       .fdiv_req_o     (fp_fdiv_req[1]),
+      .fma_conflict_o (fp_fma_conflict[1]),
       .replay_drop_o  (fp_replay_drop[1])
   );
 
@@ -570,7 +573,7 @@ module wh_execute #(
                             mdu_ex_sel, st_port_valid, mem_ex_valid, mem_ex_sel,
                             mem_st_ex_fsel, fp_ex_valid, fp_ex_sel, fp_unit_res_valid,
                             fp_slot_conflict, fp_slot_now_valid, fp_slot_now_pdst, fp_fdiv_req,
-                            unused_fp0_rf_addr, unused_fp1_int_wb, unused_fp0_fdiv_wb,
+                            fp_fma_conflict, unused_fp0_rf_addr, unused_fp1_int_wb, unused_fp0_fdiv_wb,
                             unused_fp0_fdiv_wakeup, unused_fp0_fdiv_complete,
                             unused_fp0_fdiv_ready};
 

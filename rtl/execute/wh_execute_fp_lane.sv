@@ -7,7 +7,9 @@
 //   is the request cycle of the units: P6 has FMA pipe 0, the non-arithmetic unit and the
 //   conversion unit (FP to integer, between the formats); P7 has FMA pipe 1, the conversion
 //   unit (integer to FP), the FMV.W.X/FMV.D.X path and the divide and square-root unit. An
-//   FP pair's head enters the FMA pipe with its tail (tail_i). The port's result register
+//   FP pair's head enters the FMA pipe while its tail waits in the port's station
+//   (wh_execute_fp_ws), which sends it into the pipe with the head's result forwarded into
+//   every linked operand, FMA_LATENCY cycles later. The port's result register
 //   is the OR of its units' result registers (one is valid a cycle, by the scheduler's
 //   result-slot reservation); it writes the FP file (P6 also the integer file), is a bypass
 //   source and completes to the ROB with its flags. The divide unit has its own write port,
@@ -70,6 +72,7 @@ module wh_execute_fp_lane #(
   output logic slot_now_valid_o,
   output wh_core_pkg::preg_t slot_now_pdst_o,
   output logic fdiv_req_o,
+  output logic fma_conflict_o,
   // Performance: the EX operation squashed by a replay ([1]: with its pair's tail)
   output logic [1:0] replay_drop_o
 );
@@ -123,12 +126,12 @@ module wh_execute_fp_lane #(
     logic pdst_fp;
   } ctl_t;
 
-  // A pair's tail as held in EX (its operands are operand c)
+  // A pair's tail as held in EX (its own operands are operand c)
   typedef struct packed {
     wh_fpu_pkg::fma_op_e op;
     wh_fpu_pkg::fp_fmt_e fmt;
     wh_fpu_pkg::fp_rm_e rm;
-    wh_fpu_pkg::fp_tail_src_e src;
+    tail_link_t link;
     fp_tag_t tag;
   } tail_ctl_t;
 
@@ -171,19 +174,6 @@ module wh_execute_fp_lane #(
     if (op == FP_CVT_X_F) r = wh_fpu_pkg::CVT_X_F;
     if (op == FP_CVT_F_X) r = wh_fpu_pkg::CVT_F_X;
     return r;
-  endfunction
-
-  // Which tail operand takes the head's result. The FMA pipe forwards into one operand;
-  // the checker asserts that a tail links one operand only.
-  function automatic wh_fpu_pkg::fp_tail_src_e tail_src(tail_link_t link);
-    if (link.src1) begin
-      return wh_fpu_pkg::TAIL_A;
-    end else if (link.src2) begin
-      return wh_fpu_pkg::TAIL_B;
-    end else if (link.src3) begin
-      return wh_fpu_pkg::TAIL_C;
-    end
-    return wh_fpu_pkg::TAIL_NONE;
   endfunction
 
   function automatic fp_tag_t uop_tag(preg_t pdst, rob_idx_t rob_idx, br_mask_t mask,
@@ -262,7 +252,7 @@ module wh_execute_fp_lane #(
     rf_tail.op = fma_op(iss_tail.op.fp);
     rf_tail.fmt = wh_fpu_pkg::fp_fmt_e'(iss_tail.fp_fmt);
     rf_tail.rm = wh_fpu_pkg::fp_rm_e'(iss_tail.fp_rm);
-    rf_tail.src = tail_src(iss_tail_link);
+    rf_tail.link = iss_tail_link;
     rf_tail.tag = uop_tag(iss_tail.pdst, iss_tail.rob_idx, iss_tail.br_mask, cleared);
   end
 
@@ -310,7 +300,7 @@ module wh_execute_fp_lane #(
   xlen_t ex_b;
   xlen_t ex_c;
   wh_fpu_pkg::fma_req_t fma_req;
-  wh_fpu_pkg::fma_tail_t fma_tail;
+  logic tail_go;
 
   always_comb begin : p_ex
     ex_squash = ex_valid_q && is_squashed(ex_spec_q, replayed);
@@ -326,16 +316,7 @@ module wh_execute_fp_lane #(
     fma_req.b = ex_b;
     fma_req.c = ex_c;
     fma_req.tag = ex_ctl_q.tag;
-    // The tail's operands other than the link all read operand c
-    fma_tail.valid = fma_req.valid && ex_pair_q;
-    fma_tail.op = ex_tail_q.op;
-    fma_tail.fmt = ex_tail_q.fmt;
-    fma_tail.rm = ex_tail_q.rm;
-    fma_tail.src = ex_tail_q.src;
-    fma_tail.a = ex_c;
-    fma_tail.b = ex_c;
-    fma_tail.c = ex_c;
-    fma_tail.tag = ex_tail_q.tag;
+    tail_go = fma_req.valid && ex_pair_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -344,14 +325,40 @@ module wh_execute_fp_lane #(
   fp_res_t [2:0] res;
   wh_fpu_pkg::cvt_req_t cvt_req;
   logic unused_ws_busy;
+  logic ws_due;
+  wh_fpu_pkg::fma_req_t ws_req;
+  wh_fpu_pkg::fma_req_t fma_in;
+
+  // Pair tails wait here, not in the FMA pipe's station (which forwards into one operand):
+  // the tail's own operands are operand c
+  wh_execute_fp_ws u_ws (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .kill    (kill),
+      .cleared (cleared),
+      .wr_valid(tail_go),
+      .wr_op   (ex_tail_q.op),
+      .wr_fmt  (ex_tail_q.fmt),
+      .wr_rm   (ex_tail_q.rm),
+      .wr_link (ex_tail_q.link),
+      .wr_own  (ex_c),
+      .wr_tag  (ex_tail_q.tag),
+      .fwd_data(res[0].data),
+      .due_o   (ws_due),
+      .req_o   (ws_req)
+  );
+
+  // The select does not wait for the kill (the tail's valid bit does); the scheduler keeps
+  // the FMA input free in the cycle a tail is due
+  assign fma_in = ws_due ? ws_req : fma_req;
 
   wh_fpu_fma u_fma (
       .clk      (clk),
       .rst_n    (rst_n),
       .kill_i   (kill),
       .cleared_i(cleared),
-      .req_i    (fma_req),
-      .tail_i   (fma_tail),
+      .req_i    (fma_in),
+      .tail_i   ('0),
       .res_o    (res[0]),
       .ws_busy_o(unused_ws_busy)
   );
@@ -557,7 +564,7 @@ module wh_execute_fp_lane #(
       .ins_pdst_valid (ex_ctl_q.pdst_valid),
       .ins_pdst_fp    (ex_ctl_q.pdst_fp),
       .ins_mask       (ex_ctl_q.tag.br_mask),
-      .tail_valid     (fma_tail.valid),
+      .tail_valid     (tail_go),
       .tail_pdst      (ex_tail_q.tag.pdst),
       .tail_mask      (ex_tail_q.tag.br_mask),
       .next_valid     (next_valid),
@@ -617,6 +624,7 @@ module wh_execute_fp_lane #(
   assign slot_now_valid_o = now_valid;
   assign slot_now_pdst_o = now_pdst;
   assign replay_drop_o = {ex_squash && ex_pair_q, ex_squash};
+  assign fma_conflict_o = ws_due && fma_req.valid;
 
   // Issue fields this port does not read (memory, branch, queue-index and integer fields);
   // the slot class of the result register is the checker's; P7 has no integer write.

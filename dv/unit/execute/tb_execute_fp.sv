@@ -34,6 +34,16 @@ module tb_execute_fp;
   localparam int unsigned P6 = 32'(PORT_FP0);
   localparam int unsigned P7 = 32'(PORT_FP1);
   localparam int SRC_FDIV = 2;
+  // Operation classes that the random phase must issue
+  localparam string REQUIRED[7] = '{
+      "fdiv",
+      "fsqrt",
+      "fmv f.x",
+      "fcvt f.x",
+      "fcvt x.f",
+      "fcvt f.f",
+      "fma pair, two or three links"
+  };
 
   // One register of either file in the bench's model
   typedef struct {
@@ -743,11 +753,6 @@ module tb_execute_fp;
     drive_idle();
     flush_now = (mode == 1) && !flush_prev && ($urandom_range(0, 499) == 0);
     flush_if.valid = flush_now;
-    if (resolve_at.exists(cyc)) begin
-      wakeup_if.ld_resolve.valid = 1'b1;
-      wakeup_if.ld_resolve.slot = 2'(resolve_at[cyc]);
-      wakeup_if.ld_resolve.replay = resolve_replay[cyc];
-    end
     // A load result first: the consumers issued in this cycle may read it
     if (mode == 1 && $urandom_range(0, 7) == 0) begin
       reg_t r;
@@ -766,6 +771,12 @@ module tb_execute_fp;
         end
       end
       if ($urandom_range(0, 5) == 0) issue_store(cyc);
+    end
+    // Load resolutions after the issue: an operation of this cycle may be resolved now
+    if (resolve_at.exists(cyc)) begin
+      wakeup_if.ld_resolve.valid = 1'b1;
+      wakeup_if.ld_resolve.slot = 2'(resolve_at[cyc]);
+      wakeup_if.ld_resolve.replay = resolve_replay[cyc];
     end
     drive_prf(cyc);
     #1;
@@ -851,18 +862,11 @@ module tb_execute_fp;
              n_pairs[0], n_pairs[1], n_stores, n_reads);
     $display("flushes %0d (operations removed %0d), squashed by replays %0d", n_flushes, n_flushed,
              n_squashed);
+    foreach (REQUIRED[i]) begin
+      if (!n_ops.exists(REQUIRED[i])) fail($sformatf("no %s was issued", REQUIRED[i]));
+    end
     if (n_pairs[0] == 0 || n_pairs[1] == 0 || n_flushes == 0 || n_squashed == 0 ||
-        n_stores == 0 || !n_ops.exists(
-            "fdiv"
-        ) || !n_ops.exists(
-            "fsqrt"
-        ) || !n_ops.exists(
-            "fmv f.x"
-        ) || !n_ops.exists(
-            "fcvt f.x"
-        ) || !n_ops.exists(
-            "fcvt x.f"
-        )) begin
+        n_stores == 0) begin
       fail("an event class was not exercised");
     end
     if (errors != 0) begin
