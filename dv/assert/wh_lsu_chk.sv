@@ -12,7 +12,10 @@
 //   take them, LR/SC/AMO only at the ROB head; one-hot slot grant, forwarding select,
 //   re-execution select, done target and ordering-check select; an ordering-violation
 //   record only in the cycle after a store address write, never with a WB load completion,
-//   for a load in LQ_DONE, and never with store_set_en = 0 causing a store-set wait.
+//   for a load in LQ_DONE, and never with store_set_en = 0 causing a store-set wait. FP
+//   accesses: allocated as plain word or doubleword loads and stores (never AMOs); a load's
+//   register class at issue that of its allocation; ld_wb.fp only for a load; FLW results
+//   NaN-boxed on every write path; lsu_wakeup with the class of the write it follows.
 // Bound into every wh_lsu by the bind at the end of this file.
 module wh_lsu_chk #(
   parameter wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::VISION_HOST,
@@ -39,6 +42,7 @@ module wh_lsu_chk #(
   input logic flush,
   // Issue and results
   input logic ld_valid,
+  input wh_core_pkg::exe_uop_t ld_uop,
   input logic st_valid,
   input logic st_data_valid,
   input wh_core_pkg::reg_write_t ld_wb,
@@ -83,7 +87,11 @@ module wh_lsu_chk #(
   input logic [NLQ-1:0] ov_select,
   input wh_lsu_pkg::lq_upd_t lq_upd,
   input logic perf_order_violation,
-  input logic perf_load_wait_store
+  input logic perf_load_wait_store,
+  // Op in WB and the head engine's captured access (FP register class, NaN-boxing)
+  input wh_lsu_pkg::wb_op_t wb_op,
+  input logic wb_ld_exc,
+  input wh_lsu_pkg::head_cap_t head_cap
 );
 
   import wh_core_pkg::*;
@@ -133,6 +141,47 @@ module wh_lsu_chk #(
   a_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> alloc_ok)
   else $error("wh_lsu_chk: allocation not packed, not consecutive or beyond the free count");
+
+  // FP accesses: FLW, FLD, FSW, FSD only (words and doublewords, never AMOs)
+  logic fp_alloc_ok;
+
+  always_comb begin : p_fp_alloc_check
+    fp_alloc_ok = 1'b1;
+    for (int unsigned k = 0; k < W; k++) begin
+      if (alloc_valid[k] && alloc_entry[k].fp) begin
+        if (alloc_entry[k].is_amo || alloc_entry[k].is_load == alloc_entry[k].is_store ||
+            !(alloc_entry[k].mem_size inside {MEM_SIZE_W, MEM_SIZE_D}) ||
+            alloc_entry[k].mem_op != (alloc_entry[k].is_load ? MEM_LOAD : MEM_STORE)) begin
+          fp_alloc_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_fp_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> fp_alloc_ok)
+  else $error("wh_lsu_chk: an FP access allocated as an AMO or with a size other than W or D");
+
+  // Register class of each LQ entry as allocated, for the load's issue
+  logic [NLQ-1:0] lq_fp_q;
+
+  always_ff @(posedge clk) begin : p_lq_fp
+    if (alloc_go) begin
+      for (int unsigned k = 0; k < W; k++) begin
+        if (alloc_valid[k] && alloc_entry[k].is_load) begin
+          lq_fp_q[alloc_entry[k].lq_idx[$clog2(NLQ)-1:0]] <= alloc_entry[k].fp;
+        end
+      end
+    end
+  end
+
+  logic ld_alloc_fp;
+  assign ld_alloc_fp = lq_fp_q[ld_uop.lq_idx[$clog2(NLQ)-1:0]];
+
+  a_fp_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_valid && ld_uop.pdst_valid |-> ld_uop.pdst_fp == ld_alloc_fp)
+  else $error("wh_lsu_chk: a load issued with a register class other than its allocation's");
 
   a_free_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -247,10 +296,12 @@ module wh_lsu_chk #(
   // cycle's WB and its ld_wb
   logic prev_wb_q;
   wh_core_pkg::preg_t prev_wb_pdst_q;
+  logic prev_wb_fp_q;
 
   always_ff @(posedge clk) begin
     prev_wb_q <= rst_n && ld_wb.valid;
     prev_wb_pdst_q <= ld_wb.pdst;
+    prev_wb_fp_q <= ld_wb.fp;
   end
 
   a_replay_no_wb :
@@ -261,8 +312,27 @@ module wh_lsu_chk #(
   a_wakeup_wb :
   assert property (@(posedge clk) disable iff (!rst_n)
       lsu_wakeup.valid |-> prev_wb_q && (prev_wb_pdst_q == lsu_wakeup.tag) &&
-      (lsu_wakeup.ld_spec == '0))
+      (prev_wb_fp_q == lsu_wakeup.fp) && (lsu_wakeup.ld_spec == '0))
   else $error("wh_lsu_chk: lsu_wakeup without the previous cycle's write of its tag");
+
+  // Only loads write the FP file: a load of the pipeline, or an uncached load written back
+  // by the head engine (head_pass marks it); SC, LR and AMOs write integer registers
+  a_fp_wb_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ld_wb.valid && ld_wb.fp |-> (wb_op.op.kind == OP_LOAD) ||
+      (wb_op.op.kind == OP_HEADWB && wb_op.op.head_pass))
+  else $error("wh_lsu_chk: an FP register write that is not a load's");
+
+  // FLW NaN-boxed on the pipeline's path (cache, forwarding) and the head engine's path; a
+  // load that faults writes zero (its instruction traps, so no value is seen)
+  logic flw_wb;
+  assign flw_wb = ld_wb.valid && ld_wb.fp &&
+      (((wb_op.op.kind == OP_LOAD) && (wb_op.op.size == MEM_SIZE_W) && !wb_ld_exc) ||
+       ((wb_op.op.kind == OP_HEADWB) && (head_cap.size == MEM_SIZE_W)));
+
+  a_nan_box :
+  assert property (@(posedge clk) disable iff (!rst_n) flw_wb |-> (ld_wb.data[63:32] == '1))
+  else $error("wh_lsu_chk: FLW result not NaN-boxed");
 
   a_quiet_after_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -357,6 +427,7 @@ bind wh_lsu wh_lsu_chk #(
     .kill_valid   (branch_i.kill.valid),
     .flush        (flush_i.valid),
     .ld_valid     (issue_i.ld_valid),
+    .ld_uop       (issue_i.ld_uop),
     .st_valid     (issue_i.st_valid),
     .st_data_valid(issue_i.st_data_valid),
     .ld_wb        (issue_i.ld_wb),
@@ -396,5 +467,8 @@ bind wh_lsu wh_lsu_chk #(
     .ov_select    (u_order.sel_q),
     .lq_upd       (lq_upd),
     .perf_order_violation(perf_o.lsu.order_violation),
-    .perf_load_wait_store(perf_load_wait_store)
+    .perf_load_wait_store(perf_load_wait_store),
+    .wb_op        (wb_op),
+    .wb_ld_exc    (u_wb.ld_exc),
+    .head_cap     (u_head.cap_q)
 );

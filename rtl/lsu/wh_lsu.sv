@@ -9,7 +9,8 @@
 //   youngest older store, a partial overlap waits until that store has left the SQ;
 //   replayed loads re-execute from the LQ. A store address written into the SQ is checked
 //   against the LQ; the oldest younger overlapping load that has read a stale value gets an
-//   ordering-violation record on complete.load, and the predictor is trained.
+//   ordering-violation record on complete.load, and the predictor is trained. FLW and FLD
+//   write the FP file (ld_wb.fp, lsu_wakeup.fp; FLW NaN-boxed); FSW and FSD are stores.
 // Latency: load result (ld_wb) in S+4 for a load granted in S (AG in S+2); ld_resolve in
 //   S+5 (registered); lsu_wakeup one cycle after ld_wb for non-speculative register writes
 //   (registered); completions one cycle after WB; store address visible to loads the cycle
@@ -111,6 +112,7 @@ module wh_lsu #(
   qidx_t  lq_ag_idx;
   vaddr_t lq_ag_vaddr;
   preg_t  lq_ag_pdst;
+  logic   lq_ag_pdst_fp;
   logic   lq_ag_pdst_valid;
   logic   lq_ag_bumped;
   qptr_t  lq_ag_sq_ptr;
@@ -144,6 +146,7 @@ module wh_lsu #(
   logic      rx_grant;
   vaddr_t    lq_tr_vaddr;
   preg_t     lq_tr_pdst;
+  logic      lq_tr_pdst_fp;
   logic      lq_tr_pdst_valid;
   logic      ps_valid;
   qidx_t     ps_idx;
@@ -216,6 +219,7 @@ module wh_lsu #(
   logic      hw_done;
   xlen_t     hw_data;
   preg_t     hw_pdst;
+  logic      hw_fp;
   rob_idx_t  hw_rob_idx;
   logic      hw_is_io;
   qidx_t     hw_lq_idx;
@@ -275,6 +279,7 @@ module wh_lsu #(
       .ag_idx          (lq_ag_idx),
       .ag_vaddr        (lq_ag_vaddr),
       .ag_pdst         (lq_ag_pdst),
+      .ag_pdst_fp      (lq_ag_pdst_fp),
       .ag_pdst_valid   (lq_ag_pdst_valid),
       .ag_bumped       (lq_ag_bumped),
       .ag_sq_ptr       (lq_ag_sq_ptr),
@@ -294,6 +299,7 @@ module wh_lsu #(
       .rx_grant        (rx_grant),
       .tr_vaddr        (lq_tr_vaddr),
       .tr_pdst         (lq_tr_pdst),
+      .tr_pdst_fp      (lq_tr_pdst_fp),
       .tr_pdst_valid   (lq_tr_pdst_valid),
       .pred_wr         (pred_wr),
       .pred_lq_idx     (pred_lq_idx),
@@ -475,6 +481,7 @@ module wh_lsu #(
       .lq_ag_idx       (lq_ag_idx),
       .lq_ag_vaddr     (lq_ag_vaddr),
       .lq_ag_pdst      (lq_ag_pdst),
+      .lq_ag_pdst_fp   (lq_ag_pdst_fp),
       .lq_ag_pdst_valid(lq_ag_pdst_valid),
       .lq_ag_bumped    (lq_ag_bumped),
       .lq_ag_sq_ptr    (lq_ag_sq_ptr),
@@ -494,6 +501,7 @@ module wh_lsu #(
       .rx_grant        (rx_grant),
       .lq_tr_vaddr     (lq_tr_vaddr),
       .lq_tr_pdst      (lq_tr_pdst),
+      .lq_tr_pdst_fp   (lq_tr_pdst_fp),
       .lq_tr_pdst_valid(lq_tr_pdst_valid),
       .sq_ag_valid     (sq_ag_valid),
       .sq_ag_idx       (sq_ag_idx),
@@ -521,6 +529,7 @@ module wh_lsu #(
       .sq_tr_pdst_valid(sq_tr_pdst_valid),
       .hw_req          (hw_req),
       .hw_pdst         (hw_pdst),
+      .hw_fp           (hw_fp),
       .hw_rob_idx      (hw_rob_idx),
       .hw_is_io        (hw_is_io),
       .hw_lq_idx       (hw_lq_idx),
@@ -713,6 +722,7 @@ module wh_lsu #(
       .wb_done       (hw_done),
       .wb_data       (hw_data),
       .wb_pdst       (hw_pdst),
+      .wb_fp         (hw_fp),
       .wb_rob_idx    (hw_rob_idx),
       .wb_is_io      (hw_is_io),
       .wb_lq_idx     (hw_lq_idx),

@@ -8,9 +8,10 @@
 //   drained; SC checks and clears the reservation (a failing SC makes no access and
 //   returns 1; an SC whose line the cache no longer holds fails there and answers 1). The
 //   request goes out on wh_dcache_head_if; the response is selected and extended (uncached
-//   load by size and signedness, LR and AMO sign-extended, SC the cache's 0 or 1). A
-//   result for a register is written back through the S+3 slot (the pipe completes it);
-//   otherwise, and on a bus error (access fault), lsu_head completes from here. LR sets the
+//   load by size and signedness, an uncached FLW NaN-boxed, LR and AMO sign-extended, SC
+//   the cache's 0 or 1). A result for a register is written back through the S+3 slot
+//   (the pipe completes it; an uncached FP load's result goes to the FP file); otherwise,
+//   and on a bus error (access fault), lsu_head completes from here. LR sets the
 //   reservation (its 64-byte line); a trap or debug-entry flush and the eviction notice of
 //   that line from the D-cache clear it.
 // Latency: capture to request 1 cycle (uncached) or after the drain; completion registered.
@@ -62,6 +63,7 @@ module wh_lsu_head (
   input  logic                           wb_done,
   output wh_isa_pkg::xlen_t              wb_data,
   output wh_core_pkg::preg_t             wb_pdst,
+  output logic                           wb_fp,
   output wh_core_pkg::rob_idx_t          wb_rob_idx,
   output logic                           wb_is_io,
   output wh_lsu_pkg::qidx_t              wb_lq_idx,
@@ -122,9 +124,10 @@ module wh_lsu_head (
   xlen_t resp_value;
 
   always_comb begin : p_resp_value
-    resp_value = load_extract(resp_rdata, cap_q.paddr[2:0], cap_q.size, 1'b0);
+    resp_value = load_extract(resp_rdata, cap_q.paddr[2:0], cap_q.size, 1'b0, 1'b0);
     if (cap_q.kind == HK_IO_LOAD) begin
-      resp_value = load_extract(resp_rdata, cap_q.paddr[2:0], cap_q.size, cap_q.is_unsigned);
+      resp_value =
+          load_extract(resp_rdata, cap_q.paddr[2:0], cap_q.size, cap_q.is_unsigned, cap_q.fp);
     end else if (cap_q.kind == HK_SC) begin
       resp_value = {{(XLEN - 1) {1'b0}}, resp_rdata[0]};
     end
@@ -222,6 +225,7 @@ module wh_lsu_head (
   assign wb_req     = (state_q == H_WB) && !flush;
   assign wb_data    = result_q;
   assign wb_pdst    = cap_q.pdst;
+  assign wb_fp      = cap_q.fp;
   assign wb_rob_idx = cap_q.rob_idx;
   assign wb_is_io   = (cap_q.kind == HK_IO_LOAD);
   assign wb_lq_idx  = cap_q.lq_idx;

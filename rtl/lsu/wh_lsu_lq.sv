@@ -8,8 +8,9 @@
 //   mask and forwarding source for the ordering check. Waiting entries become ready on the
 //   D-cache refill of their MSHR, any refill, a walk, the address of the predicted store or
 //   the free of the SQ entry they could not forward from. The oldest ready entry is offered
-//   to the S+3 slot arbiter for a re-execution; its address and destination are read from
-//   the VA RAM (registered read) into TR.
+//   to the S+3 slot arbiter for a re-execution; its address and destination (register and
+//   class: an FP load writes the FP file) are read from the VA RAM (registered read) into
+//   TR.
 // Latency: allocation in cycle c is visible from c+1; free_count registered; the VA RAM
 //   word read for a grant in c is at tr_* in c+1.
 // Handshakes: none (allocation within free_count is the dispatcher's rule).
@@ -41,6 +42,7 @@ module wh_lsu_lq #(
   input  wh_lsu_pkg::qidx_t                      ag_idx,
   input  wh_core_pkg::vaddr_t                    ag_vaddr,
   input  wh_core_pkg::preg_t                     ag_pdst,
+  input  logic                                   ag_pdst_fp,
   input  logic                                   ag_pdst_valid,
   input  logic                                   ag_bumped,
   output wh_lsu_pkg::qptr_t                      ag_sq_ptr,
@@ -61,6 +63,7 @@ module wh_lsu_lq #(
   input  logic                                   rx_grant,
   output wh_core_pkg::vaddr_t                    tr_vaddr,
   output wh_core_pkg::preg_t                     tr_pdst,
+  output logic                                   tr_pdst_fp,
   output logic                                   tr_pdst_valid,
   // Store-set prediction of the loads of a group (two cycles after DS)
   input  logic                  [W-1:0]          pred_wr,
@@ -100,7 +103,7 @@ module wh_lsu_lq #(
 
   localparam logic [N-1:0] ONE_N = {{(N - 1) {1'b0}}, 1'b1};
 
-  localparam int unsigned RAM_BITS = $bits(vaddr_t) + $bits(preg_t) + 1;
+  localparam int unsigned RAM_BITS = $bits(vaddr_t) + $bits(preg_t) + 2;
   localparam logic [QIDX_BITS:0] NPTR = (QIDX_BITS + 1)'(N);
   localparam int unsigned SB = $clog2(CFG.sq_entries);
   localparam int unsigned TB = $clog2(CFG.ssit_entries);
@@ -435,7 +438,8 @@ module wh_lsu_lq #(
   end
 
   // ---------------------------------------------------------------------------
-  // VA RAM: address and destination, written when the load arrives in AG
+  // VA RAM: address and destination (register and class), written when the load arrives
+  // in AG
   // ---------------------------------------------------------------------------
   logic [RAM_BITS-1:0] ram_rdata;
 
@@ -449,9 +453,9 @@ module wh_lsu_lq #(
       .rd_data(ram_rdata),
       .wr_en  (ag_valid),
       .wr_addr(ag_idx[IB-1:0]),
-      .wr_data({ag_vaddr, ag_pdst, ag_pdst_valid})
+      .wr_data({ag_vaddr, ag_pdst, ag_pdst_fp, ag_pdst_valid})
   );
 
-  assign {tr_vaddr, tr_pdst, tr_pdst_valid} = ram_rdata;
+  assign {tr_vaddr, tr_pdst, tr_pdst_fp, tr_pdst_valid} = ram_rdata;
 
 endmodule

@@ -46,6 +46,7 @@ module wh_lsu_pipe (
   output wh_lsu_pkg::qidx_t             lq_ag_idx,
   output wh_core_pkg::vaddr_t           lq_ag_vaddr,
   output wh_core_pkg::preg_t            lq_ag_pdst,
+  output logic                          lq_ag_pdst_fp,
   output logic                          lq_ag_pdst_valid,
   output logic                          lq_ag_bumped,
   input  wh_lsu_pkg::qptr_t             lq_ag_sq_ptr,
@@ -66,6 +67,7 @@ module wh_lsu_pipe (
   output logic                          rx_grant,
   input  wh_core_pkg::vaddr_t           lq_tr_vaddr,
   input  wh_core_pkg::preg_t            lq_tr_pdst,
+  input  logic                          lq_tr_pdst_fp,
   input  logic                          lq_tr_pdst_valid,
   // SQ: new store write, late data
   output logic                          sq_ag_valid,
@@ -96,6 +98,7 @@ module wh_lsu_pipe (
   // Head engine write-back request
   input  logic                          hw_req,
   input  wh_core_pkg::preg_t            hw_pdst,
+  input  logic                          hw_fp,
   input  wh_core_pkg::rob_idx_t         hw_rob_idx,
   input  logic                          hw_is_io,
   input  wh_lsu_pkg::qidx_t             hw_lq_idx,
@@ -193,6 +196,7 @@ module wh_lsu_pipe (
   assign lq_ag_idx        = ld_uop.lq_idx;
   assign lq_ag_vaddr      = ld_vaddr;
   assign lq_ag_pdst       = ld_uop.pdst;
+  assign lq_ag_pdst_fp    = ld_uop.pdst_fp;
   assign lq_ag_pdst_valid = ld_uop.pdst_valid;
   assign lq_ag_bumped     = bumped;
 
@@ -257,6 +261,7 @@ module wh_lsu_pipe (
       tr_d.mem_op      = MEM_LOAD;
       tr_d.pdst        = ld_uop.pdst;
       tr_d.pdst_valid  = ld_uop.pdst_valid;
+      tr_d.fp          = ld_uop.pdst_fp;
       tr_d.pred_valid  = lq_ag_pred_valid;
       tr_d.pred_idx    = lq_ag_pred_idx;
       tr_d.trig_exec   = lq_ag_trig_exec;
@@ -267,6 +272,7 @@ module wh_lsu_pipe (
       tr_d.mem_op     = MEM_LOAD;
       tr_d.pdst       = hw_pdst;
       tr_d.pdst_valid = 1'b1;
+      tr_d.fp         = hw_fp;
       tr_d.head_pass  = hw_is_io;
     end else if (g_ps) begin
       tr_d.kind          = OP_STORE;
@@ -330,6 +336,7 @@ module wh_lsu_pipe (
   // ---------------------------------------------------------------------------
   vaddr_t tr_vaddr;
   preg_t  tr_pdst;
+  logic   tr_pdst_fp;
   logic   tr_pdst_valid;
   logic   tr_live;
   logic   tr_mis;
@@ -338,14 +345,18 @@ module wh_lsu_pipe (
   always_comb begin : p_tr_operands
     tr_vaddr      = tr_q.vaddr;
     tr_pdst       = tr_q.pdst;
+    tr_pdst_fp    = tr_q.fp;
     tr_pdst_valid = tr_q.pdst_valid;
     if (tr_q.addr_from_ram && tr_q.kind == OP_LOAD) begin
       tr_vaddr      = lq_tr_vaddr;
       tr_pdst       = lq_tr_pdst;
+      tr_pdst_fp    = lq_tr_pdst_fp;
       tr_pdst_valid = lq_tr_pdst_valid;
     end else if (tr_q.addr_from_ram) begin
+      // A store-pipeline op with a destination (SC, AMO) writes an integer register
       tr_vaddr      = sq_tr_vaddr;
       tr_pdst       = sq_tr_pdst;
+      tr_pdst_fp    = 1'b0;
       tr_pdst_valid = sq_tr_pdst_valid;
     end
   end
@@ -404,6 +415,7 @@ module wh_lsu_pipe (
     wb_d.op.vaddr       = tr_vaddr;
     wb_d.op.pdst        = tr_pdst;
     wb_d.op.pdst_valid  = tr_pdst_valid;
+    wb_d.op.fp          = tr_pdst_fp;
     wb_d.op.br_mask     = tr_q.br_mask & ~mask_clear;
     wb_d.misaligned     = tr_mis;
     wb_d.trig           = tr_trig;

@@ -73,6 +73,7 @@ package wh_lsu_pkg;
     mem_op_e mem_op;      // store ops: MEM_STORE, MEM_LR, MEM_SC, MEM_AMO_*
     preg_t pdst;
     logic pdst_valid;
+    logic fp;             // load: pdst is an FP register (FLW, FLD; FLW data NaN-boxed)
     logic head_pass;      // store: translation requested by the head engine;
                           // head write-back: the access was an uncached load
     logic pred_valid;     // load: the store-set predictor names an older store
@@ -166,6 +167,7 @@ package wh_lsu_pkg;
     mem_op_e mem_op;
     preg_t pdst;
     logic pdst_valid;
+    logic fp;             // uncached FP load: FP destination, FLW data NaN-boxed
     rob_idx_t rob_idx;
     qidx_t lq_idx;
     qidx_t sq_idx;
@@ -261,9 +263,11 @@ package wh_lsu_pkg;
     return data << {off, 3'b000};
   endfunction
 
-  // Bytes of an access taken from the lanes of its doubleword, sign- or zero-extended
+  // Bytes of an access taken from the lanes of its doubleword, sign- or zero-extended; a
+  // word with nan_box set (FLW) gets all ones in bits 63:32 instead (NaN-boxing), whatever
+  // is_unsigned says. The box takes the place of the sign bits, so it adds no logic level.
   function automatic xlen_t load_extract(xlen_t dw, logic [2:0] off, mem_size_e size,
-                                         logic is_unsigned);
+                                         logic is_unsigned, logic nan_box);
     xlen_t s;
     xlen_t r;
     s = dw >> {off, 3'b000};
@@ -271,7 +275,7 @@ package wh_lsu_pkg;
     case (size)
       MEM_SIZE_B: r = {{56{~is_unsigned & s[7]}}, s[7:0]};
       MEM_SIZE_H: r = {{48{~is_unsigned & s[15]}}, s[15:0]};
-      MEM_SIZE_W: r = {{32{~is_unsigned & s[31]}}, s[31:0]};
+      MEM_SIZE_W: r = {{32{nan_box | (~is_unsigned & s[31])}}, s[31:0]};
       MEM_SIZE_D: r = s;
       default:    r = s;
     endcase

@@ -8,10 +8,11 @@
 //   an uncached load at the ROB head is handed to the head engine; a store's translation
 //   result is written into the SQ (address, I/O mark, fault, walk wait) and given to the
 //   ordering check (a store to a page with D clear that is not yet the ROB head waits for
-//   the head: dirty wait), and LR, SC, AMOs and an uncached store at the ROB head are handed to the
-//   head engine; a head write-back drives the register write. Drives s4_paddr/s4_kill, the
-//   DTLB req_kill, ld_wb, and registers the load resolution (speculative loads and bumped
-//   loads), lsu_wakeup (every other register write) and the completions.
+//   the head: dirty wait); LR, SC, AMOs and an uncached store at the ROB head are handed
+//   to the head engine; a head write-back drives the register write. Drives s4_paddr and
+//   s4_kill, the DTLB req_kill, ld_wb (FP file for FLW and FLD, FLW NaN-boxed), and
+//   registers the load resolution (speculative and bumped loads), lsu_wakeup (every other
+//   register write, with its register class) and the completions.
 // Latency: ld_wb and the queue updates in S+4; ld_resolve and lsu_wakeup registered (S+5,
 //   not gated again); completions and the forwarding event registered (S+5), gated by the
 //   kill and flush of that cycle.
@@ -236,7 +237,10 @@ module wh_lsu_wb #(
   xlen_t ld_value;
 
   assign ld_raw   = wb_op.fwd.sel ? wb_op.fwd.data : dc_resp_data;
-  assign ld_value = ld_exc ? '0 : load_extract(ld_raw, op.vaddr[2:0], op.size, op.is_unsigned);
+  // FLW is NaN-boxed after the alignment, whether the word came from the cache or was
+  // forwarded from a store (an integer SW included)
+  assign ld_value = ld_exc ? '0 :
+      load_extract(ld_raw, op.vaddr[2:0], op.size, op.is_unsigned, op.fp);
 
   assign lq_upd.valid    = live && is_ld;
   assign lq_upd.idx      = op.lq_idx;
@@ -364,6 +368,7 @@ module wh_lsu_wb #(
     capture.mem_op      = op.mem_op;
     capture.pdst        = op.pdst;
     capture.pdst_valid  = op.pdst_valid;
+    capture.fp          = op.fp;
     capture.rob_idx     = op.rob_idx;
     capture.lq_idx      = op.lq_idx;
     capture.sq_idx      = op.sq_idx;
@@ -391,7 +396,7 @@ module wh_lsu_wb #(
 
   assign ld_wb.valid = live && op.pdst_valid && ((is_ld && ld_finish) || is_hw);
   assign ld_wb.pdst  = op.pdst;
-  assign ld_wb.fp    = 1'b0;
+  assign ld_wb.fp    = op.fp;
   assign ld_wb.data  = is_hw ? hw_data : ld_value;
 
   // The non-speculative wakeup is registered for the same reason as the resolution below
@@ -399,6 +404,7 @@ module wh_lsu_wb #(
   // in execute's R_LOAD, and the consumer executes three cycles after the wakeup.
   logic  wakeup_q;
   preg_t wakeup_tag_q;
+  logic  wakeup_fp_q;
 
   always_ff @(posedge clk) begin : p_wakeup_ctrl
     if (!rst_n) begin
@@ -411,12 +417,13 @@ module wh_lsu_wb #(
   always_ff @(posedge clk) begin : p_wakeup_data
     if (ld_wb.valid) begin
       wakeup_tag_q <= op.pdst;
+      wakeup_fp_q  <= op.fp;
     end
   end
 
   assign lsu_wakeup.valid   = wakeup_q;
   assign lsu_wakeup.tag     = wakeup_tag_q;
-  assign lsu_wakeup.fp      = 1'b0;
+  assign lsu_wakeup.fp      = wakeup_fp_q;
   assign lsu_wakeup.ld_spec = '0;
 
   // The resolution is decided here (S+4) and sent from a register in S+5: the hit comes

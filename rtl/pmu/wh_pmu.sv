@@ -236,6 +236,11 @@ module wh_pmu
     ev_cnt[EV_RESTART_MISS] = event_count_t'(rs_miss);
     ev_cnt[EV_RESTART_MISS_CYCLES] = rs_miss ? rs.cycles : '0;
     ev_cnt[EV_RESTART_MISS_OVER] = event_count_t'(rs_miss && rs_over);
+    ev_cnt[EV_FP_ISSUED] = event_count_t'(is_q.fp_issued);
+    ev_cnt[EV_FP_PAIRS_FORMED] = event_count_t'(rn_q.fp_pairs_formed);
+    ev_cnt[EV_REFUSE_FP_SOURCES] = event_count_t'(de_q.refuse_fp_sources);
+    ev_cnt[EV_STALL_FP_PREG] = event_count_t'(rn_q.dispatch_stall_fp_preg);
+    ev_cnt[EV_FP_RETIRED] = event_count_t'(rb_q.fp_committed);
   end
 
   // ---------------------------------------------------------------------------

@@ -99,6 +99,12 @@ package wh_pmu_pkg;
   localparam event_num_t EV_RESTART_MISS = 8'd91;
   localparam event_num_t EV_RESTART_MISS_CYCLES = 8'd92;
   localparam event_num_t EV_RESTART_MISS_OVER = 8'd93;
+  // F and D
+  localparam event_num_t EV_FP_ISSUED = 8'd94;
+  localparam event_num_t EV_FP_PAIRS_FORMED = 8'd95;
+  localparam event_num_t EV_REFUSE_FP_SOURCES = 8'd96;
+  localparam event_num_t EV_STALL_FP_PREG = 8'd97;
+  localparam event_num_t EV_FP_RETIRED = 8'd98;
 
   // Top-down slot counts of one cycle
   typedef struct packed {

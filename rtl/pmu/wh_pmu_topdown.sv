@@ -5,10 +5,11 @@
 //   splits that cycle's W dispatch slots: the instructions dispatch wrote are accounted
 //   when they leave the ROB (retired: retiring; removed by a kill or flush: bad
 //   speculation); the empty slots go to exactly one class: bad speculation in a recovery
-//   cycle, else back-end bound when a back-end resource stopped dispatch (memory bound
-//   when the ROB head is a load, store or AMO not yet completed, or the LQ or SQ was
-//   short; otherwise core bound), else front-end bound. Over an interval that begins and
-//   ends with an empty ROB the five classes add up to slots (W a cycle).
+//   cycle, else back-end bound when a back-end resource (ROB, IQ, LQ, SQ, an integer or FP
+//   physical register, a checkpoint) stopped dispatch (memory bound when the ROB head is a
+//   load, store or AMO not yet completed, or the LQ or SQ was short; otherwise core
+//   bound), else front-end bound. Over an interval that begins and ends with an empty ROB
+//   the five classes add up to slots (W a cycle).
 // Latency: combinational.
 // Handshakes: none.
 module wh_pmu_topdown
@@ -30,8 +31,8 @@ module wh_pmu_topdown
   (* unused *) logic unused_fields;
   assign unused_fields = ^{rob.pairs_committed, rob.exception, rob.interrupt, rob.flush,
                            rob.order_violation_flush, rob.loads_committed,
-                           rob.stores_committed, rename.pairs_formed,
-                           rename.pointers_rejected};
+                           rob.stores_committed, rob.fp_committed, rename.pairs_formed,
+                           rename.pointers_rejected, rename.fp_pairs_formed};
 
   event_count_t empty;
   logic backend;
@@ -40,7 +41,7 @@ module wh_pmu_topdown
   assign empty = event_count_t'(W) - event_count_t'(rob.dispatched);
   assign backend = rename.dispatch_stall_rob || rename.dispatch_stall_iq ||
       rename.dispatch_stall_lq || rename.dispatch_stall_sq || rename.dispatch_stall_preg ||
-      rename.dispatch_stall_checkpoint;
+      rename.dispatch_stall_fp_preg || rename.dispatch_stall_checkpoint;
   assign memory = rob.head_mem_wait || rename.dispatch_stall_lq || rename.dispatch_stall_sq;
 
   always_comb begin

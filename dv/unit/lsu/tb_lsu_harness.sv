@@ -1,23 +1,23 @@
 // tb_lsu_harness: LSU bench for one configuration.
 //
 // Plays dispatch (random groups of loads, stores, LR/SC/AMOs, branches, fences and other
-// instructions with LQ/SQ indices from the published tails), the scheduler and execute
-// (loads and stores issued out of order with random delays; store tails with computed
-// addresses; LR/SC/AMOs at the ROB head; load-hit speculation on or off), the ROB
-// (completion tracking, in-order commit with random stalls, traps, FENCE on sq_empty,
-// random flushes, a refetch flush at a load with an ordering-violation record), the branch
-// unit (random correct resolutions and mispredict kills) and a reset under traffic, around
-// one wh_lsu with the MMU and D-cache stand-ins. Each memory instruction has a static
-// identity from a small pool as its FTQ index (store-set training); the store-set enable
-// is toggled at random flushes.
+// instructions with LQ/SQ indices from the published tails; word and doubleword loads and
+// stores are FLW, FLD, FSW, FSD at random, drawn from a random stream of their own), the
+// scheduler and execute (loads and stores issued out of order with random delays; store
+// tails with computed addresses; LR/SC/AMOs at the ROB head; load-hit speculation on or
+// off), the ROB (completion tracking, in-order commit with random stalls, traps, FENCE on
+// sq_empty, random flushes, a refetch flush at a load with an ordering-violation record),
+// the branch unit (random correct resolutions and mispredict kills) and a reset under
+// traffic, around one wh_lsu with the MMU and D-cache stand-ins. Each memory instruction
+// has a static identity from a small pool as its FTQ index (store-set training); the
+// store-set enable is toggled at random flushes.
 // Checks, against a program-order model written from the LSU chapter: every committed
-// load's and head access's value (a load that read a stale value and carries no
-// ordering-violation record fails here), every exception (code and tval), every drained
-// store in commit order, ld_resolve at S+5 of every speculative load with the right slot
-// and hit state, ld_wb once per instruction and only for issued ones, lsu_wakeup in the
-// cycle after every non-speculative write, completions only for live instructions,
-// ordering-violation records only for loads that have their value, the published tails,
-// and the final memory image. A minimum count of each interesting case is required.
+// load's and head access's value (FLW NaN-boxed; a stale value without an ordering-violation
+// record fails here), the register class of ld_wb and lsu_wakeup, exceptions (code, tval),
+// drained stores in commit order, ld_resolve at S+5 of every speculative load, ld_wb once
+// per issued instruction, lsu_wakeup after every non-speculative write, completions only
+// for live instructions, records only for loads with a value, the published tails and the
+// final memory image. A minimum count of each interesting case is required.
 module tb_lsu_harness #(
   parameter int unsigned CONFIG = 0,
   parameter int unsigned SEED = 1,
@@ -110,6 +110,7 @@ module tb_lsu_harness #(
     logic [31:0] imm;
     longint unsigned data;
     bit pdst_valid;
+    bit fp;           // FLW, FLD (FP destination) or FSW, FSD (FP data)
     int lq_idx;
     int sq_idx;
     br_mask_t mask;
@@ -145,6 +146,7 @@ module tb_lsu_harness #(
   int seq;
   int cycle;
   int unsigned rng;
+  int unsigned rng_fp;  // FP choice: a stream of its own, so the rest of the stream is kept
   tb_lsu_mem arch;
   bit res_valid;
   longint unsigned res_line;
@@ -210,6 +212,10 @@ module tb_lsu_harness #(
   int n_ld_commit;
   int n_st_commit;
   int n_drain;
+  int n_fp_ld;
+  int n_fp_st;
+  int n_fp_io_ld;
+  int n_flw_fwd_int;
 
   function automatic int unsigned rnd();
     rng ^= rng << 13;
@@ -220,6 +226,22 @@ module tb_lsu_harness #(
 
   function automatic bit pct(int p);
     return int'(rnd() % 100) < p;
+  endfunction
+
+  function automatic bit pct_fp(int p);
+    rng_fp ^= rng_fp << 13;
+    rng_fp ^= rng_fp >> 17;
+    rng_fp ^= rng_fp << 5;
+    return int'(rng_fp % 100) < p;
+  endfunction
+
+  // FLW writes the word NaN-boxed (bits 63:32 all ones), whatever the sign of the word
+  function automatic longint unsigned load_value(longint unsigned dw, longint unsigned pa,
+                                                 mem_size_e s, bit uns, bit fp);
+    longint unsigned v;
+    v = extract(dw, pa, s, uns);
+    if (fp && s == MEM_SIZE_W) v = {32'hFFFF_FFFF, v[31:0]};
+    return v;
   endfunction
 
   task automatic fail(string msg);
@@ -312,6 +334,7 @@ module tb_lsu_harness #(
     i.imm = '0;
     i.data = 0;
     i.pdst_valid = 0;
+    i.fp = 0;
     i.lq_idx = 0;
     i.sq_idx = 0;
     i.mask = '0;
@@ -339,6 +362,7 @@ module tb_lsu_harness #(
   function automatic insn_t gen_insn();
     insn_t i;
     int r;
+    bit fp_pick;
     i = blank_insn();
     i.valid = 1;
     i.seq = seq++;
@@ -389,6 +413,13 @@ module tb_lsu_harness #(
     if (i.kind == K_LOAD || i.kind == K_STORE || i.kind == K_AMO) begin
       i.pc_id = int'(rnd() % 8);
       i.va = gen_va(i.kind, i.size, i.kind == K_AMO);
+      // FP loads and stores are words and doublewords; an FP rd is always written (f0 too)
+      fp_pick = pct_fp(35);
+      if ((i.kind == K_LOAD || i.kind == K_STORE) && i.size inside {MEM_SIZE_W, MEM_SIZE_D} &&
+          fp_pick) begin
+        i.fp = 1;
+        if (i.kind == K_LOAD) i.pdst_valid = 1;
+      end
       if (i.kind == K_AMO && i.op == MEM_SC && pct(70)) i.va = last_lr_va;
       if (i.kind == K_AMO && i.op == MEM_LR) last_lr_va = i.va;
     end
@@ -459,11 +490,14 @@ module tb_lsu_harness #(
     if (i.kind == K_LOAD) begin
       n_ld_commit++;
       if (x.io) n_io_ld++;
-      v = extract(arch.read_dw(x.pa), x.pa, i.size, i.uns);
+      v = load_value(arch.read_dw(x.pa), x.pa, i.size, i.uns, i.fp);
+      if (i.fp) n_fp_ld++;
+      if (i.fp && x.io) n_fp_io_ld++;
       if (i.pdst_valid && (i.wb_count != 1 || i.wb_value != v)) begin
         fail($sformatf(
-             "load seq %0d va %h pa %h size %0d: %0d writes, value %h, expected %h",
+             "load seq %0d fp %0d va %h pa %h size %0d: %0d writes, value %h, expected %h",
              i.seq,
+             i.fp,
              i.va,
              x.pa,
              i.size,
@@ -476,6 +510,7 @@ module tb_lsu_harness #(
       lq_head_m = (lq_head_m + 1) % NLQ;
     end else if (i.kind == K_STORE) begin
       n_st_commit++;
+      if (i.fp) n_fp_st++;
       arch.write_dw(x.pa, i.data << (8 * (x.pa & 7)), size_mask(x.pa, i.size));
       if (x.io) n_io_st++;
       else begin
@@ -583,6 +618,7 @@ module tb_lsu_harness #(
   bit wb_prev;
   int wb_prev_idx;
   bit wb_prev_wake;
+  bit wb_prev_fp;
 
   task automatic observe();
     int n;
@@ -616,8 +652,27 @@ module tb_lsu_harness #(
       if (!i.valid || !i.issued || !(i.kind == K_LOAD || i.kind == K_AMO)) begin
         fail($sformatf("ld_wb for p%0d, not an issued load or AMO", wb_idx));
       end
+      if (issue_if.ld_wb.fp != (i.kind == K_LOAD && i.fp)) begin
+        fail($sformatf(
+             "ld_wb for p%0d (seq %0d): class fp %0d, expected %0d",
+             wb_idx,
+             i.seq,
+             issue_if.ld_wb.fp,
+             i.kind == K_LOAD && i.fp
+             ));
+      end
       rob[wb_idx].wb_count++;
       rob[wb_idx].wb_value = issue_if.ld_wb.data;
+      // Coverage: an FLW that forwarded from an integer store still in the bench's window
+      if (i.kind == K_LOAD && i.fp && i.size == MEM_SIZE_W &&
+          u_lsu.wb_op.op.kind == OP_LOAD && u_lsu.wb_op.fwd.sel) begin
+        for (int c = head_cnt; c < tail_cnt; c++) begin
+          insn_t st;
+          st = rob[ridx(c)];
+          if (st.valid && st.kind == K_STORE && !st.fp && st.sq_idx == int'(u_lsu.wb_op.fwd.idx))
+            n_flw_fwd_int++;
+        end
+      end
     end
     // Load resolution at S+5 of every speculative load
     n = 0;
@@ -647,8 +702,10 @@ module tb_lsu_harness #(
     // (not a speculative hit, which resolves in the next cycle)
     if (wb_prev) begin
       if (wb_prev_wake &&
-          !(wakeup_if.lsu_wakeup.valid && int'(wakeup_if.lsu_wakeup.tag) == wb_prev_idx)) begin
-        fail($sformatf("non-speculative write of p%0d without lsu_wakeup", wb_prev_idx));
+          !(wakeup_if.lsu_wakeup.valid && int'(wakeup_if.lsu_wakeup.tag) == wb_prev_idx &&
+            wakeup_if.lsu_wakeup.fp == wb_prev_fp)) begin
+        fail($sformatf(
+             "non-speculative write of p%0d (fp %0d) without lsu_wakeup", wb_prev_idx, wb_prev_fp));
       end
       if (!wb_prev_wake && wakeup_if.lsu_wakeup.valid) fail("lsu_wakeup for a speculative hit");
     end else if (wakeup_if.lsu_wakeup.valid) begin
@@ -656,6 +713,7 @@ module tb_lsu_harness #(
     end
     wb_prev = wb_now;
     wb_prev_idx = wb_idx;
+    wb_prev_fp = issue_if.ld_wb.fp;
     if (wb_now) begin
       i = rob[wb_idx];
       wb_prev_wake = !(i.kind == K_LOAD && i.spec && i.resolve_at == cycle + 1);
@@ -947,6 +1005,7 @@ module tb_lsu_harness #(
           a_entry[k].mem_op = i.op;
           a_entry[k].mem_size = i.size;
           a_entry[k].mem_unsigned = i.uns;
+          a_entry[k].fp = i.fp;
           a_entry[k].rob_idx = rob_idx_t'(ridx(tail_cnt));
           a_entry[k].br_mask = i.mask;
           a_entry[k].lq_idx = lq_idx_t'(lq_tail_m);
@@ -987,6 +1046,7 @@ module tb_lsu_harness #(
         l_uop.mem_unsigned = i.uns;
         l_uop.pdst = preg_t'(ridx(c));
         l_uop.pdst_valid = i.pdst_valid;
+        l_uop.pdst_fp = i.fp;
         l_uop.rob_idx = rob_idx_t'(ridx(c));
         l_uop.br_mask = i.mask;
         l_uop.lq_idx = lq_idx_t'(i.lq_idx);
@@ -1023,7 +1083,9 @@ module tb_lsu_harness #(
         bit computed;
         c = cand[rnd() % cand.size()];
         i = rob[ridx(c)];
+        // An FP store is never a pair's tail: its address is never computed by lane 1
         computed = (i.kind == K_STORE) && pct(30);
+        computed = computed && !i.fp;
         s_valid = 1'b1;
         s_uop = '0;
         s_uop.fu = (i.kind == K_AMO) ? FU_AMO : FU_STORE;
@@ -1032,6 +1094,7 @@ module tb_lsu_harness #(
         s_uop.mem_size = i.size;
         s_uop.pdst = preg_t'(ridx(c));
         s_uop.pdst_valid = (i.kind == K_AMO) && i.pdst_valid;
+        s_uop.prs2_fp = i.fp;
         s_uop.rob_idx = rob_idx_t'(ridx(c));
         s_uop.br_mask = i.mask;
         s_uop.lq_idx = lq_idx_t'(i.lq_idx);
@@ -1042,7 +1105,7 @@ module tb_lsu_harness #(
         s_data = i.data;
         s_dv = 1'b1;
         if (computed) n_computed++;
-        if (i.kind == K_STORE && pct(3)) begin
+        if (i.kind == K_STORE && pct(3) && !i.fp) begin
           s_dv = 1'b0;
           late_next = 1;
           late_data_next = i.data;
@@ -1102,6 +1165,9 @@ module tb_lsu_harness #(
              n_io_st, n_io_head, n_sc_ok, n_sc_fail, n_trap);
     $display("  misaligned %0d, kills %0d, flushes %0d, late data %0d, computed addresses %0d",
              n_misaligned, n_kill, n_flush, n_late, n_computed);
+    $display("  FP loads %0d (uncached %0d, FLW forwarded from an integer store %0d),", n_fp_ld,
+             n_fp_io_ld, n_flw_fwd_int);
+    $display("  FP stores %0d", n_fp_st);
     // A bump needs new loads in STARVE_LIMIT + 1 consecutive cycles, each with its own LQ
     // entry: not possible with an LQ of STARVE_LIMIT entries or fewer
     if (n_fwd == 0 || n_fwd_fail == 0 || n_staddr == 0 || n_refill_wait == 0 ||
@@ -1109,7 +1175,8 @@ module tb_lsu_harness #(
         n_spec_hit == 0 ||
         n_spec_replay == 0 || n_io_ld == 0 || n_io_st == 0 || n_sc_ok == 0 ||
         n_sc_fail == 0 || n_trap == 0 || n_misaligned == 0 || n_kill == 0 || n_amo == 0 ||
-        n_late == 0 || n_computed == 0 || reset_count == 0 || n_ov == 0 || n_ov_flush == 0) begin
+        n_late == 0 || n_computed == 0 || reset_count == 0 || n_ov == 0 || n_ov_flush == 0 ||
+        n_fp_ld == 0 || n_fp_st == 0 || n_fp_io_ld == 0 || n_flw_fwd_int == 0) begin
       fail("a required case was not reached (see the counts above)");
     end
   endtask
@@ -1146,6 +1213,7 @@ module tb_lsu_harness #(
   // One process drives every input of the design and owns every bench variable
   initial begin : p_bench
     rng = SEED * 32'h2545_F491 + CONFIG * 32'h9E37_79B9 + 1;
+    rng_fp = SEED * 32'h6C07_8965 + CONFIG * 32'h85EB_CA6B + 7;
     debug = $test$plusargs("lsu_debug");
     arch = new();
     seq = 0;
