@@ -910,11 +910,12 @@ bringup-min) and N the number of ROB entries.
      - rob
      - As ``minstret`` (but the writer of ``minstret`` counts)
    * - 3
-     - Instructions issued: grants on the six ports, a pair counting two;
+     - Instructions issued: grants on the eight ports (P0 to P7), a pair
+       counting two (an integer pair on P0 or P1, an FP pair on P6 or P7);
        grants later squashed by a load replay are included
-     - 7
+     - 12
      - issue
-     - Capped at 7 a cycle
+     -
    * - 4
      - Fetch bubbles: cycles in which the instruction buffer hands no
        instruction to decode (none is valid, or decode does not accept)
@@ -1252,6 +1253,40 @@ bringup-min) and N the number of ROB entries.
      - 1
      - pmu
      - `Misprediction restarts`_
+   * - 94
+     - FP issues: grants on the FP ports P6 and P7 (FMA, divide and square
+       root, FMISC, FCVT and the FMV moves); an FP pair counts one (its tail
+       enters the FMA pipe from the waiting station without a grant); grants
+       later squashed by a load replay are included. FP loads (P4) and FP
+       stores (P5) are not counted here
+     - 2
+     - issue
+     - Also counted by 3 (a pair twice there)
+   * - 95
+     - FP pairs formed: pairs of two FMA-class instructions dispatched as one
+       IQ entry; a pending pair counts in the cycle its tail completes it
+     - 3
+     - rename
+     - Also counted by 8
+   * - 96
+     - Pairs refused by the detector: an FP pair whose sources do not fit the
+       IQ entry's three source fields (``refuse_fp_sources``)
+     - 1
+     - decode
+     - Detector rule for FP pairs
+   * - 97
+     - Rename stall cycles: no free FP physical register
+     - 1
+     - rename
+     - Back-end bound in `Top-down slots`_
+   * - 98
+     - F and D instructions retired: every retired instruction of the F and D
+       extensions, FP loads and stores, moves, conversions and compares
+       included (a CSR instruction on ``fflags``, ``frm`` or ``fcsr`` is not
+       one); each instruction of an FP pair counts
+     - W
+     - rob
+     - Also counted by 2
 
 Top-down slots
 ~~~~~~~~~~~~~~
@@ -1279,12 +1314,19 @@ exactly one class:
   fewer than W instructions, or the rename stages held a group back while
   they wait for a pair's tail).
 * Back-end bound (84, 85): in a cycle that is not a recovery cycle and in
-  which a back-end resource stopped dispatch (the cycles of events 56 to 61:
-  ROB, IQ, LQ or SQ full, no free physical register, no free checkpoint), the
-  empty slots. They are memory bound (84) when, in that cycle, the ROB head
+  which a back-end resource stopped dispatch (the cycles of events 56 to 61
+  and 97: ROB, IQ, LQ or SQ full, no free integer or FP physical register, no
+  free checkpoint), the empty slots. They are memory bound (84) when, in that cycle, the ROB head
   is a load, store or AMO that has not completed (waiting for its data, a
   refill of an MSHR or a free MSHR, or its turn at the head), or the resource
   was the LQ or the SQ; otherwise core bound (85).
+
+FP instructions take ROB entries as integer ones do (each instruction of an
+FP pair its own, as for an integer pair), so ``d``, the retirements (81, from
+the ROB's retire count that event 2 uses) and the removals (82) count them,
+and a cycle stopped by the FP free list (event 97) is back-end bound like one
+stopped by the integer free list: the identity below holds with F and D.
+The issue counts (events 3 and 94) take no part in the accounting.
 
 Identity: 81 + 82 + 83 + 84 + 85 = 80 - (instructions in the ROB). Over any
 interval that begins and ends with an empty ROB, the five classes add up to

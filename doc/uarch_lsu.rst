@@ -7,15 +7,19 @@ with store-to-load forwarding and speculation past stores of unknown address,
 the ordering check that finds the loads that read a stale value, the
 store-set predictor, the store pipeline, the in-order drain of committed stores
 into the L1 data cache, and the accesses performed only at the ROB head
-(uncached I/O loads and stores, LR, SC and AMOs) with the LR/SC reservation.
+(uncached I/O loads and stores, LR, SC and AMOs) with the LR/SC reservation,
+and the FP loads and stores of the F and D extensions (FLW, FLD, FSW, FSD).
 File list: ``rtl/lsu/wh_lsu.f``.
 
 It is written from the requirements, the architecture chapter (sections
 "Load timing", "Other fixed latencies", "Load speculation and replay",
 "Memory ordering", "Flow control", "Branch-mask kill", "Flush at commit",
 "Errors" and "Memory system"), the interfaces chapter, the scheduler, execute
-and ROB chapters and the reference model chapter (section "LR/SC and AMOs").
-Section `Verification`_ says what was run.
+and ROB chapters and the reference model chapter (section "LR/SC and AMOs"),
+and, for the FP accesses, the chapter "F and D in the core" (sections
+"Register classes and tags", "FP issue ports" and "Timing") and the
+architecture chapter's section on the F and D extensions. Section
+`Verification`_ says what was run.
 
 .. contents::
    :local:
@@ -36,7 +40,9 @@ the store-set predictor (SSIT, LFST, training on a violation, periodic clear,
 wakeup; the store pipeline; the drain of committed stores, one a cycle;
 uncached accesses, LR, SC and AMOs at the ROB head; the reservation; FENCE
 support (``sq_empty``); misaligned-address exceptions; the performance record
-(``store_forward``, ``order_violation``, ``load_wait_store``).
+(``store_forward``, ``order_violation``, ``load_wait_store``); FP loads into
+the FP register file with NaN-boxing of FLW and FP stores
+(`FP loads and stores`_).
 
 Parameters
 ----------
@@ -229,7 +235,8 @@ Signal use
   (LR, SC, AMOs) has ``is_amo`` and ``is_store`` set and ``is_load`` clear: it
   takes one SQ entry and no LQ entry. Fields used: ``is_load``,
   ``is_store``, ``is_amo``, ``mem_op``, ``mem_size``, ``mem_unsigned``,
-  ``rob_idx``, ``br_mask``, ``lq_idx``, ``sq_idx``, and ``ssp_pc`` (PC bits
+  ``rob_idx``, ``br_mask``, ``lq_idx``, ``sq_idx``, ``fp`` (an FP load or
+  store; read by the checker only, `FP loads and stores`_), and ``ssp_pc`` (PC bits
   20:1 of the instruction, read by rename from the FTQ) for the SSIT index
   (`Store-set predictor`_), and ``trig_exec`` (the execute-trigger matches of
   the instruction's PC from decode, for trigger chains; `TR stage`_).
@@ -253,20 +260,24 @@ Signal use
 * ``ld_valid``, ``ld_uop``, ``ld_base``, ``ld_slot`` in S+2 (AG); a load
   carries no speculative load set (see `Kill, flush and replay`_).
   Fields of ``ld_uop`` used: ``imm``, ``mem_size``, ``mem_unsigned``,
-  ``pdst``, ``pdst_valid``, ``rob_idx``, ``br_mask``, ``lq_idx``.
+  ``pdst``, ``pdst_fp``, ``pdst_valid``, ``rob_idx``, ``br_mask``,
+  ``lq_idx``.
 * ``st_valid``, ``st_uop``, ``st_base``, ``st_addr_computed``,
   ``st_data_valid``, ``st_data`` in the store's AG cycle (t+2 for P5, t+3 for a
   store tail of lane 1). Fields of ``st_uop``: ``fu``, ``op.mem``, ``imm``,
   ``mem_size``, ``pdst``, ``pdst_valid``, ``rob_idx``, ``br_mask``,
   ``sq_idx``. With ``st_addr_computed`` the address is ``st_base``, else
-  ``st_base + sext(imm)``.
+  ``st_base + sext(imm)``. For FSW and FSD, execute reads ``st_data`` (64
+  bits) from the FP register file; the LSU stores the bytes of the access
+  size from it as for SW and SD.
 * Data arriving late: a store sent with ``st_data_valid`` = 0 takes its data
   from the next cycle, which must have ``st_data_valid`` = 1 and
   ``st_valid`` = 0 (checker). Execute always sends the data with the store,
   so this path is not used by the current core.
 * ``ld_wb`` (WB, combinational): ``valid`` when a load, LR, SC or AMO writes
-  its destination register (``pdst_valid``) in this cycle; ``data`` is the
-  aligned and extended value, zero for a load that faults.
+  its destination register (``pdst_valid``) in this cycle; ``fp`` when that
+  register is in the FP file (FLW, FLD); ``data`` is the aligned and extended
+  value (an FLW NaN-boxed), zero for a load that faults.
 
 ``wh_tlb_if``
 
@@ -326,7 +337,8 @@ LR, SC or AMO (``req_io`` = 0). A failing SC is not sent.
   register is there for timing: the hit comes from the D-cache's tag compare
   late in S+4, and the scheduler and execute apply the resolution to every
   entry and every stage (scheduler chapter, "Speculative load slots").
-* ``lsu_wakeup`` (WB): ``valid`` with ``tag`` = ``pdst`` and ``ld_spec`` = 0
+* ``lsu_wakeup`` (WB): ``valid`` with ``tag`` = ``pdst``, ``fp`` = the
+  write's ``ld_wb.fp`` and ``ld_spec`` = 0
   for every register write that the scheduler did not time itself: a load
   re-executed from the LQ, a load issued with ``load_spec_en`` = 0, and LR,
   SC, AMO and uncached-load results. It is sent from a register in the cycle
@@ -435,9 +447,9 @@ have enables.
      - physical page, doubleword in the page and byte mask of the load, written
        in WB with ``has_data``: the key of the ordering check
    * - VA RAM word
-     - 72
-     - virtual address, ``pdst``, ``pdst_valid``; written in AG when the load
-       arrives from the scheduler, read for a re-execution
+     - 73
+     - virtual address, ``pdst``, ``pdst_fp``, ``pdst_valid``; written in AG
+       when the load arrives from the scheduler, read for a re-execution
        (``wh_ram_1r1w``, ``NLQ`` words)
 
 States:
@@ -853,7 +865,8 @@ Stores (including LR, SC, AMOs; ``exc`` codes are the load ones for LR):
 
 Result data path: the raw doubleword is ``fwd_data`` when ``fwd_sel`` (a flop
 from TR), else ``resp_data``; it is shifted right by ``8 * vaddr[2:0]`` and
-sign- or zero-extended from the access size; a head write-back takes the head
+sign- or zero-extended from the access size (an FLW fills bits 63:32 with
+ones instead: `FP loads and stores`_); a head write-back takes the head
 engine's final value instead; faults force 0.
 
 Timing of S+4
@@ -917,6 +930,54 @@ address[2:0]``, and the VA RAM. The store's address becomes visible to the
 SQ search at the end of its WB (``addr_valid``); data is always written
 before (AG, or the next cycle on the late-data path), so an entry with
 ``addr_valid`` also has its data.
+
+FP loads and stores
+-------------------
+
+FLW and FLD take the load pipeline (P4), FSW and FSD the store pipeline (P5),
+with the LQ and SQ entries, timing, forwarding, ordering check, store-set
+prediction, misalignment rule (a word or doubleword at an address that is not
+a multiple of its size traps) and I/O handling of the integer accesses of the
+same size. What differs:
+
+* Register class. The destination of FLW and FLD is in the FP register file:
+  dispatch marks the allocation (``lsq_alloc_t.fp``) and the scheduler's uop
+  (``ld_uop.pdst_fp``). AG writes ``pdst_fp`` with ``pdst`` into the LQ's VA
+  RAM word and the TR register (``lsu_op_t.fp``), so that every path that
+  writes a load's result carries it: the pipeline's first pass (hit or
+  forwarding), a re-execution from the LQ after a miss, a refill, a walk, a
+  forwarding wait, a store-set wait or a lost slot (the class read from the
+  VA RAM with the register number), and the head engine's write-back of an
+  uncached load (the class captured from WB, ``head_cap_t.fp``, returned on
+  the H request of the slot arbiter). ``ld_wb.fp`` and ``lsu_wakeup.fp``
+  (registered with the tag) give it to the FP file and to the scheduler,
+  whose tag is the pair (class, register). Ops of the store pipeline with a
+  destination (LR, SC, AMOs) always write the integer file. ``ld_resolve``
+  names a speculation slot, not a register, and is the same for both
+  classes, as is the speculative wakeup the scheduler makes itself.
+* NaN-boxing. An FLW writes its word with bits 63:32 set to ones, whatever
+  the word's sign and ``mem_unsigned``: ``load_extract`` takes a
+  ``nan_box`` input that replaces the sign bits of a word, after the
+  alignment shift. The boxing is applied to the doubleword the load took,
+  whether it came from the cache or was forwarded from an older store in
+  the SQ (an FLW forwarded from an integer SW is boxed too; the SQ holds
+  bytes, not classes), and by the head engine to an uncached FLW. FLD writes
+  the 64 bits it read. A load that faults writes zero, as an integer load
+  does; its instruction traps, so the value is never read.
+* FP store data. Execute reads FSW's and FSD's data from the FP file and
+  sends 64 bits on ``st_data``; the SQ stores the bytes of the access size
+  (FSW the low 32 bits, like SW), so forwarding, drain, the uncached path
+  and the ordering check see an FSW as an SW and an FSD as an SD. Stores
+  have no result, so nothing in the store pipeline depends on the class.
+* No AMO. FP accesses are never LR, SC or AMOs (the checker asserts that an
+  allocation with ``fp`` is a plain load or store of a word or doubleword);
+  an FP store is never a pair's tail, so its address is never computed by
+  lane 1.
+
+Timing: the box takes the place of the sign-fill bits of a word (the fill is
+``nan_box | (~is_unsigned & sign)``), so the S+4 data path keeps its gate
+levels (`Timing of S+4`_); the class bit goes through the same registers as
+``pdst``.
 
 Ordering check
 --------------
@@ -1134,8 +1195,9 @@ stores, LR, SC and AMOs.
      - Waiting for the op's WB.
    * - capture
      - From WB (in ``H_IDLE`` or the two states above): physical and virtual
-       address, size, signedness, ``mem_op``, ``pdst``, ``pdst_valid``,
-       ``rob_idx``, LQ and SQ index. Uncached accesses go to ``H_REQ``;
+       address, size, signedness, ``mem_op``, ``pdst``, ``pdst_valid``, the
+       register class ``fp`` (an uncached FLW or FLD), ``rob_idx``, LQ and SQ
+       index. Uncached accesses go to ``H_REQ``;
        LR, SC and AMOs to ``H_DRAIN``.
    * - ``H_DRAIN``
      - Waits until every older store has drained (``sq_head == sq_commit``).
@@ -1149,7 +1211,7 @@ stores, LR, SC and AMOs.
        ``EXC_LOAD_ACCESS`` (uncached load, LR) or ``EXC_STORE_ACCESS``
        (uncached store, SC, AMO), ``tval`` = virtual address. Otherwise the
        result is formed (uncached load: selected and extended by size and
-       signedness; LR, AMO: selected and sign-extended; SC: bit 0 of
+       signedness, an FLW NaN-boxed; LR, AMO: selected and sign-extended; SC: bit 0 of
        ``resp_rdata``, 0 when the cache wrote, 1 when the SC failed there
        because its line had left the cache), the SQ
        entry is marked drained (stores, SC, AMO; LR too), LR sets the
@@ -1158,6 +1220,7 @@ stores, LR, SC and AMOs.
    * - ``H_WB``, ``H_WB_PIPE``
      - Requests the S+3 slot (H); once granted, the op passes TR and WB
        without a DTLB or cache request, drives ``ld_wb`` and ``lsu_wakeup``
+       (with the captured class: an uncached FP load writes the FP file)
        in WB and completes on ``lsu_head`` from there.
    * - ``H_DISCARD``
      - A flush came while a request was accepted: waits for the response and
@@ -1254,7 +1317,13 @@ Assertions
 * the ordering-violation record never with a WB load completion, only in the
   cycle after a store address write, only for a load in ``LQ_DONE``, and with
   the ``order_violation`` event; a ``WAIT_STSET`` wait only with
-  ``store_set_en``, and ``load_wait_store`` only after one.
+  ``store_set_en``, and ``load_wait_store`` only after one;
+* FP accesses: an allocation with ``fp`` is a plain load or store (not an
+  AMO) of a word or doubleword; a load arrives in AG with the register class
+  of its allocation; ``ld_wb.fp`` only for a load (of the pipeline, or an
+  uncached one written back by the head engine); every FLW result that does
+  not fault has bits 63:32 all ones (pipeline and head paths);
+  ``lsu_wakeup.fp`` equals the ``ld_wb.fp`` of the write it follows.
 
 The checker file binds itself into every ``wh_lsu`` (the bind is at the end
 of the file), so a bench only adds the file to its list.
