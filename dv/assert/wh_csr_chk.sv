@@ -4,15 +4,19 @@
 // later); sfence.valid a one-cycle pulse; trap, xRET and debug entry mutually exclusive
 // and never with a CSR response; no interrupt offered in debug mode (after the cycle of
 // the entry, since irq_pending is registered); the unit's counter-address decode agrees
-// with the monitor's rd_hit; a counter write only with a response; priv never 2. Bind:
+// with the monitor's rd_hit; a counter write only with a response; priv never 2; FP flags
+// and the FS dirty mark from commit never in the cycle of a CSR response and never while FS
+// is Off (decode makes every F and D instruction illegal then). Bind:
 //   bind wh_csr wh_csr_chk u_chk (.clk(clk), .rst_n(rst_n), .req_valid(access.req_valid),
 //       .resp_valid(access.resp_valid), .sfence_valid(sfence.valid),
 //       .trap_valid(trap.trap_valid), .xret_valid(trap.xret_valid),
 //       .debug_entry(trap.debug_entry), .irq_pending(trap.irq_pending),
 //       .debug_mode(debug_mode), .priv(trap.priv), .pmu_addr(unused_pmu_addr),
-//       .pmu_rd_hit(pmu.rd_hit), .pmu_wr_valid(pmu.wr_valid));
+//       .pmu_rd_hit(pmu.rd_hit), .pmu_wr_valid(pmu.wr_valid),
+//       .fflags_accrue(trap.fflags_accrue), .fp_dirty(trap.fp_dirty), .fs(status.fs));
 module wh_csr_chk
   import wh_isa_pkg::*;
+  import wh_core_pkg::*;
 (
   input logic  clk,
   input logic  rst_n,
@@ -27,7 +31,10 @@ module wh_csr_chk
   input priv_e priv,
   input logic  pmu_addr,
   input logic  pmu_rd_hit,
-  input logic  pmu_wr_valid
+  input logic  pmu_wr_valid,
+  input fflags_t fflags_accrue,
+  input logic  fp_dirty,
+  input fs_e   fs
 );
 
   // Requests waiting for their response
@@ -86,6 +93,17 @@ module wh_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) pmu_wr_valid |-> resp_valid)
   else $error("wh_csr_chk: counter write without a CSR response");
 
+  // A CSR instruction is at the ROB head while it is answered: nothing retires then
+  a_fp_accrue_no_resp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fflags_accrue != '0 || fp_dirty) |-> !resp_valid)
+  else $error("wh_csr_chk: FP flags accrued in the cycle of a CSR response");
+
+  a_fp_accrue_fs_on :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fflags_accrue != '0 || fp_dirty) |-> fs != FS_OFF)
+  else $error("wh_csr_chk: an F or D instruction retired while mstatus.FS is Off");
+
   a_priv_legal :
   assert property (@(posedge clk) disable iff (!rst_n) priv != priv_e'(2'd2))
   else $error("wh_csr_chk: privilege 2");
@@ -107,5 +125,8 @@ bind wh_csr wh_csr_chk u_chk (
     .priv         (trap.priv),
     .pmu_addr     (unused_pmu_addr),
     .pmu_rd_hit   (pmu.rd_hit),
-    .pmu_wr_valid (pmu.wr_valid)
+    .pmu_wr_valid (pmu.wr_valid),
+    .fflags_accrue(trap.fflags_accrue),
+    .fp_dirty     (trap.fp_dirty),
+    .fs           (status.fs)
 );

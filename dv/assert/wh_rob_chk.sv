@@ -2,12 +2,13 @@
 //
 // Checks the dispatch and completion rules the ROB relies on (dispatch within free_count,
 // packed slots, kill and completion indices inside the ROB, execute sources reporting only
-// illegal-instruction exceptions) and the ROB's own rules: packed commit slots, each
-// retired slot occupied and done without exception, a serializing instruction retired
-// alone in slot 0, at most one trap-interface event and only in the trap stage, the flush
-// exactly two cycles after the commit cycle that chose an event, the count consistent
-// with the pointers, the fence.i clean request held until done, FTQ release only after a
-// retirement. Bind (in the bench):
+// illegal-instruction exceptions, FP sources none, FP flags only from the FP sources, an FP
+// rd always with rd_valid) and the ROB's own rules: packed commit slots, each retired slot
+// occupied and done without exception, a serializing instruction retired alone in slot 0,
+// FP flags and the FS dirty mark only with a retirement, at most one trap-interface event
+// and only in the trap stage, the flush exactly two cycles after the commit cycle that
+// chose an event, the count consistent with the pointers, the fence.i clean request held
+// until done, FTQ release only after a retirement. Bind (in the bench):
 //   bind wh_rob wh_rob_chk #(.W(W), .N(N)) u_chk (.*, .ev_valid(ev.valid),
 //       .alloc_valid(alloc.valid), .alloc_free(alloc.free_count), .slots(commit.slot), .flush_valid(flush.valid),
 //       .trap_valid(trap.trap_valid), .xret_valid(trap.xret_valid),
@@ -36,7 +37,7 @@ module wh_rob_chk
   input logic                kill_valid,
   input logic                clean_req_q,
   input logic                ftq_release_q,
-  input complete_t           comp          [7],
+  input complete_t           comp          [10],
   // Interface signals
   input logic        [W-1:0] alloc_valid,
   input rob_count_t          alloc_free,
@@ -46,7 +47,9 @@ module wh_rob_chk
   input logic                xret_valid,
   input logic                debug_entry,
   input logic                clean_done,
-  input rob_idx_t            kill_idx
+  input rob_idx_t            kill_idx,
+  input fflags_t             fflags_accrue,
+  input logic                fp_dirty
 );
 
   localparam rob_count_t NC = rob_count_t'(N);
@@ -100,7 +103,7 @@ module wh_rob_chk
   ) < count_q)
   else $error("wh_rob_chk: kill.rob_idx outside the ROB");
 
-  for (genvar c = 0; c < 7; c++) begin : g_comp
+  for (genvar c = 0; c < 10; c++) begin : g_comp
     a_comp_inside :
     assert property (@(posedge clk) disable iff (!rst_n)
         (comp[c].valid && state_q != ROB_FLUSH) |->
@@ -115,6 +118,20 @@ module wh_rob_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         (comp[c].valid && comp[c].exc_valid) |-> comp[c].exc_code == EXC_ILLEGAL_INSN)
     else $error("wh_rob_chk: execute source %0d reported a code with a trap value", c);
+  end
+
+  // Sources 7 to 9 (fp0, fp1, fdiv): FP operations raise no exception in execution; the
+  // other sources carry no FP flags (the ROB takes flags from the FP sources only)
+  for (genvar c = 0; c < 10; c++) begin : g_fp_src
+    if (c >= 7) begin : g_fp
+      a_fp_no_exc :
+      assert property (@(posedge clk) disable iff (!rst_n) comp[c].valid |-> !comp[c].exc_valid)
+      else $error("wh_rob_chk: FP source %0d reported an exception", c);
+    end else begin : g_int
+      a_int_no_fflags :
+      assert property (@(posedge clk) disable iff (!rst_n) comp[c].valid |-> comp[c].fflags == '0)
+      else $error("wh_rob_chk: source %0d reported FP flags", c);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -139,6 +156,12 @@ module wh_rob_chk
         !win_static[j].exc.valid && !win_flags[j].ov))
     else $error("wh_rob_chk: slot %0d retired without being done and exception-free", j);
 
+    // The trace and the free lists take rd_fp as the class of a written rd
+    a_rd_fp_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (slots[j].valid && slots[j].rd_fp) |-> slots[j].rd_valid)
+    else $error("wh_rob_chk: slot %0d retired an FP rd without rd_valid", j);
+
     if (j > 0) begin : g_ser
       a_ser_alone :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -148,6 +171,11 @@ module wh_rob_chk
       else $error("wh_rob_chk: serializing instruction not retired alone in slot 0");
     end
   end
+
+  a_fp_state_with_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fflags_accrue != '0 || fp_dirty) |-> retire != '0)
+  else $error("wh_rob_chk: FP flags or FS dirty mark without a retirement");
 
   // ---------------------------------------------------------------------------
   // Events and flush
@@ -226,5 +254,7 @@ bind wh_rob wh_rob_chk #(
     .xret_valid   (trap.xret_valid),
     .debug_entry  (trap.debug_entry),
     .clean_done   (flush.dcache_clean_done),
-    .kill_idx     (branch.kill.rob_idx)
+    .kill_idx     (branch.kill.rob_idx),
+    .fflags_accrue(trap.fflags_accrue),
+    .fp_dirty     (trap.fp_dirty)
 );

@@ -3,9 +3,10 @@
 // Function: holds the machine, supervisor, debug and custom CSRs (wh_csr_file); executes
 //   CSR instructions and SFENCE.VMA for lane 0 (wh_csr_access); selects the interrupt to
 //   take (wh_csr_irq); applies trap entry with delegation, mret / sret / dret and debug
-//   entry for the ROB and returns the redirect target (wh_csr_trap); publishes privilege,
-//   translation and feature state (wh_csr_status_if) and the debug status outputs. The
-//   counters are in wh_pmu, reached through wh_pmu_csr_if.
+//   entry for the ROB and returns the redirect target (wh_csr_trap); accrues the FP flags
+//   and the FS dirty mark of retiring instructions; publishes privilege, translation, FP
+//   and feature state (wh_csr_status_if) and the debug status outputs. The counters are in
+//   wh_pmu, reached through wh_pmu_csr_if.
 // Latency: CSR access answered in the cycle after the request (SFENCE.VMA when the MMU is
 //   no longer busy); trap events answered combinationally in the ROB's trap stage, state
 //   written at the end of it; irq_pending, irq_cause and wfi_wakeup registered.
@@ -113,6 +114,7 @@ module wh_csr
       .priv                  (state.priv),
       .debug_mode            (state.debug_mode),
       .tvm                   (state.tvm),
+      .fs                    (state.fs),
       .mcounteren            (state.mcounteren),
       .scounteren            (state.scounteren),
       .core_mtime            (core_mtime),
@@ -150,6 +152,8 @@ module wh_csr
       .bus_err_refill(bus_err_refill),
       .bus_err_line  (bus_err_line),
       .lcof_set      (pmu.ovf_irq),
+      .fflags_accrue (trap.fflags_accrue),
+      .fp_dirty      (trap.fp_dirty),
       .proto_err_valid(proto_err_valid),
       .proto_err_cause(proto_err_cause),
       .proto_err_id  (proto_err_id),
@@ -282,6 +286,8 @@ module wh_csr
       ppn: {16'd0, state.satp_ppn}
   };
   assign status.mwhctl = state.mwhctl;
+  assign status.fs = state.fs;
+  assign status.frm = state.frm;
 
   assign pmu.stop_count = state.debug_mode && state.dcsr_stopcount;
   // The mode-inhibit bits of the counters treat debug mode as M

@@ -3,9 +3,9 @@
 // Function: lane 0 sends a request in its EX cycle t; it is registered at the end of t. In
 //   t+1 the registered address is checked (implemented, privilege of address bits 9:8,
 //   write to a read-only address, debug CSR outside debug mode, satp with TVM in S-mode,
-//   counter enables), the old value is read (wh_csr_file, the performance monitor, or
-//   time), the new value is formed (csrrw / csrrs / csrrc) and the response is given: old
-//   value, or illegal with no state change. A legal write is applied at the end of t+1.
+//   counter enables, fflags / frm / fcsr with mstatus.FS Off), the old value is read
+//   (wh_csr_file, the performance monitor, or time), the new value is formed (csrrw /
+//   csrrs / csrrc) and the response is given: old value, or illegal with no state change. A legal write is applied at the end of t+1.
 //   SFENCE.VMA is illegal in U-mode and in S-mode with TVM; a legal one pulses
 //   sfence.valid in t+1 and is answered in the first cycle from t+2 on with busy low.
 // Latency: response combinational in t+1 from registers (SFENCE.VMA: t+2 or later).
@@ -40,6 +40,7 @@ module wh_csr_access
   input  priv_e      priv,
   input  logic       debug_mode,
   input  logic       tvm,
+  input  fs_e        fs,
   input  logic [10:0] mcounteren,
   input  logic [10:0] scounteren,
   // time
@@ -116,6 +117,7 @@ module wh_csr_access
   logic debug_only;
   logic satp_trapped;
   logic counter_denied;
+  logic fp_off;
   logic illegal;
   logic sfence_illegal;
   logic [4:0] cnt_idx;
@@ -145,8 +147,11 @@ module wh_csr_access
   assign counter_denied = is_user_counter &&
       ((priv == PRIV_S && !m_en) || (priv == PRIV_U && !(m_en && s_en)));
 
+  // The FP CSRs are state of the F and D extensions: inaccessible while FS is Off
+  assign fp_off = addr_q inside {CSR_FFLAGS, CSR_FRM, CSR_FCSR} && fs == FS_OFF;
+
   assign illegal = !exists || priv_low || ro_write || debug_only || satp_trapped ||
-      counter_denied;
+      counter_denied || fp_off;
   assign sfence_illegal = priv == PRIV_U || (priv == PRIV_S && tvm);
 
   // ---------------------------------------------------------------------------

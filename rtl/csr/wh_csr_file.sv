@@ -6,9 +6,11 @@
 //   and sip the software SEIP bit without the irq_s_ext input). The write port takes the
 //   new value of a CSR instruction and legalizes it per register (registers chapter write
 //   masks and WARL rules). Trap entry, xRET and debug entry update the state from upd.
-//   Write-back bus errors are recorded in mwhbuserr.
+//   Write-back bus errors are recorded in mwhbuserr. The FP flags of the instructions
+//   retiring in a cycle are ORed into fflags, and FS set to Dirty, in that cycle.
 // Latency: reads combinational; writes and updates take effect at the end of the cycle. A
-//   CSR write and a trap update never come in the same cycle (checked by wh_csr_chk).
+//   CSR write and a trap update never come in the same cycle (checked by wh_csr_chk); a
+//   CSR write of the same cycle as an FP accrual is applied after it.
 // Handshakes: none.
 module wh_csr_file
   import wh_isa_pkg::*;
@@ -34,6 +36,9 @@ module wh_csr_file
   input  logic       proto_err_more,
   // Counter overflow of the performance monitor (pulse): sets mip.LCOFIP
   input  logic       lcof_set,
+  // FP state of the instructions retiring this cycle (ROB)
+  input  fflags_t    fflags_accrue,
+  input  logic       fp_dirty,
   // Read port
   input  csr_addr_t  rd_addr,
   output logic       rd_hit,
@@ -86,7 +91,8 @@ module wh_csr_file
   xlen_t dcsr_value;
   xlen_t buserr_value;
 
-  // mstatus as read: UXL and SXL fixed at 64 bits; FS, VS, XS, SD, UBE, SBE, MBE zero
+  // mstatus as read: UXL and SXL fixed at 64 bits; SD set by a dirty FS (VS and XS are
+  // zero); UBE, SBE, MBE zero
   always_comb begin
     mstatus_t m;
     m = '0;
@@ -102,6 +108,8 @@ module wh_csr_file
     m.tvm = s_q.tvm;
     m.tw = s_q.tw;
     m.tsr = s_q.tsr;
+    m.fs = s_q.fs;
+    m.sd = s_q.fs == FS_DIRTY;
     m.uxl = XL_64;
     m.sxl = XL_64;
     mstatus_value = xlen_t'(m);
@@ -131,6 +139,10 @@ module wh_csr_file
     rd_hit = 1'b1;
     rd_value = '0;
     case (rd_addr)
+      // The access check makes these illegal while FS is Off
+      CSR_FFLAGS:     rd_value = {59'd0, s_q.fflags};
+      CSR_FRM:        rd_value = {61'd0, s_q.frm};
+      CSR_FCSR:       rd_value = {56'd0, s_q.frm, s_q.fflags};
       CSR_SSTATUS:    rd_value = mstatus_value & SSTATUS_RMASK;
       CSR_SIE:        rd_value = s_q.mie_r & s_q.mideleg;
       CSR_STVEC:      rd_value = {s_q.stvec_base, 1'b0, s_q.stvec_vectored};
@@ -182,7 +194,7 @@ module wh_csr_file
   end
 
   // ---------------------------------------------------------------------------
-  // Next state: CSR write, then trap update, then the bus-error record
+  // Next state: FP accrual, CSR write, then trap update, then the bus-error record
   // ---------------------------------------------------------------------------
   // Fields of a mstatus / sstatus write (sstatus writes only the bits of its mask)
   logic status_wr;
@@ -198,6 +210,10 @@ module wh_csr_file
     xlen_t v;
     v = wr_data;
     s_d = s_q;
+    // Retiring FP instructions are older than any CSR instruction written in the same
+    // cycle (it is at the head, nothing retires while it executes), so the write wins
+    s_d.fflags = s_q.fflags | fflags_accrue;
+    if (fp_dirty) s_d.fs = FS_DIRTY;
     if (status_wr) begin
       if (status_mask[1]) s_d.sie = v[1];
       if (status_mask[3]) s_d.mie = v[3];
@@ -206,6 +222,8 @@ module wh_csr_file
       if (status_mask[8]) s_d.spp = v[8];
       // MPP is WARL: 2 is not a privilege and leaves the field unchanged
       if (status_mask[11] && v[12:11] != 2'd2) s_d.mpp = priv_e'(v[12:11]);
+      // FS: every value is legal
+      if (status_mask[13]) s_d.fs = fs_e'(v[14:13]);
       if (status_mask[17]) s_d.mprv = v[17];
       if (status_mask[18]) s_d.sum_perm = v[18];
       if (status_mask[19]) s_d.mxr = v[19];
@@ -215,6 +233,20 @@ module wh_csr_file
     end
     if (wr_en) begin
       case (wr_addr)
+        // A write of the FP state makes it Dirty
+        CSR_FFLAGS: begin
+          s_d.fflags = v[4:0];
+          s_d.fs = FS_DIRTY;
+        end
+        CSR_FRM: begin
+          s_d.frm = v[2:0];
+          s_d.fs = FS_DIRTY;
+        end
+        CSR_FCSR: begin
+          s_d.fflags = v[4:0];
+          s_d.frm = v[7:5];
+          s_d.fs = FS_DIRTY;
+        end
         CSR_SIE: begin
           s_d.mie_r = (s_q.mie_r & ~s_q.mideleg) | (v & s_q.mideleg & MIE_WMASK);
         end
@@ -381,6 +413,9 @@ module wh_csr_file
       s_q.tvm <= 1'b0;
       s_q.tw <= 1'b0;
       s_q.tsr <= 1'b0;
+      s_q.fs <= FS_OFF;
+      s_q.fflags <= '0;
+      s_q.frm <= '0;
       s_q.mtvec_base <= '0;
       s_q.mtvec_vectored <= 1'b0;
       s_q.stvec_base <= '0;

@@ -10,15 +10,16 @@ package wh_csr_pkg;
   import wh_core_pkg::*;
 
   // Write masks
-  localparam xlen_t MSTATUS_WMASK = 64'h0000_0000_007E_19AA;
-  localparam xlen_t SSTATUS_WMASK = 64'h0000_0000_000C_0122;
+  localparam xlen_t MSTATUS_WMASK = 64'h0000_0000_007E_79AA;
+  localparam xlen_t SSTATUS_WMASK = 64'h0000_0000_000C_6122;
   // sstatus read view: SIE, SPIE, UBE, SPP, VS, FS, XS, SUM, MXR, UXL, SD
   localparam xlen_t SSTATUS_RMASK = 64'h8000_0003_000D_E762;
   localparam xlen_t MIE_WMASK = 64'h0000_0000_0001_2AAA;
   localparam xlen_t MEDELEG_WMASK = 64'h0000_0000_0000_B3FF;
   localparam xlen_t MIDELEG_WMASK = 64'h0000_0000_0000_2222;
   localparam logic [10:0] COUNTEREN_WMASK = 11'h7FF;
-  localparam xlen_t MISA_VALUE = 64'h8000_0000_0014_1105;
+  // MXL 64; extensions A, C, D, F, I, M, S, U
+  localparam xlen_t MISA_VALUE = 64'h8000_0000_0014_112D;
   localparam logic [1:0] XL_64 = 2'd2;
   localparam logic [3:0] DCSR_DEBUGVER = 4'd4;
 
@@ -49,6 +50,10 @@ package wh_csr_pkg;
     logic tvm;
     logic tw;
     logic tsr;
+    fs_e fs;                    // mstatus.FS
+    // Floating point (fcsr)
+    fflags_t fflags;
+    logic [2:0] frm;
     // Trap setup
     logic [63:2] mtvec_base;
     logic mtvec_vectored;

@@ -1,11 +1,12 @@
 // wh_rob: reorder buffer and commit of the wh_core.
 //
 // Function: CFG.rob_entries entries allocated in program order at DS (up to W =
-//   decode_width a cycle); completion from the seven sources of wh_complete_if; in-order
-//   retirement of up to W instructions a cycle at CM (a prefix of "done, no exception, not
-//   serializing"); exceptions, interrupts, debug entry, xRET, ordering violations and
-//   serializing instructions handled at the head with a flush; branch kill by ROB index;
-//   FTQ pc reads and release; commit trace.
+//   decode_width a cycle); completion from the ten sources of wh_complete_if (the FP ones
+//   with exception flags); in-order retirement of up to W instructions a cycle at CM (a
+//   prefix of "done, no exception, not serializing") with the OR of their FP flags and FS
+//   dirty mark to the CSR unit; exceptions, interrupts, debug entry, xRET, ordering
+//   violations and serializing instructions handled at the head with a flush; branch kill
+//   by ROB index; FTQ pc reads and release; commit trace.
 // Latency: an entry written in DS cycle d can retire in d+1. Commit slots are
 //   combinational in the commit cycle c; an event chosen in c is applied to the CSR unit
 //   in c+1 (X1) and the flush is valid in c+2; the trace record of c is on the port in c+2.
@@ -45,8 +46,9 @@ module wh_rob
   localparam int unsigned W = CFG.decode_width;
   localparam int unsigned N = CFG.rob_entries;
   localparam int unsigned LW = $clog2(W);
-  localparam int unsigned NUM_SRC = 7;
+  localparam int unsigned NUM_SRC = 10;
   localparam int unsigned SRC_LSU_HEAD = 6;
+  localparam int unsigned SRC_FP_FIRST = 7;  // fp0, fp1, fdiv: the sources with FP flags
 
   typedef rob_count_t count_t;
   localparam count_t NC = count_t'(N);
@@ -127,6 +129,7 @@ module wh_rob
   // ---------------------------------------------------------------------------
   complete_t comp[NUM_SRC];
   logic comp_head_src[NUM_SRC];
+  logic comp_fp_src[NUM_SRC];
   rob_static_t [W-1:0] win_static;
   rob_flags_t [W-1:0] win_flags;
   logic [W-1:0] retire;
@@ -138,10 +141,14 @@ module wh_rob
   assign comp[4] = complete.load;
   assign comp[5] = complete.store;
   assign comp[6] = complete.lsu_head;
+  assign comp[7] = complete.fp0;
+  assign comp[8] = complete.fp1;
+  assign comp[9] = complete.fdiv;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_SRC; c++) begin
       comp_head_src[c] = c == SRC_LSU_HEAD;
+      comp_fp_src[c] = c >= SRC_FP_FIRST;
     end
   end
 
@@ -157,6 +164,7 @@ module wh_rob
       .alloc_entry  (alloc.entry),
       .comp         (comp),
       .comp_head_src(comp_head_src),
+      .comp_fp_src  (comp_fp_src),
       .head_low     (head_q[LW-1:0]),
       .retire       (retire),
       .rows_reset   (flushing),
@@ -329,6 +337,7 @@ module wh_rob
   insn_t [W-1:0] cm_insn_q;
   areg_t [W-1:0] cm_rd_q;
   logic [W-1:0] cm_rd_valid_q;
+  logic [W-1:0] cm_rd_fp_q;
   preg_t [W-1:0] cm_pdst_q;
   priv_e cm_priv_q;
 
@@ -353,6 +362,7 @@ module wh_rob
         cm_insn_q[j] <= win_static[j].insn;
         cm_rd_q[j] <= win_static[j].rd;
         cm_rd_valid_q[j] <= win_static[j].rd_valid;
+        cm_rd_fp_q[j] <= win_static[j].rd_fp;
         cm_pdst_q[j] <= win_static[j].pdst;
       end
       cm_rvc_q <= win_static[0].is_rvc;
@@ -435,6 +445,7 @@ module wh_rob
       commit.slot[j].rob_idx = head_plus[j][ROB_IDX_BITS-1:0];
       commit.slot[j].rd = win_static[j].rd;
       commit.slot[j].rd_valid = win_static[j].rd_valid;
+      commit.slot[j].rd_fp = win_static[j].rd_fp;
       commit.slot[j].pdst = win_static[j].pdst;
       commit.slot[j].stale_pdst = win_static[j].stale_pdst;
       commit.slot[j].is_load = win_static[j].is_load;
@@ -511,6 +522,27 @@ module wh_rob
   assign trap.retire_count = retire_count_q;
   assign trap.sq_empty = commit.sq_empty;
 
+  // FP state at retirement, combinational in the commit cycle: the CSR unit ORs the flags
+  // into fflags and sets mstatus.FS to Dirty at the end of it, before any younger CSR
+  // instruction can read them (it reaches the head and lane 0 later). Only retiring
+  // slots count: an instruction that traps, is killed or is flushed accrues nothing.
+  fflags_t fflags_accrue;
+  logic fp_dirty_any;
+
+  always_comb begin
+    fflags_accrue = '0;
+    fp_dirty_any = 1'b0;
+    for (int unsigned j = 0; j < W; j++) begin
+      if (retire[j]) begin
+        fflags_accrue = fflags_accrue | win_flags[j].fflags;
+        fp_dirty_any = fp_dirty_any | win_static[j].fp_dirty;
+      end
+    end
+  end
+
+  assign trap.fflags_accrue = fflags_accrue;
+  assign trap.fp_dirty = fp_dirty_any;
+
   // ---------------------------------------------------------------------------
   // Trace
   // ---------------------------------------------------------------------------
@@ -528,16 +560,19 @@ module wh_rob
       .cm_insn        (cm_insn_q),
       .cm_rd          (cm_rd_q),
       .cm_rd_valid    (cm_rd_valid_q),
+      .cm_rd_fp       (cm_rd_fp_q),
       .cm_pdst        (cm_pdst_q),
       .cm_priv        (cm_priv_q),
       .trap           (trace_trap_x1),
       .rf_preg        (prf.rd_preg),
+      .rf_fp          (prf.rd_fp),
       .rf_data        (prf.rd_data),
       .tr_valid       (trace.valid),
       .tr_retire_count(trace.retire_count),
       .tr_pc          (trace.pc),
       .tr_insn        (trace.insn),
       .tr_rd_valid    (trace.rd_valid),
+      .tr_rd_fp       (trace.rd_fp),
       .tr_rd          (trace.rd),
       .tr_rd_data     (trace.rd_data),
       .tr_priv        (trace.priv),
@@ -581,6 +616,7 @@ module wh_rob
         perf_d.pairs_committed = perf_d.pairs_committed + 2'(win_static[j].pair_tail);
         perf_d.loads_committed = perf_d.loads_committed + 3'(win_static[j].is_load);
         perf_d.stores_committed = perf_d.stores_committed + 3'(win_static[j].is_store);
+        perf_d.fp_committed = perf_d.fp_committed + 3'(win_static[j].fp_insn);
       end
     end
     perf_d.exception = trap.trap_valid && !ev_q.irq;

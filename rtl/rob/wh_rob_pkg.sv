@@ -1,9 +1,10 @@
 // wh_rob_pkg: types and pointer arithmetic of the reorder buffer (rtl/rob).
 //
 // rob_static_t is the part of an entry written at dispatch and read at commit (held in the
-// static banks); the dynamic flags are separate flops. rob_event_t is the event chosen at
-// commit and registered for the trap stage (X1). Pointer helpers step a rob_ptr_t over a
-// ROB of n entries, n not necessarily a power of two, by compare and subtract.
+// static banks); the dynamic flags, the FP exception flags among them, are separate flops.
+// rob_event_t is the event chosen at commit and registered for the trap stage (X1). Pointer
+// helpers step a rob_ptr_t over a ROB of n entries, n not necessarily a power of two, by
+// compare and subtract.
 package wh_rob_pkg;
 
   import wh_isa_pkg::*;
@@ -19,6 +20,9 @@ package wh_rob_pkg;
     uop_op_u op;
     areg_t rd;
     logic rd_valid;
+    logic rd_fp;              // rd, pdst and stale_pdst are FP registers
+    logic fp_dirty;           // sets mstatus.FS to Dirty when it retires
+    logic fp_insn;            // an F or D instruction (counted in perf_rob_t.fp_committed)
     preg_t pdst;
     preg_t stale_pdst;
     logic serialize;
@@ -38,6 +42,7 @@ package wh_rob_pkg;
     logic exc;
     exc_code_e exc_code;
     logic ov;
+    fflags_t fflags;          // FP exception flags reported at completion
   } rob_flags_t;
 
   // Unit state: running, trap stage (X1) of a chosen event, flush cycle

@@ -3,7 +3,8 @@
 // Function: entry i lives in bank i mod W, row i / W. Static fields (rob_static_t) are in W
 //   wh_ram_1r1w banks of N/W words: dispatch writes W consecutive entries (one per bank),
 //   the commit window reads W consecutive entries (one per bank). Dynamic flags (done,
-//   exc, exc_code, ov) are flops written by dispatch and by the seven completion sources.
+//   exc, exc_code, ov, fflags) are flops written by dispatch and by the completion sources
+//   (fflags only by the FP sources). fp_insn is decoded here from the dispatched entry.
 // Latency: the bank rows of the next window are chosen in the commit cycle from the retire
 //   mask (a retiring slot's bank reads its next row, the others re-read theirs), so the
 //   window of cycle c+1 comes from registers. A bank write to the row being read in the
@@ -17,7 +18,7 @@ module wh_rob_store
 #(
   parameter int unsigned N = 128,
   parameter int unsigned W = 4,
-  parameter int unsigned NUM_SRC = 7,
+  parameter int unsigned NUM_SRC = 10,
   // Derived, not to be overridden
   localparam int unsigned LW = $clog2(W),
   localparam int unsigned R = N / W,
@@ -32,6 +33,7 @@ module wh_rob_store
   // Completions (WB)
   input  complete_t             comp           [NUM_SRC],
   input  logic                  comp_head_src  [NUM_SRC],  // source performs at the head
+  input  logic                  comp_fp_src    [NUM_SRC],  // source reports FP flags
   // Window control: current head low bits, retire mask of this cycle, flush reset
   input  logic        [LW-1:0]  head_low,
   input  logic        [W-1:0]   retire,
@@ -62,10 +64,25 @@ module wh_rob_store
   // Bank write: each bank takes the one allocation slot that maps to it
   // ---------------------------------------------------------------------------
   rob_static_t [W-1:0] slot_static;
+  logic        [W-1:0] slot_fp_store;
   logic        [W-1:0] bank_we;
   row_t        [W-1:0] bank_wrow;
   rob_static_t [W-1:0] bank_wdata;
   (* unused *) logic [W-1:0] unused_alloc_fields;
+
+  // F and D instructions for the retirement count: every FP functional-unit class, loads
+  // with an FP destination, and stores encoded as FSW / FSD (STORE-FP opcode) or C.FSD /
+  // C.FSDSP (funct3 101 in quadrant 0 or 2; insn holds an RVC parcel zero-extended).
+  // An FP store has no FP register in its entry, so its encoding is the only mark of it.
+  always_comb begin
+    for (int unsigned s = 0; s < W; s++) begin
+      if (alloc_entry[s].is_rvc) begin
+        slot_fp_store[s] = alloc_entry[s].insn[15:13] == 3'b101 && !alloc_entry[s].insn[0];
+      end else begin
+        slot_fp_store[s] = alloc_entry[s].insn[6:0] == OPC_STORE_FP;
+      end
+    end
+  end
 
   // The fields commit needs; branch tag and checkpoint flag are not used by the ROB (a
   // kill names the branch by its ROB index)
@@ -79,6 +96,12 @@ module wh_rob_store
       slot_static[s].op = alloc_entry[s].op;
       slot_static[s].rd = alloc_entry[s].rd;
       slot_static[s].rd_valid = alloc_entry[s].rd_valid;
+      slot_static[s].rd_fp = alloc_entry[s].rd_fp;
+      slot_static[s].fp_dirty = alloc_entry[s].fp_dirty;
+      slot_static[s].fp_insn =
+          alloc_entry[s].fu inside {FU_FMA, FU_FDIV, FU_FMISC, FU_FCVT} ||
+          (alloc_entry[s].fu == FU_LOAD && alloc_entry[s].rd_fp) ||
+          (alloc_entry[s].fu == FU_STORE && slot_fp_store[s]);
       slot_static[s].pdst = alloc_entry[s].pdst;
       slot_static[s].stale_pdst = alloc_entry[s].stale_pdst;
       slot_static[s].serialize = alloc_entry[s].serialize;
@@ -200,6 +223,11 @@ module wh_rob_store
           if (comp[c].order_violation) begin
             flags_d[i].ov = 1'b1;
           end
+          // An FP operation completes once; the OR also keeps every flag if a source
+          // reported one entry twice
+          if (comp_fp_src[c]) begin
+            flags_d[i].fflags = flags_d[i].fflags | comp[c].fflags;
+          end
         end
       end
       for (int unsigned s = 0; s < W; s++) begin
@@ -209,6 +237,7 @@ module wh_rob_store
           flags_d[i].exc = 1'b0;
           flags_d[i].exc_code = EXC_INSN_MISALIGNED;
           flags_d[i].ov = 1'b0;
+          flags_d[i].fflags = '0;
         end
       end
     end

@@ -5,7 +5,8 @@
 // 9:8, read-only from bits 11:10, debug-only CSRs, satp with TVM, counter enables), the
 // write masks and WARL rules of each register, trap entry with medeleg / mideleg
 // delegation and vectored targets, mret / sret / dret, debug entry, interrupt selection
-// and priority, wfi wake-up, the bus-error record, and the counters (mcycle, minstret with
+// and priority, wfi wake-up, the bus-error record, the FP state (fflags, frm, fcsr, FS with
+// its accrual at commit and the FS-Off access rule), and the counters (mcycle, minstret with
 // its writer not counted, mhpmcounter3..10 with the event table, mcountinhibit,
 // stopcount). The bench drives random CSR accesses in every privilege mode and in debug
 // mode (privilege changes through traps and xRETs), SFENCE.VMA with a busy MMU, trap
@@ -129,6 +130,9 @@ module tb_csr;
   bit m_dmode;
   bit m_sie, m_mie, m_spie, m_mpie, m_spp, m_mprv, m_sum, m_mxr, m_tvm, m_tw, m_tsr;
   int unsigned m_mpp;
+  int unsigned m_fs;              // mstatus.FS: 0 Off, 1 Initial, 2 Clean, 3 Dirty
+  logic [4:0] m_fflags;
+  logic [2:0] m_frm;
   xlen_t m_mtvec, m_stvec, m_medeleg, m_mideleg, m_mie_r;
   logic [10:0] m_mcounteren, m_scounteren;
   xlen_t m_mscratch, m_sscratch, m_mepc, m_sepc, m_mtval, m_stval, m_dpc;
@@ -181,6 +185,7 @@ module tb_csr;
   int unsigned n_mret, n_sret, n_dret, n_sfence, n_sfence_illegal, n_be, n_ovf;
   int unsigned n_cnt_denied, n_priv_low, n_ro_write, n_dbg_only, n_tvm;
   int unsigned n_priv_u_access, n_priv_s_access, n_dmode_access;
+  int unsigned n_fp_off, n_fp_access, n_fp_accrue, n_fp_dirty_set;
 
   function automatic bit chance(int unsigned pct);
     return rng_chance(rng, pct);
@@ -199,6 +204,7 @@ module tb_csr;
   // and the registers chapter's list of implemented addresses)
   // ---------------------------------------------------------------------------
   function automatic bit m_exists(csr_addr_t a);
+    if (a inside {12'h001, 12'h002, 12'h003}) return 1'b1;  // fflags, frm, fcsr
     if (a inside {12'h100, 12'h104, 12'h105, 12'h106, 12'h10A, 12'h140, 12'h141, 12'h142,
                   12'h143, 12'h144, 12'h180})
       return 1'b1;
@@ -237,6 +243,7 @@ module tb_csr;
           )))
         return 6;
     end
+    if (a inside {12'h001, 12'h002, 12'h003} && m_fs == 0) return 7;
     return 0;
   endfunction
 
@@ -258,8 +265,10 @@ module tb_csr;
     v[20] = m_tvm;
     v[21] = m_tw;
     v[22] = m_tsr;
+    v[14:13] = 2'(m_fs);
     v[33:32] = 2'd2;            // UXL = 64
     v[35:34] = 2'd2;            // SXL = 64
+    v[63] = m_fs == 3;          // SD: FS dirty (VS and XS are 0)
     return v;
   endfunction
 
@@ -298,6 +307,9 @@ module tb_csr;
   // Read value; known = 0 for a data register never written
   function automatic xlen_t m_read(csr_addr_t a, bit rmw, output bit known);
     known = 1'b1;
+    if (a == 12'h001) return 64'(m_fflags);
+    if (a == 12'h002) return 64'(m_frm);
+    if (a == 12'h003) return {56'd0, m_frm, m_fflags};
     if (a == 12'h100) return m_mstatus() & SSTATUS_VIEW;
     if (a == 12'h104) return m_mie_r & m_mideleg;
     if (a == 12'h105) return m_stvec;
@@ -318,7 +330,7 @@ module tb_csr;
     if (a == 12'h144) return m_mip(rmw) & m_mideleg;
     if (a == 12'h180) return m_satp;
     if (a == 12'h300) return m_mstatus();
-    if (a == 12'h301) return 64'h8000_0000_0014_1105;
+    if (a == 12'h301) return 64'h8000_0000_0014_112D;  // RV64 A C D F I M S U
     if (a == 12'h302) return m_medeleg;
     if (a == 12'h303) return m_mideleg;
     if (a == 12'h304) return m_mie_r;
@@ -467,6 +479,20 @@ module tb_csr;
       return;
     end
     unique case (a)
+      // A write of the FP state makes it Dirty
+      12'h001: begin
+        m_fflags = v[4:0];
+        m_fs = 3;
+      end
+      12'h002: begin
+        m_frm = v[2:0];
+        m_fs = 3;
+      end
+      12'h003: begin
+        m_fflags = v[4:0];
+        m_frm = v[7:5];
+        m_fs = 3;
+      end
       12'h300, 12'h100: begin
         bit m;
         m = a == 12'h300;
@@ -475,6 +501,7 @@ module tb_csr;
         m_spp = v[8];
         m_sum = v[18];
         m_mxr = v[19];
+        m_fs = int'(v[14:13]);
         if (m) begin
           m_mie = v[3];
           m_mpie = v[7];
@@ -624,6 +651,7 @@ module tb_csr;
       8'd36: return int'(perf_lsu_q.io_access);
       8'd50: return int'(perf_frontend_q.if2_redirect);
       8'd56: return int'(perf_rename_q.dispatch_stall_rob);
+      8'd57: return int'(perf_rename_q.dispatch_stall_iq);
       8'd58: return int'(perf_rename_q.dispatch_stall_lq);
       8'd59: return int'(perf_rename_q.dispatch_stall_sq);
       8'd60: return int'(perf_rename_q.dispatch_stall_preg);
@@ -800,6 +828,7 @@ module tb_csr;
     if (status.sum != m_sum || status.mxr != m_mxr) fail("sum / mxr differ");
     if (xlen_t'(status.satp) != m_satp) fail("satp status differs");
     if (status.mwhctl != mwhctl_t'(m_mwhctl)) fail("mwhctl status differs");
+    if (status.fs != fs_e'(m_fs) || status.frm != m_frm) fail("fs / frm status differs");
     check_trig_status();
     if (pmu.stop_count != (m_dmode && m_stopcount)) fail("stop_count differs");
     if (debug_halted != m_halted) fail("debug_halted differs");
@@ -838,6 +867,8 @@ module tb_csr;
     trap.debug_pc = '0;
     trap.wfi_wait = 1'b0;
     trap.retire_count = '0;
+    trap.fflags_accrue = '0;
+    trap.fp_dirty = 1'b0;
     bus_err_valid = 1'b0;
   endtask
 
@@ -997,20 +1028,24 @@ module tb_csr;
         4: n_dbg_only++;
         5: n_tvm++;
         6: n_cnt_denied++;
+        7: n_fp_off++;
         default: ;
       endcase
     end else begin
+      if (a inside {12'h001, 12'h002, 12'h003}) n_fp_access++;
       old = m_read(a, 1'b0, known);
       old_rmw = m_read(a, 1'b1, known_rmw);
       if (known && access.resp_rdata != old) begin
         fail($sformatf(
-             "csr %h read %h, model %h (priv %0d debug %0d mcounteren %h)",
+             "csr %h read %h, model %h (priv %0d debug %0d mcounteren %h event %h)",
              a,
              access.resp_rdata,
              old,
              m_priv,
              m_dmode,
-             m_mcounteren
+             m_mcounteren,
+             (a[11:8] == 4'hB || a[11:8] == 4'hC) && a[4:0] >= 5'd3 && a[4:0] <= 5'd10 ?
+                 m_event[3'(a[4:0]-5'd3)] : 64'd0
              ));
       end
       if (write) begin
@@ -1195,6 +1230,29 @@ module tb_csr;
     end_cycle();
   endtask
 
+  // A commit cycle that retires F and D instructions: their flags ORed into fflags and FS
+  // set to Dirty at its end. The ROB sends them only while FS is not Off (decode makes F and
+  // D instructions illegal then), never in the cycle of a CSR response.
+  task automatic op_fp_retire();
+    fflags_t acc;
+    bit dirty;
+    if (m_fs == 0) return;
+    acc = chance(50) ? fflags_t'(rnd(0, 31)) : '0;
+    dirty = chance(60);
+    drive_idle();
+    drive_background();
+    trap.fflags_accrue = acc;
+    trap.fp_dirty = dirty;
+    settle();
+    m_fflags = m_fflags | acc;
+    if (dirty) begin
+      if (m_fs != 3) n_fp_dirty_set++;
+      m_fs = 3;
+    end
+    if (acc != '0) n_fp_accrue++;
+    end_cycle();
+  endtask
+
   task automatic op_debug();
     dbg_cause_e c;
     vaddr_t pc;
@@ -1259,6 +1317,9 @@ module tb_csr;
     m_dmode = 1'b0;
     {m_sie, m_mie, m_spie, m_mpie, m_spp, m_mprv, m_sum, m_mxr, m_tvm, m_tw, m_tsr} = '0;
     m_mpp = 0;
+    m_fs = 0;
+    m_fflags = '0;
+    m_frm = '0;
     m_mtvec = '0;
     m_stvec = '0;
     m_medeleg = '0;
@@ -1320,7 +1381,8 @@ module tb_csr;
                  12'hC01, 12'hC02, 12'hC03, 12'hC07, 12'hC0A, 12'hC0B, 12'hC1F, 12'hF11,
                  12'hF12, 12'hF13, 12'hF14, 12'hF15, 12'h305, 12'h300, 12'h344, 12'h304,
                  12'hDA0, 12'h325, 12'h326, 12'hB04, 12'hB05, 12'h7A0, 12'h7A1, 12'h7A1,
-                 12'h7A2, 12'h7A2, 12'h7A3, 12'h7A4, 12'h7A0, 12'h7A1};
+                 12'h7A2, 12'h7A2, 12'h7A3, 12'h7A4, 12'h7A0, 12'h7A1, 12'h001, 12'h002,
+                 12'h003, 12'h001, 12'h003, 12'h300, 12'h100};
     repeat (4) @(posedge clk);
     #0.1ns rst_n = 1'b1;
     // The first cycle out of reset: the edge that ended it counted one cycle
@@ -1338,6 +1400,7 @@ module tb_csr;
       else if (pick < 82) op_xret();
       else if (pick < 85) op_debug();
       else if (pick < 88) op_sfence();
+      else if (pick < 93) op_fp_retire();
       else begin
         drive_idle();
         drive_background();
@@ -1354,6 +1417,11 @@ module tb_csr;
     $display("  mret %0d sret %0d dret %0d, sfence %0d (%0d illegal), %0d bus errors", n_mret,
              n_sret, n_dret, n_sfence, n_sfence_illegal, n_be);
     $display("  %0d counter overflows", n_ovf);
+    $display("  FP: %0d accesses, %0d with FS Off, %0d accruals, %0d FS set dirty by commit",
+             n_fp_access, n_fp_off, n_fp_accrue, n_fp_dirty_set);
+    if (n_fp_access == 0 || n_fp_off == 0 || n_fp_accrue == 0 || n_fp_dirty_set == 0) begin
+      fail("an FP state path was never exercised");
+    end
     if (n_ovf == 0) fail("no counter overflow was exercised");
     if (n_priv_low == 0 || n_ro_write == 0 || n_dbg_only == 0 || n_tvm == 0 ||
         n_cnt_denied == 0) begin

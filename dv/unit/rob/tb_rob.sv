@@ -2,16 +2,18 @@
 // written from the ROB chapter of the specification.
 //
 // The bench plays dispatch, execute and the LSU (random completion order and latency on
-// the seven sources, exceptions with trap values, ordering violations, I/O and head-only
-// accesses, branch kills), the FTQ, the register file, the D-cache clean and I-cache
+// the ten sources, FP operations with exception flags, FP loads and stores, exceptions with
+// trap values, ordering violations, I/O and head-only accesses, branch kills), the FTQ, the
+// integer and FP register files, the D-cache clean and I-cache
 // invalidation handshakes, and a trap and CSR unit stub (privilege, interrupts, halt
 // requests, single step, TSR/TW, ebreak to debug, redirect targets). Every cycle the
 // model decides, from the state it has delivered to the ROB, which slots retire and which
 // event is taken, and checks: every commit slot (order, index, destinations, freed
 // register, load/store indices), head / head_valid, tail and free_count, the trap-stage
-// event on wh_trap_if, the flush two cycles after the commit cycle, the trace record
-// (pcs, instructions, read-back write data, trap fields), FTQ release, the fence.i
-// clean request, wfi_wait and the performance events. Traffic runs in phases of fixed
+// event on wh_trap_if, the FP flags and FS dirty mark of the commit cycle, the flush two
+// cycles after the commit cycle, the trace record (pcs, instructions, register class and
+// read-back write data, trap fields), FTQ release, the fence.i clean request, wfi_wait and
+// the performance events. Traffic runs in phases of fixed
 // probabilities from a fixed seed; the test fails if the run did not reach each kind of
 // event it is meant to cover.
 module tb_rob;
@@ -83,7 +85,8 @@ module tb_rob;
     K_STORE,
     K_AMO,
     K_CSR,
-    K_SYS
+    K_SYS,
+    K_FP
   } kind_e;
 
   typedef struct {
@@ -106,6 +109,9 @@ module tb_rob;
     bit ov;                // ordering violation delivered
     bit mispredict;        // branch: kill with its completion
     xlen_t data;
+    bit fp_insn;           // an F or D instruction (registers chapter's retirement count)
+    fflags_t fflags;       // flags its completion carries
+    fflags_t fflags_seen;  // flags delivered to the ROB
   } inst_t;
 
   // Model event
@@ -127,6 +133,7 @@ module tb_rob;
     vaddr_t pc[W];
     insn_t insn[W];
     bit rd_valid[W];
+    bit rd_fp[W];
     areg_t rd[W];
     xlen_t data[W];
     priv_e priv;
@@ -158,7 +165,8 @@ module tb_rob;
   mev_t ev_pend;                   // event of the previous cycle (its X1 is now)
   mev_t ev_flush;                  // event whose flush is now
   trace_rec_t tr_pipe[$];          // expected trace records, oldest first
-  xlen_t prf_value[NPREG];
+  xlen_t prf_value[NPREG];         // integer file
+  xlen_t prf_fp_value[NPREG];      // FP file (the other file holds the inverse value)
   bit preg_busy[NPREG];
   int preg_free_at[NPREG];         // released after the trace read of its retirement
   vaddr_t ftq_pc[NFTQ];
@@ -201,6 +209,7 @@ module tb_rob;
   int unsigned p_dreq;
   int unsigned max_lat;
   int unsigned p_newblk;
+  int unsigned p_fp;               // FP operations, and FP among loads and stores
 
   // Coverage counters
   int unsigned n_retired;
@@ -227,6 +236,10 @@ module tb_rob;
   int unsigned n_tval_reg;
   int unsigned n_pair_tail_split;  // a pair tail retired in a later cycle than its head
   int unsigned n_full;
+  int unsigned n_fp_retired;       // F and D instructions retired
+  int unsigned n_fp_accrue;        // commit cycles with FP flags
+  int unsigned n_fp_lost;          // FP instructions with flags removed or trapped
+  int unsigned n_fp_trace;         // FP register values read back for the trace
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -297,6 +310,7 @@ module tb_rob;
       r.pc[j] = '0;
       r.insn[j] = '0;
       r.rd_valid[j] = 1'b0;
+      r.rd_fp[j] = 1'b0;
       r.rd[j] = '0;
       r.data[j] = '0;
     end
@@ -522,9 +536,13 @@ module tb_rob;
     x.done_cycle = -1;
     x.head_since = -1;
     x.e = '0;
+    x.fp_insn = 1'b0;
+    x.fflags = '0;
+    x.fflags_seen = '0;
     pick = rnd(0, 99);
     if (pick < p_sys) x.kind = K_SYS;
     else if (pick < p_sys + p_csr) x.kind = K_CSR;
+    else if (chance(p_fp)) x.kind = K_FP;
     else begin
       unique case (rnd(
           0, 9
@@ -540,6 +558,9 @@ module tb_rob;
     x.e.insn = 32'(rng_next(rng));
     x.e.is_rvc = (x.kind inside {K_ALU, K_LOAD, K_STORE, K_BRU}) && chance(30);
     if (x.e.is_rvc) x.e.insn[31:16] = '0;
+    // A 32-bit instruction has bits 1:0 = 11; an RVC parcel never does
+    if (x.e.is_rvc && x.e.insn[1:0] == 2'b11) x.e.insn[1:0] = 2'b01;
+    if (!x.e.is_rvc) x.e.insn[1:0] = 2'b11;
     unique case (x.kind)
       K_ALU: x.e.fu = FU_ALU;
       K_BRU: x.e.fu = FU_BRU;
@@ -549,6 +570,16 @@ module tb_rob;
       K_AMO: x.e.fu = FU_AMO;
       K_CSR: x.e.fu = FU_CSR;
       K_SYS: x.e.fu = FU_SYS;
+      K_FP: begin
+        unique case (rnd(
+            0, 5
+        ))
+          0, 1, 2: x.e.fu = FU_FMA;
+          3: x.e.fu = FU_FDIV;
+          4: x.e.fu = FU_FMISC;
+          default: x.e.fu = FU_FCVT;
+        endcase
+      end
     endcase
     if (x.kind == K_SYS) begin
       unique case (rnd(
@@ -571,10 +602,39 @@ module tb_rob;
       x.e.rd_valid = (x.kind != K_STORE) && chance(80);
       x.e.rd = x.e.rd_valid ? 5'(rnd(1, 31)) : '0;
     end
+    // FP operations (most with an FP rd, some with an integer one: compares, FCLASS,
+    // FMV.X, FCVT to integer), FP loads (an FP rd, f0 too) and FP stores. The encodings of
+    // stores are those of the ISA, so that FSW / FSD / C.FSD / C.FSDSP are told apart.
+    if (x.kind == K_FP) begin
+      x.fp_insn = 1'b1;
+      x.e.rd_fp = chance(75);
+      x.e.rd_valid = x.e.rd_fp || chance(80);
+      x.e.rd = x.e.rd_fp ? 5'(rnd(0, 31)) : (x.e.rd_valid ? 5'(rnd(1, 31)) : '0);
+      x.e.fp_dirty = x.e.rd_fp || chance(60);
+      x.e.op.fp = fp_op_e'(rnd(0, 22));
+      if (chance(40)) x.fflags = fflags_t'(rnd(1, 31));
+    end else if (x.kind == K_LOAD && chance(p_fp)) begin
+      x.fp_insn = 1'b1;
+      x.e.rd_fp = 1'b1;
+      x.e.rd_valid = 1'b1;
+      x.e.rd = 5'(rnd(0, 31));
+      x.e.fp_dirty = 1'b1;
+      if (!x.e.is_rvc) x.e.insn[6:0] = OPC_LOAD_FP;
+      else x.e.insn[15:13] = 3'b001;
+    end else if (x.kind == K_STORE) begin
+      x.fp_insn = chance(p_fp);
+      if (x.e.is_rvc) begin
+        x.e.insn[15:13] = x.fp_insn ? 3'b101 : (chance(50) ? 3'b110 : 3'b111);
+        x.e.insn[1:0] = chance(50) ? 2'b00 : 2'b10;
+      end else begin
+        x.e.insn[6:0] = x.fp_insn ? OPC_STORE_FP : OPC_STORE;
+      end
+    end
     if (x.e.rd_valid) begin
       r = alloc_preg();
       if (r < 0) begin
         x.e.rd_valid = 1'b0;
+        x.e.rd_fp = 1'b0;
         x.e.rd = '0;
       end else begin
         x.e.pdst = preg_t'(r);
@@ -639,7 +699,7 @@ module tb_rob;
   // ---------------------------------------------------------------------------
   rob_entry_t [W-1:0] disp_entry;
   logic [W-1:0] disp_valid;
-  complete_t c_alu0, c_alu1, c_bru, c_mdu, c_load, c_store, c_head;
+  complete_t c_alu0, c_alu1, c_bru, c_mdu, c_load, c_store, c_head, c_fp0, c_fp1, c_fdiv;
   br_kill_t c_kill;
 
   always_comb begin
@@ -652,6 +712,9 @@ module tb_rob;
     complete.load = c_load;
     complete.store = c_store;
     complete.lsu_head = c_head;
+    complete.fp0 = c_fp0;
+    complete.fp1 = c_fp1;
+    complete.fdiv = c_fdiv;
     branch.resolve = '0;
     branch.kill = c_kill;
     branch.kill_resolve = '0;
@@ -659,7 +722,7 @@ module tb_rob;
     for (int unsigned j = 0; j < W; j++) begin
       ftq.rd_block_pc[j] = ftq_pc[int'(ftq.rd_idx[j]) % NFTQ];
       ftq.rd_next_pc[j] = '0;
-      prf.rd_data[j] = prf_value[prf.rd_preg[j]];
+      prf.rd_data[j] = prf.rd_fp[j] ? prf_fp_value[prf.rd_preg[j]] : prf_value[prf.rd_preg[j]];
     end
     trap.irq_pending = s_irq_on && !s_dmode && !(s_step_en && !s_dmode);
     trap.irq_cause = s_irq_cause;
@@ -701,6 +764,7 @@ module tb_rob;
     c.tval = with_exc ? x.exec_tval : rng_next(rng);
     c.order_violation = ov;
     c.is_io = io_flag;
+    c.fflags = (x.kind == K_FP) ? x.fflags : '0;
     return c;
   endfunction
 
@@ -710,7 +774,7 @@ module tb_rob;
   inst_t disp_list[$];
 
   task automatic drive_stimulus();
-    bit src_busy[7];
+    bit src_busy[10];
     int unsigned k;
     bit head_ok;
     disp_valid = '0;
@@ -722,6 +786,9 @@ module tb_rob;
     c_load = '0;
     c_store = '0;
     c_head = '0;
+    c_fp0 = '0;
+    c_fp1 = '0;
+    c_fdiv = '0;
     c_kill = '0;
     kill_pos = -1;
     disp_list = {};
@@ -761,6 +828,7 @@ module tb_rob;
         K_STORE: s = (x.io && x.io_pre_sent) ? 6 : 5;
         K_AMO: s = 6;
         K_CSR: s = 0;
+        K_FP: s = (x.e.fu == FU_FDIV) ? 9 : (chance(50) ? 7 : 8);
         default: s = 0;
       endcase
       if (src_busy[s]) continue;
@@ -771,6 +839,9 @@ module tb_rob;
         2: c_bru = mk_comp(x, 1'b0, 1'b0, 1'b0);
         3: c_mdu = mk_comp(x, 1'b0, 1'b0, 1'b0);
         4: c_load = mk_comp(x, x.exec_exc, 1'b0, 1'b0);
+        7: c_fp0 = mk_comp(x, 1'b0, 1'b0, 1'b0);
+        8: c_fp1 = mk_comp(x, 1'b0, 1'b0, 1'b0);
+        9: c_fdiv = mk_comp(x, 1'b0, 1'b0, 1'b0);
         5: begin
           // An I/O store reports is_io first and completes at the head; an exception
           // completes it at once
@@ -828,6 +899,10 @@ module tb_rob;
     if (chance(2)) s_sq_empty = !s_sq_empty;
     if (!s_sq_empty && chance(20)) s_sq_empty = 1'b1;
     if (chance(5)) s_wfi_wake = !s_wfi_wake;
+    // A wfi usually waits for the interrupt it was executed for
+    if (q.size() > 0 && q[0].kind == K_SYS && q[0].e.op.sys == SYS_WFI) begin
+      if (q[0].head_since == cycle && chance(50)) s_wfi_wake = 1'b0;
+    end
     // Interrupts, more often while a wfi waits at the head (a timer firing)
     if (!s_irq_on && !stop_traffic && (chance(
             p_irq
@@ -849,6 +924,7 @@ module tb_rob;
   bit ftq_rel_exp;
   ftq_idx_t ftq_rel_idx_exp;
   logic [2:0] perf_nret_prev;
+  logic [2:0] perf_fp_prev;
 
   task automatic check_outputs(int unsigned nret, bit wfi_wait_exp);
     bit head_valid_exp;
@@ -870,12 +946,34 @@ module tb_rob;
         inst_t x;
         x = q[j];
         if (s.rob_idx != x.idx || s.rd != x.e.rd || s.rd_valid != x.e.rd_valid ||
+            s.rd_fp != x.e.rd_fp ||
             s.pdst != x.e.pdst || s.stale_pdst != x.e.stale_pdst ||
             s.is_load != x.e.is_load || s.is_store != x.e.is_store ||
             s.lq_idx != x.e.lq_idx || s.sq_idx != x.e.sq_idx || s.ftq_idx != x.e.ftq_idx) begin
           fail($sformatf("commit slot %0d fields differ from instruction %0d", j, x.id));
         end
       end
+    end
+    // FP state of the instructions retiring in this cycle
+    begin
+      fflags_t acc_exp;
+      bit dirty_exp;
+      acc_exp = '0;
+      dirty_exp = 1'b0;
+      for (int unsigned j = 0; j < nret; j++) begin
+        acc_exp |= q[j].fflags_seen;
+        dirty_exp |= q[j].e.fp_dirty;
+      end
+      if (trap.fflags_accrue !== acc_exp || trap.fp_dirty !== dirty_exp) begin
+        fail($sformatf(
+             "fflags_accrue %b fp_dirty %0d, model %b %0d",
+             trap.fflags_accrue,
+             trap.fp_dirty,
+             acc_exp,
+             dirty_exp
+             ));
+      end
+      if (acc_exp != '0) n_fp_accrue++;
     end
     // Head, tail, free count, wait and handshake outputs
     m_head_csr_now = q.size() > 0 && q[0].e.fu inside {FU_CSR, FU_AMO, FU_LOAD, FU_STORE};
@@ -919,6 +1017,7 @@ module tb_rob;
     end
     // Performance record of the previous cycle
     if (perf.rob.insn_committed != perf_nret_prev) fail("perf insn_committed differs");
+    if (perf.rob.fp_committed != perf_fp_prev) fail("perf fp_committed differs");
     if (int'(perf.rob.dispatched) != m_dispatched_prev) fail("perf dispatched differs");
     if (int'(perf.rob.removed) != m_removed_prev) begin
       fail($sformatf("perf removed %0d, model %0d", perf.rob.removed, m_removed_prev));
@@ -1002,6 +1101,7 @@ module tb_rob;
         if (trace.valid[j] != (j < r.n)) fail("trace valid differs");
         if (j < r.n && (trace.pc[j] != r.pc[j] || trace.insn[j] != r.insn[j] ||
                         trace.rd_valid[j] != r.rd_valid[j] ||
+                        trace.rd_fp[j] != (r.rd_valid[j] && r.rd_fp[j]) ||
                         (r.rd_valid[j] && (trace.rd[j] != r.rd[j] ||
                                            trace.rd_data[j] != r.data[j])))) begin
           fail($sformatf(
@@ -1062,12 +1162,19 @@ module tb_rob;
     if (nret == W) n_burst++;
     ftq_rel_exp = nret > 0;
     if (nret > 0) ftq_rel_idx_exp = q[nret-1].e.ftq_idx;
+    perf_fp_prev = '0;
     for (int unsigned j = 0; j < nret; j++) begin
       inst_t x;
       x = q.pop_front();
       rec.pc[j] = x.pc;
       rec.insn[j] = x.e.insn;
       rec.rd_valid[j] = x.e.rd_valid;
+      rec.rd_fp[j] = x.e.rd_fp;
+      if (x.fp_insn) begin
+        perf_fp_prev++;
+        n_fp_retired++;
+      end
+      if (x.e.rd_valid && x.e.rd_fp) n_fp_trace++;
       rec.rd[j] = x.e.rd;
       rec.data[j] = x.data;
       if (x.e.rd_valid) begin
@@ -1181,6 +1288,7 @@ module tb_rob;
       m_removed_prev = q.size();
       foreach (q[i]) begin
         if (q[i].e.rd_valid) preg_busy[q[i].e.pdst] = 1'b0;
+        if (q[i].fflags_seen != '0) n_fp_lost++;
       end
       q = {};
       m_tail = '0;
@@ -1206,6 +1314,7 @@ module tb_rob;
           x = q.pop_back();
           m_removed_prev++;
           if (x.e.rd_valid) preg_busy[x.e.pdst] = 1'b0;
+          if (x.fflags_seen != '0) n_fp_lost++;
         end
         m_tail = ptr_add(q[kp].ptr, rob_count_t'(1), rob_count_t'(N));
         // Blocks from the head to the branch's block stay (head == tail means full then)
@@ -1227,9 +1336,9 @@ module tb_rob;
 
   // Completions of this cycle: the flags are seen by the ROB from the next cycle
   task automatic apply_completions();
-    complete_t cs[7];
-    cs = '{c_alu0, c_alu1, c_bru, c_mdu, c_load, c_store, c_head};
-    for (int s = 0; s < 7; s++) begin
+    complete_t cs[10];
+    cs = '{c_alu0, c_alu1, c_bru, c_mdu, c_load, c_store, c_head, c_fp0, c_fp1, c_fdiv};
+    for (int s = 0; s < 10; s++) begin
       if (!cs[s].valid) continue;
       foreach (q[i]) begin
         if (q[i].idx == cs[s].rob_idx) begin
@@ -1244,7 +1353,14 @@ module tb_rob;
               q[i].exc_seen = 1'b1;
               if (s >= 4) n_tval_reg++;
             end
-            if (q[i].e.rd_valid) prf_value[q[i].e.pdst] = q[i].data;
+            q[i].fflags_seen = q[i].fflags_seen | cs[s].fflags;
+            if (q[i].e.rd_valid && q[i].e.rd_fp) begin
+              prf_fp_value[q[i].e.pdst] = q[i].data;
+              prf_value[q[i].e.pdst] = ~q[i].data;
+            end else if (q[i].e.rd_valid) begin
+              prf_value[q[i].e.pdst] = q[i].data;
+              prf_fp_value[q[i].e.pdst] = ~q[i].data;
+            end
           end
           break;
         end
@@ -1264,6 +1380,10 @@ module tb_rob;
     if (n_full == 0) fail("the ROB was never full");
     if (n_trig == 0) fail("no trigger was taken");
     if (n_irq_after_wfi == 0) fail("no interrupt was taken after a wfi");
+    if (n_fp_retired == 0 || n_fp_accrue == 0 || n_fp_trace == 0) begin
+      fail("no F or D instruction retired, accrued flags or wrote an FP register");
+    end
+    if (n_fp_lost == 0) fail("no FP instruction with flags was killed or flushed");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1294,6 +1414,9 @@ module tb_rob;
     c_load = '0;
     c_store = '0;
     c_head = '0;
+    c_fp0 = '0;
+    c_fp1 = '0;
+    c_fdiv = '0;
     c_kill = '0;
     s_priv = PRIV_M;
     s_saved_prv = PRIV_M;
@@ -1312,6 +1435,7 @@ module tb_rob;
     clean_timer = -1;
     inval_timer = -1;
     foreach (prf_value[i]) prf_value[i] = '0;
+    foreach (prf_fp_value[i]) prf_fp_value[i] = '1;
     foreach (preg_busy[i]) preg_busy[i] = 1'b0;
     foreach (preg_free_at[i]) preg_free_at[i] = 0;
     foreach (ftq_pc[i]) ftq_pc[i] = '0;
@@ -1331,6 +1455,11 @@ module tb_rob;
     ev_flush = mev_none();
     ftq_rel_exp = 1'b0;
     perf_nret_prev = 0;
+    perf_fp_prev = 0;
+    n_fp_retired = 0;
+    n_fp_accrue = 0;
+    n_fp_lost = 0;
+    n_fp_trace = 0;
     m_retired_any = 1'b0;
     m_removed_prev = 0;
     m_dispatched_prev = 0;
@@ -1362,6 +1491,7 @@ module tb_rob;
         p_dreq = (phase % 6 == 4) ? 2 : 0;
         max_lat = (phase % 4 == 3) ? 80 : rnd(2, 20);
         p_newblk = rnd(5, 40);
+        p_fp = (phase % 3 == 1) ? rnd(20, 50) : rnd(0, 15);
         if (phase == 0 || phase == 7) begin
           // Plain traffic: retire bursts, a full ROB behind a slow head
           p_early_exc = 0;
@@ -1405,6 +1535,8 @@ module tb_rob;
              n_debug, n_step, n_xret, n_refetch, n_ov, n_fence_i, n_kill);
     $display("  %0d illegal, %0d register tvals, %0d pair tails alone, %0d full cycles",
              n_illegal_sys, n_tval_reg, n_pair_tail_split, n_full);
+    $display("  %0d F/D retired, %0d cycles with flags, %0d with flags removed, %0d FP rd",
+             n_fp_retired, n_fp_accrue, n_fp_lost, n_fp_trace);
     check_coverage();
     $display("TEST PASSED");
     $finish;
