@@ -24,6 +24,7 @@ Access:
 * ``SRW``: read/write, accessible in S-mode and M-mode.
 * ``URO``: read-only, accessible in every mode, subject to the counter-enable
   registers.
+* ``URW``: read/write, accessible in every mode, subject to ``mstatus.FS``.
 * ``DRW``: read/write, accessible only in debug mode.
 
 Field access: ``RW`` (written as given), ``WARL`` (any value may be written; the
@@ -49,7 +50,9 @@ state, when:
 * it accesses ``satp`` in S-mode while ``mstatus.TVM`` = 1;
 * it accesses a counter (``cycle``, ``time``, ``instret``,
   ``hpmcounterN``) from S-mode while the ``mcounteren`` bit is 0, or from
-  U-mode while the ``mcounteren`` or the ``scounteren`` bit is 0.
+  U-mode while the ``mcounteren`` or the ``scounteren`` bit is 0;
+* it accesses ``fflags``, ``frm`` or ``fcsr`` (read or write, in any mode)
+  while ``mstatus.FS`` is Off.
 
 CSR instructions execute when they are the oldest instruction in the ROB
 (issue port P0) and are serializing: the pipeline is flushed after they
@@ -68,6 +71,21 @@ Summary
      - Access
      - Reset
      - Description
+   * - 0x001
+     - ``fflags``
+     - URW
+     - 0
+     - FP accrued exception flags (illegal while ``mstatus.FS`` is Off)
+   * - 0x002
+     - ``frm``
+     - URW
+     - 0
+     - FP dynamic rounding mode (illegal while ``mstatus.FS`` is Off)
+   * - 0x003
+     - ``fcsr``
+     - URW
+     - 0
+     - ``{frm, fflags}`` (illegal while ``mstatus.FS`` is Off)
    * - 0x100
      - ``sstatus``
      - SRW
@@ -131,8 +149,8 @@ Summary
    * - 0x301
      - ``misa``
      - MRW
-     - 0x8000_0000_0014_1105
-     - ISA: RV64 I M A C S U; writes ignored
+     - 0x8000_0000_0014_112D
+     - ISA: RV64 I M A F D C S U; writes ignored
    * - 0x302
      - ``medeleg``
      - MRW
@@ -353,9 +371,10 @@ reads the ``hart_id`` input, which is static while the core is out of reset.
 ``misa`` (0x301)
 ----------------
 
-Reads 0x8000_0000_0014_1105: MXL (bits 63:62) = 2 (64-bit), and the extension
-bits A (0), C (2), I (8), M (12), S (18) and U (20). Writes are ignored: no
-extension can be disabled, and MXL is fixed.
+Reads 0x8000_0000_0014_112D: MXL (bits 63:62) = 2 (64-bit), and the extension
+bits A (0), C (2), D (3), F (5), I (8), M (12), S (18) and U (20). Writes are
+ignored: no extension can be disabled (F and D are made unusable by
+``mstatus.FS`` = Off instead), and MXL is fixed.
 
 ``mstatus`` (0x300) and ``sstatus`` (0x100)
 -------------------------------------------
@@ -428,9 +447,18 @@ extension can be disabled, and MXL is fixed.
        2 leaves the field unchanged.
    * - 14:13
      - FS
+     - WARL
      - 0
-     - 0
-     - No floating-point unit (no F/D): hardwired 0. Also in ``sstatus``.
+     - State of the F and D extensions: 0 Off, 1 Initial, 2 Clean, 3 Dirty;
+       every value is legal and kept as written. While FS is Off every F and D
+       instruction (FP loads and stores included) and every access to
+       ``fflags``, ``frm`` and ``fcsr`` raises an illegal-instruction
+       exception. FS becomes Dirty when an instruction that writes FP state
+       retires: every F and D instruction except FSW, FSD, FMV.X.W, FMV.X.D
+       and FCLASS (whether or not its result changes a register or a flag),
+       and every write of ``fflags``, ``frm`` or ``fcsr``. Nothing sets it to
+       Initial or Clean but software. Reset Off. Also in ``sstatus``
+       (readable and writable).
    * - 16:15
      - XS
      - 0
@@ -500,15 +528,65 @@ extension can be disabled, and MXL is fixed.
      -
    * - 63
      - SD
+     - RO
      - 0
-     - 0
-     - No dirty FS, VS or XS state: hardwired 0. Also in ``sstatus``.
+     - FS = Dirty (VS and XS are 0, so FS is the only state it summarizes).
+       Also in ``sstatus``.
 
-Writable bits of ``mstatus``: SIE, MIE, SPIE, MPIE, SPP, MPP, MPRV, SUM, MXR,
-TVM, TW, TSR (write mask 0x0000_0000_007E_19AA, MPP legalized). ``sstatus``
+Writable bits of ``mstatus``: SIE, MIE, SPIE, MPIE, SPP, MPP, FS, MPRV, SUM,
+MXR, TVM, TW, TSR (write mask 0x0000_0000_007E_79AA, MPP legalized). ``sstatus``
 reads SIE, SPIE, UBE, SPP, VS, FS, XS, SUM, MXR, UXL and SD of ``mstatus`` and
-writes SIE, SPIE, SPP, SUM and MXR (write mask 0x0000_0000_000C_0122); its
-other bits read 0. ``ustatus`` does not exist.
+writes SIE, SPIE, SPP, FS, SUM and MXR (write mask 0x0000_0000_000C_6122); its
+other bits read 0. ``ustatus`` does not exist. The reset value of ``mstatus``
+is 0x0000_000A_0000_0000 (FS Off); with FS Dirty, ``mstatus`` reads bit 63 and
+bits 14:13 set.
+
+Floating-point registers: ``fflags`` (0x001), ``frm`` (0x002), ``fcsr`` (0x003)
+-------------------------------------------------------------------------------
+
+These follow the F chapter of *The RISC-V Instruction Set Manual, Volume I:
+Unprivileged ISA* (section "Floating-Point Control and Status Register"). All
+three are user-level read/write registers; every access to them, read or
+write, is illegal while ``mstatus.FS`` is Off, and every write (a ``csrrw``, or
+a ``csrrs``/``csrrc`` that writes) sets ``mstatus.FS`` to Dirty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 10 8 58
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning and chosen behaviour
+   * - ``fcsr``
+     - 4:0
+     - fflags
+     - 0
+     - Accrued exception flags, bit 4 to bit 0: NV (invalid operation), DZ
+       (divide by zero), OF (overflow), UF (underflow), NX (inexact). An F or
+       D instruction that retires ORs the flags it raised into this field; an
+       instruction that does not retire (trapped, killed, flushed) raises
+       none. A CSR instruction that reads the field after an F or D
+       instruction in program order sees that instruction's flags.
+   * - ``fcsr``
+     - 7:5
+     - frm
+     - 0
+     - Dynamic rounding mode: 0 RNE, 1 RTZ, 2 RDN, 3 RUP, 4 RMM. Any value
+       0 to 7 is written and read back; an F or D instruction with rm = DYN
+       (7) raises an illegal-instruction exception while frm holds 5, 6 or 7.
+   * - ``fcsr``
+     - 63:8
+     - 0
+     - 0
+     - Reserved: read 0, writes ignored.
+
+``fflags`` reads the accrued flags in bits 4:0 (bits 63:5 read 0) and writes
+only them. ``frm`` reads the rounding mode in bits 2:0 (bits 63:3 read 0) and
+writes only them. ``fcsr`` reads ``{56 zeros, frm, fflags}`` and writes both
+fields from bits 7:0. Writes of ``frm`` (through ``frm`` or ``fcsr``) take
+effect for the instructions after the CSR instruction (it is serializing).
 
 Trap vectors: ``mtvec`` (0x305) and ``stvec`` (0x105)
 -----------------------------------------------------
@@ -1767,7 +1845,7 @@ Registers not implemented
 Accesses to these addresses raise an illegal-instruction exception:
 ``ustatus`` and the other N-extension registers (``uie``, ``utvec``,
 ``uscratch``, ``uepc``, ``ucause``, ``utval``, ``uip``), ``sedeleg``,
-``sideleg``; ``fflags``, ``frm``, ``fcsr`` (no F/D); vector CSRs; ``seed``;
+``sideleg``; vector CSRs; ``seed``;
 ``stimecmp``; hypervisor CSRs, ``mtinst``, ``mtval2``; ``mseccfg``;
 ``tcontrol`` (0x7A5), ``mcontext`` (0x7A8), ``mscontext`` (0x7AA), the other
 addresses 0x7A6 to 0x7AF and ``scontext`` (0x5A8); ``scountinhibit`` and the

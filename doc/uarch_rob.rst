@@ -8,9 +8,10 @@ This chapter describes three units that meet at commit:
   debug entry at instruction boundaries, flushes the pipeline at commit and
   drives the commit trace port;
 * the trap and CSR unit (``rtl/csr``, top ``wh_csr``), which holds the machine,
-  supervisor and debug CSRs, executes CSR instructions and ``sfence.vma`` for
-  lane 0, selects interrupts, applies trap entry, ``mret``, ``sret``,
-  ``dret`` and debug entry, and publishes the privilege and translation state;
+  supervisor, debug and FP CSRs, executes CSR instructions and ``sfence.vma``
+  for lane 0, selects interrupts, applies trap entry, ``mret``, ``sret``,
+  ``dret`` and debug entry, accrues the FP flags of retiring instructions, and
+  publishes the privilege, translation and FP state;
 * the performance monitor (``rtl/pmu``, top ``wh_pmu``), which holds
   ``mcycle``, ``minstret``, eight programmable counters with their event
   selectors, overflow flags and mode filters (Sscofpmf), and computes the
@@ -22,8 +23,11 @@ timing. File lists: ``rtl/rob/wh_rob.f``, ``rtl/csr/wh_csr.f``,
 ``rtl/pmu/wh_pmu.f``.
 
 Status: written from the requirements, the architecture chapter, the registers
-and integration chapters and the interfaces before the RTL. The section
-`Verification`_ lists what was run.
+and integration chapters and the interfaces before the RTL. The F and D parts
+(the FP completion sources, `FP state at commit`_, the register class in the
+commit slots and the trace, ``fp_committed``, the FP CSRs and ``mstatus.FS``)
+follow the chapter "F and D in the core" and were written with their RTL. The
+section `Verification`_ lists what was run.
 
 .. contents::
    :local:
@@ -58,12 +62,20 @@ Parameters
      - 12
    * - Static bits per entry (``rob_static_t``)
      -
-     - 92
-     - 92
-   * - Bits per bank (flops behind ``wh_ram_1r1w``)
+     - 97
+     - 97
+   * - Bits per bank (flops behind ``wh_ram_1r1w``, below its 4,096-bit macro limit)
      -
-     - 2,944
-     - 1,104
+     - 3,104
+     - 1,164
+   * - Flag bits per entry (``rob_flags_t``, flops)
+     -
+     - 13
+     - 13
+   * - Flag bits in all (N x 13)
+     -
+     - 1,664
+     - 312
    * - Programmable counters
      -
      - 8
@@ -85,7 +97,7 @@ Block diagram
    (DS, W slots)       | wh_rob_store     | -----------------> | wh_rob_retire  |
                        |  static banks    |                    |  retire prefix |
    wh_complete_if ---> |  (W x wh_ram_1r1w|  rows, retire mask |  head events   |
-   (7 sources, WB)     |  + bypass)       | <----------------- |  step / fence  |
+   (10 sources, WB)    |  + bypass)       | <----------------- |  step / fence  |
                        |  done/exc flags  |                    +-------+--------+
                        +------------------+                      |     | commit slots
    wh_branch_if.kill ->  wh_rob (pointers: head, tail, count)    |     v wh_commit_if
@@ -120,8 +132,9 @@ Interfaces of the ROB
        (``free_count`` is forced to 0 while an event is pending, in the flush
        cycle and while a ``fence.i`` waits for ``icache_inval_done``).
    * - ``wh_complete_if.rob complete``
-     - Seven sources, each at most one completion a cycle (see
-       `Completion`_).
+     - Ten sources, each at most one completion a cycle (see
+       `Completion`_); the FP sources ``fp0``, ``fp1``, ``fdiv`` carry
+       exception flags.
    * - ``wh_commit_if.rob commit``
      - ``slot[]`` combinational in the commit cycle; ``ftq_release`` and
        ``ftq_release_idx`` registered (one cycle later); ``head``,
@@ -138,12 +151,14 @@ Interfaces of the ROB
        ``rd_block_pc[j]`` registered at the end of the cycle.
    * - ``wh_trap_if.rob trap``
      - Event signals in cycle X1 from registers; CSR state inputs; see
-       `Events at commit`_.
+       `Events at commit`_. ``fflags_accrue`` and ``fp_dirty`` combinational
+       in the commit cycle (see `FP state at commit`_).
    * - ``wh_trace_if.rob trace``
      - Driven from registers every cycle (see `Commit trace`_).
    * - ``wh_prf_read_if.reader prf`` (N = W)
      - Register-file read-back of the retired slots' destinations for the
-       trace write data, one cycle after commit.
+       trace write data, one cycle after commit; ``rd_fp[j]`` selects the FP
+       register file for port j.
    * - ``wh_perf_if.rob_src perf``
      - ``perf_rob_t``, registered.
 
@@ -180,6 +195,17 @@ The fields written at dispatch and never changed are held in W banks, each a
    * - ``rd``, ``rd_valid``, ``pdst``, ``stale_pdst``
      - 5, 1, 7, 7
      - commit slots, trace read-back
+   * - ``rd_fp``
+     - 1
+     - register class of ``rd``, ``pdst``, ``stale_pdst``: commit slots (the
+       free list and committed map rename updates), trace read-back
+   * - ``fp_dirty``
+     - 1
+     - ``wh_trap_if.fp_dirty`` at retirement
+   * - ``fp_insn``
+     - 1
+     - F and D instruction, for ``perf_rob_t.fp_committed``; decoded at
+       dispatch (see `Performance events of the ROB`_)
    * - ``serialize``
      - 1
      - retired alone at the head, flush after
@@ -195,6 +221,8 @@ The fields written at dispatch and never changed are held in W banks, each a
 
 ``br_tag``, ``is_branch`` and ``complete`` of ``rob_entry_t`` are not stored
 (the kill uses ``kill.rob_idx``; ``complete`` goes into the ``done`` flag).
+``fp_insn`` is not a field of ``rob_entry_t``: ``wh_rob_store`` forms it from the
+entry's ``fu``, ``rd_fp``, ``is_rvc`` and ``insn`` in the dispatch cycle.
 
 Read timing. The RAM read is registered, so the rows of the next window are
 addressed in the commit cycle: for bank ``b`` the window holds exactly one
@@ -216,8 +244,12 @@ Dynamic flags
 Per entry, in flops (reset to 0): ``done`` (executed; set at dispatch from
 ``complete``, from ``fu = FU_SYS`` or from an early exception), ``exc``
 (exception reported at completion), ``exc_code`` (5 bits), ``ov`` (ordering
-violation). Dispatch writes the flags of the entries it allocates; completions
-set them. A window slot's flags come from its bank's registered row through a
+violation), ``fflags`` (5 bits, the FP exception flags NV, DZ, OF, UF, NX
+reported at completion). Dispatch writes the flags of the entries it allocates
+(``fflags`` to 0); completions set them. The flags cannot be a RAM: every
+completion source and every dispatch slot writes them in the same cycle. The
+1,664 flag flops of vision-host are below the 4,096-bit limit at which an
+array goes to the platform's RAM macros. A window slot's flags come from its bank's registered row through a
 R:1 multiplexer and the W:1 slot rotation, both from registers.
 
 Trap value
@@ -265,16 +297,28 @@ writes more than ``free_count``; a write beyond it is a checker error.
 Completion
 ----------
 
-Sources of ``wh_complete_if``: ``alu0``, ``alu1``, ``bru``, ``mdu``, ``load``,
-``store``, ``lsu_head``. A completion of entry ``rob_idx`` in cycle w sets, at
-the end of w:
+Sources of ``wh_complete_if`` (index in the ROB's source list): ``alu0`` (0),
+``alu1`` (1), ``bru`` (2), ``mdu`` (3), ``load`` (4), ``store`` (5),
+``lsu_head`` (6), ``fp0`` (7: port P6, the FMA pipe 0, FMISC and FCVT; a pair's
+head and tail complete in turn, each as its own entry), ``fp1`` (8: port P7, the
+FMA pipe 1, FMV.F.X and FCVT from integer), ``fdiv`` (9: divide and square
+root). A completion of entry ``rob_idx`` in cycle w sets, at the end of w:
 
 * ``done``, unless ``is_io`` is set on a source other than ``lsu_head`` and
   ``exc_valid`` is clear: such a record says that the access goes to the I/O
   region and is performed at the head; ``done`` is then set by the later
   ``lsu_head`` completion;
 * ``exc`` and ``exc_code`` when ``exc_valid``;
-* ``ov`` when ``order_violation``.
+* ``ov`` when ``order_violation``;
+* for the FP sources 7 to 9 only: ``fflags`` \|= ``complete_t.fflags`` (an OR
+  rather than a multiplexer; an FP operation completes once). The other
+  sources' ``fflags`` are not read (they are 0, which ``wh_rob_chk`` asserts).
+
+FP operations raise no exception in execution (every illegal FP encoding, and
+every F or D instruction while ``mstatus.FS`` is Off, is an early exception from
+decode): ``wh_rob_chk`` asserts that the FP sources never report
+``exc_valid``. FP loads and stores complete on ``load`` and ``store`` like
+integer ones.
 
 An ordering-violation record for a load can come after the load's own
 completion; it must arrive no later than the completion of the store that
@@ -319,12 +363,46 @@ Commit slots
 ~~~~~~~~~~~~
 
 ``commit.slot[j]`` is driven combinationally in the commit cycle: ``valid =
-ret_j``, ``rob_idx`` = entry, and ``rd``, ``rd_valid``, ``pdst``,
+ret_j``, ``rob_idx`` = entry, and ``rd``, ``rd_valid``, ``rd_fp``, ``pdst``,
 ``stale_pdst``, ``is_load``, ``is_store``, ``lq_idx``, ``sq_idx``, ``ftq_idx``
-from the static fields. Rename frees ``stale_pdst`` and writes the committed
-map; the LSU frees loads and marks stores committed. ``commit.head`` is the
+from the static fields. Rename frees ``stale_pdst`` into the free list of the
+class that ``rd_fp`` names and writes the committed map of that class; the LSU
+frees loads and marks stores committed. An FP ``rd`` always has ``rd_valid``
+(f0 is an ordinary register); ``wh_rob_chk`` asserts it for every retired
+slot. ``commit.head`` is the
 head register; ``head_valid`` is high when the ROB holds an entry, is running
 and is not waiting to take a single-step debug entry.
+
+FP state at commit
+~~~~~~~~~~~~~~~~~~
+
+In the commit cycle c the ROB drives, combinationally from the retire mask:
+
+* ``trap.fflags_accrue`` = OR over the retiring slots j (``ret_j``) of the
+  entry's ``fflags`` flag;
+* ``trap.fp_dirty`` = OR over the retiring slots of the entry's ``fp_dirty``
+  (set by decode for every F and D instruction except FSW, FSD, FMV.X.W,
+  FMV.X.D and FCLASS).
+
+The CSR unit ORs ``fflags_accrue`` into ``fflags`` and sets ``mstatus.FS`` to
+Dirty when ``fp_dirty``, both at the end of c. Only retiring instructions count:
+an instruction that takes an exception or a trigger at the head, that is removed
+by a branch kill or by a flush, or that is behind the retire prefix contributes
+nothing in that cycle (it contributes in the cycle in which it retires, if it
+does). Ordering with CSR instructions: a CSR instruction is serializing and is
+performed at the head, so every older instruction has retired in an earlier
+cycle, and its flags are in ``fflags``, before lane 0 sends the access (which
+the CSR unit reads one cycle after the request); no younger instruction retires before the
+CSR instruction, so a ``csrw`` of ``fflags`` or ``fcsr`` is never followed by
+the flags of an older instruction. In the cycle of a CSR response nothing
+retires (the head is the CSR instruction, not yet done); ``wh_csr_chk``
+asserts that no accrual comes in that cycle, and the CSR unit applies a CSR
+write after an accrual of the same cycle in any case.
+
+Timing: the per-slot ``fflags`` and ``fp_dirty`` leave the window multiplexers
+in parallel with the retire conditions; after the W-slot prefix there is one AND
+per slot and a W-input OR, then the OR into the ``fflags`` register of the CSR
+unit (see `Timing`_).
 
 FTQ
 ~~~
@@ -552,24 +630,31 @@ Commit trace
 The record of commit cycle c is on ``wh_trace_if`` in c+2, every field from
 registers:
 
-* end of c: for each retired slot, ``insn``, ``rd``, ``rd_valid``, ``pdst``,
-  ``ftq_offset`` and the FTQ block PC; the retire count; the privilege
-  (``trap.priv``, M in debug mode);
-* X1 (c+1): ``prf.rd_preg[j]`` = registered ``pdst``; ``rd_data[j]`` =
-  ``prf.rd_data[j]`` when ``rd_valid`` (else 0); ``pc[j]`` formed without
-  adder; the trap record of the event of c (if it is an exception, an
+* end of c: for each retired slot, ``insn``, ``rd``, ``rd_valid``, ``rd_fp``,
+  ``pdst``, ``ftq_offset`` and the FTQ block PC; the retire count; the
+  privilege (``trap.priv``, M in debug mode);
+* X1 (c+1): ``prf.rd_preg[j]`` = registered ``pdst``, ``prf.rd_fp[j]`` =
+  registered ``rd_fp`` (execute reads the FP register file for that port);
+  ``rd_data[j]`` = ``prf.rd_data[j]`` when ``rd_valid`` (else 0); ``rd_fp[j]``
+  = ``rd_valid`` and ``rd_fp`` of a retired slot (else 0); ``pc[j]`` formed
+  without adder; the trap record of the event of c (if it is an exception, an
   interrupt or a debug entry); all registered at the end of X1.
 
+With ``rd_fp`` set, ``rd_data`` is the 64 bits of the FP register (a binary32
+result NaN-boxed, as the FP units and the LSU write it); the top-level port
+``trace_rd_fp`` carries the bit beside ``trace_rd_valid``.
+
 Write data. The trace value is read back from the physical register file
-through ``wh_prf_read_if`` (W combinational read ports, addressed from
-registers). It is safe: the instruction completed no later than c-1 and its
+through ``wh_prf_read_if`` (W combinational read ports of each file, addressed
+and selected from registers). It is safe: the instruction completed no later than c-1 and its
 register was written no later than c, so the value is in the register file in
 c+1; the register cannot have been reallocated, because it becomes free only
 when a later writer of the same ``rd`` retires (cycle c at the earliest) and a
 register freed in c is renamed, issued and written much later than c+1. The
 alternative, capturing results at completion, would need a 64-bit field in
-each of the seven completion records and 64 bits per ROB entry with seven write
-ports.
+each of the ten completion records and 64 bits per ROB entry with ten write
+ports. The same holds for the FP file: an FP register is freed by the
+retirement of a later writer of the same FP ``rd``.
 
 Trap record fields: ``trap_valid`` for exceptions, interrupts and debug
 entries (including an exception or ``ebreak`` in debug mode); ``trap_interrupt``;
@@ -583,8 +668,9 @@ Performance events of the ROB
 -----------------------------
 
 ``perf_rob_t``, registered one cycle after the commit cycle (or after X1 for
-the trap events): ``insn_committed`` (``nret``), ``pairs_committed`` (retired
-pair tails, 0..2), ``loads_committed``, ``stores_committed``, ``exception``
+the trap events): ``insn_committed`` (``nret``), ``fp_committed`` (below),
+``pairs_committed`` (retired pair tails, 0..2), ``loads_committed``,
+``stores_committed``, ``exception``
 (exception trap taken in X1), ``interrupt`` (interrupt taken in X1), ``flush``
 (flush cycle, every kind), ``order_violation_flush``, and the fields of the
 top-down accounting (registers chapter, "Top-down slots"):
@@ -599,6 +685,24 @@ top-down accounting (registers chapter, "Top-down slots"):
   ``recovery_q`` holds "recovery and nothing dispatched";
 * ``head_mem_wait``: the ROB holds an entry and slot 0 is a load or store
   (LR, SC and AMOs included) whose ``done`` is not set.
+
+``fp_committed`` (0..W a cycle) counts the retiring slots whose entry is an F
+or D instruction, which is exactly one of:
+
+* ``fu`` is ``FU_FMA``, ``FU_FDIV``, ``FU_FMISC`` or ``FU_FCVT`` (every FP
+  arithmetic, sign-injection, min/max, compare, classify, move and conversion
+  instruction, whether its ``rd`` is an FP or an integer register);
+* ``fu`` is ``FU_LOAD`` with ``rd_fp`` set (FLW, FLD, C.FLD, C.FLDSP);
+* ``fu`` is ``FU_STORE`` and the instruction is encoded as an FP store: a 32-bit
+  instruction with opcode STORE-FP (0100111: FSW, FSD), or an RVC parcel with
+  funct3 = 101 in quadrant 0 or 2 (C.FSD, C.FSDSP).
+
+CSR instructions on ``fflags``, ``frm`` and ``fcsr`` are Zicsr instructions and
+are not counted. A retired pair counts each of its two instructions. The
+store's encoding is read from ``insn`` (the ROB holds an RVC parcel
+zero-extended) because its entry names no FP register; the bit is formed at
+dispatch and stored (``fp_insn``), so the count adds no logic to the commit
+path beyond a W-input adder.
 
 So that the identity of the registers chapter holds exactly, every instruction
 written at DS leaves the ROB once, either in ``insn_committed`` or in
@@ -642,7 +746,9 @@ change:
 * ``satp`` in S-mode with ``mstatus.TVM`` = 1;
 * a counter 0xC00 to 0xC1F in S-mode with its ``mcounteren`` bit 0, or in
   U-mode with its ``mcounteren`` or ``scounteren`` bit 0 (bits 11 to 31 of both
-  are 0, so ``hpmcounter11`` to ``hpmcounter31`` are illegal below M).
+  are 0, so ``hpmcounter11`` to ``hpmcounter31`` are illegal below M);
+* ``fflags``, ``frm`` or ``fcsr`` (0x001 to 0x003) while ``mstatus.FS`` is Off,
+  read or write, in every mode including debug mode.
 
 ``req_write`` is the only write indication the unit uses (lane 0 clears it for
 ``csrrs``/``csrrc`` with ``rs1`` = ``x0`` and the immediate forms with a zero
@@ -659,6 +765,8 @@ Implemented addresses (the registers chapter gives the fields):
 
    * - Addresses
      - Held in
+   * - 0x001 to 0x003
+     - ``wh_csr_file`` (``fflags``, ``frm``; ``fcsr`` is a view of both)
    * - 0x100, 0x104, 0x105, 0x106, 0x10A, 0x140 to 0x144, 0x180
      - ``wh_csr_file`` (``sstatus``, ``sie``, ``sip`` are views of the M
        registers; ``senvcfg`` reads 0)
@@ -681,7 +789,11 @@ registered address; ``pmu.wr_valid`` is raised in t+1 for a legal write to a
 PMU address with the new value.
 
 Write legalization (write masks of the registers chapter): ``mstatus``
-0x7E19AA with MPP = 2 leaving MPP unchanged; ``sstatus`` 0xC0122; ``mie``
+0x7E79AA with MPP = 2 leaving MPP unchanged and FS taking any of its four
+values; ``sstatus`` 0xC6122 (FS included); ``fflags`` bits 4:0, ``frm`` bits 2:0
+(every value is kept; the reserved rounding modes 5 to 7 make a DYN instruction
+illegal at decode), ``fcsr`` bits 7:0 (``frm`` = bits 7:5, ``fflags`` = bits
+4:0), each of the three setting FS to Dirty; ``mie``
 0x1_0AAA; ``mip`` 0x222; ``sie`` and ``sip`` only the bits set in ``mideleg``
 (``sip`` writes SSIP only); ``medeleg`` 0xB3FF; ``mideleg`` 0x222; ``mtvec``,
 ``stvec`` bit 1 forced to 0; ``mepc``, ``sepc``, ``dpc`` bit 0 forced to 0;
@@ -690,6 +802,12 @@ Write legalization (write masks of the registers chapter): ``mstatus``
 leaves the register unchanged; ``dcsr`` ebreakm, ebreaks, ebreaku, stopcount,
 step and prv (prv = 2 leaves prv unchanged); ``mwhctl`` bits 4:0;
 ``mwhbuserr`` a write with bit 0 = 0 clears it, other writes change nothing.
+
+FP accrual. In every cycle ``wh_csr_file`` ORs ``trap.fflags_accrue`` into
+``fflags`` and, when ``trap.fp_dirty`` is set, sets FS to Dirty (see `FP state
+at commit`_); a CSR write of the same cycle is applied after it and wins (it
+never comes in the same cycle: ``wh_csr_chk`` asserts it). SD is not stored: it
+reads FS = Dirty (VS and XS are 0).
 
 ``sfence.vma`` (``req_op = CSR_OP_SFENCE_VMA``): illegal in U-mode and in
 S-mode with TVM. Legal: ``sfence.valid`` pulses in t+1 with ``vaddr`` =
@@ -778,7 +896,9 @@ is interrupted), and cleared with debug mode.
 
 Status outputs (``wh_csr_status_if``), from registers: ``priv``, ``ld_st_priv``
 (MPP when MPRV, else the privilege), ``sum``, ``mxr``, ``satp``, ``mwhctl``,
-``debug_mode``.
+``trig``, ``fs`` (``mstatus.FS``) and ``frm``. Decode uses ``fs`` and ``frm`` for
+instructions decoded after them; a CSR write of either flushes after it
+retires, so no instruction in flight was decoded with the old value.
 
 Bus-error record: ``bus_err_valid`` records {VALID, CAUSE, LINE} when VALID is
 clear, else sets OVERFLOW. A clearing write in the same cycle is applied first,
@@ -1022,6 +1142,10 @@ Paths that set the cycle, all starting at flops:
 * X1: event registers -> 64-bit incrementer -> ``trap_epc`` -> CSR unit
   delegation and target multiplexer (with the vectored adder on the cause) ->
   flush PC register and CSR registers;
+* FP accrual: the retire prefix -> AND with each slot's ``fflags`` and
+  ``fp_dirty`` -> W-input OR -> OR into ``fflags`` and the FS multiplexer of the
+  CSR unit (a few gates after the prefix, shorter than the count and pointer
+  updates that the prefix also drives);
 * trace: ``pdst`` register -> register-file read port -> trace register;
 * CSR access: request register -> address decode and read multiplexer ->
   RMW -> legalization -> CSR registers; ``resp_rdata`` leaves the unit after
@@ -1046,9 +1170,9 @@ Reset
 ROB: empty (head, tail, count 0, free N), running, flags 0, no ``tval`` held, no
 flush, trace and perf outputs 0. The static banks are not reset (never read
 beyond the tail). CSR unit: the reset values of the registers chapter
-(privilege M, ``mstatus`` 0x0000_000A_0000_0000, ``dcsr`` 0x4000_0413, ``mwhctl``
-0x1F, everything else 0 except the registers marked "not reset"), not in debug
-mode. PMU: counters, selectors and ``mcountinhibit`` 0.
+(privilege M, ``mstatus`` 0x0000_000A_0000_0000 with FS Off, ``fflags`` and
+``frm`` 0, ``dcsr`` 0x4000_0413, ``mwhctl`` 0x1F, everything else 0 except the
+registers marked "not reset"), not in debug mode. PMU: counters, selectors and ``mcountinhibit`` 0.
 
 Assertions
 ----------
@@ -1061,13 +1185,16 @@ Bound checkers in ``dv/assert``:
   and alone; at most one event signal of ``wh_trap_if`` a cycle, and only in
   X1; ``flush.valid`` exactly two cycles after the commit cycle that chose an
   event; ``kill.rob_idx`` inside the ROB; completion indices inside the ROB;
-  lane and branch sources report only illegal-instruction exceptions; count
-  equals tail minus head; ``dcache_clean_req`` held until done;
-  ``ftq_release`` only after a retirement.
+  lane and branch sources report only illegal-instruction exceptions; the FP
+  sources report no exception, the other sources no FP flags; a retired slot
+  with ``rd_fp`` has ``rd_valid``; ``fflags_accrue`` and ``fp_dirty`` only in a
+  cycle that retires; count equals tail minus head; ``dcache_clean_req`` held
+  until done; ``ftq_release`` only after a retirement.
 * ``wh_csr_chk``: no access request while one is answered; one response per
   request; ``sfence.valid`` a pulse; trap, xRET and debug entry mutually
   exclusive; ``irq_pending`` low in debug mode; the unit's counter decode
-  agrees with ``pmu.rd_hit``; ``priv`` never 2.
+  agrees with ``pmu.rd_hit``; ``priv`` never 2; no FP accrual (flags or
+  ``fp_dirty``) in the cycle of a CSR response, nor while FS is Off.
 * ``wh_pmu_chk``: ``rd_hit`` for every PMU address and only those; a write
   sets the value seen one cycle later.
 
@@ -1076,35 +1203,48 @@ Verification
 
 * ``tb_rob`` (``dv/unit/rob``, registered as ``rob_vision_host`` and
   ``rob_bringup_min``): random dispatch groups, random completion order and
-  latency on all seven sources, exceptions with trap values (fetch, decode and
-  execution), ordering violations, I/O loads and stores and AMOs completed at
-  the head, CSR and system instructions (fence, fence.i with the clean and
-  invalidation handshakes, ecall, ebreak, xRETs legal and illegal, wfi), branch
-  kills, interrupts, halt requests, single step and retire bursts, in phases of
-  fixed probabilities from a fixed seed. A cycle model written from this
-  chapter decides each cycle which slots retire and which event is taken; the
-  bench checks every commit slot (order, index, destinations, freed register,
-  load and store indices), head and ``head_valid``, tail and ``free_count``,
-  ``wfi_wait``, the clean request, the FTQ release (never past a block still in
-  use), the trap-stage event on ``wh_trap_if``, the flush two cycles after the
-  commit cycle, every trace record (PCs, instructions, read-back data, trap
-  fields) and the retire count of ``perf_rob_t``, with ``wh_rob_chk`` bound. It
-  fails if a run did not reach a retire burst, a full ROB, each event kind, an
-  ordering violation, a fence.i, a kill, a trap value from the register, a
-  single step and an interrupt taken after a wfi.
+  latency on all ten sources, FP operations of every FP unit class with random
+  exception flags (FP or integer ``rd``, with and without ``fp_dirty``), FP
+  loads and stores (32-bit and RVC encodings, among integer stores with their
+  own encodings), exceptions with trap values (fetch, decode and execution),
+  ordering violations, I/O loads and stores and AMOs completed at the head, CSR
+  and system instructions (fence, fence.i with the clean and invalidation
+  handshakes, ecall, ebreak, xRETs legal and illegal, wfi), branch kills,
+  interrupts, halt requests, single step and retire bursts, in phases of fixed
+  probabilities from a fixed seed. A cycle model written from this chapter
+  decides each cycle which slots retire and which event is taken; the bench
+  checks every commit slot (order, index, destinations and their class, freed
+  register, load and store indices), ``fflags_accrue`` and ``fp_dirty`` in
+  every cycle (the OR over the retiring instructions of the flags delivered to
+  the ROB), head and ``head_valid``, tail and ``free_count``, ``wfi_wait``, the
+  clean request, the FTQ release (never past a block still in use), the
+  trap-stage event on ``wh_trap_if``, the flush two cycles after the commit
+  cycle, every trace record (PCs, instructions, ``rd_fp``, data read back from
+  the file that ``prf.rd_fp`` selects: the bench's two files hold different
+  values for the same register number) and the retire and F and D retire counts
+  of ``perf_rob_t``, with ``wh_rob_chk`` bound. It fails if a run did not reach a
+  retire burst, a full ROB, each event kind, an ordering violation, a fence.i, a
+  kill, a trap value from the register, a single step, an interrupt taken after
+  a wfi, a retired F or D instruction, a commit cycle with FP flags, an FP
+  register read back for the trace, and an FP instruction with flags removed by
+  a kill or a flush.
 * ``tb_csr`` (``dv/unit/csr``, registered as ``csr``): ``wh_csr`` and
   ``wh_pmu`` together, with ``wh_csr_chk`` and ``wh_pmu_chk`` bound. A model
   written from the privileged architecture and the registers chapter holds an
   access table (implemented addresses, privilege from address bits 9:8,
-  read-only from bits 11:10, debug-only CSRs, satp with TVM, counter enables),
-  the write masks and WARL rules, trap entry with delegation and vectored
-  targets, xRETs, debug entry, interrupt selection, the bus-error record and
-  the counters with the event table. The bench makes random CSR accesses in U,
-  S, M and debug mode (privilege changed by traps and xRETs), SFENCE.VMA with a
-  busy MMU, traps, debug entries, interrupt inputs, halt requests, bus errors
-  and performance events, and checks every response and redirect target and,
-  every cycle, the outputs to the ROB, the status outputs and the debug
-  outputs.
+  read-only from bits 11:10, debug-only CSRs, satp with TVM, counter enables,
+  the FP CSRs while FS is Off), the write masks and WARL rules, ``fflags``,
+  ``frm``, ``fcsr``, FS and SD with the FP accrual of commit, trap entry with
+  delegation and vectored targets, xRETs, debug entry, interrupt selection,
+  the bus-error record and the counters with the event table. The bench makes
+  random CSR accesses in U, S, M and debug mode (privilege changed by traps and
+  xRETs), SFENCE.VMA with a busy MMU, traps, debug entries, commit cycles with
+  random FP flags and ``fp_dirty`` (while FS is not Off, never with a CSR
+  response), interrupt inputs, halt requests, bus errors and performance
+  events, and checks every response and redirect target and, every cycle, the
+  outputs to the ROB, the status outputs (``fs`` and ``frm`` among them) and the
+  debug outputs. It fails if no FP CSR access, no access with FS Off, no accrual
+  and no FS made Dirty by commit happened.
 
 What was run: both benches pass in both configurations (``tb_csr`` in
 vision-host; the unit has no size that depends on the configuration) through
@@ -1114,7 +1254,15 @@ bypass, the oldest trap value, interruptibility of loads, the count after a
 kill, the step rule, the clean handshake; the sstatus mask, the U-mode counter
 enable, interrupt priority, delegation from M, the minstret writer rule,
 stopcount, the dcsr.prv WARL rule, the satp WARL rule, vectored exceptions,
-the debug halted timing): each was caught by its bench. Lint (Verilator
+the debug halted timing): each was caught by its bench. For the F and D
+integration eleven more faults, deliberate test bugs applied one at a time to a
+copy of the RTL, were each caught: ``fflags_accrue`` from occupied instead of
+retiring slots, ``fflags`` not cleared at dispatch, ``prf.rd_fp`` held at 0, the
+wrong bit in ``commit.slot.rd_fp``, C.SD counted as an FP store, the flags of
+``fp0`` ignored (``rob_vision_host`` or ``rob_bringup_min``); the FS-Off access
+rule removed, SD held at 0, an ``fcsr`` write not setting Dirty, the accrual
+into ``fflags`` removed, FS missing from the ``sstatus`` write mask (``csr``).
+Lint (Verilator
 ``-Wall``, slang with the project flags) and the Yosys elaboration check were
 run on each unit in both configurations through wrappers that drive every
 interface input; the units are not yet instantiated in ``wh_core``.
@@ -1123,7 +1271,14 @@ Interface additions used by these units
 ---------------------------------------
 
 * ``wh_trap_if``: ``tsr``, ``tw``, ``ebreak_debug`` (CSR unit to ROB),
-  ``sq_empty`` (ROB to CSR unit, the LSU's ``sq_empty`` forwarded).
+  ``sq_empty`` (ROB to CSR unit, the LSU's ``sq_empty`` forwarded);
+  ``fflags_accrue``, ``fp_dirty`` (ROB to CSR unit, F and D).
+* F and D, from the shared definitions: ``wh_complete_if`` sources ``fp0``,
+  ``fp1``, ``fdiv`` and ``complete_t.fflags``; ``rob_entry_t.rd_fp`` and
+  ``fp_dirty``; ``commit_slot_t.rd_fp``; ``wh_prf_read_if.rd_fp``;
+  ``wh_trace_if.rd_fp``; ``wh_csr_status_if.fs`` and ``frm``;
+  ``perf_rob_t.fp_committed``; the FP CSR addresses and ``fs_e`` in
+  ``wh_isa_pkg``.
 * ``wh_pmu_csr_if``: ``stop_count``, ``count_priv``, ``ovf_irq``.
 * ``wh_prf_read_if`` (new): W register-file read ports for the trace.
 * ``perf_rob_t``: ``pairs_committed`` two bits wide; ``order_violation_flush``,
@@ -1155,6 +1310,13 @@ Limits of this design
   refetch, not in place of the refetch.
 * Each commit event costs two cycles (X1 and the flush cycle) before the front
   end is redirected, one more than the architecture chapter's flush timing.
+* ``fp_committed`` tells an FP store from an integer one by its encoding in
+  ``insn`` (the ROB entry names no FP register for it): an encoding outside
+  STORE-FP, C.FSD and C.FSDSP that decode sends as an FP store would not be
+  counted.
+* The FP accrual crosses from the ROB's retire logic into the CSR unit's
+  registers in the commit cycle (no register between them); the unit-by-unit
+  synthesis has not been run on it.
 
 Not implemented
 ---------------
