@@ -5,7 +5,8 @@
 class wh_commit_rec;
   bit [63:0]   pc;
   bit [31:0]   insn;       // 16-bit RVC parcel in [15:0] with [31:16] zero
-  bit          rd_valid;   // writes an integer register (rd != x0)
+  bit          rd_valid;   // writes a register: an x register other than x0, or any f register
+  bit          rd_fp;      // the destination is an FP register (rd_data: its 64 bits)
   bit [4:0]    rd;
   bit [63:0]   rd_data;
   bit [1:0]    priv;       // privilege mode in which the instruction executed
@@ -22,6 +23,7 @@ class wh_commit_rec;
     pc = '0;
     insn = '0;
     rd_valid = 1'b0;
+    rd_fp = 1'b0;
     rd = '0;
     rd_data = '0;
     priv = 2'd3;
@@ -34,13 +36,30 @@ class wh_commit_rec;
     mem_wdata = '0;
   endfunction
 
-  // Commit log line in the project's text format (Spike --log-commits style).
+  // Register name: x5, f5.
+  function string rd_name();
+    string c;
+    c = rd_fp ? "f" : "x";
+    return $sformatf("%s%0d", c, rd);
+  endfunction
+
+  // Register class and name: "integer register x5", "FP register f5".
+  function string rd_desc();
+    string c;
+    c = rd_fp ? "FP" : "integer";
+    return {c, " register ", rd_name()};
+  endfunction
+
+  // Commit log line in the project's text format (Spike --log-commits style; an FP
+  // destination is written f and its 64 bits).
   function string to_log_line();
     string s;
+    string c;
     s = $sformatf("core   0: %0d 0x%016h (0x%08h)", priv, pc, insn);
+    c = rd_fp ? "f" : "x";
     if (rd_valid) begin
-      if (rd < 5'd10) s = {s, $sformatf(" x %0d 0x%016h", rd, rd_data)};
-      else s = {s, $sformatf(" x%0d 0x%016h", rd, rd_data)};
+      if (rd < 5'd10) s = {s, $sformatf(" %s %0d 0x%016h", c, rd, rd_data)};
+      else s = {s, $sformatf(" %s%0d 0x%016h", c, rd, rd_data)};
     end
     return s;
   endfunction

@@ -2,7 +2,8 @@
 // (lockstep with the commit trace) and by the standalone harness wh_model_run.
 // Lockstep use, per trace cycle in program order:
 //   step_check(rec, err) for each retired slot: the model executes its next
-//     instruction and compares pc, instruction, privilege, rd and write data;
+//     instruction and compares pc, instruction, privilege, the destination (its class,
+//     x or f, and number) and the write data (all 64 bits of an FP register);
 //   take_trap(trap, err) for a trap record: an exception must be what the model's
 //     next instruction raises (cause, tval, epc, target mode); an interrupt is taken
 //     at this point after checking that it is pending and enabled; a debug entry is
@@ -88,6 +89,10 @@ class wh_model;
     return hart.x[i];
   endfunction
 
+  function bit [63:0] get_freg(bit [4:0] i);
+    return hart.f[i];
+  endfunction
+
   function bit [1:0] get_priv();
     return hart.csr.priv;
   endfunction
@@ -126,11 +131,19 @@ class wh_model;
     if (core_rec.priv != m.priv)
       add(error, $sformatf("priv %0d, model %0d", core_rec.priv, m.priv));
     if (core_rec.rd_valid != m.rd_valid) begin
-      add(error, $sformatf("rd_valid %0d, model %0d", core_rec.rd_valid, m.rd_valid));
+      add(error, $sformatf(
+          "rd_valid %0d, model %0d (%s)",
+          core_rec.rd_valid,
+          m.rd_valid,
+          m.rd_valid ? m.rd_desc() : core_rec.rd_desc()
+          ));
     end else if (m.rd_valid) begin
-      if (core_rec.rd != m.rd) add(error, $sformatf("rd x%0d, model x%0d", core_rec.rd, m.rd));
+      if (core_rec.rd_fp != m.rd_fp || core_rec.rd != m.rd) begin
+        add(error, $sformatf("rd %s, model %s", core_rec.rd_desc(), m.rd_desc()));
+      end
       if (core_rec.rd_data != m.rd_data) begin
-        add(error, $sformatf("rd data 0x%016h, model 0x%016h", core_rec.rd_data, m.rd_data));
+        add(error, $sformatf(
+            "rd data of %s 0x%016h, model 0x%016h", m.rd_desc(), core_rec.rd_data, m.rd_data));
       end
     end
     foreach (hart.notes[i]) add(error, hart.notes[i]);

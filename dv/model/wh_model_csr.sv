@@ -6,6 +6,11 @@
 // of the specification is one line here. Interrupt input levels come from the harness through
 // set_irq(); a short history of them is kept because the core sees the inputs
 // through synchronizers, some cycles late.
+// F and D state: fflags, frm and fcsr (= {frm, fflags}; bits 31:8 read 0 and ignore
+// writes) exist only while mstatus.FS is not Off; mstatus.FS is writable (reset Off),
+// mstatus.SD reads FS == Dirty, sstatus shows and writes FS; misa has F and D set. FS
+// becomes Dirty when an F or D instruction that writes an FP register or may raise a
+// flag retires, and on every write of fflags, frm or fcsr (the design's rule).
 class wh_model_csr;
   // mstatus fields.
   localparam int MS_SIE = 1;
@@ -19,11 +24,15 @@ class wh_model_csr;
   localparam int MS_TVM = 20;
   localparam int MS_TW = 21;
   localparam int MS_TSR = 22;
-  localparam bit [63:0] MSTATUS_WMASK = 64'h0000_0000_007E_19AA;
+  localparam int MS_FS_LO = 13;  // FS is bits 14:13
+  localparam int MS_SD = 63;
+  localparam bit [1:0] FS_OFF = 2'd0;
+  localparam bit [1:0] FS_DIRTY = 2'd3;
+  localparam bit [63:0] MSTATUS_WMASK = 64'h0000_0000_007E_79AA;
   localparam bit [63:0] SSTATUS_RMASK = 64'h8000_0003_000D_E762;
-  localparam bit [63:0] SSTATUS_WMASK = 64'h0000_0000_000C_0122;
+  localparam bit [63:0] SSTATUS_WMASK = 64'h0000_0000_000C_6122;
   localparam bit [63:0] MSTATUS_XL = 64'h0000_000A_0000_0000;  // UXL = SXL = 2 (64 bits)
-  localparam bit [63:0] MISA_VALUE = 64'h8000_0000_0014_1105;  // RV64 A C I M S U
+  localparam bit [63:0] MISA_VALUE = 64'h8000_0000_0014_112D;  // RV64 A C D F I M S U
   // Interrupt bits.
   localparam bit [63:0] MIP_SW_WMASK = 64'h2222;  // SSIP, STIP, SEIP, LCOFIP by software
   localparam bit [63:0] MIE_WMASK = 64'h1_2AAA;
@@ -92,6 +101,11 @@ class wh_model_csr;
   bit [63:0]   dpc;
   bit [63:0]   dscratch0;
   bit [63:0]   dscratch1;
+  bit [4:0]    fflags;
+  bit [2:0]    frm;
+  // The accrued flags include those of an instruction whose operands the model did not
+  // know (an FP register not written since reset): the next read takes the core's value.
+  bit          fflags_unknown;
   // CSRs the core does not reset (data registers: scratch, epc, tval, dpc, dscratch) and
   // that have not been written since reset; a read of one takes the core's value.
   bit          unwritten[bit [11:0]];
@@ -143,6 +157,9 @@ class wh_model_csr;
     dpc = '0;
     dscratch0 = '0;
     dscratch1 = '0;
+    fflags = '0;
+    frm = '0;
+    fflags_unknown = 1'b0;
     trig.reset();
     unwritten.delete();
     foreach (NOT_RESET[i]) unwritten[NOT_RESET[i]] = 1'b1;
@@ -243,6 +260,38 @@ class wh_model_csr;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // F and D state
+  // ---------------------------------------------------------------------------
+  function bit [1:0] fs();
+    return mstatus[MS_FS_LO+:2];
+  endfunction
+
+  function bit fs_off();
+    return fs() == FS_OFF;
+  endfunction
+
+  function void set_fs_dirty();
+    mstatus[MS_FS_LO+:2] = FS_DIRTY;
+  endfunction
+
+  function bit fflags_known();
+    return !fflags_unknown;
+  endfunction
+
+  // Flags of a retiring F or D instruction.
+  function void accrue_fflags(bit [4:0] f);
+    fflags |= f;
+  endfunction
+
+  // mstatus as read: SD summarizes FS (VS and XS are 0).
+  function bit [63:0] mstatus_value();
+    bit [63:0] v;
+    v = mstatus | MSTATUS_XL;
+    v[MS_SD] = fs() == FS_DIRTY;
+    return v;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // CSR access
   // ---------------------------------------------------------------------------
   function bit exists(bit [11:0] a);
@@ -259,7 +308,7 @@ class wh_model_csr;
       CSR_MTVAL, CSR_MIP, CSR_DCSR, CSR_DPC, CSR_DSCRATCH0, CSR_DSCRATCH1, CSR_MWHCTL,
       CSR_MWHBUSERR, CSR_MCYCLE, CSR_MINSTRET, CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID,
       CSR_MHARTID, CSR_MCONFIGPTR, CSR_SENVCFG, CSR_MENVCFG, CSR_TSELECT, CSR_TDATA1,
-      CSR_TDATA2, CSR_TDATA3, CSR_TINFO, CSR_SCOUNTOVF:
+      CSR_TDATA2, CSR_TDATA3, CSR_TINFO, CSR_SCOUNTOVF, CSR_FFLAGS, CSR_FRM, CSR_FCSR:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -269,6 +318,7 @@ class wh_model_csr;
   function bit access_ok(bit [11:0] a, bit do_write);
     if (!exists(a)) return 1'b0;
     if (do_write && a[11:10] == 2'b11) return 1'b0;
+    if (a >= CSR_FFLAGS && a <= CSR_FCSR && fs_off()) return 1'b0;
     if (a[9:8] > priv) return 1'b0;
     if (a >= CSR_DCSR && a <= CSR_DSCRATCH1 && !debug_mode) return 1'b0;
     if (a == CSR_SATP && priv == PRV_S && mstatus[MS_TVM]) return 1'b0;
@@ -305,7 +355,10 @@ class wh_model_csr;
       return (idx <= HPM_LAST) ? mhpmcounter[idx] : 64'd0;
     end
     case (a)
-      CSR_SSTATUS: return (mstatus | MSTATUS_XL) & SSTATUS_RMASK;
+      CSR_FFLAGS: return {59'd0, fflags};
+      CSR_FRM: return {61'd0, frm};
+      CSR_FCSR: return {56'd0, frm, fflags};
+      CSR_SSTATUS: return mstatus_value() & SSTATUS_RMASK;
       CSR_SIE: return mie & mideleg;
       CSR_STVEC: return stvec;
       CSR_SCOUNTEREN: return scounteren;
@@ -315,7 +368,7 @@ class wh_model_csr;
       CSR_STVAL: return stval;
       CSR_SIP: return ip & mideleg;
       CSR_SATP: return satp;
-      CSR_MSTATUS: return mstatus | MSTATUS_XL;
+      CSR_MSTATUS: return mstatus_value();
       CSR_MISA: return MISA_VALUE;
       CSR_MEDELEG: return medeleg;
       CSR_MIDELEG: return mideleg;
@@ -372,6 +425,21 @@ class wh_model_csr;
       return;
     end
     case (a)
+      CSR_FFLAGS: begin
+        fflags = v[4:0];
+        fflags_unknown = 1'b0;
+        set_fs_dirty();
+      end
+      CSR_FRM: begin
+        frm = v[2:0];
+        set_fs_dirty();
+      end
+      CSR_FCSR: begin
+        fflags = v[4:0];
+        frm = v[7:5];
+        fflags_unknown = 1'b0;
+        set_fs_dirty();
+      end
       CSR_SSTATUS: mstatus = (mstatus & ~SSTATUS_WMASK) | (v & SSTATUS_WMASK);
       CSR_SIE: mie = (mie & ~mideleg) | (v & mideleg & MIE_WMASK);
       CSR_STVEC: stvec = v & ~64'h2;

@@ -1,5 +1,5 @@
 // wh_model_hart: architectural state and instruction execution of the reference
-// model: x registers, pc, the CSR file, the MMU, memory, the LR/SC reservation and
+// model: x and f registers, pc, the CSR file, the MMU, memory, the LR/SC reservation and
 // the test-finisher state. execute() runs the instruction at pc: on retirement it
 // updates the state and returns the commit record; on an exception it changes no
 // architectural register, pc or CSR (A/D bits already written by a successful
@@ -10,8 +10,11 @@
 // Triggers (Sdtrig, wh_model_trig) are checked before the fetch (execute address) and
 // before the address checks of a load, store or AMO; an action-1 trigger returns
 // debug_trigger for the caller to enter debug mode with cause 2.
-// Registers x1..x31 have no reset value: a result computed from one not yet written
-// takes the core's value.
+// Registers x1..x31 and f0..f31 have no reset value: a result computed from one not yet
+// written takes the core's value (and so do the flags it accrues, at the next read of
+// fflags or fcsr); memory written by an FP store of such a register is unknown until a
+// load reads it, which takes the core's value (LR, AMOs and page walks read the model's).
+// F and D instructions (wh_model_fpu): illegal while mstatus.FS is Off.
 // LR/SC: the reservation is the 64-byte line of the LR's physical address; it is
 // cleared by every SC and by trap entry (exception, interrupt, debug entry); xRET,
 // stores and AMOs of this hart do not clear it. The core's line eviction, which also
@@ -46,6 +49,8 @@ class wh_model_hart;
   wh_model_mmu  mmu;
   bit [63:0]    x[32];
   bit           x_known[32];  // written since reset (x1..x31 have no reset value)
+  bit [63:0]    f[32];        // FP registers (binary32 values NaN-boxed)
+  bit           f_known[32];  // written since reset
   bit [63:0]    pc;
   bit           lockstep;
   wh_commit_rec hint;
@@ -63,6 +68,10 @@ class wh_model_hart;
 
   // Instruction being executed.
   protected bit           src_unknown;  // it reads a register not written since reset
+  protected bit           dest_fp;      // its destination is an FP register
+  // Bytes written from an FP register not written since reset: per doubleword of
+  // physical address (pa >> 3), a mask of the unknown bytes.
+  protected bit [7:0]     unknown_mem[bit [63:0]];
   protected wh_commit_rec cur;
   protected wh_exc_t      exc;
 
@@ -82,6 +91,11 @@ class wh_model_hart;
       x[i] = '0;
       x_known[i] = i == 0;
     end
+    foreach (f[i]) begin
+      f[i] = '0;
+      f_known[i] = 1'b0;
+    end
+    unknown_mem.delete();
     pc = boot_addr;
     csr.reset(hart_id);
     hint = null;
@@ -122,11 +136,24 @@ class wh_model_hart;
     cur.rd_data = v;
   endfunction
 
-  // The core's write data for rd, when the trace record carries it.
+  // FP register write (f0 included).
+  protected function void wr_f(bit [4:0] rd, bit [63:0] v);
+    bit [63:0] cv;
+    if (src_unknown && core_value(rd, cv)) v = cv;
+    f[rd] = v;
+    f_known[rd] = 1'b1;
+    cur.rd_valid = 1'b1;
+    cur.rd_fp = 1'b1;
+    cur.rd = rd;
+    cur.rd_data = v;
+  endfunction
+
+  // The core's write data for rd (an FP register when dest_fp), when the trace record
+  // carries it.
   protected function bit core_value(bit [4:0] rd, output bit [63:0] v);
     v = '0;
-    if (hint == null || rd == 5'd0) return 1'b0;
-    if (!hint.rd_valid || hint.rd != rd) return 1'b0;
+    if (hint == null || (rd == 5'd0 && !dest_fp)) return 1'b0;
+    if (!hint.rd_valid || hint.rd != rd || hint.rd_fp != dest_fp) return 1'b0;
     v = hint.rd_data;
     return 1'b1;
   endfunction
@@ -157,6 +184,7 @@ class wh_model_hart;
     int unsigned ilen;
     cur = new();
     src_unknown = 1'b0;
+    dest_fp = 1'b0;
     cur.pc = pc;
     cur.priv = csr.priv;
     exc = '{default: '0};
@@ -175,6 +203,7 @@ class wh_model_hart;
     end
     if (exc.exc || exc.debug_ebreak || exc.debug_trigger) begin
       cur.rd_valid = 1'b0;
+      cur.rd_fp = 1'b0;
       csr.minstret_written = 1'b0;
     end else begin
       csr.retire_count();
@@ -187,9 +216,9 @@ class wh_model_hart;
   // debug-mode entry (exc.debug_trigger). Returns 1 when one fires. No trigger matches
   // in debug mode.
   protected function bit trigger(int kind, bit [63:0] addr);
-    int f;
+    int fire;
     if (csr.debug_mode) return 1'b0;
-    f = csr.trig.fire(
+    fire = csr.trig.fire(
         kind,
         addr,
         csr.priv,
@@ -197,7 +226,7 @@ class wh_model_hart;
         cur.pc,
         kind != wh_model_trig::K_EXECUTE
     );
-    case (f)
+    case (fire)
       wh_model_trig::FIRE_DEBUG: exc.debug_trigger = 1'b1;
       wh_model_trig::FIRE_BREAKPOINT: raise(EXC_BREAKPOINT, addr);
       default: return 1'b0;
@@ -363,7 +392,10 @@ class wh_model_hart;
       end
       OPC_AMO: exec_amo(insn[31:27], rd, rs2, f3, a, b);
       OPC_SYSTEM: exec_system(insn, rd, rs1, f3, a, npc);
-      default: illegal();
+      default: begin
+        if (wh_model_fpu::is_fp_opcode(opc)) exec_fp(insn);
+        else illegal();
+      end
     endcase
     if (!exc.exc && !exc.debug_ebreak && !exc.debug_trigger) pc = npc;
   endfunction
@@ -485,6 +517,66 @@ class wh_model_hart;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // F and D
+  // ---------------------------------------------------------------------------
+  // An F or D instruction: illegal while FS is Off or for a reserved encoding or
+  // rounding mode; on retirement its flags accrue into fflags and, unless it writes no
+  // FP register and raises no flag (FSW, FSD, FMV.X.W, FMV.X.D, FCLASS), FS becomes Dirty.
+  protected function void exec_fp(bit [31:0] insn);
+    wh_fp_insn_t d;
+    bit [63:0]   v;
+    bit [4:0]    fl;
+    if (csr.fs_off() || !wh_model_fpu::decode(insn, csr.frm, d)) begin
+      illegal();
+      return;
+    end
+    src_unknown = (d.rs1_int && !x_known[d.rs1]) || (d.rs1_fp && !f_known[d.rs1]) ||
+        (d.rs2_fp && !f_known[d.rs2]) || (d.rs3_fp && !f_known[d.rs3]);
+    dest_fp = d.rd_fp;
+    case (d.op)
+      FPO_LOAD: begin
+        if (!do_load(x[d.rs1] + d.imm, d.size, 1'b0, d.rd, v)) return;
+        wr_f(d.rd, wh_model_fpu::box(d.dbl, v));
+      end
+      FPO_STORE: begin
+        if (!do_store(x[d.rs1] + d.imm, f[d.rs2], d.size)) return;
+        if (!f_known[d.rs2] && !cur.mem_io) mark_unknown(cur.mem_paddr, d.size);
+      end
+      default: begin
+        v = wh_model_fpu::compute(d, f[d.rs1], f[d.rs2], f[d.rs3], x[d.rs1], fl);
+        if (d.rd_fp) wr_f(d.rd, v);
+        else wr(d.rd, v);
+        csr.accrue_fflags(fl);
+        if (src_unknown) csr.fflags_unknown = 1'b1;
+      end
+    endcase
+    if (d.dirty) csr.set_fs_dirty();
+  endfunction
+
+  // Byte mask of an aligned access of size bytes at pa within its doubleword.
+  /* verilator lint_off UNUSEDSIGNAL */
+  protected static function bit [7:0] byte_mask(bit [63:0] pa, int unsigned size);
+    return 8'((16'd1 << size) - 16'd1) << pa[2:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  protected function void mark_unknown(bit [63:0] pa, int unsigned size);
+    if (!unknown_mem.exists(pa >> 3)) unknown_mem[pa>>3] = '0;
+    unknown_mem[pa>>3] |= byte_mask(pa, size);
+  endfunction
+
+  protected function void forget_unknown(bit [63:0] pa, int unsigned size);
+    if (!unknown_mem.exists(pa >> 3)) return;
+    unknown_mem[pa>>3] &= ~byte_mask(pa, size);
+    if (unknown_mem[pa>>3] == '0) unknown_mem.delete(pa >> 3);
+  endfunction
+
+  protected function bit is_unknown(bit [63:0] pa, int unsigned size);
+    if (!unknown_mem.exists(pa >> 3)) return 1'b0;
+    return (unknown_mem[pa>>3] & byte_mask(pa, size)) != '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Loads, stores, AMOs
   // ---------------------------------------------------------------------------
   protected function void note_access(bit [63:0] va, bit [63:0] pa, int unsigned size, bit write,
@@ -520,6 +612,12 @@ class wh_model_hart;
       if (!core_value(rd, raw)) raw = 64'd0;
     end else begin
       raw = mem.read(pa, size);
+      // Bytes stored from an FP register the model does not know: the core's value.
+      if (is_unknown(pa, size) && core_value(rd, raw)) begin
+        raw = wh_model_alu::extend(raw, size, 1'b0);
+        mem.write(pa, raw, size);
+        forget_unknown(pa, size);
+      end
       if (accept_speculative_a_bit) raw = speculative_a_bit(pa, size, sign, rd, raw);
     end
     v = wh_model_alu::extend(raw, size, sign);
@@ -559,8 +657,12 @@ class wh_model_hart;
     end
     d = wh_model_alu::extend(data, size, 1'b0);
     note_access(va, pa, size, 1'b1, d);
-    if (wh_model_mmu::is_io(pa)) io_store(pa, d[31:0], size);
-    else mem.write(pa, d, size);
+    if (wh_model_mmu::is_io(pa)) begin
+      io_store(pa, d[31:0], size);
+    end else begin
+      mem.write(pa, d, size);
+      forget_unknown(pa, size);
+    end
     return 1'b1;
   endfunction
 
@@ -740,6 +842,7 @@ class wh_model_hart;
     bit [63:0] nv;
     bit        do_write;
     bit        do_read;
+    bit        keep_unknown;
     src = f3[2] ? {59'd0, rs1} : a;
     do_write = (f3[1:0] == 2'b01) || (rs1 != 5'd0);
     do_read = (f3[1:0] != 2'b01) || (rd != 5'd0);
@@ -768,7 +871,11 @@ class wh_model_hart;
       csr.unwritten[addr] = 1'b1;
       do_write = 1'b0;
     end
+    // A set or clear of flags the model does not know, without a read, leaves them unknown.
+    keep_unknown = !csr.fflags_known() && f3[1:0] != 2'b01 &&
+        (addr == CSR_FFLAGS || addr == CSR_FCSR);
     if (do_write) csr.write(addr, nv);
+    if (keep_unknown) csr.fflags_unknown = 1'b1;
     wr(rd, old);
   endfunction
 
@@ -783,6 +890,12 @@ class wh_model_hart;
     v = csr.read(addr, 1'b0);
     if (!core_value(rd, cv)) return v;
     if (csr.is_unpredicted_counter(addr)) return cv;
+    if ((addr == CSR_FFLAGS || addr == CSR_FCSR) && !csr.fflags_known()) begin
+      // Flags accrued from FP registers not written since reset: the core's.
+      csr.fflags = cv[4:0];
+      csr.fflags_unknown = 1'b0;
+      return csr.read(addr, 1'b0);
+    end
     if (csr.is_unwritten(addr)) begin
       // Not reset in the core: its first value is the core's.
       csr.write(addr, cv);

@@ -1,4 +1,4 @@
-// wh_model_pkg: transaction-level RV64IMAC + Zicsr + Zifencei reference model of wh_core.
+// wh_model_pkg: transaction-level RV64IMAFDC + Zicsr + Zifencei reference model of wh_core.
 // Written from the RISC-V unprivileged and privileged specifications and the
 // project's memory map, trace port and custom CSR definitions; it does not use
 // the core's RTL. Untimed: one call executes one instruction or takes one trap.
@@ -6,6 +6,9 @@
 // per retired instruction, take_trap() per trap record. Interrupt timing, I/O
 // load data and cycle/hpm counter values are taken from the core; everything
 // else is predicted. The Reference model chapter of the specification describes it.
+// The rounding FP arithmetic (FMA forms, divide, square root, conversions) is the DPI-C
+// reference of the FP unit benches (the host's IEEE 754 arithmetic with the RISC-V rules);
+// every other part of F and D is written here.
 package wh_model_pkg;
 
   // Privilege levels as encoded in mstatus.MPP and the trace port.
@@ -57,6 +60,9 @@ package wh_model_pkg;
   localparam bit [2:0] DCAUSE_RESETHALT = 3'd5;  // halt before the first retirement
 
   // CSR addresses.
+  localparam bit [11:0] CSR_FFLAGS = 12'h001;
+  localparam bit [11:0] CSR_FRM = 12'h002;
+  localparam bit [11:0] CSR_FCSR = 12'h003;
   localparam bit [11:0] CSR_SSTATUS = 12'h100;
   localparam bit [11:0] CSR_SIE = 12'h104;
   localparam bit [11:0] CSR_STVEC = 12'h105;
@@ -148,11 +154,94 @@ package wh_model_pkg;
     bit        unknown;       // the instruction could not be fetched (I/O region, no trace bits)
   } wh_exc_t;
 
+  // FP operations of the model (wh_model_fpu).
+  typedef enum int {
+    FPO_LOAD,
+    FPO_STORE,
+    FPO_MADD,
+    FPO_MSUB,
+    FPO_NMSUB,
+    FPO_NMADD,
+    FPO_ADD,
+    FPO_SUB,
+    FPO_MUL,
+    FPO_DIV,
+    FPO_SQRT,
+    FPO_SGNJ,
+    FPO_SGNJN,
+    FPO_SGNJX,
+    FPO_MIN,
+    FPO_MAX,
+    FPO_EQ,
+    FPO_LT,
+    FPO_LE,
+    FPO_CLASS,
+    FPO_MV_X_F,
+    FPO_MV_F_X,
+    FPO_CVT_F_F,
+    FPO_CVT_X_F,
+    FPO_CVT_F_X
+  } wh_fp_op_e;
+
+  // One decoded F or D instruction.
+  typedef struct {
+    wh_fp_op_e op;
+    bit        dbl;      // format D (else S); for FCVT.S.D / FCVT.D.S the result format
+    bit [1:0]  ifmt;     // integer format of a conversion: W, WU, L, LU
+    bit [2:0]  rm;       // rounding mode, DYN resolved through frm
+    bit [4:0]  rd;
+    bit [4:0]  rs1;
+    bit [4:0]  rs2;
+    bit [4:0]  rs3;
+    bit        rd_fp;    // the destination is an FP register (else an x register or none)
+    bit        rd_int;   // the destination is an x register
+    bit        rs1_int;  // rs1 is an x register (address base, FMV.W.X/FMV.D.X, FCVT from X)
+    bit        rs1_fp;   // rs1 is an FP operand
+    bit        rs2_fp;   // rs2 is an FP operand (store data included)
+    bit        rs3_fp;
+    bit        dirty;    // sets mstatus.FS to Dirty when it retires
+    bit [63:0] imm;      // load and store offset
+    int unsigned size;   // load and store bytes
+  } wh_fp_insn_t;
+
+  // DPI-C reference of the FP unit benches (dv/unit/fpu/tb_fpu_ref.c). Encodings: format
+  // 0 S, 1 D; rounding mode as rm; flags as fflags; FMA op 0 MADD, 1 MSUB, 2 NMSUB, 3 NMADD,
+  // 4 ADD, 5 SUB, 6 MUL; divide/sqrt op 0 DIV, 1 SQRT; conversion op 0 between the formats,
+  // 1 FP to integer, 2 integer to FP, with ifmt 0 W, 1 WU, 2 L, 3 LU. Register values are
+  // 64 bits (binary32 NaN-boxed); results are canonical NaNs and NaN-boxed.
+  import "DPI-C" function longint unsigned fpref_fma(
+    input int op,
+    input int fmt,
+    input int rm,
+    input longint unsigned a,
+    input longint unsigned b,
+    input longint unsigned c,
+    output int flags
+  );
+  import "DPI-C" function longint unsigned fpref_divsqrt(
+    input int op,
+    input int fmt,
+    input int rm,
+    input longint unsigned a,
+    input longint unsigned b,
+    output int flags
+  );
+  import "DPI-C" function longint unsigned fpref_cvt(
+    input int op,
+    input int fmt,
+    input int ifmt,
+    input int rm,
+    input longint unsigned a,
+    output int flags
+  );
+  import "DPI-C" function int fpref_selftest();
+
   `include "wh_commit_rec.sv"
   `include "wh_trap_rec.sv"
   `include "wh_model_mem.sv"
   `include "wh_model_rvc.sv"
   `include "wh_model_alu.sv"
+  `include "wh_model_fpu.sv"
   `include "wh_model_trig.sv"
   `include "wh_model_csr.sv"
   `include "wh_model_mmu.sv"

@@ -1,3 +1,2 @@
-+incdir+dv/model
-dv/model/wh_model_pkg.sv
+-f dv/model/wh_model_pkg.f
 dv/model/wh_model_run.sv

@@ -3,11 +3,14 @@
 // expand() returns 0 for a reserved or unsupported encoding: the all-zero parcel,
 // C.ADDI4SPN with nzuimm = 0, C.ADDIW with rd = x0, C.ADDI16SP and C.LUI with a
 // zero immediate, C.LWSP/C.LDSP with rd = x0, C.JR with rs1 = x0, the reserved
-// C.SUBW/C.ADDW neighbours, quadrant 0 funct3 = 100, and the floating-point forms
-// (no F or D extension). HINT encodings expand to the instruction they are encoded
+// C.SUBW/C.ADDW neighbours and quadrant 0 funct3 = 100. The RV64C floating-point forms
+// C.FLD, C.FSD, C.FLDSP and C.FSDSP expand to FLD and FSD (C.FLDSP with rd = f0 is
+// legal); whether F and D are enabled (mstatus.FS) is checked at execution. HINT encodings expand to the instruction they are encoded
 // as (for example C.LI x0 to addi x0, x0, imm), which changes no state.
 class wh_model_rvc;
   localparam bit [6:0] OPC_LOAD = 7'h03;
+  localparam bit [6:0] OPC_LOAD_FP = 7'h07;
+  localparam bit [6:0] OPC_STORE_FP = 7'h27;
   localparam bit [6:0] OPC_OP_IMM = 7'h13;
   localparam bit [6:0] OPC_OP_IMM_32 = 7'h1B;
   localparam bit [6:0] OPC_STORE = 7'h23;
@@ -29,8 +32,9 @@ class wh_model_rvc;
     return {imm, rs1, f3, rd, opc};
   endfunction
 
-  static function bit [31:0] enc_s(bit [11:0] imm, bit [4:0] rs2, bit [4:0] rs1, bit [2:0] f3);
-    return {imm[11:5], rs2, rs1, f3, imm[4:0], OPC_STORE};
+  static function bit [31:0] enc_s(bit [11:0] imm, bit [4:0] rs2, bit [4:0] rs1, bit [2:0] f3,
+                                   bit [6:0] opc = OPC_STORE);
+    return {imm[11:5], rs2, rs1, f3, imm[4:0], opc};
   endfunction
 
   // Branch offset bits 12:1 (bit 0 is always zero).
@@ -72,11 +76,15 @@ class wh_model_rvc;
             if (nzuimm == '0) return 1'b0;
             o = enc_i({2'b00, nzuimm}, 5'd2, 3'b000, rdp, OPC_OP_IMM);
           end
+          3'b001: o = enc_i({4'd0, c[6:5], c[12:10], 3'b000}, rs1p, 3'b011, rdp, OPC_LOAD_FP);
           3'b010: o = enc_i({5'd0, c[5], c[12:10], c[6], 2'b00}, rs1p, 3'b010, rdp, OPC_LOAD);
           3'b011: o = enc_i({4'd0, c[6:5], c[12:10], 3'b000}, rs1p, 3'b011, rdp, OPC_LOAD);
+          3'b101: begin  // C.FSD
+            o = enc_s({4'd0, c[6:5], c[12:10], 3'b000}, rdp, rs1p, 3'b011, OPC_STORE_FP);
+          end
           3'b110: o = enc_s({5'd0, c[5], c[12:10], c[6], 2'b00}, rdp, rs1p, 3'b010);
           3'b111: o = enc_s({4'd0, c[6:5], c[12:10], 3'b000}, rdp, rs1p, 3'b011);
-          default: return 1'b0;  // C.FLD, C.FSD, reserved
+          default: return 1'b0;  // reserved
         endcase
       end
       2'b01: begin
@@ -137,6 +145,9 @@ class wh_model_rvc;
       2'b10: begin
         case (f3)
           3'b000: o = enc_i({6'b000000, shamt}, rd, 3'b001, rd, OPC_OP_IMM);  // C.SLLI
+          3'b001: begin  // C.FLDSP
+            o = enc_i({3'd0, c[4:2], c[12], c[6:5], 3'b000}, 5'd2, 3'b011, rd, OPC_LOAD_FP);
+          end
           3'b010: begin  // C.LWSP
             if (rd == 5'd0) return 1'b0;
             o = enc_i({4'd0, c[3:2], c[12], c[6:4], 2'b00}, 5'd2, 3'b010, rd, OPC_LOAD);
@@ -164,8 +175,11 @@ class wh_model_rvc;
             end
           end
           3'b110: o = enc_s({4'd0, c[8:7], c[12:9], 2'b00}, rs2, 5'd2, 3'b010);  // C.SWSP
+          3'b101: begin  // C.FSDSP
+            o = enc_s({3'd0, c[9:7], c[12:10], 3'b000}, rs2, 5'd2, 3'b011, OPC_STORE_FP);
+          end
           3'b111: o = enc_s({3'd0, c[9:7], c[12:10], 3'b000}, rs2, 5'd2, 3'b011);  // C.SDSP
-          default: return 1'b0;  // C.FLDSP, C.FSDSP
+          default: return 1'b0;
         endcase
       end
       default: return 1'b0;  // not a 16-bit instruction

@@ -11,7 +11,7 @@
 // stream's handler are exercised.
 // With +replay_corrupt=1 the stream is replayed once per planted corruption (write
 // data, pc, instruction, a dropped record, trap cause, destination flag, trap epc, a
-// record sent twice): each must be reported by the scoreboard at or after the record
+// record sent twice, the destination's register class): each must be reported by the scoreboard at or after the record
 // where it was planted, with the field named. Then the QEMU-log comparator alone is
 // given differing records (pc, instruction, destination, data, trap cause, kind), each
 // of which it must report, and a counter read with other data, which it must not (a
@@ -57,7 +57,7 @@ module tb_trace_replay #(
   assign u_debug_if.debug_mode = 1'b0;
   assign u_debug_if.debug_halted = 1'b0;
 
-  localparam string KIND_NAME[9] = '{
+  localparam string KIND_NAME[10] = '{
       "none",
       "write data",
       "pc",
@@ -66,9 +66,10 @@ module tb_trace_replay #(
       "trap cause",
       "destination flag",
       "trap epc",
-      "record sent twice"
+      "record sent twice",
+      "register class"
   };
-  localparam string KIND_FIELD[9] = '{
+  localparam string KIND_FIELD[10] = '{
       "",
       "rd data",
       "pc ",
@@ -77,7 +78,8 @@ module tb_trace_replay #(
       "cause ",
       "rd_valid ",
       "epc ",
-      ""
+      "",
+      "rd FP register "
   };
 
   function automatic bit contains(string s, string sub);

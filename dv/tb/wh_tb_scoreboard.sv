@@ -2,7 +2,9 @@
 // (wh_tb_trace_cycle from the monitor) it gives the reference model the interrupt
 // levels (set_irq, once per cycle, as the model's synchronizer history needs) and
 // mtime, then steps the model with each retired slot in program order (step_check:
-// pc, instruction, privilege, destination, write data) and with the trap record
+// pc, instruction, privilege, destination class (x or f) and number, write data, all 64
+// bits for an FP destination; a mismatch names the register's class and number) and
+// with the trap record
 // (take_trap: cause, tval, epc, entered privilege), and fails on the first mismatch.
 // Optionally it compares the same stream record by record with a commit log
 // (+qemu_log, the QEMU reference), and writes the core's own commit log
@@ -159,7 +161,7 @@ class wh_tb_scoreboard;
   protected function void perf_count(wh_commit_rec r);
     if (r.insn[6:0] == 7'h73 && r.insn[13:12] != 2'd0 && r.insn[31:20] == 12'hB00) begin
       mcycle_reads++;
-    end else if (mcycle_reads == 1 && cfg.perf_chain_rd > 0 && r.rd_valid &&
+    end else if (mcycle_reads == 1 && cfg.perf_chain_rd > 0 && r.rd_valid && !r.rd_fp &&
                  int'(r.rd) == cfg.perf_chain_rd) begin
       chain_insns++;
     end

@@ -4,7 +4,8 @@
 // counts the core clock and checks the port's own rules (integration chapter, Commit
 // trace port): trace_retire_count at most the slot count, trace_valid set exactly for
 // slots 0..count-1, and no record from the second edge after the core reset is
-// asserted until it is released.
+// asserted until it is released. Each slot's record carries rd_fp (trace_rd_fp): the
+// destination is an FP register and the write data its 64 bits.
 class wh_tb_trace_monitor;
   virtual wh_tb_trace_if           vif;
   virtual wh_tb_irq_if             irq_vif;
@@ -81,6 +82,7 @@ class wh_tb_trace_monitor;
       r.pc = vif.cb.pc[s];
       r.insn = vif.cb.insn[s];
       r.rd_valid = vif.cb.rd_valid[s];
+      r.rd_fp = vif.cb.rd_fp[s];
       r.rd = vif.cb.rd[s];
       r.rd_data = vif.cb.rd_data[s];
       r.priv = vif.cb.priv;

@@ -6,7 +6,8 @@
 // when bit 63 of its cause is set; the format has no entered privilege, so M is
 // driven, which holds for the machine-mode programs). They are packed into cycles of 0
 // to W slots at random; a trap ends its cycle after the slots, and so do an xRET and
-// a change of privilege. Records start after the core reset of the run has been
+// a change of privilege. A commit log in the text format has integer destinations only
+// (rd_fp 0). Records start after the core reset of the run has been
 // asserted and released. One record can be corrupted on purpose (corrupt_kind at
 // record corrupt_at) to show that the checkers report it.
 class wh_tb_trace_replay;
@@ -20,7 +21,8 @@ class wh_tb_trace_replay;
   localparam int C_RD_VALID = 6;  // destination flag of the first record with one
   localparam int C_EPC = 7;  // epc of the first trap record
   localparam int C_EXTRA = 8;  // a record is sent twice
-  localparam int C_LAST = 8;
+  localparam int C_RD_FP = 9;  // register class (rd_fp) of the first record with a destination
+  localparam int C_LAST = 9;
 
   virtual wh_tb_trace_if vif;
   int unsigned           width;
@@ -197,6 +199,11 @@ class wh_tb_trace_replay;
         dup_rec = copy(r);
         corrupted = 1'b1;
       end
+      C_RD_FP:
+      if (r != null && r.rd_valid) begin
+        r.rd_fp = !r.rd_fp;
+        corrupted = 1'b1;
+      end
       default: ;
     endcase
     return 1'b1;
@@ -218,6 +225,7 @@ class wh_tb_trace_replay;
     b.priv = a.priv;
     b.rd = a.rd;
     b.rd_valid = a.rd_valid;
+    b.rd_fp = a.rd_fp;
     b.rd_data = a.rd_data;
     return b;
   endfunction
@@ -278,6 +286,7 @@ class wh_tb_trace_replay;
         vif.pc[n] = r.pc;
         vif.insn[n] = r.insn;
         vif.rd_valid[n] = r.rd_valid;
+        vif.rd_fp[n] = r.rd_valid && r.rd_fp;
         vif.rd[n] = r.rd_valid ? r.rd : 5'd0;
         vif.rd_data[n] = r.rd_data;
         vif.valid[n] = 1'b1;

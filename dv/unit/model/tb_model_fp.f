@@ -1,0 +1,2 @@
+-f dv/model/wh_model_pkg.f
+dv/unit/model/tb_model_fp.sv
