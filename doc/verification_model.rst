@@ -14,17 +14,25 @@ The model is written from these documents, never from the core's RTL:
 * *The RISC-V Instruction Set Manual, Volume I: Unprivileged ISA*: chapters
   "RV32I Base Integer Instruction Set", "RV64I Base Integer Instruction Set",
   "M Standard Extension", "A Standard Extension" (sections on LR/SC and AMOs),
-  "C Standard Extension" (RVC listings, HINTs, reserved encodings), "Zicsr" and
-  "Zifencei".
+  "C Standard Extension" (RVC listings, HINTs, reserved encodings, the RV64C
+  floating-point loads and stores), "F Standard Extension for Single-Precision
+  Floating-Point" (version 2.2: NaN-boxing is the D chapter's; FMIN/FMAX,
+  compares, FCLASS, conversions and their saturation, fcsr), "D Standard
+  Extension for Double-Precision Floating-Point" (NaN-boxing of narrower values,
+  conversions between the formats), "Zicsr" and "Zifencei".
+* *IEEE Standard for Floating-Point Arithmetic* (IEEE 754-2008): rounding in
+  the five modes, tininess after rounding, the five exception flags.
 * *The RISC-V Instruction Set Manual, Volume II: Privileged Architecture*,
-  version 1.12: chapters "Machine-Level ISA" (mstatus, trap delegation,
-  interrupts, mtvec, counters, WFI, exception priority), "Supervisor-Level ISA"
-  (sstatus, sip/sie, satp, Sv39 and its section "Virtual Address Translation
-  Process").
+  version 1.12: chapters "Machine-Level ISA" (mstatus, with its section on the
+  extension context status FS and SD; misa; trap delegation, interrupts, mtvec,
+  counters, WFI, exception priority), "Supervisor-Level ISA" (sstatus, sip/sie,
+  satp, Sv39 and its section "Virtual Address Translation Process").
 * *RISC-V External Debug Support*, version 1.0, chapter "Core Debug".
 * This specification's chapters Registers (every CSR, reset value and
   legal-value choice), Integration (memory map, commit trace port and commit
-  log format) and Architecture (load-store unit, MMU and error reporting).
+  log format), Architecture (load-store unit, MMU and error reporting) and "F
+  and D in the core" (the rule by which mstatus.FS becomes Dirty, fcsr,
+  ``trace_rd_fp``).
 
 Files
 -----
@@ -42,9 +50,10 @@ One class per file; the package includes them.
        memory-map constants, the access kind and exception types, and the
        includes below.
    * - ``wh_commit_rec.sv``
-     - ``wh_commit_rec``: one retired instruction (pc, insn, rd_valid, rd,
-       rd_data, priv; the model adds its memory access). ``to_log_line()``
-       gives the commit log line.
+     - ``wh_commit_rec``: one retired instruction (pc, insn, rd_valid, rd_fp,
+       rd, rd_data, priv; the model adds its memory access). ``to_log_line()``
+       gives the commit log line; ``rd_desc()`` names the destination with its
+       class ("FP register f5").
    * - ``wh_trap_rec.sv``
      - ``wh_trap_rec``: one trap record (interrupt, debug, cause, tval, epc,
        entered privilege). ``to_log_line()`` gives the trap line.
@@ -55,6 +64,9 @@ One class per file; the package includes them.
      - ``wh_model_rvc``: RV64C expansion and reserved-encoding detection.
    * - ``wh_model_alu.sv``
      - ``wh_model_alu``: extension, division and AMO helpers.
+   * - ``wh_model_fpu.sv``
+     - ``wh_model_fpu``: decode of every F and D encoding (reserved fields and
+       rounding modes), and the result and flags of each FP operation.
    * - ``wh_model_csr.sv``
      - ``wh_model_csr``: CSRs, privilege mode, debug mode, trap entry and
        return, interrupt state.
@@ -70,7 +82,9 @@ One class per file; the package includes them.
      - Module ``wh_model_run``: standalone harness.
    * - ``wh_model_pkg.f``, ``wh_model_run.f``
      - File lists (paths from the repository root) for a bench that uses the
-       package, and for the harness.
+       package, and for the harness. ``wh_model_pkg.f`` adds the DPI-C FP
+       reference ``dv/unit/fpu/tb_fpu_ref.c`` with the compile flags it needs
+       (``-ffp-contract=off -frounding-math -fno-fast-math``).
 
 What the model implements
 -------------------------
@@ -78,7 +92,8 @@ What the model implements
 Instruction set
 ~~~~~~~~~~~~~~~
 
-RV64I, M, A, C, Zicsr and Zifencei, with:
+RV64I, M, A, F, D, C, Zicsr and Zifencei (F and D in their own section below),
+with:
 
 * Illegal instruction, with the instruction bits as ``tval`` (an RVC parcel
   zero-extended), for every encoding that is not defined: unknown opcodes and
@@ -89,8 +104,8 @@ RV64I, M, A, C, Zicsr and Zifencei, with:
   non-zero reserved fields, and in RVC the all-zero parcel, C.ADDI4SPN with a
   zero immediate, C.ADDIW with ``rd`` = x0, C.ADDI16SP and C.LUI with a zero
   immediate, C.LWSP/C.LDSP with ``rd`` = x0, C.JR with ``rs1`` = x0, the two
-  reserved CA encodings next to C.SUBW/C.ADDW, quadrant 0 ``funct3`` = 100,
-  and every floating-point form. An instruction whose first parcel announces
+  reserved CA encodings next to C.SUBW/C.ADDW and quadrant 0 ``funct3`` = 100.
+  An instruction whose first parcel announces
   more than 32 bits is fetched as 32 bits and is illegal with those 32 bits as
   ``tval``.
 * RVC HINTs (C.NOP with an immediate, C.LI/C.LUI/C.MV/C.ADD/C.SLLI with
@@ -108,6 +123,70 @@ RV64I, M, A, C, Zicsr and Zifencei, with:
   in U-mode and in S-mode with ``mstatus.TVM``. ``sret`` is illegal in U-mode
   and in S-mode with ``mstatus.TSR``; ``mret`` below M; ``dret`` outside debug
   mode.
+
+F and D
+~~~~~~~
+
+``wh_model_hart`` holds 32 FP registers of 64 bits beside the x registers;
+``wh_model_fpu`` decodes and computes. What the model implements, from the F
+and D chapters:
+
+* Instructions: FLW, FLD, FSW, FSD; C.FLD, C.FSD, C.FLDSP (``rd`` = f0 is
+  legal), C.FSDSP; FMADD, FMSUB, FNMSUB, FNMADD; FADD, FSUB, FMUL, FDIV, FSQRT;
+  FSGNJ, FSGNJN, FSGNJX; FMIN, FMAX; FEQ, FLT, FLE; FCLASS; FMV.X.W, FMV.W.X,
+  FMV.X.D, FMV.D.X; FCVT.S.D, FCVT.D.S and FCVT between S or D and W, WU, L,
+  LU; each in S and D. f0 is an ordinary register.
+* Illegal instruction (``tval`` the instruction bits, or the RVC parcel) for
+  every F and D instruction, loads and stores included, while ``mstatus.FS``
+  is Off; for fmt 10 and 11 (H, Q); LOAD-FP and STORE-FP widths other than W
+  and D; a static rounding mode of 5 or 6, and DYN while ``frm`` holds 5, 6 or
+  7, for every instruction with an rm field (FCVT.D.S and FCVT.D.W/WU, whose
+  result cannot depend on it, included, as the F chapter requires); FSQRT,
+  FCLASS, FMV with ``rs2`` not 0; FCVT.S.D/FCVT.D.S with another ``rs2``; FCVT
+  to or from integers with ``rs2`` above 3; the ``funct3`` values that FSGNJ
+  (3 to 7), FMIN/FMAX (2 to 7), the compares (3 to 7), FMV.X/FCLASS (2 to 7)
+  and FMV.W.X/FMV.D.X (1 to 7) do not define; every other ``funct5``.
+* NaN-boxing: FLW, FMV.W.X and every binary32 result write the upper 32 bits
+  as ones; a binary32 operand whose upper 32 bits are not all ones reads as
+  the canonical NaN (0x7FC0_0000) in every operation except FSW and FMV.X.W,
+  which move the low 32 bits as they are (FMV.X.W sign-extends bit 31).
+* NaN results are the canonical NaN (0x7FC0_0000, 0x7FF8_0000_0000_0000);
+  sign injection keeps the payload of its operand; FLD, FSD and the moves
+  transfer bits without a flag.
+* FMIN/FMAX of the F chapter version 2.2: one NaN operand gives the other
+  operand, two give the canonical NaN, -0 is less than +0, and NV only for a
+  signalling NaN. FEQ raises NV for a signalling NaN operand, FLT and FLE for
+  any NaN; -0 equals +0. FCLASS sets one of the ten bits.
+* Conversions to integers round in the instruction's mode; NaN and values
+  above the range give the largest integer, values below it the smallest, with
+  NV and without NX; a rounded result in range with a lost fraction sets NX.
+  32-bit results (W and WU) are sign-extended from bit 31.
+* Arithmetic in all five rounding modes (DYN takes ``frm``), tininess after
+  rounding, the five accrued flags; inf x 0 + c raises NV also when c is a
+  quiet NaN.
+* Flags accrue into ``fflags`` when the instruction retires; an instruction
+  that traps changes no FP register, flag or FS.
+
+The rounding operations (FMA forms, FADD to FSQRT, every FCVT) are computed by
+the DPI-C reference of the FP unit benches (``dv/unit/fpu/tb_fpu_ref.c``, see
+the test plan): the host's IEEE 754 arithmetic under ``fesetround`` with the
+flags from ``fetestexcept``, RMM from the RNE, RDN and RUP results and an
+exact halfway test in binary128, and the RISC-V rules above. Sign injection,
+FMIN/FMAX, the compares, FCLASS, the moves, NaN-boxing, decode and the state
+rules are the model's own SystemVerilog, independent of that file. No
+SystemVerilog ``real`` arithmetic is used.
+
+FP state (privileged architecture, "F and D in the core"): ``mstatus.FS``
+(bits 14:13) is writable through ``mstatus`` and ``sstatus`` and resets to Off;
+``mstatus.SD`` and ``sstatus.SD`` read 1 when FS is Dirty (VS and XS are 0).
+FS becomes Dirty when an F or D instruction retires, except FSW, FSD,
+FMV.X.W, FMV.X.D and FCLASS (the design's rule: an instruction that writes an
+FP register or may raise a flag dirties FS, whether or not it raised one), and
+on every write of ``fflags``, ``frm`` or ``fcsr`` (``csrrs``/``csrrc`` with
+``rs1`` = x0 do not write). ``fflags`` (0x001, bits 4:0), ``frm`` (0x002, bits
+2:0, any value accepted) and ``fcsr`` (0x003, ``{frm, fflags}``, bits 31:8
+read 0 and ignore writes) are illegal to read or write while FS is Off.
+``misa`` reads 0x8000_0000_0014_112D (A, C, D, F, I, M, S, U).
 
 LR/SC and AMOs
 ~~~~~~~~~~~~~~
@@ -128,8 +207,10 @@ Privileged architecture and CSRs
 
 M, S and U modes; every CSR of the Registers chapter with its address, access
 rule, reset value and legal values: ``mstatus``/``sstatus`` (SIE, MIE, SPIE,
-MPIE, SPP, MPP with 2 keeping the old value, MPRV, SUM, MXR, TVM, TW, TSR,
-UXL/SXL = 2), ``misa`` (writes ignored), ``medeleg`` (mask 0xB3FF),
+MPIE, SPP, MPP with 2 keeping the old value, FS, MPRV, SUM, MXR, TVM, TW, TSR,
+UXL/SXL = 2, SD; write masks 0x0000_0000_007E_79AA and 0x0000_0000_000C_6122,
+FS included), ``misa`` (F and D set, writes ignored), ``fflags``/``frm``/``fcsr``
+(section F and D), ``medeleg`` (mask 0xB3FF),
 ``mideleg`` (mask 0x2222), ``mie`` (mask 0x1_2AAA), ``mip`` (software bits
 SSIP, STIP, SEIP, LCOFIP; MSIP, MTIP, MEIP and the external part of SEIP from
 the interrupt inputs; MBEI from ``mwhbuserr.VALID``), ``sie``/``sip`` through
@@ -284,7 +365,10 @@ Checking API
    * - ``step_check(core_rec, error)``
      - One retired slot of the trace, in program order. The model executes its
        next instruction and compares pc, instruction bits, privilege,
-       rd_valid, rd and the write data. Returns the model's record.
+       rd_valid, the destination's class (``rd_fp``: x or f) and number, and
+       the write data (all 64 bits of an FP register). A mismatch names the
+       register with its class ("rd data of FP register f5 ..."). Returns the
+       model's record.
    * - ``take_trap(core_trap, error)``
      - The trap record of a trace cycle, after its retired slots. Returns the
        model's record.
@@ -293,7 +377,7 @@ Checking API
        one of the outputs is non-null.
    * - ``finished()``, ``finish_pass()``, ``finish_code()``
      - Test-finisher state.
-   * - ``get_pc()``, ``get_xreg(i)``, ``get_priv()``
+   * - ``get_pc()``, ``get_xreg(i)``, ``get_freg(i)``, ``get_priv()``
      - State for messages and end-of-test checks.
 
 ``error`` is empty when the record matches, else a message that ends with the
@@ -367,6 +451,14 @@ to the world outside the hart, and checks what it still can:
        there; its instruction bits come from the trace. For a trap record of
        such code the core's cause is taken, and in debug mode a cause of 1 or
        3 counts as an ``ebreak``.
+   * - FP registers not written since reset
+     - f0 to f31 have no reset value (the F and D chapter of the
+       specification). A result computed from one takes the core's value; the
+       flags it raises are unknown, so the next read of ``fflags`` or ``fcsr``
+       takes the core's flags (a ``csrrs``/``csrrc`` of them without a read
+       leaves them unknown). An FP store of such a register marks the bytes it
+       writes unknown; the next load of them takes the core's value and the
+       model keeps it. LR, AMOs and page walks read the model's value.
    * - Speculative A bits
      - The core's walker may set a PTE's A bit for a speculative access, which
        the privileged architecture allows for A but not for D. A load whose
@@ -401,11 +493,11 @@ QEMU's ``virt`` machine has the same RAM base and test finisher. For its log to
 match the model's, QEMU must run the core's extension set, for example::
 
     qemu-system-riscv64 -machine virt -bios none -nographic -icount shift=0 \
-      -cpu rv64i,m=true,a=true,c=true,zicsr=true,zifencei=true,zicntr=true,\
-    s=true,u=true,pmp=false,sv39=true,mmu=true -kernel prog.elf
+      -cpu rv64i,m=true,a=true,f=true,d=true,c=true,zicsr=true,zifencei=true,\
+    zicntr=true,s=true,u=true,pmp=false,sv39=true,mmu=true -kernel prog.elf
 
-(the ``-cpu`` value is one word). The default ``rv64`` CPU adds F, D, V, H, B
-and more extensions (another ``misa``, other legal encodings) and Sv48/Sv57,
+(the ``-cpu`` value is one word). The default ``rv64`` CPU adds V, H, B and
+more extensions (another ``misa``, other legal encodings) and Sv48/Sv57,
 and with PMP present but unconfigured QEMU refuses S- and U-mode accesses.
 Known differences that remain, so that programs compared with QEMU avoid them:
 
@@ -473,8 +565,13 @@ What the model does not implement
   the hart's own accesses, so constrained LR/SC sequences agree.
 * The values of ``mcycle`` and the programmable counters, and the core's
   write-back bus-error status, are not predicted.
-* PMP entries, the N, F, D, V and H extensions, Sstc, PBMT and Svnapot: none
-  is in the core. Triggers and Sscofpmf follow the registers chapter (above);
+* PMP entries, the N, V and H extensions, Zfh, Zfa, Sstc, PBMT and Svnapot:
+  none is in the core (their F-related encodings are illegal in the model).
+* The FP rounding arithmetic is shared with the FP unit benches (the DPI-C
+  reference): an error in it would not be found by comparing the model with
+  the core, since the units were checked against the same file. Its own
+  self-test (hand-computed vectors) and the model's test (below) are the
+  independent checks of it. Triggers and Sscofpmf follow the registers chapter (above);
   whether the core counts in an inhibited mode, and when a counter overflows,
   are not predicted.
 * Writes by another bus master: the model keeps its own copy of memory and sees
