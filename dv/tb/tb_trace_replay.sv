@@ -13,7 +13,8 @@
 // data, pc, instruction, a dropped record, trap cause, destination flag, trap epc, a
 // record sent twice, the destination's register class): each must be reported by the scoreboard at or after the record
 // where it was planted, with the field named. Then the QEMU-log comparator alone is
-// given differing records (pc, instruction, destination, data, trap cause, kind), each
+// given differing records (pc, instruction, destination, data, trap cause, kind, the
+// destination's register class), each
 // of which it must report, and a counter read with other data, which it must not (a
 // two-line log written into +scratch_dir, default build/tb).
 module tb_trace_replay #(
@@ -96,7 +97,7 @@ module tb_trace_replay #(
     wh_commit_rec  r;
     string         err;
     q = new();
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < 7; k++) begin
       err = q.open(log);
       if (err != "") return err;
       if (!q.next(err)) return {"comparator check: cannot read ", log};
@@ -107,7 +108,8 @@ module tb_trace_replay #(
       r.insn = q.insn;
       r.priv = q.priv;
       r.rd = q.rd;
-      r.rd_valid = q.rd != 5'd0;
+      r.rd_valid = q.has_rd;
+      r.rd_fp = q.rd_fp;
       r.rd_data = q.data;
       case (k)
         0: r.pc ^= 64'h4;
@@ -122,6 +124,10 @@ module tb_trace_replay #(
           r.rd_data = q.data ^ 64'h100;
         end
         4: r.priv = q.priv ^ 2'd1;
+        6: begin
+          r.rd_valid = 1'b1;
+          r.rd_fp = !q.rd_fp;
+        end
         default: ;
       endcase
       void'(q.open(log));

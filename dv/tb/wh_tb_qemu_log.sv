@@ -1,8 +1,8 @@
 // wh_tb_qemu_log: reads a commit log in the project's text format (the QEMU log that
 // qemu_log_to_commits.py writes, or any other such log) one record at a time and
 // compares each with the core's record, with the rules of compare_commits.py: record
-// kind, privilege, pc, instruction bits, destination register and its data, trap cause,
-// epc and tval; a field written as '?' and the data of counter-CSR reads (cycle, time,
+// kind, privilege, pc, instruction bits, destination register (its class, x1..x31 or
+// f0..f31, and number) and its data, trap cause, epc and tval; a field written as '?' and the data of counter-CSR reads (cycle, time,
 // instret, hpmcounterN and the machine forms, CSR 0xB00..0xB1F and 0xC00..0xC1F) are not
 // compared. The trap record of the format carries no privilege, so the entered
 // privilege is not compared here (the reference model checks it).
@@ -19,6 +19,8 @@ class wh_tb_qemu_log;
   bit [63:0]       pc;
   bit [31:0]       insn;
   bit [4:0]        rd;
+  bit              has_rd;  // the record names a destination (rd, rd_fp)
+  bit              rd_fp;   // an FP destination (f<rd>)
   bit              data_known;
   bit [63:0]       data;
   bit [63:0]       cause;
@@ -101,6 +103,7 @@ class wh_tb_qemu_log;
     bit        known;
     int        k;
     int        rdn;
+    byte       cls;
     error = "";
     if (fd == 0 || $fgets(line, fd) == 0) return 1'b0;
     lineno++;
@@ -151,26 +154,31 @@ class wh_tb_qemu_log;
     end
     insn = v[31:0];
     rd = 5'd0;
+    has_rd = 1'b0;
+    rd_fp = 1'b0;
     data_known = 1'b1;
     data = '0;
     k = 5;
     if (tok.size() == k) return 1'b1;
-    // " x 5 0x.." or " x12 0x.."
-    if (tok[k] == "x" && tok.size() == k + 3) begin
+    // " x 5 0x..", " x12 0x..", " f 0 0x.." or " f12 0x.."
+    cls = tok[k].getc(0);
+    rd_fp = cls == "f";
+    if ((tok[k] == "x" || tok[k] == "f") && tok.size() == k + 3) begin
       rdn = tok[k+1].atoi();
       k = k + 2;
-    end else if (tok[k].len() >= 2 && tok[k].getc(0) == "x" && tok.size() == k + 2) begin
+    end else if (tok[k].len() >= 2 && (cls == "x" || cls == "f") && tok.size() == k + 2) begin
       rdn = tok[k].substr(1, tok[k].len() - 1).atoi();
       k = k + 1;
     end else begin
       error = $sformatf("%s:%0d: unparsable line: %s", path, lineno, line);
       return 1'b0;
     end
-    if (rdn < 1 || rdn > 31 || !hex_field(tok[k], 16, data, data_known)) begin
+    if (rdn < (rd_fp ? 0 : 1) || rdn > 31 || !hex_field(tok[k], 16, data, data_known)) begin
       error = $sformatf("%s:%0d: unparsable register write: %s", path, lineno, line);
       return 1'b0;
     end
     rd = 5'(rdn);
+    has_rd = 1'b1;
     return 1'b1;
   endfunction
 
@@ -185,10 +193,10 @@ class wh_tb_qemu_log;
     if (r.insn != insn) return $sformatf("instruction differs (%s:%0d)", path, lineno);
     if (!priv_known) n_skipped++;
     else if (r.priv != priv) return $sformatf("privilege mode differs (%s:%0d)", path, lineno);
-    if ((r.rd_valid ? r.rd : 5'd0) != rd) begin
+    if (r.rd_valid != has_rd || (has_rd && (r.rd != rd || r.rd_fp != rd_fp))) begin
       return $sformatf("destination register differs (%s:%0d)", path, lineno);
     end
-    if (rd != 5'd0) begin
+    if (has_rd) begin
       if (!data_known || is_counter_read(insn)) n_skipped++;
       else if (r.rd_data != data) return $sformatf("write data differs (%s:%0d)", path, lineno);
     end

@@ -6,8 +6,7 @@
 // when bit 63 of its cause is set; the format has no entered privilege, so M is
 // driven, which holds for the machine-mode programs). They are packed into cycles of 0
 // to W slots at random; a trap ends its cycle after the slots, and so do an xRET and
-// a change of privilege. A commit log in the text format has integer destinations only
-// (rd_fp 0). Records start after the core reset of the run has been
+// a change of privilege. Records start after the core reset of the run has been
 // asserted and released. One record can be corrupted on purpose (corrupt_kind at
 // record corrupt_at) to show that the checkers report it.
 class wh_tb_trace_replay;
@@ -149,7 +148,8 @@ class wh_tb_trace_replay;
       r.insn = text.insn;
       r.priv = text.priv;
       r.rd = text.rd;
-      r.rd_valid = text.rd != 5'd0;
+      r.rd_valid = text.has_rd;
+      r.rd_fp = text.rd_fp;
       r.rd_data = text.data;
     end
     return 1'b1;
