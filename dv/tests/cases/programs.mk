@@ -19,7 +19,7 @@ PROG_NM := $(PROG_CROSS)nm
 PROG_QEMU ?= qemu-system-riscv64
 PROG_QEMU_TIMEOUT ?= 120
 
-PROG_ARCH_FLAGS := -march=rv64imac_zicsr_zifencei -mabi=lp64 -mcmodel=medany
+PROG_ARCH_FLAGS := -march=rv64imafdc_zicsr_zifencei -mabi=lp64 -mcmodel=medany
 PROG_CFLAGS := $(PROG_ARCH_FLAGS) -O2 -nostdlib -nostartfiles -ffreestanding \
   -fno-tree-loop-distribute-patterns -Wall -Wextra -Werror -I$(PROG_DIR)
 PROG_LDFLAGS := -static -T $(PROG_DIR)/link.ld -Wl,--no-warn-rwx-segments

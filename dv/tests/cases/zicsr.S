@@ -7,7 +7,7 @@
  * mepc always reads zero in the architecture, but the QEMU used for reference
  * logs keeps a written bit 0, so an odd write is not part of this program.
  * Reads of mhartid (0: the bench and QEMU run hart 0) and misa (RV64 with
- * A, C, I, M, S, U: 0x8000000000141105).
+ * A, C, D, F, I, M, S, U: 0x800000000014112d).
  */
 #include "wh_test.h"
 
@@ -120,7 +120,7 @@ main:
   csrrs a3, mhartid, zero
   WH_EXPECT a3, 0
   csrr a3, misa
-  WH_EXPECT a3, 0x8000000000141105
+  WH_EXPECT a3, 0x800000000014112d
 
   WH_PASS
 

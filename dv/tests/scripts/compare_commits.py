@@ -2,15 +2,17 @@
 """Compare two commit logs record by record and report the first mismatch.
 
 Both logs use the project's commit-log text format:
-  core   0: <priv> 0x<pc> (0x<insn>)[ x<rd> 0x<data>]
+  core   0: <priv> 0x<pc> (0x<insn>)[ x<rd> 0x<data>| f<rd> 0x<data>]
   core   0: trap cause 0x<cause> epc 0x<epc> tval 0x<tval>
+x<rd> is an integer destination (x1..x31), f<rd> an FP one (f0..f31, its 64 bits:
+a binary32 value NaN-boxed); the number is right-aligned in two characters.
 A field one log does not know is written '?' (priv) or sixteen '?' (data) and
 is not compared. The write data of reads of the counter CSRs (cycle, time,
 instret, hpmcounterN and their machine forms) differs between any two
 implementations and is not compared either; everything else is: record kind,
-priv, pc, instruction bits, whether and which register is written, its data,
-and trap cause, epc and tval. Exit status 0 only if both logs parse, are not
-empty and match in every record and in length; 1 otherwise.
+priv, pc, instruction bits, whether and which register is written (class x or f
+and number), its data, and trap cause, epc and tval. Exit status 0 only if both
+logs parse, are not empty and match in every record and in length; 1 otherwise.
 """
 
 import argparse
@@ -19,7 +21,7 @@ import sys
 
 INSN_RE = re.compile(
     r"^core\s+\d+: ([0-3?]) 0x([0-9a-f]{16}) \(0x([0-9a-f]{8})\)"
-    r"(?: x([ \d]\d) 0x([0-9a-f]{16}|\?{16}))?$"
+    r"(?: ([xf])([ \d]\d) 0x([0-9a-f]{16}|\?{16}))?$"
 )
 TRAP_RE = re.compile(
     r"^core\s+\d+: trap cause 0x([0-9a-f]{16}) epc 0x([0-9a-f]{16}) tval 0x([0-9a-f]{16})$"
@@ -33,11 +35,12 @@ def parse(path, stop):
             line = raw.rstrip("\n")
             m = INSN_RE.match(line)
             if m:
-                rd = int(m.group(4)) if m.group(4) else 0
-                if m.group(4) and not 1 <= rd <= 31:
+                # rd: None for no destination, ("x", n) or ("f", n)
+                rd = (m.group(4), int(m.group(5))) if m.group(4) else None
+                if rd and not (1 <= rd[1] <= 31 if rd[0] == "x" else rd[1] <= 31):
                     raise ValueError("%s:%d: bad register number" % (path, lineno))
                 rec = ("insn", m.group(1), int(m.group(2), 16), int(m.group(3), 16), rd,
-                       m.group(5))
+                       m.group(6))
                 records.append((lineno, line, rec))
                 if stop is not None and rec[2] == stop:
                     break
@@ -83,7 +86,7 @@ def compare(rec_a, rec_b):
         return "privilege mode differs", 0
     if rd_a != rd_b:
         return "destination register differs", 0
-    if rd_a != 0:
+    if rd_a is not None:
         if "?" in data_a + data_b or is_counter_read(insn_a):
             skipped += 1
         elif data_a != data_b:

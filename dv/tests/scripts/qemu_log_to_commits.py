@@ -2,11 +2,12 @@
 """Convert a QEMU RISC-V execution log into the project's commit-log text format.
 
 QEMU must run with one instruction per translation block and with
-    -d exec,cpu,nochain,in_asm,int -accel tcg,one-insn-per-tb=on
+    -d exec,cpu,fpu,nochain,in_asm,int -accel tcg,one-insn-per-tb=on
 so that the log holds, per executed instruction, a "Trace" line (pc and the
-translation-block flags) followed by a dump of the CPU state before it runs;
-the "IN:" disassembly (pc and instruction bits) when a block is translated; and
-a "riscv_cpu_do_interrupt" line (cause, epc, tval) for every trap.
+translation-block flags) followed by a dump of the CPU state before it runs
+(CSR lines, x0..x31, then fcsr and f0..f31); the "IN:" disassembly (pc and
+instruction bits) when a block is translated; and a "riscv_cpu_do_interrupt"
+line (cause, epc, tval) for every trap.
 
 What each field of the output comes from:
   pc          the Trace line.
@@ -14,21 +15,30 @@ What each field of the output comes from:
               block again after its code is written, so patched code is seen).
   priv        bits 23:22 of the translation-block flags (layout of QEMU 10.0,
               checked: the first instruction at the start address must be M).
-  rd          decoded here from the instruction bits (which opcodes write rd).
-  rd data     x[rd] in the CPU dump printed before the next instruction. Every
-              change of any other register between two dumps is an error.
+  rd          decoded here from the instruction bits (which opcodes write rd,
+              and whether it is an integer register x1..x31 or an FP register
+              f0..f31).
+  rd data     x[rd] or f[rd] in the CPU dump printed before the next
+              instruction (an FP register as its 64 bits: a binary32 value
+              NaN-boxed). Every change of any other register (x1..x31,
+              f0..f31) between two dumps is an error; fcsr is not compared
+              (FP instructions accrue flags into it without naming it).
   trap        cause (bit 63 added for an interrupt, as in mcause), epc and
               tval of the interrupt line. A synchronous trap
               whose epc is the pc of the last instruction replaces it (the
               trapping instruction does not retire).
+An instruction record is "core   0: <priv> 0x<pc> (0x<insn>)", followed by
+" x<rd> 0x<data>" or " f<rd> 0x<data>" (register number right-aligned in two
+characters, as Spike's --log-commits) when it writes a register.
 The last instruction of the log has no following dump: if it writes a
 register its data is printed as sixteen '?' (unknown), which the comparison
 skips. Records before the first instruction at --start (the virt machine's
 reset ROM at 0x1000) are dropped, and so are records after the first one at
 --stop (the finisher store: QEMU shuts down a few instructions later). A
 "Stopped execution of TB chain" line means the block just logged did not run:
-its record is dropped. Any line the converter does not recognise, an
-instruction never seen translated, or an empty result is an error (exit 1).
+its record is dropped. Any line the converter does not recognise, a CPU dump
+without the FP registers, an instruction never seen translated, or an empty
+result is an error (exit 1).
 """
 
 import argparse
@@ -43,12 +53,19 @@ INT_RE = re.compile(
 )
 STOPPED_RE = re.compile(r"^Stopped execution of TB chain before 0x[0-9a-f]+ \[([0-9a-f]+)\]")
 PRIV_SHIFT = 22
-GPR_LINES = 8  # the dump prints x0..x31 four to a line, after the CSR lines
 UNKNOWN_DATA = "?" * 16
+# The dump prints x0..x31 four to a line after the CSR lines, then fcsr and f0..f31
+# four to a line (-d fpu); FP_BASE is the index of f0 in the list of both.
+FP_BASE = 32
+
+# OP-FP (0x53) funct7 values whose rd is an integer register: FEQ/FLT/FLE,
+# FCLASS and FMV.X.W/FMV.X.D, FCVT.W/WU/L/LU from S and D.
+OP_FP_INT_RD = (0x50, 0x51, 0x70, 0x71, 0x60, 0x61)
 
 
 def dest_reg(insn):
-    """Destination register written by an RV64IMAC+Zicsr instruction, or 0."""
+    """Register written by an RV64IMAFDC+Zicsr instruction: 1..31 for x1..x31,
+    FP_BASE + n for fn, 0 for none."""
     if insn & 3 == 3:
         opcode = insn & 0x7F
         rd = (insn >> 7) & 0x1F
@@ -57,13 +74,24 @@ def dest_reg(insn):
             return rd
         if opcode == 0x73 and funct3 != 0:
             return rd
+        # FLW/FLD and the four fused multiply-add forms write an FP register.
+        if opcode in (0x07, 0x43, 0x47, 0x4B, 0x4F):
+            return FP_BASE + rd
+        if opcode == 0x53:
+            return rd if (insn >> 25) in OP_FP_INT_RD else FP_BASE + rd
         return 0
     quadrant = insn & 3
     funct3 = (insn >> 13) & 7
     rd_full = (insn >> 7) & 0x1F
     if quadrant == 0:
-        # c.addi4spn, c.lw, c.ld; the rest are stores or FP loads.
-        return ((insn >> 2) & 7) + 8 if funct3 in (0, 2, 3) and insn != 0 else 0
+        # c.addi4spn, c.lw, c.ld; c.fld (funct3 1) writes f8..f15; the rest are stores.
+        if insn == 0:
+            return 0
+        if funct3 in (0, 2, 3):
+            return ((insn >> 2) & 7) + 8
+        if funct3 == 1:
+            return FP_BASE + ((insn >> 2) & 7) + 8
+        return 0
     if quadrant == 1:
         if funct3 in (0, 1, 2, 3):
             # c.addi/c.nop, c.addiw, c.li, c.addi16sp/c.lui
@@ -76,6 +104,8 @@ def dest_reg(insn):
     if funct3 in (0, 2, 3):
         # c.slli, c.lwsp, c.ldsp
         return rd_full
+    if funct3 == 1:
+        return FP_BASE + rd_full  # c.fldsp
     if funct3 == 4:
         if (insn >> 12) & 1 == 0:
             return rd_full if rs2 != 0 else 0  # c.mv / c.jr
@@ -83,6 +113,13 @@ def dest_reg(insn):
             return 1 if rd_full != 0 else 0  # c.jalr / c.ebreak
         return rd_full  # c.add
     return 0
+
+
+def reg_field(rd, data):
+    """The " x<rd> 0x<data>" or " f<rd> 0x<data>" field of a record."""
+    if rd >= FP_BASE:
+        return " f%2d 0x%s" % (rd - FP_BASE, data)
+    return " x%2d 0x%s" % (rd, data)
 
 
 class Converter:
@@ -112,7 +149,7 @@ class Converter:
             if rd != 0:
                 if regs is None:
                     self.unknown += 1
-                line += " x%2d 0x%s" % (rd, UNKNOWN_DATA if regs is None else regs[rd])
+                line += reg_field(rd, UNKNOWN_DATA if regs is None else regs[rd])
             self.emit(line)
             self.pending = None
             if pc == self.stop:
@@ -127,11 +164,12 @@ class Converter:
             allowed = self.pending[3] if self.pending is not None else 0
             old = self.regs
             if regs != old:
-                for i in range(1, 32):
+                for i in range(1, 2 * FP_BASE):
                     if regs[i] != old[i] and i != allowed:
+                        name = "x%d" % i if i < FP_BASE else "f%d" % (i - FP_BASE)
                         raise ValueError(
-                            "line %d: x%d changed but the last instruction does not "
-                            "write it" % (lineno, i)
+                            "line %d: %s changed but the last instruction does not "
+                            "write it" % (lineno, name)
                         )
         self.flush_pending(regs)
         if self.stopped:
@@ -185,19 +223,34 @@ class Converter:
             self.emit(line)
 
     def read_dump(self, lines, lineno):
-        """Read the CPU dump after a Trace line; return (x0..x31 as hex, lineno)."""
+        """Read the CPU dump after a Trace line; return (x0..x31 and f0..f31 as hex,
+        lineno)."""
         regs = []
+        fcsr_seen = False
         for line in lines:
             lineno += 1
             fields = line.split()
-            if line.startswith(" x"):
+            if line.startswith(" x") and not fcsr_seen:
                 # " x0/zero  <16 hex> x1/ra    <16 hex> ..." four registers a line
                 if len(fields) != 8 or not fields[0].startswith("x%d/" % len(regs)):
                     raise ValueError("line %d: unparsable register line" % lineno)
                 regs.extend(fields[1::2])
-                if len(regs) == 4 * GPR_LINES:
+            elif line.startswith(" fcsr") and len(regs) == FP_BASE and not fcsr_seen:
+                if len(fields) != 2 or len(fields[1]) != 16:
+                    raise ValueError("line %d: unparsable fcsr line" % lineno)
+                fcsr_seen = True
+            elif line.startswith(" f") and fcsr_seen:
+                # " f0/ft0   <16 hex> f1/ft1   <16 hex> ..." four registers a line
+                if len(fields) != 8 or not fields[0].startswith("f%d/" % (len(regs) - FP_BASE)):
+                    raise ValueError("line %d: unparsable FP register line" % lineno)
+                regs.extend(fields[1::2])
+                if len(regs) == 2 * FP_BASE:
                     return regs, lineno
-            elif not (line.startswith(" ") and len(fields) == 2 and len(fields[1]) == 16):
+            elif not (line.startswith(" ") and len(fields) == 2 and len(fields[1]) == 16
+                      and len(regs) == 0):
+                if len(regs) == FP_BASE and not fcsr_seen:
+                    raise ValueError("line %d: CPU dump without the FP registers (QEMU "
+                                     "needs -d fpu and a CPU with F)" % lineno)
                 raise ValueError("line %d: unexpected line in CPU dump: %r" % (lineno, line))
         raise ValueError("log ends inside a CPU dump")
 

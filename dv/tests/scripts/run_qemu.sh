@@ -4,12 +4,13 @@
 # OUTDIR/qemu.uart (UART output), OUTDIR/qemu.exit (QEMU's exit status: 0 when
 # the program wrote the finisher pass value, the fail code's low byte
 # otherwise) and OUTDIR/qemu.stderr, OUTDIR/convert.log.
-# The QEMU CPU is configured as the core's ISA: RV64IMAC, Zicsr, Zifencei, the
+# The QEMU CPU is configured as the core's ISA: RV64IMAFDC, Zicsr, Zifencei, the
 # counters, M/S/U and Sv39; nothing else. PMP is off (the core has no PMP
 # entries; present but unconfigured, QEMU refuses S- and U-mode accesses) and
 # -icount shift=0 makes the counter and time values of a run repeatable. The
 # log is streamed into the converter, never stored (a CPU dump per instruction
-# is about 2.5 KB).
+# is about 3.5 KB with the FP registers). -d fpu adds fcsr and f0..f31 to each CPU
+# dump, so that the converter can give the write data of FP destinations.
 # Exit status 1 on a time-out, a QEMU crash or any end without the PASS/FAIL
 # line of wh_exit on the UART, or a conversion error.
 # usage: run_qemu.sh ELF OUTDIR [TIMEOUT_SECONDS]
@@ -20,7 +21,7 @@ limit=${3:-120}
 qemu=${QEMU:-qemu-system-riscv64}
 nm=${NM:-riscv64-unknown-elf-nm}
 here=$(dirname "$0")
-cpu=rv64i,m=true,a=true,c=true,zicsr=true,zifencei=true,zicntr=true,zihpm=true,s=true,u=true
+cpu=rv64i,m=true,a=true,f=true,d=true,c=true,zicsr=true,zifencei=true,zicntr=true,zihpm=true,s=true,u=true
 cpu=$cpu,pmp=false,sv39=true,mmu=true
 
 stop=$("$nm" "$elf" | awk '$3 == "wh_finish_store" { print "0x" $1 }')
@@ -35,7 +36,7 @@ rm -f "$out/qemu.commits" "$out/qemu.exit" "$out/qemu.uart"
   timeout "$limit" "$qemu" -nodefaults -machine virt -cpu "$cpu" -smp 1 -m 128M \
     -bios none -kernel "$elf" -display none -monitor none \
     -serial "file:$out/qemu.uart" \
-    -icount shift=0 -accel tcg,one-insn-per-tb=on -d exec,cpu,nochain,in_asm,int \
+    -icount shift=0 -accel tcg,one-insn-per-tb=on -d exec,cpu,fpu,nochain,in_asm,int \
     -D /dev/stdout \
     2>"$out/qemu.stderr"
   echo $? >"$out/qemu.exit"
