@@ -14,6 +14,9 @@
  * code, so a code whose low byte is zero is written with low byte 0xFF to keep
  * the status non-zero; the UART line keeps the full code.
  * No register value left by a boot ROM or a reset is relied on.
+ * Built with -DWH_FP (the FP programs), _start also sets mstatus.FS to Initial,
+ * writes f0..f31 and fcsr with zero (the FP registers are not reset) and sets FS to
+ * Initial again, all before main; the other programs leave FS Off.
  */
 #include "wh_test.h"
 
@@ -29,6 +32,21 @@ _start:
   .endr
   la t0, wh_unexpected_trap
   csrw mtvec, t0
+#ifdef WH_FP
+  li t0, 0x6000
+  csrc mstatus, t0
+  li t0, 0x2000
+  csrs mstatus, t0
+  .irp reg, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, \
+    21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31
+  fmv.d.x f\reg, zero
+  .endr
+  csrw fcsr, zero
+  li t0, 0x6000
+  csrc mstatus, t0
+  li t0, 0x2000
+  csrs mstatus, t0
+#endif
   la sp, __stack_top
   la t0, __bss_start
   la t1, __bss_end
