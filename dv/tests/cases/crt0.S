@@ -6,7 +6,8 @@
  * counters (mhpmevent3..10 = 81..85, the top-down slot classes retiring, bad
  * speculation, front end, memory bound, core bound, and 88..90, the
  * misprediction restarts whose correct-path fetch hit, their cycles and those
- * over 14 cycles; registers chapter, "Event numbers"), and calls main; main's
+ * over 14 cycles; registers chapter, "Event numbers"; an FP program selects the FP
+ * events 95, 94 and 98 on counters 8..10 instead), and calls main; main's
  * return value goes
  * to wh_exit. wh_exit(code): code 0 prints "PASS" on the UART and writes the
  * finisher pass value; any other code prints "FAIL xxxx" (16-bit code in hex)
@@ -66,12 +67,23 @@ _start:
   csrw mhpmevent6, t0
   li t0, 85
   csrw mhpmevent7, t0
+#ifdef WH_FP
+  /* FP programs: FP pairs formed (95), FP instructions issued (94), F and D
+   * instructions retired (98) on mhpmcounter8..10 (registers chapter, "Event numbers") */
+  li t0, 95
+  csrw mhpmevent8, t0
+  li t0, 94
+  csrw mhpmevent9, t0
+  li t0, 98
+  csrw mhpmevent10, t0
+#else
   li t0, 88
   csrw mhpmevent8, t0
   li t0, 89
   csrw mhpmevent9, t0
   li t0, 90
   csrw mhpmevent10, t0
+#endif
   call main
   j wh_exit
 

@@ -2,12 +2,14 @@
 """Convert a QEMU RISC-V execution log into the project's commit-log text format.
 
 QEMU must run with one instruction per translation block and with
-    -d exec,cpu,fpu,nochain,in_asm,int -accel tcg,one-insn-per-tb=on
-so that the log holds, per executed instruction, a "Trace" line (pc and the
-translation-block flags) followed by a dump of the CPU state before it runs
-(CSR lines, x0..x31, then fcsr and f0..f31); the "IN:" disassembly (pc and
-instruction bits) when a block is translated; and a "riscv_cpu_do_interrupt"
-line (cause, epc, tval) for every trap.
+    -d exec,cpu,nochain,in_asm,int -accel tcg,one-insn-per-tb=on
+(and fpu in the -d list with --fp) so that the log holds, per executed
+instruction, a "Trace" line (pc and the translation-block flags) followed by a
+dump of the CPU state before it runs (CSR lines, x0..x31, and with --fp fcsr
+and f0..f31); the "IN:" disassembly (pc and instruction bits) when a block is
+translated; and a "riscv_cpu_do_interrupt" line (cause, epc, tval) for every
+trap. Without --fp the dump must hold no FP registers and an instruction that
+writes an FP register is an error (its data is not in the log).
 
 What each field of the output comes from:
   pc          the Trace line.
@@ -21,7 +23,7 @@ What each field of the output comes from:
   rd data     x[rd] or f[rd] in the CPU dump printed before the next
               instruction (an FP register as its 64 bits: a binary32 value
               NaN-boxed). Every change of any other register (x1..x31,
-              f0..f31) between two dumps is an error; fcsr is not compared
+              f0..f31 with --fp) between two dumps is an error; fcsr is not compared
               (FP instructions accrue flags into it without naming it).
   trap        cause (bit 63 added for an interrupt, as in mcause), epc and
               tval of the interrupt line. A synchronous trap
@@ -37,8 +39,8 @@ reset ROM at 0x1000) are dropped, and so are records after the first one at
 --stop (the finisher store: QEMU shuts down a few instructions later). A
 "Stopped execution of TB chain" line means the block just logged did not run:
 its record is dropped. Any line the converter does not recognise, a CPU dump
-without the FP registers, an instruction never seen translated, or an empty
-result is an error (exit 1).
+with or without the FP registers against --fp, an instruction never seen
+translated, or an empty result is an error (exit 1).
 """
 
 import argparse
@@ -123,7 +125,8 @@ def reg_field(rd, data):
 
 
 class Converter:
-    def __init__(self, start, stop, out):
+    def __init__(self, start, stop, out, fp):
+        self.fp = fp
         self.start = start
         self.stop = stop
         self.out = out
@@ -146,6 +149,9 @@ class Converter:
         if self.pending is not None:
             priv, pc, insn, rd = self.pending
             line = "core   0: %d 0x%016x (0x%08x)" % (priv, pc, insn)
+            if rd >= FP_BASE and not self.fp:
+                raise ValueError("pc 0x%x retires with an FP destination, whose data the "
+                                 "log has only with --fp (QEMU -d fpu)" % pc)
             if rd != 0:
                 if regs is None:
                     self.unknown += 1
@@ -164,7 +170,7 @@ class Converter:
             allowed = self.pending[3] if self.pending is not None else 0
             old = self.regs
             if regs != old:
-                for i in range(1, 2 * FP_BASE):
+                for i in range(1, len(regs)):
                     if regs[i] != old[i] and i != allowed:
                         name = "x%d" % i if i < FP_BASE else "f%d" % (i - FP_BASE)
                         raise ValueError(
@@ -235,7 +241,12 @@ class Converter:
                 if len(fields) != 8 or not fields[0].startswith("x%d/" % len(regs)):
                     raise ValueError("line %d: unparsable register line" % lineno)
                 regs.extend(fields[1::2])
+                if len(regs) == FP_BASE and not self.fp:
+                    return regs, lineno
             elif line.startswith(" fcsr") and len(regs) == FP_BASE and not fcsr_seen:
+                if not self.fp:
+                    raise ValueError("line %d: FP registers in the dump without --fp"
+                                     % lineno)
                 if len(fields) != 2 or len(fields[1]) != 16:
                     raise ValueError("line %d: unparsable fcsr line" % lineno)
                 fcsr_seen = True
@@ -299,11 +310,13 @@ def main():
                         help="pc of the first instruction to keep (default 0x80000000)")
     parser.add_argument("--stop", default=None,
                         help="pc of the last instruction to keep (the finisher store)")
+    parser.add_argument("--fp", action="store_true",
+                        help="the dumps hold fcsr and f0..f31 (QEMU -d fpu)")
     args = parser.parse_args()
     src = sys.stdin if args.log == "-" else open(args.log, encoding="ascii", errors="replace")
     dst = sys.stdout if args.output == "-" else open(args.output, "w", encoding="ascii")
     stop = None if args.stop is None else int(args.stop, 0)
-    conv = Converter(int(args.start, 0), stop, dst)
+    conv = Converter(int(args.start, 0), stop, dst, args.fp)
     try:
         conv.run(src)
     except ValueError as err:

@@ -9,11 +9,13 @@
 # entries; present but unconfigured, QEMU refuses S- and U-mode accesses) and
 # -icount shift=0 makes the counter and time values of a run repeatable. The
 # log is streamed into the converter, never stored (a CPU dump per instruction
-# is about 3.5 KB with the FP registers). -d fpu adds fcsr and f0..f31 to each CPU
-# dump, so that the converter can give the write data of FP destinations.
+# is about 2.5 KB, 3.5 KB with the FP registers). With QEMU_FP=1 (the F and D
+# programs) -d fpu adds fcsr and f0..f31 to each CPU dump, so that the converter
+# gives the write data of FP destinations; the other programs leave FS Off and run
+# without it (a third less log to convert).
 # Exit status 1 on a time-out, a QEMU crash or any end without the PASS/FAIL
 # line of wh_exit on the UART, or a conversion error.
-# usage: run_qemu.sh ELF OUTDIR [TIMEOUT_SECONDS]
+# usage: [QEMU_FP=1] run_qemu.sh ELF OUTDIR [TIMEOUT_SECONDS]
 set -u
 elf=$1
 out=$2
@@ -21,6 +23,12 @@ limit=${3:-120}
 qemu=${QEMU:-qemu-system-riscv64}
 nm=${NM:-riscv64-unknown-elf-nm}
 here=$(dirname "$0")
+dlog=exec,cpu,nochain,in_asm,int
+fpconv=
+if [ "${QEMU_FP:-0}" = 1 ]; then
+  dlog=$dlog,fpu
+  fpconv=--fp
+fi
 cpu=rv64i,m=true,a=true,f=true,d=true,c=true,zicsr=true,zifencei=true,zicntr=true,zihpm=true,s=true,u=true
 cpu=$cpu,pmp=false,sv39=true,mmu=true
 
@@ -36,11 +44,11 @@ rm -f "$out/qemu.commits" "$out/qemu.exit" "$out/qemu.uart"
   timeout "$limit" "$qemu" -nodefaults -machine virt -cpu "$cpu" -smp 1 -m 128M \
     -bios none -kernel "$elf" -display none -monitor none \
     -serial "file:$out/qemu.uart" \
-    -icount shift=0 -accel tcg,one-insn-per-tb=on -d exec,cpu,fpu,nochain,in_asm,int \
+    -icount shift=0 -accel tcg,one-insn-per-tb=on -d $dlog \
     -D /dev/stdout \
     2>"$out/qemu.stderr"
   echo $? >"$out/qemu.exit"
-} | python3 "$here/qemu_log_to_commits.py" --stop "$stop" -o "$out/qemu.commits.tmp" - \
+} | python3 "$here/qemu_log_to_commits.py" --stop "$stop" $fpconv -o "$out/qemu.commits.tmp" - \
   2>"$out/convert.log"
 conv=$?
 status=$(cat "$out/qemu.exit" 2>/dev/null || echo missing)
