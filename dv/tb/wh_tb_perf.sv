@@ -14,6 +14,16 @@
 // crt0.S selects the events of mhpmcounter3..10 (top-down slot classes 81..85,
 // hit-restart events 88..90) and the marks store them too, so report_counters() prints
 // the region's CPI stack and its misprediction restarts from the core's counters.
+// F and D programs (wh_perf_fp in the ELF): crt0.S selects FP pairs formed (95), FP
+// instructions issued (94) and F and D instructions retired (98) on counters 8..10
+// instead, and report() prints them and the FP pair rate (instructions in FP pairs per
+// F and D instruction retired). These figures have no target; wh_perf_fp says what the
+// program guarantees (bit 0: FP instructions issued and retired in the region, bit 1:
+// FP pairs formed, bit 2: grouping off, so no FP pair may form), and a counter that
+// breaks a guarantee fails the test. wh_perf_chain gives the region's FP chain length
+// (the scoreboard counts integer chains only); wh_perf_int (mcycle, minstret at the
+// start and end) and wh_perf_int_chain a second region with an integer add chain in the
+// same program, printed beside the FP chain for comparison.
 class wh_tb_perf;
   localparam real ADD_CHAIN_GROUPED_TARGET = 0.9;
   // With grouping off the two-stage wakeup/select loop gives one dependent instruction
@@ -55,6 +65,19 @@ class wh_tb_perf;
   longint unsigned short_cycles;
   longint unsigned loads_long;
   longint unsigned loads_short;
+  // F and D program: its guarantees, and the integer chain region beside its FP chain
+  localparam int unsigned HPM_FP_PAIRS = 5;
+  localparam int unsigned HPM_FP_ISSUED = 6;
+  localparam int unsigned HPM_FP_RETIRED = 7;
+  localparam bit [63:0] FP_GUARANTEE_INSNS = 64'h1;
+  localparam bit [63:0] FP_GUARANTEE_PAIRS = 64'h2;
+  localparam bit [63:0] FP_GUARANTEE_NO_PAIRS = 64'h4;
+  bit              fp_valid;
+  bit [63:0]       fp_guarantee;
+  bit              int_valid;
+  longint unsigned int_cycles;
+  longint unsigned int_insns;
+  longint unsigned int_chain;
 
   // Reads the region; returns an error message (empty if read or absent).
   function string measure(wh_model model, string elf_path, longint unsigned chain);
@@ -68,6 +91,8 @@ class wh_tb_perf;
     longint unsigned i1;
     valid = 1'b0;
     short_valid = 1'b0;
+    fp_valid = 1'b0;
+    int_valid = 1'b0;
     if (elf_path == "") return "";
     elf = new();
     err = elf.load(elf_path);
@@ -89,7 +114,31 @@ class wh_tb_perf;
     insns = i1 - i0;
     ipc = real'(insns) / real'(cycles);
     chain_insns = chain;
-    chain_ipc = real'(chain) / real'(cycles);
+    a = elf.symbol("wh_perf_fp", found);
+    if (found) begin
+      fp_valid = 1'b1;
+      fp_guarantee = model.read_mem(a, 8);
+      a = elf.symbol("wh_perf_chain", found);
+      if (found) chain_insns = model.read_mem(a, 8);
+      a = elf.symbol("wh_perf_int", found);
+      if (found) begin
+        longint unsigned l;
+        c0 = model.read_mem(a, 8);
+        i0 = model.read_mem(a + 8, 8);
+        c1 = model.read_mem(a + 16, 8);
+        i1 = model.read_mem(a + 24, 8);
+        l = elf.symbol("wh_perf_int_chain", found);
+        if (!found) return "wh_perf_int without wh_perf_int_chain";
+        if (c1 <= c0 || i1 <= i0) begin
+          return $sformatf("wh_perf_int marks do not increase: %0d %0d %0d %0d", c0, i0, c1, i1);
+        end
+        int_valid = 1'b1;
+        int_cycles = c1 - c0;
+        int_insns = i1 - i0;
+        int_chain = model.read_mem(l, 8);
+      end
+    end
+    chain_ipc = real'(chain_insns) / real'(cycles);
     a = elf.symbol("wh_perf_short", found);
     if (found) begin
       longint unsigned l;
@@ -174,7 +223,8 @@ class wh_tb_perf;
                                real'(hpm[HPM_BAD_SPEC]) / per, real'(hpm[HPM_FRONTEND]) / per,
                                real'(hpm[HPM_MEMORY]) / per, real'(hpm[HPM_CORE]) / per,
                                real'(slots) / per, slots, longint'(w) * cycles));
-    if (hpm[HPM_RESTARTS] > 0) begin
+    // In an F and D program counters 8..10 count FP events (report())
+    if (!fp_valid && hpm[HPM_RESTARTS] > 0) begin
       $display("%s", $sformatf({"tb: PERF %s: mispredict restart counters (88..90), fetch hit:",
                                 " %0d restarts, mean %0.2f cycles from resolution to",
                                 " correct-path issue, %0d over %0d: %s"}, name, hpm[HPM_RESTARTS],
@@ -207,6 +257,7 @@ class wh_tb_perf;
     if (!valid) return "";
     $display("tb: PERF %s: measured region %0d instructions in %0d cycles, IPC %0.3f", name, insns,
              cycles, ipc);
+    if (fp_valid) return report_fp(name);
     if (load_use) begin
       if (!short_valid) return "load_use: no wh_perf_short run";
       per_load = real'(cycles) / real'(chain_insns);
@@ -259,6 +310,43 @@ class wh_tb_perf;
         return $sformatf("ungrouped chain %0.3f per cycle, above %0.1f", chain_ipc,
                          ADD_CHAIN_UNGROUPED_FIGURE);
       end
+    end
+    return "";
+  endfunction
+
+  // F and D program: the FP counters of the region, the FP chain and the integer chain
+  // beside it; an error when a counter breaks the program's guarantee. No target.
+  protected function string report_fp(string name);
+    real rate;
+    rate = hpm[HPM_FP_RETIRED] == 0 ? 0.0 :
+        2.0 * real'(hpm[HPM_FP_PAIRS]) / real'(hpm[HPM_FP_RETIRED]);
+    $display("%s", $sformatf({"tb: PERF %s: FP counters (95, 94, 98): %0d FP pairs formed, %0d",
+                              " FP instructions issued (a pair counts 1), %0d F and D",
+                              " instructions retired; FP pair rate %0.3f (2 x pairs / FP",
+                              " retired); %0.3f FP retired per cycle; no target"}, name,
+                               hpm[HPM_FP_PAIRS], hpm[HPM_FP_ISSUED], hpm[HPM_FP_RETIRED], rate,
+                               real'(hpm[HPM_FP_RETIRED]) / real'(cycles)));
+    if (chain_insns > 0) begin
+      $display("%s", $sformatf({"tb: PERF %s: dependent FP chain %0d instructions, %0.3f per",
+                                " cycle; no target"}, name, chain_insns, chain_ipc));
+    end
+    if (int_valid) begin
+      $display("%s", $sformatf({"tb: PERF %s: integer add chain of the same program %0d",
+                                " instructions, %0.3f per cycle (region IPC %0.3f); FP chain /",
+                                " integer chain %0.3f"}, name, int_chain,
+                                 real'(int_chain) / real'(int_cycles), real'(int_insns) /
+                                 real'(int_cycles), chain_ipc * real'(int_cycles) /
+                                 real'(int_chain)));
+    end
+    if ((fp_guarantee & FP_GUARANTEE_INSNS) != 0) begin
+      if (hpm[HPM_FP_ISSUED] == 0) return "FP instructions issued (event 94) read 0";
+      if (hpm[HPM_FP_RETIRED] == 0) return "F and D instructions retired (event 98) read 0";
+    end
+    if ((fp_guarantee & FP_GUARANTEE_PAIRS) != 0 && hpm[HPM_FP_PAIRS] == 0) begin
+      return "FP pairs formed (event 95) read 0 with grouping on";
+    end
+    if ((fp_guarantee & FP_GUARANTEE_NO_PAIRS) != 0 && hpm[HPM_FP_PAIRS] != 0) begin
+      return $sformatf("FP pairs formed (event 95) read %0d with grouping off", hpm[HPM_FP_PAIRS]);
     end
     return "";
   endfunction

@@ -45,6 +45,7 @@ class wh_tb_rand_priv extends wh_tb_rand_memory;
     scounteren = traps && chance(30) ? 64'd0 : 64'd7;
     mstatus = '0;
     mstatus[12:11] = priv;
+    mstatus[14:13] = fp ? 2'b01 : 2'b00;  // FS Initial for F and D streams
     mstatus[18] = priv == 2'd0 || chance(50);  // SUM
     mstatus[19] = chance(30);  // MXR
     mstatus[1] = irq;  // SIE

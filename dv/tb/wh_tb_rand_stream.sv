@@ -25,6 +25,14 @@
 // loads only, since a committed store's refill error is imprecise), a conflict area of
 // 16 pages at 0x8030_0000 (x23), page tables at 0x8040_0000, the scratch I/O
 // registers at 0x2000_0000 (x26 = +0x800).
+// F and D (+rand_fp=1, read by the constructor): the prologue sets mstatus.FS to Initial,
+// loads f0..f31 from the data region (FLD for even, FLW for odd registers, so that both
+// NaN-boxed and unboxed binary32 operands occur) and clears fcsr; the stream then holds
+// FP arithmetic in both formats with static rounding modes and DYN (frm stays 0..4),
+// fused multiply-adds, sign injection, min/max, compares, FCLASS, moves, conversions,
+// FP loads and stores (RVC forms too), fflags/frm/fcsr accesses, and dependent FP chains
+// (FP pair candidates) by the same dependence bias as the integer stream; with traps,
+// also reserved rounding modes (illegal instructions).
 // No instruction traps unless traps (ecall, ebreak, illegal encodings, misaligned
 // loads) or error loads are enabled. Reserved registers: x2, x3, x4, x8, x23 to x29
 // (bases, loop and recursion counters, acknowledge address), x21, x22, x30, x31
@@ -64,7 +72,7 @@ class wh_tb_rand_stream;
   localparam bit [4:0] X_T0 = 5'd30;
   localparam bit [4:0] X_T1 = 5'd31;
   // Basic instruction classes of gen_basic()
-  localparam int NUM_BASIC = 17;
+  localparam int NUM_BASIC = 18;
 
   // Switches, set before randomize()
   int unsigned      n_insns;     // slots of the main region
@@ -74,6 +82,7 @@ class wh_tb_rand_stream;
   bit               irq;
   bit [1:0]         priv;        // privilege of the stream (3 M, 1 S, 0 U)
   bit               buserr_irq;  // enable the bus-error interrupt (mie bit 16)
+  bit               fp;          // F and D instructions (+rand_fp=1)
 
   rand int unsigned w_alu;
   rand int unsigned w_alu_imm;
@@ -92,6 +101,7 @@ class wh_tb_rand_stream;
   rand int unsigned w_err;
   rand int unsigned w_trap;
   rand int unsigned w_agen;     // address generation: addi t, base, imm; load or store via t
+  rand int unsigned w_fp;       // F and D instructions (gen_fp)
   rand int unsigned chain_pct;  // chance that the first source is the last destination
   rand int unsigned skip_max;   // forward branch reach in slots
 
@@ -113,6 +123,7 @@ class wh_tb_rand_stream;
     if (err_loads) {w_err inside {[1 : 4]};} else {w_err == 0;}
     if (traps) {w_trap inside {[1 : 3]};} else {w_trap == 0;}
     w_agen inside {[2 : 8]};
+    if (fp) {w_fp inside {[20 : 60]};} else {w_fp == 0;}
     chain_pct inside {[20 : 70]};
     skip_max inside {[1 : 12]};
   }
@@ -124,12 +135,16 @@ class wh_tb_rand_stream;
   protected wh_tb_rand_region regions[$];
   protected int     stream_label;    // start of the stream (after the prologue)
   protected bit [4:0] last_rd;
+  protected bit       last_frd_valid;  // last item wrote FP register last_frd
+  protected bit [4:0] last_frd;
   bit [4:0]         free_regs[$];
   protected int unsigned w_basic[NUM_BASIC];
   protected int unsigned w_basic_total;
 
   function new();
+    int v;
     n_insns = 4000;
+    fp = $value$plusargs("rand_fp=%d", v) && v != 0;
     io_access = 1'b0;
     err_loads = 1'b0;
     traps = 1'b0;
@@ -257,9 +272,10 @@ class wh_tb_rand_stream;
     code.clear();
     regions.delete();
     last_rd = 5'd0;
+    last_frd_valid = 1'b0;
     gen_error = "";
     w_basic = '{w_alu, w_alu_imm, w_upper, w_mul, w_div, w_load, w_store, w_branch, w_jal,
-                w_jalr, w_rvc, w_csr, w_fence, w_io, w_err, w_trap, w_agen};
+                w_jalr, w_rvc, w_csr, w_fence, w_io, w_err, w_trap, w_agen, w_fp};
     w_basic_total = 0;
     foreach (w_basic[i]) w_basic_total += w_basic[i];
     pick_weights();
@@ -341,9 +357,157 @@ class wh_tb_rand_stream;
         emit(wh_tb_rv_asm::load(f3, rd, X_ERR, mem_off(8, 0, 4095)));
       end
       15: gen_trap(rd);
-      default: gen_agen();
+      16: gen_agen();
+      default: gen_fp(rd, rs1);
     endcase
     set_last_rd();
+    if (cls != 17) last_frd_valid = 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // F and D instructions
+  // ---------------------------------------------------------------------------
+  localparam bit [6:0] OP_FP = 7'h53;
+  localparam bit [6:0] OP_LOAD_FP = 7'h07;
+  localparam bit [6:0] OP_STORE_FP = 7'h27;
+  localparam bit [6:0] OP_FMADD = 7'h43;  // FMSUB 0x47, FNMSUB 0x4B, FNMADD 0x4F
+  localparam bit [2:0] RM_DYN = 3'd7;
+
+  // An FP source: the last FP destination by the dependence bias, else any register.
+  protected function bit [4:0] frs();
+    if (last_frd_valid && chance(chain_pct)) return last_frd;
+    return 5'(urange(0, 31));
+  endfunction
+
+  // A rounding mode: RNE, RTZ, RDN, RUP, RMM or DYN (frm always holds 0..4).
+  protected function bit [2:0] rm_any();
+    int unsigned k;
+    k = urange(0, 5);
+    return k == 5 ? RM_DYN : 3'(k);
+  endfunction
+
+  protected function void fp_result(bit [4:0] fd);
+    last_frd = fd;
+    last_frd_valid = 1'b1;
+  endfunction
+
+  // One F or D instruction; rd and rs1 are the integer destination and source picked
+  // for this slot (compares, moves and conversions).
+  protected function void gen_fp(bit [4:0] rd, bit [4:0] rs1);
+    bit [4:0]  fd;
+    bit [4:0]  fa;
+    bit [4:0]  fb;
+    bit [4:0]  fc;
+    bit [1:0]  fmt;
+    bit [2:0]  rm;
+    bit [2:0]  w;
+    bit [11:0] off;
+    bit [7:0]  u8;
+    bit [8:0]  u9;
+    bit [4:0]  base;
+    fd = 5'(urange(0, 31));
+    fa = frs();
+    fb = chance(25) ? frs() : 5'(urange(0, 31));
+    fc = 5'(urange(0, 31));
+    fmt = chance(50) ? 2'd1 : 2'd0;  // D or S
+    rm = rm_any();
+    w = fmt == 2'd1 ? 3'd3 : 3'd2;  // FLD/FSD or FLW/FSW width
+    base = chance(50) ? X_BASE : X_SP;
+    if (traps && chance(3)) begin
+      // Reserved static rounding mode: illegal instruction
+      emit(wh_tb_rv_asm::r_type(OP_FP, chance(50) ? 3'd5 : 3'd6, {5'h00, fmt}, fd, fa, fb));
+      return;
+    end
+    case (urange(
+        0, 21
+    ))
+      0, 1, 2: begin  // fadd, fsub
+        emit(wh_tb_rv_asm::r_type(OP_FP, rm, {chance(50) ? 5'h01 : 5'h00, fmt}, fd, fa, fb));
+        fp_result(fd);
+      end
+      3, 4: begin  // fmul
+        emit(wh_tb_rv_asm::r_type(OP_FP, rm, {5'h02, fmt}, fd, fa, fb));
+        fp_result(fd);
+      end
+      5: begin  // fdiv, fsqrt
+        if (chance(50)) emit(wh_tb_rv_asm::r_type(OP_FP, rm, {5'h03, fmt}, fd, fa, fb));
+        else emit(wh_tb_rv_asm::r_type(OP_FP, rm, {5'h0B, fmt}, fd, fa, 5'd0));
+        fp_result(fd);
+      end
+      6, 7, 8: begin  // fmadd, fmsub, fnmsub, fnmadd
+        emit({fc, fmt, fb, fa, rm, fd, OP_FMADD | 7'(urange(0, 3) << 2)});
+        fp_result(fd);
+      end
+      9: begin  // fsgnj, fsgnjn, fsgnjx
+        emit(wh_tb_rv_asm::r_type(OP_FP, 3'(urange(0, 2)), {5'h04, fmt}, fd, fa, fb));
+        fp_result(fd);
+      end
+      10: begin  // fmin, fmax
+        emit(wh_tb_rv_asm::r_type(OP_FP, 3'(urange(0, 1)), {5'h05, fmt}, fd, fa, fb));
+        fp_result(fd);
+      end
+      11: begin  // fle, flt, feq
+        emit(wh_tb_rv_asm::r_type(OP_FP, 3'(urange(0, 2)), {5'h14, fmt}, rd, fa, fb));
+      end
+      12: begin  // fmv.x.w / fmv.x.d, fclass
+        emit(wh_tb_rv_asm::r_type(OP_FP, 3'(urange(0, 1)), {5'h1C, fmt}, rd, fa, 5'd0));
+      end
+      13: begin  // fmv.w.x / fmv.d.x
+        emit(wh_tb_rv_asm::r_type(OP_FP, 3'd0, {5'h1E, fmt}, fd, rs1, 5'd0));
+        fp_result(fd);
+      end
+      14: begin  // fcvt.{w,wu,l,lu}.{s,d}
+        emit(wh_tb_rv_asm::r_type(OP_FP, rm, {5'h18, fmt}, rd, fa, 5'(urange(0, 3))));
+      end
+      15: begin  // fcvt.{s,d}.{w,wu,l,lu}
+        emit(wh_tb_rv_asm::r_type(OP_FP, rm, {5'h1A, fmt}, fd, rs1, 5'(urange(0, 3))));
+        fp_result(fd);
+      end
+      16: begin  // fcvt.s.d, fcvt.d.s
+        if (fmt == 2'd0) emit(wh_tb_rv_asm::r_type(OP_FP, rm, 7'h20, fd, fa, 5'd1));
+        else emit(wh_tb_rv_asm::r_type(OP_FP, rm, 7'h21, fd, fa, 5'd0));
+        fp_result(fd);
+      end
+      17, 18: begin  // flw, fld
+        off = mem_off(1 << w, 0, 4095);
+        emit(wh_tb_rv_asm::i_type(OP_LOAD_FP, w, fd, base, off));
+        fp_result(fd);
+      end
+      19: begin  // fsw, fsd
+        off = mem_off(1 << w, 0, 4095);
+        emit(wh_tb_rv_asm::s_type(OP_STORE_FP, w, base, fa, off));
+      end
+      20: begin  // c.fld, c.fsd (x8 base, f8..f15), c.fldsp, c.fsdsp (x2 base)
+        u8 = 8'(urange(0, 31) * 8);
+        u9 = 9'(urange(0, 63) * 8);
+        fd[4:3] = 2'b01;
+        case (urange(
+            0, 3
+        ))
+          0: begin
+            emit({16'd0, 3'b001, u8[5:3], 3'd0, u8[7:6], fd[2:0], 2'b00}, 2);
+            fp_result(fd);
+          end
+          1: emit({16'd0, 3'b101, u8[5:3], 3'd0, u8[7:6], 3'(urange(0, 7)), 2'b00}, 2);
+          2: begin
+            emit({16'd0, 3'b001, u9[5], fc, u9[4:3], u9[8:6], 2'b10}, 2);
+            fp_result(fc);
+          end
+          default: emit({16'd0, 3'b101, u9[5:3], u9[8:6], fa, 2'b10}, 2);
+        endcase
+      end
+      default: begin  // fflags, frm, fcsr (frm stays 0..4)
+        case (urange(
+            0, 4
+        ))
+          0: emit(wh_tb_rv_asm::csr(3'd2, rd, 12'h001, 5'd0));  // frflags
+          1: emit(wh_tb_rv_asm::csr(3'd5, rd, 12'h002, 5'(urange(0, 4))));  // fsrmi
+          2: emit(wh_tb_rv_asm::csr(3'd5, rd, 12'h001, 5'(urange(0, 31))));  // fsflagsi
+          3: emit(wh_tb_rv_asm::csr(3'd7, rd, 12'h001, 5'(urange(0, 31))));  // csrrci fflags
+          default: emit(wh_tb_rv_asm::csr(3'd2, rd, 12'h003, 5'd0));  // frcsr
+        endcase
+      end
+    endcase
   endfunction
 
   protected function void gen_alu(bit [4:0] rd, bit [4:0] rs1, bit [4:0] rs2);
@@ -656,6 +820,16 @@ class wh_tb_rand_stream;
     li32(code, X_ACK, 32'(wh_tb_io::IRQ_ACK));
     foreach (free_regs[i])
     emit(wh_tb_rv_asm::load(3'd3, free_regs[i], X_BASE, 12'(8 * i) - 12'd2048));
+    if (fp) begin
+      // FS Initial, f0..f31 from the data region (FLD even, FLW odd), fcsr = 0
+      li32(code, X_T1, 32'h0000_2000);
+      emit(wh_tb_rv_asm::csr(3'd2, 5'd0, 12'h300, X_T1));  // csrs mstatus
+      for (int n = 0; n < 32; n++) begin
+        emit(wh_tb_rv_asm::i_type(OP_LOAD_FP, n % 2 == 0 ? 3'd3 : 3'd2, 5'(n), X_BASE,
+                                  12'(8 * n) - 12'd2048));
+      end
+      emit(wh_tb_rv_asm::csr(3'd5, 5'd0, 12'h003, 5'd0));  // csrwi fcsr, 0
+    end
     li32(code, X_T1, 32'(HANDLER));
     emit(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h305, X_T1));  // csrw mtvec
     li32(code, X_T1, 32'(S_HANDLER));
@@ -738,8 +912,8 @@ class wh_tb_rand_stream;
              $sformatf(
                  {"tb: random mix: alu %0d imm %0d upper %0d mul %0d div %0d load %0d store %0d",
                   " branch %0d jal %0d jalr %0d rvc %0d csr %0d fence %0d io %0d err %0d trap %0d",
-                  " agen %0d; chain %0d%%, reach %0d"}, w_alu, w_alu_imm, w_upper, w_mul, w_div,
-                   w_load, w_store, w_branch, w_jal, w_jalr, w_rvc, w_csr, w_fence, w_io, w_err,
-                   w_trap, w_agen, chain_pct, skip_max));
+                  " agen %0d fp %0d; chain %0d%%, reach %0d"}, w_alu, w_alu_imm, w_upper, w_mul,
+                   w_div, w_load, w_store, w_branch, w_jal, w_jalr, w_rvc, w_csr, w_fence, w_io,
+                   w_err, w_trap, w_agen, w_fp, chain_pct, skip_max));
   endfunction
 endclass
