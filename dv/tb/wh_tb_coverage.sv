@@ -16,6 +16,7 @@
 //   from the model's memory at epc): by tail kind and distance.
 // - cg_retire: instructions retired per cycle.
 // - wh_tb_cov_mem: store-to-load aliasing, atomics, privilege and translation.
+// - wh_tb_cov_fp: candidate FP pairs by head and tail class, FP flags seen accrued.
 // Not visible on the trace and so not covered here: whether the core formed a pair
 // (the trace shows each instruction as its own slot), refusals by last-arriving-operand
 // feedback or MOP pointer state, replays. get_coverage() is not usable in Verilator,
@@ -43,6 +44,7 @@ class wh_tb_coverage;
   bit [2:0] fault_pair_distance;
   int retire_n;
   wh_tb_cov_mem mem_cov;
+  wh_tb_cov_fp fp_cov;
 
   // Own counts
   longint unsigned pair_hits[NUM_KINDS][SCOPE];
@@ -129,6 +131,7 @@ class wh_tb_coverage;
     cg_fault_pair = new();
     cg_retire = new();
     mem_cov = new();
+    fp_cov = new();
     foreach (pair_hits[k, d]) pair_hits[k][d] = 0;
     foreach (cond_hits[k, c]) cond_hits[k][c] = 0;
     foreach (irq_pair_hits[k, d]) irq_pair_hits[k][d] = 0;
@@ -140,6 +143,7 @@ class wh_tb_coverage;
 
   // The stream restarts (reset, trap): no pair spans it.
   function void clear_window();
+    if (fp_cov != null) fp_cov.clear();
     win_pc.delete();
     win_info.delete();
     win_cycle.delete();
@@ -213,6 +217,7 @@ class wh_tb_coverage;
     int             h;
     int             last;
     if (m != null) mem_cov.sample(m, model.hart.csr.satp[63:60]);
+    fp_cov.sample(r);
     t = new(r.insn);
     last = win_info.size() - 1;
     if (last >= 0) win_taken[last] = r.pc != win_pc[last] + 64'(win_info[last].len);
@@ -364,6 +369,7 @@ class wh_tb_coverage;
     $display("tb: coverage: load or store fault on a candidate tail after its head:%s",
              s == "" ? " none" : s);
     mem_cov.report();
+    fp_cov.report();
     s = "";
     for (int i = 1; i <= 4; i++) s = {s, $sformatf(" %0d:%0d", i, retire_hits[i])};
     $display("tb: coverage: cycles by instructions retired:%s", s);

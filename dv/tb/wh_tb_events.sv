@@ -22,7 +22,10 @@
 // the instructions in the ROB must equal W slots a cycle (the registers chapter,
 // "Top-down slots"), and its retiring slots must equal the retire counts of the commit
 // trace (same lag); check() returns the first violation.
-// The records also feed the covergroups of wh_tb_cov_events.
+// The records also feed the covergroups of wh_tb_cov_events. F and D: totals of the FP
+// event records (FP pairs formed, FP instructions issued on P6 and P7, F and D
+// instructions retired, FP pairs refused for their sources, dispatch stalls for an FP
+// register), and the cover point c_fp_pair_formed (an FP pair dispatched as one entry).
 module wh_tb_events #(
   parameter int unsigned W = 4
 ) (
@@ -290,6 +293,24 @@ module wh_tb_events #(
     end
   end
 
+  // F and D event totals and cover point
+  longint unsigned fp_pairs_formed, fp_issued, fp_committed, refuse_fp_sources, stall_fp_preg;
+  initial wh_tb_cover_pkg::declare("c_fp_pair_formed");
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      {fp_pairs_formed, fp_issued, fp_committed, refuse_fp_sources, stall_fp_preg} <= '0;
+    end else begin
+      fp_pairs_formed <= fp_pairs_formed + 64'(rename.fp_pairs_formed);
+      fp_issued <= fp_issued + 64'(issue.fp_issued);
+      fp_committed <= fp_committed + 64'(rob.fp_committed);
+      refuse_fp_sources <= refuse_fp_sources + 64'(decode.refuse_fp_sources);
+      stall_fp_preg <= stall_fp_preg + 64'(rename.dispatch_stall_fp_preg);
+      if (rename.fp_pairs_formed != '0) begin
+        wh_tb_cover_pkg::hit("c_fp_pair_formed", 64'(rename.fp_pairs_formed));
+      end
+    end
+  end
+
   // Restart records and top-down slots of the monitor, counted from its own reset
   // (restart records from the reset of the bench's own measurement, so that both cover
   // the same run; the top-down sums from the monitor's reset; a violation is kept across
@@ -475,6 +496,10 @@ module wh_tb_events #(
              br_resolved, br_mispredict, btb_miss_taken);
     $display("tb: events: pairs: %0d formed, %0d committed, %0d split, %0d harmful", pairs_formed,
              pairs_committed, pair_split, pair_harmful);
+    $display("%s", $sformatf({"tb: events: F and D: %0d FP pairs formed, %0d FP issued, %0d",
+                              " retired, %0d FP pairs refused for their sources, %0d FP",
+                              " register stalls"}, fp_pairs_formed, fp_issued, fp_committed,
+                               refuse_fp_sources, stall_fp_preg));
     $display("tb: events: refusals: cycle %0d, store/load %0d, serializing %0d, %s %0d",
              refuse_cycle, refuse_store_load, refuse_serializing, "indirect", refuse_indirect);
     $display("tb: events: refusals: two taken %0d, harmful %0d; stale %0d, rejected %0d",

@@ -26,6 +26,7 @@ package wh_tb_pkg;
   `include "wh_tb_qemu_log.sv"
   `include "wh_tb_trace_replay.sv"
   `include "wh_tb_cov_mem.sv"
+  `include "wh_tb_cov_fp.sv"
   `include "wh_tb_cov_events.sv"
   `include "wh_tb_coverage.sv"
   `include "wh_tb_scoreboard.sv"
