@@ -14,6 +14,8 @@
 // keeps two figures per privilege: lo (certainly in the window, privilege certain) and
 // hi (possibly in it; events of uncertain privilege count for every filter). Retirement
 // events carry the privilege of their trace record.
+// F and D events: 94 (FP issued) and 95 (FP pairs formed) from the issue and allocation
+// interfaces, 98 (F and D retired) from the trace; 96 and 97 have no independent figure.
 // check() reads the program's results (wh_pmu_ev: the number of rounds, then for each
 // round and counter 3..10 the mhpmevent value written and the counter value read) from
 // the reference model's memory and compares each counter with its figure under the
@@ -122,7 +124,7 @@ module wh_tb_event_ref #(
   localparam int unsigned EDGE = 5;
   // Trace records lag the commit cycle by two cycles
   localparam int unsigned TRACE_LAG = 2;
-  localparam int unsigned NEV = 66;
+  localparam int unsigned NEV = 71;
   localparam int unsigned MAXR = 32;
   localparam int unsigned NMODE = 5;  // U, S, (2 unused), M, unknown
   localparam int unsigned MODE_UNKNOWN = 4;
@@ -196,6 +198,11 @@ module wh_tb_event_ref #(
       91,
       92,
       93,
+      94,
+      95,
+      96,
+      97,
+      98,
       255
   };
 
@@ -218,7 +225,7 @@ module wh_tb_event_ref #(
     case (ev)
       0: return R_ZERO;
       1, 2, 3, 4, 8, 9, 18, 20, 21, 22, 23, 28, 29, 30, 31, 32, 34, 36, 40, 41, 42, 43, 48,
-      49, 64, 65, 66, 67, 68, 69, 80, 81, 88, 89, 90, 91, 92, 93:
+      49, 64, 65, 66, 67, 68, 69, 80, 81, 88, 89, 90, 91, 92, 93, 94, 95, 98:
       return R_BOUNDED;
       16, 25, 37: return R_LOWER;
       51, 56, 57, 58, 59: return R_UPPER;
@@ -333,6 +340,17 @@ module wh_tb_event_ref #(
       end
       if (iq_pend_tail_valid) n++;
       unit_now[index_of(8)] = n;
+      // 94: FP instructions issued on P6 and P7 (a pair counts one)
+      unit_now[index_of(94)] = 64'(iss_valid[wh_core_pkg::PORT_FP0]) +
+          64'(iss_valid[wh_core_pkg::PORT_FP1]);
+      // 95: FP pairs written as one IQ entry; a pending pair completed by its tail may
+      // be an FP pair or not (the completion does not show the class)
+      n = 0;
+      for (int s = 0; s < W; s++) begin
+        if (iq_valid[s] && iq_entry[s].is_pair && iq_entry[s].dst_fp && !iq_entry[s].pending) n++;
+      end
+      unit_now[index_of(95)] = n;
+      if (iq_pend_tail_valid) unit_amb[index_of(95)] = 1;
       // Pair tails written into the ROB (for 9 at retirement)
       for (int s = 0; s < W; s++) begin
         if (rob_valid[s]) pair_tail_of[rob_index(rob_tail, s)] = rob_entry[s].pair_tail;
@@ -625,16 +643,27 @@ module wh_tb_event_ref #(
   longint unsigned commit_mismatch;
   string           bench_error;
 
+  // Loads and stores, FP loads and stores (FLW, FLD, FSW, FSD and the RVC FP forms)
+  // among them
   function automatic bit is_load(logic [31:0] i);
-    if (i[1:0] == 2'b11) return i[6:0] == 7'h03;
-    return (i[1:0] == 2'b00 && i[15:13] inside {3'b010, 3'b011}) ||
+    if (i[1:0] == 2'b11) return i[6:0] == 7'h03 || i[6:0] == 7'h07;
+    return (i[1:0] == 2'b00 && i[15:13] inside {3'b001, 3'b010, 3'b011}) ||
+        (i[1:0] == 2'b10 && i[15:13] == 3'b001) ||
         (i[1:0] == 2'b10 && i[15:13] inside {3'b010, 3'b011} && i[11:7] != 5'd0);
   endfunction
 
   function automatic bit is_store(logic [31:0] i);
-    if (i[1:0] == 2'b11) return i[6:0] == 7'h23 || i[6:0] == 7'h2F;
-    return (i[1:0] == 2'b00 && i[15:13] inside {3'b110, 3'b111}) ||
-        (i[1:0] == 2'b10 && i[15:13] inside {3'b110, 3'b111});
+    if (i[1:0] == 2'b11) return i[6:0] == 7'h23 || i[6:0] == 7'h2F || i[6:0] == 7'h27;
+    return (i[1:0] == 2'b00 && i[15:13] inside {3'b101, 3'b110, 3'b111}) ||
+        (i[1:0] == 2'b10 && i[15:13] inside {3'b101, 3'b110, 3'b111});
+  endfunction
+
+  // F and D instructions (event 98): LOAD-FP, STORE-FP, the fused multiply-add forms,
+  // OP-FP and the RVC FP loads and stores; the fflags, frm and fcsr accesses are Zicsr
+  // instructions and do not count
+  function automatic bit is_fp_insn(logic [31:0] i);
+    if (i[1:0] == 2'b11) return i[6:0] inside {7'h07, 7'h27, 7'h43, 7'h47, 7'h4B, 7'h4F, 7'h53};
+    return i[1:0] inside {2'b00, 2'b10} && i[15:13] inside {3'b001, 3'b101};
   endfunction
 
   // Instructions after which the ROB flushes and refetches the next one: CSR accesses,
@@ -689,6 +718,7 @@ module wh_tb_event_ref #(
         if (tr_valid[s]) begin
           n_ret++;
           if (is_load(tr_insn[s])) tr_now[index_of(68)] += 1;
+          if (is_fp_insn(tr_insn[s])) tr_now[index_of(98)] += 1;
           if (is_store(tr_insn[s])) tr_now[index_of(69)] += 1;
           if (is_open(tr_insn[s])) begin
             win_open = 1'b1;

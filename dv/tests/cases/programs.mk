@@ -31,8 +31,9 @@ PROG_COMMON := $(PROG_DIR)/crt0.S $(PROG_DIR)/link.ld $(PROG_DIR)/wh_test.h $(PR
 # dv/tests/scripts/gen_fp_cases.py (expected values from dv/tests/scripts/fp_ieee.py).
 PROG_FP_NAMES := fp_arith_s fp_arith_d fp_round fp_nan fp_flags fp_fs_off fp_context \
   fp_rvc fp_mem_fwd fp_pair_chain fp_matmul
-# FP programs on the core only: fp_pair_chain with mwhctl bit 0 cleared
-PROG_FP_BENCH_ONLY := fp_pair_chain_nogroup
+# FP programs on the core only: fp_pair_chain with mwhctl bit 0 cleared; the F and D
+# events through the counters (pmu_fp_events, as pmu_events below)
+PROG_FP_BENCH_ONLY := fp_pair_chain_nogroup pmu_fp_events
 
 # Programs run on QEMU and on the bench.
 PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \

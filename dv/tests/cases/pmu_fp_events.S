@@ -1,0 +1,363 @@
+/*
+ * The F and D events of the registers chapter (94 FP instructions issued, 95 FP pairs
+ * formed, 96 FP pairs refused for their sources, 97 dispatch stalls for an FP register,
+ * 98 F and D instructions retired) read through the programmable counters, with U-only
+ * and M-only filters, beside events 1, 2, 3, 8, 9, 68 and 69 over the same work, for the
+ * bench's comparison with its own figures (wh_tb_event_ref: 94, 95 and 98 are compared,
+ * 96 and 97 have no independent figure and are printed). The round mechanics and the
+ * workload are those of pmu_events, with an FP part first: a dependent FADD.D/FMUL.D
+ * chain (FP pair candidates), an FMADD.D head whose FADD.D tail reads another register
+ * (refused for its sources), FSD/FLD through memory, FDIV.D, FCVT.L.D, FLT.D and
+ * FCVT.S.D, 32 iterations; no FP CSR access lies in the window. Built with WH_FP
+ * (mstatus.FS Initial; U-mode keeps it). Rounds of eight events (table pmu_rounds: the
+ * mhpmevent3..10 values, event number and mode-inhibit bits); each round:
+ *   - in M-mode with every counter inhibited: writes the eight selectors and zeroes
+ *     mhpmcounter3..10, flushes the TLBs (sfence.vma) and the I-cache (fence.i);
+ *   - opens the window with `csrw mcountinhibit, zero` (the only write of that form),
+ *     then mret enters the workload in U-mode with Sv39 translation (4 KiB pages);
+ *   - the workload: dependent add pairs, data-dependent branches (xorshift), loads and
+ *     stores that miss the D-cache (lines 4 KiB apart, so that they share cache sets
+ *     in both configurations and evict dirty lines), two loads to one missing line,
+ *     store-to-load forwarding, stores whose address waits for a divide followed by a
+ *     load of the same address (ordering violations), uncached loads and stores (the
+ *     bench's scratch registers), ecalls and illegal instructions handled in M, and
+ *     a supervisor software interrupt that M raises on an ecall and takes in U;
+ *   - an ecall (a7 = 1) returns to M, which closes the window with
+ *     `csrs mcountinhibit, t0` (the only csrs of it) and stores each selector and
+ *     counter value into wh_pmu_ev: word 0 the number of rounds, then for round r and
+ *     counter j (3..10) words 1 + 16r + 2(j-3) (selector) and the next (value).
+ * The program checks nothing about the values: the bench does. Bench only: QEMU does
+ * not keep the mode-inhibit bits of mhpmevent (Sscofpmf) as the registers chapter does,
+ * and its counter values are not the core's.
+ */
+#include "wh_test.h"
+#include "wh_sv39.h"
+
+#define N_ROUNDS 2
+#define MINH 0x4000000000000000
+#define SINH 0x2000000000000000
+#define UINH 0x1000000000000000
+#define U_ONLY (MINH | SINH)
+#define M_ONLY (SINH | UINH)
+#define PTE_U 0x10
+#define MIP_SSIP 0x2
+/* mcountinhibit: the eight programmable counters */
+#define HPM_BITS 0x7F8
+/* Lines of the miss sweep: MISS_LINES lines 4 KiB apart, in MISS_SETS sets */
+#define MISS_LINES 24
+#define MISS_SETS 4
+/* ecall services of the M-mode handler (a7) */
+#define SVC_EXIT 1
+#define SVC_NOP 2
+#define SVC_RAISE_SSI 3
+
+  .text
+  .globl main
+main:
+  la t0, m_trap
+  csrw mtvec, t0
+  li t0, HPM_BITS
+  csrw mcountinhibit, t0
+  csrw mcounteren, zero
+  csrw scounteren, zero
+  # Supervisor software interrupt enabled in mie, not delegated (taken in M from U).
+  csrw mideleg, zero
+  csrw medeleg, zero
+  li t0, MIP_SSIP
+  csrw mie, t0
+
+  # Page tables: root[0] a 1 GiB leaf over the I/O region (scratch registers), root[2]
+  # -> l1, l1[0] -> l0, l0[i] the 4 KiB page 0x8000_0000 + 4096 i (the program's 256 KiB),
+  # every leaf user-accessible with A and D set (no A/D update during a walk).
+  la a0, pt_root
+  li a1, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D | PTE_U
+  sd a1, 0(a0)
+  la a2, pt_l1
+  MK_PTE a3, a2, PTE_V
+  sd a3, 16(a0)
+  la a4, pt_l0
+  MK_PTE a3, a4, PTE_V
+  sd a3, 0(a2)
+  li a5, 0x80000000
+  li a6, 64
+1:
+  MK_PTE a3, a5, PTE_V | PTE_R | PTE_W | PTE_X | PTE_A | PTE_D | PTE_U
+  sd a3, 0(a4)
+  addi a4, a4, 8
+  li a7, 4096
+  add a5, a5, a7
+  addi a6, a6, -1
+  bnez a6, 1b
+  la t0, pt_root
+  srli t0, t0, 12
+  li t1, SATP_SV39
+  or t0, t0, t1
+  csrw satp, t0
+  sfence.vma
+
+  # FP operands of the workload: 0.0, 1.0, 3.0
+  la t0, fp_buf
+  sd zero, 0(t0)
+  li t1, 0x3ff0000000000000
+  sd t1, 8(t0)
+  li t1, 0x4008000000000000
+  sd t1, 16(t0)
+
+  la t0, round_idx
+  sd zero, 0(t0)
+
+round_start:
+  la t0, round_idx
+  ld a0, 0(t0)
+  la a1, pmu_rounds
+  slli a2, a0, 6
+  add a1, a1, a2
+  # Selectors of this round, counters zeroed (all inhibited since the last round)
+  ld a3, 0(a1)
+  csrw mhpmevent3, a3
+  ld a3, 8(a1)
+  csrw mhpmevent4, a3
+  ld a3, 16(a1)
+  csrw mhpmevent5, a3
+  ld a3, 24(a1)
+  csrw mhpmevent6, a3
+  ld a3, 32(a1)
+  csrw mhpmevent7, a3
+  ld a3, 40(a1)
+  csrw mhpmevent8, a3
+  ld a3, 48(a1)
+  csrw mhpmevent9, a3
+  ld a3, 56(a1)
+  csrw mhpmevent10, a3
+  .irp n, 3, 4, 5, 6, 7, 8, 9, 10
+  csrw mhpmcounter\n, zero
+  .endr
+  sfence.vma
+  fence
+  fence.i
+  # Enter the workload in U-mode
+  li t0, MSTATUS_MPP
+  csrc mstatus, t0
+  la t0, u_work
+  csrw mepc, t0
+  csrw mcountinhibit, zero
+  mret
+
+round_end:
+  li t0, HPM_BITS
+  csrs mcountinhibit, t0
+  la t0, round_idx
+  ld a0, 0(t0)
+  la a1, pmu_rounds
+  slli a2, a0, 6
+  add a1, a1, a2
+  la a3, wh_pmu_ev
+  slli a2, a0, 7
+  add a3, a3, a2
+  addi a3, a3, 8
+  .irp n, 3, 4, 5, 6, 7, 8, 9, 10
+  csrr a4, mhpmevent\n
+  sd a4, (16 * (\n - 3))(a3)
+  csrr a4, mhpmcounter\n
+  sd a4, (16 * (\n - 3) + 8)(a3)
+  .endr
+  addi a0, a0, 1
+  sd a0, 0(t0)
+  li a1, N_ROUNDS
+  blt a0, a1, round_start
+  la a3, wh_pmu_ev
+  sd a0, 0(a3)
+  csrw satp, zero
+  sfence.vma
+  WH_PASS
+
+/* M-mode trap handler (direct mode); uses t0 and t1 only, which the workload leaves
+ * alone. Interrupt: the supervisor software interrupt, cleared. ecall from U: service
+ * a7. Illegal instruction: skipped. Anything else fails the test. */
+  .balign 4
+m_trap:
+  csrr t0, mcause
+  bltz t0, m_irq
+  li t1, 2
+  beq t0, t1, m_skip
+  li t1, 8
+  bne t0, t1, m_fail
+  li t1, SVC_EXIT
+  beq a7, t1, round_end
+  li t1, SVC_RAISE_SSI
+  bne a7, t1, m_skip
+  li t1, MIP_SSIP
+  csrs mip, t1
+m_skip:
+  csrr t0, mepc
+  addi t0, t0, 4
+  csrw mepc, t0
+  mret
+m_irq:
+  li t1, MIP_SSIP
+  csrc mip, t1
+  mret
+m_fail:
+  li a0, WH_TRAP_FAIL_BASE
+  add a0, a0, t0
+  j wh_exit
+
+/* The workload, in U-mode; leaves t0 and t1 to the handler. */
+  .balign 64
+u_work:
+  # F and D: an FP pair chain, a pair refused for its sources, FP memory, divide,
+  # conversions and a compare
+  la s7, fp_buf
+  fld fa0, 0(s7)
+  fld fa1, 8(s7)
+  fld fa2, 8(s7)
+  fld fa3, 0(s7)
+  fld fa4, 16(s7)
+  li s4, 32
+9:
+  fadd.d fa0, fa0, fa1
+  fmul.d fa0, fa0, fa2
+  fmadd.d fa3, fa1, fa2, fa3
+  fadd.d fa3, fa3, fa4
+  fsd fa0, 24(s7)
+  fld fa5, 24(s7)
+  fdiv.d fa6, fa5, fa4
+  fcvt.l.d s10, fa6, rtz
+  flt.d s11, fa5, fa4
+  fcvt.s.d fa7, fa0
+  addi s4, s4, -1
+  bnez s4, 9b
+
+  # Dependent add pairs (macro-op candidates)
+  li s2, 0
+  li s3, 0
+  li s4, 64
+1:
+  addi s2, s2, 1
+  add s3, s3, s2
+  addi s2, s2, 3
+  add s3, s3, s2
+  addi s4, s4, -1
+  bnez s4, 1b
+
+  # Data-dependent branches
+  li s5, 0x2545F491
+  li s4, 128
+2:
+  slli s6, s5, 13
+  xor s5, s5, s6
+  srli s6, s5, 7
+  xor s5, s5, s6
+  slli s6, s5, 17
+  xor s5, s5, s6
+  andi s6, s5, 1
+  beqz s6, 3f
+  addi s3, s3, 1
+3:
+  andi s6, s5, 6
+  bnez s6, 4f
+  addi s3, s3, 5
+4:
+  addi s4, s4, -1
+  bnez s4, 2b
+
+  # Misses: loads and stores to lines 4 KiB apart, two loads to one line
+  la s7, miss_buf
+  li s8, MISS_SETS
+5:
+  mv s9, s7
+  li s4, MISS_LINES
+6:
+  ld s10, 0(s9)
+  ld s11, 32(s9)
+  sd s4, 8(s9)
+  li a0, 4096
+  add s9, s9, a0
+  addi s4, s4, -1
+  bnez s4, 6b
+  addi s7, s7, 64
+  addi s8, s8, -1
+  bnez s8, 5b
+
+  # Store-to-load forwarding
+  la s7, fwd_buf
+  li s4, 8
+7:
+  sd s4, 0(s7)
+  ld s10, 0(s7)
+  add s3, s3, s10
+  addi s4, s4, -1
+  bnez s4, 7b
+
+  # Stores whose address waits for a divide, then a load of that address
+  la s7, order_buf
+  li a1, 21
+  li a2, 7
+  .rept 4
+  div a3, a1, a2
+  addi a3, a3, -3
+  add a4, s7, a3
+  sd a2, 0(a4)
+  ld a5, 0(s7)
+  add s3, s3, a5
+  addi s7, s7, 64
+  .endr
+
+  # Uncached loads and stores (scratch registers of the I/O region)
+  li s7, 0x20000000
+  li s4, 8
+8:
+  sd s4, 0(s7)
+  ld s10, 8(s7)
+  addi s7, s7, 16
+  addi s4, s4, -1
+  bnez s4, 8b
+
+  # Traps: ecalls served in M, illegal counter reads (mcounteren = 0), and the
+  # supervisor software interrupt raised by M and taken at the return to U
+  li a7, SVC_NOP
+  ecall
+  ecall
+  csrr s10, hpmcounter3
+  csrr s10, cycle
+  li a7, SVC_RAISE_SSI
+  ecall
+  nop
+  ecall
+  nop
+  li a7, SVC_EXIT
+  ecall
+  j m_fail
+
+  .section .rodata
+  .balign 8
+/* mhpmevent3..10 of each round */
+pmu_rounds:
+  .dword 94, 95, 96, 97, 98, 2, 8, 68
+  .dword U_ONLY | 94, U_ONLY | 95, U_ONLY | 98, M_ONLY | 98, 3, 9, 69, 1
+
+  .data
+  .balign 8
+round_idx:
+  .dword 0
+  .globl wh_pmu_ev
+wh_pmu_ev:
+  .dword 0
+  .fill 16 * N_ROUNDS, 8, 0
+
+  .bss
+  .balign 4096
+pt_root:
+  .skip 4096
+pt_l1:
+  .skip 4096
+pt_l0:
+  .skip 4096
+miss_buf:
+  .skip 4096 * MISS_LINES
+fwd_buf:
+  .skip 64
+fp_buf:
+  .skip 32
+order_buf:
+  .skip 256
