@@ -945,6 +945,17 @@ reads of fflags and fcsr, whose values are compared like every integer write.
        reach them (``+require_cover``)
      - test written
 
+   * - FPC-13
+     - F and D performance events (94 FP issued, 95 FP pairs formed, 96 FP pairs
+       refused for their sources, 97 FP register stalls, 98 F and D retired)
+     - ``top_vision_host_pmu_fp_events`` (bench only; the rounds of ``pmu_events`` with an
+       FP workload, U-only and M-only filters): 94, 95 and 98 against the bench's own
+       figures (``wh_tb_event_ref``: P6/P7 grants, FP pair entries written at
+       dispatch, F and D instructions on the trace); 96 and 97 printed, no independent
+       figure. ``wh_tb_events`` prints the totals of the FP event records in every
+       top-level test
+     - test written
+
 Known limits. QEMU 10.0 leaves mstatus.FS Clean after an instruction that writes an
 integer register and may raise flags (FEQ, FLT, FLE, FCVT to an integer) while the
 specification sets FS to Dirty for them (``fp_dirty``); no program reads mstatus after

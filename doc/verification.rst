@@ -45,8 +45,8 @@ Files
    * - ``wh_tb_trace_cycle.sv``, ``wh_tb_trace_monitor.sv``
      - One core cycle of the trace; the monitor that makes one per cycle.
    * - ``wh_tb_scoreboard.sv``, ``wh_tb_qemu_log.sv``, ``wh_tb_coverage.sv``,
-       ``wh_tb_cov_mem.sv``, ``wh_tb_cov_events.sv``, ``wh_tb_insn_info.sv``,
-       ``wh_tb_watchdog.sv``
+       ``wh_tb_cov_mem.sv``, ``wh_tb_cov_fp.sv``, ``wh_tb_cov_events.sv``,
+       ``wh_tb_insn_info.sv``, ``wh_tb_watchdog.sv``
      - Scoreboard (reference model, QEMU log, commit log); the commit-log
        reader and comparator; covergroups and the instruction properties
        they need; the cycle watchdog.
@@ -283,6 +283,16 @@ Coverage
   the model's memory at the epc; code is identity-mapped in every stream).
 * ``cg_retire``: instructions retired per cycle.
 
+``wh_tb_cov_fp`` samples the same records for F and D: ``cg_fp_pair`` (candidate FP
+pairs: an FMA-class tail, FADD, FSUB, FMUL or a fused multiply-add, whose operand's
+nearest older producer within the scope is an FMA-class head not already taken; by
+head and tail class, distance and mixed formats) and ``cg_fp_flag`` (each of NV, DZ,
+OF, UF and NX seen set by a retired read of fflags or fcsr). ``wh_tb_events`` adds the
+point ``c_fp_pair_formed`` from the core's FP-pair event record and prints the totals
+of the FP event records. Whether a formed FP pair was split by the deadlock breaker or
+had its tail killed is not covered (no event record names the class of a split pair or
+of a removed tail).
+
 ``wh_tb_cov_mem`` samples the model's record of each retired instruction (its
 physical address and size, which the trace does not carry): ``cg_alias`` (a
 load overlapping one of the last 64 stores, by retired distance and overlap,
@@ -426,7 +436,15 @@ reported through ``mwhbuserr``) and an error range in the scratch registers
 (uncached loads and stores take precise access faults), plus randomized
 back-pressure, jitter, out-of-order completion and interleaving;
 ``+rand_irq`` interrupts on all four inputs; ``+rand_debug`` 2 to 6 halt
-requests; ``+rand_flat`` the single-instruction stream alone (M-mode).
+requests; ``+rand_flat`` the single-instruction stream alone (M-mode);
+``+rand_fp=1`` (read by the generator itself) adds F and D instructions: the prologue
+sets mstatus.FS to Initial (the S- and U-mode prologue's mstatus value keeps it), loads
+f0..f31 from the data region (FLD for even, FLW for odd registers, so that unboxed
+binary32 operands occur) and clears fcsr; the stream then holds FP arithmetic of both
+formats with static rounding modes and DYN, fused multiply-adds, sign injection,
+min/max, compares, FCLASS, moves, conversions, FP loads and stores and their RVC forms,
+fflags/frm/fcsr accesses that keep frm in 0..4, and dependent FP chains by the stream's
+dependence bias; with ``+rand_traps`` also reserved static rounding modes.
 
 ``+dump_hex=<file>`` writes the generated image, which the model's standalone
 harness also runs. ``make regress SEEDS=N`` runs N more seeds (from
@@ -456,8 +474,10 @@ and ends with ``$finish`` or ``$fatal``.
 
 Registered in ``dv/tests.list``, for each configuration ``<cfg>``
 (``vision_host``, ``bringup_min``): ``top_<cfg>_<program>`` for every directed
-program of ``dv/tests/cases`` (``add_chain_nogroup`` without a QEMU log, since
-QEMU has no ``mwhctl``); ``top_<cfg>_random_s1`` and ``_random_s2`` (seeds 1
+program of ``dv/tests/cases`` (``add_chain_nogroup``, ``fp_pair_chain_nogroup`` and
+``pmu_fp_events`` without a QEMU log, since QEMU has no ``mwhctl`` and does not count
+the core's events); ``top_<cfg>_random_fp_s31`` to ``_s33`` (F and D in the stream,
+``+rand_fp=1``); ``top_<cfg>_random_s1`` and ``_random_s2`` (seeds 1
 and 2); ``top_<cfg>_random_axi_errors`` (seed 3, back-pressure, errors,
 traps); ``top_<cfg>_random_reset`` (seed 4, reset under traffic);
 ``top_<cfg>_random_irq_debug`` (seed 5, interrupts, halt requests, traps);
