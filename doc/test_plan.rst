@@ -956,6 +956,16 @@ reads of fflags and fcsr, whose values are compared like every integer write.
        top-level test
      - test written
 
+   * - FPC-14
+     - FP pair corner cases: the deadlock breaker on an FP pair, a branch kill of an FP
+       pair's tail but not its head
+     - ``top_vision_host_fp_pair_corners``: an FADD.D -> FMUL.D pair whose tail's other
+       operand comes from an uncached load between head and tail (only at the ROB
+       head, behind the head: the breaker must split the pair), 64 times; an FADD.D ->
+       FMUL.D pair behind an FDIV.D with a data-dependent branch between head and tail
+       (xorshift bits), 128 times; closed-form sums; log-match
+     - test written
+
 Known limits. QEMU 10.0 leaves mstatus.FS Clean after an instruction that writes an
 integer register and may raise flags (FEQ, FLT, FLE, FCVT to an integer) while the
 specification sets FS to Dirty for them (``fp_dirty``); no program reads mstatus after
