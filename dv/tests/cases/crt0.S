@@ -6,7 +6,8 @@
  * counters (mhpmevent3..10 = 81..85, the top-down slot classes retiring, bad
  * speculation, front end, memory bound, core bound, and 88..90, the
  * misprediction restarts whose correct-path fetch hit, their cycles and those
- * over 14 cycles; registers chapter, "Event numbers"), and calls main; main's
+ * over 14 cycles; registers chapter, "Event numbers"; an FP program selects the FP
+ * events 95, 94 and 98 on counters 8..10 instead), and calls main; main's
  * return value goes
  * to wh_exit. wh_exit(code): code 0 prints "PASS" on the UART and writes the
  * finisher pass value; any other code prints "FAIL xxxx" (16-bit code in hex)
@@ -14,6 +15,9 @@
  * code, so a code whose low byte is zero is written with low byte 0xFF to keep
  * the status non-zero; the UART line keeps the full code.
  * No register value left by a boot ROM or a reset is relied on.
+ * Built with -DWH_FP (the FP programs), _start also sets mstatus.FS to Initial,
+ * writes f0..f31 and fcsr with zero (the FP registers are not reset) and sets FS to
+ * Initial again, all before main; the other programs leave FS Off.
  */
 #include "wh_test.h"
 
@@ -29,6 +33,21 @@ _start:
   .endr
   la t0, wh_unexpected_trap
   csrw mtvec, t0
+#ifdef WH_FP
+  li t0, 0x6000
+  csrc mstatus, t0
+  li t0, 0x2000
+  csrs mstatus, t0
+  .irp reg, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, \
+    21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31
+  fmv.d.x f\reg, zero
+  .endr
+  csrw fcsr, zero
+  li t0, 0x6000
+  csrc mstatus, t0
+  li t0, 0x2000
+  csrs mstatus, t0
+#endif
   la sp, __stack_top
   la t0, __bss_start
   la t1, __bss_end
@@ -48,12 +67,23 @@ _start:
   csrw mhpmevent6, t0
   li t0, 85
   csrw mhpmevent7, t0
+#ifdef WH_FP
+  /* FP programs: FP pairs formed (95), FP instructions issued (94), F and D
+   * instructions retired (98) on mhpmcounter8..10 (registers chapter, "Event numbers") */
+  li t0, 95
+  csrw mhpmevent8, t0
+  li t0, 94
+  csrw mhpmevent9, t0
+  li t0, 98
+  csrw mhpmevent10, t0
+#else
   li t0, 88
   csrw mhpmevent8, t0
   li t0, 89
   csrw mhpmevent9, t0
   li t0, 90
   csrw mhpmevent10, t0
+#endif
   call main
   j wh_exit
 
