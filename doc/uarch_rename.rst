@@ -882,7 +882,12 @@ Verification
 ------------
 
 Bound checker ``wh_rename_chk`` (``dv/assert``) and unit test ``tb_rename``
-(``dv/unit/rename``). See the test's header and `Results`_.
+(``dv/unit/rename``). See the test's header and `Results`_. For F and D the
+checker adds: FP pairs of two FMA operations on P6 or P7 with an FP MOP tag,
+integer pairs without FP tails, the link bits of each kind of pair, an R4
+head's rs3 in field 2 with no own tail operand, the fixed ports of every FP
+operation, the class bits of the sources and of the destination against the
+entry's uop, distinct destinations per class, and the FP free-list capacity.
 
 Results
 ~~~~~~~
@@ -900,12 +905,16 @@ registers by class and number, and checks the FP sources, classes, field 2,
 and FP map after each drain. A planted test bug (the R4 field rule removed from
 ``wh_rename_form``, on a copy of the tree) was caught by the bench's model and
 by ``a_fp_pair_r4_field``. The bench does not count pending FP pairs nor R4
-heads apart, so how often the R4 completion path ran is not measured. The
-throughput phase gives 4.00 instructions a cycle at
-vision-host (2.00 at bringup-min) with a latency of 2 cycles from decode to
+heads apart, so how often the R4 completion path ran is not measured.
+At the top level, ``make test TESTS="top_vision_host_rv64i_alu
+top_vision_host_random_s1 top_vision_host_fp_pair_chain"`` passes with the
+checker bound; the bringup-min top-level tests were not run with this version.
+The throughput phase gives 4.00 instructions a cycle at vision-host (2.00 at
+bringup-min) with a latency of 2 cycles from decode to
 DS, with the input skid buffer and decode's registered ready checked against
 the bench's model of the buffer; the LSQ entries' PC bits are checked against
-the bench's FTQ stand-in. Synthesis: ``syn/README.rst``.
+the bench's FTQ stand-in. Synthesis: ``syn/README.rst`` (its figures predate
+the F and D changes; the unit was not synthesized again).
 
 Differences from the specification
 ----------------------------------
