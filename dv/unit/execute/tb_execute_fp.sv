@@ -65,6 +65,7 @@ module tb_execute_fp;
     xlen_t value;
     xlen_t old_value;
     int old_ready;
+    int old_settled;
     bit spec;              // carries load slot `slot`
     int slot;
     xlen_t base;
@@ -220,6 +221,7 @@ module tb_execute_fp;
     if (e.dst.fp) begin
       e.old_value = fval[e.dst.idx];
       e.old_ready = fready[e.dst.idx];
+      e.old_settled = fsettled[e.dst.idx];
       fval[e.dst.idx] = e.value;
       fready[e.dst.idx] = ready;
       fpend[e.dst.idx] = 1'b1;
@@ -227,6 +229,7 @@ module tb_execute_fp;
     end else begin
       e.old_value = xval[e.dst.idx];
       e.old_ready = xready[e.dst.idx];
+      e.old_settled = xsettled[e.dst.idx];
       xval[e.dst.idx] = e.value;
       xready[e.dst.idx] = ready;
       xpend[e.dst.idx] = 1'b1;
@@ -241,12 +244,12 @@ module tb_execute_fp;
       fval[e.dst.idx] = e.old_value;
       fready[e.dst.idx] = e.old_ready;
       fpend[e.dst.idx] = 1'b0;
-      fsettled[e.dst.idx] = e.old_ready;
+      fsettled[e.dst.idx] = e.old_settled;
     end else begin
       xval[e.dst.idx] = e.old_value;
       xready[e.dst.idx] = e.old_ready;
       xpend[e.dst.idx] = 1'b0;
-      xsettled[e.dst.idx] = e.old_ready;
+      xsettled[e.dst.idx] = e.old_settled;
     end
   endtask
 
@@ -369,7 +372,7 @@ module tb_execute_fp;
     int lat;
     bit fmt_d;
     bit pair;
-    int link;
+    logic [3:1] link;  // tail operands (a, b, c) that take the head's result
     fflags_t fl;
     xlen_t va;
     xlen_t vb;
@@ -507,24 +510,25 @@ module tb_execute_fp;
       tail_link_t tl;
       op = fma_fp_op($urandom_range(0, 6));
       t = base_uop(FU_FMA, op, 1'($urandom_range(0, 1)), e2);
-      link = (op inside {FP_MADD, FP_MSUB, FP_NMSUB, FP_NMADD}) ? $urandom_range(1, 3) :
-          $urandom_range(1, 2);
+      link = (op inside {FP_MADD, FP_MSUB, FP_NMSUB, FP_NMADD}) ? 3'($urandom_range(1, 7)) :
+          3'($urandom_range(1, 3));
       tl = '0;
       h = e.value;
       o = vc;  // read in RF before the head's write
       for (int k = 1; k <= 3; k++) begin
-        if (k == link) begin
+        if (link[k]) begin
           set_src(t, k, e.dst);
         end else if (k < 3 || op inside {FP_MADD, FP_MSUB, FP_NMSUB, FP_NMADD}) begin
           set_src(t, k, own);
         end
       end
-      tl.src1 = (link == 1);
-      tl.src2 = (link == 2);
-      tl.src3 = (link == 3);
-      ta = (link == 1) ? h : o;
-      tb = (link == 2) ? h : o;
-      tc = (link == 3) ? h : o;
+      tl.src1 = link[1];
+      tl.src2 = link[2];
+      tl.src3 = link[3];
+      ta = link[1] ? h : o;
+      tb = link[2] ? h : o;
+      tc = link[3] ? h : o;
+      if (!$onehot(link)) n_ops["fma pair, two or three links"]++;
       e2.value = ref_fma(op, t, ta, tb, tc, fl);
       e2.flags = fl;
       e2.cycle = c + 9;
