@@ -1284,6 +1284,17 @@ FP values from the FPU benches' DPI-C reference), never from the RTL:
   own benches test the kill and clear paths), FP results consumed by the
   integer ports (only P7 reads P6's integer results), lane 1's store tails.
 
+Results of the FP part on this tree: ``make test
+TESTS="execute_fp_bringup_min"`` passes (30,000 random cycles: 37,525 FP
+completions, 1,797 and 1,733 pairs on P6 and P7 of which 1,670 with a tail
+linking two or three operands, 4,935 FP stores, 55,956 register reads through
+the trace ports, 55 flushes removing 334 operations, 2,236 operations squashed
+by replays); ``execute_fp_vision_host`` passes likewise (37,672 FP
+completions, 1,774 and 1,719 pairs, 64 flushes, 2,150 squashed operations).
+``execute_vision_host``, ``execute_bringup_min`` and ``execute_fu`` pass with
+the FP ports in the unit (their FP ports idle). No
+synthesis of the unit with the FP ports has been run, and no layout.
+
 Not implemented
 ---------------
 
