@@ -1295,6 +1295,19 @@ completions, 1,774 and 1,719 pairs, 64 flushes, 2,150 squashed operations).
 the FP ports in the unit (their FP ports idle). No
 synthesis of the unit with the FP ports has been run, and no layout.
 
+Top level with the other units of this tree (``make test``): in bringup-min
+``top_bringup_min_rv64i_alu``, ``random_s1``, ``fp_pair_chain``, ``fp_round``,
+``fp_flags`` and ``fp_pair_corners`` pass; ``fp_arith_s``, ``fp_arith_d``,
+``fp_nan``, ``fp_mem_fwd``, ``fp_matmul`` and ``random_fp_s31`` retire every
+instruction as the reference model and QEMU's commit log have it and fail only
+the bench's check of the load and store event counts against the commit trace
+(for example ``fp_arith_d``: loads 12 counted against 8 in the trace). In
+vision-host ``top_vision_host_rv64i_alu``, ``random_s1`` and ``fp_pair_chain``
+pass (the FP pair chain at 0.250 instructions a cycle, the chapter "F and D in
+the core"'s 2 x ``FMA_LATENCY`` for a pair); ``fp_matmul``, ``fp_arith_d`` and
+``random_fp_s31`` fail only that event check. The other top-level tests were
+not run on this tree.
+
 Not implemented
 ---------------
 
