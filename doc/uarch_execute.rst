@@ -1284,6 +1284,30 @@ FP values from the FPU benches' DPI-C reference), never from the RTL:
   own benches test the kill and clear paths), FP results consumed by the
   integer ports (only P7 reads P6's integer results), lane 1's store tails.
 
+Results of the FP part on this tree: ``make test
+TESTS="execute_fp_bringup_min"`` passes (30,000 random cycles: 37,525 FP
+completions, 1,797 and 1,733 pairs on P6 and P7 of which 1,670 with a tail
+linking two or three operands, 4,935 FP stores, 55,956 register reads through
+the trace ports, 55 flushes removing 334 operations, 2,236 operations squashed
+by replays); ``execute_fp_vision_host`` passes likewise (37,672 FP
+completions, 1,774 and 1,719 pairs, 64 flushes, 2,150 squashed operations).
+``execute_vision_host``, ``execute_bringup_min`` and ``execute_fu`` pass with
+the FP ports in the unit (their FP ports idle). No
+synthesis of the unit with the FP ports has been run, and no layout.
+
+Top level with the other units of this tree (``make test``): in bringup-min
+``top_bringup_min_rv64i_alu``, ``random_s1``, ``fp_pair_chain``, ``fp_round``,
+``fp_flags`` and ``fp_pair_corners`` pass; ``fp_arith_s``, ``fp_arith_d``,
+``fp_nan``, ``fp_mem_fwd``, ``fp_matmul`` and ``random_fp_s31`` retire every
+instruction as the reference model and QEMU's commit log have it and fail only
+the bench's check of the load and store event counts against the commit trace
+(for example ``fp_arith_d``: loads 12 counted against 8 in the trace). In
+vision-host ``top_vision_host_rv64i_alu``, ``random_s1`` and ``fp_pair_chain``
+pass (the FP pair chain at 0.250 instructions a cycle, the chapter "F and D in
+the core"'s 2 x ``FMA_LATENCY`` for a pair); ``fp_matmul``, ``fp_arith_d`` and
+``random_fp_s31`` fail only that event check. The other top-level tests were
+not run on this tree.
+
 Not implemented
 ---------------
 
