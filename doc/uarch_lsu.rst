@@ -1371,8 +1371,9 @@ physical page, or for a load that forwarded from a store younger than the late
 store; a record when the source is older than it; a load in TR in the store's
 WB cycle replays and forwards; after the periodic clear the pair is not held.
 
-Run for this release (``make test TESTS="lsu lsu_order"``, seed 1, with the
-PC-indexed predictor and the scheduler hold): both pass. ``lsu``: vision-host
+Run for the integer release, before the FP accesses were added to the bench
+(``make test TESTS="lsu lsu_order"``, seed 1, with the PC-indexed predictor
+and the scheduler hold): both pass. ``lsu``: vision-host
 53,764 cycles, 5,958 instructions retired, 849 ordering-violation records (61
 refetch flushes from them; most marked loads were removed first by a kill, trap
 or other flush), 3,564 store-set waits, 1 SC success; bringup-min 44,729
@@ -1395,9 +1396,33 @@ as serializing and flushes everything younger (a refetch flush), so an SC
 dispatched behind its LR was always removed, and the next SCs, drawn at random
 and often far later, came after a trap had cleared the reservation. Neither the
 RTL nor the expectation was wrong; the stimulus now makes the constrained
-sequence after the LR's retirement (above). ``make test TESTS=lsu`` (seed 1):
-vision-host SC ok 25, fail 55; bringup-min SC ok 29, fail 55; every value,
-order and exception check passes, and so does the end check.
+sequence after the LR's retirement (above). ``make test TESTS=lsu`` (seed 1,
+integer release): vision-host SC ok 25, fail 55; bringup-min SC ok 29, fail
+55; every value, order and exception check passes, and so does the end check.
+
+FP loads and stores in ``lsu``: a word or doubleword load or store of the
+random stream is FLW, FLD, FSW or FSD with probability 0.35, drawn from a
+random stream of its own (the other draws of a seed are those of the integer
+bench; their timing differs, since an FP load always has a destination); an
+FP store is
+never a store tail (no computed address) and never takes the late-data path.
+The bench's model gives FLW its word with bits 63:32 set, FLD its doubleword;
+it checks ``ld_wb.fp`` against the instruction's class on every write and
+``lsu_wakeup.fp`` against the class of the write it follows, and requires, in
+each configuration, an FP load and an FP store retired, an uncached FP load,
+and an FLW that forwarded from an integer store (the bench finds the
+forwarding store from the design's WB record, for the count only).
+``make test TESTS="lsu lsu_order"`` (seed 1), both pass. ``lsu``: vision-host
+55,666 cycles, 5,944 retired, 334 FP loads retired (36 uncached, 145 FLW
+forwarded from an integer store), 322 FP stores, 840 ordering-violation
+records (67 flushes), 3,621 store-set waits, SC ok 24, fail 53; bringup-min
+42,789 cycles, 6,870 retired, 361 FP loads (40 uncached, 10 FLW forwarded from
+an integer store), 292 FP stores, 97 records (38 flushes), 102 store-set
+waits, SC ok 27, fail 55. ``lsu_order`` drives integer accesses only. Three faults planted in a copy of the RTL (deliberate
+test faults, not in the product) were each caught by ``lsu``: no NaN-boxing in
+the WB data path (``a_nan_box``), no NaN-boxing of an uncached FLW in the head
+engine (``a_nan_box``), and the register class dropped on the re-execution path
+from the VA RAM (the bench's ``ld_wb`` class check).
 
 The bump case of the slot arbiter is required only where the LQ has more than
 ``STARVE_LIMIT`` entries: a bump needs new loads in five consecutive cycles,
