@@ -1430,7 +1430,11 @@ each with its own LQ entry, which an LQ of four entries cannot hold.
 
 Lint: Verilator ``-Wall`` and slang (``lint/slang.flags``) of ``wh_lsu`` alone
 in both configurations report nothing in ``rtl/lsu`` (the unconnected
-interface signals of a unit linted alone aside).
+interface signals of a unit linted alone aside). With the FP accesses,
+Verilator ``-Wall`` and slang of ``wh_core`` in both configurations (the
+commands of ``make lint``) report nothing in ``rtl/lsu``; what they report
+is in the F and D signals of other units (interfaces and execute), and
+Verible's format check passes on every file of the unit and its bench.
 
 ``tb_lsu`` with seed 2 (outside the test list; run before the constrained
 LR/SC sequences were added, not run again since): every value, order and
@@ -1441,5 +1445,10 @@ random stream seldom keeps a reservation from an LR to a later SC through the
 traps and flushes between them. This is a limit of the stimulus, not of the
 unit (the model agrees with every SC result).
 
+Top-level tests run on the integer core with these FP changes (``make test``,
+one configuration at a time): ``top_*_rv64i_alu``, ``top_*_random_s1``,
+``top_*_pmu_events`` and ``top_*_pmu_csr`` in both configurations pass.
+
 Not run: synthesis and timing (the timing figures in this chapter are
-gate-level estimates), other seeds, the top-level tests.
+gate-level estimates), other seeds of the unit benches, the other top-level
+tests.
