@@ -1179,13 +1179,17 @@ bringup-min) and N the number of ROB entries.
      - rob
      -
    * - 68
-     - Loads retired (LOAD-opcode and compressed loads; LR is counted by 69)
+     - Loads retired: every instruction that takes a load-queue entry (the
+       LOAD and LOAD-FP opcodes and the compressed loads, FLW, FLD, C.FLD
+       and C.FLDSP included; LR is counted by 69)
      - W
      - rob
      -
    * - 69
-     - Stores retired, with LR, SC and the AMOs (every instruction that takes a
-       store-queue entry)
+     - Stores retired, with LR, SC, the AMOs and the FP stores (every
+       instruction that takes a store-queue entry: the STORE, STORE-FP and AMO
+       opcodes and the compressed stores, FSW, FSD, C.FSD and C.FSDSP
+       included)
      - W
      - rob
      -
