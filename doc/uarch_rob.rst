@@ -1265,7 +1265,10 @@ into ``fflags`` removed, FS missing from the ``sstatus`` write mask (``csr``).
 Lint (Verilator
 ``-Wall``, slang with the project flags) and the Yosys elaboration check were
 run on each unit in both configurations through wrappers that drive every
-interface input; the units are not yet instantiated in ``wh_core``.
+interface input, before the units were instantiated in ``wh_core``. With F and
+D, Verilator ``-Wall`` and slang on ``wh_core`` in both configurations report
+nothing in ``rtl/rob`` and ``rtl/csr``; the Yosys elaboration check was not run
+on the F and D changes.
 
 Interface additions used by these units
 ---------------------------------------
