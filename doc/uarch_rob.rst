@@ -1270,6 +1270,18 @@ D, Verilator ``-Wall`` and slang on ``wh_core`` in both configurations report
 nothing in ``rtl/rob`` and ``rtl/csr``; the Yosys elaboration check was not run
 on the F and D changes.
 
+Top level with every unit's F and D changes (``make test``, vision-host only;
+bringup-min was not run): ``top_vision_host_rv64i_alu``, ``random_s1``,
+``zicsr``, ``priv_mstatus``, ``fp_flags``, ``fp_round`` and ``fp_pair_chain``
+pass. ``fp_arith_s``, ``fp_arith_d``, ``fp_nan``, ``fp_fs_off``, ``fp_context``,
+``fp_rvc``, ``fp_mem_fwd``, ``fp_matmul``, ``pmu_fp_events``, ``random_fp_s31``
+and ``random_fp_s33`` fail only on the bench's check of the retired load and
+store counts against the trace: the bench counts integer load and store
+encodings, while ``loads_committed`` and ``stores_committed`` count every entry
+with ``is_load`` or ``is_store``, FP loads and stores included (which of the two
+the event definitions mean is open). ``random_fp_s32`` ran past the 600 s
+wall-clock limit.
+
 Interface additions used by these units
 ---------------------------------------
 
