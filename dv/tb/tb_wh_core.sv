@@ -224,6 +224,7 @@ module tb_wh_core #(
       .iss_valid         (u_dut.issue.valid),
       .iss_uop           (u_dut.issue.uop),
       .iss_is_pair       (u_dut.issue.is_pair),
+      .iss_fp_is_pair    (u_dut.issue.fp_is_pair),
       .mop_feedback_valid(u_dut.mop_feedback.valid),
       .ld_resolve        (u_dut.wakeup.ld_resolve),
       .stset_hold        (u_dut.wakeup.stset_hold),

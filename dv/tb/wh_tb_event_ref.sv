@@ -56,6 +56,7 @@ module wh_tb_event_ref #(
   input logic [wh_core_pkg::NUM_PORTS-1:0]   iss_valid,
   input wh_core_pkg::exe_uop_t [wh_core_pkg::NUM_PORTS-1:0] iss_uop,
   input logic [1:0]                          iss_is_pair,
+  input logic [1:0]                          iss_fp_is_pair,
   input logic                                mop_feedback_valid,
   input wh_core_pkg::ld_resolve_t            ld_resolve,
   input wh_core_pkg::stset_hold_t [wh_cfg_pkg::MAX_DECODE_WIDTH-1:0] stset_hold,
@@ -324,13 +325,18 @@ module wh_tb_event_ref #(
       foreach (unit_amb[k]) unit_amb[k] = 0;
       unit_now[index_of(1)] = 1;
       unit_now[index_of(80)] = 64'(W);
-      // 3: grants on the six ports, a pair two, at most 7
+      // 3: grants on the eight ports, a pair two (an integer pair on P0 or P1, an FP pair
+      // on P6 or P7), at most 12
       n = 0;
       for (int p = 0; p < wh_core_pkg::NUM_PORTS; p++) begin
         if (iss_valid[p]) n++;
         if (p < 2 && iss_valid[p] && iss_is_pair[p]) n++;
+        if (p >= int'(wh_core_pkg::PORT_FP0) && iss_valid[p] &&
+            iss_fp_is_pair[p-int'(wh_core_pkg::PORT_FP0)]) begin
+          n++;
+        end
       end
-      unit_now[index_of(3)] = (n > 7) ? 7 : n;
+      unit_now[index_of(3)] = (n > 12) ? 12 : n;
       // 4: no instruction handed from the instruction buffer to decode
       unit_now[index_of(4)] = (|fetch_valid && fetch_ready) ? 0 : 1;
       // 8: pairs written as one IQ entry, a pending pair when its tail completes it
