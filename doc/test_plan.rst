@@ -939,10 +939,12 @@ reads of fflags and fcsr, whose values are compared like every integer write.
        head and tail operation class: add/sub, mul, fused multiply-add; points
        ``cg_fp_pair_head_<class>`` and ``cg_fp_pair_tail_<class>``) and ``cg_fp_flag``
        (each flag seen set by a read of fflags or fcsr: ``cg_fp_flag_<nv|dz|of|uf|nx>``);
-       ``wh_tb_events``: FP pairs formed, split by the deadlock breaker and a formed FP
-       pair whose tail is removed without retiring (``c_fp_pair_formed``,
-       ``c_fp_pair_split``, ``c_fp_pair_tail_killed``), required by the FP tests that
-       reach them (``+require_cover``)
+       ``wh_tb_events``: FP pairs formed (``c_fp_pair_formed``, from the core's event
+       record); ``wh_tb_cov_fp_probe`` (bound into each issue-queue entry): an FP pair
+       split by the deadlock breaker (``c_fp_pair_split``) and a branch kill of an FP
+       pair's tail alone while it waits in the queue (``c_fp_pair_tail_killed``; a tail
+       killed in the FMA pipe's waiting station is not covered); each required by the
+       FP tests that reach it (``+require_cover``, ``dv/coverage/cover_points.list``)
      - test written
 
    * - FPC-13

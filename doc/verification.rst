@@ -289,9 +289,11 @@ nearest older producer within the scope is an FMA-class head not already taken; 
 head and tail class, distance and mixed formats) and ``cg_fp_flag`` (each of NV, DZ,
 OF, UF and NX seen set by a retired read of fflags or fcsr). ``wh_tb_events`` adds the
 point ``c_fp_pair_formed`` from the core's FP-pair event record and prints the totals
-of the FP event records. Whether a formed FP pair was split by the deadlock breaker or
-had its tail killed is not covered (no event record names the class of a split pair or
-of a removed tail).
+of the FP event records. ``wh_tb_cov_fp_probe``, bound into every issue-queue entry,
+counts ``c_fp_pair_split`` (the deadlock breaker splits an FP pair) and
+``c_fp_pair_tail_killed`` (a branch kill removes an FP pair's tail but not its head
+while the pair waits in the queue); a tail killed after the pair has issued (in the FMA
+pipe's waiting station) is not covered.
 
 ``wh_tb_cov_mem`` samples the model's record of each retired instruction (its
 physical address and size, which the trace does not carry): ``cg_alias`` (a

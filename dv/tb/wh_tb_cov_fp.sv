@@ -8,7 +8,8 @@
 // - cg_fp_flag: each of the five flags seen set by a retired read of fflags or fcsr (the
 //   flags accrued by the instructions before it; the trace carries no flags).
 // Whether the core formed, split or killed a pair is not visible here (wh_tb_events
-// counts the pairs formed from the core's event record). The class keeps its own counts
+// counts the pairs formed from the core's event record, wh_tb_cov_fp_probe the splits and
+// tail kills in the issue queue). The class keeps its own counts
 // and exports them as named cover points (wh_tb_cover_pkg): cg_fp_pair_head_<class>,
 // cg_fp_pair_tail_<class>, cg_fp_pair_<head>_<tail>, cg_fp_pair_mixed_fmt and
 // cg_fp_flag_<nv|dz|of|uf|nx>.
