@@ -384,19 +384,21 @@ module wh_tb_events #(
     end
   end
 
-  // Loads and stores as the ROB counts them: the LOAD opcode and the compressed loads;
-  // the STORE and AMO opcodes (LR, SC and AMOs take a store-queue entry) and the
-  // compressed stores
+  // Loads and stores as the ROB counts them: the LOAD and LOAD-FP opcodes and the
+  // compressed loads (C.FLD and C.FLDSP among them); the STORE, STORE-FP and AMO opcodes
+  // (LR, SC and AMOs take a store-queue entry) and the compressed stores (C.FSD and
+  // C.FSDSP among them)
   function automatic bit is_load_insn(logic [31:0] i);
-    if (i[1:0] == 2'b11) return i[6:0] == 7'h03;
-    return (i[1:0] == 2'b00 && i[15:13] inside {3'b010, 3'b011}) ||
+    if (i[1:0] == 2'b11) return i[6:0] == 7'h03 || i[6:0] == 7'h07;
+    return (i[1:0] == 2'b00 && i[15:13] inside {3'b001, 3'b010, 3'b011}) ||
+        (i[1:0] == 2'b10 && i[15:13] == 3'b001) ||
         (i[1:0] == 2'b10 && i[15:13] inside {3'b010, 3'b011} && i[11:7] != 5'd0);
   endfunction
 
   function automatic bit is_store_insn(logic [31:0] i);
-    if (i[1:0] == 2'b11) return i[6:0] == 7'h23 || i[6:0] == 7'h2F;
-    return (i[1:0] == 2'b00 && i[15:13] inside {3'b110, 3'b111}) ||
-        (i[1:0] == 2'b10 && i[15:13] inside {3'b110, 3'b111});
+    if (i[1:0] == 2'b11) return i[6:0] == 7'h23 || i[6:0] == 7'h2F || i[6:0] == 7'h27;
+    return (i[1:0] == 2'b00 && i[15:13] inside {3'b101, 3'b110, 3'b111}) ||
+        (i[1:0] == 2'b10 && i[15:13] inside {3'b101, 3'b110, 3'b111});
   endfunction
 
   always @(posedge clk) begin
