@@ -126,6 +126,7 @@ module wh_tb_event_ref #(
   // Trace records lag the commit cycle by two cycles
   localparam int unsigned TRACE_LAG = 2;
   localparam int unsigned NEV = 71;
+  localparam int unsigned FIRST_FP_EVENT = 94;
   localparam int unsigned MAXR = 32;
   localparam int unsigned NMODE = 5;  // U, S, (2 unused), M, unknown
   localparam int unsigned MODE_UNKNOWN = 4;
@@ -941,6 +942,8 @@ module wh_tb_event_ref #(
     int unsigned     n_bad;
     int unsigned     n_none;
     bit              seen[NEV];
+    bit              any_int;
+    bit              any_fp;
     failed_events = "";
     if (elf_path == "") return "";
     elf = new();
@@ -1072,8 +1075,17 @@ module wh_tb_event_ref #(
         end
       end
     end
+    // pmu_events programs every event of the integer core, pmu_fp_events every F and D
+    // event (94 to 98): each group is required once the program programs one of it
+    any_int = 1'b0;
+    any_fp = 1'b0;
     for (int k = 0; k < NEV; k++) begin
-      if (EVENTS[k] != 255 && !seen[k]) begin
+      if (seen[k] && EVENTS[k] >= FIRST_FP_EVENT && EVENTS[k] != 255) any_fp = 1'b1;
+      if (seen[k] && EVENTS[k] < FIRST_FP_EVENT) any_int = 1'b1;
+    end
+    for (int k = 0; k < NEV; k++) begin
+      if (EVENTS[k] != 255 && !seen[k] &&
+          (EVENTS[k] >= FIRST_FP_EVENT ? any_fp : any_int)) begin
         $display("tb: PMU EVENTS: event %0d was not programmed in any round", EVENTS[k]);
         if (first == "") first = $sformatf("event %0d was not programmed in any round", EVENTS[k]);
       end
