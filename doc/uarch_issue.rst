@@ -1208,6 +1208,22 @@ and tail, one result per FP port and cycle (from its own model of the result
 cycles), no FMA entering the pipe with a pair's tail, and FDIV only with
 ``fdiv_ready`` and not within two cycles of the previous one.
 
+Run with the F and D units merged into the core (vision-host top-level bench,
+C++ compiled at -O0 because of the machine's load, programs started with the
+bench's own arguments): ``top_vision_host_rv64i_alu``,
+``top_vision_host_add_chain`` (dependent chain 0.978 a cycle, target 0.9 met),
+``top_vision_host_add_chain_nogroup`` (0.499), ``top_vision_host_load_use``
+(3 cycles), ``top_vision_host_fp_pair_chain`` (4,100 FP pairs formed; the FP
+chain runs at 0.250 a cycle, as the pair timing above gives with
+``FMA_LATENCY`` 4), ``top_vision_host_fp_pair_chain_nogroup`` (0.250) and
+``top_vision_host_fp_pair_corners`` pass, with the bound checker on and no
+assertion failing. ``top_vision_host_fp_arith_d`` and
+``top_vision_host_fp_matmul`` fail on the bench's check of the load and store
+event counts against the commit trace (not a scheduler check; not
+investigated here). ``top_vision_host_random_s1`` and
+``top_vision_host_random_fp_s31`` timed out (600 s, at -O0) and did not
+finish; the bringup-min top-level tests were not run.
+
 Not implemented
 ---------------
 

@@ -346,7 +346,8 @@ module wh_core #(
   // ---------------------------------------------------------------------------
   wh_issue #(
       .CFG        (CFG),
-      .MUL_LATENCY(wh_execute_pkg::MUL_LATENCY)
+      .MUL_LATENCY(wh_execute_pkg::MUL_LATENCY),
+      .FMA_LATENCY(wh_fpu_pkg::FMA_LATENCY)
   ) u_issue (
       .clk         (core_clk),
       .rst_n       (core_rst_sync_n),
