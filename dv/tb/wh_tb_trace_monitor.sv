@@ -5,7 +5,9 @@
 // trace port): trace_retire_count at most the slot count, trace_valid set exactly for
 // slots 0..count-1, and no record from the second edge after the core reset is
 // asserted until it is released. Each slot's record carries rd_fp (trace_rd_fp): the
-// destination is an FP register and the write data its 64 bits.
+// destination is an FP register and the write data its 64 bits. +ignore_trace_rd_fp
+// takes every destination as an integer register, for a core whose trace does not drive
+// trace_rd_fp; it can then check integer programs only (an FP write is reported).
 class wh_tb_trace_monitor;
   virtual wh_tb_trace_if           vif;
   virtual wh_tb_irq_if             irq_vif;
@@ -15,6 +17,7 @@ class wh_tb_trace_monitor;
   wh_tb_clock_count                clk;
   mailbox #(wh_tb_trace_cycle)     mbx;
   protected int unsigned           reset_edges;
+  protected bit                    ignore_rd_fp;
 
   function new(virtual wh_tb_trace_if vif_arg, virtual wh_tb_irq_if irq_vif_arg, wh_tb_cfg cfg_arg,
                wh_tb_io io_arg, wh_tb_status status_arg, wh_tb_clock_count clk_arg,
@@ -27,6 +30,10 @@ class wh_tb_trace_monitor;
     clk = clk_arg;
     mbx = mbx_arg;
     reset_edges = 0;
+    ignore_rd_fp = $test$plusargs("ignore_trace_rd_fp");
+    if (ignore_rd_fp) begin
+      $display("tb: +ignore_trace_rd_fp: trace_rd_fp is not read; FP destinations are not checked");
+    end
   endfunction
 
   // One core clock edge.
@@ -82,7 +89,7 @@ class wh_tb_trace_monitor;
       r.pc = vif.cb.pc[s];
       r.insn = vif.cb.insn[s];
       r.rd_valid = vif.cb.rd_valid[s];
-      r.rd_fp = vif.cb.rd_fp[s];
+      r.rd_fp = ignore_rd_fp ? 1'b0 : vif.cb.rd_fp[s];
       r.rd = vif.cb.rd[s];
       r.rd_data = vif.cb.rd_data[s];
       r.priv = vif.cb.priv;
