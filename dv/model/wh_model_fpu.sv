@@ -306,7 +306,11 @@ class wh_model_fpu;
       FPO_CVT_F_F: r = fpref_cvt(0, fmt, 0, int'(d.rm), a, fl);
       FPO_CVT_X_F: r = fpref_cvt(1, fmt, int'(d.ifmt), int'(d.rm), a, fl);
       FPO_CVT_F_X: r = fpref_cvt(2, fmt, int'(d.ifmt), int'(d.rm), xa, fl);
-      default: r = compute_misc(d, a, b, xa, fl);
+      FPO_SGNJ, FPO_SGNJN, FPO_SGNJX, FPO_MIN, FPO_MAX, FPO_EQ, FPO_LT, FPO_LE, FPO_CLASS,
+          FPO_MV_X_F, FPO_MV_F_X:
+      r = compute_misc(d, a, b, xa, fl);
+      FPO_LOAD, FPO_STORE: r = 64'd0;  // executed by the hart
+      default: r = 64'd0;
     endcase
     flags = 5'(fl);
     return r;
@@ -357,6 +361,10 @@ class wh_model_fpu;
       // The moves transfer the bits: FMV.X.W takes the low 32 bits, boxed or not.
       FPO_MV_X_F: return d.dbl ? a : {{32{a[31]}}, a[31:0]};
       FPO_MV_F_X: return box(d.dbl, xa);
+      // the rounding operations, loads and stores are not computed here
+      FPO_LOAD, FPO_STORE, FPO_MADD, FPO_MSUB, FPO_NMSUB, FPO_NMADD, FPO_ADD, FPO_SUB, FPO_MUL,
+          FPO_DIV, FPO_SQRT, FPO_CVT_F_F, FPO_CVT_X_F, FPO_CVT_F_X:
+      return 64'd0;
       default: return 64'd0;
     endcase
   endfunction

@@ -533,23 +533,19 @@ class wh_model_hart;
     src_unknown = (d.rs1_int && !x_known[d.rs1]) || (d.rs1_fp && !f_known[d.rs1]) ||
         (d.rs2_fp && !f_known[d.rs2]) || (d.rs3_fp && !f_known[d.rs3]);
     dest_fp = d.rd_fp;
-    case (d.op)
-      FPO_LOAD: begin
-        if (!do_load(x[d.rs1] + d.imm, d.size, 1'b0, d.rd, v)) return;
-        wr_f(d.rd, wh_model_fpu::box(d.dbl, v));
-      end
-      FPO_STORE: begin
-        if (!do_store(x[d.rs1] + d.imm, f[d.rs2], d.size)) return;
-        if (!f_known[d.rs2] && !cur.mem_io) mark_unknown(cur.mem_paddr, d.size);
-      end
-      default: begin
-        v = wh_model_fpu::compute(d, f[d.rs1], f[d.rs2], f[d.rs3], x[d.rs1], fl);
-        if (d.rd_fp) wr_f(d.rd, v);
-        else wr(d.rd, v);
-        csr.accrue_fflags(fl);
-        if (src_unknown) csr.fflags_unknown = 1'b1;
-      end
-    endcase
+    if (d.op == FPO_LOAD) begin
+      if (!do_load(x[d.rs1] + d.imm, d.size, 1'b0, d.rd, v)) return;
+      wr_f(d.rd, wh_model_fpu::box(d.dbl, v));
+    end else if (d.op == FPO_STORE) begin
+      if (!do_store(x[d.rs1] + d.imm, f[d.rs2], d.size)) return;
+      if (!f_known[d.rs2] && !cur.mem_io) mark_unknown(cur.mem_paddr, d.size);
+    end else begin
+      v = wh_model_fpu::compute(d, f[d.rs1], f[d.rs2], f[d.rs3], x[d.rs1], fl);
+      if (d.rd_fp) wr_f(d.rd, v);
+      else wr(d.rd, v);
+      csr.accrue_fflags(fl);
+      if (src_unknown) csr.fflags_unknown = 1'b1;
+    end
     if (d.dirty) csr.set_fs_dirty();
   endfunction
 

@@ -234,7 +234,6 @@ package wh_model_pkg;
     input longint unsigned a,
     output int flags
   );
-  import "DPI-C" function int fpref_selftest();
 
   `include "wh_commit_rec.sv"
   `include "wh_trap_rec.sv"

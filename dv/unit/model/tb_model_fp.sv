@@ -16,6 +16,9 @@
 module tb_model_fp;
   import wh_model_pkg::*;
 
+  // Self-test of the DPI-C reference (hand-computed vectors): the number of mismatches.
+  import "DPI-C" function int fpref_selftest();
+
   localparam bit [63:0] CODE = 64'h8000_0000;
   localparam bit [63:0] DATA = 64'h8000_1000;
   localparam bit [6:0] OP_FP = 7'h53;
@@ -684,8 +687,9 @@ module tb_model_fp;
   endfunction
 
   function automatic bit contains(string str, string sub);
-    for (int i = 0; i + sub.len() <= str.len(); i++)
-    if (str.substr(i, i + sub.len() - 1) == sub) return 1'b1;
+    for (int i = 0; i + sub.len() <= str.len(); i++) begin
+      if (str.substr(i, i + sub.len() - 1) == sub) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
