@@ -519,10 +519,7 @@ Known differences that remain, so that programs compared with QEMU avoid them:
 What was run
 ------------
 
-At the time of writing the model was built with Verilator 5.052 (``-Wall``,
-no warning), checked with ``verilator --lint-only -Wall`` (clean) and slang
-with the project's ``lint/slang.flags`` (only ``unused-class-method`` remains:
-API methods that the standalone harness does not call), and run on hand-written
+The integer model was built with Verilator 5.052 and run on hand-written
 smoke programs and random instruction streams that are not kept in the
 repository:
 
@@ -549,6 +546,60 @@ repository:
 
 The comparison of the model with QEMU on the project's directed programs is
 the test suite's (``dv/tests``).
+
+F and D, as run when they were added (Verilator 5.052):
+
+* ``model_fp`` (``dv/unit/model/tb_model_fp.sv``, in ``dv/tests.list``): the
+  DPI-C reference's self-test (167 hand-computed vectors, 0 mismatches), then
+  162 single-instruction vectors computed by hand from the F and D chapters
+  (every arithmetic operation in the rounding modes that change its result, DYN
+  through ``frm``, overflow and underflow with tininess after rounding,
+  subnormal results, signalling and quiet NaNs, operands that are not NaN-boxed,
+  sign injection, FMIN/FMAX with -0 and NaNs, compare signalling, every FCLASS
+  bit, the moves, every FCVT with saturation, NV and NX, the reserved rounding
+  modes and encodings, each checked for result, class of the destination,
+  flags and FS), and sequences for FP loads and stores (NaN-boxing, FSW of an
+  unboxed register, misaligned FLD and FSW, FS after a store), the four RVC
+  forms (C.FLDSP to f0 included, and illegal with FS Off), ``fflags``/``frm``/
+  ``fcsr`` (layout, reserved bits, FS Dirty on a write and not on a read, SD
+  in ``mstatus`` and ``sstatus``, accrual, DYN after a ``frm`` write),
+  ``misa``, the traps while FS is Off, and lockstep reports of a wrong FP
+  result and of a wrong register class: 640 checks, 0 failed. A copy of the
+  model with the NaN-box check of ``unbox`` removed fails 4 of them.
+* ``model_lockstep``, ``model_trig``, ``sb_replay_model``, ``sb_replay_qemu``,
+  ``sb_replay_corrupt`` (with a new planted corruption: the register class of a
+  destination, reported as "rd FP register f6, model integer register x6"; and
+  a new comparator check of the class), ``sb_replay_random`` and
+  ``axi_mem_check``: pass.
+* The standalone harness on the eleven F and D programs of ``dv/tests/cases``
+  (``fp_arith_s``, ``fp_arith_d``, ``fp_round``, ``fp_nan``, ``fp_flags``,
+  ``fp_fs_off``, ``fp_context``, ``fp_rvc``, ``fp_mem_fwd``, ``fp_pair_chain``,
+  ``fp_matmul``; their expected values come from the test suite's own exact
+  IEEE model): each ends with the finisher's pass value, and each commit log
+  equals QEMU's (with F and D, FP registers logged) record by record with
+  ``compare_commits.py``, FP register data included (156,000 records in all).
+  On the integer programs the harness's logs equal QEMU's except
+  ``interrupts`` (the harness has no interrupt inputs), ``misaligned`` (QEMU
+  performs misaligned accesses) and ``zicsr`` (``misa`` with F and D).
+* Top-level tests in both configurations on the F and D shared definitions
+  before the units were merged, built with the test flags of
+  ``dv/run_tests.sh`` but ``-O0`` (a build at the default optimization did not
+  finish within 50 minutes on the loaded machine) and run with the same
+  run-time arguments plus ``+ignore_trace_rd_fp``, since that core did not
+  drive ``trace_rd_fp`` (with the check on, the first integer write was reported
+  as an FP one): ``top_vision_host_rv64i_alu``, ``top_vision_host_random_s1``,
+  ``top_bringup_min_rv64i_alu``, ``top_bringup_min_random_s1``,
+  ``top_vision_host_traps``, ``top_vision_host_priv_mstatus``,
+  ``top_vision_host_rvc`` and ``top_vision_host_smode_kernel`` pass;
+  ``top_vision_host_zicsr`` fails as it must against that core: it reads
+  ``misa`` without F and D (0x8000_0000_0014_1105), the model expects
+  0x8000_0000_0014_112D.
+* ``verilator --lint-only -Wall`` of ``tb_model_lockstep``: three warnings,
+  all in code older than F and D (an unused variable, an unused parameter, an
+  unused argument bit range). slang with ``lint/slang.flags`` on the package
+  and the harness: the F and D code adds no diagnostic; what remains is older (unused class methods of the
+  API, one sign comparison in ``wh_model_trig``, one width mix and two unused
+  variables in ``wh_model_hart`` and ``wh_model``).
 
 What the model does not implement
 ---------------------------------
