@@ -594,6 +594,22 @@ F and D, as run when they were added (Verilator 5.052):
   ``top_vision_host_zicsr`` fails as it must against that core: it reads
   ``misa`` without F and D (0x8000_0000_0014_1105), the model expects
   0x8000_0000_0014_112D.
+* After the F and D units were merged (the core executes F and D), same build
+  (``-O0``) and run-time arguments of ``dv/tests.list``, with the check of
+  ``trace_rd_fp`` on, vision-host: the reference model and the QEMU log accept
+  every record of ``fp_arith_s``, ``fp_arith_d``, ``fp_round``, ``fp_nan``,
+  ``fp_flags``, ``fp_fs_off``, ``fp_context``, ``fp_rvc``, ``fp_mem_fwd``,
+  ``fp_matmul``, ``fp_pair_chain`` and ``fp_pair_corners`` (about 150,000
+  records, FP register data included). ``top_vision_host_fp_flags``,
+  ``fp_round``, ``fp_pair_chain``, ``fp_pair_corners``, ``rv64i_alu`` and
+  ``zicsr``, and ``top_bringup_min_rv64i_alu``, pass. ``fp_arith_s``,
+  ``fp_arith_d``, ``fp_nan``, ``fp_fs_off``, ``fp_context``, ``fp_rvc``,
+  ``fp_mem_fwd`` and ``fp_matmul`` fail only in the bench's event check
+  (``wh_tb_events``): its count of loads and stores from the trace takes the
+  integer opcodes only, where the core's events 68 and 69 count FP loads and
+  stores too. ``top_vision_host_random_fp_s31`` had checked 21,893 records
+  (1,050 FP register writes) without a mismatch when the run's wall-clock limit
+  of 1,500 s ended it: not a pass.
 * ``verilator --lint-only -Wall`` of ``tb_model_lockstep``: three warnings,
   all in code older than F and D (an unused variable, an unused parameter, an
   unused argument bit range). slang with ``lint/slang.flags`` on the package
