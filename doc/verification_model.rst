@@ -601,15 +601,17 @@ F and D, as run when they were added (Verilator 5.052):
   ``fp_flags``, ``fp_fs_off``, ``fp_context``, ``fp_rvc``, ``fp_mem_fwd``,
   ``fp_matmul``, ``fp_pair_chain`` and ``fp_pair_corners`` (about 150,000
   records, FP register data included). ``top_vision_host_fp_flags``,
-  ``fp_round``, ``fp_pair_chain``, ``fp_pair_corners``, ``rv64i_alu`` and
-  ``zicsr``, and ``top_bringup_min_rv64i_alu``, pass. ``fp_arith_s``,
+  ``fp_round``, ``fp_pair_chain``, ``fp_pair_corners``, ``rv64i_alu``,
+  ``random_s1`` and ``zicsr``, and ``top_bringup_min_rv64i_alu``, pass;
+  ``top_bringup_min_random_s1`` was not run on the merged core. ``fp_arith_s``,
   ``fp_arith_d``, ``fp_nan``, ``fp_fs_off``, ``fp_context``, ``fp_rvc``,
   ``fp_mem_fwd`` and ``fp_matmul`` fail only in the bench's event check
   (``wh_tb_events``): its count of loads and stores from the trace takes the
   integer opcodes only, where the core's events 68 and 69 count FP loads and
   stores too. ``top_vision_host_random_fp_s31`` had checked 21,893 records
   (1,050 FP register writes) without a mismatch when the run's wall-clock limit
-  of 1,500 s ended it: not a pass.
+  of 1,500 s ended it, and ``top_vision_host_random_fp_s32`` was stopped at
+  36,132 records without a mismatch: neither is a pass.
 * ``verilator --lint-only -Wall`` of ``tb_model_lockstep``: three warnings,
   all in code older than F and D (an unused variable, an unused parameter, an
   unused argument bit range). slang with ``lint/slang.flags`` on the package
