@@ -611,7 +611,7 @@ F and D, as run when they were added (Verilator 5.052):
   stores too. ``top_vision_host_random_fp_s31`` had checked 21,893 records
   (1,050 FP register writes) without a mismatch when the run's wall-clock limit
   of 1,500 s ended it, and ``top_vision_host_random_fp_s32`` was stopped at
-  36,132 records without a mismatch: neither is a pass.
+  36,667 records without a mismatch: neither is a pass.
 * ``verilator --lint-only -Wall`` of ``tb_model_lockstep``: three warnings,
   all in code older than F and D (an unused variable, an unused parameter, an
   unused argument bit range). slang with ``lint/slang.flags`` on the package
