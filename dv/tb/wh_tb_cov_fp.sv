@@ -112,7 +112,7 @@ class wh_tb_cov_fp;
   endfunction
 
   // r: a retired instruction of the core's trace.
-  function void sample(wh_commit_rec r);
+  function void sample (wh_commit_rec r);
     int cls;
     int frd;
     int h;

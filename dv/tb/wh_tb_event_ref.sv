@@ -1084,8 +1084,7 @@ module wh_tb_event_ref #(
       if (seen[k] && EVENTS[k] < FIRST_FP_EVENT) any_int = 1'b1;
     end
     for (int k = 0; k < NEV; k++) begin
-      if (EVENTS[k] != 255 && !seen[k] &&
-          (EVENTS[k] >= FIRST_FP_EVENT ? any_fp : any_int)) begin
+      if (EVENTS[k] != 255 && !seen[k] && (EVENTS[k] >= FIRST_FP_EVENT ? any_fp : any_int)) begin
         $display("tb: PMU EVENTS: event %0d was not programmed in any round", EVENTS[k]);
         if (first == "") first = $sformatf("event %0d was not programmed in any round", EVENTS[k]);
       end

@@ -334,9 +334,9 @@ class wh_tb_perf;
       $display("%s", $sformatf({"tb: PERF %s: integer add chain of the same program %0d",
                                 " instructions, %0.3f per cycle (region IPC %0.3f); FP chain /",
                                 " integer chain %0.3f"}, name, int_chain,
-                                 real'(int_chain) / real'(int_cycles), real'(int_insns) /
-                                 real'(int_cycles), chain_ipc * real'(int_cycles) /
-                                 real'(int_chain)));
+                                 real'(int_chain) / real'(int_cycles),
+                                 real'(int_insns) / real'(int_cycles),
+                                 chain_ipc * real'(int_cycles) / real'(int_chain)));
     end
     if ((fp_guarantee & FP_GUARANTEE_INSNS) != 0) begin
       if (hpm[HPM_FP_ISSUED] == 0) return "FP instructions issued (event 94) read 0";

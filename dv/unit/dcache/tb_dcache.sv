@@ -688,8 +688,9 @@ module tb_dcache;
         end
       end
       if (!st_if.req_valid || st_if.req_ready) begin
-        if (sq.size() != 0 && (!st_hold_atomic || st_older_left != 0) &&
-            rng_chance(rng_st, 80)) begin
+        if (sq.size() != 0 && (!st_hold_atomic || st_older_left != 0) && rng_chance(
+                rng_st, 80
+            )) begin
           st_if.req_valid <= 1'b1;
           st_if.req_paddr <= sq[0].pa;
           st_if.req_data <= sq[0].data;
