@@ -825,8 +825,8 @@ class wh_tb_rand_stream;
       li32(code, X_T1, 32'h0000_2000);
       emit(wh_tb_rv_asm::csr(3'd2, 5'd0, 12'h300, X_T1));  // csrs mstatus
       for (int n = 0; n < 32; n++) begin
-        emit(wh_tb_rv_asm::i_type(OP_LOAD_FP, n % 2 == 0 ? 3'd3 : 3'd2, 5'(n), X_BASE,
-                                  12'(8 * n) - 12'd2048));
+        emit(wh_tb_rv_asm::i_type(
+             OP_LOAD_FP, n % 2 == 0 ? 3'd3 : 3'd2, 5'(n), X_BASE, 12'(8 * n) - 12'd2048));
       end
       emit(wh_tb_rv_asm::csr(3'd5, 5'd0, 12'h003, 5'd0));  // csrwi fcsr, 0
     end
