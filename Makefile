@@ -59,8 +59,8 @@ export JOBS VERILATOR COVERAGE
 LOG := build/log
 RES := build/results
 
-# The FP execution units (rtl/fpu) are not yet part of wh_core: each is linted alone as its
-# own top, after the packages it needs.
+# The FP execution units (rtl/fpu) are linted with wh_core and, each alone as its own top,
+# after the packages it needs.
 FPU_TOPS := wh_fpu_fma wh_fpu_misc wh_fpu_cvt wh_fpu_divsqrt
 FPU_LINT_FILES := rtl/pkg/wh_cfg_pkg.sv rtl/pkg/wh_isa_pkg.sv rtl/pkg/wh_core_pkg.sv \
   rtl/execute/wh_execute_pkg.sv -f rtl/fpu/wh_fpu.f

@@ -2,7 +2,7 @@ wh_core specification
 =====================
 
 ``wh_core`` is the Whistler-CPU application core: a Linux-capable, 4-wide
-out-of-order RV64IMAC core (with Zicsr and Zifencei) with an Sv39 MMU, M, S
+out-of-order RV64IMAFDC core (with Zicsr and Zifencei) with an Sv39 MMU, M, S
 and U privilege modes, a 128-entry reorder buffer, 32 KiB non-blocking L1
 instruction and data caches, a 128-bit AXI4 master port, and a macro-op
 scheduler that issues dependent single-cycle pairs back to back through a

@@ -1,4 +1,4 @@
-// wh_core: top level of the Whistler-CPU application core (RV64IMAC, Zicsr, Zifencei).
+// wh_core: top level of the Whistler-CPU application core (RV64IMAFDC, Zicsr, Zifencei).
 //
 // Function: flat ports for SoC integration; instantiates the units and joins them
 //   through the interfaces of rtl/if. The configuration record is selected by CONFIG

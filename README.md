@@ -1,6 +1,6 @@
 # Whistler-CPU `wh_core`
 
-`wh_core` is a 4-wide out-of-order RV64IMAC (Zicsr, Zifencei) application core with
+`wh_core` is a 4-wide out-of-order RV64IMAFDC (Zicsr, Zifencei) application core with
 M/S/U privilege modes and Sv39, a 128-entry reorder buffer, 32 KiB non-blocking L1
 caches, a 128-bit AXI4 master port and a macro-op scheduler that issues dependent
 single-cycle pairs back to back through a two-stage wakeup/select loop. Target: ASAP7,
@@ -36,7 +36,7 @@ known-issues list at the end.
 
 ## Features
 
-- RV64IMAC with Zicsr and Zifencei; M, S and U modes with delegation, vectored and direct
+- RV64IMAFDC with Zicsr and Zifencei; M, S and U modes with delegation, vectored and direct
   trap vectors, WFI, the four interrupt inputs and a bus-error interrupt; Sv39 with
   hardware A/D update; debug mode (execution-based: halt, resume, single step, dcsr/dpc).
 - Front end: decoupled fetch target queue, 512-entry BTB with a 16-entry level-0 BTB
@@ -46,13 +46,15 @@ known-issues list at the end.
   returns that miss in the BTB, RVC alignment across 16-byte blocks.
 - Decode with RVC expansion and illegal-instruction detection; macro-op detector over an
   8-instruction scope with the architecture's refusal rules, and the MOP pointer table.
-- Rename with 128 physical registers, 16 checkpoints restored in one cycle, macro-op
-  formation and dependence conversion; dispatch into ROB, issue queue and LSQ.
-- Scheduler: 48-entry issue queue (a pair is one entry), two-stage wakeup/select, age-based
-  select over 6 ports, speculative wakeup of load consumers with squash and replay,
-  deadlock breaker, last-arriving-operand feedback.
+- Rename with 128 integer and 96 FP physical registers, 16 checkpoints restored in one
+  cycle, macro-op formation and dependence conversion; dispatch into ROB, issue queue and
+  LSQ.
+- Scheduler: 48-entry issue queue (a pair is one entry), two-stage wakeup/select,
+  age-based select over 8 ports (6 integer, 2 FP), speculative wakeup of load consumers
+  with squash and replay, deadlock breaker, last-arriving-operand feedback.
 - Execute: two ALU lanes with waiting stations, branch unit, pipelined multiplier,
-  radix-4 iterative divider with early termination, register file and bypass.
+  radix-4 iterative divider with early termination, the two FP lanes, integer and FP
+  register files and bypass networks.
 - Load-store unit: 32/24-entry load/store queues, forwarding with partial-overlap wait,
   speculation past unknown store addresses with ordering-violation flush, store-set
   predictor indexed by PC (1,024-entry SSIT) whose predicted loads wait in the scheduler
@@ -79,16 +81,28 @@ known-issues list at the end.
   out of reset). Commit trace port; custom CSRs `mwhctl` (feature enables, including
   macro-op grouping) and `mwhbuserr`.
 
-- FP execution units for the next release (F and D), built and tested as units in
-  `rtl/fpu`, not yet part of `wh_core` (the core is RV64IMAC; F and D in the core are not
-  built): a fully pipelined FMA pipe (binary32 and binary64, four stages, one operation a
-  cycle, all five rounding modes, subnormals in hardware, tininess after rounding, a
-  waiting station for an FP pair's tail with local forwarding); divide and square root
-  (four radix-2 SRT steps a cycle, 13 / 20 cycles, early out for special operands); the
-  non-arithmetic unit (sign injection, min/max, compares, classify, moves; 2 cycles) and
-  the conversion unit (2 cycles). Each is checked against the host's IEEE arithmetic
-  through DPI-C (`fpu_fma`, `fpu_fma_pairs`, `fpu_divsqrt`, `fpu_misc`, `fpu_cvt`) and
-  synthesized alone (syn/README.rst; FPU chapter of doc/).
+- F and D (chapter "F and D in the core"): a separate FP physical register file (96 x 64
+  at vision-host, 48 at bringup-min) with its own map table, free list and committed map,
+  checkpointed with the integer map in the same branch checkpoints; two FP issue ports in
+  the one issue queue (P6: FMA pipe 0, compares, min/max, classify, sign injection,
+  FP-to-integer moves and conversions; P7: FMA pipe 1, divide and square root,
+  integer-to-FP moves and conversions) with result-slot reservation per port; FLW, FLD,
+  FSW, FSD and the RVC forms through the load and store pipelines (FLW NaN-boxed, store
+  forwarding as for integer accesses); fflags accrued at commit, `frm`, `fcsr`,
+  `mstatus.FS` with Dirty tracking and SD, `misa` F and D; illegal instructions when FS is
+  Off or the rounding mode is reserved. FP pairs: a dependent pair of FMA-pipe operations
+  is one issue-queue entry with one destination tag, the tail waiting in a station in
+  front of its FMA pipe and entering it with the head's result forwarded (the detector's
+  refusal rules apply, plus a refusal when the pair's sources do not fit the entry's three
+  source fields); events 94 to 98 count FP issue, FP pairs formed and refused, FP register
+  stalls and F and D instructions retired.
+- The FP execution units (`rtl/fpu`): a fully pipelined FMA pipe (binary32 and binary64,
+  four stages, one operation a cycle, all five rounding modes, subnormals in hardware,
+  tininess after rounding); divide and square root (four radix-2 SRT steps a cycle, 13 /
+  20 cycles, early out for special operands); the non-arithmetic unit (2 cycles) and the
+  conversion unit (2 cycles). Each is also checked alone against the host's IEEE
+  arithmetic through DPI-C (`fpu_fma`, `fpu_fma_pairs`, `fpu_divsqrt`, `fpu_misc`,
+  `fpu_cvt`) and synthesized alone (syn/README.rst; FPU chapter of doc/).
 
 ## Configurations
 
@@ -97,7 +111,7 @@ One top-level parameter, `CONFIG`, selects a record of `rtl/pkg/wh_cfg_pkg.sv`:
 | field | vision-host (`CONFIG=0`) | bringup-min (`CONFIG=1`) |
 |---|---|---|
 | decode/rename/dispatch/commit width | 4 | 2 |
-| physical registers | 128 | 48 |
+| physical registers, integer / FP | 128 / 96 | 48 / 48 |
 | ROB | 128 | 24 |
 | issue queue (a pair is one entry) | 48 | 8 |
 | load / store queue | 32 / 24 | 4 / 4 |
@@ -184,6 +198,15 @@ to 4.177 bytes a cycle; add chain and load to use are unchanged.
 Before the front-end work of this release the kernels gave 1.436 (sort 1.695, crc32 0.925,
 linked list 1.485, matrix multiply 1.824), with the same test.
 
+F and D (no targets are stated): a chain of dependent FP operations that pair runs at
+0.250 instructions a cycle with grouping on (4,100 FP pairs formed) and off
+(`top_vision_host_fp_pair_chain`, `top_vision_host_fp_pair_chain_nogroup`; the integer
+add chain of the same program 0.980 and 0.499), and the single-precision matrix multiply
+from L1 at IPC 2.132 with no FP pairs formed (`top_vision_host_fp_matmul`): figures of a
+`make test` run on the merged core before the last bench corrections, not of the `.ci/run`
+above. The kernel figures of the `.ci/run` of the F and D tree are unchanged (geometric
+mean 1.548, `top_vision_host_kernels_ipc`).
+
 Bringup-min prints the same figures (no targets are stated for it): add chain 0.989 per
 cycle (`top_bringup_min_add_chain`), 0.499 with grouping off
 (`top_bringup_min_add_chain_nogroup`), load to use 3.10 cycles per load for the long run
@@ -260,7 +283,12 @@ radix 4, early termination on the leading zeros).
   the first was killed in detailed routing for lack of memory on the shared machine):
   setup +274.4 ps (WC) and +629.5 ps (BC), hold +100.0 ps and +49.6 ps. So does the CSR
   unit (11,531 cells, `make pnr PNR_TOPS=wh_syn_csr`): setup +58.2 ps (WC) and +556.7 ps
-  (BC), hold +95.0 ps and +47.6 ps. The MMU has its wrapper but was not laid out (time).
+  (BC), hold +95.0 ps and +47.6 ps. The MMU (`make pnr PNR_TOPS=wh_syn_mmu JOBS=2`, on
+  the integer-only tree) went through placement, clock tree synthesis and global routing
+  (worst setup slack +408.8 ps at WC after global routing) and was stopped in its first
+  detailed-routing iteration after 106 minutes (3,042 violations at 70 %) to leave the
+  machine to a CI run: not passed; these units are unchanged by F and D except the CSR
+  unit (fflags, frm, fcsr, FS), whose layout is of the tree before them.
   The D-cache, execute, front end, scheduler, rename, decode, LSU, ROB and I-cache have
   not been laid out (an hour to seven hours each on this machine unshared; they have no
   bringup-min wrapper); `make pnr` has not passed as one target.
@@ -323,10 +351,14 @@ radix 4, early termination on the leading zeros).
 - A write response that a slave sends before the write's last data beat is dropped as a
   protocol violation and nothing completes that write afterwards: the write-back buffer
   entry, and a miss to its line, then wait for good (a compliant slave never does this).
-- CI time: `.ci/run` on a clean clone of this tree (`JOBS=6`, shared machine) took
-  36 min 47 s and 181 CPU-minutes, so at least 90 minutes on two processors: inside the
-  120-minute limit but not well inside it, and far above the half-hour aim (Test command).
-  It has not been run on a two-processor machine.
+- CI time: with F and D the two top-level benches are much larger. `.ci/run` on a clean
+  clone of this tree with `JOBS=5` spent about 55 minutes in the vision-host top-level
+  bench's coverage build alone (one compile process; the C++ of the bench is one
+  translation unit) and had not finished its test phase 65 minutes after it started, so
+  the half-hour aim is missed by far and the 120-minute limit on two processors is at
+  risk; not measured to the end. The previous tree took 36 min 47 s (`JOBS=6`) and 181
+  CPU-minutes. Splitting the generated C++ (`--output-split`) and compiling it with
+  several processes is the next step, not done.
 - The gate-level check (`make gl`) fails: the whole 700,159-cell netlist compiles in
   Icarus (7.1 GB peak) and runs from X, but at core cycle 30 `m_axi_arvalid` is high with
   an unknown AR ID, size, burst and address bits, before any instruction retires, so the
@@ -368,12 +400,40 @@ radix 4, early termination on the leading zeros).
   empty while it waits for a pair's tail; the CPI stack printed for a kernel comes from
   counters read around the mcycle/minstret pair, so its slots exceed W x cycles of the
   region by the few hundred slots of those reads.
-- F and D are not in the core: the FP execution units of `rtl/fpu` are built and tested
-  alone, but `wh_core` decodes no F or D instruction (they trap as illegal), has no FP
-  register file, FP issue ports or fcsr, and `misa` shows neither extension.
-- The FMA pipe's waiting station relies on the issuer's port rule (no new operation in the
-  cycle a tail enters): an operation presented in that cycle overwrites the waiting
-  tail; only the bound checker (`wh_fpu_fma_chk`) catches it.
+- F and D timing: the core with F and D has not been synthesized. The FP lanes (RF-stage
+  bypass over the four FP result registers, the c-operand select, the OR of the units'
+  result registers, the tail station's select in front of the FMA pipe), the fflags path
+  from the ROB's retire logic into the CSR unit in the same cycle, the 8-port select and
+  the class-tagged wakeup are not measured; the whole-core figure above predates them.
+- FP pairs: the FMA pipe's own waiting station takes a tail whose head result feeds one
+  operand (`fma_tail_t.src`), but a tail may read the head in two or three operands
+  (`fmul f2, f1, f1` after a head writing f1). Execute therefore holds FP tails in a
+  station of its own in front of the pipe (`wh_execute_fp_ws`, same timing, the head's
+  result forwarded into every linked operand) and ties the pipe's station off: two rings
+  where one with a link mask would do. A dependent FP pair chain runs at the ungrouped
+  rate (0.250 instructions a cycle both ways, `top_vision_host_fp_pair_chain` and
+  `_nogroup`): the pair's one broadcast is timed for its tail's result, so FP pairs save
+  issue-queue entries and broadcasts, not latency. No FP target is stated.
+- F and D checks: the unit benches of decode, rename, the ROB and the CSR unit gained F
+  and D checks written by the designers of those units, not independent ones; the
+  scheduler's unit bench sends no FP traffic; the FP logic is checked independently at
+  the top level only (the reference model on every retired instruction, QEMU's log for
+  the directed programs). The model's rounding arithmetic is the FP unit benches' DPI-C
+  host-IEEE reference, so an error there would not show as a mismatch (the test
+  programs' expected values come from a separate exact IEEE implementation of the test
+  generator, and QEMU agrees). QEMU 10.0 leaves FS Clean after FEQ, FLT, FLE and FCVT to
+  an integer, where the design sets it Dirty (allowed); only the model checks that rule.
+- F and D tests: several FP top-level tests are listed in `dv/known_failures.list` with
+  their reasons (the directed FP programs failed, on the merged core, only in the bench's
+  own load/store event cross-check, which counted integer loads and stores only and has
+  since been corrected; the bringup-min FP tests had not been run on the merged core when
+  they were listed); `random_fp_s32` and `_s33` took more than the runner's 600 s in
+  their first runs (slow or hung, not analysed). A listed test that passes is reported as
+  such by `make test`.
+- `top_*_random_deep_s17` (both configurations) passed before F and D were integrated and
+  now runs past the runner's 600 s limit with no mismatch and no watchdog message (a
+  livelock or a slower stream, not analysed); listed as known failures, they block a
+  release.
 - No release 1.0 tag: `make pnr` has not passed (only four units of bringup-min are laid
   out, above) and the gate-level check fails (above), both conditions of a release.
 - The unit chapters list further items not built under "Not implemented".
