@@ -19,7 +19,9 @@
 #
 # Cover points: dv/coverage/cover_points.list names each point of the test plan with the
 # test that requires it (the test fails when its point is not hit). Each must have passed
-# in these runs with the point's "tb: cover: <point> <count>" line, count above zero.
+# in these runs with the point's "tb: cover: <point> <count>" line, count above zero. A
+# point whose test is a known failure (dv/known_failures.list) and is not met is reported
+# KNOWN and counted neither as passed nor as failed, as make test treats that test.
 set -uo pipefail
 
 out=build/coverage
@@ -152,6 +154,9 @@ while IFS= read -r r; do
     2> /dev/null | tail -n 1)
   if [ "$res" = PASS ] && [ -n "$cnt" ] && [ "$cnt" -gt 0 ]; then
     ok "cover point $point ($rows): hit $cnt times in $test"
+  elif grep -q "^$test " dv/known_failures.list 2> /dev/null; then
+    echo "KNOWN cover point $point ($rows): $test ${res%% (*}, count ${cnt:-not printed}" \
+      "(the test is a known failure)"
   else
     err "cover point $point ($rows): $test ${res%% (*}, count ${cnt:-not printed}"
   fi

@@ -429,7 +429,10 @@ radix 4, early termination on the leading zeros).
   since been corrected; the bringup-min FP tests had not been run on the merged core when
   they were listed); `random_fp_s32` and `_s33` took more than the runner's 600 s in
   their first runs (slow or hung, not analysed). A listed test that passes is reported as
-  such by `make test`.
+  such by `make test`. `make coverage` reports a cover point whose test is a known failure
+  and did not meet it as KNOWN, not as failed: the FMA-head and FMA-tail FP pair points
+  (`cg_fp_pair_head_fma`, `cg_fp_pair_tail_fma`, required by `top_*_fp_matmul`) are not
+  hit, because the kernel forms no FP pairs.
 - `top_*_random_deep_s17` (both configurations) passed before F and D were integrated and
   now runs past the runner's 600 s limit with no mismatch and no watchdog message (a
   livelock or a slower stream, not analysed); listed as known failures, they block a
