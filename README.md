@@ -423,16 +423,14 @@ radix 4, early termination on the leading zeros).
   programs' expected values come from a separate exact IEEE implementation of the test
   generator, and QEMU agrees). QEMU 10.0 leaves FS Clean after FEQ, FLT, FLE and FCVT to
   an integer, where the design sets it Dirty (allowed); only the model checks that rule.
-- F and D tests: several FP top-level tests are listed in `dv/known_failures.list` with
-  their reasons (the directed FP programs failed, on the merged core, only in the bench's
-  own load/store event cross-check, which counted integer loads and stores only and has
-  since been corrected; the bringup-min FP tests had not been run on the merged core when
-  they were listed); `random_fp_s32` and `_s33` took more than the runner's 600 s in
-  their first runs (slow or hung, not analysed). A listed test that passes is reported as
-  such by `make test`. `make coverage` reports a cover point whose test is a known failure
-  and did not meet it as KNOWN, not as failed: the FMA-head and FMA-tail FP pair points
-  (`cg_fp_pair_head_fma`, `cg_fp_pair_tail_fma`, required by `top_*_fp_matmul`) are not
-  hit, because the kernel forms no FP pairs.
+- F and D tests: in the `.ci/run` of the integrated tree every directed FP program and
+  `random_fp_s31` pass in both configurations; listed in `dv/known_failures.list` with
+  their reasons: `top_*_fp_matmul` (the FP-pair cover point it requires is not hit: the
+  kernel forms no FP pairs), `top_*_pmu_fp_events` (event 98 counted 325, the bench's
+  reference figure 0), `random_fp_s32` and `_s33` (near or over the runner's 600 s), and
+  `top_*_pmu_events` (its event reference was changed for the FP events; not yet run when
+  listed). `make coverage` reports a cover point whose test is a known failure and did
+  not meet it as KNOWN, not as failed (`cg_fp_pair_head_fma`, `cg_fp_pair_tail_fma`).
 - `top_*_random_deep_s17` (both configurations) passed before F and D were integrated and
   now runs past the runner's 600 s limit with no mismatch and no watchdog message (a
   livelock or a slower stream, not analysed); listed as known failures, they block a
