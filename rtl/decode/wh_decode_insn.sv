@@ -307,7 +307,7 @@ module wh_decode_insn (
     logic fn_legal;
     op_fp_f = NO_OP_FIELDS;
     op_fp_f.is_fp = 1'b1;
-    op_fp_f.fp_fmt = fp_fmt_e'({1'b0, fp_fmt_field[0]});
+    op_fp_f.fp_fmt = uop_fp_fmt_e'({1'b0, fp_fmt_field[0]});
     op_fp_f.fp_dirty = 1'b1;
     op_fp_f.rd_used = 1'b1;
     op_fp_f.rs1_used = 1'b1;
@@ -424,7 +424,7 @@ module wh_decode_insn (
     r4_f.rs2_fp = 1'b1;
     r4_f.is_fp = 1'b1;
     r4_f.rm_dyn = (funct3 == RM_FIELD_DYN);
-    r4_f.fp_fmt = fp_fmt_e'({1'b0, fp_fmt_field[0]});
+    r4_f.fp_fmt = uop_fp_fmt_e'({1'b0, fp_fmt_field[0]});
     r4_f.fp_rm = funct3;
     r4_f.fp_dirty = 1'b1;
   end

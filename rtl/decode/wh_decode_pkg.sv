@@ -55,7 +55,7 @@ package wh_decode_pkg;
     logic rs2_fp;
     logic is_fp;        // F or D instruction: illegal while mstatus.FS is Off
     logic rm_dyn;       // the rm field is DYN: the rounding mode is frm
-    fp_fmt_e fp_fmt;
+    uop_fp_fmt_e fp_fmt;
     fp_rm_t fp_rm;      // static rounding mode (0 for instructions without an rm field)
     logic fp_dirty;     // writes an FP register or may raise a flag
     logic serialize;

@@ -231,7 +231,7 @@ package wh_core_pkg;
   typedef enum logic [1:0] {
     FP_FMT_S = 2'b00,
     FP_FMT_D = 2'b01
-  } fp_fmt_e;
+  } uop_fp_fmt_e;
 
   // Rounding mode of an FP operation, resolved at decode (frm substituted for DYN): one of
   // RNE 0, RTZ 1, RDN 2, RUP 3, RMM 4; never DYN in a uop
@@ -436,7 +436,7 @@ package wh_core_pkg;
     logic rd_fp;            // rd, rs1, rs2 name FP registers (rs3 is always one)
     logic rs1_fp;
     logic rs2_fp;
-    fp_fmt_e fp_fmt;
+    uop_fp_fmt_e fp_fmt;
     fp_rm_t fp_rm;
     logic fp_dirty;         // sets mstatus.FS to Dirty when it retires (writes FP state)
     logic pred_taken;       // the BPU predicted this control transfer taken
@@ -472,7 +472,7 @@ package wh_core_pkg;
     preg_t pdst;
     logic pdst_valid;
     logic pdst_fp;
-    fp_fmt_e fp_fmt;
+    uop_fp_fmt_e fp_fmt;
     fp_rm_t fp_rm;
     rob_idx_t rob_idx;
     br_mask_t br_mask;      // older unresolved branches

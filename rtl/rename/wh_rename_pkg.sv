@@ -107,7 +107,7 @@ package wh_rename_pkg;
     logic rd_fp;
     logic rs1_fp;
     logic rs2_fp;
-    fp_fmt_e fp_fmt;
+    uop_fp_fmt_e fp_fmt;
     fp_rm_t fp_rm;
     logic fp_dirty;
     logic pred_taken;

@@ -55,7 +55,7 @@ class tb_rename_stream;
 
   // An F or D instruction with the fields decode gives it
   function void make_fp(ref dec_uop_t u, input areg_t last_rd);
-    u.fp_fmt = fp_fmt_e'($urandom_range(1));
+    u.fp_fmt = uop_fp_fmt_e'($urandom_range(1));
     u.fp_rm = fp_rm_t'($urandom_range(4));
     u.fp_dirty = 1;
     u.src1_sel = SRC1_REG;
