@@ -352,13 +352,14 @@ radix 4, early termination on the leading zeros).
   protocol violation and nothing completes that write afterwards: the write-back buffer
   entry, and a miss to its line, then wait for good (a compliant slave never does this).
 - CI time: with F and D the two top-level benches are much larger. `.ci/run` on a clean
-  clone of this tree with `JOBS=5` spent about 55 minutes in the vision-host top-level
-  bench's coverage build alone (one compile process; the C++ of the bench is one
-  translation unit) and had not finished its test phase 65 minutes after it started, so
-  the half-hour aim is missed by far and the 120-minute limit on two processors is at
-  risk; not measured to the end. The previous tree took 36 min 47 s (`JOBS=6`) and 181
-  CPU-minutes. Splitting the generated C++ (`--output-split`) and compiling it with
-  several processes is the next step, not done.
+  clone of the integrated tree with `JOBS=5` (a layout running beside it for its first
+  40 minutes) spent 4,749 s in `make test` (the vision-host top-level bench's coverage
+  build alone about 55 minutes, one compile process: the bench's C++ is one translation
+  unit), then elab 171 s, coverage 37 s (line 96.1 %, branch 98.7 %); formal and mutants
+  were still running when this was written. That is far above the half-hour aim and puts
+  the 120-minute limit at risk on two processors (not measured there). Splitting the
+  generated C++ (`--output-split`) and compiling it with several processes is the next
+  step, not done. The previous tree took 36 min 47 s (`JOBS=6`).
 - The gate-level check (`make gl`) fails: the whole 700,159-cell netlist compiles in
   Icarus (7.1 GB peak) and runs from X, but at core cycle 30 `m_axi_arvalid` is high with
   an unknown AR ID, size, burst and address bits, before any instruction retires, so the
