@@ -38,10 +38,11 @@ jobs=${JOBS:-2}
 build_timeout=${BUILD_TIMEOUT:-3600}
 run_timeout=${RUN_TIMEOUT:-600}
 verilator=${VERILATOR:-verilator}
-# One compile process a build: JOBS builds at once already fill JOBS processors, and a
-# top-level bench's compile processes take up to 2 GB each
+# Compile processes of one build (BUILD_JOBS, default 1): JOBS builds at once already fill
+# JOBS processors; a top-level bench's build is some 500 C++ files (up to 0.6 GB a process)
+build_jobs=${BUILD_JOBS:-1}
 vflags=(--binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
-  --build-jobs 1)
+  --build-jobs "$build_jobs")
 plusargs=(+verilator+seed+1 +verilator+rand+reset+2)
 coverage=${COVERAGE:-0}
 plain_list=dv/coverage/plain_builds.list
