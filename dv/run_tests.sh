@@ -15,9 +15,10 @@
 # passes only when the run exits 0 and the last line the test prints is `TEST PASSED`
 # (the lines the Verilator runtime adds after $finish are not the test's). A build error,
 # a crash, another last line or a time-out is a failure. A known failure is run and
-# reported but does not fail the target; a known failure that passes is reported. Up to
-# JOBS builds and tests run at once: every build is started first, the largest first, and
-# each test starts once its build has ended, the longest first (see below). Each build's
+# reported but does not fail the target; a known failure that passes is reported. JOBS
+# slots: a build or a run takes one, a large build as many as its compile processes (see
+# below); every build is started first, the largest first, and each test starts once its
+# build has ended, the longest first. Each build's
 # and run's wall, user and system seconds are kept in its folder's file time.
 # TESTS_LIST and KNOWN_LIST replace the two lists (make regress uses a generated list).
 # CHECK_RESULTS names result files (pass or fail) of checks made before the tests, such
@@ -38,11 +39,14 @@ jobs=${JOBS:-2}
 build_timeout=${BUILD_TIMEOUT:-3600}
 run_timeout=${RUN_TIMEOUT:-600}
 verilator=${VERILATOR:-verilator}
-# Compile processes of one build (BUILD_JOBS, default 1): JOBS builds at once already fill
-# JOBS processors; a top-level bench's build is some 500 C++ files (up to 0.6 GB a process)
-build_jobs=${BUILD_JOBS:-1}
-vflags=(--binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
-  --build-jobs "$build_jobs")
+# Compile processes of one build: a large build (LARGE_FILES source files or more: the
+# top-level benches, some 580 C++ files of up to 0.6 GB a compile process) compiles with
+# BUILD_JOBS processes (default half of JOBS) and counts as that many of the JOBS slots; any
+# other build and every run takes one process and one slot.
+build_jobs=${BUILD_JOBS:-$(((jobs + 1) / 2))}
+[ "$build_jobs" -gt "$jobs" ] && build_jobs=$jobs
+large_files=${LARGE_FILES:-100}
+vflags=(--binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique)
 plusargs=(+verilator+seed+1 +verilator+rand+reset+2)
 coverage=${COVERAGE:-0}
 plain_list=dv/coverage/plain_builds.list
@@ -152,7 +156,8 @@ build_one() {
   if [ ! -f "${bflist[$key]}" ]; then
     status="FAIL file list ${bflist[$key]} not found"
   else
-    { time timeout -k 10 "$build_timeout" "$verilator" "${vflags[@]}" --Mdir "$dir" -o sim \
+    { time timeout -k 10 "$build_timeout" "$verilator" "${vflags[@]}" \
+      --build-jobs "${bweight[$key]}" --Mdir "$dir" -o sim \
       -f "${bflist[$key]}" "${args[@]}" > "$dir/build.log" 2>&1; } 2> "$dir/time"
     rc=$?
     if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
@@ -247,9 +252,25 @@ run_weight() {
   done
   echo "$w"
 }
+declare -A bweight
 mapfile -t build_order < <(for key in "${!bflist[@]}"; do
   echo "$(nfiles "${bflist[$key]}" | wc -l) $key"
-done | sort -k1,1nr -k2 | cut -d' ' -f2)
+done | sort -k1,1nr -k2 | tr ' ' ,)
+for i in "${!build_order[@]}"; do
+  key=${build_order[$i]#*,}
+  bweight[$key]=1
+  [ "${build_order[$i]%%,*}" -ge "$large_files" ] && bweight[$key]=$build_jobs
+  build_order[$i]=$key
+done
+# Slots in use: the running jobs, each counted with its weight (a large build's processes).
+declare -A job_weight
+slots_used() {
+  local pid used=0
+  for pid in $(jobs -rp); do
+    used=$((used + ${job_weight[$pid]:-1}))
+  done
+  echo "$used"
+}
 mapfile -t run_order < <(i=0; for name in "${selected[@]}"; do
   i=$((i + 1))
   [ -n "${flist[$name]+x}" ] && echo "$(run_weight "$name") $i $name"
@@ -260,11 +281,14 @@ done
 next_build=0
 pending=("${run_order[@]}")
 while [ $next_build -lt ${#build_order[@]} ] || [ ${#pending[@]} -gt 0 ]; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+  need=1
+  [ $next_build -lt ${#build_order[@]} ] && need=${bweight[${build_order[$next_build]}]}
+  while [ "$(jobs -rp | wc -l)" -gt 0 ] && [ $(($(slots_used) + need)) -gt "$jobs" ]; do
     wait -n
   done
   if [ $next_build -lt ${#build_order[@]} ]; then
     build_one "${build_order[$next_build]}" &
+    job_weight[$!]=$need
     next_build=$((next_build + 1))
     continue
   fi
