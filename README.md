@@ -428,9 +428,9 @@ radix 4, early termination on the leading zeros).
   `random_fp_s31` pass in both configurations; listed in `dv/known_failures.list` with
   their reasons: `top_*_fp_matmul` (the FP-pair cover point it requires is not hit: the
   kernel forms no FP pairs), `top_*_pmu_fp_events` (event 98 counted 325, the bench's
-  reference figure 0), `random_fp_s32` and `_s33` (near or over the runner's 600 s), and
-  `top_*_pmu_events` (its event reference was changed for the FP events; not yet run when
-  listed). `make coverage` reports a cover point whose test is a known failure and did
+  reference figure 0) and `random_fp_s32` and `_s33` (near or over the runner's 600 s);
+  `top_*_pmu_events` passed in the `.ci/run` of that tree and are no longer listed. `make
+  coverage` reports a cover point whose test is a known failure and did
   not meet it as KNOWN, not as failed (`cg_fp_pair_head_fma`, `cg_fp_pair_tail_fma`).
 - `top_*_random_deep_s17` (both configurations) passed before F and D were integrated and
   now runs past the runner's 600 s limit with no mismatch and no watchdog message (a
