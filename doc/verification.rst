@@ -284,12 +284,19 @@ Coverage
 * ``cg_retire``: instructions retired per cycle.
 
 ``wh_tb_cov_fp`` samples the same records for F and D: ``cg_fp_pair`` (candidate FP
-pairs: an FMA-class tail, FADD, FSUB, FMUL or a fused multiply-add, whose operand's
-nearest older producer within the scope is an FMA-class head not already taken; by
-head and tail class, distance and mixed formats) and ``cg_fp_flag`` (each of NV, DZ,
-OF, UF and NX seen set by a retired read of fflags or fcsr). ``wh_tb_events`` adds the
-point ``c_fp_pair_formed`` from the core's FP-pair event record and prints the totals
-of the FP event records. ``wh_tb_cov_fp_probe``, bound into every issue-queue entry,
+pairs: an FMA-class tail, FADD, FSUB, FMUL or a fused multiply-add, that is a consumer
+of an FMA-class head within the scope in the sense of the decode chapter's pairing rule,
+the head being the nearest older writer of one of the tail's operands while its other
+operands may have nearer writers; the head not yet paired and not itself a tail, the
+oldest of several; the refusal rules are not applied, so a candidate may be one the core
+refuses; by head and tail class, distance and mixed formats) and ``cg_fp_flag`` (each of
+NV, DZ, OF, UF and NX seen set by a retired read of fflags or fcsr). ``wh_tb_events``
+adds the point ``c_fp_pair_formed`` from the core's FP-pair event record and prints the
+totals of the FP event records. ``wh_tb_probe_rob`` counts the FP pairs that the core
+formed by head and tail class (``c_fp_pair_formed_<head>_<tail>``, classes add, mul and
+fma, from the ROB entries' pair flags and the retired instruction words: a retired
+FMA-class pair tail is matched with the youngest retired, unmatched FMA-class pair head
+whose destination it reads). ``wh_tb_cov_fp_probe``, bound into every issue-queue entry,
 counts ``c_fp_pair_split`` (the deadlock breaker splits an FP pair) and
 ``c_fp_pair_tail_killed`` (a branch kill removes an FP pair's tail but not its head
 while the pair waits in the queue); a tail killed after the pair has issued (in the FMA
@@ -703,7 +710,7 @@ Cover points
 The cover points of the test plan that the trace cannot show are counted by
 bench probes, bound into the RTL modules from ``dv/tb`` (the RTL has none):
 ``wh_tb_probe_issue`` in every issue-queue entry (C-01, C-06) and
-``wh_tb_probe_rob`` in the ROB (C-03). They and the covergroup class
+``wh_tb_probe_rob`` in the ROB (C-03, FPC-12). They and the covergroup class
 (``wh_tb_coverage``, whose bins are also exported) count named points in
 ``wh_tb_cover_pkg``; every top-level test prints them as ``tb: cover: <point>
 <count>`` lines. A test given ``+require_cover=<point>,...`` fails when one of

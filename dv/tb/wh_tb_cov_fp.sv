@@ -1,15 +1,19 @@
 // wh_tb_cov_fp: covergroups over the F and D instructions of the retired stream, sampled
 // from the commit trace (wh_tb_coverage calls sample() for every retired record).
-// - cg_fp_pair: candidate FP pairs as the specification's F and D chapter defines them:
-//   a tail of the FMA class (FADD, FSUB, FMUL, the four fused multiply-add forms) whose
-//   operand's nearest older producer within the 8-instruction scope is a head of the FMA
-//   class not already taken by an earlier tail; by head class, tail class (add/sub, mul,
-//   fused multiply-add), distance (1..7) and the formats of head and tail.
+// - cg_fp_pair: candidate FP pairs as the specification defines them (decode chapter,
+//   "Pairing rule"; F and D chapter, "FP pairs"): a tail of the FMA class (FADD, FSUB,
+//   FMUL, the four fused multiply-add forms) that is a consumer of a head of the FMA class
+//   within the 8-instruction scope (the head is the nearest older writer of one of the
+//   tail's operands; the tail's other operands may have nearer writers), the head not yet
+//   paired and not itself a tail; of several such heads the oldest (heads are decided in
+//   stream order and each takes its nearest candidate). The refusal rules (1 to 7) are not
+//   applied: a candidate may be refused by the core. By head class, tail class (add/sub,
+//   mul, fused multiply-add), distance (1..7) and the formats of head and tail.
 // - cg_fp_flag: each of the five flags seen set by a retired read of fflags or fcsr (the
 //   flags accrued by the instructions before it; the trace carries no flags).
 // Whether the core formed, split or killed a pair is not visible here (wh_tb_events
-// counts the pairs formed from the core's event record, wh_tb_cov_fp_probe the splits and
-// tail kills in the issue queue). The class keeps its own counts
+// counts the pairs formed from the core's event record, wh_tb_probe_rob the formed pairs
+// by class, wh_tb_cov_fp_probe the splits and tail kills in the issue queue). The class keeps its own counts
 // and exports them as named cover points (wh_tb_cover_pkg): cg_fp_pair_head_<class>,
 // cg_fp_pair_tail_<class>, cg_fp_pair_<head>_<tail>, cg_fp_pair_mixed_fmt and
 // cg_fp_flag_<nv|dz|of|uf|nx>.
@@ -35,7 +39,8 @@ class wh_tb_cov_fp;
   longint unsigned fma_insns;
 
   // Window of the last SCOPE-1 retired instructions: FP destination (or -1), FMA class
-  // (or -1), format, and whether a tail already took it as its head
+  // (or -1), format, and whether it is no longer a head (already paired as a head or a
+  // tail)
   protected int win_frd[$];
   protected int win_class[$];
   protected bit win_fmt[$];
@@ -111,6 +116,16 @@ class wh_tb_cov_fp;
     return i[6:0] != 7'h53 && int'(i[31:27]) == r;
   endfunction
 
+  // Operand n (0 rs1, 1 rs2, 2 rs3) of FMA-class instruction i, or NONE (rs3 of a
+  // two-operand form).
+  static function int fma_operand(bit [31:0] i, int n);
+    case (n)
+      0: return int'(i[19:15]);
+      1: return int'(i[24:20]);
+      default: return (i[6:0] != 7'h53) ? int'(i[31:27]) : NONE;
+    endcase
+  endfunction
+
   // r: a retired instruction of the core's trace.
   function void sample (wh_commit_rec r);
     int cls;
@@ -131,14 +146,20 @@ class wh_tb_cov_fp;
     end
     cls = fma_class(r.insn);
     frd = fp_dest(r.insn);
+    h = NONE;
     if (cls != NONE) begin
       fma_insns++;
-      // Nearest older producer of one of the tail's operands that is a head
-      h = NONE;
-      for (int j = win_frd.size() - 1; j >= 0 && h == NONE; j--) begin
-        if (win_frd[j] == NONE || !reads_fp(r.insn, win_frd[j])) continue;
-        if (win_class[j] != NONE && !win_claimed[j]) h = j;
-        else break;
+      // Each operand's nearest older writer in the scope; the oldest of them that is an
+      // unpaired FMA-class head is the head
+      for (int n = 0; n < 3; n++) begin
+        int reg_n;
+        reg_n = fma_operand(r.insn, n);
+        if (reg_n == NONE) continue;
+        for (int j = win_frd.size() - 1; j >= 0; j--) begin
+          if (win_frd[j] != reg_n) continue;
+          if (win_class[j] != NONE && !win_claimed[j] && (h == NONE || j < h)) h = j;
+          break;
+        end
       end
       if (h != NONE) begin
         win_claimed[h] = 1'b1;
@@ -155,7 +176,8 @@ class wh_tb_cov_fp;
     win_frd.push_back(frd);
     win_class.push_back(cls);
     win_fmt.push_back(r.insn[25]);
-    win_claimed.push_back(1'b0);
+    // A tail is never a head
+    win_claimed.push_back(h != NONE);
     if (win_frd.size() > SCOPE - 1) begin
       void'(win_frd.pop_front());
       void'(win_class.pop_front());

@@ -869,7 +869,7 @@ module wh_tb_event_ref #(
   endtask
 
   function automatic bit is_trace_event(int unsigned ev);
-    return ev inside {2, 9, 65, 66, 68, 69, 81};
+    return ev inside {2, 9, 65, 66, 68, 69, 81, 98};
   endfunction
 
   // Flush kind and PC travel with the unit events
@@ -1076,7 +1076,9 @@ module wh_tb_event_ref #(
       end
     end
     // pmu_events programs every event of the integer core, pmu_fp_events every F and D
-    // event (94 to 98): each group is required once the program programs one of it
+    // event (94 to 98) beside a few integer events over the same work: a program that
+    // programs an F and D event is required to program every F and D event, any other
+    // program every integer event
     any_int = 1'b0;
     any_fp = 1'b0;
     for (int k = 0; k < NEV; k++) begin
@@ -1084,7 +1086,8 @@ module wh_tb_event_ref #(
       if (seen[k] && EVENTS[k] < FIRST_FP_EVENT) any_int = 1'b1;
     end
     for (int k = 0; k < NEV; k++) begin
-      if (EVENTS[k] != 255 && !seen[k] && (EVENTS[k] >= FIRST_FP_EVENT ? any_fp : any_int)) begin
+      if (EVENTS[k] != 255 && !seen[k] &&
+          (EVENTS[k] >= FIRST_FP_EVENT ? any_fp : (any_int && !any_fp))) begin
         $display("tb: PMU EVENTS: event %0d was not programmed in any round", EVENTS[k]);
         if (first == "") first = $sformatf("event %0d was not programmed in any round", EVENTS[k]);
       end

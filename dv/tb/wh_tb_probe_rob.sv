@@ -4,6 +4,11 @@
 // the number of retired pair heads whose tail has not retired (the ROB entries' pair
 // flags, in program order); a trap or flush drops the unretired tails, so the number
 // restarts at zero after one.
+// It also counts the FP pairs that the core formed, by operation class of head and tail
+// (test plan, FPC-12: c_fp_pair_formed_<head>_<tail>, classes add (FADD, FSUB), mul
+// (FMUL) and fma (the four fused multiply-add forms), decoded by the bench from the
+// retired instructions): a retired pair tail of the FMA class is matched with the
+// youngest retired, still unmatched FMA-class pair head whose FP destination it reads.
 module wh_tb_probe_rob #(
   parameter int unsigned W = 4
 ) (
@@ -14,9 +19,22 @@ module wh_tb_probe_rob #(
   input logic                              irq_taken,
   input logic                              flush
 );
-  int open_heads;
+  localparam int NUM_CLASSES = 3;
+  localparam string CLASS_NAME[NUM_CLASSES] = '{"add", "mul", "fma"};
 
-  initial wh_tb_cover_pkg::declare("c03_irq_between_pair");
+  int open_heads;
+  // Retired FMA-class pair heads whose tail has not retired: instruction words, oldest
+  // first
+  bit [31:0] fp_heads[$];
+
+  initial begin
+    wh_tb_cover_pkg::declare("c03_irq_between_pair");
+    for (int h = 0; h < NUM_CLASSES; h++) begin
+      for (int t = 0; t < NUM_CLASSES; t++) begin
+        wh_tb_cover_pkg::declare($sformatf("c_fp_pair_formed_%s_%s", CLASS_NAME[h], CLASS_NAME[t]));
+      end
+    end
+  end
 
   always @(posedge clk) begin
     int n;
@@ -27,6 +45,41 @@ module wh_tb_probe_rob #(
     end
     if (rst_n && irq_taken && n > 0) wh_tb_cover_pkg::hit("c03_irq_between_pair");
     open_heads <= (!rst_n || irq_taken || flush) ? 0 : n;
+  end
+
+  // FP pairs by class, in retirement order within the cycle
+  always @(posedge clk) begin
+    int hc;
+    int tc;
+    int fd;
+    bit [31:0] insn;
+    if (!rst_n) begin
+      fp_heads.delete();
+    end else begin
+      for (int unsigned j = 0; j < W; j++) begin
+        if (!retire[j]) continue;
+        insn = win_static[j].insn;
+        tc = wh_tb_pkg::wh_tb_cov_fp::fma_class(insn);
+        if (win_static[j].pair_tail && tc >= 0) begin
+          for (int k = fp_heads.size() - 1; k >= 0; k--) begin
+            fd = wh_tb_pkg::wh_tb_cov_fp::fp_dest(fp_heads[k]);
+            if (!wh_tb_pkg::wh_tb_cov_fp::reads_fp(insn, fd)) continue;
+            hc = wh_tb_pkg::wh_tb_cov_fp::fma_class(fp_heads[k]);
+            wh_tb_cover_pkg::hit($sformatf("c_fp_pair_formed_%s_%s", CLASS_NAME[hc], CLASS_NAME[tc]
+                                 ));
+            fp_heads.delete(k);
+            break;
+          end
+        end
+        if (win_static[j].pair_head && tc >= 0) begin
+          fp_heads.push_back(insn);
+          // A head whose tail never retires (the tail split off and killed) leaves the
+          // list after eight younger heads
+          if (fp_heads.size() > 8) void'(fp_heads.pop_front());
+        end
+      end
+      if (irq_taken || flush) fp_heads.delete();
+    end
   end
 endmodule
 

@@ -11,8 +11,15 @@
  *       branch between them (xorshift bits, taken about half the time); the head waits
  *       for an FDIV.D, so that the branch resolves while the pair is in the issue
  *       queue, and a mispredicted branch kills the tail but not the head.
+ *   (c) FP pairs of fused multiply-adds that fit the issue-queue entry's three source
+ *       fields (decode chapter, "Pairing rule", rule 7; F and D chapter, "FP pairs"):
+ *       an FMADD.D head (three sources) with an FMSUB.D tail whose three operands are
+ *       all the head's result; an FMUL.D head with an FMADD.D tail whose one other
+ *       operand takes the third field; an FMADD.D head with an FADD.D tail that reads
+ *       the head twice. Each result goes to an integer sum through FCVT.L.D (not an FMA
+ *       operation, so the sum forms no FP pair of its own), 64 times.
  * The sums have closed forms: (a) 64 x (1 + 2) x 96; (b) 9 for each iteration whose
- * branch falls through, counted in an integer register.
+ * branch falls through, counted in an integer register; (c) 64 x (6 + 4 + 6).
  */
 #include "wh_test.h"
 #include "wh_fp_test.h"
@@ -73,4 +80,34 @@ main:
   li t2, 9
   mul t2, t2, s6
   WH_EXPECT_REG t1, t2
+
+  # (c) f11 = 1.0, f12 = 2.0, f13 = 1.0
+  li t0, 0x3ff0000000000000
+  fmv.d.x f11, t0
+  li t0, 0x4000000000000000
+  fmv.d.x f12, t0
+  li t0, 0x3ff0000000000000
+  fmv.d.x f13, t0
+  li s6, 0
+  li s1, 64
+  .balign 16
+4:
+  # FMADD.D -> FMSUB.D: f10 = 1 x 2 + 1 = 3, f14 = 3 x 3 - 3 = 6
+  fmadd.d f10, f11, f12, f13
+  fmsub.d f14, f10, f10, f10
+  fcvt.l.d t1, f14, rtz
+  add s6, s6, t1
+  # FMUL.D -> FMADD.D: f15 = 1 x 2 = 2, f16 = 2 x 1 + 2 = 4
+  fmul.d f15, f11, f12
+  fmadd.d f16, f15, f13, f15
+  fcvt.l.d t1, f16, rtz
+  add s6, s6, t1
+  # FMADD.D -> FADD.D: f17 = 1 x 2 + 1 = 3, f18 = 3 + 3 = 6
+  fmadd.d f17, f11, f12, f13
+  fadd.d f18, f17, f17
+  fcvt.l.d t1, f18, rtz
+  add s6, s6, t1
+  addi s1, s1, -1
+  bnez s1, 4b
+  WH_EXPECT s6, 64 * (6 + 4 + 6)
   WH_PASS
