@@ -921,8 +921,14 @@ reads of fflags and fcsr, whose values are compared like every integer write.
        FMADD.S chain per element; exact closed-form results): prints the region's IPC,
        FP pairs formed (event 95), FP instructions issued (94), F and D instructions
        retired (98) and the FP pair rate (2 x pairs / FP retired). No target: the
-       figures are printed; the test fails if events 94 or 98 read zero
-     - failing (vision-host, merged F and D core: the bench's event cross-check did not count FP loads and stores, fixed, not re-run; the model and QEMU comparisons matched; printed figures: region IPC 2.132, 0 FP pairs formed, 17,515 FP issued, 51,200 F and D retired); not run (bringup-min)
+       figures are printed; the test fails if events 94 or 98 read zero. Every FMADD.S
+       of an element but the first is an FMA tail candidate of the one before (the
+       accumulator, distance 6 across the loop's branch; points ``cg_fp_pair_head_fma``
+       and ``cg_fp_pair_tail_fma``), and rule 7 of the decode chapter's pairing rule
+       refuses each: an R4 head fills the entry's three source fields and the tail's
+       two loaded operands need a fourth and a fifth. The kernel therefore forms no FP
+       pair (event 96 counts the refusals); formed FMA-class pairs are FPC-14's part (c)
+     - passing (``make test`` of ``top_vision_host_fp_matmul`` and ``top_bringup_min_fp_matmul``: region IPC 2.132 and 1.029, 0 FP pairs formed, 17,515 and 18,280 FP issued, 51,200 F and D retired, FP pair rate 0.000; over the whole run 15,286 and 15,330 FP pairs refused for their sources)
    * - FPC-10
      - FP pair add chain with grouping on and off, beside the integer add chain
      - ``top_vision_host_fp_pair_chain`` (256 x 32 dependent FADD.D/FMUL.D, every
@@ -933,7 +939,7 @@ reads of fflags and fcsr, whose values are compared like every integer write.
        of 4 sets both chains' rates by the specification's timing); the test fails if
        events 94 or 98 read zero, if event 95 reads zero with grouping on, or if it is
        not zero with grouping off
-     - passing (vision-host, merged F and D core: FP chain 0.250 per cycle with grouping on and off, 4,100 FP pairs formed with grouping on, 0 with it off; integer add chain of the same program 0.980 and 0.499); not run (bringup-min)
+     - passing (``make test`` of ``top_vision_host_fp_pair_chain`` and ``_nogroup``: FP chain 0.250 per cycle with grouping on and off, 4,100 FP pairs formed with grouping on, 0 with it off; integer add chain of the same program 0.980 and 0.499; ``top_bringup_min_fp_pair_chain`` and ``_nogroup``: 0.250 both ways, 4,084 and 0 FP pairs, integer chain 0.990 and 0.499)
    * - FPC-11
      - Random streams with F and D instructions
      - ``top_vision_host_random_fp_s31`` to ``_s33`` (``+rand_fp=1``; plain, with traps
@@ -947,15 +953,19 @@ reads of fflags and fcsr, whose values are compared like every integer write.
      - Cover points: FP pairs and flags
      - ``wh_tb_coverage`` ``cg_fp_pair`` (candidate FP pairs in the retired stream by
        head and tail operation class: add/sub, mul, fused multiply-add; points
-       ``cg_fp_pair_head_<class>`` and ``cg_fp_pair_tail_<class>``) and ``cg_fp_flag``
+       ``cg_fp_pair_head_<class>`` and ``cg_fp_pair_tail_<class>``; a candidate is a
+       tail candidate of the decode chapter's pairing rule, a tail never a head, the
+       refusal rules not applied) and ``cg_fp_flag``
        (each flag seen set by a read of fflags or fcsr: ``cg_fp_flag_<nv|dz|of|uf|nx>``);
        ``wh_tb_events``: FP pairs formed (``c_fp_pair_formed``, from the core's event
-       record); ``wh_tb_cov_fp_probe`` (bound into each issue-queue entry): an FP pair
+       record); ``wh_tb_probe_rob`` (bound into the ROB): FP pairs formed by head and
+       tail class (``c_fp_pair_formed_<head>_<tail>``, from the retired entries' pair
+       flags); ``wh_tb_cov_fp_probe`` (bound into each issue-queue entry): an FP pair
        split by the deadlock breaker (``c_fp_pair_split``) and a branch kill of an FP
        pair's tail alone while it waits in the queue (``c_fp_pair_tail_killed``; a tail
        killed in the FMA pipe's waiting station is not covered); each required by the
        FP tests that reach it (``+require_cover``, ``dv/coverage/cover_points.list``)
-     - passing (vision-host: c_fp_pair_formed, c_fp_pair_split, c_fp_pair_tail_killed, the FP pair classes add and mul, the five flags hit); cg_fp_pair head and tail fma not run (fp_matmul); not run (bringup-min)
+     - passing (``make test`` of the FP pair tests in both configurations: ``fp_pair_chain`` and ``_nogroup`` hit cg_fp_pair head add and tail mul, ``fp_pair_chain`` c_fp_pair_formed; ``fp_matmul`` cg_fp_pair head and tail fma, 8,192 candidates, all refused by rule 7; ``fp_pair_corners`` cg_fp_pair head and tail fma, head mul, tail add, c_fp_pair_formed_fma_fma 63 (vision-host) and 33 (bringup-min), _mul_fma 63 and 63, _fma_add 63 and 63, c_fp_pair_split, c_fp_pair_tail_killed; the flags of ``fp_flags`` not re-run with this probe). The candidate relation is the pairing rule's since this change: cg_fp_pair head mul and tail add, which ``fp_pair_chain`` had hit only because the probe let an FMUL.D that is a tail be a head, are required of ``fp_pair_corners``
 
    * - FPC-13
      - F and D performance events (94 FP issued, 95 FP pairs formed, 96 FP pairs
@@ -966,17 +976,22 @@ reads of fflags and fcsr, whose values are compared like every integer write.
        dispatch, F and D instructions on the trace); 96 and 97 printed, no independent
        figure. ``wh_tb_events`` prints the totals of the FP event records in every
        top-level test
-     - failing (vision-host, merged F and D core: the bench's event cross-check of loads and stores, fixed, not re-run, so the FP event figures were not compared); ``top_vision_host_pmu_events`` failed in that run because the event reference required events 94 to 98 in its rounds (fixed: each group is required only of the program that programs it; not re-run); not run (bringup-min)
+     - passing (``make test`` of ``top_vision_host_pmu_fp_events`` and ``top_bringup_min_pmu_fp_events``: 94, 95 and 98 within their figures, 98 counted 325 of 325 in U-mode and 0 in M-mode; ``top_*_pmu_events`` pass). The reference had counted 98 as a unit-interface event while computing it from the trace, so its figure read 0; and it required every integer event of ``pmu_fp_events``, which programs a few integer events beside the F and D ones: a program that programs an F and D event is now required to program all of them, any other program every integer event
 
    * - FPC-14
      - FP pair corner cases: the deadlock breaker on an FP pair, a branch kill of an FP
-       pair's tail but not its head
+       pair's tail but not its head, FP pairs with fused multiply-add heads and tails
      - ``top_vision_host_fp_pair_corners``: an FADD.D -> FMUL.D pair whose tail's other
        operand comes from an uncached load between head and tail (only at the ROB
        head, behind the head: the breaker must split the pair), 64 times; an FADD.D ->
        FMUL.D pair behind an FDIV.D with a data-dependent branch between head and tail
-       (xorshift bits), 128 times; closed-form sums; log-match
-     - passing (vision-host, merged F and D core: 16 splits, 54 tail kills); not run (bringup-min)
+       (xorshift bits), 128 times; (c) FMA-class pairs that fit the entry's three
+       source fields (rule 7): FMADD.D -> FMSUB.D reading the head in all three
+       operands, FMUL.D -> FMADD.D with one other operand, FMADD.D -> FADD.D reading
+       the head twice, 64 times each (points ``c_fp_pair_formed_fma_fma``,
+       ``_mul_fma``, ``_fma_add``, ``cg_fp_pair_head_fma``, ``_tail_fma``,
+       ``_head_mul``, ``_tail_add``); closed-form sums; log-match
+     - passing (``make test`` of ``top_vision_host_fp_pair_corners`` and ``top_bringup_min_fp_pair_corners``, with part (c): vision-host 16 splits, 54 tail kills, 359 FP pairs formed; bringup-min 3 splits, 20 tail kills, 292 FP pairs formed; the cover points above hit in both)
 
 Known limits. QEMU 10.0 leaves mstatus.FS Clean after an instruction that writes an
 integer register and may raise flags (FEQ, FLT, FLE, FCVT to an integer) while the

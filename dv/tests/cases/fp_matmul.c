@@ -10,7 +10,10 @@
  * The measured region is the four multiplies (wh_perf marks); crt0.S (WH_FP) selects
  * the FP events on mhpmcounter8..10, and wh_perf_fp tells the bench that the region
  * issues and retires FP instructions (FP pairs are not guaranteed: the compiler
- * chooses the code).
+ * chooses the code). With GCC's code (an FMADD.S on the accumulator after two FLW) every
+ * FMADD.S is an FMA tail candidate of the one before, and the detector refuses each by
+ * the decode chapter's rule 7 (the R4 head takes the entry's three source fields, the
+ * tail's two loaded operands would need two more), so the kernel forms no FP pair.
  */
 #include "wh_test.h"
 

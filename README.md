@@ -202,9 +202,17 @@ F and D (no targets are stated): a chain of dependent FP operations that pair ru
 0.250 instructions a cycle with grouping on (4,100 FP pairs formed) and off
 (`top_vision_host_fp_pair_chain`, `top_vision_host_fp_pair_chain_nogroup`; the integer
 add chain of the same program 0.980 and 0.499), and the single-precision matrix multiply
-from L1 at IPC 2.132 with no FP pairs formed (`top_vision_host_fp_matmul`): figures of a
-`make test` run on the merged core before the last bench corrections, not of the `.ci/run`
-above. The kernel figures of the `.ci/run` of the F and D tree are unchanged (geometric
+from L1 at IPC 2.132 with FP pair rate 0.000 (0 FP pairs formed, 51,200 F and D
+instructions retired in the region; `top_vision_host_fp_matmul`). The kernel's FMADD.S
+accumulator chain has an FMA tail candidate at every step, but the detector refuses each
+for its sources (decode chapter, pairing rule 7: an R4 head fills the issue-queue entry's
+three source fields, and the tail's two loaded operands would need two more; 15,286
+refusals over the run, event 96), so the kernel forms no FP pair by the specification;
+FMA-class pairs that fit the entry form in `top_vision_host_fp_pair_corners`. These are
+figures of a `make test` run of those tests on this tree, not of the `.ci/run` above.
+Bringup-min: FP chain 0.250 both ways (4,084 FP pairs), matrix multiply IPC 1.029, pair
+rate 0.000 (`top_bringup_min_fp_pair_chain`, `_nogroup`, `top_bringup_min_fp_matmul`).
+The kernel figures of the `.ci/run` of the F and D tree are unchanged (geometric
 mean 1.548, `top_vision_host_kernels_ipc`).
 
 Bringup-min prints the same figures (no targets are stated for it): add chain 0.989 per
@@ -425,13 +433,25 @@ radix 4, early termination on the leading zeros).
   generator, and QEMU agrees). QEMU 10.0 leaves FS Clean after FEQ, FLT, FLE and FCVT to
   an integer, where the design sets it Dirty (allowed); only the model checks that rule.
 - F and D tests: in the `.ci/run` of the integrated tree every directed FP program and
-  `random_fp_s31` pass in both configurations; listed in `dv/known_failures.list` with
-  their reasons: `top_*_fp_matmul` (the FP-pair cover point it requires is not hit: the
-  kernel forms no FP pairs), `top_*_pmu_fp_events` (event 98 counted 325, the bench's
-  reference figure 0), `random_fp_s32` and `_s33` (near or over the runner's 600 s), and
-  `top_*_pmu_events` (its event reference was changed for the FP events; not yet run when
-  listed). `make coverage` reports a cover point whose test is a known failure and did
-  not meet it as KNOWN, not as failed (`cg_fp_pair_head_fma`, `cg_fp_pair_tail_fma`).
+  `random_fp_s31` pass in both configurations; `random_fp_s32` and `_s33` are listed in
+  `dv/known_failures.list` (near or over the runner's 600 s). `top_*_fp_matmul`,
+  `top_*_pmu_fp_events` and `top_*_pmu_events` pass in both configurations in a `make
+  test` run of this tree (not yet in a `.ci/run`): the event reference had computed event
+  98 from the trace but compared it as a unit-interface event (figure 0), and required
+  every integer event of `pmu_fp_events`; the FP pair candidate probe (`cg_fp_pair`) had
+  taken the nearest writer of any operand as the only possible head, so it missed the
+  kernel's FMA candidates, and it let a tail be a head. It now follows the decode
+  chapter's pairing rule, so `fp_pair_chain` (FADD.D, FMUL.D alternating: every pair is
+  add/mul) no longer hits the head-mul and tail-add points, which `fp_pair_corners`
+  requires instead.
+- FP pair coverage: `cg_fp_pair` counts candidates without the refusal rules and claims a
+  candidate's head and tail as if the pair were allowed, so its counts differ from the
+  core's pairs (8,192 FMA candidates in `fp_matmul`, where the core refuses 15,286 heads);
+  the formed pairs by class come from the ROB probe (`c_fp_pair_formed_<head>_<tail>`),
+  which matches a tail with the youngest retired FMA-class pair head whose destination
+  it reads, a bench heuristic. The integer candidate probe (`cg_pair`) still takes the
+  nearest writer of any source as the only possible head, narrower than the pairing
+  rule; not changed.
 - `top_*_random_deep_s17` (both configurations) passed before F and D were integrated and
   now runs past the runner's 600 s limit with no mismatch and no watchdog message (a
   livelock or a slower stream, not analysed); listed as known failures, they block a
