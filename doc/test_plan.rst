@@ -965,7 +965,7 @@ reads of fflags and fcsr, whose values are compared like every integer write.
        pair's tail alone while it waits in the queue (``c_fp_pair_tail_killed``; a tail
        killed in the FMA pipe's waiting station is not covered); each required by the
        FP tests that reach it (``+require_cover``, ``dv/coverage/cover_points.list``)
-     - passing (``make test`` of the FP pair tests in both configurations: ``fp_pair_chain`` and ``_nogroup`` hit cg_fp_pair head add and tail mul, ``fp_pair_chain`` c_fp_pair_formed; ``fp_matmul`` cg_fp_pair head and tail fma, 8,192 candidates, all refused by rule 7; ``fp_pair_corners`` cg_fp_pair head and tail fma, head mul, tail add, c_fp_pair_formed_fma_fma 63 (vision-host) and 33 (bringup-min), _mul_fma 63 and 63, _fma_add 63 and 63, c_fp_pair_split, c_fp_pair_tail_killed; the flags of ``fp_flags`` not re-run with this probe). The candidate relation is the pairing rule's since this change: cg_fp_pair head mul and tail add, which ``fp_pair_chain`` had hit only because the probe let an FMUL.D that is a tail be a head, are required of ``fp_pair_corners``
+     - passing (``make test`` of the FP pair tests in both configurations: ``fp_pair_chain`` and ``_nogroup`` hit cg_fp_pair head add and tail mul, ``fp_pair_chain`` c_fp_pair_formed; ``fp_matmul`` cg_fp_pair head and tail fma, 8,192 candidates, all refused by rule 7; ``fp_pair_corners`` cg_fp_pair head and tail fma, head mul, tail add, c_fp_pair_formed_fma_fma 63 (vision-host) and 33 (bringup-min), _mul_fma 63 and 63, _fma_add 63 and 63, c_fp_pair_split, c_fp_pair_tail_killed; ``fp_flags`` the five flags, in both configurations). The candidate relation is the pairing rule's since this change: cg_fp_pair head mul and tail add, which ``fp_pair_chain`` had hit only because the probe let an FMUL.D that is a tail be a head, are required of ``fp_pair_corners``
 
    * - FPC-13
      - F and D performance events (94 FP issued, 95 FP pairs formed, 96 FP pairs

@@ -13,10 +13,10 @@
 //   flags accrued by the instructions before it; the trace carries no flags).
 // Whether the core formed, split or killed a pair is not visible here (wh_tb_events
 // counts the pairs formed from the core's event record, wh_tb_probe_rob the formed pairs
-// by class, wh_tb_cov_fp_probe the splits and tail kills in the issue queue). The class keeps its own counts
-// and exports them as named cover points (wh_tb_cover_pkg): cg_fp_pair_head_<class>,
-// cg_fp_pair_tail_<class>, cg_fp_pair_<head>_<tail>, cg_fp_pair_mixed_fmt and
-// cg_fp_flag_<nv|dz|of|uf|nx>.
+// by class, wh_tb_cov_fp_probe the splits and tail kills in the issue queue). The class
+// keeps its own counts and exports them as named cover points (wh_tb_cover_pkg):
+// cg_fp_pair_head_<class>, cg_fp_pair_tail_<class>, cg_fp_pair_<head>_<tail>,
+// cg_fp_pair_mixed_fmt and cg_fp_flag_<nv|dz|of|uf|nx>.
 class wh_tb_cov_fp;
   localparam int SCOPE = 8;
   localparam int NUM_CLASSES = 3;  // 0 add/sub, 1 mul, 2 fused multiply-add
