@@ -7,12 +7,13 @@
 // "Extension Context Status in mstatus Register").
 //
 // Directed part: reset values; every FP CSR with every operation while FS is Off (illegal,
-// nothing changes); reads that leave FS unchanged; FS written with each value through
-// mstatus and sstatus (every value kept, SD = FS Dirty); reserved bits of fflags, frm and
-// fcsr; a csrrs/csrrc that writes an unchanged value (FS Dirty); misa writes ignored; an
-// accrual with and without flags. Random part: accesses to fflags, frm, fcsr, mstatus,
-// sstatus and misa with every operation in M, S and U (privilege changed by mret and by
-// exceptions), commit cycles with flags and fp_dirty, idle cycles.
+// nothing changes) in M, S, U and debug mode; reads that leave FS unchanged; FS written
+// with each value through mstatus and sstatus (every value kept, SD = FS Dirty); reserved
+// bits of fflags, frm and fcsr; a csrrs/csrrc that writes an unchanged value (FS Dirty);
+// misa writes ignored; commit cycles with and without flags and fp_dirty. Random part:
+// accesses to fflags, frm, fcsr, mstatus, sstatus and misa with every operation in M, S,
+// U and debug mode (privilege changed by mret, exceptions, debug entry and dret), commit
+// cycles with flags and fp_dirty, idle cycles.
 // Checks: each response (valid, illegal, read data) in the cycle after its request, and
 // every cycle the published FS and frm (csr_status) and the privilege.
 module tb_csr_fp;
@@ -140,6 +141,8 @@ module tb_csr_fp;
   longint unsigned rng;
   int unsigned cycle;
   priv_e m_priv;
+  bit m_dmode;                      // debug mode (M privilege)
+  priv_e m_dprv;                    // dcsr.prv: the privilege debug mode returns to
   bit m_sie, m_mie, m_spie, m_mpie, m_spp, m_mprv, m_sum, m_mxr, m_tvm, m_tw, m_tsr;
   bit [1:0] m_mpp;
   bit [1:0] m_fs;
@@ -156,6 +159,8 @@ module tb_csr_fp;
   int unsigned n_fs_written[4];     // FS values written through mstatus or sstatus
   int unsigned n_priv_illegal;      // mstatus, misa or sstatus below their privilege
   int unsigned n_ops;
+  int unsigned n_dmode_fp_off;      // FP CSR accesses in debug mode with FS Off
+  int unsigned n_dmode_fp_legal;
 
   function automatic bit chance(int unsigned pct);
     return rng_chance(rng, pct);
@@ -305,7 +310,9 @@ module tb_csr_fp;
     end
     if (status.frm !== m_frm) fail($sformatf("csr_status.frm %0d, model %0d", status.frm, m_frm));
     if (trap.priv !== m_priv) fail($sformatf("priv %0d, model %0d", trap.priv, m_priv));
-    if (debug_mode !== 1'b0) fail("debug mode entered");
+    if (debug_mode !== m_dmode || trap.debug_mode !== m_dmode) begin
+      fail($sformatf("debug mode %0d, model %0d", debug_mode, m_dmode));
+    end
   endtask
 
   // Ends the cycle: the edge, then the registered outputs
@@ -351,6 +358,8 @@ module tb_csr_fp;
     if (is_fp_csr(a)) begin
       if (ill) n_fp_off[pi]++;
       else n_fp_legal[pi]++;
+      if (m_dmode && ill) n_dmode_fp_off++;
+      if (m_dmode && !ill) n_dmode_fp_legal++;
     end else if (ill) begin
       n_priv_illegal++;
     end
@@ -398,6 +407,11 @@ module tb_csr_fp;
 
   // An exception taken to M (medeleg is 0): MPIE = MIE, MIE = 0, MPP = the privilege
   task automatic take_exception();
+    if (m_dmode) begin
+      // An exception in debug mode changes no trap CSR: the bench leaves debug mode instead
+      dret();
+      if (m_priv == PRIV_M) return;
+    end
     drive_idle();
     trap.trap_valid = 1'b1;
     trap.trap_cause = EXC_ILLEGAL_INSN;
@@ -417,6 +431,7 @@ module tb_csr_fp;
   // cleared below M
   task automatic mret_to(priv_e p);
     xlen_t v;
+    if (m_dmode) dret();
     if (m_priv != PRIV_M) take_exception();
     v = m_mstatus();
     v[12:11] = 2'(p);
@@ -431,6 +446,35 @@ module tb_csr_fp;
     m_mpie = 1'b1;
     m_mpp = 2'd0;
     if (p != PRIV_M) m_mprv = 1'b0;
+    next_cycle();
+    n_ops++;
+  endtask
+
+  // Debug entry (a halt request taken at the head): dcsr.prv = the privilege, M privilege
+  task automatic enter_debug();
+    drive_idle();
+    trap.debug_entry = 1'b1;
+    trap.debug_cause = DBG_CAUSE_HALTREQ;
+    trap.debug_pc = {rng_next(rng)[63:1], 1'b0};
+    #0.2ns;
+    if (trap.target_priv !== PRIV_M) fail("debug entry not at M privilege");
+    m_dprv = m_priv;
+    m_priv = PRIV_M;
+    m_dmode = 1'b1;
+    next_cycle();
+    n_ops++;
+  endtask
+
+  // dret: back to dcsr.prv; MPRV cleared below M
+  task automatic dret();
+    drive_idle();
+    trap.xret_valid = 1'b1;
+    trap.xret_op = SYS_DRET;
+    #0.2ns;
+    if (trap.target_priv !== m_dprv) fail("dret to another privilege than dcsr.prv");
+    m_priv = m_dprv;
+    if (m_dprv != PRIV_M) m_mprv = 1'b0;
+    m_dmode = 1'b0;
     next_cycle();
     n_ops++;
   endtask
@@ -541,6 +585,13 @@ module tb_csr_fp;
     mret_to(PRIV_U);
     foreach (fpa[k]) access_csr(fpa[k], CSR_OP_RW, pick_data(), 1'b1);
     access_csr(A_SSTATUS, CSR_OP_RS, '0, 1'b0);
+    // ... and in debug mode, entered from U
+    enter_debug();
+    foreach (fpa[k]) access_csr(fpa[k], CSR_OP_RS, '0, 1'b0);
+    set_fs(2'd2, 1'b0);
+    foreach (fpa[k]) access_csr(fpa[k], CSR_OP_RW, pick_data(), 1'b1);
+    access_csr(A_MSTATUS, CSR_OP_RS, '0, 1'b0);
+    dret();
     take_exception();
   endtask
 
@@ -578,8 +629,11 @@ module tb_csr_fp;
       set_fs(2'(rnd(0, 3)), chance(50));
     end else if (pick < 92) begin
       mret_to(priv_e'(chance(50) ? PRIV_S : PRIV_U));
-    end else if (pick < 95) begin
+    end else if (pick < 94) begin
       take_exception();
+    end else if (pick < 96) begin
+      if (m_dmode) dret();
+      else enter_debug();
     end else begin
       drive_idle();
       next_cycle();
@@ -599,6 +653,10 @@ module tb_csr_fp;
     n_fp_legal = '{0, 0, 0};
     n_fs_written = '{0, 0, 0, 0};
     m_priv = PRIV_M;
+    m_dmode = 1'b0;
+    m_dprv = PRIV_M;
+    n_dmode_fp_off = 0;
+    n_dmode_fp_legal = 0;
     {m_sie, m_mie, m_spie, m_mpie, m_spp, m_mprv, m_sum, m_mxr, m_tvm, m_tw, m_tsr} = '0;
     m_mpp = 2'd0;
     m_fs = 2'd0;
@@ -618,12 +676,14 @@ module tb_csr_fp;
              n_dirty_by_write, n_dirty_same_value, n_dirty_by_commit);
     $display("  %0d commit cycles with flags; FS written 0/1/2/3: %0d/%0d/%0d/%0d;", n_accrue,
              n_fs_written[0], n_fs_written[1], n_fs_written[2], n_fs_written[3]);
-    $display("  %0d status accesses below their privilege", n_priv_illegal);
+    $display("  %0d status accesses below their privilege; in debug mode %0d FP CSR accesses",
+             n_priv_illegal, n_dmode_fp_legal);
+    $display("  with FS on, %0d with FS Off", n_dmode_fp_off);
     for (int unsigned p = 0; p < 3; p++) begin
       if (n_fp_off[p] == 0 || n_fp_legal[p] == 0) fail("an FP CSR access case never happened");
     end
     if (n_dirty_by_write == 0 || n_dirty_same_value == 0 || n_dirty_by_commit == 0 ||
-        n_accrue == 0 || n_priv_illegal == 0) begin
+        n_accrue == 0 || n_priv_illegal == 0 || n_dmode_fp_off == 0 || n_dmode_fp_legal == 0) begin
       fail("an FS or accrual case never happened");
     end
     foreach (n_fs_written[f]) if (n_fs_written[f] == 0) fail("an FS value was never written");

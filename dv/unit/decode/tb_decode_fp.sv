@@ -13,8 +13,9 @@
 //   C.FLWSP, C.FSWSP slots), with FS Off and with FS on, random bits 31:16 in the slot;
 // * random words in the FP major opcodes, in the unimplemented major opcodes next to them,
 //   and with bits 1:0 not 11; random fetch exceptions, pointers and FTQ fields.
-// Rename back-pressure, branch kills, flushes and the grouping enable are random; a group
-// dropped by a kill or flush is offered again.
+// Rename back-pressure, branch kills, flushes, the grouping enable and the status fields
+// that decode does not use (privilege, SUM, MXR, satp) are random; a group dropped by a
+// kill or flush is offered again.
 // Checks: every dec_uop_t field of every transferred slot against the reference, and the
 // issue port class implied by its fu and op against the reference's class. The test fails
 // if an F or D instruction of the reference was never decoded legal, an illegal reason or
@@ -88,11 +89,6 @@ module tb_decode_fp #(
     flush_if.icache_inval_done = 1'b1;
     branch_if.resolve = '0;
     branch_if.kill_resolve = '0;
-    csr_if.priv = PRIV_M;
-    csr_if.ld_st_priv = PRIV_M;
-    csr_if.sum = 1'b0;
-    csr_if.mxr = 1'b0;
-    csr_if.satp = '0;
     // No trigger is configured: trig and trig_exec are expected zero
     csr_if.trig = '0;
   end
@@ -368,6 +364,12 @@ module tb_decode_fp #(
     flush_if.valid = chance(1);
     flush_if.fence_i = flush_if.valid && chance(30);
     if (chance(2)) group_en = !group_en;
+    // Status fields that the decode chapter says decode does not use: random
+    csr_if.priv = chance(50) ? PRIV_M : (chance(50) ? PRIV_S : PRIV_U);
+    csr_if.ld_st_priv = chance(50) ? PRIV_M : (chance(50) ? PRIV_S : PRIV_U);
+    csr_if.sum = chance(50);
+    csr_if.mxr = chance(50);
+    csr_if.satp = satp_t'(rng_next(rng));
     csr_if.mwhctl = '1;
     csr_if.mwhctl.mop_group_en = group_en;
   endtask
