@@ -226,94 +226,54 @@ module tb_decode_fp #(
     return {5'(f5), 2'(fmt), 5'(r2), 5'(rnd(0, 31)), 3'(rm), 5'(rnd(0, 31)), FOPC_OP_FP};
   endfunction
 
+  // The sweeps are flat loops over a counter whose bits are the fields (a nest of short
+  // constant loops would be unrolled by the compiler into a very large function)
   function automatic void build_stimulus();
     run_left = 0;
-    // OP-FP: every funct5, fmt, rs2 and rm, with FS on and then with FS Off
-    for (int unsigned pass = 0; pass < 2; pass++) begin
-      for (int unsigned f5 = 0; f5 < 32; f5++) begin
-        for (int unsigned fmt = 0; fmt < 4; fmt++) begin
-          for (int unsigned r2 = 0; r2 < 32; r2++) begin
-            for (int unsigned rm = 0; rm < 8; rm++) begin
-              push_ctx(op_fp_word(f5, fmt, r2, rm), 1'b0, pass == 0 ? CTX_ON : CTX_OFF);
-            end
-          end
-        end
-      end
+    // OP-FP: every funct5, fmt, rs2 and rm (n = {pass, funct5, fmt, rs2, rm}), with FS on
+    // and then with FS Off
+    for (int unsigned n = 0; n < 65536; n++) begin
+      push_ctx(op_fp_word(n[14:10], n[9:8], n[7:3], n[2:0]), 1'b0, n[15] ? CTX_OFF : CTX_ON);
     end
-    // OP-FP with rm = DYN under each frm value (FS on)
-    for (int unsigned frm = 0; frm < 8; frm++) begin
-      for (int unsigned f5 = 0; f5 < 32; f5++) begin
-        for (int unsigned fmt = 0; fmt < 4; fmt++) begin
-          for (int unsigned r2 = 0; r2 < 32; r2++) begin
-            push(op_fp_word(f5, fmt, r2, 7), 1'b0, fs_on(), 3'(frm));
-          end
-        end
-      end
+    // OP-FP with rm = DYN under each frm value, FS on (n = {frm, funct5, fmt, rs2})
+    for (int unsigned n = 0; n < 32768; n++) begin
+      push(op_fp_word(n[11:7], n[6:5], n[4:0], 7), 1'b0, fs_on(), 3'(n[14:12]));
     end
     // Every legal OP-FP word of the sweep again, sixteen times with random rd and rs1
-    for (int unsigned f5 = 0; f5 < 32; f5++) begin
-      for (int unsigned fmt = 0; fmt < 2; fmt++) begin
-        for (int unsigned r2 = 0; r2 < 32; r2++) begin
-          for (int unsigned rm = 0; rm < 8; rm++) begin
-            if (ref_desc(op_fp_word(f5, fmt, r2, rm)).legal) begin
-              for (int unsigned k = 0; k < 16; k++) begin
-                push_ctx(op_fp_word(f5, fmt, r2, rm), 1'b0, CTX_ANY);
-              end
-            end
-          end
-        end
+    // (n = {funct5, fmt[0], rs2, rm, copy})
+    for (int unsigned n = 0; n < 262144; n++) begin
+      if (ref_desc(op_fp_word(n[17:13], n[12], n[11:7], n[6:4])).legal) begin
+        push_ctx(op_fp_word(n[17:13], n[12], n[11:7], n[6:4]), 1'b0, CTX_ANY);
       end
     end
     // The R4 forms: every FS and frm value (outer, so that groups share them), every
-    // opcode, fmt and rm, four times with random registers
-    for (int unsigned fs = 0; fs < 4; fs++) begin
-      for (int unsigned frm = 0; frm < 8; frm++) begin
-        for (int unsigned o = 0; o < 4; o++) begin
-          for (int unsigned fmt = 0; fmt < 4; fmt++) begin
-            for (int unsigned rm = 0; rm < 8; rm++) begin
-              for (int unsigned k = 0; k < 4; k++) begin
-                bit [31:0] x;
-                x = 32'(rng_next(rng));
-                x[6:0] = {3'b100, 2'(o), 2'b11};
-                x[26:25] = 2'(fmt);
-                x[14:12] = 3'(rm);
-                push(x, 1'b0, fs_e'(fs), 3'(frm));
-              end
-            end
-          end
-        end
-      end
+    // opcode, fmt and rm, four times with random registers (n = {fs, frm, op, fmt, rm, copy})
+    for (int unsigned n = 0; n < 16384; n++) begin
+      bit [31:0] x;
+      x = 32'(rng_next(rng));
+      x[6:0] = {3'b100, n[8:7], 2'b11};
+      x[26:25] = n[6:5];
+      x[14:12] = n[4:2];
+      push(x, 1'b0, fs_e'(n[13:12]), 3'(n[11:9]));
     end
-    // LOAD-FP and STORE-FP: every funct3 and FS value
-    for (int unsigned fs = 0; fs < 4; fs++) begin
-      bit [2:0] frm;
-      frm = 3'(rnd(0, 7));
-      for (int unsigned st = 0; st < 2; st++) begin
-        for (int unsigned f3 = 0; f3 < 8; f3++) begin
-          for (int unsigned k = 0; k < 24; k++) begin
-            bit [31:0] x;
-            x = 32'(rng_next(rng));
-            x[6:0] = (st != 0) ? FOPC_STORE_FP : FOPC_LOAD_FP;
-            x[14:12] = 3'(f3);
-            push(x, 1'b0, fs_e'(fs), frm);
-          end
-        end
-      end
+    // LOAD-FP and STORE-FP: every funct3 and FS value, 32 times (n = {fs, store, funct3,
+    // copy}); frm changes with FS only, so that groups share it
+    for (int unsigned n = 0; n < 2048; n++) begin
+      bit [31:0] x;
+      x = 32'(rng_next(rng));
+      x[6:0] = n[8] ? FOPC_STORE_FP : FOPC_LOAD_FP;
+      x[14:12] = n[7:5];
+      push(x, 1'b0, fs_e'(n[10:9]), {n[10:9], 1'b1});
     end
-    // Every parcel of the eight RVC slots, with FS on and then with FS Off; bits 31:16 of
-    // the slot are random half of the time (the expander must ignore them)
-    for (int unsigned pass = 0; pass < 2; pass++) begin
-      for (int unsigned q = 0; q < 2; q++) begin
-        for (int unsigned f3 = 1; f3 < 8; f3 += 2) begin
-          for (int unsigned b = 0; b < 2048; b++) begin
-            bit [15:0] p;
-            bit [31:0] x;
-            p = {3'(f3), 11'(b), (q != 0) ? 2'b10 : 2'b00};
-            x = {(chance(50) ? 16'(rng_next(rng)) : 16'd0), p};
-            push_ctx(x, 1'b1, pass == 0 ? CTX_ON : CTX_OFF);
-          end
-        end
-      end
+    // Every parcel of the eight RVC slots (n = {pass, quadrant 2, funct3[2:1], bits 12:2}),
+    // with FS on and then with FS Off; bits 31:16 of the slot are random half of the time
+    // (the expander must ignore them)
+    for (int unsigned n = 0; n < 32768; n++) begin
+      bit [15:0] p;
+      bit [31:0] x;
+      p = {n[12:11], 1'b1, n[10:0], n[13] ? 2'b10 : 2'b00};
+      x = {(chance(50) ? 16'(rng_next(rng)) : 16'd0), p};
+      push_ctx(x, 1'b1, n[14] ? CTX_OFF : CTX_ON);
     end
     for (int unsigned n = 0; n < NUM_RANDOM; n++) push_ctx(random_near_fp(), 1'b0, CTX_ANY);
   endfunction
