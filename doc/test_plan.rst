@@ -407,8 +407,9 @@ Decode and MOP detection
    * - DE-02
      - Illegal-instruction detection (reserved, F/D, privileged, CSR rules)
      - ``decode_vision_host`` (decode table, random 32-bit words),
-       ``top_vision_host_traps`` (five illegal instructions), ``csr`` (CSR
-       access rules), ``wh_decode_chk``
+       ``decode_fp_vision_host`` (F and D, DE-07), ``top_vision_host_traps``
+       (five illegal instructions), ``csr`` (CSR access rules),
+       ``wh_decode_chk``
      - passing (both configurations)
    * - DE-03
      - Detector: 8-instruction scope, one tail per head, nearest consumer
@@ -434,6 +435,18 @@ Decode and MOP detection
      - ``mpt_vision_host`` (fence.i invalidations), ``decode_mop_vision_host``
        (flushes with fence.i), ``top_vision_host_pair_corners`` (trained pair
        rewritten, fence.i, run again), ``top_vision_host_fencei``
+     - passing (both configurations)
+   * - DE-07
+     - F and D decode: every OP-FP funct5/fmt/rs2/rm, the R4 forms, FP loads and
+       stores, C.FLD/C.FSD/C.FLDSP/C.FSDSP and the RV64 C.LD/C.SD/C.LDSP/C.SDSP in
+       the RV32 C.FLW/C.FSW slots; reserved rm, DYN with a reserved frm, fmt H and Q,
+       reserved rs2 and funct3; FS Off; register classes, format, rounding mode,
+       ``fp_dirty`` and the issue port class
+     - ``decode_fp_vision_host`` (against the bench's own field-by-field F and D
+       reference, independent of ``decode_vision_host``'s table: the 32,768 OP-FP
+       words with FS on and Off, DYN under each frm, every RVC FP slot parcel, random
+       words around the FP opcodes; fails if an instruction, an illegal reason or a DYN
+       resolution never occurred)
      - passing (both configurations)
 
 Rename and MOP formation
@@ -977,6 +990,28 @@ reads of fflags and fcsr, whose values are compared like every integer write.
        FMUL.D pair behind an FDIV.D with a data-dependent branch between head and tail
        (xorshift bits), 128 times; closed-form sums; log-match
      - passing (vision-host, merged F and D core: 16 splits, 54 tail kills); not run (bringup-min)
+
+   * - FPC-15
+     - F and D decode in the decode unit (DE-07)
+     - ``decode_fp_vision_host`` (see DE-07)
+     - passing (both configurations)
+
+   * - FPC-16
+     - FP state of the CSR unit: fflags, frm, fcsr (frm << 5 | fflags, reserved bits),
+       access illegal while FS is Off in U, S, M and debug mode, FS Dirty on every FP
+       CSR write and on ``fp_dirty`` at commit, FS WARL values, SD, the sstatus view,
+       misa F and D, flags ORed in at commit, the published ``fs`` and ``frm``
+     - ``csr_fp_vision_host`` (directed cases and 40,000 random operations against the
+       bench's own model, independent of ``csr``'s; fails if a case never occurred)
+     - passing (both configurations)
+
+   * - FPC-17
+     - FP accrual at commit in the ROB: the flags and ``fp_dirty`` of the retiring
+       instructions only
+     - ``rob_fp_vision_host`` (``tb_rob`` with the monitor ``tb_rob_fp_accrue``: per-entry
+       flags from the FP completion sources and ``fp_dirty`` from allocation, ORed over
+       the commit slots every cycle; fails if no cycle accrued flags or ``fp_dirty``)
+     - passing (both configurations)
 
 Known limits. QEMU 10.0 leaves mstatus.FS Clean after an instruction that writes an
 integer register and may raise flags (FEQ, FLT, FLE, FCVT to an integer) while the

@@ -1150,6 +1150,33 @@ configurations (``decode_*``, ``decode_mop_*``, ``mpt_*``):
   row of the table was never decoded legal, or no instruction was illegal for
   FS Off, for a reserved rm, for DYN with a reserved frm, or no DYN was
   resolved.
+* ``tb_decode_fp`` (``decode_fp_vision_host``, ``decode_fp_bringup_min``): the
+  unit top through its interfaces, against an F and D decode reference of its
+  own (``tb_decode_fp_ref_pkg``), written from the F, D and C chapters of the
+  manual and this chapter apart from ``tb_decode``'s table: it decodes field by
+  field (major opcode, funct5, fmt, rs2, funct3 or rm), expands the eight RVC
+  slots of quadrants 0 and 2 with funct3 001, 011, 101 and 111 (C.FLD, C.FSD,
+  C.FLDSP, C.FSDSP, and C.LD, C.SD, C.LDSP, C.SDSP in the RV32 C.FLW, C.FSW,
+  C.FLWSP, C.FSWSP slots), and gives the whole ``dec_uop_t`` and the issue
+  port class (P4, P5, P6, P7, or P6 or P7 for the FMA operations) of the
+  chapter "F and D in the core". Stimulus: every OP-FP funct5, fmt, rs2 and rm
+  value (32,768 words) with FS on and again with FS Off, the 4,096 DYN words
+  under each frm value 0 to 7, every legal OP-FP word sixteen more times with
+  random registers, the R4 forms under every FS, frm, fmt and rm value, FP
+  loads and stores with every funct3 and FS value, every parcel of the eight
+  RVC slots with FS on and with FS Off (bits 31:16 of the slot random half of
+  the time), and 60,000 random words in the FP major opcodes, the unlisted
+  major opcodes and with bits 1:0 not ``11``; each instruction carries its FS
+  and frm, held on ``csr_status`` while its group is offered, groups of 1 to
+  W sharing them; back-pressure, kills, flushes, the grouping enable and the
+  status fields decode does not use are random. Every transferred slot is
+  compared, all ``dec_uop_t`` fields, and the port class implied by its
+  ``fu`` and ``op`` with the reference's. The test fails if an F or D
+  instruction of the reference (both formats, every FCVT variant, the eight
+  RVC forms) was never decoded legal, an illegal reason (FS Off, rm 5 or 6,
+  DYN with frm 5 to 7, fmt H or Q, each reserved funct3, rs2 and funct5 case,
+  the FP load and store widths, C.LDSP with rd = 0) never occurred, DYN never
+  resolved to one of the five modes, or no kill, flush or stall happened.
 * ``tb_decode_mop``: the unit top with the bench as front end, rename and
   scheduler. A random program of 43 fetch blocks (16- and 32-bit instructions
   on few registers; stores, loads, multiplies, CSR accesses, fences, indirect
@@ -1209,6 +1236,11 @@ Makefile and ``dv/run_tests.sh``):
   runs were made before the last RTL edit (the R4 operation taken from
   opcode bits 3:2 instead of a case over the opcode enumeration, for slang's
   enumeration rule); ``decode_*`` was run after it.
+* ``decode_fp_vision_host`` and ``decode_fp_bringup_min`` through
+  ``dv/run_tests.sh``: both pass (253,120 instructions each). Three one-line
+  faults, deliberate test bugs applied one at a time to a copy of the RTL,
+  were each caught by ``decode_fp_*``: FCVT to or from an integer accepted with
+  rs2 4 to 7, DYN accepted with frm = 5, C.FLDSP expanded with the FLW width.
 * The bench's F and D encodings were checked once against the GNU assembler
   (``riscv64-unknown-elf-as -march=rv64imafdc``): one instruction of every
   F and D row and eight C.FLD, C.FSD, C.FLDSP, C.FSDSP parcels, assembled and

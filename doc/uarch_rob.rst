@@ -1246,7 +1246,37 @@ Verification
   debug outputs. It fails if no FP CSR access, no access with FS Off, no accrual
   and no FS made Dirty by commit happened.
 
-What was run: both benches pass in both configurations (``tb_csr`` in
+* ``tb_csr_fp`` (``dv/unit/csr``, ``csr_fp_vision_host`` and
+  ``csr_fp_bringup_min``): ``wh_csr`` and ``wh_pmu`` with the checkers bound,
+  against a model of the FP state of its own, written from the registers
+  chapter and the privileged manual's FS rules apart from ``tb_csr``'s:
+  ``fflags``, ``frm``, ``fcsr`` (``frm << 5 | fflags``, reserved bits read 0
+  and ignored on write), mstatus.FS (every value kept), SD (FS Dirty), the
+  ``sstatus`` view and write mask, ``misa`` (F and D set, writes ignored), the
+  FS-Off rule in U, S, M and debug mode, FS Dirty on every write of an FP CSR
+  (a ``csrrs``/``csrrc`` that writes the value it read included) and on
+  ``fp_dirty`` at commit, the flags ORed in at commit. A directed part (reset
+  values, every FP CSR with every operation while FS is Off, reads that leave
+  FS unchanged, every FS value through ``mstatus`` and ``sstatus``, reserved
+  bits, unchanged-value writes, commit cycles with and without flags and
+  ``fp_dirty``) is followed by 40,000 random operations: accesses to the six
+  registers with every operation, commit cycles, FS writes, ``mret`` to S or U,
+  exceptions, debug entries and ``dret``. Each response is checked in the
+  cycle after its request and, every cycle, ``csr_status.fs``, ``frm``, the
+  privilege and the debug mode. It fails if an FP CSR access legal or with FS
+  Off never happened in one of U, S, M or debug mode, FS was never made Dirty
+  by a write (of an unchanged value too) or at commit, no commit cycle carried
+  flags, or an FS value was never written.
+* ``tb_rob_fp_accrue`` (``dv/unit/rob``, run by ``rob_fp_vision_host`` and
+  ``rob_fp_bringup_min``, which are ``tb_rob`` with this monitor bound into
+  ``wh_rob``): per entry, the ``fp_dirty`` bit of its allocation and the OR of
+  the flags of the FP completion sources since then; in every cycle
+  ``trap.fflags_accrue`` and ``trap.fp_dirty`` must be the OR over the entries
+  of the valid commit slots. Which instructions retire is taken from the ROB's
+  commit slots (checked by ``tb_rob`` against its model). The test fails if no
+  commit cycle had flags or ``fp_dirty``.
+
+What was run: ``tb_rob`` and ``tb_csr`` pass in both configurations (``tb_csr`` in
 vision-host; the unit has no size that depends on the configuration) through
 ``dv/run_tests.sh``. Faults were injected one at a time into copies of the RTL
 (serializing retirement, the next-pc of an event, the read-during-write
@@ -1262,7 +1292,15 @@ wrong bit in ``commit.slot.rd_fp``, C.SD counted as an FP store, the flags of
 ``fp0`` ignored (``rob_vision_host`` or ``rob_bringup_min``); the FS-Off access
 rule removed, SD held at 0, an ``fcsr`` write not setting Dirty, the accrual
 into ``fflags`` removed, FS missing from the ``sstatus`` write mask (``csr``).
-Lint (Verilator
+``csr_fp_*`` and ``rob_fp_*`` pass in both configurations through
+``dv/run_tests.sh``. One-line faults, deliberate test bugs applied one at a
+time to a copy of the RTL, each caught: SD missing from the ``sstatus`` read
+mask, FS made Dirty at commit only when flags are accrued, a CSR write that
+leaves the value unchanged not performed, a ``frm`` write not setting Dirty
+(``csr_fp_*``); ``fp_dirty`` taken from slot 0 only (``rob_fp_vision_host``,
+reported by ``tb_rob``'s own check in the same cycle); the flags of ``fdiv``
+left out of the monitor's model was reported by the monitor (a check of the
+monitor, not of the RTL). Lint (Verilator
 ``-Wall``, slang with the project flags) and the Yosys elaboration check were
 run on each unit in both configurations through wrappers that drive every
 interface input, before the units were instantiated in ``wh_core``. With F and

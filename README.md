@@ -416,10 +416,14 @@ radix 4, early termination on the leading zeros).
   `_nogroup`): the pair's one broadcast is timed for its tail's result, so FP pairs save
   issue-queue entries and broadcasts, not latency. No FP target is stated.
 - F and D checks: the unit benches of decode, rename, the ROB and the CSR unit gained F
-  and D checks written by the designers of those units, not independent ones; the
-  scheduler's unit bench sends no FP traffic; the FP logic is checked independently at
-  the top level only (the reference model on every retired instruction, QEMU's log for
-  the directed programs). The model's rounding arithmetic is the FP unit benches' DPI-C
+  and D checks written by the designers of those units. Decode, the CSR unit and the
+  ROB's accrual also have independent ones (`decode_fp_*` against a field-by-field F and
+  D decode reference of its own, `csr_fp_*` against an FP-state model of its own,
+  `rob_fp_*` with an accrual monitor that takes the retiring entries from the ROB's own
+  commit slots); rename's F and D checks are the designers' only, and the scheduler's
+  unit bench sends no FP traffic. Beyond these, the FP logic is checked independently at
+  the top level (the reference model on every retired instruction, QEMU's log for the
+  directed programs). The model's rounding arithmetic is the FP unit benches' DPI-C
   host-IEEE reference, so an error there would not show as a mismatch (the test
   programs' expected values come from a separate exact IEEE implementation of the test
   generator, and QEMU agrees). QEMU 10.0 leaves FS Clean after FEQ, FLT, FLE and FCVT to
