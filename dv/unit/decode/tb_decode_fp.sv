@@ -1,25 +1,22 @@
 // Unit test of the F and D decode of wh_decode against tb_decode_fp_ref_pkg, an F and D
 // decode reference written apart from the decode table of tb_decode_pkg.
-//
 // Stimulus, in groups of 1..W slots on wh_fetch_if, each instruction with its own
 // mstatus.FS and frm (held on wh_csr_status_if while its group is offered):
-// * OP-FP: every funct5, fmt, rs2 and rm value (32,768 words, random rd and rs1), once with
-//   FS on (Initial, Clean or Dirty) and frm 0..4, once with FS Off, and the 4,096 words with
-//   rm = DYN again with each frm value 0 to 7;
+// * OP-FP: every funct5, fmt, rs2 and rm value (32,768 words) with FS on and with FS Off,
+//   the DYN words under each frm value 0 to 7, the legal words again with random registers;
 // * MADD, MSUB, NMSUB, NMADD: every fmt, rm, frm and FS value, random registers;
 // * LOAD-FP, STORE-FP: every funct3 and FS value, random registers and immediates;
 // * every parcel of quadrants 0 and 2 with funct3 001, 011, 101, 111 (C.FLD, C.FSD,
 //   C.FLDSP, C.FSDSP and the RV64 C.LD, C.SD, C.LDSP, C.SDSP in the RV32 C.FLW, C.FSW,
 //   C.FLWSP, C.FSWSP slots), with FS Off and with FS on, random bits 31:16 in the slot;
-// * random words in the FP major opcodes, in the unimplemented major opcodes next to them,
-//   and with bits 1:0 not 11; random fetch exceptions, pointers and FTQ fields.
-// Rename back-pressure, branch kills, flushes, the grouping enable and the status fields
-// that decode does not use (privilege, SUM, MXR, satp) are random; a group dropped by a
-// kill or flush is offered again.
+// * random words in and next to the FP major opcodes, and with bits 1:0 not 11.
+// Fetch exceptions, pointers, FTQ fields, back-pressure, kills, flushes, the grouping
+// enable and the status fields decode does not use (privilege, SUM, MXR, satp) are
+// random; a group dropped by a kill or flush is offered again.
 // Checks: every dec_uop_t field of every transferred slot against the reference, and the
-// issue port class implied by its fu and op against the reference's class. The test fails
-// if an F or D instruction of the reference was never decoded legal, an illegal reason or
-// a DYN resolution to one of the five modes never happened, or no kill, flush or stall.
+// issue port class implied by its fu and op against the reference's. The test fails if an
+// F or D instruction of the reference was never decoded legal, an illegal reason or a DYN
+// resolution to one of the five modes never happened, or no kill, flush or stall.
 module tb_decode_fp #(
   parameter int unsigned CONFIG = 0
 );
@@ -192,11 +189,14 @@ module tb_decode_fp #(
   } ctx_e;
 
   int unsigned run_left;
+  ctx_e run_kind;
   fs_e run_fs;
   bit [2:0] run_frm;
 
+  // A new kind of state starts a new run, so that each sweep has its kind throughout
   function automatic void next_ctx(ctx_e c);
-    if (run_left == 0) begin
+    if (run_left == 0 || c != run_kind) begin
+      run_kind = c;
       run_left = rnd(1, 2 * W);
       case (c)
         CTX_ON: begin
