@@ -1001,7 +1001,7 @@ reads of fflags and fcsr, whose values are compared like every integer write.
        access illegal while FS is Off in U, S, M and debug mode, FS Dirty on every FP
        CSR write and on ``fp_dirty`` at commit, FS WARL values, SD, the sstatus view,
        misa F and D, flags ORed in at commit, the published ``fs`` and ``frm``
-     - ``csr_fp_vision_host`` (directed cases and 40,000 random operations against the
+     - ``csr_fp_vision_host`` (directed cases and 40,000 random draws against the
        bench's own model, independent of ``csr``'s; fails if a case never occurred)
      - passing (both configurations)
 

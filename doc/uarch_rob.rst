@@ -1259,7 +1259,8 @@ Verification
   values, every FP CSR with every operation while FS is Off, reads that leave
   FS unchanged, every FS value through ``mstatus`` and ``sstatus``, reserved
   bits, unchanged-value writes, commit cycles with and without flags and
-  ``fp_dirty``) is followed by 40,000 random operations: accesses to the six
+  ``fp_dirty``) is followed by 40,000 random draws (a commit cycle drawn while FS is
+  Off is skipped): accesses to the six
   registers with every operation, commit cycles, FS writes, ``mret`` to S or U,
   exceptions, debug entries and ``dret``. Each response is checked in the
   cycle after its request and, every cycle, ``csr_status.fs``, ``frm``, the
