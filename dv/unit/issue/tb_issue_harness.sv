@@ -9,6 +9,7 @@
 module tb_issue_harness #(
   parameter int unsigned CONFIG = 0,
   parameter int unsigned MUL_LATENCY = 3,
+  parameter int unsigned FMA_LATENCY = 4,
   parameter longint unsigned SEED = 64'h1
 ) (
   input logic clk,
@@ -35,7 +36,8 @@ module tb_issue_harness #(
 
   wh_issue #(
       .CFG        (CFG),
-      .MUL_LATENCY(MUL_LATENCY)
+      .MUL_LATENCY(MUL_LATENCY),
+      .FMA_LATENCY(FMA_LATENCY)
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -62,10 +64,9 @@ module tb_issue_harness #(
     alloc_if.pend_tail = in.pend_tail;
     alloc_if.pend_release = in.pend_release;
     issue_if.div_ready = in.div_ready;
-    // The bench dispatches no FP instruction: the FP divide and square-root unit is idle.
-    issue_if.fdiv_ready = 1'b1;
+    issue_if.fdiv_ready = in.fdiv_ready;
     wakeup_if.div_wakeup = in.div_wakeup;
-    wakeup_if.fdiv_wakeup = '0;
+    wakeup_if.fdiv_wakeup = in.fdiv_wakeup;
     wakeup_if.lsu_wakeup = in.lsu_wakeup;
     wakeup_if.ld_resolve = in.ld_resolve;
     wakeup_if.stset_hold = '0;
@@ -102,13 +103,13 @@ module tb_issue_harness #(
       d.uop[p] = issue_if.uop[p];
       d.ld_spec[p] = issue_if.ld_spec[p];
     end
-    // The FP ports P6 and P7 (no FP instruction is dispatched: never valid)
-    d.fp_valid = issue_if.valid[NUM_PORTS-1:TB_PORTS];
     d.fp_is_pair = issue_if.fp_is_pair;
     for (int p = 0; p < 2; p++) begin
       d.is_pair[p] = issue_if.is_pair[p];
       d.tail[p] = issue_if.tail[p];
       d.tail_link[p] = issue_if.tail_link[p];
+      d.fp_tail[p] = issue_if.fp_tail[p];
+      d.fp_tail_link[p] = issue_if.fp_tail_link[p];
     end
     d.ld_slot = issue_if.ld_slot;
     d.free_count = alloc_if.free_count;
@@ -136,6 +137,9 @@ module tb_issue_harness #(
     p.w_store = 10;
     p.w_csr = 1;
     p.w_amo = 1;
+    p.w_fp = 0;
+    p.pct_fpair = 0;
+    p.pct_r4 = 0;
     p.pct_pair = 35;
     p.pct_pair_br = 20;
     p.pct_pair_st = 20;
@@ -206,6 +210,49 @@ module tb_issue_harness #(
     p = base_phase("random, reset under traffic", 3000);
     p.reset_mid = 1'b1;
     phases.push_back(p);
+    // FP traffic (scheduler chapter, "FP ports and FP pairs"; F and D integration chapter)
+    phases.push_back(directed_phase("integer/FP chain", 7, chain_n, 1));
+    phases.push_back(directed_phase("FMA chain", 8, chain_n, 1));
+    phases.push_back(directed_phase("chain of FP pairs", 9, chain_n / 2, 1));
+    phases.push_back(directed_phase("FP deadlock breaker, speculation on", 10, 6, 1));
+    phases.push_back(directed_phase("FP deadlock breaker, speculation off", 10, 6, 0));
+    phases.push_back(directed_phase("FP divides", 11, 12, 1));
+    phases.push_back(directed_phase("FP load to use, speculation on", 12, 8, 1));
+    phases.push_back(directed_phase("FP load to use, speculation off", 12, 8, 0));
+    phases.push_back(directed_phase("P6 result slots", 13, 80, 1));
+    p = base_phase("random FP mix", 7000);
+    p.w_fp = 100;
+    p.pct_fpair = 40;
+    p.pct_r4 = 25;
+    phases.push_back(p);
+    p = base_phase("random FP, pairs and branches, many kills", 5000);
+    p.w_fp = 150;
+    p.pct_fpair = 60;
+    p.pct_r4 = 30;
+    p.w_br = 20;
+    p.pct_mispredict = 30;
+    phases.push_back(p);
+    p = base_phase("random FP, loads with replays", 5000);
+    p.w_fp = 100;
+    p.pct_fpair = 40;
+    p.pct_r4 = 25;
+    p.w_load = 30;
+    p.pct_ld_replay = 40;
+    p.pct_io = 5;
+    phases.push_back(p);
+    p = base_phase("random FP, speculation off", 4000);
+    p.w_fp = 100;
+    p.pct_fpair = 40;
+    p.pct_r4 = 25;
+    p.load_spec_en = 1'b0;
+    phases.push_back(p);
+    p = base_phase("random FP, dispatch back-pressure and flushes", 4000);
+    p.w_fp = 100;
+    p.pct_fpair = 40;
+    p.pct_r4 = 25;
+    p.pct_disp = 30;
+    p.flush_per_mille = 15;
+    phases.push_back(p);
   end
 
   // ---------------------------------------------------------------------------
@@ -243,9 +290,9 @@ module tb_issue_harness #(
     done = 1'b0;
     trace = $test$plusargs("tb_trace");
     cfg_name = (CONFIG == 0) ? "vision-host" : "bringup-min";
-    model = new(N, W, CFG.phys_regs, MUL_LATENCY);
-    env = new(cfg_name, W, N, CFG.phys_regs, CFG.rob_entries, CFG.br_checkpoints, MUL_LATENCY,
-              SEED);
+    model = new(N, W, CFG.phys_regs, CFG.fp_phys_regs, MUL_LATENCY, FMA_LATENCY);
+    env = new(cfg_name, W, N, CFG.phys_regs, CFG.fp_phys_regs, CFG.rob_entries,
+              CFG.br_checkpoints, MUL_LATENCY, FMA_LATENCY, SEED);
     in = '{default: '0};
     rst_n = 1'b0;
     drive(in);
@@ -255,7 +302,9 @@ module tb_issue_harness #(
       int unsigned cycles;
       int unsigned settle;
       int unsigned splits_before;
+      int unsigned fp_splits_before;
       splits_before = model.n_split;
+      fp_splits_before = model.n_fp_split;
       env.start_phase(phases[ph]);
       cycles = 0;
       settle = 0;
@@ -291,15 +340,15 @@ module tb_issue_harness #(
             $display("%s c%0d lsu_wakeup %0d", cfg_name, env.cyc, in.lsu_wakeup.tag);
           for (int i = 0; i < int'(W); i++) begin
             if (in.disp_valid[i]) begin
-              $display({"%s c%0d DS slot %0d rob %0d pair %0b pend %0b ",
-                        "src %0d/%0b/%0b %0d/%0b/%0b %0d/%0b/%0b dst %0d"}, cfg_name, env.cyc, i,
-                         in.disp_entry[i].head.rob_idx, in.disp_entry[i].is_pair,
-                         in.disp_entry[i].pending, in.disp_entry[i].src[0].tag,
-                         in.disp_entry[i].src[0].valid, in.disp_entry[i].src[0].ready,
-                         in.disp_entry[i].src[1].tag, in.disp_entry[i].src[1].valid,
-                         in.disp_entry[i].src[1].ready, in.disp_entry[i].src[2].tag,
-                         in.disp_entry[i].src[2].valid, in.disp_entry[i].src[2].ready,
-                         in.disp_entry[i].dst_tag);
+              $write("%s c%0d DS slot %0d rob %0d pair %0b pend %0b port %0d ", cfg_name, env.cyc,
+                     i, in.disp_entry[i].head.rob_idx, in.disp_entry[i].is_pair,
+                     in.disp_entry[i].pending, in.disp_entry[i].port);
+              for (int s = 0; s < 3; s++) begin
+                $write("src %0s%0d/%0b/%0b ", in.disp_entry[i].src[s].fp ? "f" : "x",
+                       in.disp_entry[i].src[s].tag, in.disp_entry[i].src[s].valid,
+                       in.disp_entry[i].src[s].ready);
+              end
+              $display("dst %0s%0d", in.disp_entry[i].dst_fp ? "f" : "x", in.disp_entry[i].dst_tag);
             end
           end
           if (in.pend_tail_valid)
@@ -377,6 +426,56 @@ module tb_issue_harness #(
           $display("%s: %s: %0d pairs split, every split tail issued", cfg_name,
                    phases[ph].name, 2 * phases[ph].insns);
         end
+        7: begin
+          // Each link issues as soon as its producer's broadcast allows: 2 cycles after an
+          // ALU, FMV or compare, FMA_LATENCY after an FMA
+          if (env.chain_rf.size() != env.chain_gap.size()) begin
+            $display("TEST FAILED: %s: integer/FP chain: %0d of %0d links issued", cfg_name,
+                     env.chain_rf.size(), env.chain_gap.size());
+            $fatal(1);
+          end
+          for (int k = 0; k + 1 < env.chain_rf.size(); k++) begin
+            if (env.chain_rf[k+1] - env.chain_rf[k] != env.chain_gap[k]) begin
+              $display("TEST FAILED: %s: integer/FP chain: link %0d issued %0d cycles after %0d",
+                       cfg_name, k + 1, env.chain_rf[k+1] - env.chain_rf[k], k);
+              $display("expected %0d", env.chain_gap[k]);
+              $fatal(1);
+            end
+          end
+          $display("%s: %s: %0d links, intervals as the broadcast table gives (2, 2, %0d, 2)",
+                   cfg_name, phases[ph].name, env.chain_rf.size(), FMA_LATENCY);
+          env.chain_gap.delete();
+        end
+        8: report_chain("dependent FMA chain", env.chain_rf, FMA_LATENCY, "instructions");
+        9: report_chain("chain of FP pairs", env.chain_ex, FMA_LATENCY, "instructions");
+        10: begin
+          // The tail of every FP pair waits on an FP I/O load between head and tail
+          if ((model.n_split - splits_before != phases[ph].insns) ||
+              (model.n_fp_split - fp_splits_before != phases[ph].insns)) begin
+            $display("TEST FAILED: %s: %0d splits (%0d FP) in \"%s\", expected %0d FP", cfg_name,
+                     model.n_split - splits_before, model.n_fp_split - fp_splits_before,
+                     phases[ph].name, phases[ph].insns);
+            $fatal(1);
+          end
+          $display("%s: %s: %0d FP pairs split by the deadlock breaker", cfg_name,
+                   phases[ph].name, phases[ph].insns);
+        end
+        12: begin
+          foreach (env.ld_use_dist[i]) begin
+            if (env.ld_use_dist[i] != (phases[ph].load_spec_en ? 3 : 5)) begin
+              $display("TEST FAILED: %s: FP load-to-use RF distance %0d", cfg_name,
+                       env.ld_use_dist[i]);
+              $fatal(1);
+            end
+          end
+          if (env.ld_use_dist.size() != phases[ph].insns) begin
+            $display("TEST FAILED: %s: %0d FP load uses measured, expected %0d", cfg_name,
+                     env.ld_use_dist.size(), phases[ph].insns);
+            $fatal(1);
+          end
+          $display("%s: %s: %0d FP loads, FMA RF %0d cycles after the load's RF", cfg_name,
+                   phases[ph].name, env.ld_use_dist.size(), phases[ph].load_spec_en ? 3 : 5);
+        end
         default: ;
       endcase
       $display("%s: phase \"%s\" done in %0d cycles", cfg_name, phases[ph].name, cycles);
@@ -395,13 +494,65 @@ module tb_issue_harness #(
       $display("TEST FAILED: %s: no store-set hold was exercised", cfg_name);
       $fatal(1);
     end
-    $display({"%s: %0d pairs, %0d pending pairs, %0d releases dispatched; model: %0d ",
-              "splits, %0d feedback reports, %0d pending completions, %0d releases"}, cfg_name,
-               env.n_pairs_disp, env.n_pend_disp, env.n_rel_disp, model.n_split, model.n_feedback,
-               model.n_pend_cpl, model.n_pend_rel);
-    $display({"%s: model: %0d grants held for their set, %0d returned to waiting, ",
-              "%0d grants cancelled, %0d tails removed by kills"}, cfg_name, model.n_issued_hold,
-               model.n_replay_back, model.n_cancel, model.n_tail_kill);
+    $display("%s: %0d pairs, %0d pending pairs, %0d releases dispatched", cfg_name,
+             env.n_pairs_disp, env.n_pend_disp, env.n_rel_disp);
+    $display("%s: model: %0d splits, %0d feedback reports, %0d pending completions, %0d releases",
+             cfg_name, model.n_split, model.n_feedback, model.n_pend_cpl, model.n_pend_rel);
+    $display("%s: model: %0d grants held for their set, %0d returned to waiting", cfg_name,
+             model.n_issued_hold, model.n_replay_back);
+    $display("%s: model: %0d grants cancelled, %0d tails removed by kills", cfg_name,
+             model.n_cancel, model.n_tail_kill);
+    $display("%s: FP: %0d executed on P6/P7: FMA %0d, FSGN %0d, FCMP %0d, FMV.X %0d", cfg_name,
+             env.n_fp_exec, env.n_fp_kind[K_FMA], env.n_fp_kind[K_FSGN], env.n_fp_kind[K_FCMP],
+             env.n_fp_kind[K_FMVXF]);
+    $display("%s: FP: FCVT.X %0d, FCVT.F.F %0d, FMV.F %0d, FCVT.F.X %0d, FDIV/FSQRT %0d", cfg_name,
+             env.n_fp_kind[K_FCVTXF], env.n_fp_kind[K_FCVTFF], env.n_fp_kind[K_FMVFX],
+             env.n_fp_kind[K_FCVTFX], env.n_fp_kind[K_FDIV]);
+    $display("%s: FP: %0d FP loads and %0d FP stores executed", cfg_name, env.n_fp_kind[K_FLOAD],
+             env.n_fp_kind[K_FSTORE]);
+    $display("%s: FP: %0d pairs dispatched whole, %0d as a pending head", cfg_name,
+             env.n_fp_pairs_disp, env.n_fp_pend_disp);
+    $display("%s: FP: %0d pairs executed as pairs, %0d R4 operations dispatched", cfg_name,
+             env.n_fp_pair_exec, env.n_r4_disp);
+    $display("%s: FP: %0d FP consumers of integer-to-FP moves and conversions", cfg_name,
+             env.n_i2f);
+    $display("%s: FP: %0d integer consumers of FP compares, moves and conversions", cfg_name,
+             env.n_f2i);
+    $display("%s: FP: %0d FP consumers of FP loads, %0d squashed by replays", cfg_name,
+             env.n_fp_load_use, env.n_fp_squash);
+    $display("%s: FP: %0d removed in RF, %0d cycles with fdiv_ready low", cfg_name, env.n_fp_kill,
+             env.n_fdiv_busy);
+    $display("%s: FP model: %0d FP pairs issued, %0d FP splits, %0d R4 issues", cfg_name,
+             model.n_fp_pairs, model.n_fp_split, model.n_r4);
+    $display("%s: FP model: %0d requests masked by a taken result slot, %0d FDIV held", cfg_name,
+             model.n_res_block, model.n_fdiv_hold);
+    $display("%s: FP model: %0d broadcasts met a waiting source of the other class", cfg_name,
+             model.n_cross_class);
+    // Every FP case of the plan must have been exercised
+    begin
+      string miss;
+      miss = "";
+      for (int k = int'(K_FMA); k <= int'(K_FSTORE); k++) begin
+        tb_kind_e kk;
+        kk = tb_kind_e'(k);
+        if (env.n_fp_kind[k] == 0) miss = {miss, " ", kk.name()};
+      end
+      if (env.n_fp_pair_exec == 0) miss = {miss, " fp-pair"};
+      if (model.n_fp_split == 0) miss = {miss, " fp-split"};
+      if (model.n_r4 == 0) miss = {miss, " r4"};
+      if (env.n_i2f == 0) miss = {miss, " int-to-fp-consumer"};
+      if (env.n_f2i == 0) miss = {miss, " fp-to-int-consumer"};
+      if (env.n_fp_load_use == 0) miss = {miss, " fp-load-use"};
+      if (env.n_fp_squash == 0) miss = {miss, " fp-replay-squash"};
+      if (env.n_fp_kill == 0) miss = {miss, " fp-kill-in-rf"};
+      if (model.n_res_block == 0) miss = {miss, " result-slot-block"};
+      if (model.n_fdiv_hold == 0) miss = {miss, " fdiv-hold"};
+      if (model.n_cross_class == 0) miss = {miss, " cross-class-tag"};
+      if (miss != "") begin
+        $display("TEST FAILED: %s: FP cases not exercised:%s", cfg_name, miss);
+        $fatal(1);
+      end
+    end
     done = 1'b1;
   end
 

@@ -3,12 +3,19 @@
 // inputs of a cycle, applies the rules to the state at the start of the cycle and leaves
 // in `rf` the outputs expected in the next cycle (issue registers, free_count, feedback,
 // performance events). The model keeps entries as a list in allocation order; it has no
-// entry indices, no age matrix and no per-port delay lines, only the rules.
+// entry indices, no age matrix and no per-port delay lines, only the rules. A tag is a
+// register class and a number; the model keys its tag ready table by both (key()).
+// The FP rules (section "FP ports and FP pairs"): FP ports P6 and P7, class-separated
+// wakeup, FMA wake delays, FP pairs, R4 heads, the FP split, the result slots of P6 and
+// P7 (kept as the absolute cycles already taken) and the FP divider's hold.
 class tb_issue_model;
   int unsigned n_entries;
   int unsigned width;
   int unsigned phys_regs;
+  int unsigned fp_phys_regs;
   int unsigned mul_latency;
+  int unsigned fma_latency;
+  int cyc;  // cycles since reset (the result slots are kept as absolute cycles)
 
   tb_issue_mentry q[$];  // valid entries, oldest first
   longint unsigned next_age;
@@ -17,6 +24,7 @@ class tb_issue_model;
 
   // Broadcast records: stage counts the cycles since the grant
   typedef struct {
+    bit fp;
     int unsigned tag;
     logic [TB_SLOTS-1:0] spec;
     logic [TB_SLOTS-1:0] own;  // a load's own slot, added to the broadcast's set
@@ -28,10 +36,12 @@ class tb_issue_model;
 
   bit block[TB_PORTS];
   bit div_hist[2];  // a divide issued one and two cycles ago
+  bit fdiv_hist[2];  // an FDIV or FSQRT issued one and two cycles ago
+  bit res_taken[2][int];  // P6, P7: cycles whose result register an issued grant has taken
   int unsigned slot_ctr;  // cycle number mod 4
   logic [TB_SLOTS-1:0] replay_prev;  // slot replayed in the previous cycle
   tb_out_t rf;  // outputs expected in the next cycle (the current cycle after step)
-  bit rf_split[2];  // split heads in rf (performance event)
+  bit rf_split[4];  // split heads in rf on P0, P1, P6, P7 (performance event)
 
   // Event counts for the bench's coverage summary
   int unsigned n_split;
@@ -42,15 +52,29 @@ class tb_issue_model;
   int unsigned n_replay_back;  // issued entries returned to waiting
   int unsigned n_cancel;  // grants that did not issue
   int unsigned n_tail_kill;  // pairs turned into singles by a kill
+  int unsigned n_fp_split;  // FP pairs split
+  int unsigned n_fp_pairs;  // FP pairs issued with fp_is_pair
+  int unsigned n_res_block;  // P6/P7 requests masked by a taken result slot
+  int unsigned n_fdiv_hold;  // FDIV requests masked by the FP divider's state
+  int unsigned n_cross_class;  // broadcasts whose number a waiting source of the other class has
+  int unsigned n_r4;  // R4 heads (single or pair) issued
 
-  function new(int unsigned n, int unsigned w, int unsigned pregs, int unsigned mul_lat);
+  function new(int unsigned n, int unsigned w, int unsigned pregs, int unsigned fpregs,
+               int unsigned mul_lat, int unsigned fma_lat);
     n_entries = n;
     width = w;
     phys_regs = pregs;
+    fp_phys_regs = fpregs;
     mul_latency = mul_lat;
-    tbl_ready = new[pregs];
-    tbl_spec = new[pregs];
+    fma_latency = fma_lat;
+    tbl_ready = new[pregs + fpregs];
+    tbl_spec = new[pregs + fpregs];
     reset();
+  endfunction
+
+  // Index of a tag (class, number) in the tag ready table
+  function int unsigned key(bit fp, int unsigned tag);
+    return fp ? phys_regs + tag : tag;
   endfunction
 
   function void reset();
@@ -64,12 +88,16 @@ class tb_issue_model;
     foreach (block[p]) block[p] = 1'b0;
     div_hist[0] = 1'b0;
     div_hist[1] = 1'b0;
+    fdiv_hist[0] = 1'b0;
+    fdiv_hist[1] = 1'b0;
+    res_taken[0].delete();
+    res_taken[1].delete();
+    cyc = 0;
     slot_ctr = 0;
     replay_prev = '0;
     rf = '{default: '0};
     rf.free_count = (wh_core_pkg::IQ_IDX_BITS + 1)'(n_entries);
-    rf_split[0] = 1'b0;
-    rf_split[1] = 1'b0;
+    foreach (rf_split[i]) rf_split[i] = 1'b0;
   endfunction
 
   // Wake kind from the head's functional unit and dst_valid
@@ -80,20 +108,40 @@ class tb_issue_model;
       wh_core_pkg::FU_MUL: return TBW_MUL;
       wh_core_pkg::FU_LOAD: return TBW_LOAD;
       wh_core_pkg::FU_CSR: return TBW_CSR;
-      default: return TBW_NONE;
+      wh_core_pkg::FU_FMISC, wh_core_pkg::FU_FCVT: return TBW_FIXED1;
+      wh_core_pkg::FU_FMA: return TBW_FMA;
+      default: return TBW_NONE;  // divides, FDIV/FSQRT, stores, AMOs
+    endcase
+  endfunction
+
+  // Result kind on P6 and P7 from the head's functional unit
+  static function tb_res_e res_of(wh_core_pkg::fu_e fu);
+    case (fu)
+      wh_core_pkg::FU_FMISC, wh_core_pkg::FU_FCVT: return TBR_SHORT;
+      wh_core_pkg::FU_FMA: return TBR_FMA;
+      wh_core_pkg::FU_FDIV: return TBR_FDIV;
+      default: return TBR_NONE;
     endcase
   endfunction
 
   static function tb_tail_e tail_of(wh_core_pkg::fu_e fu);
     if (fu == wh_core_pkg::FU_BRU) return TBT_BRANCH;
     if (fu == wh_core_pkg::FU_STORE) return TBT_STORE;
+    if (fu == wh_core_pkg::FU_FMA) return TBT_FMA;
     return TBT_ALU;
   endfunction
 
-  function int unsigned delay_of(tb_wake_e w);
+  // Broadcast delay of a record; an FMA that issues as a pair is timed for its tail
+  function int unsigned delay_of(tb_wake_e w, bit fp_pair);
     if (w == TBW_MUL) return (mul_latency > 1) ? mul_latency - 1 : 1;
     if (w == TBW_LOAD || w == TBW_CSR) return 2;
+    if (w == TBW_FMA) return fp_pair ? 2 * fma_latency - 1 : fma_latency - 1;
     return 1;
+  endfunction
+
+  // Cycle (absolute) of the result register an entry granted now on P6 or P7 would take
+  function int res_cycle(tb_issue_mentry e);
+    return (e.res == TBR_SHORT) ? cyc + 4 : cyc + 2 + int'(fma_latency);
   endfunction
 
   // Requests: normal (every source ready, or a single instruction at the ROB head) or split
@@ -104,7 +152,7 @@ class tb_issue_model;
   endfunction
 
   function bit req_split(tb_issue_mentry e);
-    return e.is_pair && e.at_head && e.head_ready() && ((e.src_spec[0] | e.src_spec[1]) == '0) &&
+    return e.is_pair && e.at_head && e.head_ready() && (e.head_spec() == '0) && !e.src2_head &&
         e.src_valid[2] && !e.src_ready[2];
   endfunction
 
@@ -120,7 +168,7 @@ class tb_issue_model;
     bus_match = 0;
     bus_spec = '0;
     foreach (bus[b]) begin
-      if (bus[b].tag == src.tag) begin
+      if ((bus[b].tag == src.tag) && (bus[b].fp == src.fp)) begin
         bus_match = 1;
         bus_spec |= bus[b].spec;
       end
@@ -137,8 +185,8 @@ class tb_issue_model;
     end else begin
       // A set of the table is cleared by the replay of this or the previous cycle; a set
       // of this cycle's broadcast keeps a slot replayed now (the entry clears it next).
-      ready = tbl_ready[src.tag];
-      spec = ready ? tbl_spec[src.tag] : '0;
+      ready = tbl_ready[key(src.fp, src.tag)];
+      spec = ready ? tbl_spec[key(src.fp, src.tag)] : '0;
       if ((spec & rep_clr) != '0) begin
         ready = 0;
         spec = '0;
@@ -157,12 +205,15 @@ class tb_issue_model;
     int unsigned killt;
     bit flush;
     bit div_ok;
+    bit fdiv_ok;
+    bit fdiv_now;
+    int res_new[2][$];
     tb_bcast_t bus[$];
     rec_t keep[$];
     rec_t new_recs[$];
     tb_issue_mentry grant[TB_PORTS];
-    bit fb[2];
-    bit nsplit[2];
+    bit fb[4];
+    bit nsplit[4];
     bit nblock[TB_PORTS];
     bit div_now;
     tb_out_t nx;
@@ -196,22 +247,29 @@ class tb_issue_model;
       rec = recs[r];
       rec.stage++;
       if (rec.stage == rec.delay) begin
-        bus.push_back('{tag: rec.tag, spec: (rec.spec | rec.own) & ~hit});
+        bus.push_back('{fp: rec.fp, tag: rec.tag, spec: (rec.spec | rec.own) & ~hit});
       end else if (!flush && !(killv && rec.mask[killt]) && ((rec.spec & replayed) == '0)) begin
         rec.spec &= ~resolved;
         rec.mask &= ~cleared;
         keep.push_back(rec);
       end
     end
+    // div_wakeup is integer and fdiv_wakeup FP whatever their class bit says;
+    // lsu_wakeup carries the load's class
     if (in.div_wakeup.valid) begin
-      bus.push_back('{tag: in.div_wakeup.tag, spec: in.div_wakeup.ld_spec & ~hit});
+      bus.push_back('{fp: 1'b0, tag: in.div_wakeup.tag, spec: in.div_wakeup.ld_spec & ~hit});
     end
     if (in.lsu_wakeup.valid) begin
-      bus.push_back('{tag: in.lsu_wakeup.tag, spec: in.lsu_wakeup.ld_spec & ~hit});
+      bus.push_back('{fp: in.lsu_wakeup.fp, tag: in.lsu_wakeup.tag,
+                    spec: in.lsu_wakeup.ld_spec & ~hit});
+    end
+    if (in.fdiv_wakeup.valid) begin
+      bus.push_back('{fp: 1'b1, tag: in.fdiv_wakeup.tag, spec: in.fdiv_wakeup.ld_spec & ~hit});
     end
 
     // ---- Requests and select: per port the oldest requester
     div_ok = in.div_ready && !div_hist[0] && !div_hist[1];
+    fdiv_ok = in.fdiv_ready && !fdiv_hist[0] && !fdiv_hist[1];
     foreach (grant[p]) grant[p] = null;
     foreach (q[i]) begin
       tb_issue_mentry e;
@@ -221,6 +279,18 @@ class tb_issue_model;
       if ((e.spec() & replay_prev) != '0) continue;
       if (e.is_div && !div_ok) continue;
       if (!req_normal(e) && !req_split(e)) continue;
+      if ((e.res == TBR_FDIV) && !fdiv_ok) begin
+        n_fdiv_hold++;
+        continue;
+      end
+      // P6 and P7: the result register of the entry's result cycle must be free
+      if ((e.port >= TB_P6) && ((e.res == TBR_SHORT) || (e.res == TBR_FMA)) &&
+          res_taken[e.port-TB_P6].exists(
+              res_cycle(e)
+          )) begin
+        n_res_block++;
+        continue;
+      end
       if (grant[e.port] == null) grant[e.port] = e;
     end
 
@@ -250,12 +320,12 @@ class tb_issue_model;
     nx = '{default: '0};
     nx.uop = rf.uop;
     nx.tail = rf.tail;
+    nx.fp_tail = rf.fp_tail;
     foreach (nblock[p]) nblock[p] = 1'b0;
-    fb[0] = 0;
-    fb[1] = 0;
-    nsplit[0] = 0;
-    nsplit[1] = 0;
+    foreach (fb[i]) fb[i] = 0;
+    foreach (nsplit[i]) nsplit[i] = 0;
     div_now = 0;
+    fdiv_now = 0;
     foreach (q[i]) q[i].outcome = -1;
     for (int unsigned p = 0; p < TB_PORTS; p++) begin
       tb_issue_mentry e;
@@ -271,7 +341,7 @@ class tb_issue_model;
       kill_tail = killv && e.is_pair && e.tail_mask[killt];
       sp = e.spec();
       // A head issued without its tail (removed by the kill) carries the head's set only
-      isp = kill_tail ? (e.src_spec[0] | e.src_spec[1]) : sp;
+      isp = kill_tail ? e.head_spec() : sp;
       issue = !flush && !kill_head && ((sp & rep_clr) == '0);
       e_split = req_split(e);
       if (!issue) begin
@@ -290,15 +360,33 @@ class tb_issue_model;
         fb[p] = e.is_pair && !kill_tail && (e_split || e.tail_last);
         nsplit[p] = e_split && !kill_tail;
       end
+      if (p >= TB_P6) begin
+        nx.fp_is_pair[p-TB_P6] = e.is_pair && !kill_tail && !e_split;
+        nx.fp_tail[p-TB_P6] = e.tail;
+        nx.fp_tail[p-TB_P6].br_mask = e.tail_mask & ~cleared;
+        nx.fp_tail_link[p-TB_P6] = e.link;
+        fb[p-TB_P6+2] = e.is_pair && !kill_tail && (e_split || e.tail_last);
+        nsplit[p-TB_P6+2] = e_split && !kill_tail;
+        if (nx.fp_is_pair[p-TB_P6]) n_fp_pairs++;
+        if (e_split && !kill_tail) n_fp_split++;
+        if (e.src2_head) n_r4++;
+        // Result slots: the head's (or the single operation's) and a pair's tail's
+        if ((e.res == TBR_SHORT) || (e.res == TBR_FMA)) res_new[p-TB_P6].push_back(res_cycle(e));
+        if (nx.fp_is_pair[p-TB_P6]) begin
+          res_new[p-TB_P6].push_back(cyc + 2 + 2 * int'(fma_latency));
+        end
+      end
+      if (e.res == TBR_FDIV) fdiv_now = 1;
       if (p == TB_P4) nx.ld_slot = 2'(slot_ctr);
       if (e.dst_valid && (e.wake != TBW_NONE) && !(e_split && !kill_tail) &&
           ((e.wake != TBW_LOAD) || in.load_spec_en)) begin
         rec_t rec;
+        rec.fp = e.dst_fp;
         rec.tag = e.dst_tag;
         rec.spec = isp & ~resolved;
         rec.own = (e.wake == TBW_LOAD) ? TB_SLOTS'(1) << slot_ctr : '0;
         rec.mask = e.head_mask & ~cleared;
-        rec.delay = delay_of(e.wake);
+        rec.delay = delay_of(e.wake, e.is_pair && !kill_tail && !e_split);
         rec.stage = 0;
         new_recs.push_back(rec);
       end
@@ -319,10 +407,13 @@ class tb_issue_model;
         n_issued_hold++;
       end
     end
-    nx.fb_valid = fb[0] || fb[1];
+    // Several reports in one cycle: the first of P0, P1, P6, P7 wins
+    nx.fb_valid = fb[0] || fb[1] || fb[2] || fb[3];
     if (nx.fb_valid) begin
-      nx.fb_ftq_idx = fb[0] ? nx.uop[0].ftq_idx : nx.uop[1].ftq_idx;
-      nx.fb_ftq_offset = fb[0] ? nx.uop[0].ftq_offset : nx.uop[1].ftq_offset;
+      int unsigned fp_port;
+      fp_port = fb[0] ? 0 : fb[1] ? 1 : fb[2] ? TB_P6 : TB_P7;
+      nx.fb_ftq_idx = nx.uop[fp_port].ftq_idx;
+      nx.fb_ftq_offset = nx.uop[fp_port].ftq_offset;
       n_feedback++;
     end
 
@@ -369,16 +460,19 @@ class tb_issue_model;
         if (e.src_ready[s]) begin
           rdy = 1;
           ssp = e.src_spec[s];
-        end else if ((s == 0) && e.link_wait) begin
-          rdy = 1;
+        end else if ((s == 0) && (e.link_wait != 0)) begin
+          // A split tail's link operand: ready when link_wait is 1, no broadcast before
+          rdy = (e.link_wait == 1);
           ssp = '0;
         end else begin
           rdy = 0;
           ssp = '0;
           foreach (bus[b]) begin
-            if (bus[b].tag == e.src_tag[s]) begin
+            if ((bus[b].tag == e.src_tag[s]) && (bus[b].fp == e.src_fp[s])) begin
               rdy = 1;
               ssp |= bus[b].spec;
+            end else if (bus[b].tag == e.src_tag[s]) begin
+              n_cross_class++;
             end
           end
         end
@@ -393,8 +487,9 @@ class tb_issue_model;
         e.src_ready[s] = rdy;
         e.src_spec[s] = ssp;
       end
-      if (woken[0] || woken[1]) e.tail_last = 0;
-      else if (woken[2] && head_ready_start) e.tail_last = 1;
+      // Source 2 of an R4 head is a head source
+      if (woken[0] || woken[1] || (e.src2_head && woken[2])) e.tail_last = 0;
+      else if (woken[2] && head_ready_start && !e.src2_head) e.tail_last = 1;
       // Issued entries
       if (e.issued) begin
         if ((sp & rep_clr) != '0) begin
@@ -405,7 +500,7 @@ class tb_issue_model;
         end
       end
       // Grant outcome
-      e.link_wait = 0;
+      if (e.link_wait != 0) e.link_wait--;
       if (e.outcome >= 0) begin
         if (e.outcome == 0) begin
           remove = 1;
@@ -423,10 +518,13 @@ class tb_issue_model;
           e.src_valid[1] = 0;
           e.src_ready[1] = 1;
           e.src_spec[1] = '0;
-          e.link_wait = 1;
+          e.src_fp[0] = e.dst_fp;
+          e.link_wait = (e.tail_kind == TBT_FMA) ? fma_latency - 1 : 1;
           if (e.tail_kind == TBT_BRANCH) e.port = TB_P2;
           if (e.tail_kind == TBT_STORE) e.port = TB_P5;
-          e.wake = TBW_FIXED1;
+          e.wake = (e.tail_kind == TBT_FMA) ? TBW_FMA : TBW_FIXED1;
+          e.res = (e.tail_kind == TBT_FMA) ? TBR_FMA : TBR_NONE;
+          e.src2_head = 0;
           e.is_div = 0;
           e.is_csr = 0;
           e.at_head_only = 0;
@@ -436,9 +534,11 @@ class tb_issue_model;
       if (remove) continue;
       if (kill_tail) begin
         e.is_pair = 0;
-        e.src_valid[2] = 0;
-        e.src_ready[2] = 1;
-        e.src_spec[2] = '0;
+        if (!e.src2_head) begin
+          e.src_valid[2] = 0;
+          e.src_ready[2] = 1;
+          e.src_spec[2] = '0;
+        end
         e.tail_last = 0;
         n_tail_kill++;
       end
@@ -456,14 +556,19 @@ class tb_issue_model;
           gm = 0;
           for (int j = 0; j < int'(width); j++) begin
             if (in.disp_valid[j] && in.disp_entry[j].dst_valid &&
+                (in.disp_entry[j].dst_fp == in.pend_tail.tail_src.fp) &&
                 (in.disp_entry[j].dst_tag == in.pend_tail.tail_src.tag))
               gm = 1;
           end
           dispatch_src(in.pend_tail.tail_src, gm, bus, hit, rep_clr, v, r, ssp, tg);
-          e.src_valid[2] = v;
-          e.src_ready[2] = r;
-          e.src_spec[2] = ssp;
-          e.src_tag[2] = tg;
+          // Source 2 of an R4 head was written at the head's DS and stays
+          if (!e.src2_head) begin
+            e.src_valid[2] = v;
+            e.src_ready[2] = r;
+            e.src_spec[2] = ssp;
+            e.src_tag[2] = tg;
+            e.src_fp[2] = in.pend_tail.tail_src.fp;
+          end
           e.tail_mask = in.pend_tail.tail.br_mask & ~cleared;
           e.tail_rob_idx = in.pend_tail.tail.rob_idx;
           e.tail_kind = tail_of(in.pend_tail.tail.fu);
@@ -507,6 +612,8 @@ class tb_issue_model;
       e.port = int'(d.port);
       e.at_head_only = d.at_head_only;
       e.wake = wake_of(d.head.fu, d.dst_valid);
+      e.res = res_of(d.head.fu);
+      e.src2_head = (d.head.fu == wh_core_pkg::FU_FMA) && d.head.prs3_valid;
       e.is_div = d.head.fu == wh_core_pkg::FU_DIV;
       e.is_csr = d.head.fu == wh_core_pkg::FU_CSR;
       e.tail_kind = tail_of(d.tail.fu);
@@ -514,19 +621,22 @@ class tb_issue_model;
         wh_core_pkg::iq_src_t src;
         bit gm;
         src = d.src[s];
-        if ((s == 2) && (d.pending || tail_killed)) src.valid = 0;
+        if ((s == 2) && (d.pending || tail_killed) && !e.src2_head) src.valid = 0;
         gm = 0;
         for (int j = 0; j < int'(width); j++) begin
           // Older slots for the head's sources; any other slot for the tail's source
-          if (((j < i) || ((s == 2) && (j != i))) && in.disp_valid[j] &&
-              in.disp_entry[j].dst_valid && (in.disp_entry[j].dst_tag == src.tag))
+          if (((j < i) || ((s == 2) && !e.src2_head && (j != i))) && in.disp_valid[j] &&
+              in.disp_entry[j].dst_valid && (in.disp_entry[j].dst_fp == src.fp) &&
+              (in.disp_entry[j].dst_tag == src.tag))
             gm = 1;
         end
         dispatch_src(src, gm, bus, hit, rep_clr, e.src_valid[s], e.src_ready[s], e.src_spec[s],
                      e.src_tag[s]);
+        e.src_fp[s] = src.fp;
       end
       e.dst_tag = d.dst_tag;
       e.dst_valid = d.dst_valid;
+      e.dst_fp = d.dst_fp;
       e.head_mask = d.head.br_mask & ~cleared;
       e.tail_mask = (pair_in ? d.tail.br_mask : d.head.br_mask) & ~cleared;
       e.rob_idx = d.head.rob_idx;
@@ -553,16 +663,16 @@ class tb_issue_model;
         tbl_spec[t] &= ~hit;
       end
       foreach (bus[b]) begin
-        tbl_ready[bus[b].tag] = 1;
-        tbl_spec[bus[b].tag] = bus[b].spec;
+        tbl_ready[key(bus[b].fp, bus[b].tag)] = 1;
+        tbl_spec[key(bus[b].fp, bus[b].tag)] = bus[b].spec;
       end
       for (int i = 0; i < int'(width); i++) begin
         wh_core_pkg::iq_entry_t d;
         d = in.disp_entry[i];
         // A slot dropped by the kill or flush clears its destination too.
         if (!in.disp_valid[i] || !d.dst_valid) continue;
-        tbl_ready[d.dst_tag] = 0;
-        tbl_spec[d.dst_tag] = '0;
+        tbl_ready[key(d.dst_fp, d.dst_tag)] = 0;
+        tbl_spec[key(d.dst_fp, d.dst_tag)] = '0;
       end
       if (flush) begin
         foreach (tbl_spec[t]) tbl_spec[t] = '0;
@@ -575,6 +685,15 @@ class tb_issue_model;
     foreach (block[p]) block[p] = nblock[p];
     div_hist[1] = div_hist[0];
     div_hist[0] = div_now;
+    fdiv_hist[1] = fdiv_hist[0];
+    fdiv_hist[0] = fdiv_now;
+    // Result slots taken by the grants that issued; the flush leaves them (an issue squashed
+    // or removed later keeps its slots); slots in the past are forgotten
+    for (int p = 0; p < 2; p++) begin
+      foreach (res_new[p][k]) res_taken[p][res_new[p][k]] = 1'b1;
+      if (res_taken[p].exists(cyc)) res_taken[p].delete(cyc);
+    end
+    cyc++;
     slot_ctr = (slot_ctr + 1) % TB_SLOTS;
     replay_prev = replayed;
 
@@ -584,10 +703,10 @@ class tb_issue_model;
       int unsigned cnt;
       cnt = 0;
       for (int p = 0; p < TB_PORTS; p++) cnt += rf.valid[p];
-      for (int p = 0; p < 2; p++) cnt += rf.is_pair[p];
+      for (int p = 0; p < 2; p++) cnt += rf.is_pair[p] + rf.fp_is_pair[p];
       nx.perf.issued = 4'(cnt);
-      nx.perf.fp_issued = '0;
-      nx.perf.pair_split = rf_split[0] || rf_split[1];
+      nx.perf.fp_issued = 2'(rf.valid[TB_P6] + rf.valid[TB_P7]);
+      nx.perf.pair_split = rf_split[0] || rf_split[1] || rf_split[2] || rf_split[3];
       nx.perf.pair_harmful_feedback = rf.fb_valid;
       if (in.ld_resolve.valid && in.ld_resolve.replay) begin
         nx.perf.replay_dcache_miss = in.ld_resolve.cause == wh_core_pkg::REPLAY_DCACHE_MISS;
@@ -602,11 +721,13 @@ class tb_issue_model;
 
   function void dump(string pfx);
     foreach (q[i]) begin
-      $display({"%s entry age %0d rob %0d port %0d pend %0b iss %0b pair %0b ",
-                "src %0b%0b/%0b%0b/%0b%0b tags %0d %0d %0d"}, pfx, q[i].age, q[i].rob_idx,
-                 q[i].port, q[i].pending, q[i].issued, q[i].is_pair, q[i].src_valid[0],
-                 q[i].src_ready[0], q[i].src_valid[1], q[i].src_ready[1], q[i].src_valid[2],
-                 q[i].src_ready[2], q[i].src_tag[0], q[i].src_tag[1], q[i].src_tag[2]);
+      $write("%s entry age %0d rob %0d port %0d pend %0b iss %0b pair %0b ", pfx, q[i].age,
+             q[i].rob_idx, q[i].port, q[i].pending, q[i].issued, q[i].is_pair);
+      for (int s = 0; s < 3; s++) begin
+        $write("src %0s%0d/%0b/%0b ", q[i].src_fp[s] ? "f" : "x", q[i].src_tag[s],
+               q[i].src_valid[s], q[i].src_ready[s]);
+      end
+      $display("link_wait %0d", q[i].link_wait);
     end
   endfunction
 
@@ -647,13 +768,36 @@ class tb_issue_model;
                            rf.tail[p].rob_idx);
         end
       end
+      if (p >= TB_P6) begin
+        if (d.fp_is_pair[p-TB_P6] !== rf.fp_is_pair[p-TB_P6]) begin
+          return $sformatf(
+              "port %0d fp_is_pair %0b, expected %0b",
+              p,
+              d.fp_is_pair[p-TB_P6],
+              rf.fp_is_pair[p-TB_P6]
+          );
+        end
+        if (rf.fp_is_pair[p-TB_P6] && ((d.fp_tail[p-TB_P6] !== rf.fp_tail[p-TB_P6]) ||
+                                       (d.fp_tail_link[p-TB_P6] !== rf.fp_tail_link[p-TB_P6])))
+        begin
+          return $sformatf(
+              "port %0d FP tail rob %0d link %b, expected rob %0d link %b",
+              p,
+              d.fp_tail[p-TB_P6].rob_idx,
+              d.fp_tail_link[p-TB_P6],
+              rf.fp_tail[p-TB_P6].rob_idx,
+              rf.fp_tail_link[p-TB_P6]
+          );
+        end
+      end
       if ((p == TB_P4) && (d.ld_slot !== rf.ld_slot)) begin
         return $sformatf("ld_slot %0d, expected %0d", d.ld_slot, rf.ld_slot);
       end
     end
-    if ((d.fp_valid !== 2'b00) || (d.fp_is_pair !== 2'b00)) begin
-      return
-          $sformatf("FP port valid %b pair %b without FP instructions", d.fp_valid, d.fp_is_pair);
+    for (int p = 0; p < 2; p++) begin
+      if (!rf.valid[TB_P6+p] && (d.fp_is_pair[p] !== 1'b0)) begin
+        return $sformatf("port %0d fp_is_pair without a valid issue", TB_P6 + p);
+      end
     end
     if (d.free_count !== rf.free_count) begin
       return $sformatf("free_count %0d, expected %0d", d.free_count, rf.free_count);

@@ -3,7 +3,7 @@
 // package) and a splitmix64 random generator with a caller-owned state.
 
 localparam int unsigned TB_MAX_W = 4;
-localparam int unsigned TB_PORTS = 6;
+localparam int unsigned TB_PORTS = 8;
 localparam int unsigned TB_SLOTS = 4;  // speculative load slots
 localparam int unsigned TB_P0 = 0;
 localparam int unsigned TB_P1 = 1;
@@ -11,6 +11,8 @@ localparam int unsigned TB_P2 = 2;
 localparam int unsigned TB_P3 = 3;
 localparam int unsigned TB_P4 = 4;
 localparam int unsigned TB_P5 = 5;
+localparam int unsigned TB_P6 = 6;  // FP port 0
+localparam int unsigned TB_P7 = 7;  // FP port 1
 
 // Inputs of wh_issue in one cycle
 typedef struct {
@@ -20,7 +22,9 @@ typedef struct {
   wh_core_pkg::iq_tail_t pend_tail;
   logic pend_release;
   logic div_ready;
+  logic fdiv_ready;
   wh_core_pkg::wakeup_t div_wakeup;
+  wh_core_pkg::wakeup_t fdiv_wakeup;
   wh_core_pkg::wakeup_t lsu_wakeup;
   wh_core_pkg::ld_resolve_t ld_resolve;
   wh_core_pkg::br_resolve_t resolve[2];
@@ -41,8 +45,9 @@ typedef struct {
   logic [1:0] is_pair;
   wh_core_pkg::exe_uop_t tail[2];
   wh_core_pkg::tail_link_t tail_link[2];
-  logic [1:0] fp_valid;    // P6, P7
-  logic [1:0] fp_is_pair;
+  logic [1:0] fp_is_pair;  // P6, P7
+  wh_core_pkg::exe_uop_t fp_tail[2];
+  wh_core_pkg::tail_link_t fp_tail_link[2];
   logic [1:0] ld_slot;
   logic [wh_core_pkg::IQ_IDX_BITS:0] free_count;
   logic fb_valid;
@@ -57,17 +62,28 @@ typedef enum int {
   TBW_FIXED1,
   TBW_MUL,
   TBW_LOAD,
-  TBW_CSR
+  TBW_CSR,
+  TBW_FMA
 } tb_wake_e;
+
+// Result-register use on P6 and P7 (the specification's result kinds)
+typedef enum int {
+  TBR_NONE,
+  TBR_SHORT,
+  TBR_FMA,
+  TBR_FDIV
+} tb_res_e;
 
 typedef enum int {
   TBT_ALU,
   TBT_BRANCH,
-  TBT_STORE
+  TBT_STORE,
+  TBT_FMA
 } tb_tail_e;
 
-// One broadcast as the specification defines it
+// One broadcast as the specification defines it: a tag is a class and a register number
 typedef struct {
+  bit fp;
   int unsigned tag;
   logic [TB_SLOTS-1:0] spec;
 } tb_bcast_t;

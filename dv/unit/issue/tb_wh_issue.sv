@@ -1,11 +1,14 @@
 // Unit test of the scheduler (wh_issue) in both shipped configurations: vision-host with
-// a 3-stage multiplier and bringup-min with a 4-stage one, side by side on one clock.
+// a 3-stage multiplier and a 4-stage FMA pipe, bringup-min with a 4-stage multiplier and a
+// 3-stage FMA pipe, side by side on one clock.
 // Each harness (tb_issue_harness) compares every cycle of the DUT with a cycle-exact
 // model of the scheduler chapter's rules, checks a scoreboard of data availability and
 // exactly-once execution, runs directed phases (ungrouped and grouped dependent chains,
 // load to use, the deadlock breaker, divider back-pressure) and random phases (pairs,
 // pending pairs, kills, flushes, load replays, speculation on and off, dispatch
-// back-pressure, reset under traffic), with the bound checkers on. Fixed seeds.
+// back-pressure, reset under traffic), then FP traffic on P4 to P7 (directed FMA, FP pair,
+// integer/FP and FP load chains, the FP deadlock breaker, FP divides, P6's result slots;
+// random FP mixes with kills, flushes and replays), with the bound checkers on. Fixed seeds.
 module tb_wh_issue;
 
 
@@ -33,6 +36,7 @@ module tb_wh_issue;
   tb_issue_harness #(
       .CONFIG     (0),
       .MUL_LATENCY(3),
+      .FMA_LATENCY(4),
       .SEED       (64'h5EED_0155_0E00_0001)
   ) u_vision_host (
       .clk (clk),
@@ -42,6 +46,7 @@ module tb_wh_issue;
   tb_issue_harness #(
       .CONFIG     (1),
       .MUL_LATENCY(4),
+      .FMA_LATENCY(3),
       .SEED       (64'h5EED_0155_0E00_0002)
   ) u_bringup_min (
       .clk (clk),
