@@ -486,6 +486,23 @@ Scheduler
 
 ``wh_issue`` compares every cycle of the scheduler, in both configurations,
 with a cycle-exact model of the scheduler chapter. ``wh_issue_chk`` is bound.
+Vision-host runs with ``MUL_LATENCY`` 3 and ``FMA_LATENCY`` 4, bringup-min with
+``MUL_LATENCY`` 4 and ``FMA_LATENCY`` 3. After the integer phases the bench sends FP
+traffic (IQ-09 to IQ-15): every FP class of the F and D integration chapter (FMA
+with its R4 forms, sign injection and min/max, compares and FCLASS, FMV and FCVT
+in both directions and between the formats, FDIV and FSQRT, FP loads and stores with
+FP store data), FP pairs (R4 heads and tails, pending heads, releases), mixed
+integer/FP dependences, and random FP phases with kills, flushes, load replays,
+speculation off and dispatch back-pressure. Its model implements the chapter's
+section "FP ports and FP pairs"; its scoreboard takes the FP latencies from the
+integration chapter's "Timing" and checks the port of every FP operation against
+that chapter's port table and that no two executing operations of an FP port take
+its result register in the same cycle. The test fails if any FP kind, an FP pair,
+an FP split, an R4 issue, an integer-to-FP or FP-to-integer consumer, an FP
+consumer of an FP load, an FP operation squashed by a replay or removed by a kill,
+a result-slot block, an FDIV hold, or a broadcast meeting a waiting source of the
+other class with the same register number was not exercised (the counts are
+printed at the end of the log).
 
 .. list-table::
    :header-rows: 1
@@ -507,7 +524,8 @@ with a cycle-exact model of the scheduler chapter. ``wh_issue_chk`` is bound.
      - passing
    * - IQ-03
      - Age-based select over 6 ports; port bound at dispatch, P0/P1 balance
-     - ``wh_issue``
+     - ``wh_issue`` (every cycle's grants against the model, P6 and P7
+       included)
      - passing
    * - IQ-04
      - Port blocks: pair port busy next cycle, branch-tail and store-tail
@@ -540,6 +558,62 @@ with a cycle-exact model of the scheduler chapter. ``wh_issue_chk`` is bound.
        phase with speculation off). The top-level A/B run
        (``top:perf_load_use`` with the bit clear) is planned.
      - passing (``wh_issue``); no test (top level)
+   * - IQ-09
+     - FP ports: P6 (FMA pipe 0, FMISC but FMV.D.X/FMV.W.X, FCVT to integer and
+       between the formats), P7 (FMA pipe 1, FDIV/FSQRT, FMV and FCVT from
+       integer); FMA bound to either at dispatch; FP loads on P4, FP store
+       data on P5
+     - ``wh_issue`` (scoreboard port check of every issue; model compares
+       P6/P7 issue registers, ``fp_is_pair``, ``fp_tail``, ``fp_tail_link``
+       and the ``issued``, ``fp_issued`` and ``pair_split`` events)
+     - passing
+   * - IQ-10
+     - Class-separated tags: an integer broadcast never wakes an FP source of
+       the same number and the reverse (entries, dispatch, group dependences,
+       pending tail, tag ready tables); ``div_wakeup`` integer and
+       ``fdiv_wakeup`` FP whatever their class bit (driven at random),
+       ``lsu_wakeup`` with the load's class
+     - ``wh_issue`` (integer and FP tag numbers allocated from the same range;
+       the run requires broadcasts that meet a waiting source of the other
+       class with the same number)
+     - passing
+   * - IQ-11
+     - FP wake timing: FMISC, FCVT, FMV t+1; FMA t + ``FMA_LATENCY`` - 1; FP
+       load to use as an integer load; mixed integer/FP chains
+     - ``wh_issue`` (directed: ALU, FMV.D.X, FMA, FLT chain issued at the
+       intervals 2, 2, ``FMA_LATENCY``, 2; dependent FMA chain one every
+       ``FMA_LATENCY`` cycles; FLD to FMA RF distance 3 with speculation on,
+       5 off; scoreboard: no operand read before the integration chapter's
+       result time)
+     - passing
+   * - IQ-12
+     - FP pairs: one entry and one tag, broadcast in t + 2 x ``FMA_LATENCY``
+       - 1, R4 heads (source field 2), pending FP heads, tail removed by a
+       kill, FP split by the deadlock breaker (tail after ``FMA_LATENCY`` - 1
+       cycles of link wait), feedback on P6/P7
+     - ``wh_issue`` (directed chain of FP pairs: one instruction every
+       ``FMA_LATENCY`` cycles; directed FP split: each pair whose tail reads
+       an FP I/O load split exactly once; random FP pairs)
+     - passing
+   * - IQ-13
+     - Result-slot reservation of P6 and P7: one result per port and cycle,
+       FMISC/FCVT against FMA and FP pair tails
+     - ``wh_issue`` (directed "P6 result slots" phase and random FP phases;
+       model: exact grants with the reservations; scoreboard: no result
+       register conflict among executing operations), ``wh_issue_chk``
+     - passing
+   * - IQ-14
+     - FDIV and FSQRT: granted only with ``fdiv_ready`` and not within two
+       cycles of the previous one; woken by ``fdiv_wakeup``
+     - ``wh_issue`` (directed FP divides and random FP phases; the bench's FP
+       divider holds one operation and lowers ``fdiv_ready`` from the EX
+       cycle after the divide's until its wakeup)
+     - passing
+   * - IQ-15
+     - Flush, kill and load replay with FP entries and FP pairs in flight
+     - ``wh_issue`` (random FP phases with mispredicts, flushes, load replays,
+       speculation off and dispatch back-pressure)
+     - passing
 
 Execute and bypass
 ------------------

@@ -1160,8 +1160,9 @@ Verification
 
 Unit test ``tb_wh_issue`` (``dv/unit/issue``) and bound checker
 ``wh_issue_chk`` (``dv/assert``). The bench plays rename/dispatch, the ROB,
-execute, the branch unit, the divider and the LSU around one ``wh_issue`` per
-configuration (vision-host with ``MUL_LATENCY`` 3, bringup-min with 4); its
+execute, the branch unit, the divider, the FP divider and the LSU around one
+``wh_issue`` per configuration (vision-host with ``MUL_LATENCY`` 3 and
+``FMA_LATENCY`` 4, bringup-min with ``MUL_LATENCY`` 4 and ``FMA_LATENCY`` 3); its
 LSU resolves each speculative load in S+5 and its execute squashes an issued
 instruction whose set holds a slot replayed in its RF or its EX cycle. A
 cycle-exact model of the rules above, written from this chapter, predicts
@@ -1196,12 +1197,37 @@ cycles before it requires ``free_count`` = N (the count returns a flushed
 entry one cycle later). Top-level tests run with it: see the synthesis and
 test notes of the README.
 
-FP ports. The bench dispatches integer instructions only; it checks every
-cycle that P6 and P7 stay idle (no FP traffic) and that ``fp_issued`` is zero,
-so its model covers the FP rules only in that they leave the integer behaviour
-unchanged. The FP rules (class-separated wakeup, FP wake and result timing,
-result-slot reservations, FP pairs, the FP split, ``fdiv_ready``) are not
-exercised by the unit bench. The bound checker asserts, wherever the scheduler
+FP ports. After its integer phases the bench sends FP traffic, and its model
+implements `FP ports and FP pairs`_ (class-separated tags, the FP wake delays, the
+result slots of P6 and P7, FP pairs with R4 heads, the FP split with its link wait,
+``fdiv_ready`` and the FP divider's hold, ``fdiv_wakeup``): every FP class of the F
+and D integration chapter (FMA and its R4 forms, FMISC with FP and with integer
+results, FMV and FCVT in both directions and between the formats, FDIV and FSQRT, FP
+loads and FP store data), FP pairs whole and pending, mixed integer/FP dependences,
+and random FP phases with kills, flushes, load replays, speculation off and dispatch
+back-pressure. ``div_wakeup.fp`` and ``fdiv_wakeup.fp`` are driven at random (the
+rule above makes them integer and FP whatever the bit says). The scoreboard, from
+the integration chapter's "Timing" and port table and not from these rules, checks
+each FP operation's port, that no operand is read before its producer's result
+register is valid (a pair's tail reads its own operand with the head's issue and
+the head's result in the head's result cycle), and that no two executing
+operations of an FP port take its result register in one cycle. Directed phases
+measure an ALU, FMV.D.X, FMA, FLT chain (issued at the intervals 2, 2,
+``FMA_LATENCY``, 2), a dependent FMA chain and a chain of FP pairs (one
+instruction every ``FMA_LATENCY`` cycles), FP load to use (3 cycles, 5 with
+speculation off), the FP deadlock breaker on pairs whose tail reads an FP I/O load,
+FP divides, and P6's result slots with ready operations of every P6 kind and FP
+pairs. Run (``make test TESTS=wh_issue``): the unit test passes in both
+configurations with the FP phases, every cycle against the model, no scoreboard or
+bound-checker failure; the directed FP intervals are as stated above (vision-host
+``FMA_LATENCY`` 4: FMA and FP pair chains 0.25 instructions a cycle; bringup-min
+``FMA_LATENCY`` 3: 0.33). Two points this chapter does not state in so many words
+are taken by the model as follows, and the run exercises both: a flush leaves the
+result-slot reservations (the flush rules do not name them; a reservation made
+before a flush masked a request after it, in vision-host), and an FP pair whose tail
+kill(t) removes reserves only the head's result slot (`Result slots of P6 and P7`_
+gives the tail's slot to an FP pair that issues as one). The bound checker
+asserts, wherever the scheduler
 runs (the unit bench and the top-level tests with FP programs): FP operations
 only on P6 and P7 and nothing else there, FP pair outputs only with an FMA head
 and tail, one result per FP port and cycle (from its own model of the result

@@ -528,6 +528,10 @@ module tb_issue_harness #(
              model.n_res_block, model.n_fdiv_hold);
     $display("%s: FP model: %0d broadcasts met a waiting source of the other class", cfg_name,
              model.n_cross_class);
+    $display("%s: FP model: %0d requests masked by a slot taken before a flush", cfg_name,
+             model.n_res_block_flushed);
+    $display("%s: FP model: %0d FP pairs issued alone, their tail removed by the grant's kill",
+             cfg_name, model.n_fp_tail_kill_grant);
     // Every FP case of the plan must have been exercised
     begin
       string miss;

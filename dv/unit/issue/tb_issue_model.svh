@@ -37,7 +37,10 @@ class tb_issue_model;
   bit block[TB_PORTS];
   bit div_hist[2];  // a divide issued one and two cycles ago
   bit fdiv_hist[2];  // an FDIV or FSQRT issued one and two cycles ago
-  bit res_taken[2][int];  // P6, P7: cycles whose result register an issued grant has taken
+  // P6, P7: cycles whose result register an issued grant has taken, with the number of
+  // flushes before that grant
+  int unsigned res_taken[2][int];
+  int unsigned n_flush_seen;
   int unsigned slot_ctr;  // cycle number mod 4
   logic [TB_SLOTS-1:0] replay_prev;  // slot replayed in the previous cycle
   tb_out_t rf;  // outputs expected in the next cycle (the current cycle after step)
@@ -55,6 +58,8 @@ class tb_issue_model;
   int unsigned n_fp_split;  // FP pairs split
   int unsigned n_fp_pairs;  // FP pairs issued with fp_is_pair
   int unsigned n_res_block;  // P6/P7 requests masked by a taken result slot
+  int unsigned n_res_block_flushed;  // ... by a slot taken before a flush of a later cycle
+  int unsigned n_fp_tail_kill_grant;  // FP pairs issued without the tail removed by kill(t)
   int unsigned n_fdiv_hold;  // FDIV requests masked by the FP divider's state
   int unsigned n_cross_class;  // broadcasts whose number a waiting source of the other class has
   int unsigned n_r4;  // R4 heads (single or pair) issued
@@ -92,6 +97,7 @@ class tb_issue_model;
     fdiv_hist[1] = 1'b0;
     res_taken[0].delete();
     res_taken[1].delete();
+    n_flush_seen = 0;
     cyc = 0;
     slot_ctr = 0;
     replay_prev = '0;
@@ -289,6 +295,7 @@ class tb_issue_model;
               res_cycle(e)
           )) begin
         n_res_block++;
+        if (res_taken[e.port-TB_P6][res_cycle(e)] != n_flush_seen) n_res_block_flushed++;
         continue;
       end
       if (grant[e.port] == null) grant[e.port] = e;
@@ -368,6 +375,7 @@ class tb_issue_model;
         fb[p-TB_P6+2] = e.is_pair && !kill_tail && (e_split || e.tail_last);
         nsplit[p-TB_P6+2] = e_split && !kill_tail;
         if (nx.fp_is_pair[p-TB_P6]) n_fp_pairs++;
+        if (e.is_pair && kill_tail) n_fp_tail_kill_grant++;
         if (e_split && !kill_tail) n_fp_split++;
         if (e.src2_head) n_r4++;
         // Result slots: the head's (or the single operation's) and a pair's tail's
@@ -685,12 +693,13 @@ class tb_issue_model;
     foreach (block[p]) block[p] = nblock[p];
     div_hist[1] = div_hist[0];
     div_hist[0] = div_now;
+    if (flush) n_flush_seen++;
     fdiv_hist[1] = fdiv_hist[0];
     fdiv_hist[0] = fdiv_now;
     // Result slots taken by the grants that issued; the flush leaves them (an issue squashed
     // or removed later keeps its slots); slots in the past are forgotten
     for (int p = 0; p < 2; p++) begin
-      foreach (res_new[p][k]) res_taken[p][res_new[p][k]] = 1'b1;
+      foreach (res_new[p][k]) res_taken[p][res_new[p][k]] = n_flush_seen;
       if (res_taken[p].exists(cyc)) res_taken[p].delete(cyc);
     end
     cyc++;

@@ -417,9 +417,11 @@ radix 4, early termination on the leading zeros).
   issue-queue entries and broadcasts, not latency. No FP target is stated.
 - F and D checks: the unit benches of decode, rename, the ROB and the CSR unit gained F
   and D checks written by the designers of those units, not independent ones; the
-  scheduler's unit bench sends no FP traffic; the FP logic is checked independently at
-  the top level only (the reference model on every retired instruction, QEMU's log for
-  the directed programs). The model's rounding arithmetic is the FP unit benches' DPI-C
+  scheduler's unit bench (`wh_issue`) checks the FP scheduling rules (P6 and P7,
+  class-separated tags, FP pairs, result slots, the FP divider's handshakes) every cycle
+  against its model of the scheduler chapter; the rest of the FP logic is checked
+  independently at the top level only (the reference model on every retired instruction,
+  QEMU's log for the directed programs). The model's rounding arithmetic is the FP unit benches' DPI-C
   host-IEEE reference, so an error there would not show as a mismatch (the test
   programs' expected values come from a separate exact IEEE implementation of the test
   generator, and QEMU agrees). QEMU 10.0 leaves FS Clean after FEQ, FLT, FLE and FCVT to
