@@ -59,7 +59,7 @@ class tb_issue_model;
   int unsigned n_fp_pairs;  // FP pairs issued with fp_is_pair
   int unsigned n_res_block;  // P6/P7 requests masked by a taken result slot
   int unsigned n_res_block_flushed;  // ... by a slot taken before a flush of a later cycle
-  int unsigned n_fp_tail_kill_grant;  // FP pairs issued without the tail removed by kill(t)
+  int unsigned n_fp_tail_kill_grant;  // FP pairs whose head issued alone: kill(t) hit the tail
   int unsigned n_fdiv_hold;  // FDIV requests masked by the FP divider's state
   int unsigned n_cross_class;  // broadcasts whose number a waiting source of the other class has
   int unsigned n_r4;  // R4 heads (single or pair) issued
