@@ -428,10 +428,12 @@ radix 4, early termination on the leading zeros).
   ROB's accrual also have independent ones (`decode_fp_*` against a field-by-field F and
   D decode reference of its own, `csr_fp_*` against an FP-state model of its own,
   `rob_fp_*` with an accrual monitor that takes the retiring entries from the ROB's own
-  commit slots); rename's F and D checks are the designers' only, and the scheduler's
-  unit bench sends no FP traffic. Beyond these, the FP logic is checked independently at
-  the top level (the reference model on every retired instruction, QEMU's log for the
-  directed programs). The model's rounding arithmetic is the FP unit benches' DPI-C
+  commit slots); rename's F and D checks are the designers' only. The scheduler's unit
+  bench (`wh_issue`) checks the FP scheduling rules (P6 and P7, class-separated tags, FP
+  pairs, result slots, the FP divider's handshakes) every cycle against its model of the
+  scheduler chapter. Beyond these, the FP logic is checked independently at the top level
+  (the reference model on every retired instruction, QEMU's log for the directed
+  programs). The model's rounding arithmetic is the FP unit benches' DPI-C
   host-IEEE reference, so an error there would not show as a mismatch (the test
   programs' expected values come from a separate exact IEEE implementation of the test
   generator, and QEMU agrees). QEMU 10.0 leaves FS Clean after FEQ, FLT, FLE and FCVT to
