@@ -76,11 +76,16 @@ module wh_execute_bru #(
   opnd_t rf_opa;
   opnd_t rf_opb;
 
-  always_comb begin : p_rf
-    rf_drop = is_killed(iss_uop.br_mask, kill) || is_squashed(iss_spec, replayed);
+  // The read addresses in their own block: p_rf takes the register file's data for them,
+  // and a simulator orders whole blocks, so one block doing both is a loop through the file
+  always_comb begin : p_rf_addr
     rf_addr[0] = iss_uop.prs1;
     rf_addr[1] = iss_uop.prs2;
     ftq_idx = iss_uop.ftq_idx;
+  end
+
+  always_comb begin : p_rf
+    rf_drop = is_killed(iss_uop.br_mask, kill) || is_squashed(iss_spec, replayed);
     rf_opa = opnd_read(iss_uop.prs1_valid, iss_uop.prs1, rf_data[0], wb, wb_next);
     rf_opb = opnd_read(iss_uop.prs2_valid, iss_uop.prs2, rf_data[1], wb, wb_next);
   end

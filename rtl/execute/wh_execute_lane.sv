@@ -216,13 +216,18 @@ module wh_execute_lane #(
     // A store tail's address is rs1 + imm on the ALU adder.
     alu_op = (ex_uop_q.fu == FU_ALU) ? ex_uop_q.op.alu : ALU_ADD;
     alu_op32 = (ex_uop_q.fu == FU_ALU) && ex_uop_q.op32;
+    // ALU ops and branch tails complete here; a store tail is completed by the LSU; a CSR
+    // access completes with its response.
+    ex_cpl = ex_live && (ex_uop_q.fu == FU_ALU || ex_uop_q.fu == FU_BRU);
+  end
+
+  // The ALU's result is taken apart from p_ex, which drives the ALU's inputs (a simulator
+  // orders whole blocks, so one block doing both is a loop through the ALU)
+  always_comb begin : p_ex_wb
     ex_wb_next.valid = ex_live && (ex_uop_q.fu == FU_ALU) && ex_uop_q.pdst_valid;
     ex_wb_next.pdst = ex_uop_q.pdst;
     ex_wb_next.fp = 1'b0;
     ex_wb_next.data = alu_result;
-    // ALU ops and branch tails complete here; a store tail is completed by the LSU; a CSR
-    // access completes with its response.
-    ex_cpl = ex_live && (ex_uop_q.fu == FU_ALU || ex_uop_q.fu == FU_BRU);
   end
 
   wh_execute_alu u_alu (

@@ -94,9 +94,12 @@ module wh_execute_mem #(
   logic ld_rf_drop;
   opnd_t ld_rf_base;
 
+  // The read address apart from p_ld_rf, which takes the register file's data for it (a
+  // simulator orders whole blocks, so one block doing both is a loop through the file)
+  assign ld_rf_addr = ld_iss_uop.prs1;
+
   always_comb begin : p_ld_rf
     ld_rf_drop = is_killed(ld_iss_uop.br_mask, kill) || is_squashed(ld_iss_spec, replayed);
-    ld_rf_addr = ld_iss_uop.prs1;
     ld_rf_base = opnd_read(ld_iss_uop.prs1_valid, ld_iss_uop.prs1, ld_rf_data, wb, wb_next);
   end
 
@@ -142,12 +145,16 @@ module wh_execute_mem #(
   logic st_port_live;
   logic st_ex_squash;
 
-  always_comb begin : p_st_rf
-    st_rf_drop = is_killed(st_iss_uop.br_mask, kill) || is_squashed(st_iss_spec, replayed);
+  // The read addresses have their own block, as for the load port
+  always_comb begin : p_st_rf_addr
     st_rf_addr[0] = st_iss_uop.prs1;
     st_rf_addr[1] = st_iss_uop.prs2;
-    st_rf_base = opnd_read(st_iss_uop.prs1_valid, st_iss_uop.prs1, st_rf_data[0], wb, wb_next);
     st_frf_addr = st_iss_uop.prs2;
+  end
+
+  always_comb begin : p_st_rf
+    st_rf_drop = is_killed(st_iss_uop.br_mask, kill) || is_squashed(st_iss_spec, replayed);
+    st_rf_base = opnd_read(st_iss_uop.prs1_valid, st_iss_uop.prs1, st_rf_data[0], wb, wb_next);
     if (st_iss_uop.prs2_fp) begin
       st_rf_data_opnd =
           fopnd_read(st_iss_uop.prs2_valid, st_iss_uop.prs2, st_frf_data, fwb, fwb_next);

@@ -23,9 +23,11 @@ module wh_fpu_fma_lzc #(
   end
 
   // Level k has PAD_W >> k nodes; node n's position field holds k bits (the upper POS_W - k
-  // bits of each field are unused and tied to zero)
-  logic [PAD_W-1:0] node_valid[POS_W+1];
-  logic [PAD_W-1:0][POS_W-1:0] node_pos[POS_W+1];
+  // bits of each field are unused and tied to zero). Each level reads the one below it, so
+  // the arrays are split into their levels for simulation (split_var): kept whole, each
+  // would be one signal that feeds itself, a combinational loop to the simulator.
+  logic [PAD_W-1:0] node_valid[POS_W+1]  /* verilator split_var */;
+  logic [PAD_W-1:0][POS_W-1:0] node_pos[POS_W+1]  /* verilator split_var */;
 
   assign node_valid[0] = PAD_W'(in_i);
   assign node_pos[0] = '0;
