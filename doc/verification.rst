@@ -101,6 +101,89 @@ scheduling cost low; with no core, the bench checks about 18,000 core cycles a
 second (measured with the replay check below on one core of the build
 machine).
 
+Simulation speed
+~~~~~~~~~~~~~~~~
+
+The figures are of the bench as ``make ci`` builds it (``make test COVERAGE=1
+TESTS=<test>``: ``--timing --assert --x-assign unique --x-initial unique``,
+line coverage, random initial values). A run's speed is its simulated core
+cycles (the ``$finish`` time of the run's Verilator summary line over 2.5 ns)
+per CPU second of that line; a build's cost is the user and system seconds of
+its ``time`` file. The build machine was shared and loaded (load average 15 to
+20 on 8 processors), and there one run's CPU time varied by up to 20 % from
+run to run, so each comparison below is of the two builds' simulations run
+side by side (started together or within a minute) on the same test.
+
+.. list-table:: Core cycles per CPU second (two pairs of side-by-side runs)
+   :header-rows: 1
+
+   * - test (``make test COVERAGE=1``)
+     - before
+     - after
+     - after / before
+   * - ``top_vision_host_random_s1``
+     - 1,974; 1,795
+     - 2,316; 2,170
+     - 1.17; 1.21
+   * - ``top_vision_host_random_deep_s11``
+     - 1,981; 1,914
+     - 2,316; 2,227
+     - 1.17; 1.16
+   * - ``top_bringup_min_random_s1``
+     - 4,356; 4,479
+     - 4,911; 5,093
+     - 1.13; 1.14
+
+Single runs of the two builds by ``make test`` at different times show how
+much the load moves the figure: vision-host 2,478 and 2,577 cycles per CPU
+second before, 2,427 and 2,442 after (no gain seen); bringup-min 4,336 before,
+5,515 after.
+
+Builds (``time`` file of the build, four compile processes): vision-host
+1,289 s wall and 1,770 CPU seconds before, 1,061 s and 1,231 CPU seconds
+after; bringup-min 379 s and 424 CPU seconds before (with the compiler cache
+on, which may have held some of its objects), 769 s and 467 CPU seconds after
+(cache off). The machine's load makes these differences uncertain too.
+
+Where the time goes (``perf`` on ``top_vision_host_random_s1`` before the
+change, and probes that counted the calls of the evaluation functions over
+14,305 core cycles): about 85 % in the core's evaluation functions and the
+wide-word helpers they call, each function run about once per core cycle
+(1.0 to 1.13 times). Verilator evaluates every block of a clock
+domain at each of its edges, whatever the block's activity, so the speed is set
+by the size of the core's logic and its coverage counters (84,812 counter
+increments in 832,000 lines of generated evaluation code). The largest single
+cost is the two register files' read ports (one-hot AND-OR over the entries for
+each of 16 read ports, ``wh_flop_array``): 7 % for the integer file alone. The
+bench's classes with the simulation runtime take about 8 %, and the
+scheduler's trigger evaluation about 4 % (3.9 time slots, 5.8 NBA passes and 9
+active-region passes per core cycle, from the two core edges, 1.25 system
+edges and the clocking blocks' output skew of 1 ps).
+
+What was changed: in the coverage build Verilator reported seven
+combinational loops (UNOPTFLAT) that are not loops of the hardware: blocks that
+both drive a register file's read address and take its data (branch unit,
+multiply/divide unit, load and store ports), the ALU lane's block that both
+drives the ALU and takes its result, and the FMA's leading-one detector, whose
+level arrays are one variable each. Verilator then evaluated that logic in two
+regions and ran the largest combinational functions again whenever a loop
+signal changed (1.09 to 1.13 times per core cycle). The blocks are split (the
+same assignments) and the detector's arrays are split per level for Verilator
+(``split_var``); no loop is reported, and the generated evaluation code is
+717,600 lines. The tree before the change, verilated without coverage,
+reported none of these loops: only the coverage build, the one that ``make ci``
+runs, had them.
+
+Looked at and found not to cost: clock gates (``wh_clock_gate`` has no
+instance in ``wh_core``, so no logic runs on a gated clock), derived clocks
+(the bench has only the two clocks), ``--x-assign unique`` (Verilator draws each
+X value once, at construction, not at each evaluation), the once-run code
+(Verilator already compiles it without optimization). Not measured: the C++
+of the evaluation at ``-O2`` instead of ``-Os`` (its compile was stopped
+unfinished on the loaded machine), ``--unroll-count`` above the 128-entry
+loops, and the speed of a build without coverage. The aim of three times the
+speed is not reached.
+
 Memory agent
 ~~~~~~~~~~~~
 
