@@ -114,7 +114,7 @@ its ``time`` file. The build machine was shared and loaded (load average 15 to
 run to run, so each comparison below is of the two builds' simulations run
 side by side (started together or within a minute) on the same test.
 
-.. list-table:: Core cycles per CPU second (two pairs of side-by-side runs)
+.. list-table:: Core cycles per CPU second (pairs of side-by-side runs)
    :header-rows: 1
 
    * - test (``make test COVERAGE=1``)
@@ -129,10 +129,10 @@ side by side (started together or within a minute) on the same test.
      - 1,981; 1,914
      - 2,316; 2,227
      - 1.17; 1.16
-   * - ``top_bringup_min_random_s1``
-     - 4,356; 4,479
-     - 4,911; 5,093
-     - 1.13; 1.14
+   * - ``top_bringup_min_random_s1`` (three pairs)
+     - 4,356; 4,479; 4,143
+     - 4,911; 5,093; 4,680
+     - 1.13; 1.14; 1.13
 
 Single runs of the two builds by ``make test`` at different times show how
 much the load moves the figure: vision-host 2,478 and 2,577 cycles per CPU
@@ -178,11 +178,14 @@ Looked at and found not to cost: clock gates (``wh_clock_gate`` has no
 instance in ``wh_core``, so no logic runs on a gated clock), derived clocks
 (the bench has only the two clocks), ``--x-assign unique`` (Verilator draws each
 X value once, at construction, not at each evaluation), the once-run code
-(Verilator already compiles it without optimization). Not measured: the C++
-of the evaluation at ``-O2`` instead of ``-Os`` (its compile was stopped
-unfinished on the loaded machine), ``--unroll-count`` above the 128-entry
-loops, and the speed of a build without coverage. The aim of three times the
-speed is not reached.
+(Verilator already compiles it without optimization). Tried and not taken: the
+C++ of the evaluation at ``-O2`` instead of Verilator's ``-Os``, on bringup-min
+(the third pair above run beside an ``-O2`` build of the same code: 4,428
+cycles per CPU second against 4,680, and 515 CPU seconds of C++ compile
+against about 424, the ``-Os`` build's 467 less Verilator's own 43); at
+vision-host its compile was stopped unfinished on the loaded machine.
+Not measured: ``--unroll-count`` above the 128-entry loops, and the speed of a
+build without coverage. The aim of three times the speed is not reached.
 
 Memory agent
 ~~~~~~~~~~~~

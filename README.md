@@ -362,24 +362,26 @@ radix 4, early termination on the leading zeros).
   step, not done. The previous tree took 36 min 47 s (`JOBS=6`).
   Simulation speed of the top-level bench, built as `make ci` builds it (`make test
   COVERAGE=1 TESTS=<test>`; core cycles from the `$finish` time of the run's Verilator
-  summary line, per CPU second of that line; two pairs of runs of the old and the new
-  build, each pair side by side on the loaded build machine, where one run's CPU time
-  varies by up to 20 %): `top_vision_host_random_s1` 1,974 and 1,795 before, 2,316 and
-  2,170 after (1.17 and 1.21 times); `top_vision_host_random_deep_s11` 1,981 and 1,914
-  before, 2,316 and 2,227 after (1.17, 1.16); `top_bringup_min_random_s1` 4,356 and 4,479
-  before, 4,911 and 5,093 after (1.13, 1.14). Single `make test` runs made at different
-  times did not show the difference for vision-host (2,478 and 2,577 before, 2,427 and
-  2,442 after). The vision-host build took 1,770 CPU seconds before and 1,231 after (1,289
-  and 1,061 s wall, four compile processes; also subject to the load). The change: seven
-  false combinational loops that Verilator saw in the coverage build only (blocks that
-  drive a register-file read address and take its data, the ALU lane's block around the
-  ALU, the FMA's leading-one detector) made it evaluate their logic twice and run the
-  largest combinational functions again in the same cycle; the blocks are split, with the
-  same logic. About 85 % of the run time is the core's own evaluation, once per core cycle
-  (Verilator evaluates every block at every edge), so the speed is set by the size of the
-  core's logic with its coverage counters: the aim of three times the speed is not
-  reached. `-O2` for the generated C++ was not measured (its compile was stopped
-  unfinished on the loaded machine). Verification chapter, section Simulation speed.
+  summary line, per CPU second of that line; pairs of runs of the old and the new build,
+  each pair side by side on the loaded build machine, where one run's CPU time varies by
+  up to 20 %): `top_vision_host_random_s1` 1,974 and 1,795 before, 2,316 and 2,170 after
+  (1.17 and 1.21 times); `top_vision_host_random_deep_s11` 1,981 and 1,914 before, 2,316
+  and 2,227 after (1.17, 1.16); `top_bringup_min_random_s1` 4,356, 4,479 and 4,143 before,
+  4,911, 5,093 and 4,680 after (1.13, 1.14, 1.13). Single `make test` runs made at
+  different times did not show the difference for vision-host (2,478 and 2,577 before,
+  2,427 and 2,442 after). The vision-host build took 1,770 CPU seconds before and 1,231
+  after (1,289 and 1,061 s wall, four compile processes; also subject to the load). The
+  change: seven false combinational loops that Verilator saw in the coverage build only
+  (blocks that drive a register-file read address and take its data, the ALU lane's block
+  around the ALU, the FMA's leading-one detector) made it evaluate their logic twice and
+  run the largest combinational functions again in the same cycle; the blocks are split,
+  with the same logic. About 85 % of the run time is the core's own evaluation, once per
+  core cycle (Verilator evaluates every block at every edge), so the speed is set by the
+  size of the core's logic with its coverage counters: the aim of three times the speed is
+  not reached. Tried and not taken: `-O2` instead of Verilator's `-Os` for the generated
+  C++ (bringup-min, beside the third pair: 4,428 cycles per CPU second against 4,680, and
+  515 CPU seconds of build against 467; not finished at vision-host). Verification
+  chapter, section Simulation speed.
 - The gate-level check (`make gl`) fails: the whole 700,159-cell netlist compiles in
   Icarus (7.1 GB peak) and runs from X, but at core cycle 30 `m_axi_arvalid` is high with
   an unknown AR ID, size, burst and address bits, before any instruction retires, so the
