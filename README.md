@@ -380,8 +380,8 @@ radix 4, early termination on the leading zeros).
   size of the core's logic with its coverage counters: the aim of three times the speed is
   not reached. Tried and not taken: `-O2` instead of Verilator's `-Os` for the generated
   C++ (bringup-min, beside the third pair: 4,428 cycles per CPU second against 4,680, and
-  515 CPU seconds of build against 467; not finished at vision-host). Verification
-  chapter, section Simulation speed.
+  515 CPU seconds of C++ compile against about 424; not finished at vision-host).
+  Verification chapter, section Simulation speed.
 - The gate-level check (`make gl`) fails: the whole 700,159-cell netlist compiles in
   Icarus (7.1 GB peak) and runs from X, but at core cycle 30 `m_axi_arvalid` is high with
   an unknown AR ID, size, burst and address bits, before any instruction retires, so the
