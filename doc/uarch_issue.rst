@@ -1041,6 +1041,16 @@ tail masks of the entries, the dispatch slots, the pending tail, the delay-line
 records, the captured grants) is an AND of a mask with ``kill_mask`` and a
 16-input OR.
 
+Load resolution decode. ``ld_resolve`` is decoded into its slot sets (the
+scheduler package's ``ld_sets``: resolved, replayed, hit, ``replay_clr``) three
+times: in ``wh_issue`` for the entries, the tag ready tables and the broadcast
+records, where one slot bit of ``replay_clr`` drives over 240 compares, and
+once each in ``wh_issue_alloc`` and ``wh_issue_select``, whose uses (the
+dispatch sources, the grant qualification, the grant-free count and the free
+count) have further logic before their registers and so are kept off that net.
+With one decode, ``wakeup_i.ld_resolve`` to ``u_alloc.free_count`` missed
+2.5 ns alone (syn/README.rst, F and D unit runs).
+
 Broadcast bus without late qualifiers. ``wh_issue_wake`` gives each bus
 position as a candidate (valid, tag, set) from registers only; the broadcast
 stage of a port is chosen by the registered condition "valid and delay equal

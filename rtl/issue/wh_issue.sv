@@ -80,6 +80,7 @@ module wh_issue #(
   ld_spec_t replayed_q;
   ld_spec_t hits;
   ld_spec_t replay_clr;
+  ld_sets_t ld_sets_v;
   br_mask_t cleared;
   br_mask_t kill_mask;
   logic flush;
@@ -87,9 +88,10 @@ module wh_issue #(
   rob_idx_t head_idx;
 
   always_comb begin : p_inputs
-    resolved = wakeup_i.ld_resolve.valid ? (ld_spec_t'(1) << wakeup_i.ld_resolve.slot) : '0;
-    replayed = wakeup_i.ld_resolve.replay ? resolved : '0;
-    hits = resolved & ~replayed;
+    ld_sets_v = ld_sets(wakeup_i.ld_resolve, replayed_q);
+    resolved = ld_sets_v.resolved;
+    replayed = ld_sets_v.replayed;
+    hits = ld_sets_v.hits;
     // The broadcasts are not qualified by the replay of their cycle, so a source woken in
     // the replay cycle may hold the replayed slot: every set holding the slot replayed in
     // this or in the previous cycle is cleared (S + 5 and S + 6 for a load granted in S).
@@ -97,7 +99,7 @@ module wh_issue #(
     // it wakes were not ready at the start of that cycle, and the clear takes only sources
     // ready at the start (in the tag ready table a broadcast wins over the clear), so the
     // old replay cannot clear them.
-    replay_clr = replayed | replayed_q;
+    replay_clr = ld_sets_v.replay_clr;
     cleared = '0;
     for (int unsigned i = 0; i < 2; i++) begin
       if (branch_i.resolve[i].valid && !branch_i.resolve[i].mispredict) begin
@@ -185,10 +187,8 @@ module wh_issue #(
       .grant_free_count(grant_free_count),
       .wake            (wake),
       .wake_ok         (wake_ok),
-      .resolved        (resolved),
-      .replayed        (replayed),
-      .hits            (hits),
-      .replay_clr      (replay_clr),
+      .ld_resolve      (wakeup_i.ld_resolve),
+      .replay_prev     (replayed_q),
       .cleared         (cleared),
       .kill_mask       (kill_mask),
       .flush           (flush),
@@ -299,8 +299,8 @@ module wh_issue #(
       .div_ready       (issue_o.div_ready),
       .fdiv_ready      (issue_o.fdiv_ready),
       .load_spec_en    (csr_status_i.mwhctl.load_spec_en),
-      .resolved        (resolved),
-      .replay_clr      (replay_clr),
+      .ld_resolve      (wakeup_i.ld_resolve),
+      .replay_prev     (replayed_q),
       .cleared         (cleared),
       .kill_mask       (kill_mask),
       .flush           (flush),

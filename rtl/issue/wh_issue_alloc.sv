@@ -44,10 +44,9 @@ module wh_issue_alloc #(
   // Broadcast candidates and qualifiers, load resolution, branch, flush
   input wh_core_pkg::wakeup_t [wh_issue_pkg::NUM_WAKE-1:0] wake,
   input logic [wh_issue_pkg::NUM_WAKE-1:0] wake_ok,
-  input wh_core_pkg::ld_spec_t resolved,
-  input wh_core_pkg::ld_spec_t replayed,
-  input wh_core_pkg::ld_spec_t hits,
-  input wh_core_pkg::ld_spec_t replay_clr,
+  // (ld_resolve, a register of the LSU, and the slot replayed in the previous cycle)
+  input wh_core_pkg::ld_resolve_t ld_resolve,
+  input wh_core_pkg::ld_spec_t replay_prev,
   input wh_core_pkg::br_mask_t cleared,
   input wh_core_pkg::br_mask_t kill_mask,
   input logic flush,
@@ -82,6 +81,28 @@ module wh_issue_alloc #(
   if (wh_cfg_pkg::cfg_check(CFG) != wh_cfg_pkg::CFG_OK) begin : g_cfg_check
     $fatal(1, "wh_issue_alloc: unsupported configuration record");
   end
+
+  // ---------------------------------------------------------------------------
+  // Load resolution of the cycle, decoded here: the scheduler's own decode drives the
+  // compares of every entry and tag ready table (over 240 loads a slot bit), and the
+  // dispatch sources and the free count, which end in this cycle's registers, stay off
+  // that net.
+  // ---------------------------------------------------------------------------
+  ld_sets_t ld;
+  ld_spec_t resolved;
+  ld_spec_t hits;
+  ld_spec_t replay_clr;
+
+  always_comb begin : p_ld_sets
+    ld = ld_sets(ld_resolve, replay_prev);
+    resolved = ld.resolved;
+    hits = ld.hits;
+    replay_clr = ld.replay_clr;
+  end
+
+  // The replayed slot alone and the replay cause are not used here
+  (* unused *) logic unused_ld;
+  assign unused_ld = ^{ld.replayed, ld_resolve.cause};
 
   // ---------------------------------------------------------------------------
   // Free entries: slot i takes the (i+1)-th lowest free entry
@@ -391,7 +412,7 @@ module wh_issue_alloc #(
   end
 
   always_comb begin : p_free_count
-    resolve_hit = (resolved & ~replayed) != '0;
+    resolve_hit = hits != '0;
     resolve_frees = '0;
     for (int unsigned k = 0; k < LD_SPEC_SLOTS; k++) begin
       resolve_frees |= resolved[k] ? issued_on_slot[k] : '0;

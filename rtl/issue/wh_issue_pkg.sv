@@ -2,7 +2,8 @@
 //
 // Timing constants of the load pipeline and of the FP ports, the broadcast bus layout used
 // by the issue queue modules, and the records passed between them (entry write data, entry
-// status for select, per-port issue control, broadcast records). No logic.
+// status for select, per-port issue control, broadcast records) and two pure functions
+// (the pair ports, the load resolution's slot sets). No state.
 package wh_issue_pkg;
 
   import wh_core_pkg::*;
@@ -164,5 +165,24 @@ package wh_issue_pkg;
     br_mask_t mask;
     wake_delay_t delay;
   } wake_rec_t;
+
+  // Load resolution of a cycle as slot sets: the slot resolved (hit or replay), the slot
+  // replayed, the slot resolved as a hit, and the slots whose sets are cleared (replayed in
+  // this or in the previous cycle, replay_prev).
+  typedef struct packed {
+    ld_spec_t resolved;
+    ld_spec_t replayed;
+    ld_spec_t hits;
+    ld_spec_t replay_clr;
+  } ld_sets_t;
+
+  function automatic ld_sets_t ld_sets(ld_resolve_t res, ld_spec_t replay_prev);
+    ld_sets_t s;
+    s.resolved = res.valid ? (ld_spec_t'(1) << res.slot) : '0;
+    s.replayed = res.replay ? s.resolved : '0;
+    s.hits = s.resolved & ~s.replayed;
+    s.replay_clr = s.replayed | replay_prev;
+    return s;
+  endfunction
 
 endpackage

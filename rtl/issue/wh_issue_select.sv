@@ -34,8 +34,9 @@ module wh_issue_select #(
   input logic fdiv_ready,
   input logic load_spec_en,
   // Load resolution, mask clears, kill (one-hot bit, or empty), flush of this cycle
-  input wh_core_pkg::ld_spec_t resolved,
-  input wh_core_pkg::ld_spec_t replay_clr,
+  // (ld_resolve, a register of the LSU, and the slot replayed in the previous cycle)
+  input wh_core_pkg::ld_resolve_t ld_resolve,
+  input wh_core_pkg::ld_spec_t replay_prev,
   input wh_core_pkg::br_mask_t cleared,
   input wh_core_pkg::br_mask_t kill_mask,
   input logic flush,
@@ -79,6 +80,26 @@ module wh_issue_select #(
   localparam int unsigned RES_AT_TAIL = FP_EX_DELAY + 2 * FMA_LATENCY;
   localparam int unsigned RES_DEPTH = RES_AT_TAIL - 1;
   localparam int unsigned NUM_FP_PORTS = 2;
+
+  // ---------------------------------------------------------------------------
+  // Load resolution of the cycle, decoded here: the scheduler's own decode drives the
+  // compares of every entry and tag ready table (over 240 loads a slot bit), and the
+  // grant qualification and the grant-free count, which reach the free count in this
+  // cycle, stay off that net.
+  // ---------------------------------------------------------------------------
+  ld_sets_t ld;
+  ld_spec_t resolved;
+  ld_spec_t replay_clr;
+
+  always_comb begin : p_ld_sets
+    ld = ld_sets(ld_resolve, replay_prev);
+    resolved = ld.resolved;
+    replay_clr = ld.replay_clr;
+  end
+
+  // The slot sets select does not use (the entries take the hits), and the replay cause
+  (* unused *) logic unused_ld;
+  assign unused_ld = ^{ld.replayed, ld.hits, ld_resolve.cause};
 
   // ---------------------------------------------------------------------------
   // Port blocks and divider hold (registered from the previous cycle's issue)
