@@ -88,7 +88,8 @@ module wh_issue #(
   rob_idx_t head_idx;
 
   always_comb begin : p_inputs
-    ld_sets_v = ld_sets(wakeup_i.ld_resolve, replayed_q);
+    ld_sets_v = ld_sets(wakeup_i.ld_resolve.valid, wakeup_i.ld_resolve.slot,
+                        wakeup_i.ld_resolve.replay, replayed_q);
     resolved = ld_sets_v.resolved;
     replayed = ld_sets_v.replayed;
     hits = ld_sets_v.hits;

@@ -94,7 +94,7 @@ module wh_issue_alloc #(
   ld_spec_t replay_clr;
 
   always_comb begin : p_ld_sets
-    ld = ld_sets(ld_resolve, replay_prev);
+    ld = ld_sets(ld_resolve.valid, ld_resolve.slot, ld_resolve.replay, replay_prev);
     resolved = ld.resolved;
     hits = ld.hits;
     replay_clr = ld.replay_clr;

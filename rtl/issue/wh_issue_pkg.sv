@@ -176,10 +176,11 @@ package wh_issue_pkg;
     ld_spec_t replay_clr;
   } ld_sets_t;
 
-  function automatic ld_sets_t ld_sets(ld_resolve_t res, ld_spec_t replay_prev);
+  function automatic ld_sets_t ld_sets(logic valid, ld_slot_t slot, logic replay,
+                                       ld_spec_t replay_prev);
     ld_sets_t s;
-    s.resolved = res.valid ? (ld_spec_t'(1) << res.slot) : '0;
-    s.replayed = res.replay ? s.resolved : '0;
+    s.resolved = valid ? (ld_spec_t'(1) << slot) : '0;
+    s.replayed = replay ? s.resolved : '0;
     s.hits = s.resolved & ~s.replayed;
     s.replay_clr = s.replayed | replay_prev;
     return s;

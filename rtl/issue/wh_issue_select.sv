@@ -92,7 +92,7 @@ module wh_issue_select #(
   ld_spec_t replay_clr;
 
   always_comb begin : p_ld_sets
-    ld = ld_sets(ld_resolve, replay_prev);
+    ld = ld_sets(ld_resolve.valid, ld_resolve.slot, ld_resolve.replay, replay_prev);
     resolved = ld.resolved;
     replay_clr = ld.replay_clr;
   end
