@@ -1049,7 +1049,7 @@ once each in ``wh_issue_alloc`` and ``wh_issue_select``, whose uses (the
 dispatch sources, the grant qualification, the grant-free count and the free
 count) have further logic before their registers and so are kept off that net.
 With one decode, ``wakeup_i.ld_resolve`` to ``u_alloc.free_count`` missed
-2.5 ns alone (syn/README.rst, F and D unit runs).
+2.5 ns alone ("Synthesis and timing", section "F and D units alone").
 
 Broadcast bus without late qualifiers. ``wh_issue_wake`` gives each bus
 position as a candidate (valid, tag, set) from registers only; the broadcast

@@ -402,8 +402,8 @@ radix 4, early termination on the leading zeros).
   counters read around the mcycle/minstret pair, so its slots exceed W x cycles of the
   region by the few hundred slots of those reads.
 - F and D timing: the units that F and D changed meet 2.5 ns at the slow corner when
-  synthesized alone, before placement (`make synth SYN_TOPS=...`, syn/README.rst, "F and
-  D units alone"): execute +276.7 ps (worst register path +510.0 ps: the FMA pipe's result
+  synthesized alone, before placement (`make synth SYN_TOPS=...`; "Synthesis and timing",
+  section "F and D units alone"): execute +276.7 ps (worst register path +510.0 ps: the FMA pipe's result
   valid through P6's result register and the integer bypass into the multiplier), the
   scheduler +37.3 ps (-385.1 ps before its load-resolution decode was repeated in
   allocation and select: `wakeup_i.ld_resolve` to the free count), the ROB +322.3 ps (the
