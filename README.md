@@ -402,18 +402,18 @@ radix 4, early termination on the leading zeros).
   counters read around the mcycle/minstret pair, so its slots exceed W x cycles of the
   region by the few hundred slots of those reads.
 - F and D timing: the units that F and D changed meet 2.5 ns at the slow corner when
-  synthesized alone, before placement (`make synth SYN_TOPS=...`; "Synthesis and timing",
-  section "F and D units alone"): execute +276.7 ps (worst register path +510.0 ps: the FMA pipe's result
-  valid through P6's result register and the integer bypass into the multiplier), the
-  scheduler +37.3 ps (-385.1 ps before its load-resolution decode was repeated in
-  allocation and select: `wakeup_i.ld_resolve` to the free count), the ROB +322.3 ps (the
-  retire decision into `fflags_accrue`), the CSR unit +294.4 ps (fflags accrual +1,617.9
-  ps), rename +391.0 ps. It stays a known issue: the whole core with F and D has not been
-  synthesized here, so the cross-unit paths (ROB retire into the CSR unit's fflags, the
-  FP result registers into the other units) are timed only with the 30 % port budgets;
-  the scheduler's margin is thin and set by unbuffered nets of fanout over 230; nothing
-  has been placed. The FMA pipe's own waiting station, tied off by execute, is still
-  synthesized (5,297 cells a pipe).
+  synthesized alone, before placement (`make synth SYN_TOPS=...`; "Synthesis and
+  timing", section "F and D units alone"): execute +276.7 ps (worst register path
+  +510.0 ps: the FMA pipe's result valid through P6's result register and the integer
+  bypass into the multiplier), the scheduler +37.3 ps (-385.1 ps before its
+  load-resolution decode was repeated in allocation and select: `wakeup_i.ld_resolve` to
+  the free count), the ROB +322.3 ps (the retire decision into `fflags_accrue`), the CSR
+  unit +294.4 ps (fflags accrual +1,617.9 ps), rename +391.0 ps. It stays a known issue:
+  the whole core with F and D has not been synthesized here, so the cross-unit paths (ROB
+  retire into the CSR unit's fflags, the FP result registers into the other units) are
+  timed only with the 30 % port budgets; the scheduler's margin is thin and set by
+  unbuffered nets of fanout over 230; nothing has been placed. The FMA pipe's own waiting
+  station, tied off by execute, is still synthesized (5,297 cells a pipe).
 - FP pairs: the FMA pipe's own waiting station takes a tail whose head result feeds one
   operand (`fma_tail_t.src`), but a tail may read the head in two or three operands
   (`fmul f2, f1, f1` after a head writing f1). Execute therefore holds FP tails in a
