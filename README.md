@@ -188,7 +188,7 @@ figure misses it.
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue (restarts whose correct-path fetch hits in the I-cache and ITLB) | from the restart counters (events 88 to 90) over the kernels' measured regions: 753 hit restarts, mean 9.84 (sort), 11.22 (crc32), 9.38 (linked list), 9.06 (matrix multiply) cycles; 2 over 14 (one in crc32, one in the linked list): not met. The bench's own measurement agrees with the counters in every top-level test | `top_vision_host_kernels_ipc` (`tb: PERF <kernel>: mispredict restart counters`) |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.548 (sort 1.797, crc32 0.924, linked list 1.484, matrix multiply 2.330; checked) | `top_vision_host_kernels_ipc` |
 | store-set predictor: recurring store-to-load alias, fewer than 1 ordering violation per 1,000 iterations after warm-up (architecture decisions) | 0.977 at vision-host (4 in 4,096 iterations, 4,088 loads held): met, by a small margin; 0.488 at bringup-min (2; 4,111 held) | `top_vision_host_stset_alias`, `top_bringup_min_stset_alias` |
-| 400 MHz core clock on ASAP7 | met after synthesis, before placement: worst setup slack +144.8 ps for the whole vision-host core (1,591,463 cells; worst path rename's checkpoint state into the scheduler's free count), on the tree with the timing fixes before the last D-cache and I-cache merges (syn/README.rst, "Whole core with the fixes"); -713.2 ps before those fixes. No layout of vision-host | `make synth` (`syn/README.rst`) |
+| 400 MHz core clock on ASAP7 | met after synthesis, before placement: worst setup slack +89.8 ps for the whole vision-host core with F and D (2,038,565 cells; worst path rename's checkpoint state into the scheduler's free count; the worst F and D path +158.8 ps, the FP convert unit's result valid into the issue queue's wakeup), on the tree before the scheduler's load-resolution change and the execute block splits (syn/README.rst, "Whole core with F and D"); +144.8 ps for the integer-only core. No layout of vision-host | `make synth` (`syn/README.rst`) |
 
 These figures are from the `.ci/run` of this tree (its test runs are built with coverage,
 which changes no cycle). The timing fixes of syn/README.rst (load resolution in S+5, the
@@ -274,12 +274,13 @@ radix 4, early termination on the leading zeros).
 - `top_*_misaligned` fails its QEMU comparison: QEMU performs misaligned loads and stores
   that the core (and the reference model) trap on, both allowed by the architecture; the
   reference-model comparison passes up to that point.
-- Timing: the whole vision-host core with the timing fixes meets 2.5 ns at the slow corner
-  after synthesis (`make synth`, +144.8 ps; -713.2 ps before the fixes), before placement
-  and without wires or buffer trees, so the margin is small; the vision-host core has not
-  been laid out. That run is of the tree before the last D-cache changes of the exclusive
-  A/D update and the I-cache's prefetch-register reset, which have not been synthesized
-  in the whole core. The fixes (load resolution and the LSU's non-speculative wakeup from
+- Timing: the whole vision-host core with F and D meets 2.5 ns at the slow corner after
+  synthesis (`make synth`, +89.8 ps, syn/README.rst "Whole core with F and D"; the
+  integer-only core +144.8 ps, -713.2 ps before the timing fixes), before placement and
+  without wires or buffer trees, so the margin is small; the vision-host core has not
+  been laid out. That run is of the tree before the scheduler's load-resolution decode in
+  allocation and select and the execute block splits, which were synthesized unit by unit
+  only. The fixes (load resolution and the LSU's non-speculative wakeup from
   registers, resolution in S+5; the D-cache sequencer started from registers) cost the
   kernels 1.552 to 1.548 and streaming 4.215 to 4.177 bytes a cycle (syn/README.rst).
 - Layout: bringup-min is 700,159 cells after synthesis (the flop-array tree), so its
@@ -438,11 +439,13 @@ radix 4, early termination on the leading zeros).
   bypass into the multiplier), the scheduler +37.3 ps (-385.1 ps before its
   load-resolution decode was repeated in allocation and select: `wakeup_i.ld_resolve` to
   the free count), the ROB +322.3 ps (the retire decision into `fflags_accrue`), the CSR
-  unit +294.4 ps (fflags accrual +1,617.9 ps), rename +391.0 ps. It stays a known issue:
-  the whole core with F and D has not been synthesized here, so the cross-unit paths (ROB
-  retire into the CSR unit's fflags, the FP result registers into the other units) are
-  timed only with the 30 % port budgets; the scheduler's margin is thin and set by
-  unbuffered nets of fanout over 230; nothing has been placed. The FMA pipe's own waiting
+  unit +294.4 ps (fflags accrual +1,617.9 ps), rename +391.0 ps. The whole core with F and
+  D (synthesized on the tree before the scheduler change) meets 2.5 ns at +89.8 ps; its
+  worst F and D path is +158.8 ps (the FP convert unit's result valid into the issue
+  queue's wakeup), so the cross-unit paths (ROB retire into the CSR unit's fflags, the FP
+  result registers into the other units) meet there. It stays a known issue: the margins
+  are thin (the scheduler alone +37.3 ps, set by unbuffered nets of fanout over 230) and
+  nothing has been placed. The FMA pipe's own waiting
   station, tied off by execute, is still synthesized (5,297 cells a pipe).
 - FP pairs: the FMA pipe's own waiting station takes a tail whose head result feeds one
   operand (`fma_tail_t.src`), but a tail may read the head in two or three operands
