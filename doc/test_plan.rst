@@ -480,6 +480,54 @@ Rename and MOP formation
      - ``rename`` (pending-pair protocol, tail checked across two groups),
        ``wh_issue`` (pending pairs and releases)
      - passing (both configurations)
+   * - RN-07
+     - F and D register classes: an FP map table, committed map and free list apart
+       from the integer ones (96 FP registers, 48), FP and integer tags in separate name
+       spaces, f0 renamed, x0 not; allocation in free-list order and release of the
+       previous mapping at commit; mixed instructions (FCVT.S.W, FMV.W.X with an integer
+       source; FEQ, FCVT.W.S, FMV.X.W with FP sources; FLW with an integer base; FSW with
+       an integer base and FP data)
+     - ``rename_fp_vision_host``, ``rename_fp_bringup_min`` (``tb_rename_fp``: directed
+       phases against the bench's own program-order reference of both classes; every
+       ROB, IQ and LSQ entry: physical registers with their class bits, stale register,
+       wake tags and ready bits, FP ports, LSQ ``fp``), ``rename`` (random F and D
+       phases)
+     - passing (``make test`` of ``rename_fp_vision_host`` and
+       ``rename_fp_bringup_min``); ``rename`` not re-run for this row
+   * - RN-08
+     - FP free list empty while integer registers remain, and the reverse: only the
+       class that is short stalls, with its own event (``dispatch_stall_fp_preg`` or
+       ``dispatch_stall_preg``), and the held instruction takes the register released
+       by the next retirement
+     - ``rename_fp_*`` (exhaustion phases of each class)
+     - passing (``make test`` of ``rename_fp_vision_host`` and
+       ``rename_fp_bringup_min``); ``rename`` not re-run for this row
+   * - RN-09
+     - Branch checkpoints holding the FP map and FP head with the integer ones, restored
+       by a kill with the next group taken in the cycle after the kill and dispatched
+       two cycles later; a checkpoint freed by a correct resolution reused; the
+       committed maps of both classes restored by a flush that has a retirement in its
+       own cycle
+     - ``rename_fp_*`` (kill and flush phases: sources of the next group read the
+       mappings at the branch or the committed ones in both classes; the first
+       registers allocated after the kill are those the killed instructions took)
+     - passing (``make test`` of ``rename_fp_vision_host`` and
+       ``rename_fp_bringup_min``); ``rename`` not re-run for this row
+   * - RN-10
+     - FP pairs: one IQ entry with one destination tag (the head's FP register) on P6 or
+       P7, both instructions with their own registers and ROB entries, consumers of
+       the tail waiting on the MOP tag; the source-field rule (R4 head with no own tail
+       operand; a tail reading the head as c with one other register named twice);
+       refused pairs (R4 head with an own tail operand, FMADD tail with two other
+       registers, FMISC tail, integer head with an FP tail, FP head with an integer
+       reader of the same register number)
+     - ``rename_fp_*`` (in-group pairs; ``fp_pairs_formed`` summed against the
+       reference), ``rename`` (random FP pairs, pending FP pairs)
+     - passing (``make test`` of ``rename_fp_vision_host`` and
+       ``rename_fp_bringup_min``; ``rename`` not re-run for this row). Not covered by
+       ``rename_fp_*``: pending FP pairs
+       across two groups and their R4 completion path (``rename`` runs pending FP
+       pairs at random but does not count them apart)
 
 Scheduler
 ---------
@@ -1332,6 +1380,34 @@ ROB, commit and trap
        (``top_vision_host_random_irq_debug``). ``wh_core_chk`` is planned.
      - passing (debug agent in ``random_irq_debug``: both configurations);
        no test (``wh_core_chk``)
+   * - RB-10
+     - F and D at commit: each entry's flags ORed into ``fflags_accrue`` only in the
+       cycle it retires (the retire prefix in program order, never for an instruction
+       behind an incomplete one, removed by a branch kill, younger than a trapping
+       instruction, or completed after an interrupt was taken); ``fp_dirty`` from the
+       retiring entries' decode bit (FEQ and FMV.W.X set it, FSW, FMV.X.W and FCLASS
+       do not)
+     - ``rob_fp_vision_host``, ``rob_fp_bringup_min`` (``tb_rob_fp``: directed phases
+       against the bench's own reference of the retire prefix, checked every cycle),
+       ``rob_*`` (random FP completions with flags), ``csr`` (the accrual into
+       ``fflags`` and FS Dirty by commit and by a write of the FP CSRs)
+     - passing (``make test`` of ``rob_fp_vision_host`` and ``rob_fp_bringup_min``);
+       ``rob_*`` and ``csr`` not re-run for this row
+   * - RB-11
+     - Retirement of FP loads and stores (FLW with f0, FSW, C.FSD beside C.SD and SW),
+       commit slots with ``rd_fp``, ``pdst``, ``stale_pdst``, load and store indices;
+       FP pairs retiring as two instructions (``pairs_committed``), and an interrupt
+       taken between an FP pair's head and tail (trap record with the tail's PC, flush);
+       an FP load's page fault at the head (trap record, younger completed FP
+       operations never retire); the trace of an FP destination (``rd_fp``, the FP
+       file's 64 bits, f0 included) two cycles after commit; ``fp_committed`` and
+       ``insn_committed`` one cycle after
+     - ``rob_fp_*``, ``rob_*``
+     - passing (``make test`` of ``rob_fp_vision_host`` and ``rob_fp_bringup_min``;
+       ``rob_*`` not re-run for this row). Not covered by ``rob_fp_*``: an FP
+       instruction taking an execute trigger at the head, single step over FP
+       instructions, FS Dirty from a write of the FP CSRs (a CSR unit matter, in
+       ``csr``)
 
 Bus interface
 -------------

@@ -882,7 +882,12 @@ Verification
 ------------
 
 Bound checker ``wh_rename_chk`` (``dv/assert``) and unit test ``tb_rename``
-(``dv/unit/rename``). See the test's header and `Results`_. For F and D the
+(``dv/unit/rename``). See the test's header and `Results`_. The directed F and D test
+``tb_rename_fp`` (``rename_fp_vision_host``, ``rename_fp_bringup_min``) has a reference of
+its own, in program order, of both register classes (maps, committed maps, free lists,
+written bits, wake tags and checkpoints), written from this chapter and the chapter "F
+and D in the core"; its phases are listed in its header and in the test plan (rows RN-07
+to RN-10). For F and D the
 checker adds: FP pairs of two FMA operations on P6 or P7 with an FP MOP tag,
 integer pairs without FP tails, the link bits of each kind of pair, an R4
 head's rs3 in field 2 with no own tail operand, the fixed ports of every FP

@@ -1228,6 +1228,19 @@ Verification
   a wfi, a retired F or D instruction, a commit cycle with FP flags, an FP
   register read back for the trace, and an FP instruction with flags removed by
   a kill or a flush.
+* ``tb_rob_fp`` (``dv/unit/rob``, registered as ``rob_fp_vision_host`` and
+  ``rob_fp_bringup_min``): directed F and D phases with a reference of its own,
+  written from this chapter's sections on completion, the retire rule, the commit
+  slots, FP state at commit, events, branch kill, the commit trace and the ROB's
+  performance events, and from the chapter "F and D in the core": flags over retire
+  groups and a prefix stopped by an incomplete instruction, the ``fp_dirty``
+  sources, FP loads and stores with their RVC forms, flags of instructions removed
+  by a kill, an FP load's page fault with younger FP operations completed, FP pairs
+  retiring as two instructions and an interrupt between a pair's head and tail.
+  Every cycle it checks the retire prefix, each commit slot, ``fflags_accrue``,
+  ``fp_dirty``, the trap stage and the flush, the trace record two cycles later and
+  ``fp_committed``, ``insn_committed`` and ``pairs_committed`` one cycle later
+  (test plan, rows RB-10 and RB-11).
 * ``tb_csr`` (``dv/unit/csr``, registered as ``csr``): ``wh_csr`` and
   ``wh_pmu`` together, with ``wh_csr_chk`` and ``wh_pmu_chk`` bound. A model
   written from the privileged architecture and the registers chapter holds an

@@ -9,10 +9,10 @@
 // FP data); release at commit; the FP free list empty while integer registers remain and the
 // reverse (the stalled class only, with its stall event); a kill restoring both maps and
 // heads, the next group taken in the cycle after the kill; a flush restoring the committed
-// maps with a retirement in the flush cycle; in-group FP pairs and refused pairs. Every
-// dispatched ROB, IQ and LSQ entry is compared with the reference (registers with their
-// class bits, stale register, wake tags and ready bits, branch tags and masks, FP ports,
-// pair fields). The decode handshake: a group is held until ready; the ROB, LQ and SQ tails
+// maps with a retirement in the flush cycle; FP pairs in one group and across two groups
+// (pending), and refused pairs. Every dispatched ROB, IQ and LSQ entry is compared with the
+// reference (registers with their class bits, stale register, wake tags and ready bits,
+// branch tags and masks, FP ports, pair fields). The decode handshake: a group is held until ready; the ROB, LQ and SQ tails
 // are the bench's; IQ, LQ and SQ free counts are held at their sizes. Bound checker on.
 module tb_rename_fp;
 
@@ -120,6 +120,7 @@ module tb_rename_fp;
     int tail;
     bit check_port;
     port_e port;
+    bit pending;         // a pending head: its tail comes with the next group
   } iq_exp_t;
 
   // Per register class (0: integer, 1: FP): map, committed map, free list by absolute
@@ -143,6 +144,9 @@ module tb_rename_fp;
   rec_t disp_queue[$];           // dispatched records whose IQ entry is still to be seen
   rec_t lsq_queue[$];            // loads and stores whose LSQ entry is still to be seen
   bit nopair[$];                 // an empty pair list
+  int pend_head_at;              // index in ref_rename's list of a pending head, or -1
+  bit pend_wait;                 // a pending head was dispatched, its tail not yet
+  rec_t pend_head;
   bit fp_next;                   // 0: P6, 1: P7
   int unsigned rob_next;         // ROB index the reference gives the next instruction
   int unsigned rob_tail;         // the bench ROB's tail (index)
@@ -477,6 +481,7 @@ module tb_rename_fp;
         e.head = recs.size() - 1;
         e.tail = r.pair_head ? int'(recs.size()) : -1;
         e.check_port = exp_port(r, e.port);
+        e.pending = r.pair_head && (i == pend_head_at);
         iq_exp.push_back(e);
       end
       if (r.pair_head) fp_pairs_exp++;
@@ -558,13 +563,14 @@ module tb_rename_fp;
         nd++;
       end
     end
+    // A pending tail is the first instruction of its group, ahead of the group's IQ entries
+    if (iq_if.pend_tail_valid) check_pend_tail(iq_if.pend_tail);
     for (int k = 0; k < int'(W); k++) begin
       if (iq_if.valid[k]) check_iq(iq_if.entry[k]);
     end
     for (int k = 0; k < int'(W); k++) begin
       if (lsq_if.valid[k]) check_lsq(lsq_if.entry[k]);
     end
-    if (iq_if.pend_tail_valid) fail("a pending pair completed in a phase that forms none");
     if (nd > 0) last_disp_cycle = cyc;
     n_disp += nd;
     rob_tail = (rob_tail + nd) % ROB_N;
@@ -705,14 +711,19 @@ module tb_rename_fp;
     end
     x = iq_exp.pop_front();
     h = disp_queue.pop_front();
-    pair = (x.tail >= 0);
+    pair = (x.tail >= 0) && !x.pending;
+    if (e.pending != x.pending)
+      fail($sformatf("IQ entry pending %0b, expected %0b", e.pending, x.pending));
+    if (x.pending) begin
+      pend_head = h;
+      pend_wait = 1;
+    end
     if (h.u.fu inside {FU_LOAD, FU_STORE}) lsq_queue.push_back(h);
     if (pair) begin
       t = disp_queue.pop_front();
     end
     check_uop(pair ? "pair head" : "IQ entry", e.head, h);
     if (e.is_pair != pair) fail($sformatf("IQ is_pair %0b, expected %0b", e.is_pair, pair));
-    if (e.pending) fail("IQ entry pending in a phase of in-group pairs only");
     if (x.check_port && e.port != x.port)
       fail($sformatf(
            "IQ entry (fu %0d op %0d) port %0d, expected %0d", h.u.fu, h.u.op.fp, e.port, x.port));
@@ -747,6 +758,39 @@ module tb_rename_fp;
       if (int'(e.tail.rob_idx) != int'(t.rob_idx)) fail("FP pair tail rob_idx");
     end
     check_src("IQ src[2]", e.src[2], s2);
+  endfunction
+
+  // The completion of a pending FP pair, written with the tail's group: the tail's own
+  // source, its exe_uop_t and its link bits
+  function automatic void check_pend_tail(iq_tail_t pt);
+    rec_t h;
+    rec_t t;
+    iq_src_t own;
+    tail_link_t lk;
+    if (!pend_wait || disp_queue.size() == 0) begin
+      fail("pend_tail_valid with no pending head waiting for its tail");
+      return;
+    end
+    h = pend_head;
+    t = disp_queue.pop_front();
+    pend_wait = 0;
+    if (!t.pair_tail) fail("the pending tail is not the first instruction of its group");
+    check_uop("pending tail", pt.tail, t);
+    lk = '{
+        src1: t.u.rs1_valid && t.u.rs1 == h.u.rd,
+        src2: t.u.rs2_valid && t.u.rs2 == h.u.rd,
+        src3: t.u.rs3_valid && t.u.rs3 == h.u.rd
+    };
+    own = h.s3;
+    if (!h.u.rs3_valid) begin
+      own = '{valid: 1'b0, fp: 1'b0, tag: '0, ready: 1'b1};
+      if (t.u.rs1_valid && !lk.src1) own = t.s1;
+      else if (t.u.rs2_valid && !lk.src2) own = t.s2;
+      else if (t.u.rs3_valid && !lk.src3) own = t.s3;
+    end
+    if (pt.tail_link != lk)
+      fail($sformatf("pending FP pair tail_link %b, expected %b", pt.tail_link, lk));
+    check_src("pending FP pair tail_src", pt.tail_src, own);
   endfunction
 
   function automatic void check_lsq(lsq_alloc_t e);
@@ -805,6 +849,7 @@ module tb_rename_fp;
     if (exp_q.size() > 0)
       fail($sformatf("%s: %0d instructions not dispatched", what, exp_q.size()));
     if (iq_exp.size() > 0) fail($sformatf("%s: %0d IQ entries not seen", what, iq_exp.size()));
+    if (pend_wait) fail($sformatf("%s: a pending head's tail was never completed", what));
     repeat (2) tick();
   endtask
 
@@ -1095,6 +1140,32 @@ module tb_rename_fp;
       send_group(g, p);
     end
     wait_dispatched("refused pairs");
+    // Retire everything first: the next four FP destinations must find free registers
+    commit_all();
+    // A pending FP pair: the head is the last instruction of its group, the tail the first
+    // of the next; a consumer of the tail in the tail's group waits on the MOP tag
+    g.delete();
+    p.delete();
+    g.push_back(i_fma(FP_SUB, 23, 1, 2));
+    g.push_back(with_ptr(i_fma(FP_ADD, 22, 1, 2)));
+    g.push_back(i_fma(FP_MUL, 24, 22, 5));
+    g.push_back(i_fma(FP_SUB, 25, 24, 1));
+    p.push_back(0);
+    p.push_back(1);
+    pend_head_at = 1;
+    ref_rename(g, p);
+    pend_head_at = -1;
+    begin
+      dec_uop_t ga[$];
+      dec_uop_t gb[$];
+      ga.push_back(g[0]);
+      ga.push_back(g[1]);
+      gb.push_back(g[2]);
+      gb.push_back(g[3]);
+      dec_q.push_back(ga);
+      dec_q.push_back(gb);
+    end
+    wait_dispatched("pending FP pair");
     commit_all();
     repeat (3) tick();
     if (fp_pairs_seen != fp_pairs_exp)
@@ -1134,6 +1205,8 @@ module tb_rename_fp;
     kill_next = '0;
     res_next = '0;
     flush_next = 0;
+    pend_head_at = -1;
+    pend_wait = 0;
     rst_n = 0;
     dec_if.valid = '0;
     dec_if.uop = '0;

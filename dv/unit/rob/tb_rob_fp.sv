@@ -681,6 +681,18 @@ module tb_rob_fp;
     c_fp0 = comp_of(s0 + 1, 5'b00000);  // no flags
     tick();
     drain("prefix");
+    // The head retires alone while younger instructions with flags, completed two cycles
+    // earlier, wait behind an incomplete one
+    es = '{e_fma(FP_ADD, 5), e_fma(FP_SUB, 6), e_fma(FP_MUL, 7), e_fma(FP_ADD, 8)};
+    dispatch(es, s0);
+    c_fp1 = comp_of(s0 + 2, 5'b00110);
+    c_fp0 = comp_of(s0 + 3, 5'b00001);
+    repeat (3) tick();
+    c_fp0 = comp_of(s0 + 0, 5'b10000);
+    repeat (3) tick();
+    c_fp0 = comp_of(s0 + 1, 5'b01000);
+    tick();
+    drain("prefix");
   endtask
 
   task automatic ph_dirty();
@@ -761,6 +773,8 @@ module tb_rob_fp;
     c_bru = comp_of(s0 + 1, '0);
     c_kill = '{valid: 1'b1, br_tag: '0, rob_idx: rob_idx_t'(rob[find(s0 + 1)].idx)};
     tick();
+    // The branch retires with the removed entries, flags still held, behind the tail
+    repeat (4) tick();
     // New instructions after the kill take the entries after the branch
     es = '{e_fma(FP_SUB, 5), e_feq(6)};
     dispatch(es, s0);
