@@ -521,12 +521,15 @@ Rename and MOP formation
        refused pairs (R4 head with an own tail operand, FMADD tail with two other
        registers, FMISC tail, integer head with an FP tail, FP head with an integer
        reader of the same register number)
-     - ``rename_fp_*`` (in-group pairs; ``fp_pairs_formed`` summed against the
-       reference), ``rename`` (random FP pairs, pending FP pairs)
+     - ``rename_fp_*`` (in-group pairs, and one pending FP pair across two groups with
+       its completion's ``tail_src``, tail and link bits and a consumer of the tail on
+       the MOP tag; ``fp_pairs_formed`` summed against the reference), ``rename``
+       (random FP pairs, pending FP pairs)
      - passing (``make test`` of ``rename_fp_vision_host`` and
        ``rename_fp_bringup_min``; ``rename`` not re-run for this row). Not covered by
-       ``rename_fp_*``: pending FP pairs
-       across two groups and their R4 completion path (``rename`` runs pending FP
+       ``rename_fp_*``: a pending FP pair with an R4
+       head (the completion repeating the head's rs3), a released pending FP head, a
+       kill or flush while a pending FP pair is in flight (``rename`` runs pending FP
        pairs at random but does not count them apart)
 
 Scheduler
@@ -1408,6 +1411,21 @@ ROB, commit and trap
        instruction taking an execute trigger at the head, single step over FP
        instructions, FS Dirty from a write of the FP CSRs (a CSR unit matter, in
        ``csr``)
+
+Deliberate test bugs for the F and D unit benches (``rename_fp_*``, ``rob_fp_*``), each a
+one-line fault applied to a copy of the tree outside the repository and run against these
+benches only (``make test`` in the copy): the FP accrual loop of ``wh_rob`` ORing the
+whole window's flags when slot 0 retires (``retire[0]`` for ``retire[j]``): caught by
+``rob_fp_vision_host`` and ``rob_fp_bringup_min`` (``fflags_accrue`` and ``fp_dirty``
+differ from the reference); ``fp_dirty`` taken from ``rd_fp`` instead of the entry's
+``fp_dirty``: caught by ``rob_fp_vision_host`` (the FEQ phase); the FP committed map and
+free list of ``wh_rename`` also fed by integer retirements: caught by
+``rename_fp_vision_host`` (first by ``wh_rename_chk``'s FP free-list capacity
+assertion); the FP map's kill input tied low: caught by ``rename_fp_vision_host`` and
+``rename_fp_bringup_min`` (sources and destinations after the kill); the FP map's flush
+input tied low: caught by ``rename_fp_vision_host``. A fault in the FTQ release index of
+``wh_rob`` (the last retired slot's FTQ index taken from slot 0) is not caught by
+``rob_fp_*``, which do not check ``ftq_release``; it was not run against ``rob_*``.
 
 Bus interface
 -------------
