@@ -1425,7 +1425,10 @@ assertion); the FP map's kill input tied low: caught by ``rename_fp_vision_host`
 ``rename_fp_bringup_min`` (sources and destinations after the kill); the FP map's flush
 input tied low: caught by ``rename_fp_vision_host``. A fault in the FTQ release index of
 ``wh_rob`` (the last retired slot's FTQ index taken from slot 0) is not caught by
-``rob_fp_*``, which do not check ``ftq_release``; it was not run against ``rob_*``.
+``rob_fp_*``, which do not check ``ftq_release``; it was not run against ``rob_*``. Nor
+are mutant m24 (the trap cause of an early exception: ``rob_fp_*`` dispatch none) and a
+refetch event turned into a trap (``rob_fp_*`` have no serializing instruction or ordering
+violation); both are outside these benches' scope, and m24 is killed by its own test.
 
 Bus interface
 -------------
