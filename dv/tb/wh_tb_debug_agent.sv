@@ -30,6 +30,9 @@ class wh_tb_debug_agent;
   localparam bit [11:0] TSELECT_ADDR = 12'h7A0;
   localparam bit [11:0] TDATA1_ADDR = 12'h7A1;
   localparam bit [11:0] TDATA2_ADDR = 12'h7A2;
+  localparam bit [63:0] ROM_BASE = 64'h800;
+  localparam int unsigned ROM_WORDS = 20;
+  localparam bit [63:0] ROM_SIZE = 64'(4 * ROM_WORDS);
 
   // One scripted debug entry: the cause and dpc expected, the trigger written in it
   typedef struct {
@@ -101,8 +104,10 @@ class wh_tb_debug_agent;
         wh_tb_rv_asm::csr(3'd2, 5'd8, DSCRATCH0_ADDR, 5'd0),
         wh_tb_rv_asm::dret()
     };
+    if (word.size() != int'(ROM_WORDS))
+      $fatal(1, "debug ROM: %0d words, ROM_WORDS is %0d", word.size(), ROM_WORDS);
     addr.delete();
-    foreach (word[i]) addr.push_back(64'h800 + 64'(4 * i));
+    foreach (word[i]) addr.push_back(ROM_BASE + 64'(4 * i));
   endfunction
 
   // Adds a scripted debug entry (see the header) to the script of every following run;

@@ -63,6 +63,8 @@ class wh_tb_env;
     cov = new(model);
     sb = new(model, cfg, io, status, cov, mbx);
     watchdog = new(cfg, status, sb, clk);
+    // The debug ROM's halt loop retires while the core waits in debug mode: no progress
+    sb.add_handler_range(wh_tb_debug_agent::ROM_BASE, wh_tb_debug_agent::ROM_SIZE);
     slave.attr = new(sb, mem, status, clk);
     slave.viol = new(cfg.axi_violations);
     sb.viol = slave.viol;

@@ -14,6 +14,11 @@
 // It also counts, between the first and the second retired read of mcycle (the
 // program's wh_perf marks), the retired instructions that write the chain register
 // (+perf_chain_rd), for the per-chain IPC of the add-chain measurement.
+// For the watchdog it keeps the cycle of the last retirement or trap, and the cycle of
+// the last retirement outside the handler ranges (add_handler_range: the debug ROM, a
+// test's trap handlers), whose code runs on behalf of the program but is no progress of
+// it: a core that only enters and leaves them (an interrupt or exception storm, a debug
+// entry loop) still retires.
 class wh_tb_scoreboard;
   wh_model                     model;
   wh_tb_cfg                    cfg;
@@ -33,6 +38,10 @@ class wh_tb_scoreboard;
   longint unsigned             n_traps;
   longint unsigned             n_cycles;
   longint unsigned             last_retire_cycle;
+  longint unsigned             last_progress_cycle;  // last retirement outside the ranges
+  bit [63:0]                   last_pc;
+  protected bit [63:0]         handler_base[$];
+  protected bit [63:0]         handler_size[$];
   longint unsigned             first_cycle;
   // wh_perf region
   int unsigned                 mcycle_reads;
@@ -61,6 +70,8 @@ class wh_tb_scoreboard;
     chain_insns = 0;
     first_cycle = now;
     last_retire_cycle = now;
+    last_progress_cycle = now;
+    last_pc = '0;
     last_priv = 2'd3;
     cov.clear_window();
     end_run();
@@ -78,6 +89,22 @@ class wh_tb_scoreboard;
         status.fail($sformatf("cannot open commit log '%s' for writing", commit_log));
     end
     active = 1'b1;
+  endfunction
+
+  // Declares [base, base + size) a handler range (see the header); kept for every run.
+  function void add_handler_range(bit [63:0] base, bit [63:0] size);
+    foreach (handler_base[i]) begin
+      if (handler_base[i] == base && handler_size[i] == size) return;
+    end
+    handler_base.push_back(base);
+    handler_size.push_back(size);
+  endfunction
+
+  protected function bit in_handler_range(bit [63:0] pc);
+    foreach (handler_base[i]) begin
+      if (pc >= handler_base[i] && pc - handler_base[i] < handler_size[i]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Stops checking (end of the run, or a reset under traffic that abandons it).
@@ -128,6 +155,8 @@ class wh_tb_scoreboard;
       end
       n_retired++;
       last_retire_cycle = c.cycle;
+      last_pc = c.recs[i].pc;
+      if (!in_handler_range(c.recs[i].pc)) last_progress_cycle = c.cycle;
       last_priv = c.recs[i].priv;
       cov.sample_retire(c.recs[i], c.cycle, m);
       perf_count(c.recs[i]);

@@ -103,6 +103,10 @@ class wh_tb_test_random extends wh_tb_test_base;
         env.add_error_region(r);
       end
     end
+    // The machine and supervisor trap handlers: a run that retires only there is a
+    // livelock (wh_tb_watchdog)
+    env.sb.add_handler_range(wh_tb_rand_stream::HANDLER,
+                             wh_tb_rand_stream::PROLOGUE - wh_tb_rand_stream::HANDLER);
     env.mem.clear();
     env.install_rom();
     if (!st.write_image(env.mem)) begin
