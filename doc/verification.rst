@@ -256,8 +256,27 @@ is uncached and retires after its response); and the QEMU log must end there
 too.
 
 ``wh_tb_watchdog`` fails the test when no instruction retires and no trap is
-taken for ``+stall_cycles`` (default 20,000) core cycles, or a run exceeds
-``+max_cycles`` (default 20,000,000).
+taken for ``+stall_cycles`` (default 20,000) core cycles (a hang); when, for
+the same number of cycles, instructions retire only in the handler ranges that
+the scoreboard is given (the debug ROM; in the random tests also the machine
+and supervisor trap handlers, 0x8000_0040 to 0x8000_01FF), which is a livelock
+such as an interrupt or exception storm or a repeated debug entry that the
+first check does not see because the handlers retire; or when a run exceeds
+``+max_cycles`` (default 20,000,000). Every 500,000 core cycles of a run it
+prints the instructions retired, the traps and the last retired pc, and
+flushes the output, so that a run stopped by the test runner's wall-clock
+limit shows in its log whether the core was still making progress. At the
+simulation speed of the top-level bench (a few thousand core cycles a second)
+``+max_cycles`` is beyond the runner's 600 s limit: a livelock inside the
+program's own code (a loop that the model runs the same way) still ends at
+that limit, with the progress lines in the log. The livelock check was run
+once against a deliberate test bug applied to a copy of the bench (the
+interrupt agent keeps the machine external interrupt raised after the handler
+has acknowledged it, an interrupt storm that the model follows, so no record
+mismatches): ``+test=random +seed=17`` with the options of
+``top_vision_host_random_deep_s17`` failed with the livelock message at core
+cycle 24,497, where the first check alone would have let it run into the
+runner's limit.
 
 Coverage
 --------
