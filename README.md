@@ -432,10 +432,32 @@ radix 4, early termination on the leading zeros).
   `top_*_pmu_events` (its event reference was changed for the FP events; not yet run when
   listed). `make coverage` reports a cover point whose test is a known failure and did
   not meet it as KNOWN, not as failed (`cg_fp_pair_head_fma`, `cg_fp_pair_tail_fma`).
-- `top_*_random_deep_s17` (both configurations) passed before F and D were integrated and
-  now runs past the runner's 600 s limit with no mismatch and no watchdog message (a
-  livelock or a slower stream, not analysed); listed as known failures, they block a
-  release.
+- `top_*_random_deep_s17` (both configurations) is a slow run, not a hang or livelock: run to
+  its end with the test's options (vision-host, by hand, with the watchdog before its
+  livelock check) it passes after 265,418 instructions, 3,645 traps and 2,071,337 core
+  cycles, 594 s of CPU time (681 s wall on the 8-processor machine at load 13 to 20);
+  bringup-min passes after 276,348 instructions and 3,204,886 core cycles (444 s CPU,
+  1581 s wall at load 20). Both exceed the runner's 600 s wall-clock limit, so they stay
+  listed. The stream is not the one that passed before F and D: the F and D generator added
+  a randomized weight (`w_fp`, 0 without `+rand_fp`), which changed what `randomize()` draws
+  for every seed. The earlier seed-17 stream retired 257,845 instructions in 1,311,302 core
+  cycles (316 s CPU) on the core before F and D; the new one retires 7,923 uncached accesses
+  (1,922 before), each waiting out the bus latency, and 2,128 interrupts (1,352). Run as
+  one image (the new stream without the interrupt and debug agents, `+test=program`) the
+  cores before and after F and D take the same 1,761,094 core cycles; the F and D core
+  needed 594 s of CPU time there against 431 s (concurrent runs), so it simulates about a
+  third slower per cycle. The other deep seeds retire 25,696 to 171,710 instructions in
+  174,573 to 658,316 core cycles (vision-host, 56 to 225 s CPU); the generator's stream
+  length varies that much because the recursive function (depth up to 24) calls the other
+  functions, and loops (up to 72 iterations) call it. The random FP seeds are slow for the
+  same reason: `top_bringup_min_random_fp_s32` passes after 220,960 instructions and
+  1,672,518 core cycles (233 s CPU, 802 s wall at load 20), two thirds of them in the
+  functions called from the recursive function. The simulation time is the RTL's evaluation
+  (83% of the samples of `perf record` on the vision-host s17 run, the bench and the model
+  4%). The watchdog now fails a run that retires only in the trap handlers or the debug ROM
+  for 20,000 cycles (a livelock the no-retirement check does not see) and prints progress
+  lines every 500,000 cycles (verification chapter, Trace monitor, scoreboard, watchdog);
+  its `+max_cycles` (20,000,000) lies beyond the runner's limit at these speeds.
 - No release 1.0 tag: `make pnr` has not passed (only four units of bringup-min are laid
   out, above) and the gate-level check fails (above), both conditions of a release.
 - The unit chapters list further items not built under "Not implemented".
