@@ -428,7 +428,7 @@ radix 4, early termination on the leading zeros).
   `random_fp_s31` pass in both configurations; listed in `dv/known_failures.list` with
   their reasons: `top_*_fp_matmul` (the FP-pair cover point it requires is not hit: the
   kernel forms no FP pairs), `top_*_pmu_fp_events` (event 98 counted 325, the bench's
-  reference figure 0), `random_fp_s32` and `_s33` (near or over the runner's 600 s), and
+  reference figure 0), `random_fp_s32` (over the runner's 600 s, below), and
   `top_*_pmu_events` (its event reference was changed for the FP events; not yet run when
   listed). `make coverage` reports a cover point whose test is a known failure and did
   not meet it as KNOWN, not as failed (`cg_fp_pair_head_fma`, `cg_fp_pair_tail_fma`).
@@ -451,8 +451,11 @@ radix 4, early termination on the leading zeros).
   length varies that much because the recursive function (depth up to 24) calls the other
   functions, and loops (up to 72 iterations) call it. The random FP seeds are slow for the
   same reason: `top_bringup_min_random_fp_s32` passes after 220,960 instructions and
-  1,672,518 core cycles (233 s CPU, 802 s wall at load 20), two thirds of them in the
-  functions called from the recursive function. The simulation time is the RTL's evaluation
+  1,672,518 core cycles (233 s CPU, 802 s wall at load 20; vision-host 1,237,441 cycles,
+  383 s CPU, 682 s wall), two thirds of them in the functions called from the recursive
+  function; `random_fp_s33` passed within the limit in both configurations (134,454 and
+  151,024 instructions, 964,525 and 1,560,942 core cycles, 368 s and 460 s wall at load 10
+  to 20) and is no longer listed, with little margin on a loaded machine. The simulation time is the RTL's evaluation
   (83% of the samples of `perf record` on the vision-host s17 run, the bench and the model
   4%). The watchdog now fails a run that retires only in the trap handlers or the debug ROM
   for 20,000 cycles (a livelock the no-retirement check does not see) and prints progress
