@@ -433,9 +433,10 @@ radix 4, early termination on the leading zeros).
   listed). `make coverage` reports a cover point whose test is a known failure and did
   not meet it as KNOWN, not as failed (`cg_fp_pair_head_fma`, `cg_fp_pair_tail_fma`).
 - `top_*_random_deep_s17` (both configurations) is a slow run, not a hang or livelock: run to
-  its end with the test's options (vision-host, by hand, with the watchdog before its
-  livelock check) it passes after 265,418 instructions, 3,645 traps and 2,071,337 core
-  cycles, 594 s of CPU time (681 s wall on the 8-processor machine at load 13 to 20);
+  its end with the test's options (vision-host, by hand) it passes after 265,418
+  instructions, 3,645 traps and 2,071,337 core cycles: 594 s of CPU time (681 s wall on the
+  8-processor machine at load 13 to 20) with the watchdog before its livelock check, 634 s
+  CPU (731 s wall at load 11) with it;
   bringup-min passes after 276,348 instructions and 3,204,886 core cycles (444 s CPU,
   1581 s wall at load 20). Both exceed the runner's 600 s wall-clock limit, so they stay
   listed. The stream is not the one that passed before F and D: the F and D generator added
