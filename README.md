@@ -472,8 +472,8 @@ radix 4, early termination on the leading zeros).
   generator, and QEMU agrees). QEMU 10.0 leaves FS Clean after FEQ, FLT, FLE and FCVT to
   an integer, where the design sets it Dirty (allowed); only the model checks that rule.
 - F and D tests: in the `.ci/run` of the integrated tree every directed FP program and
-  `random_fp_s31` pass in both configurations; `random_fp_s32` and `_s33` are listed in
-  `dv/known_failures.list` (near or over the runner's 600 s). `top_*_fp_matmul`,
+  `random_fp_s31` pass in both configurations; `random_fp_s32` is listed in
+  `dv/known_failures.list` (over the runner's 600 s, below). `top_*_fp_matmul`,
   `top_*_pmu_fp_events` and `top_*_pmu_events` pass in both configurations in a `make
   test` run of this tree (not yet in a `.ci/run`): the event reference had computed event
   98 from the trace but compared it as a unit-interface event (figure 0), and required
@@ -491,10 +491,36 @@ radix 4, early termination on the leading zeros).
   it reads, a bench heuristic. The integer candidate probe (`cg_pair`) still takes the
   nearest writer of any source as the only possible head, narrower than the pairing
   rule; not changed.
-- `top_*_random_deep_s17` (both configurations) passed before F and D were integrated and
-  now runs past the runner's 600 s limit with no mismatch and no watchdog message (a
-  livelock or a slower stream, not analysed); listed as known failures, they block a
-  release.
+- `top_*_random_deep_s17` (both configurations) is a slow run, not a hang or livelock: run to
+  its end with the test's options (vision-host, by hand) it passes after 265,418
+  instructions, 3,645 traps and 2,071,337 core cycles: 594 s of CPU time (681 s wall on the
+  8-processor machine at load 13 to 20) with the watchdog before its livelock check, 634 s
+  CPU (731 s wall at load 11) with it;
+  bringup-min passes after 276,348 instructions and 3,204,886 core cycles (444 s CPU,
+  1581 s wall at load 20). Both exceed the runner's 600 s wall-clock limit, so they stay
+  listed. The stream is not the one that passed before F and D: the F and D generator added
+  a randomized weight (`w_fp`, 0 without `+rand_fp`), which changed what `randomize()` draws
+  for every seed. The earlier seed-17 stream retired 257,845 instructions in 1,311,302 core
+  cycles (316 s CPU) on the core before F and D; the new one retires 7,923 uncached accesses
+  (1,922 before), each waiting out the bus latency, and 2,128 interrupts (1,352). Run as
+  one image (the new stream without the interrupt and debug agents, `+test=program`) the
+  cores before and after F and D take the same 1,761,094 core cycles; the F and D core
+  needed 594 s of CPU time there against 431 s (concurrent runs), so it simulates about a
+  third slower per cycle. The other deep seeds retire 25,696 to 171,710 instructions in
+  174,573 to 658,316 core cycles (vision-host, 56 to 225 s CPU); the generator's stream
+  length varies that much because the recursive function (depth up to 24) calls the other
+  functions, and loops (up to 72 iterations) call it. The random FP seeds are slow for the
+  same reason: `top_bringup_min_random_fp_s32` passes after 220,960 instructions and
+  1,672,518 core cycles (233 s CPU, 802 s wall at load 20; vision-host 1,237,441 cycles,
+  383 s CPU, 682 s wall), two thirds of them in the functions called from the recursive
+  function; `random_fp_s33` passed within the limit in both configurations (134,454 and
+  151,024 instructions, 964,525 and 1,560,942 core cycles, 368 s and 460 s wall at load 10
+  to 20) and is no longer listed, with little margin on a loaded machine. The simulation time is the RTL's evaluation
+  (83% of the samples of `perf record` on the vision-host s17 run, the bench and the model
+  4%). The watchdog now fails a run that retires only in the trap handlers or the debug ROM
+  for 20,000 cycles (a livelock the no-retirement check does not see) and prints progress
+  lines every 500,000 cycles (verification chapter, Trace monitor, scoreboard, watchdog);
+  its `+max_cycles` (20,000,000) lies beyond the runner's limit at these speeds.
 - No release 1.0 tag: `make pnr` has not passed (only four units of bringup-min are laid
   out, above) and the gate-level check fails (above), both conditions of a release.
 - The unit chapters list further items not built under "Not implemented".
