@@ -34,10 +34,12 @@ list=${TESTS_LIST:-dv/tests.list}
 known_list=${KNOWN_LIST:-dv/known_failures.list}
 out=build/tests
 jobs=${JOBS:-2}
-# Wall-clock limits of one build and one run; a build with coverage of the top-level bench
-# took more than 1200 s on a loaded machine
+# Wall-clock limits of one build and one run, a guard only: a hang or livelock of the core
+# ends at the bench's cycle watchdog. A build with coverage of the top-level bench took more
+# than 1200 s on a loaded machine; the longest random streams (random_deep_s17,
+# random_fp_s32) take 400 to 650 s of CPU time in a plain build, more with coverage.
 build_timeout=${BUILD_TIMEOUT:-3600}
-run_timeout=${RUN_TIMEOUT:-600}
+run_timeout=${RUN_TIMEOUT:-1500}
 verilator=${VERILATOR:-verilator}
 # Compile processes of one build: a large build (LARGE_FILES source files or more: the
 # top-level benches, some 580 C++ files of up to 0.6 GB a compile process) compiles with
