@@ -1086,7 +1086,8 @@ reads of fflags and fcsr, whose values are compared like every integer write.
        moves, conversions, FP loads and stores with their RVC forms, FP CSR accesses,
        dependent FP chains; checked by the reference model on every record (no QEMU
        log)
-     - failing (vision-host: seed 31, the model matched every record, the bench's event cross-check did not count FP loads and stores, fixed, not re-run; seeds 32 and 33 timed out at the runner's 600 s wall-clock limit, not analysed); not run (bringup-min)
+     - passing (seeds 31 to 33 in both configurations, ``.ci/run``; seed 32 takes 449 s
+       and 326 s of CPU time in the coverage builds, within the runner's 1,500 s guard)
    * - FPC-12
      - Cover points: FP pairs and flags
      - ``wh_tb_coverage`` ``cg_fp_pair`` (candidate FP pairs in the retired stream by

@@ -353,7 +353,7 @@ prints the instructions retired, the traps and the last retired pc, and
 flushes the output, so that a run stopped by the test runner's wall-clock
 limit shows in its log whether the core was still making progress. At the
 simulation speed of the top-level bench (a few thousand core cycles a second)
-``+max_cycles`` is beyond the runner's 600 s limit: a livelock inside the
+``+max_cycles`` is beyond the runner's 1,500 s limit: a livelock inside the
 program's own code (a loop that the model runs the same way) still ends at
 that limit, with the progress lines in the log. The livelock check was run
 once against a deliberate test bug applied to a copy of the bench (the

@@ -139,12 +139,10 @@ of `dv/mutants/mutants.list`, each on a copy of the tree), and ends with a line
 do not fail it. `.ci/run` installs the packages it needs (`gcc-riscv64-unknown-elf`,
 `qemu-system-misc`, `python3`, `make`, `ccache`), checks the tools installed outside the
 package manager, and runs the same command. It runs up to one job per processor (at most
-8; `JOBS=2` for two). Run time: `.ci/run` on a clean clone of this tree with `JOBS=6`, on
-a machine shared with a synthesis, took 36 min 47 s and 181 CPU-minutes (user and system;
-most of it the test builds with coverage; lint 19 s, test 1,369 s, elab 62 s, coverage
-12 s, formal 300 s, mutants 442 s wall; 240 passed, 0 failed). On two processors that is
-at least 90 minutes: inside the 120-minute limit, not well inside it, and far above the
-half-hour aim; it has not been run on a two-processor machine. `dv/run_tests.sh` starts
+8; `JOBS=2` for two). Run time: `.ci/run` on a clean clone of this tree on an 8-processor
+machine took 52 min 35 s and `make test` alone 252 CPU-minutes, so on two processors it
+would exceed the 120-minute limit (an estimate from the CPU time, not run there; known
+issues, CI time). `dv/run_tests.sh` starts
 the largest builds first (the two top-level benches), starts each test as soon as its
 build has ended and the longest first (from the instructions of its programs or random
 stream), and keeps each build's and run's wall, user and system seconds in its folder
@@ -360,15 +358,22 @@ radix 4, early termination on the leading zeros).
 - A write response that a slave sends before the write's last data beat is dropped as a
   protocol violation and nothing completes that write afterwards: the write-back buffer
   entry, and a miss to its line, then wait for good (a compliant slave never does this).
-- CI time: with F and D the two top-level benches are much larger. `.ci/run` on a clean
-  clone of the integrated tree with `JOBS=5` (a layout running beside it for its first
-  40 minutes) spent 4,749 s in `make test` (the vision-host top-level bench's coverage
-  build alone about 55 minutes, one compile process: the bench's C++ is one translation
-  unit), then elab 171 s, coverage 37 s (line 96.1 %, branch 98.7 %); formal and mutants
-  were still running when this was written. That is far above the half-hour aim and puts
-  the 120-minute limit at risk on two processors (not measured there). Splitting the
-  generated C++ (`--output-split`) and compiling it with several processes is the next
-  step, not done. The previous tree took 36 min 47 s (`JOBS=6`).
+- CI time on two processors: `.ci/run` on a clean clone of this tree on the 8-processor
+  machine took 52 min 35 s (lint 31 s, test 2,172 s, elab 99 s, coverage 18 s, formal
+  290 s, mutants 542 s; 330 passed, 0 failed). The CPU time of `make test` alone (the time
+  files of `dv/run_tests.sh`) was 252 minutes: builds 6,972 s (the vision-host top-level
+  bench 1,158 s, bringup-min's 389 s, the other 71 builds 5,425 s, the largest the
+  scheduler bench 616 s, the flop-array bench 477 s and the rename F and D bench 389 s),
+  the 140 top-level runs 7,969 s, the 84 other runs 171 s. On two processors that is at
+  least 126 minutes for `make test`, over the 120-minute limit (not run on such a
+  machine), and far above the half-hour aim. The top-level builds now compile with half
+  of JOBS processes each (`dv/run_tests.sh`), which took the test phase from 4,749 s
+  (`JOBS=5`, one compile process a build) to 2,172 s here; Verilator concatenates a
+  build's C++ into as many files as compile processes, and one of them holds most of the
+  work (the vision-host build: 713 s wall for 1,158 s of CPU at four processes). Not yet
+  done: compiling the unit benches whose runs are short without optimization, the
+  compile cost of the largest unit benches, balanced output groups, and a faster
+  top-level simulation.
   Simulation speed of the top-level bench, built as `make ci` builds it (`make test
   COVERAGE=1 TESTS=<test>`; core cycles from the `$finish` time of the run's Verilator
   summary line, per CPU second of that line; pairs of runs of the old and the new build,
@@ -406,7 +411,7 @@ radix 4, early termination on the leading zeros).
   tried on the whole netlist: it would need about 14 to 18 GB. `make gl` is outside `make ci`.
 - Coverage figures count Verilator's line points (procedural blocks) and branch points;
   continuous assignments and conditional operators are not counted (`make coverage`:
-  line 96.8 %, branch 98.4 %).
+  line 96.2 %, branch 98.9 % in the `.ci/run` of this tree, from 222 tests).
 - Counter overflows are not predicted by the reference model: it accepts an overflow
   interrupt that the core takes and checks OF and LCOFIP one way (reference-model
   chapter).
@@ -471,18 +476,18 @@ radix 4, early termination on the leading zeros).
   programs' expected values come from a separate exact IEEE implementation of the test
   generator, and QEMU agrees). QEMU 10.0 leaves FS Clean after FEQ, FLT, FLE and FCVT to
   an integer, where the design sets it Dirty (allowed); only the model checks that rule.
-- F and D tests: in the `.ci/run` of the integrated tree every directed FP program and
-  `random_fp_s31` pass in both configurations; `random_fp_s32` is listed in
-  `dv/known_failures.list` (over the runner's 600 s, below). `top_*_fp_matmul`,
-  `top_*_pmu_fp_events` and `top_*_pmu_events` pass in both configurations in a `make
-  test` run of this tree (not yet in a `.ci/run`): the event reference had computed event
-  98 from the trace but compared it as a unit-interface event (figure 0), and required
-  every integer event of `pmu_fp_events`; the FP pair candidate probe (`cg_fp_pair`) had
-  taken the nearest writer of any operand as the only possible head, so it missed the
-  kernel's FMA candidates, and it let a tail be a head. It now follows the decode
-  chapter's pairing rule, so `fp_pair_chain` (FADD.D, FMUL.D alternating: every pair is
-  add/mul) no longer hits the head-mul and tail-add points, which `fp_pair_corners`
-  requires instead.
+- F and D tests: every directed FP program and every random FP seed passes in both
+  configurations in the `.ci/run` of this tree (below, CI time); none is a known failure.
+  `top_*_fp_matmul` and `top_*_pmu_fp_events` failed before on the bench's side: the event
+  reference had computed event 98 from the trace but compared it as a unit-interface event
+  (figure 0), and required every integer event of `pmu_fp_events`; the FP pair candidate
+  probe (`cg_fp_pair`) had taken the nearest writer of any operand as the only possible
+  head, so it missed the kernel's FMA candidates, and it let a tail be a head. It now
+  follows the decode chapter's pairing rule, so `fp_pair_chain` (FADD.D, FMUL.D
+  alternating: every pair is add/mul) no longer hits the head-mul and tail-add points,
+  which `fp_pair_corners` requires instead. The matrix multiply forms no FP pairs by the
+  decode chapter's source-field rule (its FMADD head uses three source fields; 15,286
+  refusals, event 96); `fp_pair_corners` forms FMA/FMA, FMUL/FMA and FMA/FADD pairs.
 - FP pair coverage: `cg_fp_pair` counts candidates without the refusal rules and claims a
   candidate's head and tail as if the pair were allowed, so its counts differ from the
   core's pairs (8,192 FMA candidates in `fp_matmul`, where the core refuses 15,286 heads);
@@ -491,36 +496,26 @@ radix 4, early termination on the leading zeros).
   it reads, a bench heuristic. The integer candidate probe (`cg_pair`) still takes the
   nearest writer of any source as the only possible head, narrower than the pairing
   rule; not changed.
-- `top_*_random_deep_s17` (both configurations) is a slow run, not a hang or livelock: run to
-  its end with the test's options (vision-host, by hand) it passes after 265,418
-  instructions, 3,645 traps and 2,071,337 core cycles: 594 s of CPU time (681 s wall on the
-  8-processor machine at load 13 to 20) with the watchdog before its livelock check, 634 s
-  CPU (731 s wall at load 11) with it;
-  bringup-min passes after 276,348 instructions and 3,204,886 core cycles (444 s CPU,
-  1581 s wall at load 20). Both exceed the runner's 600 s wall-clock limit, so they stay
-  listed. The stream is not the one that passed before F and D: the F and D generator added
-  a randomized weight (`w_fp`, 0 without `+rand_fp`), which changed what `randomize()` draws
-  for every seed. The earlier seed-17 stream retired 257,845 instructions in 1,311,302 core
-  cycles (316 s CPU) on the core before F and D; the new one retires 7,923 uncached accesses
-  (1,922 before), each waiting out the bus latency, and 2,128 interrupts (1,352). Run as
-  one image (the new stream without the interrupt and debug agents, `+test=program`) the
-  cores before and after F and D take the same 1,761,094 core cycles; the F and D core
-  needed 594 s of CPU time there against 431 s (concurrent runs), so it simulates about a
-  third slower per cycle. The other deep seeds retire 25,696 to 171,710 instructions in
-  174,573 to 658,316 core cycles (vision-host, 56 to 225 s CPU); the generator's stream
-  length varies that much because the recursive function (depth up to 24) calls the other
-  functions, and loops (up to 72 iterations) call it. The random FP seeds are slow for the
-  same reason: `top_bringup_min_random_fp_s32` passes after 220,960 instructions and
-  1,672,518 core cycles (233 s CPU, 802 s wall at load 20; vision-host 1,237,441 cycles,
-  383 s CPU, 682 s wall), two thirds of them in the functions called from the recursive
-  function; `random_fp_s33` passed within the limit in both configurations (134,454 and
-  151,024 instructions, 964,525 and 1,560,942 core cycles, 368 s and 460 s wall at load 10
-  to 20) and is no longer listed, with little margin on a loaded machine. The simulation time is the RTL's evaluation
-  (83% of the samples of `perf record` on the vision-host s17 run, the bench and the model
-  4%). The watchdog now fails a run that retires only in the trap handlers or the debug ROM
-  for 20,000 cycles (a livelock the no-retirement check does not see) and prints progress
-  lines every 500,000 cycles (verification chapter, Trace monitor, scoreboard, watchdog);
-  its `+max_cycles` (20,000,000) lies beyond the runner's limit at these speeds.
+- Long random streams: `top_*_random_deep_s17` and `top_*_random_fp_s32` are slow runs,
+  not hangs. In the `.ci/run` of this tree (coverage builds) they took 744 s and 586 s of
+  CPU time (s17, vision-host and bringup-min) and 449 s and 326 s (fp_s32), above the
+  runner's former 600 s wall-clock guard, which they had hit before; the guard is now
+  1,500 s (`dv/run_tests.sh`; a hang or livelock ends earlier at the bench's cycle
+  watchdog) and they pass. s17 retires 265,418 instructions with 3,645 traps in 2,071,337
+  core cycles at vision-host. Its stream is not the one that passed before F and D: the F
+  and D generator added a randomized weight (`w_fp`, 0 without `+rand_fp`), which changed
+  what `randomize()` draws for every seed, so the integer seeds no longer replay their
+  earlier streams (the earlier seed-17 stream retired 257,845 instructions in 1,311,302
+  cycles; the new one has 7,923 uncached accesses against 1,922 and 2,128 interrupts
+  against 1,352). Run as one image, the cores before and after F and D take the same
+  1,761,094 core cycles; the F and D core simulates about a third slower per cycle. The
+  generator's stream length varies from 25,696 to 265,418 instructions between seeds (its
+  recursive function, depth up to 24, calls the others, and loops of up to 72 iterations
+  call it). The watchdog now also fails a run that retires only in the trap handlers or
+  the debug ROM for 20,000 cycles (a livelock the no-retirement check does not see; the
+  handlers of a directed program are not declared to it, so a livelock there still ends at
+  the wall-clock guard) and prints progress lines every 500,000 cycles (verification
+  chapter, Trace monitor, scoreboard, watchdog).
 - No release 1.0 tag: `make pnr` has not passed (only four units of bringup-min are laid
   out, above) and the gate-level check fails (above), both conditions of a release.
 - The unit chapters list further items not built under "Not implemented".
