@@ -466,7 +466,9 @@ radix 4, early termination on the leading zeros).
   ROB's accrual also have independent ones (`decode_fp_*` against a field-by-field F and
   D decode reference of its own, `csr_fp_*` against an FP-state model of its own,
   `rob_fp_*` with an accrual monitor that takes the retiring entries from the ROB's own
-  commit slots); rename's F and D checks are the designers' only. The scheduler's unit
+  commit slots; `rob_fp_retire_*`, directed phases against a retirement reference of its
+  own), and so has rename (`rename_fp_*`, directed phases against a reference of the FP
+  map, free list, checkpoints and pairs). The scheduler's unit
   bench (`wh_issue`) checks the FP scheduling rules (P6 and P7, class-separated tags, FP
   pairs, result slots, the FP divider's handshakes) every cycle against its model of the
   scheduler chapter. Beyond these, the FP logic is checked independently at the top level
