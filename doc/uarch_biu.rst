@@ -42,15 +42,9 @@ Read path
 * **Burst checks.** Per read ID the unit keeps the burst length (line or
   single), the count of beats received, whether its AR has been transferred
   at the port and a drain bit. A beat is a violation when its ID is not
-  outstanding (no AR transferred at this port, or, behind the bridge, at the
-  system port: ``r_unknown``; or ID bit 3 set: cause 2, the beat is dropped), when it has ``RLAST`` before the burst's last beat (cause
-  3) or when the burst's last beat has no ``RLAST`` (cause 4). In the last two
-  cases the beat goes to the requester as its last beat with ``rd_resp_err``
-  set, so the requester neither waits for beats that will not come nor takes
-  beats of another burst, and treats the transaction as failed; after an
-  early ``RLAST`` the ID is free, after a missing one it stays busy with its
-  drain bit set and every further beat on it is dropped until one with
-  ``RLAST`` frees it.
+  outstanding (cause 2), when it has ``RLAST`` before the burst's last beat
+  (cause 3) or when the burst's last beat has no ``RLAST`` (cause 4); section
+  `Protocol violations of the slave`_ gives what each does.
 
 Write path
 ~~~~~~~~~~
@@ -75,15 +69,143 @@ Write path
   queues it, the handshake of a burst's last W beat marks the queue head as
   sent. A response is the write's completion only if its ID is busy, the
   tracker has its AW and its data as sent and the bridge marked it neither
-  ``b_unknown`` nor ``b_unsent``; otherwise it is dropped and reported (cause
-  5 when no AW of the ID is outstanding at the port, 6 when its data is not
-  complete there). Behind the bridge the unit's own W handshakes are the FIFO
-  pushes, which come before the port's, so there the bridge's check at the
-  system port decides; attached to a slave directly, the unit's own.
+  ``b_unknown`` nor ``b_unsent``; any other response is a violation (cause 5
+  or 6, section `Protocol violations of the slave`_). Behind the bridge the
+  unit's own W handshakes are the FIFO pushes, which come before the port's,
+  so there the bridge's check at the system port decides; attached to a
+  slave directly, the unit's own.
 * **Violation report.** ``proto_err_valid`` with the cause and the AXI ID,
   registered (one cycle after the response), read channel first;
   ``proto_err_more`` when a read and a write violation came in the same
   cycle. The CSR unit records it in ``mwhbuserr`` (registers chapter).
+
+Protocol violations of the slave
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rule: every protocol violation of the slave is recorded, and the access
+it hit completes, so that no slave behaviour keeps a read or write ID, a
+requester's buffer (an MSHR, a write-back entry, the uncached engine) or a
+request in use for good. Where the data of the access may be lost, it
+completes as a bus error (``rd_resp_err`` or ``wr_resp_err``), which its
+requester handles as it handles SLVERR: an access fault on the instruction
+that needed it, or, for a write-back or a refill needed only by committed
+stores, a record in ``mwhbuserr`` (cause 0 or 1). A W burst whose AW the unit
+has issued is always completed on the bus with all its beats, whatever the
+slave answered.
+
+**Recording.** Each violation is reported on ``proto_err_*`` in the cycle
+after its beat or response reaches the unit (the unit sees the system port
+one bridge crossing later): its cause (below, the ``mwhbuserr`` CAUSE of the
+registers chapter) and the AXI ID of the beat or response (all four bits, so
+an ID outside the pool is reported as it came). One report a cycle, the read
+channel first; ``proto_err_more`` when a read and a write violation came in
+the same cycle. The beats dropped in the drain state of cause 4 (below)
+belong to a burst already reported and are not reported again.
+
+**Violation timeout.** An ID that a violation leaves waiting for something
+the slave may never send is returned by a timeout: a free-running counter of
+1,024 core cycles (reset to 0) ticks when it wraps, and the held ID is
+released at the second tick after the violation, that is 1,025 to 2,048 core
+cycles after the cycle in which the violating beat or response reached the
+unit. The held state takes effect in the cycle after that beat or response,
+the release in the cycle after the tick. The timeout is the same for both
+pools and is not programmable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Violation
+     - CAUSE
+     - Access, ID, late beats or responses
+   * - Read beat with an ID that has no read outstanding: the pool ID is
+       free, or its AR has not been transferred at this port (or, behind the
+       bridge, at the system port: ``r_unknown``), or the ID has bit 3 set
+       (outside the pool)
+     - 2
+     - The beat is dropped: no requester sees it and no state changes. No
+       access is hit; an outstanding read of the same ID that is still
+       waiting for its AR handshake is not affected and completes with the
+       beats that follow its AR.
+   * - ``RLAST`` on a beat before the burst's last one (a line read: on beat
+       0, 1 or 2)
+     - 3
+     - The requester gets this beat as the transaction's last beat with
+       ``rd_resp_err`` set (and ``rd_resp_exokay`` clear): the read fails, no
+       data of it is used. ``RLAST`` ends the burst by the protocol, so the
+       ID is returned at once (free in the next cycle). Later beats of that
+       ID, until a new AR of it has been transferred, are cause 2.
+   * - The burst's last due beat (a line read's fourth beat, a single read's
+       only one) without ``RLAST``
+     - 4
+     - The requester gets this beat as the transaction's last beat with
+       ``rd_resp_err`` set, as for cause 3. The ID stays busy in a drain
+       state: every further beat of that ID is dropped without a report,
+       until a beat with ``RLAST`` ends the drain (the ID is free in the next
+       cycle) or the violation timeout releases it, whichever comes first.
+       After that, beats of that ID are cause 2 until a new AR of it has been
+       transferred.
+   * - Write response with an ID that has no write outstanding: the pool ID
+       is free, or its AW has not been transferred at this port (or, behind
+       the bridge, at the system port: ``b_unknown``), or the ID has bit 3
+       set
+     - 5
+     - The response is dropped; no state changes. No access is hit: a write
+       of that ID whose AW the slave has not yet taken is not affected and
+       waits for its own response after its AW and data, as every write
+       does.
+   * - Write response for an outstanding write (its AW transferred at the
+       port) before its last W beat has been transferred there (or, behind
+       the bridge, at the system port: ``b_unsent``)
+     - 6
+     - The response is dropped and the write is marked answered early (a
+       second early response of the same write is reported again and
+       changes nothing). The W burst is not cut short: its remaining beats
+       are sent as usual. The write then completes in one of two ways.
+       (a) A response of that ID that arrives once the last W beat has been
+       transferred at the port, and before (b) has completed the write, is
+       the write's completion, with that response's status (OKAY, EXOKAY,
+       SLVERR or DECERR), as for a write without violation. (b) Otherwise the write
+       completes without a response: at the violation timeout counted from
+       its first early response, once its last W beat has been transferred
+       at this port, the unit gives the requester the write's response with
+       ``wr_resp_err`` set and ``wr_resp_exokay`` clear (whether the slave
+       wrote the data is unknown), in a cycle in which no response is on the
+       B channel, within 8 such cycles of the later of the timeout and that
+       transfer (the requester sees it in the cycle after). The ID is free in
+       the cycle after the completion. A response of that ID after a
+       completion by timeout is cause 5 while the ID is free or its next
+       write's AW has not been transferred, or cause 6 if that write's data
+       is not yet sent (and then that write completes as (a) or (b) says).
+   * - Any of the above on an exclusive access (``AxLOCK`` = 1)
+     - 2 to 6
+     - As above. The exclusive read is a single read, so the one violation
+       that can hit it is cause 4 (its beat without ``RLAST``); it then fails
+       with ``rd_resp_err``, the D-cache issues no exclusive write and the
+       walk takes an access fault. An exclusive write answered early completes
+       with the status of its late response (EXOKAY, OKAY, an error) or, at
+       the timeout, as a bus error (access fault on the walk). The exclusive
+       write waits for its write ID to be free, and every write ID is
+       returned as above, so it cannot wait for good.
+
+What a late beat cannot be told from a new one: once an ID has been returned
+by the timeout (cause 4) or at an early ``RLAST`` (cause 3) and given to a new
+read whose AR has been transferred, a beat that the slave still sends for the
+old burst is taken as a beat of the new one (its count makes a wrong
+``RLAST`` of the new burst a cause 3 or 4 violation, but a single read takes
+a beat with ``RLAST`` as its data); likewise a response of a write completed
+by timeout, sent after the next write of its ID has sent its data, is taken
+as that write's completion. The timeout of at least 1,025 cycles is far
+longer than a slave's response latency, so only a slave that keeps a broken
+burst or response back for longer than that can do this.
+
+Not protocol violations, and not covered by this rule: a slave that never
+sends a burst's beats or a write's response at all (AXI4 bounds no
+latency), or holds ``AWREADY``, ``WREADY`` or ``ARREADY`` low for good; the
+unit has no response timeout, so such a slave keeps its ID and the
+requester's buffer in use (integration chapter, "Errors"). RRESP or BRESP
+EXOKAY on an access that is not exclusive is not checked; the requesters
+treat it as OKAY.
 
 Timing
 ~~~~~~
@@ -135,10 +257,8 @@ the D-cache and the LSU. These figures are counted from the RTL, not measured.
 Not implemented
 ---------------
 
-* A burst whose ``RLAST`` was missing keeps its ID until the slave ends it,
-  and a write whose early response was dropped waits for the slave's next
-  response: a slave that sends neither takes an ID out of the pool for good
-  (integration chapter, "Errors").
+* A response timeout for a slave that never answers an access without
+  violating the protocol (section `Protocol violations of the slave`_).
 
 Tests
 -----
