@@ -165,10 +165,10 @@ pools and is not programmable.
        (a) A response of that ID that arrives once the last W beat has been
        transferred at the port, and before (b) has completed the write, is
        the write's completion, with that response's status (OKAY, EXOKAY,
-       SLVERR or DECERR), as for a write without violation. (b) Otherwise the write
-       completes without a response: at the violation timeout counted from
-       its first early response, once its last W beat has been transferred
-       at this port, the unit gives the requester the write's response with
+       SLVERR or DECERR), as for a write without violation. (b) Otherwise
+       the write completes without a response: at the violation timeout
+       counted from its first early response, once its last W beat has been
+       transferred at this port, the unit gives the requester the write's response with
        ``wr_resp_err`` set and ``wr_resp_exokay`` clear (whether the slave
        wrote the data is unknown), in a cycle in which no response is on the
        B channel, within 8 such cycles of the later of the timeout and that
