@@ -159,24 +159,24 @@ pools and is not programmable.
        the bridge, at the system port: ``b_unsent``)
      - 6
      - The response is dropped and the write is marked answered early (a
-       second early response of the same write is reported again and
-       changes nothing). The W burst is not cut short: its remaining beats
-       are sent as usual. The write then completes in one of two ways.
-       (a) A response of that ID that arrives once the last W beat has been
-       transferred at the port, and before (b) has completed the write, is
-       the write's completion, with that response's status (OKAY, EXOKAY,
-       SLVERR or DECERR), as for a write without violation. (b) Otherwise
-       the write completes without a response: at the violation timeout
-       counted from its first early response, once its last W beat has been
-       transferred at this port, the unit gives the requester the write's response with
+       second early response of the same write is reported again and changes
+       nothing). The W burst is not cut short: its remaining beats are sent as
+       usual. The write then completes in one of two ways. (a) A response of
+       that ID that arrives once the last W beat has been transferred at the
+       port, and before (b) has completed the write, is the write's
+       completion, with that response's status (OKAY, EXOKAY, SLVERR or
+       DECERR), as for a write without violation. (b) Otherwise the write
+       completes without a response: at the violation timeout counted from its
+       first early response, once its last W beat has been transferred at this
+       port, the unit gives the requester the write's response with
        ``wr_resp_err`` set and ``wr_resp_exokay`` clear (whether the slave
-       wrote the data is unknown), in a cycle in which no response is on the
-       B channel, within 8 such cycles of the later of the timeout and that
+       wrote the data is unknown), in a cycle in which no response is on the B
+       channel, within 8 such cycles of the later of the timeout and that
        transfer (the requester sees it in the cycle after). The ID is free in
        the cycle after the completion. A response of that ID after a
        completion by timeout is cause 5 while the ID is free or its next
-       write's AW has not been transferred, or cause 6 if that write's data
-       is not yet sent (and then that write completes as (a) or (b) says).
+       write's AW has not been transferred, or cause 6 if that write's data is
+       not yet sent (and then that write completes as (a) or (b) says).
    * - Any of the above on an exclusive access (``AxLOCK`` = 1)
      - 2 to 6
      - As above. The exclusive read is a single read, so the one violation
