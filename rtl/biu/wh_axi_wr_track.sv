@@ -5,10 +5,11 @@
 //   order); the handshake of a burst's last W beat marks the ID at the queue head as sent.
 //   W may lead its AW at the port (AXI4 allows it): a burst completed before its AW is
 //   counted and marks the next AW's ID as sent at once.
-//   For the response on the B channel, b_known says that an AW of b_id is outstanding and
-//   b_sent that its last data beat has been transferred; a response with both is the
-//   write's completion (the ID is freed with b_fire && b_ok), any other response is a
-//   protocol violation and changes nothing.
+//   For the ID on b_id (the response on the B channel, or a write the master looks up),
+//   b_known says that an AW of b_id is outstanding and b_sent that its last data beat has
+//   been transferred; b_fire with both is the write's completion (the ID is freed), whether
+//   by a response or by the master's own completion of a write the slave answered early.
+//   A response without both is a protocol violation and changes nothing.
 // Latency: state changes are visible in the cycle after the handshake.
 // Handshakes: none (observer of the port's handshakes).
 module wh_axi_wr_track #(

@@ -1,22 +1,18 @@
-// wh_biu: bus interface unit. Joins the I-cache and D-cache memory ports (wh_mem_if) onto
-// one AXI4 master (core clock side of the asynchronous bridge).
-//
-// Function: round-robin arbitration per channel between the two requesters; AXI IDs from two pools
-//   (reads 0..7, writes 0..7), the lowest free ID per transaction, returned with RLAST or the write
-//   response; responses are routed back by ID through an owner table, so the slave may complete and
-//   interleave them in any order. Line reads become WRAP bursts of LINE_BEATS beats of 16 bytes
-//   from the requested (critical) beat, line writes INCR bursts at the line address; single
-//   requests one beat of the given size. AxPROT from the requester and the access's privilege,
-//   AxCACHE from the kind (line: write-back allocate; single: device). An exclusive request
-//   (single beats only) sets AxLOCK; an exclusive write takes the AXI ID of the last exclusive
-//   read (the AXI4 exclusive pair), waiting until that write ID is free; EXOKAY is passed
-//   back with the beat or the write response. W beats follow AW order
-//   without interleaving (a FIFO of the granted writes selects the W source). SLVERR/DECERR:
-//   rd_resp_err is set on a beat if it or an earlier beat of the same transaction failed;
-//   wr_resp_err from BRESP. Protocol violations of the slave (read data or write response for an ID
-//   with nothing outstanding, RLAST early or missing, a write response before the write's data was
-//   sent) are dropped and reported on proto_err_*; a burst with a wrong RLAST ends for its
-//   requester with an error beat.
+// wh_biu: bus interface unit. Joins the I-cache and D-cache memory ports (wh_mem_if) onto one
+// AXI4 master (core clock side of the asynchronous bridge).
+// Function: round-robin arbitration per channel; AXI IDs from two pools (reads 0..7, writes 0..7),
+//   the lowest free one per transaction; responses routed back by ID through owner tables, so the
+//   slave may complete and interleave them in any order. Line reads are WRAP bursts from the
+//   critical beat, line writes INCR bursts at the line address, single requests one beat of their
+//   size; AxPROT and AxCACHE from the requester, privilege and kind. Exclusive single beats set
+//   AxLOCK; an exclusive write takes the AXI ID of the last exclusive read once that write ID is
+//   free; EXOKAY is passed back. W beats follow AW order without interleaving (a FIFO of granted
+//   writes). rd_resp_err is sticky over a transaction; wr_resp_err from BRESP. Protocol
+//   violations of the slave (unknown ID, RLAST early or missing, a write response before the
+//   data) are dropped and reported on proto_err_*; the hit access completes (an error beat; a
+//   write answered early waits for a response after its data); an ID left waiting by one (drain
+//   after a missing RLAST, a write answered early) is released by a timeout of 1,025 to 2,048
+//   cycles, such a write completing with an error (bus interface chapter).
 // Latency: a request granted in t is on the AXI channel (AR/AW output registers) in t+1; a
 //   response beat (a violation) from AXI in t is on the requester's port (proto_err_*) in t+1.
 // Handshakes: wh_mem_if valid/ready on requests (ready needs a free ID, a free output register and
@@ -135,6 +131,25 @@ module wh_biu #(
   end
 
   // ---------------------------------------------------------------------------
+  // Violation timeout: a free-running counter ticks every 2**VIOL_TICK_BITS cycles; an ID held
+  // after a protocol violation is released at the second tick after it
+  // ---------------------------------------------------------------------------
+  localparam int unsigned VIOL_TICK_BITS = 10;
+
+  logic [VIOL_TICK_BITS-1:0] viol_timer_q;
+  logic viol_tick;
+
+  assign viol_tick = viol_timer_q == '1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      viol_timer_q <= '0;
+    end else begin
+      viol_timer_q <= viol_timer_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // ID pools: lowest free ID
   // ---------------------------------------------------------------------------
   logic [NUM_IDS-1:0] rd_id_busy_q;
@@ -236,6 +251,7 @@ module wh_biu #(
   logic [NUM_IDS-1:0] rd_err_q;    // an earlier beat of the transaction failed
   logic [NUM_IDS-1:0] rd_line_q;   // the burst has LINE_BEATS beats (else one)
   logic [NUM_IDS-1:0] rd_drain_q;  // RLAST was missing: beats are dropped until RLAST
+  logic [NUM_IDS-1:0] rd_drain_aged_q;  // a timeout tick has passed during the drain
   logic [NUM_IDS-1:0] rd_sent_q;   // the AR was transferred at this port
   logic [BEAT_BITS-1:0] rd_beat_q [NUM_IDS];  // beats received
   pool_idx_t r_idx;
@@ -247,7 +263,12 @@ module wh_biu #(
   logic r_drop;       // not delivered: unknown ID, or a beat after a missing RLAST
   logic r_deliver;
   logic r_end;        // the transaction ends for its requester
-  logic r_free;       // the ID is returned to the pool
+  logic r_free;       // the ID is returned to the pool by this beat
+  logic [NUM_IDS-1:0] r_hit;          // the beat is one of this ID's read
+  logic [NUM_IDS-1:0] rd_drain_end;   // the violation timeout ends the ID's drain
+  logic [NUM_IDS-1:0] rd_id_release;  // the ID is returned to the pool
+  logic [NUM_IDS-1:0] rd_drain_next;
+  logic [NUM_IDS-1:0] rd_drain_aged_next;
   logic r_beat_err;
   owner_t r_owner;
 
@@ -270,6 +291,17 @@ module wh_biu #(
   assign r_beat_err = axi.r_resp[1] || rd_err_q[r_idx] || r_early || r_missing;
   assign axi.r_ready = 1'b1;
 
+  // A drain ends with a beat with RLAST or, for a slave that never sends one, at the second
+  // timeout tick after the missing RLAST (a late beat of the ID after that is not outstanding)
+  assign r_hit = (r_beat && r_known) ? (NUM_IDS'(1) << r_idx) : '0;
+  assign rd_drain_end = viol_tick ? (rd_drain_q & rd_drain_aged_q) : '0;
+  assign rd_id_release = (r_free ? r_hit : '0) | rd_drain_end;
+  // A missing RLAST starts the drain (its first tick ages it); RLAST or the timeout ends it
+  assign rd_drain_next = (rd_drain_q | (r_missing ? r_hit : '0)) &
+      ~(axi.r_last ? r_hit : '0) & ~rd_drain_end;
+  assign rd_drain_aged_next = rd_drain_q & (viol_tick ? ~rd_drain_aged_q : rd_drain_aged_q) &
+      ~(r_missing ? r_hit : '0);
+
   always_ff @(posedge clk) begin
     if (ar_take) begin
       rd_owner_q[rd_id_free] <= '{src: rd_grant_src, src_id: ar_req_sel.src_id};
@@ -279,31 +311,44 @@ module wh_biu #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_id_busy_q <= '0;
+      rd_sent_q <= '0;
+    end else begin
+      // An ID is never allocated and released in the same cycle
+      rd_id_busy_q <= (rd_id_busy_q & ~rd_id_release) | (ar_take ? rd_id_free_onehot : '0);
+      for (int unsigned i = 0; i < NUM_IDS; i++) begin
+        if (axi.ar_valid && axi.ar_ready && axi.ar_id == AXI_ID_BITS'(i)) begin
+          rd_sent_q[i] <= 1'b1;
+        end else if (rd_id_release[i]) begin
+          rd_sent_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       rd_err_q <= '0;
       rd_line_q <= '0;
       rd_drain_q <= '0;
-      rd_sent_q <= '0;
+      rd_drain_aged_q <= '0;
       for (int unsigned i = 0; i < NUM_IDS; i++) begin
         rd_beat_q[i] <= '0;
       end
     end else begin
       for (int unsigned i = 0; i < NUM_IDS; i++) begin
-        if (axi.ar_valid && axi.ar_ready && axi.ar_id == AXI_ID_BITS'(i)) begin
-          rd_sent_q[i] <= 1'b1;
-        end else if (r_free && r_idx == pool_idx_t'(i)) begin
-          rd_sent_q[i] <= 1'b0;
-        end
         if (ar_take && rd_id_free_onehot[i]) begin
-          rd_id_busy_q[i] <= 1'b1;
           rd_err_q[i] <= 1'b0;
           rd_line_q[i] <= ar_req_sel.line;
           rd_drain_q[i] <= 1'b0;
+          rd_drain_aged_q[i] <= 1'b0;
           rd_beat_q[i] <= '0;
-        end else if (r_beat && r_known && r_idx == pool_idx_t'(i)) begin
-          rd_id_busy_q[i] <= !r_free;
-          rd_err_q[i] <= r_beat_err && !r_end;
-          rd_drain_q[i] <= (rd_drain_q[i] || r_missing) && !axi.r_last;
-          rd_beat_q[i] <= rd_beat_q[i] + 1'b1;
+        end else begin
+          if (r_hit[i]) begin
+            rd_err_q[i] <= r_beat_err && !r_end;
+            rd_beat_q[i] <= rd_beat_q[i] + 1'b1;
+          end
+          rd_drain_q[i] <= rd_drain_next[i];
+          rd_drain_aged_q[i] <= rd_drain_aged_next[i];
         end
       end
     end
@@ -478,22 +523,47 @@ module wh_biu #(
   // ---------------------------------------------------------------------------
   owner_t wr_owner_q [NUM_IDS];
   pool_idx_t b_idx;
-  owner_t b_owner;
   logic b_known;      // the ID has a write outstanding at this port and the system port
   logic b_known_here; // an AW of the ID was transferred at this port
   logic b_sent_here;  // its last W beat left this port
   logic b_ok;         // a response to a write whose data was sent: the completion
+  logic b_early;      // a response to an outstanding write before its data was sent
   logic b_resp_valid;
 
+  // A write answered early (b_early) waits for a response after its data; at the second
+  // timeout tick after the first early response it is marked expired and completes without
+  // one, with an error, once its data has been sent. wr_scan_q steps through the IDs in
+  // cycles without a response on the B channel, when the tracker's lookup is free for it.
+  logic [NUM_IDS-1:0] wr_early_q;
+  logic [NUM_IDS-1:0] wr_early_aged_q;
+  logic [NUM_IDS-1:0] wr_expired_q;
+  pool_idx_t wr_scan_q;
+  logic wr_timeout_done;  // the write of wr_scan_q completes by timeout
+  logic wr_done;          // a write completes: its response, or by timeout
+  pool_idx_t wr_done_idx;
+  logic [NUM_IDS-1:0] wr_done_onehot;
+  logic [NUM_IDS-1:0] wr_early_set;
+  logic [AXI_ID_BITS-1:0] trk_id;  // ID looked up in the tracker
+  owner_t wr_done_owner;
+
   assign b_idx = pool_idx_t'(axi.b_id);
-  assign b_owner = wr_owner_q[b_idx];
   // Behind the bridge the system side checks the response against the port's handshakes
   // (b_unknown, b_unsent); attached to a slave directly, this port's own record does
   assign b_known = wr_id_busy_q[b_idx] && (axi.b_id >> ID_IDX_BITS) == '0 && b_known_here &&
       !axi.b_unknown;
   assign b_ok = b_known && b_sent_here && !axi.b_unsent;
+  assign b_early = axi.b_valid && b_known && !b_ok;
   assign b_resp_valid = axi.b_valid && b_ok;
   assign axi.b_ready = 1'b1;
+
+  assign trk_id = axi.b_valid ? axi.b_id : AXI_ID_BITS'(wr_scan_q);
+  assign wr_timeout_done = !axi.b_valid && wr_expired_q[wr_scan_q] && b_known_here &&
+      b_sent_here;
+  assign wr_done = b_resp_valid || wr_timeout_done;
+  assign wr_done_idx = axi.b_valid ? b_idx : wr_scan_q;
+  assign wr_done_onehot = wr_done ? (NUM_IDS'(1) << wr_done_idx) : '0;
+  assign wr_done_owner = wr_owner_q[wr_done_idx];
+  assign wr_early_set = b_early ? (NUM_IDS'(1) << b_idx) : '0;
 
   wh_axi_wr_track #(
       .ID_BITS(AXI_ID_BITS),
@@ -504,8 +574,8 @@ module wh_biu #(
       .aw_fire    (axi.aw_valid && axi.aw_ready),
       .aw_id      (axi.aw_id),
       .w_last_fire(axi.w_valid && axi.w_ready && axi.w_last),
-      .b_fire     (axi.b_valid && b_ok),
-      .b_id       (axi.b_id),
+      .b_fire     (wr_done),
+      .b_id       (trk_id),
       .b_known    (b_known_here),
       .b_sent     (b_sent_here),
       .b_ok       ()
@@ -521,12 +591,34 @@ module wh_biu #(
     if (!rst_n) begin
       wr_id_busy_q <= '0;
     end else begin
-      for (int unsigned i = 0; i < NUM_IDS; i++) begin
-        if (aw_take && aw_id_onehot[i]) begin
-          wr_id_busy_q[i] <= 1'b1;
-        end else if (b_resp_valid && b_idx == pool_idx_t'(i)) begin
-          wr_id_busy_q[i] <= 1'b0;
-        end
+      // An ID is never allocated and completed in the same cycle
+      wr_id_busy_q <= (wr_id_busy_q & ~wr_done_onehot) | (aw_take ? aw_id_onehot : '0);
+    end
+  end
+
+  // Early-answered writes: the timer starts with the first early response of the write
+  logic [NUM_IDS-1:0] wr_early_next;
+  logic [NUM_IDS-1:0] wr_early_aged_next;
+  logic [NUM_IDS-1:0] wr_expired_next;
+
+  assign wr_early_next = (wr_early_q | wr_early_set) & ~wr_done_onehot;
+  assign wr_early_aged_next = wr_early_q & ~wr_done_onehot &
+      (wr_early_aged_q | {NUM_IDS{viol_tick}});
+  assign wr_expired_next = (wr_expired_q | (viol_tick ? wr_early_q & wr_early_aged_q : '0)) &
+      ~wr_done_onehot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_early_q <= '0;
+      wr_early_aged_q <= '0;
+      wr_expired_q <= '0;
+      wr_scan_q <= '0;
+    end else begin
+      wr_early_q <= wr_early_next;
+      wr_early_aged_q <= wr_early_aged_next;
+      wr_expired_q <= wr_expired_next;
+      if (!axi.b_valid) begin
+        wr_scan_q <= wr_scan_q + 1'b1;
       end
     end
   end
@@ -540,16 +632,17 @@ module wh_biu #(
     if (!rst_n) begin
       wr_resp_valid_q <= '0;
     end else begin
-      wr_resp_valid_q[SRC_ICACHE] <= b_resp_valid && (b_owner.src == 1'(SRC_ICACHE));
-      wr_resp_valid_q[SRC_DCACHE] <= b_resp_valid && (b_owner.src == 1'(SRC_DCACHE));
+      wr_resp_valid_q[SRC_ICACHE] <= wr_done && (wr_done_owner.src == 1'(SRC_ICACHE));
+      wr_resp_valid_q[SRC_DCACHE] <= wr_done && (wr_done_owner.src == 1'(SRC_DCACHE));
     end
   end
 
+  // A completion by timeout carries an error: whether the slave wrote the data is unknown
   always_ff @(posedge clk) begin
-    if (b_resp_valid) begin
-      wr_resp_id_q <= b_owner.src_id;
-      wr_resp_err_q <= axi.b_resp[1];
-      wr_resp_exokay_q <= (axi.b_resp == AXI_RESP_EXOKAY);
+    if (wr_done) begin
+      wr_resp_id_q <= wr_done_owner.src_id;
+      wr_resp_err_q <= !axi.b_valid || axi.b_resp[1];
+      wr_resp_exokay_q <= axi.b_valid && (axi.b_resp == AXI_RESP_EXOKAY);
     end
   end
 
