@@ -177,6 +177,10 @@ pools and is not programmable.
        completion by timeout is cause 5 while the ID is free or its next
        write's AW has not been transferred, or cause 6 if that write's data is
        not yet sent (and then that write completes as (a) or (b) says).
+       Behind the bridge the system side keeps its record of the completed
+       write until the next AW of that ID reaches the system port, so a late
+       response that arrives after the next write's AW has been transferred
+       at this port and before it reaches the system port is cause 6 as well.
    * - Any of the above on an exclusive access (``AxLOCK`` = 1)
      - 2 to 6
      - As above. The exclusive read is a single read, so the one violation
