@@ -289,3 +289,19 @@ copy of this unit with ``ARPROT`` bit 0 always set (the behaviour before this
 landing; a deliberate test fault, not in the product) failed
 ``top_vision_host_smode_kernel`` at the attribute check (a user-mode data line
 read marked privileged).
+
+The slave models of these tests always follow a missing ``RLAST`` with a
+beat that has it, and an early write response with the write's own response
+after its data, so they do not reach the violation timeout: the completion
+of a write by timeout and the release of a drained ID by it are not
+exercised by them. With the rule of section `Protocol violations of the
+slave`_ in the RTL, ``biu``, ``biu_async``, ``biu_async_reset``,
+``dcache_vision_host``, ``dcache_bringup_min``, ``dcache_stream_vision_host``
+(4.19 bytes per core cycle), ``dcache_resv_bringup_min`` and
+``top_bringup_min_axi_violations`` passed. The bound checker
+``dv/assert/wh_biu_chk.sv`` (report timing, the error end of a burst without
+``RLAST``, no drained beat delivered, IDs returned only after their AR or
+their W burst was transferred at the port, the bounds of the drain and of
+the completion by timeout) is compiled by the top-level bench only; the unit
+benches' file lists do not include it (it held in a run of the three ``biu``
+tests and the four D-cache tests above with it added).
