@@ -647,7 +647,8 @@ writes (bit 3 of every ID is 0). A transaction takes the lowest free ID of its
 pool when its address is sent (an exclusive write takes the ID of its
 exclusive read, waiting until that write ID is free) and returns it with the
 last read beat
-(``RLAST``) or with the write response. No two outstanding transactions share
+(``RLAST``) or with the write response, or, after a protocol violation that
+leaves it waiting, at the bus interface's violation timeout (`Errors`_). No two outstanding transactions share
 an ID, so the slave may complete them in any order and may interleave read
 beats of different IDs. The bus interface records, per ID, the requester and
 its transaction number and routes the responses by ID. When an ID frees,
@@ -889,21 +890,25 @@ raises local interrupt 16:
        and the ID is free again.
    * - The burst's last beat without ``RLAST``
      - 4
-     - The transaction ends failed for its requester as above; the ID stays
-       out of use, and its further beats are dropped, until a beat with
-       ``RLAST`` ends the slave's burst.
+     - The transaction ends failed for its requester as above; its further
+       beats are dropped without a report until a beat with ``RLAST`` ends
+       the slave's burst, or at the latest until the violation timeout (1,025
+       to 2,048 cycles), when the ID is free again.
    * - Write response with an ID that has no write outstanding
      - 5
      - The response is dropped.
    * - Write response before the write's last data beat was transferred
      - 6
-     - The response is dropped; the write stays outstanding and completes
-       with the slave's next response for that ID once its data has been
-       sent.
+     - The response is dropped; the W burst is still sent in full. The write
+       completes with the slave's next response for that ID after its data,
+       or, if none comes before the violation timeout (1,025 to 2,048 cycles
+       after the early response), with the error flag once its data has been
+       sent; the ID is then free.
 
 One violation is recorded a cycle; a second one of the same cycle, or any
-while ``mwhbuserr.VALID`` is set, sets ``OVERFLOW``. A slave that never ends a
-burst whose ``RLAST`` was missing, or never answers a write whose early
-response was dropped, keeps that ID in use: the pool then has one ID less,
-and a write that never completes stalls the write-back or the uncached store
-that waits for it.
+while ``mwhbuserr.VALID`` is set, sets ``OVERFLOW``. No protocol violation
+keeps an ID, a write-back entry or a request in use for good (bus interface
+chapter, "Protocol violations of the slave"). Not detected: a late beat or
+response that arrives after its ID was released and reused is taken as part
+of the new transaction; a slave that never answers a legal request holds that
+ID (there is no general response timeout).
