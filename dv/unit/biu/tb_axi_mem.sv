@@ -10,7 +10,9 @@
 // its last W beat arrives, and its B comes lat_min..lat_max cycles later, in any order
 // across IDs and in AW order within an ID. Responses follow the error map of the
 // package; protocol violations on purpose as the package's viol_* settings say (r_inj_q
-// and b_inj_q mark an injected beat or response on the channel). Protocol checks on the
+// and b_inj_q mark an injected beat or response on the channel, r_hang_q a beat that ends
+// its burst without RLAST, b_hang_q an early response that is its write's only one; after
+// these two the ID gets no extra beat or response until its next AR or AW). Checks on the
 // master's side: AR, AW and W hold valid and payload
 // until ready, WLAST on exactly the last beat of each burst, INCR bursts but for 4-beat
 // reads, which are WRAP bursts (beat addresses as the AXI4 specification's burst address
@@ -43,6 +45,8 @@ module tb_axi_mem #(
     int unsigned len;
     int unsigned size;
     int unsigned beats;
+    bit b_done;  // answered by an early response that is its only one
+    bit b_early;  // an early response was injected for it
   } wr_txn_t;
 
   typedef struct {
@@ -67,6 +71,10 @@ module tb_axi_mem #(
   int b_sel;  // likewise; -2 an injected response for an idle ID, -3 one before the data
   logic r_inj_q;
   logic b_inj_q;
+  logic r_hang_q;  // the beat on R ends its burst without RLAST (nothing follows)
+  logic b_hang_q;  // the injected B on the channel is its write's only response
+  bit r_quiet[16];  // IDs after a hang, until their next AR or AW: no extra beat or
+  bit b_quiet[16];  // response for them (the master may still count them in use)
   logic [AXI_ID_BITS-1:0] inj_r_id;
   logic [AXI_ID_BITS-1:0] inj_b_id;
 
@@ -158,7 +166,7 @@ module tb_axi_mem #(
   function automatic int idle_id(bit is_write);
     bit used[8];
     int cand[$];
-    foreach (used[i]) used[i] = 1'b0;
+    foreach (used[i]) used[i] = is_write ? b_quiet[i] : r_quiet[i];
     if (is_write) begin
       foreach (wr_q[i]) if (wr_q[i].id < 8) used[wr_q[i].id] = 1'b1;
       foreach (b_q[i]) if (b_q[i].id < 8) used[b_q[i].id] = 1'b1;
@@ -195,7 +203,7 @@ module tb_axi_mem #(
       b.id = t.id;
       b.resp = write_resp(t.addr);
       b.due = due_after();
-      b_q.push_back(b);
+      if (!t.b_done) b_q.push_back(b);
       void'(wr_q.pop_front());
     end else begin
       wr_q[0].beats = t.beats + 1;
@@ -207,6 +215,9 @@ module tb_axi_mem #(
     wr_txn_t wt;
     w_beat_t wb;
     int k;
+    int inj_k;
+    int inj_sel;
+    bit inj_hang;
     if (!rst_n) begin
       rd_q.delete();
       wr_q.delete();
@@ -224,6 +235,10 @@ module tb_axi_mem #(
       axi.b_unsent <= 1'b0;
       r_inj_q <= 1'b0;
       b_inj_q <= 1'b0;
+      r_hang_q <= 1'b0;
+      b_hang_q <= 1'b0;
+      foreach (r_quiet[i]) r_quiet[i] = 1'b0;
+      foreach (b_quiet[i]) b_quiet[i] = 1'b0;
       ar_stall_q <= 1'b0;
       aw_stall_q <= 1'b0;
       w_stall_q <= 1'b0;
@@ -264,6 +279,7 @@ module tb_axi_mem #(
         rt.wrap = axi.ar_burst == 2'b10;
         rt.beat = 0;
         rt.due = due_after();
+        r_quiet[axi.ar_id] = 1'b0;
         rd_q.push_back(rt);
         stat_ar++;
         if (rd_q.size() > stat_rd_outstanding_max) stat_rd_outstanding_max = rd_q.size();
@@ -276,6 +292,9 @@ module tb_axi_mem #(
         wt.len = int'(axi.aw_len);
         wt.size = int'(axi.aw_size);
         wt.beats = 0;
+        wt.b_done = 1'b0;
+        wt.b_early = 1'b0;
+        b_quiet[axi.aw_id] = 1'b0;
         wr_q.push_back(wt);
         stat_aw++;
         while (w_early.size() != 0 && wr_q.size() != 0) begin
@@ -307,8 +326,12 @@ module tb_axi_mem #(
                 rd_q[r_sel].addr
             ) == CAUSE_RLAST_EARLY) ? 2 : 4)) begin
           viol_note(line_break(rd_q[r_sel].addr), rd_q[r_sel].id);
+          if (line_hang(rd_q[r_sel].addr)) begin
+            hang_injected++;
+            r_quiet[rd_q[r_sel].id] = 1'b1;
+          end
         end
-        if (rd_q[r_sel].beat > rlast_beat(rd_q[r_sel].addr, rd_q[r_sel].len)) begin
+        if (rd_q[r_sel].beat >= sent_beats(rd_q[r_sel].addr, rd_q[r_sel].len)) begin
           rd_q.delete(r_sel);
           r_sel = -1;
           last_r_mid_q <= 1'b0;
@@ -318,13 +341,23 @@ module tb_axi_mem #(
         end
       end
       if (!(axi.r_valid && !axi.r_ready)) r_inj_q <= 1'b0;
-      if (!(axi.r_valid && !axi.r_ready) && r_sel < 0 && viol_on && rng_chance(
-              rng, viol_pct
-          ) && idle_id(
-              1'b0
-          ) >= 0) begin
-        // An injected beat for an ID with nothing outstanding
-        k = idle_id(1'b0);
+      if (!(axi.r_valid && !axi.r_ready)) r_hang_q <= 1'b0;
+      // An injected beat for an ID with nothing outstanding (forced, or by chance)
+      inj_k = -1;
+      if (!(axi.r_valid && !axi.r_ready) && r_sel < 0) begin
+        if (force_kind == INJ_R_IDLE || force_kind == INJ_R_POOL) begin
+          inj_k = (force_kind == INJ_R_POOL) ? int'(rng_range(rng, 8, 15)) : idle_id(1'b0);
+          if (inj_k >= 0) begin
+            force_busy = rd_q.size() + wr_q.size() + b_q.size();
+            force_kind = INJ_NONE;
+          end
+        end else if (viol_on && rng_chance(rng, viol_pct) && idle_id(1'b0) >= 0) begin
+          inj_k = (viol_ext_on && rng_chance(rng, 25)) ? int'(rng_range(rng, 8, 15)) :
+              idle_id(1'b0);
+        end
+      end
+      if (inj_k >= 0) begin
+        k = inj_k;
         r_sel = -2;
         inj_r_id <= AXI_ID_BITS'(k);
         axi.r_valid <= 1'b1;
@@ -346,6 +379,7 @@ module tb_axi_mem #(
           axi.r_data <= read_beat(rd_beat_addr(rt));
           axi.r_resp <= beat_resp(rd_beat_addr(rt));
           axi.r_last <= (rt.beat == rlast_beat(rt.addr, rt.len));
+          r_hang_q <= rt.len == 3 && rt.beat == 3 && line_hang(rt.addr);
         end else begin
           axi.r_valid <= 1'b0;
         end
@@ -353,6 +387,7 @@ module tb_axi_mem #(
       // B
       if (axi.b_valid && axi.b_ready && b_sel < -1) begin
         viol_note(b_sel == -2 ? CAUSE_B_NO_TXN : CAUSE_B_EARLY, inj_b_id);
+        if (b_hang_q) hang_injected++;
         if (viol_trace)
           $display(
               "[%0t] slave: injected B cause %0d id %0d",
@@ -367,28 +402,70 @@ module tb_axi_mem #(
         b_sel = -1;
       end
       b_inj_q <= 1'b0;
-      if (!(axi.b_valid && !axi.b_ready) && viol_on && rng_chance(
-              rng, viol_pct
-          ) && (rng_chance(
-              rng, 50
-          ) ? idle_id(
-              1'b1
-          ) >= 0 : wr_q.size() != 0)) begin
-        // An injected response: for an idle ID, or before the oldest write's data
-        if (wr_q.size() != 0 && (idle_id(1'b1) < 0 || rng_chance(rng, 50))) begin
-          k = int'(wr_q[0].id);
-          b_sel = -3;
-        end else begin
-          k = idle_id(1'b1);
-          b_sel = -2;
+      b_hang_q <= 1'b0;
+      // An injected response: for an idle ID or one outside the pool, or before the
+      // oldest write's data (forced, or by chance)
+      inj_k = -1;
+      inj_sel = -1;
+      inj_hang = 1'b0;
+      if (!(axi.b_valid && !axi.b_ready)) begin
+        if (force_kind >= INJ_B_IDLE) begin
+          inj_sel = -2;
+          if (force_kind == INJ_B_IDLE) begin
+            inj_k = idle_id(1'b1);
+          end else if (force_kind == INJ_B_POOL) begin
+            inj_k = int'(rng_range(rng, 8, 15));
+          end else if (wr_q.size() != 0 && !wr_q[0].b_done && !(force_kind == INJ_B_HANG &&
+                                                              wr_q[0].b_early)) begin
+            inj_k = int'(wr_q[0].id);
+            inj_sel = -3;
+            inj_hang = force_kind == INJ_B_HANG;
+          end
+          if (inj_k >= 0) begin
+            force_busy = rd_q.size() + wr_q.size() + b_q.size();
+            force_kind = INJ_NONE;
+          end
+        end else if (viol_on && rng_chance(
+                rng, viol_pct
+            ) && (rng_chance(
+                rng, 50
+            ) ? idle_id(
+                1'b1
+            ) >= 0 : wr_q.size() != 0 && !wr_q[0].b_done)) begin
+          if (wr_q.size() != 0 && !wr_q[0].b_done && (idle_id(
+                  1'b1
+              ) < 0 || rng_chance(
+                  rng, 50
+              ))) begin
+            inj_k = int'(wr_q[0].id);
+            inj_sel = -3;
+            // Only a write without an earlier early response gets its only one (the
+            // unit's timeout counts from the first)
+            inj_hang = viol_ext_on && !wr_q[0].b_early && rng_chance(rng, viol_b_hang_pct);
+          end else begin
+            inj_k = (viol_ext_on && rng_chance(rng, 25)) ? int'(rng_range(rng, 8, 15)) :
+                idle_id(1'b1);
+            inj_sel = -2;
+          end
+        end
+      end
+      if (inj_k >= 0) begin
+        k = inj_k;
+        b_sel = inj_sel;
+        if (inj_sel == -3) wr_q[0].b_early = 1'b1;
+        if (inj_hang) begin
+          wr_q[0].b_done = 1'b1;
+          b_quiet[k] = 1'b1;
         end
         inj_b_id <= AXI_ID_BITS'(k);
         axi.b_valid <= 1'b1;
         axi.b_id <= AXI_ID_BITS'(k);
         axi.b_resp <= RESP_OKAY;
         b_inj_q <= 1'b1;
+        b_hang_q <= inj_hang;
       end else if (axi.b_valid && !axi.b_ready) begin
         b_inj_q <= b_inj_q;
+        b_hang_q <= b_hang_q;
       end else begin
         b_sel = pick_b();
         if (b_sel >= 0 && !rng_chance(rng, b_gap_pct)) begin

@@ -49,6 +49,14 @@ package tb_axi_mem_pkg;
   // (WREADY low until it is taken); every line read in [brk_base, brk_limit] breaks
   // RLAST, early (on its second beat) or missing (a fifth beat ends the burst), by hash.
   // Each injection counts under its mwhbuserr cause (viol_injected) with its ID.
+  // More kinds (viol_ext_on): an extra R beat or B with an ID outside the pool (8 to 15,
+  // causes 2 and 5), and the two forms after which the slave answers nothing more for the
+  // transaction: every line read in [hang_base, hang_limit] ends after its fourth beat
+  // without RLAST and no beat follows (cause 4), and viol_b_hang_pct percent of the early
+  // responses are the write's only response (cause 6; the write is performed when its
+  // data arrives, and no B follows). force_kind makes the slave inject one extra beat or
+  // response of an INJ_* kind at the next free cycle of its channel, whatever viol_on is;
+  // the slave clears it then, with force_busy the transactions it had outstanding.
   localparam int unsigned CAUSE_R_NO_TXN = 2;
   localparam int unsigned CAUSE_RLAST_EARLY = 3;
   localparam int unsigned CAUSE_RLAST_MISSING = 4;
@@ -61,10 +69,25 @@ package tb_axi_mem_pkg;
   paddr_t brk_limit = '0;
   longint unsigned viol_injected[8];
   bit viol_ids[8][16];
+  bit viol_ext_on = 1'b0;
+  paddr_t hang_base = '1;
+  paddr_t hang_limit = '0;
+  int unsigned viol_b_hang_pct = 0;
+  localparam int unsigned INJ_NONE = 0;
+  localparam int unsigned INJ_R_IDLE = 1;  // R for an idle ID of the pool
+  localparam int unsigned INJ_R_POOL = 2;  // R for an ID outside the pool
+  localparam int unsigned INJ_B_IDLE = 3;
+  localparam int unsigned INJ_B_POOL = 4;
+  localparam int unsigned INJ_B_EARLY = 5;  // B before the data; the write's own B follows
+  localparam int unsigned INJ_B_HANG = 6;  // B before the data, the write's only response
+  int unsigned force_kind = INJ_NONE;
+  int unsigned force_busy = 0;
+  longint unsigned hang_injected = 0;  // line reads ended without RLAST, early-only responses
 
   function automatic void viol_clear();
     foreach (viol_injected[i]) viol_injected[i] = 0;
     foreach (viol_ids[i, j]) viol_ids[i][j] = 1'b0;
+    hang_injected = 0;
   endfunction
 
   function automatic void viol_note(int unsigned cause, logic [3:0] id);
@@ -120,12 +143,22 @@ package tb_axi_mem_pkg;
     endcase
   endfunction
 
+  // How a line read at addr in [brk_base, brk_limit] breaks RLAST (by hash): its cause
+  function automatic int unsigned brk_kind(paddr_t addr);
+    return (mix64(64'(addr >> 6) ^ 64'hB2EA_0000_0000_0000) & 64'd1) != 0 ? CAUSE_RLAST_MISSING :
+        CAUSE_RLAST_EARLY;
+  endfunction
+
+  // A line read at addr ends after its fourth beat without RLAST, and nothing follows
+  function automatic bit line_hang(paddr_t addr);
+    return viol_ext_on && addr >= hang_base && addr <= hang_limit;
+  endfunction
+
   // RLAST violation of a line read at addr: 0 none, else its mwhbuserr cause
   function automatic int unsigned line_break(paddr_t addr);
+    if (line_hang(addr)) return CAUSE_RLAST_MISSING;
     if (!viol_on || !(addr >= brk_base && addr <= brk_limit)) return 0;
-    return (mix64(
-        64'(addr >> 6) ^ 64'hB2EA_0000_0000_0000
-    ) & 64'd1) != 0 ? CAUSE_RLAST_MISSING : CAUSE_RLAST_EARLY;
+    return brk_kind(addr);
   endfunction
 
   // Index of the beat that carries RLAST in a read of len + 1 beats at addr
@@ -138,6 +171,13 @@ package tb_axi_mem_pkg;
       CAUSE_RLAST_MISSING: return len + 1;
       default: return len;
     endcase
+  endfunction
+
+  // Beats the slave sends for a read of len + 1 beats at addr (RLAST on the last unless
+  // the read hangs)
+  function automatic int unsigned sent_beats(paddr_t addr, int unsigned len);
+    if (len == 3 && line_hang(addr)) return 4;
+    return rlast_beat(addr, len) + 1;
   endfunction
 
   // The failing beat of an ERR_SLV_BEAT line

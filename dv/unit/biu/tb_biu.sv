@@ -25,6 +25,16 @@
 // requester sees it), each violation reported on proto_err_* with its cause and AXI ID
 // (every cause at least once), and a burst with RLAST early or missing must end for its
 // requester at that beat with rd_resp_err, the later beats of a missing RLAST dropped.
+// Every transaction ends at its requester within RESP_BOUND cycles of the slave's last
+// response to it. VIOL = 1 adds, against the bus interface chapter's rule for protocol
+// violations of the slave: first one directed case per kind (R or B for an idle ID or one
+// outside the pool, RLAST early, RLAST missing with a fifth beat or with nothing after, B
+// before the data with the write's own B later or as its only one), each injected while
+// other transactions are in flight and followed by the report check and a pool check
+// (8 reads and 8 writes outstanding at once, within the violation timeout of the one the
+// slave left waiting); then all of them at random. A read left without RLAST keeps its ID
+// for at least the violation timeout; a write answered early only completes with
+// wr_resp_err after it (and within it of its response, or soon after its data).
 module tb_biu;
   import wh_core_pkg::*;
   import tb_common_pkg::*;
@@ -32,13 +42,27 @@ module tb_biu;
 
   parameter int unsigned ASYNC = 0;
   parameter int unsigned RESETS = 0;
+  parameter int unsigned VIOL = 0;
 
-  localparam longint unsigned SEED = 64'hB1B1_0000_0000_0005 + 64'(ASYNC * 16 + RESETS);
+  localparam longint unsigned SEED = 64'hB1B1_0000_0000_0005 + 64'(ASYNC * 16 + RESETS) +
+      64'(VIOL * 256);
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned RANDOM_CYCLES = 40000;
   localparam int unsigned DEEP_CYCLES = 6000;
   localparam int unsigned TPUT_WINDOW = 3000;
   localparam int unsigned TXN_TIMEOUT = 20000;
+  // A transaction completes at its requester within RESP_BOUND core cycles of the slave's
+  // last response to it (the last beat or B; for a write answered early by its only
+  // response, its last W beat at the port)
+  localparam int unsigned RESP_BOUND = 64;
+  // Violation timeout of the bus interface chapter: a held ID is released 1,025 to 2,048
+  // core cycles after the violating beat or response reached the unit; a write answered
+  // early and never again completes as a bus error then, within 8 cycles without a B
+  localparam int unsigned VIOL_TIMEOUT_MIN = 1025;
+  localparam int unsigned VIOL_TIMEOUT_MAX = 2048;
+  localparam int unsigned TIMEOUT_SLACK = 300;  // bridge crossings, B cycles, request gaps
+  localparam int unsigned DIR_WAIT = 4000;  // directed case: cycles to find its injection
+  localparam int unsigned POOL_CYCLES = 6000;  // pool check: 8 reads and 8 writes at once
   localparam int unsigned NUM_AXI_IDS = 8;
   localparam int unsigned IC_IDS = 2;
   localparam int unsigned DC_IDS = 16;
@@ -49,6 +73,7 @@ module tb_biu;
   localparam int unsigned IO_LINES = 32;
 
   typedef enum int unsigned {
+    PH_DIRECTED,
     PH_RANDOM,
     PH_DEEP,
     PH_TPUT_RD,
@@ -105,6 +130,7 @@ module tb_biu;
   end
 
   initial cycle = 0;
+  initial force_rd = 1'b0;
   always @(posedge core_clk) cycle <= cycle + 1;
 
   wh_mem_if #(.ID_BITS(1)) ic_if ();
@@ -303,6 +329,9 @@ module tb_biu;
   int unsigned dc_line_pct;
   int unsigned wd_gap_pct;
   bit err_addrs;  // requests may go to error lines and the DECERR hole
+  bit force_rd;  // the D-cache driver issues a line read at force_rd_addr next
+  paddr_t force_rd_addr;
+  int unsigned force_rd_others;  // transactions in flight at the requesters then
   bit in_reset;
 
   txn_t ic_rd[IC_IDS];
@@ -318,6 +347,29 @@ module tb_biu;
   longint unsigned last_done_seq[2];
 
   // AXI side
+  bit axi_rd_src[NUM_AXI_IDS];  // requester and its id of each AXI read ID
+  int unsigned axi_rd_req[NUM_AXI_IDS];
+  int unsigned axi_rd_beats[NUM_AXI_IDS];
+  int unsigned axi_wr_req[NUM_AXI_IDS];
+  bit axi_wr_hang[NUM_AXI_IDS];  // answered early by its only response, data not complete
+  int unsigned w_order[$];  // AXI IDs of the writes whose data is not complete, AW order
+  int unsigned w_done_early;  // W bursts complete before their AW's handshake
+  longint unsigned ic_rd_done_at[IC_IDS];  // cycle of the slave's last response, 0 none
+  longint unsigned dc_rd_done_at[DC_IDS];
+  longint unsigned dc_wr_done_at[DC_IDS];
+  bit dc_wr_hung[DC_IDS];  // the write was answered early by its only response
+  longint unsigned dc_wr_hang_b_at[DC_IDS];  // cycles of that response and its last W
+  longint unsigned dc_wr_hang_w_at[DC_IDS];
+  longint unsigned r_hang_at[NUM_AXI_IDS];  // cycle an ID was left without RLAST, 0 none
+  longint unsigned w_hang_at[NUM_AXI_IDS];  // cycle of an early-only response, 0 none
+  longint unsigned last_hang_at;  // the latest of these
+  int unsigned win_rd_max;  // most reads and writes outstanding at once in a window
+  int unsigned win_wr_max;
+  longint unsigned st_hang_rd;  // line reads ended without RLAST, nothing after
+  longint unsigned st_hang_wr;  // writes answered only by an early response
+  longint unsigned st_pool_r;  // extra beats and responses with an ID outside the pool
+  longint unsigned st_pool_b;
+  int unsigned st_hang_wr_err;  // hung writes that completed with the error flag
   bit axi_rd_busy[NUM_AXI_IDS];
   bit axi_wr_busy[NUM_AXI_IDS];
   int unsigned axi_rd_count;
@@ -368,6 +420,14 @@ module tb_biu;
     st_sys_ready_block = 0;
     st_rd_beats = 0;
     st_w_beats = 0;
+    st_hang_rd = 0;
+    st_hang_wr = 0;
+    st_pool_r = 0;
+    st_pool_b = 0;
+    st_hang_wr_err = 0;
+    last_hang_at = 0;
+    win_rd_max = 0;
+    win_wr_max = 0;
   end
 
   // Forget every transaction (reset of both domains); the writes that were in flight may
@@ -382,12 +442,24 @@ module tb_biu;
       end
       dc_wr_busy[i] = 1'b0;
       dc_rd_busy[i] = 1'b0;
+      dc_rd_done_at[i] = 0;
+      dc_wr_done_at[i] = 0;
+      dc_wr_hung[i] = 1'b0;
+      dc_wr_hang_w_at[i] = 0;
     end
-    for (int i = 0; i < IC_IDS; i++) ic_rd_busy[i] = 1'b0;
+    for (int i = 0; i < IC_IDS; i++) begin
+      ic_rd_busy[i] = 1'b0;
+      ic_rd_done_at[i] = 0;
+    end
     for (int i = 0; i < NUM_AXI_IDS; i++) begin
       axi_rd_busy[i] = 1'b0;
       axi_wr_busy[i] = 1'b0;
+      axi_wr_hang[i] = 1'b0;
+      r_hang_at[i] = 0;
+      w_hang_at[i] = 0;
     end
+    w_order.delete();
+    w_done_early = 0;
     axi_rd_count = 0;
     axi_wr_count = 0;
     axi_aw_ahead = 0;
@@ -398,6 +470,15 @@ module tb_biu;
     rd_lock.delete();
     wr_lock.delete();
     last_done_seq = '{0, 0};
+  endfunction
+
+  // Transactions outstanding at the requesters
+  function automatic int unsigned busy_count();
+    int unsigned n;
+    n = 0;
+    for (int i = 0; i < IC_IDS; i++) n += int'(ic_rd_busy[i]);
+    for (int i = 0; i < DC_IDS; i++) n += int'(dc_rd_busy[i]) + int'(dc_wr_busy[i]);
+    return n;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -530,6 +611,7 @@ module tb_biu;
             t.t_req = cycle;
             ic_rd[id] = t;
             ic_rd_busy[id] = 1'b1;
+            ic_rd_done_at[id] = 0;
             lock_line(a, 1'b0);
             ic_if.rd_req_valid <= 1'b1;
             ic_if.rd_req_addr <= t.addr;
@@ -568,7 +650,31 @@ module tb_biu;
         if (!dc_wr_busy[id]) tb_fail($sformatf("write response for id %0d with no write", id));
         t = dc_wr[id];
         exp_err = write_resp(t.addr)[1];
-        if (dc_if.wr_resp_err != exp_err) begin
+        if (dc_wr_hung[id]) begin
+          // Answered by an early response only: completes at the violation timeout as a
+          // bus error. The slave performed the write when its data came, unless the line
+          // fails writes; the reference takes the slave's content.
+          if (!dc_if.wr_resp_err) begin
+            tb_fail(
+                $sformatf(
+                "write id %0d at %h answered early only: completed without wr_resp_err", id, t.addr
+                ));
+          end
+          if (cycle - dc_wr_hang_b_at[id] < 64'(VIOL_TIMEOUT_MIN)) begin
+            tb_fail($sformatf(
+                    "write id %0d at %h answered early only: completed %0d cycles after %s",
+                    id,
+                    t.addr,
+                    cycle - dc_wr_hang_b_at[id],
+                    "its response, before the violation timeout"
+                    ));
+          end
+          st_hang_wr_err++;
+          for (int b = 0; b < int'(txn_beats(t)); b++) begin
+            ref_mem[64'(txn_beat_addr(t, b)>>4)] = read_beat(txn_beat_addr(t, b));
+          end
+          exp_err = 1'b1;
+        end else if (dc_if.wr_resp_err != exp_err) begin
           tb_fail($sformatf(
                   "write id %0d at %h: wr_resp_err %0b, expected %0b",
                   id,
@@ -626,11 +732,32 @@ module tb_biu;
           dc_if.wr_data_valid <= 1'b0;
         end
       end
-      // New read request
+      // New read request: the directed case's line read first, else a random one
       if (!dc_if.rd_req_valid || dc_if.rd_req_ready) begin
         dc_if.rd_req_valid <= 1'b0;
         id = free_id(rng_dc, dc_rd_busy, DC_IDS);
-        if (id >= 0 && rng_chance(rng_dc, dc_rd_pct)) begin
+        if (force_rd && id >= 0 && can_read(force_rd_addr)) begin
+          force_rd = 1'b0;
+          force_rd_others = busy_count();
+          t = '0;
+          t.src = 1'b1;
+          t.id = 4'(id);
+          t.line = 1'b1;
+          t.size = 3'd4;
+          t.addr = force_rd_addr;
+          t.priv = rng_chance(rng_dc, 50);
+          t.t_req = cycle;
+          dc_rd[id] = t;
+          dc_rd_busy[id] = 1'b1;
+          dc_rd_done_at[id] = 0;
+          lock_line(t.addr, 1'b0);
+          dc_if.rd_req_valid <= 1'b1;
+          dc_if.rd_req_addr <= t.addr;
+          dc_if.rd_req_line <= 1'b1;
+          dc_if.rd_req_size <= 3'd4;
+          dc_if.rd_req_id <= 4'(id);
+          dc_if.rd_req_priv <= t.priv;
+        end else if (id >= 0 && rng_chance(rng_dc, dc_rd_pct)) begin
           a = pick_line(rng_dc);
           if (can_read(a) && addr_ok(a)) begin
             t = '0;
@@ -649,6 +776,7 @@ module tb_biu;
             t.t_req = cycle;
             dc_rd[id] = t;
             dc_rd_busy[id] = 1'b1;
+            dc_rd_done_at[id] = 0;
             lock_line(a, 1'b0);
             dc_if.rd_req_valid <= 1'b1;
             dc_if.rd_req_addr <= t.addr;
@@ -689,6 +817,9 @@ module tb_biu;
             t.t_req = cycle;
             dc_wr[id] = t;
             dc_wr_busy[id] = 1'b1;
+            dc_wr_done_at[id] = 0;
+            dc_wr_hung[id] = 1'b0;
+            dc_wr_hang_w_at[id] = 0;
             lock_line(a, 1'b1);
             dc_if.wr_req_valid <= 1'b1;
             dc_if.wr_req_addr <= t.addr;
@@ -714,6 +845,7 @@ module tb_biu;
   // AXI monitor (slave clock): order, fields and IDs against the accepted requests
   // ---------------------------------------------------------------------------
   always @(posedge slave_clk) begin : p_axi_mon
+    bit w_hung;
     txn_t t;
     wbeat_t wb;
     int unsigned id;
@@ -745,17 +877,44 @@ module tb_biu;
                   t.size
                   ));
         end
+        if (r_hang_at[id] != 0 && cycle - r_hang_at[id] < 64'(VIOL_TIMEOUT_MIN)) begin
+          tb_fail($sformatf(
+                  "AXI: ARID %0d reused %0d cycles after its burst ended without RLAST, %s",
+                  id,
+                  cycle - r_hang_at[id],
+                  "before the violation timeout"
+                  ));
+        end
+        r_hang_at[id] = 0;
         axi_rd_busy[id] = 1'b1;
+        axi_rd_src[id] = t.src;
+        axi_rd_req[id] = int'(t.id);
+        axi_rd_beats[id] = 0;
         axi_rd_count++;
         st_rd_id_used[id]++;
         if (axi_rd_count > st_rd_max) st_rd_max = axi_rd_count;
+        if (axi_rd_count > win_rd_max) win_rd_max = axi_rd_count;
       end
       if (axi_sys.r_valid && axi_sys.r_ready && u_mem.r_inj_q) begin
         st_viol_seen++;
+        if (axi_sys.r_id >= 4'(NUM_AXI_IDS)) st_pool_r++;
       end else if (axi_sys.r_valid && axi_sys.r_ready) begin
         id = int'(axi_sys.r_id);
         if (!axi_rd_busy[id]) tb_fail($sformatf("AXI: R beat of idle ID %0d", id));
-        if (axi_sys.r_last) begin
+        // The requester's transaction ends with RLAST or with a line's fourth beat
+        axi_rd_beats[id]++;
+        if (axi_rd_beats[id] == LINE_BEATS || (axi_sys.r_last && axi_rd_beats[id] < LINE_BEATS))
+        begin
+          if (axi_rd_src[id]) dc_rd_done_at[axi_rd_req[id]] = cycle;
+          else ic_rd_done_at[axi_rd_req[id]] = cycle;
+        end
+        // A burst that the slave ends without RLAST is over for the slave
+        if (axi_sys.r_last || u_mem.r_hang_q) begin
+          if (u_mem.r_hang_q) begin
+            st_hang_rd++;
+            r_hang_at[id] = cycle;
+            last_hang_at = cycle;
+          end
           axi_rd_busy[id] = 1'b0;
           axi_rd_count--;
         end
@@ -779,11 +938,25 @@ module tb_biu;
               "AXI: AW fields wrong for the write at %h line %0b size %0d", t.addr, t.line, t.size
               ));
         end
+        if (w_hang_at[id] != 0 && cycle - w_hang_at[id] < 64'(VIOL_TIMEOUT_MIN)) begin
+          tb_fail($sformatf(
+                  "AXI: AWID %0d reused %0d cycles after its early-only response, %s",
+                  id,
+                  cycle - w_hang_at[id],
+                  "before the violation timeout"
+                  ));
+        end
+        w_hang_at[id] = 0;
         axi_wr_busy[id] = 1'b1;
+        axi_wr_req[id] = int'(t.id);
+        axi_wr_hang[id] = 1'b0;
+        if (w_done_early != 0) w_done_early--;
+        else w_order.push_back(id);
         axi_wr_count++;
         axi_aw_ahead++;
         st_wr_id_used[id]++;
         if (axi_wr_count > st_wr_max) st_wr_max = axi_wr_count;
+        if (axi_wr_count > win_wr_max) win_wr_max = axi_wr_count;
       end
       if (axi_sys.w_valid && axi_sys.w_ready) begin
         if (exp_w.size() == 0) tb_fail("AXI: W beat with no write taken");
@@ -804,13 +977,43 @@ module tb_biu;
                     "AXI: W data %h, expected %h (strobes %h)", axi_sys.w_data, wb.data, strb_exp));
           end
         end
-        if (axi_sys.w_last) axi_aw_ahead--;
+        if (axi_sys.w_last) begin
+          axi_aw_ahead--;
+          w_hung = 1'b0;
+          // W may complete before the handshake of its AW (that write has no early
+          // response yet); a write answered early by its only response is over with its
+          // data
+          if (w_order.size() == 0) begin
+            w_done_early++;
+          end else begin
+            id = w_order.pop_front();
+            w_hung = axi_wr_hang[id];
+          end
+          if (w_hung) begin
+            dc_wr_hang_w_at[axi_wr_req[id]] = cycle;
+            axi_wr_hang[id] = 1'b0;
+            axi_wr_busy[id] = 1'b0;
+            axi_wr_count--;
+          end
+        end
       end
       if (axi_sys.b_valid && axi_sys.b_ready && u_mem.b_inj_q) begin
         st_viol_seen++;
+        if (axi_sys.b_id >= 4'(NUM_AXI_IDS)) st_pool_b++;
+        if (u_mem.b_hang_q) begin
+          id = int'(axi_sys.b_id);
+          if (!axi_wr_busy[id]) tb_fail($sformatf("AXI: early-only B of idle ID %0d", id));
+          axi_wr_hang[id] = 1'b1;
+          dc_wr_hung[axi_wr_req[id]] = 1'b1;
+          dc_wr_hang_b_at[axi_wr_req[id]] = cycle;
+          w_hang_at[id] = cycle;
+          last_hang_at = cycle;
+          st_hang_wr++;
+        end
       end else if (axi_sys.b_valid && axi_sys.b_ready) begin
         id = int'(axi_sys.b_id);
         if (!axi_wr_busy[id]) tb_fail($sformatf("AXI: B of idle ID %0d", id));
+        dc_wr_done_at[axi_wr_req[id]] = cycle;
         axi_wr_busy[id] = 1'b0;
         axi_wr_count--;
       end
@@ -906,6 +1109,51 @@ module tb_biu;
     end
   end
 
+  // Completion bound: every transaction ends at its requester within RESP_BOUND cycles of
+  // the slave's last response to it
+  always @(posedge core_clk) begin : p_resp_bound
+    if (core_rst_n && !in_reset) begin
+      for (int i = 0; i < IC_IDS; i++) begin
+        if (ic_rd_busy[i] && ic_rd_done_at[i] != 0 && cycle - ic_rd_done_at[i] > 64'(RESP_BOUND))
+          tb_fail($sformatf(
+                  "I-cache read id %0d at %h not complete %0d cycles after the slave's last beat",
+                  i,
+                  ic_rd[i].addr,
+                  RESP_BOUND
+                  ));
+      end
+      for (int i = 0; i < DC_IDS; i++) begin
+        if (dc_rd_busy[i] && dc_rd_done_at[i] != 0 && cycle - dc_rd_done_at[i] > 64'(RESP_BOUND))
+          tb_fail($sformatf(
+                  "D-cache read id %0d at %h not complete %0d cycles after the slave's last beat",
+                  i,
+                  dc_rd[i].addr,
+                  RESP_BOUND
+                  ));
+        if (dc_wr_busy[i] && dc_wr_done_at[i] != 0 && cycle - dc_wr_done_at[i] > 64'(RESP_BOUND))
+          tb_fail($sformatf(
+                  "D-cache write id %0d at %h not complete %0d cycles after its response",
+                  i,
+                  dc_wr[i].addr,
+                  RESP_BOUND
+                  ));
+        // A write answered early only: by the violation timeout after that response, or
+        // soon after its last data beat if that is later
+        if (dc_wr_busy[i] && dc_wr_hung[i] && dc_wr_hang_w_at[i] != 0 &&
+            cycle > dc_wr_hang_b_at[i] + 64'(VIOL_TIMEOUT_MAX + TIMEOUT_SLACK) &&
+            cycle > dc_wr_hang_w_at[i] + 64'(TIMEOUT_SLACK)) begin
+          tb_fail($sformatf(
+                  "D-cache write id %0d at %h answered early only: not complete %0d cycles %s",
+                  i,
+                  dc_wr[i].addr,
+                  cycle - dc_wr_hang_b_at[i],
+                  "after that response"
+                  ));
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -985,6 +1233,172 @@ module tb_biu;
     $display("%s: %0.3f beats per %s cycle", what, rate, ASYNC != 0 ? "system" : "core");
   endtask
 
+  // Slave settings of the directed cases and the pool check: latency, back-pressure
+  task automatic slave_normal();
+    lat_min = 0;
+    lat_max = 30;
+    ar_ready_pct = 60;
+    aw_ready_pct = 60;
+    w_ready_pct = 60;
+    r_gap_pct = 20;
+    b_gap_pct = 20;
+    r_switch_pct = 40;
+  endtask
+
+  // All eight read and eight write IDs usable: with a deep latency and requests on every
+  // cycle, 8 reads and 8 writes are outstanding at once within POOL_CYCLES
+  longint unsigned pool_full_at;
+
+  task automatic pool_check(string what);
+    int unsigned n;
+    lat_min = 150;
+    lat_max = 200;
+    ar_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    win_rd_max = 0;
+    win_wr_max = 0;
+    set_rates(50, 100, 100, 70);
+    n = 0;
+    while ((win_rd_max < NUM_AXI_IDS || win_wr_max < NUM_AXI_IDS) && n < POOL_CYCLES) begin
+      @(posedge core_clk);
+      n++;
+    end
+    if (win_rd_max < NUM_AXI_IDS || win_wr_max < NUM_AXI_IDS) begin
+      tb_fail($sformatf(
+              "%s: at most %0d reads and %0d writes outstanding at once in %0d cycles, not 8",
+              what,
+              win_rd_max,
+              win_wr_max,
+              POOL_CYCLES
+              ));
+    end
+    pool_full_at = cycle;
+    wait_idle({what, ", pool check"});
+    slave_normal();
+    $display("%s: 8 reads and 8 writes outstanding at once after %0d cycles", what, n);
+  endtask
+
+  // The first line of the memory region whose reads in the RLAST window break as cause
+  function automatic paddr_t brk_line(int unsigned cause);
+    paddr_t a;
+    for (int unsigned k = MEM_LINES / 2; k < MEM_LINES; k++) begin
+      a = MEM_BASE + paddr_t'(k) * 64;
+      if (brk_kind(a) == cause) return a;
+    end
+    tb_fail($sformatf("no line breaks RLAST as cause %0d", cause));
+    return '0;
+  endfunction
+
+  // One directed case: traffic on both requesters, one violation of the kind injected
+  // while other transactions are in flight, then the report (one of the kind's cause and
+  // ID, nothing else), the requesters' checks of every transaction, and the pool check
+  localparam int unsigned D_R_IDLE = 0;
+  localparam int unsigned D_R_POOL = 1;
+  localparam int unsigned D_RLAST_EARLY = 2;
+  localparam int unsigned D_RLAST_MISSING = 3;
+  localparam int unsigned D_RLAST_HANG = 4;
+  localparam int unsigned D_B_IDLE = 5;
+  localparam int unsigned D_B_POOL = 6;
+  localparam int unsigned D_B_EARLY = 7;
+  localparam int unsigned D_B_HANG = 8;
+  localparam int unsigned D_KINDS = 9;
+
+  task automatic directed(int unsigned kind);
+    string what;
+    int unsigned cause;
+    int unsigned inj_kind;
+    int unsigned others;
+    int unsigned n;
+    paddr_t line;
+    longint unsigned hang0;
+    case (kind)
+      D_R_IDLE: what = "directed: R for an idle ID";
+      D_R_POOL: what = "directed: R with an ID outside the pool";
+      D_RLAST_EARLY: what = "directed: RLAST early";
+      D_RLAST_MISSING: what = "directed: RLAST missing, a fifth beat with RLAST";
+      D_RLAST_HANG: what = "directed: RLAST missing, no beat after";
+      D_B_IDLE: what = "directed: B for an idle ID";
+      D_B_POOL: what = "directed: B with an ID outside the pool";
+      D_B_EARLY: what = "directed: B before the data, its own B later";
+      default: what = "directed: B before the data, no B after";
+    endcase
+    case (kind)
+      D_R_IDLE, D_R_POOL: cause = CAUSE_R_NO_TXN;
+      D_RLAST_EARLY: cause = CAUSE_RLAST_EARLY;
+      D_RLAST_MISSING, D_RLAST_HANG: cause = CAUSE_RLAST_MISSING;
+      D_B_IDLE, D_B_POOL: cause = CAUSE_B_NO_TXN;
+      default: cause = CAUSE_B_EARLY;
+    endcase
+    case (kind)
+      D_R_IDLE: inj_kind = INJ_R_IDLE;
+      D_R_POOL: inj_kind = INJ_R_POOL;
+      D_B_IDLE: inj_kind = INJ_B_IDLE;
+      D_B_POOL: inj_kind = INJ_B_POOL;
+      D_B_EARLY: inj_kind = INJ_B_EARLY;
+      D_B_HANG: inj_kind = INJ_B_HANG;
+      default: inj_kind = INJ_NONE;
+    endcase
+    hang0 = st_hang_rd + st_hang_wr;
+    viol_reports_clear();
+    slave_normal();
+    set_rates(40, 40, 40, 60);
+    repeat (300) @(posedge core_clk);
+    n = 0;
+    if (inj_kind != INJ_NONE) begin
+      force_kind = inj_kind;
+      while (force_kind != INJ_NONE && n < DIR_WAIT) begin
+        @(posedge core_clk);
+        n++;
+      end
+      others = force_busy;
+    end else begin
+      // A line read of the D-cache into a line whose reads break RLAST as the case says
+      line = brk_line(kind == D_RLAST_EARLY ? CAUSE_RLAST_EARLY : CAUSE_RLAST_MISSING);
+      if (kind == D_RLAST_HANG) begin
+        hang_base = line;
+        hang_limit = line + 63;
+      end else begin
+        brk_base = line;
+        brk_limit = line + 63;
+      end
+      force_rd_addr = line + paddr_t'(rng_range(rng_ctl, 0, 63));
+      force_rd = 1'b1;
+      while ((force_rd || viol_injected[cause] == 0) && n < DIR_WAIT) begin
+        @(posedge core_clk);
+        n++;
+      end
+      others = force_rd_others;
+    end
+    if (n >= DIR_WAIT) tb_fail($sformatf("%s: not injected within %0d cycles", what, DIR_WAIT));
+    repeat (400) @(posedge core_clk);
+    wait_idle(what);
+    repeat (20) @(posedge core_clk);
+    // The windows close only with no read in flight (a burst breaks as it started)
+    brk_base = '1;
+    brk_limit = '0;
+    hang_base = '1;
+    hang_limit = '0;
+    viol_check(what);
+    if (viol_injected[cause] == 0) tb_fail($sformatf("%s: no violation of cause %0d", what, cause));
+    if ((kind == D_RLAST_HANG || kind == D_B_HANG) && st_hang_rd + st_hang_wr == hang0) begin
+      tb_fail($sformatf("%s: the slave did not stop answering", what));
+    end
+    if (others == 0) tb_fail($sformatf("%s: injected with no other transaction in flight", what));
+    $display("%s: injected with %0d other transactions in flight", what, others);
+    viol_reports_clear();
+    pool_check(what);
+    // The ID that the slave left waiting is back by the violation timeout
+    if ((kind == D_RLAST_HANG || kind == D_B_HANG) &&
+        pool_full_at > last_hang_at + 64'(VIOL_TIMEOUT_MAX + TIMEOUT_SLACK)) begin
+      tb_fail($sformatf(
+              "%s: every ID in use only %0d cycles after the violation",
+              what,
+              pool_full_at - last_hang_at
+              ));
+    end
+  endtask
+
   initial begin : p_main
     real rd_rate;
     real wr_rate;
@@ -1014,6 +1428,30 @@ module tb_biu;
     viol_trace = $test$plusargs("viol_trace");
     brk_base = MEM_BASE + 40'h400;
     brk_limit = MEM_BASE + 40'h7FF;
+    if (VIOL != 0) begin
+      // Every kind of violation once, with traffic on other IDs, before the random phase
+      phase = PH_DIRECTED;
+      err_permille = 0;
+      err_addrs = 1'b0;
+      viol_pct = 0;
+      viol_ext_on = 1'b1;
+      brk_base = '1;
+      brk_limit = '0;
+      reset_both(10);
+      for (int unsigned k = 0; k < D_KINDS; k++) directed(k);
+      phase = PH_RANDOM;
+      err_permille = 150;
+      err_addrs = 1'b1;
+      viol_pct = 1;
+      slave_normal();
+      // The random phase adds both forms that leave the slave silent, and IDs outside
+      // the pool
+      brk_base = MEM_BASE + 40'h400;
+      brk_limit = MEM_BASE + 40'h7FF;
+      hang_base = MEM_BASE + 40'h800;
+      hang_limit = MEM_BASE + 40'hBFF;
+      viol_b_hang_pct = 30;
+    end
     reset_both(10);
     for (int unsigned c = 0; c < RANDOM_CYCLES; c++) begin
       if (c % 2000 == 0) begin
@@ -1032,6 +1470,16 @@ module tb_biu;
     repeat (20) @(posedge core_clk);
     viol_check("random traffic");
     viol_on = 1'b0;
+    viol_ext_on = 1'b0;
+    if (VIOL != 0) begin
+      $display("random traffic: %0d reads ended without RLAST, %0d writes answered early only,",
+               st_hang_rd, st_hang_wr);
+      $display("  %0d R and %0d B with an ID outside the pool; %0d of the early-only writes %s",
+               st_pool_r, st_pool_b, st_hang_wr_err, "completed with the error flag");
+      if (st_hang_rd == 0 || st_hang_wr == 0 || st_pool_r == 0 || st_pool_b == 0) begin
+        tb_fail("random traffic: a kind of violation of this test was not injected");
+      end
+    end
     for (int c = CAUSE_R_NO_TXN; c <= CAUSE_B_EARLY; c++) begin
       if (st_viol_total[c] == 0) tb_fail($sformatf("no protocol violation of cause %0d", c));
     end
@@ -1045,8 +1493,18 @@ module tb_biu;
     aw_ready_pct = 100;
     w_ready_pct = 100;
     set_rates(50, 100, 100, 70);
+    win_rd_max = 0;
+    win_wr_max = 0;
     repeat (DEEP_CYCLES) @(posedge core_clk);
     wait_idle("deep latency");
+    // After the random phase's violations, every ID is back in the pool
+    if (win_rd_max != NUM_AXI_IDS || win_wr_max != NUM_AXI_IDS) begin
+      tb_fail($sformatf(
+              "deep latency: at most %0d reads and %0d writes outstanding at once",
+              win_rd_max,
+              win_wr_max
+              ));
+    end
     // Phase 3: throughput, no back-pressure, short latency
     phase = PH_TPUT_RD;
     lat_min = 4;
