@@ -9,9 +9,19 @@
 //   6 a write response before the write's data (an extra response for the oldest write
 //     whose data is incomplete; WREADY stays low until it is taken, so the data cannot
 //     complete first; the write's own response follows later).
-// Kinds 2, 5 and 6 are injected in turn, one every EVERY_CORE_CYCLES at the earliest;
-// kind 6 waits for a write whose address has been taken and whose data has not (the
-// slave takes no data before the address).
+// Two forms after which the slave answers nothing more for the transaction (silent):
+//   4 silent: every second line read of a violation region with RLAST missing ends after
+//     its fourth beat, none with RLAST, and no beat follows;
+//   6 silent: the early response is the write's only one (the write is performed when its
+//     data arrives; no B follows); only a line write (a write-back) takes it, whose
+//     failure the core records in mwhbuserr (cause 0), not an uncached store's, which
+//     would be a precise access fault the program does not expect.
+// The bus interface chapter's violation timeout returns the ID (and completes the write
+// as a bus error) 1,025 to 2,048 core cycles later, so the program still ends.
+// Kinds 2, 5, 6 and 6 silent are injected in turn, one every EVERY_CORE_CYCLES at the
+// earliest; kind 6 waits for a write whose address has been taken and whose data has not
+// (the slave takes no data before the address), 6 silent for such a line write for up
+// to EVERY_CORE_CYCLES, then its turn passes.
 // The core must record each in mwhbuserr and raise local interrupt 16; the random test's
 // handler reads and clears mwhbuserr with csrrw, so its value is in the commit trace.
 // Checks at the end of the test: every kind was injected, every kind was reported at
@@ -31,6 +41,9 @@ class wh_tb_axi_violation;
   longint unsigned n_injected[NUM_CAUSES];
   longint unsigned n_reported[NUM_CAUSES];
   protected bit    injected_id[NUM_CAUSES][16];
+  longint unsigned n_silent_reads;   // line reads ended without RLAST, nothing after
+  longint unsigned n_silent_writes;  // writes answered only by an early response
+  protected longint unsigned n_missing;  // line reads with RLAST missing so far
   longint unsigned n_reads;      // mwhbuserr reads seen in the trace
   longint unsigned n_bad;        // reports of a kind or ID never injected
   string           first_bad;
@@ -40,6 +53,9 @@ class wh_tb_axi_violation;
     next_cycle = EVERY_CORE_CYCLES;
     turn = 0;
     n_reads = 0;
+    n_silent_reads = 0;
+    n_silent_writes = 0;
+    n_missing = 0;
     n_bad = 0;
     first_bad = "";
     foreach (n_injected[i]) n_injected[i] = 0;
@@ -50,11 +66,42 @@ class wh_tb_axi_violation;
   // The kind of extra response due now (2, 5 or 6), or 0
   function bit [2:0] due(longint unsigned core_cycle);
     if (!enabled || core_cycle < next_cycle) return 3'd0;
-    case (turn % 3)
+    case (turn % 4)
       0: return C_R_NO_TXN;
       1: return C_B_NO_TXN;
       default: return C_B_EARLY;
     endcase
+  endfunction
+
+  protected function bit silent_turn();
+    return turn % 4 == 3;
+  endfunction
+
+  // Whether the early response due now may go to write t (the oldest whose data is
+  // incomplete): the silent form only to a line write not answered early yet; after
+  // EVERY_CORE_CYCLES without one its turn passes
+  function bit early_ok(wh_tb_axi_txn t, longint unsigned core_cycle);
+    if (!silent_turn()) return 1'b1;
+    if (t.len == 8'd3 && !t.silent) return 1'b1;
+    if (core_cycle >= next_cycle + EVERY_CORE_CYCLES) skip();
+    return 1'b0;
+  endfunction
+
+  // The early response due now goes to write t: in the silent turn it is t's only one
+  function void early_sent(wh_tb_axi_txn t);
+    if (!silent_turn()) return;
+    t.silent = 1'b1;
+    n_silent_writes++;
+  endfunction
+
+  // A line read t whose RLAST is missing: every second one is silent
+  function void missing_read(wh_tb_axi_txn t);
+    if (!enabled) return;
+    n_missing++;
+    if (n_missing % 2 == 0) begin
+      t.silent = 1'b1;
+      n_silent_reads++;
+    end
   endfunction
 
   // Skips a kind that cannot be injected now (no free ID, no write waiting for data)
@@ -103,6 +150,8 @@ class wh_tb_axi_violation;
                          n_injected[c]);
       end
     end
+    if (n_silent_reads == 0) return "no line read without RLAST and silent after was injected";
+    if (n_silent_writes == 0) return "no write answered only by an early response was injected";
     return "";
   endfunction
 
@@ -112,5 +161,7 @@ class wh_tb_axi_violation;
              n_injected[3], n_injected[4], n_injected[5], n_injected[6]);
     $display("tb: AXI violations reported: %0d %0d %0d %0d %0d (%0d mwhbuserr reads)",
              n_reported[2], n_reported[3], n_reported[4], n_reported[5], n_reported[6], n_reads);
+    $display("tb: AXI violations after which the slave is silent: %0d reads, %0d writes",
+             n_silent_reads, n_silent_writes);
   endfunction
 endclass
