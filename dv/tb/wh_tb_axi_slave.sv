@@ -297,6 +297,7 @@ class wh_tb_axi_slave;
         t.violation = regions[i].rlast_break;
       end
     end
+    if (t.violation == wh_tb_axi_violation::C_RLAST_MISSING && viol != null) viol.missing_read(t);
     n_reads++;
     reads.push_back(t);
     if (reads.size() > max_outstanding_reads) max_outstanding_reads = reads.size();
@@ -373,6 +374,7 @@ class wh_tb_axi_slave;
     end else if (t.resp == 2'b00) begin
       perform_write(t);
     end
+    if (t.silent) return;  // answered by its early response only
     t.ready_cycle = clk.core + 64'(cfg.mem_write_latency) + rng.range(0, 64'(cfg.mem_jitter));
     writes.push_back(t);
     if (writes.size() > max_outstanding_writes) max_outstanding_writes = writes.size();
@@ -540,6 +542,7 @@ class wh_tb_axi_slave;
       if (b_cur != null) return;
       // An early response waits for a write whose address is taken and data is not
       if (cause == wh_tb_axi_violation::C_B_EARLY && aw_wait.size() == 0) return;
+      if (cause == wh_tb_axi_violation::C_B_EARLY && !viol.early_ok(aw_wait[0], clk.core)) return;
       if (cause == wh_tb_axi_violation::C_B_NO_TXN) id = free_id(1'b1);
       else id = int'(aw_wait[0].id);
     end
@@ -559,6 +562,7 @@ class wh_tb_axi_slave;
     end else begin
       b_cur = t;
     end
+    if (cause == wh_tb_axi_violation::C_B_EARLY) viol.early_sent(aw_wait[0]);
     viol.injected(cause, 4'(id), clk.core);
   endfunction
 
@@ -571,7 +575,7 @@ class wh_tb_axi_slave;
       vif.cb.rid <= r_cur.id;
       vif.cb.rdata <= r_data_q;
       vif.cb.rresp <= r_cur.resp;
-      vif.cb.rlast <= r_cur.beat == r_cur.beats_sent() - 1;
+      vif.cb.rlast <= r_cur.rlast_of(r_cur.beat);
     end else begin
       vif.cb.rvalid <= 1'b0;
       vif.cb.rid <= '0;

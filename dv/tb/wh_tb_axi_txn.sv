@@ -21,6 +21,8 @@ class wh_tb_axi_txn;
   longint unsigned seq;          // order of the address handshakes
   bit              spurious;     // an injected response with no transaction behind it
   bit [2:0]        violation;    // injected violation (mwhbuserr cause 2 to 6), or 0
+  bit              silent;       // nothing follows the violation: no beat after a missing
+                                 // RLAST, no B after an early response (wh_tb_axi_violation)
 
   function new(bit is_write_arg);
     is_write = is_write_arg;
@@ -28,14 +30,20 @@ class wh_tb_axi_txn;
     resp = 2'b00;
     spurious = 1'b0;
     violation = 3'd0;
+    silent = 1'b0;
   endfunction
 
-  // Beats the slave sends: one more than the burst when RLAST is withheld, two when it
-  // comes early (on the second beat)
+  // Beats the slave sends: one more than the burst when RLAST is withheld (none more when
+  // silent), two when it comes early (on the second beat)
   function int unsigned beats_sent();
     if (violation == 3'd3) return 2;
-    if (violation == 3'd4) return int'(len) + 2;
+    if (violation == 3'd4) return silent ? int'(len) + 1 : int'(len) + 2;
     return int'(len) + 1;
+  endfunction
+
+  // RLAST of beat k: on the last beat sent, never on a silent read with RLAST missing
+  function bit rlast_of(int unsigned k);
+    return k == beats_sent() - 1 && !(violation == 3'd4 && silent);
   endfunction
 
   function bit [63:0] bytes();
