@@ -1546,7 +1546,8 @@ Bus interface
 ``biu`` (core clock), ``biu_async`` (through the asynchronous bridge,
 400/250 MHz) and ``biu_async_reset`` (through the bridge, resets of both
 domains under traffic) run the bus interface against the bench's AXI4 slave
-memory.
+memory; ``biu_viol`` and ``biu_viol_async`` add every protocol violation of
+the slave, directed and at random (BI-10).
 
 .. list-table::
    :header-rows: 1
@@ -1617,6 +1618,42 @@ memory.
        injected kinds and IDs, every kind at least once; the model checks every
        record)
      - passing (both configurations)
+   * - BI-10
+     - Every protocol violation of the slave leaves nothing in use (bus
+       interface chapter, section "Protocol violations of the slave"): the
+       report with the beat's or response's four ID bits, the hit access's
+       completion, the ID's return (drain until ``RLAST`` or the violation
+       timeout of 1,025 to 2,048 cycles; a write answered early completes with
+       its late response or, at the timeout, as a bus error), traffic after it
+     - ``biu_viol`` (core clock), ``biu_viol_async`` (through the bridge): one
+       directed case per kind (R or B for an idle ID and for an ID outside the
+       pool, RLAST early, RLAST missing with a fifth beat and with nothing
+       after, B before the data with the write's own B later and as its only
+       response), each injected with other transactions in flight, then the
+       report check, the requesters' checks of every beat and response, and a
+       pool check (8 reads and 8 writes outstanding at once, within the
+       timeout of the violation); then every kind at random with errors and
+       back-pressure. Every transaction ends within 64 cycles of the slave's
+       last response to it; an ID left without ``RLAST`` is not reused before
+       1,025 cycles; a write answered early only completes with
+       ``wr_resp_err`` no sooner than 1,025 cycles after that response and
+       within 2,048 (plus 300 cycles of crossings and B traffic).
+       ``top_vision_host_axi_violations``, ``top_bringup_min_axi_violations``:
+       the AXI agent also ends every second RLAST-missing read of a violation
+       region after its fourth beat with nothing after, and answers a
+       write-back early with its only response; the program must end and both
+       forms must be injected. Not checked: the exact release cycle (only the
+       bounds above), ``proto_err_more`` timing, exclusive accesses (the unit
+       bench makes none)
+     - passing with the bus interface's rule for protocol violations
+       (``biu_viol``, ``biu_viol_async``, ``biu``, ``biu_async``,
+       ``biu_async_reset`` and ``top_bringup_min_axi_violations`` run on the
+       RTL of that rule: early-only writes completed 1,061 to 2,019 and 1,046
+       to 2,048 cycles after their response, IDs left without ``RLAST``
+       reissued 1,089 to 2,049 and 1,047 to 2,048 cycles after; at the top
+       level 2 silent reads and 11 silent write-backs); on the RTL before the
+       rule ``biu_viol`` and ``biu_viol_async`` fail (a read ID kept for good).
+       ``top_vision_host_axi_violations`` not run with the silent forms.
    * - BI-09
      - Critical-beat-first line refills (WRAP) with early restart
      - ``biu`` (wrapping order checked per beat), ``icache_vision_host``
@@ -1632,6 +1669,31 @@ memory.
        ``top_vision_host_random_axi_errors`` (back-pressure on every channel).
        The directed programs run without back-pressure.
      - passing (both configurations)
+
+Deliberate test faults of BI-10 (one-line changes applied by hand to a copy of
+the bus interface, never to the product; each run against ``biu_viol``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Fault (``wh_biu``)
+     - Old text and new text
+     - Result
+   * - The violation timeout never ends a drain (an ID left without
+       ``RLAST`` is never returned)
+     - ``rd_drain_end = viol_tick ? (rd_drain_q & rd_drain_aged_q) : '0``;
+       ``rd_drain_end = '0``
+     - caught: the pool check after the directed case "RLAST missing, no beat
+       after" finds 7 reads outstanding at most
+   * - A drain ends at the first timeout tick (0 to 1,024 cycles)
+     - as above; ``rd_drain_end = viol_tick ? rd_drain_q : '0``
+     - caught: ARID 0 reused 879 cycles after its burst ended without
+       ``RLAST``
+   * - A write completed by the timeout carries no error
+     - ``wr_resp_err_q <= !axi.b_valid || axi.b_resp[1]``;
+       ``wr_resp_err_q <= axi.b_valid && axi.b_resp[1]``
+     - caught: a write answered early only completed without ``wr_resp_err``
 
 Performance monitor and trace
 -----------------------------

@@ -370,6 +370,10 @@ module tb_biu;
   longint unsigned st_pool_r;  // extra beats and responses with an ID outside the pool
   longint unsigned st_pool_b;
   int unsigned st_hang_wr_err;  // hung writes that completed with the error flag
+  longint unsigned st_hang_wr_lat_min;  // cycles from the early-only response to completion
+  longint unsigned st_hang_wr_lat_max;
+  longint unsigned st_hang_rd_reuse_min;  // cycles from a beat without RLAST to the ID's AR
+  longint unsigned st_hang_rd_reuse_max;
   bit axi_rd_busy[NUM_AXI_IDS];
   bit axi_wr_busy[NUM_AXI_IDS];
   int unsigned axi_rd_count;
@@ -426,6 +430,10 @@ module tb_biu;
     st_pool_b = 0;
     st_hang_wr_err = 0;
     last_hang_at = 0;
+    st_hang_wr_lat_min = '1;
+    st_hang_wr_lat_max = 0;
+    st_hang_rd_reuse_min = '1;
+    st_hang_rd_reuse_max = 0;
     win_rd_max = 0;
     win_wr_max = 0;
   end
@@ -670,6 +678,12 @@ module tb_biu;
                     ));
           end
           st_hang_wr_err++;
+          if (cycle - dc_wr_hang_b_at[id] < st_hang_wr_lat_min) begin
+            st_hang_wr_lat_min = cycle - dc_wr_hang_b_at[id];
+          end
+          if (cycle - dc_wr_hang_b_at[id] > st_hang_wr_lat_max) begin
+            st_hang_wr_lat_max = cycle - dc_wr_hang_b_at[id];
+          end
           for (int b = 0; b < int'(txn_beats(t)); b++) begin
             ref_mem[64'(txn_beat_addr(t, b)>>4)] = read_beat(txn_beat_addr(t, b));
           end
@@ -884,6 +898,12 @@ module tb_biu;
                   cycle - r_hang_at[id],
                   "before the violation timeout"
                   ));
+        end
+        if (r_hang_at[id] != 0 && cycle - r_hang_at[id] < st_hang_rd_reuse_min) begin
+          st_hang_rd_reuse_min = cycle - r_hang_at[id];
+        end
+        if (r_hang_at[id] != 0 && cycle - r_hang_at[id] > st_hang_rd_reuse_max) begin
+          st_hang_rd_reuse_max = cycle - r_hang_at[id];
         end
         r_hang_at[id] = 0;
         axi_rd_busy[id] = 1'b1;
@@ -1562,6 +1582,12 @@ module tb_biu;
     end
     if (st_ooo == 0 || u_mem.stat_interleaved == 0) tb_fail("no out-of-order or interleaved");
     if (ASYNC == 0 && st_sys_ready_block == 0) tb_fail("sys_ready never held a request");
+    if (VIOL != 0) begin
+      $display("violation timeout: early-only writes complete %0d..%0d cycles after %s",
+               st_hang_wr_lat_min, st_hang_wr_lat_max, "their response");
+      $display("violation timeout: IDs left without RLAST reissued %0d..%0d cycles after",
+               st_hang_rd_reuse_min, st_hang_rd_reuse_max);
+    end
     if (rd_rate < TPUT_TARGET) tb_fail($sformatf("read throughput %0.3f", rd_rate));
     if (wr_rate < TPUT_TARGET) tb_fail($sformatf("write throughput %0.3f", wr_rate));
     $display("TEST PASSED");
