@@ -14,6 +14,7 @@ rtl/if/wh_csr_status_if.sv
 -f rtl/dcache/wh_dcache.f
 -f rtl/biu/wh_biu.f
 dv/assert/wh_dcache_chk.sv
+dv/assert/wh_biu_chk.sv
 dv/unit/common/tb_common_pkg.sv
 dv/unit/biu/tb_axi_mem_pkg.sv
 dv/unit/biu/tb_axi_mem.sv
