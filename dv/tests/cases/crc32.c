@@ -49,6 +49,7 @@ static unsigned int crc_table(const unsigned char *p, unsigned long n)
 int main(void)
 {
   static const unsigned char check_msg[9] = {'1', '2', '3', '4', '5', '6', '7', '8', '9'};
+  wh_perf_counters_start();
   for (unsigned int i = 0; i < 256; i++) {
     unsigned int c = i;
     for (int k = 0; k < 8; k++) {
@@ -75,5 +76,6 @@ int main(void)
   for (int r = 0; r < CRC_PASSES; r++) {
     WH_CHECK(3 + r, result[r] == reference);
   }
+  wh_perf_counters_stop();
   return 0;
 }

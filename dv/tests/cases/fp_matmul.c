@@ -50,6 +50,7 @@ static unsigned int float_bits(float f)
 
 int main(void)
 {
+  wh_perf_counters_start();
   for (int i = 0; i < DIM; i++) {
     for (int k = 0; k < DIM; k++) {
       mat_a[i][k] = (float)((i - 7) + 2 * k);
@@ -73,5 +74,6 @@ int main(void)
       WH_CHECK(0x1000 + i * DIM + j, float_bits(mat_c[i][j]) == float_bits((float)expect));
     }
   }
+  wh_perf_counters_stop();
   return 0;
 }

@@ -31,6 +31,7 @@ static unsigned int lcg_next(void)
 
 int main(void)
 {
+  wh_perf_counters_start();
   lcg_state = LCG_SEED;
   for (int i = 0; i < LIST_NODES; i++) {
     order[i] = (unsigned short)i;
@@ -66,5 +67,6 @@ int main(void)
     WH_CHECK(1 + 2 * r, pass_count[r] == LIST_NODES);
     WH_CHECK(2 + 2 * r, pass_sum[r] == (long)LIST_NODES * (LIST_NODES - 1) / 2);
   }
+  wh_perf_counters_stop();
   return 0;
 }

@@ -31,6 +31,7 @@ static void matmul(void)
 
 int main(void)
 {
+  wh_perf_counters_start();
   for (int i = 0; i < DIM; i++) {
     for (int k = 0; k < DIM; k++) {
       mat_a[i][k] = (i - 7) + 2 * k;
@@ -53,5 +54,6 @@ int main(void)
       WH_CHECK(1 + i * DIM + j, mat_c[i][j] == expect);
     }
   }
+  wh_perf_counters_stop();
   return 0;
 }

@@ -66,10 +66,10 @@ main:
   csrw mtvec, t0
 
   # mcountinhibit write mask.
-  li t0, 0x7FD
+  li t0, WH_MCOUNTINHIBIT_WRITE_MASK
   csrw mcountinhibit, t0
   csrr t1, mcountinhibit
-  WH_EXPECT t1, 0x7FD
+  WH_EXPECT t1, WH_MCOUNTINHIBIT_WRITE_MASK
 
   # Event selectors.
   .irp n, 3, 4, 5, 6, 7, 8, 9, 10
@@ -127,7 +127,7 @@ main:
   csrr t3, minstret
   sub t4, t3, t1
   WH_EXPECT t4, 4
-  li t0, 4
+  li t0, WH_MCOUNTINHIBIT_IR
   csrw mcountinhibit, t0
   li t0, 2000
   csrw minstret, t0
@@ -138,13 +138,13 @@ main:
   csrw mcountinhibit, zero
 
   # Counter-enable write masks.
-  li t0, 0x7FF
+  li t0, WH_MCOUNTEREN_WRITE_MASK
   csrw mcounteren, t0
   csrr t1, mcounteren
-  WH_EXPECT t1, 0x7FF
+  WH_EXPECT t1, WH_MCOUNTEREN_WRITE_MASK
   csrw scounteren, t0
   csrr t1, scounteren
-  WH_EXPECT t1, 0x7FF
+  WH_EXPECT t1, WH_MCOUNTEREN_WRITE_MASK
 
   # S-mode with mcounteren = 0: every counter read is illegal.
   csrw mcounteren, zero
@@ -163,7 +163,7 @@ s_part:
 
 m_part2:
   # S-mode with mcounteren = 0x7FF: all legal but hpmcounter11.
-  li t0, 0x7FF
+  li t0, WH_MCOUNTEREN_WRITE_MASK
   csrw mcounteren, t0
   la t0, s_part2
   j enter_s
@@ -190,10 +190,10 @@ u_part:
   j to_s
 
 s_part3:
-  li t0, 0x5
+  li t0, WH_MCOUNTEREN_CY | WH_MCOUNTEREN_IR
   csrw scounteren, t0
   csrr t1, scounteren
-  WH_EXPECT t1, 0x5
+  WH_EXPECT t1, WH_MCOUNTEREN_CY | WH_MCOUNTEREN_IR
   la t0, u_part2
   csrw sepc, t0
   li t0, 0x100
@@ -210,9 +210,9 @@ u_part2:
 
 m_part3:
   # mcounteren gates U-mode as well: IR off in mcounteren, on in scounteren.
-  li t0, 0x7FB
+  li t0, WH_MCOUNTEREN_WRITE_MASK & ~WH_MCOUNTEREN_IR
   csrw mcounteren, t0
-  li t0, 0x7FF
+  li t0, WH_MCOUNTEREN_WRITE_MASK
   csrw scounteren, t0
   la t0, u_part3
   csrw mepc, t0

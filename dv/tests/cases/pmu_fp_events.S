@@ -34,15 +34,11 @@
 #include "wh_sv39.h"
 
 #define N_ROUNDS 2
-#define MINH 0x4000000000000000
-#define SINH 0x2000000000000000
-#define UINH 0x1000000000000000
-#define U_ONLY (MINH | SINH)
-#define M_ONLY (SINH | UINH)
+/* Mode filters of a selector: count in U-mode only, in M-mode only */
+#define U_ONLY (WH_MHPMEVENT_MINH | WH_MHPMEVENT_SINH)
+#define M_ONLY (WH_MHPMEVENT_SINH | WH_MHPMEVENT_UINH)
 #define PTE_U 0x10
 #define MIP_SSIP 0x2
-/* mcountinhibit: the eight programmable counters */
-#define HPM_BITS 0x7F8
 /* Lines of the miss sweep: MISS_LINES lines 4 KiB apart, in MISS_SETS sets */
 #define MISS_LINES 24
 #define MISS_SETS 4
@@ -56,7 +52,7 @@
 main:
   la t0, m_trap
   csrw mtvec, t0
-  li t0, HPM_BITS
+  li t0, WH_MCOUNTINHIBIT_HPM_ALL
   csrw mcountinhibit, t0
   csrw mcounteren, zero
   csrw scounteren, zero
@@ -144,7 +140,7 @@ round_start:
   mret
 
 round_end:
-  li t0, HPM_BITS
+  li t0, WH_MCOUNTINHIBIT_HPM_ALL
   csrs mcountinhibit, t0
   la t0, round_idx
   ld a0, 0(t0)
@@ -333,8 +329,14 @@ u_work:
   .balign 8
 /* mhpmevent3..10 of each round */
 pmu_rounds:
-  .dword 94, 95, 96, 97, 98, 2, 8, 68
-  .dword U_ONLY | 94, U_ONLY | 95, U_ONLY | 98, M_ONLY | 98, 3, 9, 69, 1
+  /* round 0 */
+  .dword WH_EVENT_FP_ISSUED, WH_EVENT_FP_PAIRS_FORMED, WH_EVENT_FP_PAIR_REFUSED_SOURCES
+  .dword WH_EVENT_STALL_NO_FP_PHYS_REG, WH_EVENT_FP_INSNS_RETIRED, WH_EVENT_INSNS_RETIRED
+  .dword WH_EVENT_PAIRS_FORMED, WH_EVENT_LOADS_RETIRED
+  /* round 1 */
+  .dword U_ONLY | WH_EVENT_FP_ISSUED, U_ONLY | WH_EVENT_FP_PAIRS_FORMED
+  .dword U_ONLY | WH_EVENT_FP_INSNS_RETIRED, M_ONLY | WH_EVENT_FP_INSNS_RETIRED
+  .dword WH_EVENT_INSNS_ISSUED, WH_EVENT_PAIRS_RETIRED, WH_EVENT_STORES_RETIRED, WH_EVENT_CYCLES
 
   .data
   .balign 8

@@ -35,6 +35,7 @@ static void insertion_sort(int *v, int n)
 
 int main(void)
 {
+  wh_perf_counters_start();
   long sum_in = 0;
   long squares_in = 0;
   unsigned int xor_in = 0;
@@ -65,5 +66,6 @@ int main(void)
   WH_CHECK(2, sum_out == sum_in);
   WH_CHECK(3, squares_out == squares_in);
   WH_CHECK(4, xor_out == xor_in);
+  wh_perf_counters_stop();
   return 0;
 }

@@ -26,13 +26,9 @@
 #define MSTATUS_MIE 0x8
 #define MSTATUS_MPP 0x1800
 #define MSTATUS_MPP_S 0x0800
-#define MIP_LCOFIP 0x2000
-#define EV_OF_BITS 0xF0000000000000FF
-#define EV_OF 0x8000000000000000
-#define EV_MINH 0x4000000000000000
-#define EV_SINH 0x2000000000000000
-#define EV_INSN_RETIRED 2
-#define CAUSE_LCOFI 0x800000000000000D
+/* mhpmcounter3's overflow flag in scountovf and its enable bit in mcounteren */
+#define HPM3_OF WH_SCOUNTOVF_OF(3)
+#define HPM3_EN WH_MCOUNTEREN_HPM(3)
 
   .text
   .globl main
@@ -45,32 +41,32 @@ main:
   # Every counter enabled for S (this QEMU also applies mcounteren to scountovf
   # read in M-mode, which the architecture does not: M-mode reads of scountovf
   # are made with the bits enabled)
-  li t0, 0x7FF
+  li t0, WH_MCOUNTEREN_WRITE_MASK
   csrw mcounteren, t0
 
   # OF, MINH, SINH, UINH and EVENT read back; OF seen in scountovf. (Bits 57:8
   # read 0 on the core; the architecture leaves their width to the
   # implementation, so the program does not write them.)
-  li t0, EV_OF_BITS & ~0xAA
+  li t0, WH_MHPMEVENT_WRITE_MASK & ~0xAA
   csrw mhpmevent3, t0
   csrr t1, mhpmevent3
-  WH_EXPECT t1, EV_OF_BITS & ~0xAA
+  WH_EXPECT t1, WH_MHPMEVENT_WRITE_MASK & ~0xAA
   csrr t1, scountovf
-  andi t1, t1, 0x8
-  WH_EXPECT t1, 0x8
+  andi t1, t1, HPM3_OF
+  WH_EXPECT t1, HPM3_OF
   csrw mhpmevent3, zero
   csrr t1, mhpmevent3
   WH_EXPECT t1, 0
   csrr t1, scountovf
-  andi t1, t1, 0x8
+  andi t1, t1, HPM3_OF
   WH_EXPECT t1, 0
 
   # LCOFI delegated to S; S may read every counter.
-  li t0, MIP_LCOFIP
+  li t0, WH_MIP_LCOFIP
   csrs mideleg, t0
   csrr t1, mideleg
   and t1, t1, t0
-  WH_EXPECT t1, MIP_LCOFIP
+  WH_EXPECT t1, WH_MIP_LCOFIP
   csrs mie, t0
   la t0, s_handler
   csrw stvec, t0
@@ -78,7 +74,7 @@ main:
   csrc mstatus, t0
 
   # mhpmcounter3: retired instructions outside M, 20 before the overflow.
-  li t0, EV_MINH | EV_INSN_RETIRED
+  li t0, WH_MHPMEVENT_MINH | WH_EVENT_INSNS_RETIRED
   csrw mhpmevent3, t0
   li t0, -20
   csrw mhpmcounter3, t0
@@ -93,7 +89,7 @@ s_overflow:
   # when the counter is read; the read changes nothing on the core)
   csrr s5, hpmcounter3
   csrr s2, sip
-  li t0, MIP_LCOFIP
+  li t0, WH_MIP_LCOFIP
   and s2, s2, t0
   csrsi sstatus, MSTATUS_SIE
 s_lcofi_epc:
@@ -101,41 +97,41 @@ s_lcofi_epc:
   ecall
   # M-mode again (the S ecall is not delegated).
 m_after_overflow:
-  WH_EXPECT s2, MIP_LCOFIP
+  WH_EXPECT s2, WH_MIP_LCOFIP
   ld t1, s_rec_n
   WH_EXPECT t1, 1
   ld t1, s_rec_cause
-  li t2, CAUSE_LCOFI
+  li t2, WH_MCAUSE_INTERRUPT | WH_IRQ_LCOFI
   WH_EXPECT_REG t1, t2
   ld t1, s_rec_epc
   la t2, s_lcofi_epc
   WH_EXPECT_REG t1, t2
   ld t1, s_rec_ovf
-  andi t1, t1, 0x8
-  WH_EXPECT t1, 0x8
+  andi t1, t1, HPM3_OF
+  WH_EXPECT t1, HPM3_OF
   # LCOFIP was cleared by the handler; OF stays set until M clears it.
   csrr t1, mip
-  li t0, MIP_LCOFIP
+  li t0, WH_MIP_LCOFIP
   and t1, t1, t0
   WH_EXPECT t1, 0
   csrr t1, mhpmevent3
   srli t1, t1, 63
   WH_EXPECT t1, 1
   csrr t1, scountovf
-  andi t1, t1, 0x8
-  WH_EXPECT t1, 0x8
+  andi t1, t1, HPM3_OF
+  WH_EXPECT t1, HPM3_OF
 
   # scountovf in S with mcounteren bit 3 clear: bit 3 reads 0.
-  li t0, 0x8
+  li t0, HPM3_EN
   csrc mcounteren, t0
   WH_ENTER MSTATUS_MPP_S, s_masked
 s_masked:
   csrr s3, scountovf
   ecall
 m_after_masked:
-  andi t1, s3, 0x8
+  andi t1, s3, HPM3_OF
   WH_EXPECT t1, 0
-  li t0, 0x7FF
+  li t0, WH_MCOUNTEREN_WRITE_MASK
   csrw mcounteren, t0
   csrw mhpmevent3, zero
 
@@ -152,7 +148,7 @@ m_after_u_ill:
   WH_EXPECT t1, 0
 
   # mhpmcounter4 counts only U-mode instructions (MINH and SINH set).
-  li t0, EV_MINH | EV_SINH | EV_INSN_RETIRED
+  li t0, WH_MHPMEVENT_MINH | WH_MHPMEVENT_SINH | WH_EVENT_INSNS_RETIRED
   csrw mhpmevent4, t0
   csrw mhpmcounter4, zero
   WH_ENTER 0, u_loop
@@ -227,7 +223,7 @@ s_handler:
   addi t0, t0, 1
   la t1, s_rec_n
   sd t0, 0(t1)
-  li t0, MIP_LCOFIP
+  li t0, WH_MIP_LCOFIP
   csrc sip, t0
   sret
 

@@ -24,7 +24,6 @@
  * Translation is off. QEMU cannot run this program (see programs.mk).
  */
 #include "wh_test.h"
-#include "wh_trig.h"
 
 /* 32-bit instructions only: the S-mode handler skips a breakpoint's instruction by 4
  * bytes. */
@@ -34,14 +33,15 @@
 #define MSTATUS_MPP 0x1800
 #define MSTATUS_MPP_S 0x0800
 
-/* Trigger n: tdata2 = address of label (plus off), tdata1 = ctl. */
+/* Trigger n: tdata2 = address of label (plus off), tdata1 = an mcontrol6 with the fields
+ * ctl. */
 .macro ARM n, ctl, label, off
   li t0, \n
   csrw tselect, t0
   la t0, \label
   addi t0, t0, \off
   csrw tdata2, t0
-  li t0, \ctl
+  li t0, WH_TDATA1_TYPE_MCONTROL6 | \ctl
   csrw tdata1, t0
 .endm
 
@@ -79,40 +79,42 @@ main:
 
   # Trigger registers.
   csrr t1, tinfo
-  WH_EXPECT t1, 0x01008040
-  li t0, 3
+  WH_EXPECT t1, WH_TINFO_VALUE
+  li t0, WH_TRIGGERS - 1
   csrw tselect, t0
-  li t0, 4
+  li t0, WH_TRIGGERS
   csrw tselect, t0
   csrr t1, tselect
-  WH_EXPECT t1, 3
+  WH_EXPECT t1, WH_TRIGGERS - 1
   .irp n, 0, 1, 2, 3
   li t0, \n
   csrw tselect, t0
   csrr t1, tdata1
-  WH_EXPECT t1, T_DISABLED
+  WH_EXPECT t1, WH_TDATA1_TYPE_DISABLED
   csrr t1, tdata2
   WH_EXPECT t1, 0
   .endr
   csrw tselect, zero
-  li t0, T_MC6 | T_DMODE | T_ACT_DEBUG | T_M | T_EXEC
+  li t0, WH_TDATA1_TYPE_MCONTROL6 | WH_TDATA1_DMODE | WH_MCONTROL6_ACTION_DEBUG_MODE | \
+    WH_MCONTROL6_M | WH_MCONTROL6_EXECUTE
   csrw tdata1, t0
   csrr t1, tdata1
-  WH_EXPECT t1, T_MC6 | T_M | T_EXEC
-  li t0, T_MC6 | (5 << 7) | T_CHAIN | T_S | T_LOAD
+  WH_EXPECT t1, WH_TDATA1_TYPE_MCONTROL6 | WH_MCONTROL6_M | WH_MCONTROL6_EXECUTE
+  li t0, WH_TDATA1_TYPE_MCONTROL6 | WH_MCONTROL6_MATCH(5) | WH_MCONTROL6_CHAIN | \
+    WH_MCONTROL6_S | WH_MCONTROL6_LOAD
   csrw tdata1, t0
   csrr t1, tdata1
-  WH_EXPECT t1, T_MC6 | T_CHAIN | T_S | T_LOAD
-  li t0, (3 << 60) | T_M | T_EXEC
+  WH_EXPECT t1, WH_TDATA1_TYPE_MCONTROL6 | WH_MCONTROL6_CHAIN | WH_MCONTROL6_S | WH_MCONTROL6_LOAD
+  li t0, WH_TDATA1_TYPE(3) | WH_MCONTROL6_M | WH_MCONTROL6_EXECUTE
   csrw tdata1, t0
   csrr t1, tdata1
-  WH_EXPECT t1, T_DISABLED
+  WH_EXPECT t1, WH_TDATA1_TYPE_DISABLED
   li t0, 1
   csrw tselect, t0
-  li t0, T_MC6 | T_CHAIN | T_U | T_STORE
+  li t0, WH_TDATA1_TYPE_MCONTROL6 | WH_MCONTROL6_CHAIN | WH_MCONTROL6_U | WH_MCONTROL6_STORE
   csrw tdata1, t0
   csrr t1, tdata1
-  WH_EXPECT t1, T_MC6 | T_U | T_STORE
+  WH_EXPECT t1, WH_TDATA1_TYPE_MCONTROL6 | WH_MCONTROL6_U | WH_MCONTROL6_STORE
   li t0, -1
   csrw tdata3, t0
   csrr t1, tdata3
@@ -122,7 +124,7 @@ main:
 
   # Execute trigger in U-mode, taken in M.
   li s1, 0
-  ARM 0, T_MC6 | T_U | T_EXEC, u1_tgt, 0
+  ARM 0, WH_MCONTROL6_U | WH_MCONTROL6_EXECUTE, u1_tgt, 0
   WH_ENTER 0, u1_start
 u1_start:
   addi s1, s1, 10
@@ -140,7 +142,7 @@ m_after_u1:
   li t0, 1 << 3
   csrw medeleg, t0
   li s1, 0
-  ARM 0, T_MC6 | T_U | T_EXEC, u2_tgt, 0
+  ARM 0, WH_MCONTROL6_U | WH_MCONTROL6_EXECUTE, u2_tgt, 0
   WH_ENTER 0, u2_start
 u2_start:
   addi s1, s1, 10
@@ -155,7 +157,7 @@ m_after_u2:
   csrw medeleg, zero
 
   # Load watchpoint over buf + 16 .. buf + 31 (NAPOT), S-mode, taken in M.
-  ARM 0, T_MC6 | T_NAPOT | T_S | T_LOAD, buf, 16 + 7
+  ARM 0, WH_MCONTROL6_MATCH_NAPOT | WH_MCONTROL6_S | WH_MCONTROL6_LOAD, buf, 16 + 7
   li a3, 0
   WH_ENTER MSTATUS_MPP_S, s3_start
 s3_start:
@@ -178,8 +180,8 @@ m_after_s3:
   # delegated to S.
   li t0, 1 << 3
   csrw medeleg, t0
-  ARM 0, T_MC6 | T_GE | T_CHAIN | T_U | T_STORE, buf, 32
-  ARM 1, T_MC6 | T_LT | T_U | T_STORE, buf, 48
+  ARM 0, WH_MCONTROL6_MATCH_GE | WH_MCONTROL6_CHAIN | WH_MCONTROL6_U | WH_MCONTROL6_STORE, buf, 32
+  ARM 1, WH_MCONTROL6_MATCH_LT | WH_MCONTROL6_U | WH_MCONTROL6_STORE, buf, 48
   WH_ENTER 0, u4_start
 u4_start:
   la t4, buf
@@ -208,7 +210,7 @@ m_after_u4:
   # An M-mode execute trigger fires only with mstatus.MIE = 1.
   li s1, 0
   csrci mstatus, MSTATUS_MIE
-  ARM 0, T_MC6 | T_M | T_EXEC, m5_tgt, 0
+  ARM 0, WH_MCONTROL6_M | WH_MCONTROL6_EXECUTE, m5_tgt, 0
   li s2, 0
 m5_loop:
 m5_tgt:
@@ -233,7 +235,7 @@ m5_done:
   call pair_loop
   li a0, 0
   li t3, 16
-  li t0, 9
+  li t0, WH_EVENT_PAIRS_RETIRED
   csrw mhpmevent3, t0
   csrr s5, mhpmcounter3
   call pair_loop
@@ -247,7 +249,7 @@ m5_done:
   WH_FAIL_HERE
 1:
   csrsi mstatus, MSTATUS_MIE
-  ARM 0, T_MC6 | T_M | T_EXEC, pair_tail, 0
+  ARM 0, WH_MCONTROL6_M | WH_MCONTROL6_EXECUTE, pair_tail, 0
   la t0, pair_probe
   sd zero, 0(t0)
   li t3, 1
@@ -259,7 +261,7 @@ m5_done:
   WH_EXPECT t1, 17 * 1000 + 116
   WH_EXPECT a1, 117
   csrsi mstatus, MSTATUS_MIE
-  ARM 0, T_MC6 | T_M | T_EXEC, pair_head, 0
+  ARM 0, WH_MCONTROL6_M | WH_MCONTROL6_EXECUTE, pair_head, 0
   li t3, 1
   call pair_loop
   csrci mstatus, MSTATUS_MIE

@@ -24,7 +24,6 @@
  * program (see programs.mk).
  */
 #include "wh_test.h"
-#include "wh_trig.h"
 
   .option norvc
 
@@ -37,7 +36,7 @@
   la t0, \label
   addi t0, t0, \off
   csrw tdata2, t0
-  li t0, \ctl | T_MC6 | T_M
+  li t0, \ctl | WH_TDATA1_TYPE_MCONTROL6 | WH_MCONTROL6_M
   csrw tdata1, t0
 .endm
 
@@ -87,8 +86,8 @@ main:
 
   # Execute + execute: PC >= x1_tgt (chained) and PC < x1_tgt + 4.
   li s1, 0
-  ARM 0, T_EXEC | T_GE | T_CHAIN, x1_tgt, 0
-  ARM 1, T_EXEC | T_LT, x1_tgt, 4
+  ARM 0, WH_MCONTROL6_EXECUTE | WH_MCONTROL6_MATCH_GE | WH_MCONTROL6_CHAIN, x1_tgt, 0
+  ARM 1, WH_MCONTROL6_EXECUTE | WH_MCONTROL6_MATCH_LT, x1_tgt, 4
   addi s1, s1, 10
 x1_tgt:
   addi s1, s1, 1
@@ -96,8 +95,8 @@ x1_tgt:
   WH_EXPECT s1, 11
 
   # Load + load: buf + 8 <= address < buf + 16.
-  ARM 0, T_LOAD | T_GE | T_CHAIN, buf, 8
-  ARM 1, T_LOAD | T_LT, buf, 16
+  ARM 0, WH_MCONTROL6_LOAD | WH_MCONTROL6_MATCH_GE | WH_MCONTROL6_CHAIN, buf, 8
+  ARM 1, WH_MCONTROL6_LOAD | WH_MCONTROL6_MATCH_LT, buf, 16
   ld a1, 0(t4)
   ld a2, 16(t4)
   li a3, 0x77
@@ -111,8 +110,8 @@ l2_load:
   WH_EXPECT a2, 0x3333
 
   # Store + store on the second pair: address = buf + 24, NAPOT buf .. buf + 63.
-  ARM 2, T_STORE | T_CHAIN, buf, 24
-  ARM 3, T_STORE | T_NAPOT, buf, 31
+  ARM 2, WH_MCONTROL6_STORE | WH_MCONTROL6_CHAIN, buf, 24
+  ARM 3, WH_MCONTROL6_STORE | WH_MCONTROL6_MATCH_NAPOT, buf, 31
   PROBE buf, 24
   li a3, 0x99
   sd a3, 32(t4)
@@ -131,8 +130,8 @@ s3_store:
 
   # Execute + load: the load at x4_load (PC, chained) to buf + 40 (load); the first
   # pass reads buf + 0.
-  ARM 0, T_EXEC | T_CHAIN, x4_load, 0
-  ARM 1, T_LOAD, buf, 40
+  ARM 0, WH_MCONTROL6_EXECUTE | WH_MCONTROL6_CHAIN, x4_load, 0
+  ARM 1, WH_MCONTROL6_LOAD, buf, 40
   ld a1, 40(t4)
   mv t5, t4
   li s2, 2
@@ -148,8 +147,8 @@ x4_load:
 
   # Load + execute (the load match on the chained trigger): the same structure with the
   # load at x5_load and address buf + 48.
-  ARM 0, T_LOAD | T_CHAIN, buf, 48
-  ARM 1, T_EXEC, x5_load, 0
+  ARM 0, WH_MCONTROL6_LOAD | WH_MCONTROL6_CHAIN, buf, 48
+  ARM 1, WH_MCONTROL6_EXECUTE, x5_load, 0
   ld a1, 48(t4)
   mv t5, t4
   li s2, 2
@@ -165,8 +164,8 @@ x5_load:
 
   # Execute + store on the second pair: the store at x6_store to buf + 56; a store to
   # buf + 56 at another PC writes, a store at x6_store to buf + 8 does not fire.
-  ARM 2, T_EXEC | T_CHAIN, x6_store, 0
-  ARM 3, T_STORE, buf, 56
+  ARM 2, WH_MCONTROL6_EXECUTE | WH_MCONTROL6_CHAIN, x6_store, 0
+  ARM 3, WH_MCONTROL6_STORE, buf, 56
   PROBE buf, 56
   li a3, 0x5a
   sd a3, 56(t4)
@@ -188,8 +187,8 @@ x6_store:
   WH_EXPECT t1, 0xa5
 
   # Execute + AMO: amoadd.d at x7_amo (PC, chained) to buf + 16 (store match).
-  ARM 0, T_EXEC | T_CHAIN, x7_amo, 0
-  ARM 1, T_STORE, buf, 16
+  ARM 0, WH_MCONTROL6_EXECUTE | WH_MCONTROL6_CHAIN, x7_amo, 0
+  ARM 1, WH_MCONTROL6_STORE, buf, 16
   PROBE buf, 16
   addi t5, t4, 16
   li a3, 5

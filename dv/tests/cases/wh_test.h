@@ -8,6 +8,9 @@
  * instruction stream never depends on the timing of the UART model.
  * wh_exit (crt0.S) prints PASS or FAIL and writes the finisher; fail codes are
  * case numbers (1..0xEFFF) or 0xF000 + mcause for an unexpected trap.
+ * The core's CSR numbers, event numbers and fields come from the register header
+ * sw/wh_core_regs.h (-I sw), and the C programs' counter setup from the driver
+ * sw/wh_pmu.h (wh_pmu.c, linked into the programs that call it: PROG_PMU_NAMES).
  */
 #ifndef WH_TEST_H
 #define WH_TEST_H
@@ -18,10 +21,11 @@
 #define WH_UART_ADDR 0x10000000
 #define WH_TRAP_FAIL_BASE 0xF000
 
-/* Custom machine control CSR of the core (not present on QEMU). */
-#define WH_CSR_MWHCTL 0x7C0
+#include "wh_core_regs.h"
 
 #ifndef __ASSEMBLER__
+
+#include "wh_pmu.h"
 
 void wh_exit(long code) __attribute__((noreturn));
 
@@ -79,6 +83,45 @@ static inline void wh_perf_mark(int slot)
   if (slot != 0) {
     wh_perf_hpm(12);
   }
+}
+
+/* Events of a measured region on mhpmcounter3..10, as crt0.S selects them: the five
+ * top-down slot classes (81..85), then the misprediction restarts whose correct-path fetch
+ * hit, their cycles and those over 14 cycles (88..90); a program built with WH_FP counts
+ * FP pairs formed (95), FP instructions issued (94) and F and D instructions retired
+ * (98) instead of 88..90. wh_perf_counters_start() programs them with the driver (every
+ * counter zeroed, no mode inhibited) and starts them, before the region's first mark;
+ * wh_perf_counters_stop() stops them after its last mark. Neither reads a counter. */
+static inline void wh_perf_counters_set(struct wh_pmu_set *set)
+{
+  set->count = WH_PMU_COUNTERS;
+  for (int c = 0; c < WH_TOPDOWN_CLASSES; c++) {
+    set->selector[c] = WH_TOPDOWN_EVENT(c);
+  }
+#ifdef WH_FP
+  set->selector[5] = WH_EVENT_FP_PAIRS_FORMED;
+  set->selector[6] = WH_EVENT_FP_ISSUED;
+  set->selector[7] = WH_EVENT_FP_INSNS_RETIRED;
+#else
+  set->selector[5] = WH_EVENT_RESTARTS_HIT;
+  set->selector[6] = WH_EVENT_RESTART_CYCLES_HIT;
+  set->selector[7] = WH_EVENT_RESTARTS_HIT_OVER_14;
+#endif
+}
+
+static inline void wh_perf_counters_start(void)
+{
+  struct wh_pmu_set set;
+  wh_perf_counters_set(&set);
+  wh_pmu_program(&set);
+  wh_pmu_start(&set);
+}
+
+static inline void wh_perf_counters_stop(void)
+{
+  struct wh_pmu_set set;
+  wh_perf_counters_set(&set);
+  wh_pmu_stop(&set);
 }
 
 #define WH_CHECK(code, cond) \
