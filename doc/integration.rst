@@ -907,3 +907,22 @@ burst whose ``RLAST`` was missing, or never answers a write whose early
 response was dropped, keeps that ID in use: the pool then has one ID less,
 and a write that never completes stalls the write-back or the uncached store
 that waits for it.
+
+Software interface
+------------------
+
+``sw/`` holds what firmware needs to use the core's own registers: the register
+header ``sw/wh_core_regs.h`` (C and assembly; CSR numbers of the custom CSRs
+``mwhctl`` and ``mwhbuserr`` and of the counter, Sscofpmf and trigger CSRs, their
+fields, the bus-error causes, every performance event number and the top-down
+classes, hand-written from the registers chapter) and a freestanding driver
+``sw/wh_pmu.h`` and ``sw/wh_pmu.c`` (no C library) that programs, starts, stops and
+reads up to eight events on ``mhpmcounter3`` to ``mhpmcounter10`` with their mode
+inhibits, computes a top-down CPI stack from events 80 to 85 in integer arithmetic,
+and reads, clears and decodes ``mwhbuserr`` in the handler of the bus-error
+interrupt (local interrupt 16, see `Errors`_). Its functions that access CSRs run in
+M-mode. To build it into firmware: ``-I sw`` and ``sw/wh_pmu.c`` compiled with the
+program for RV64 with M (``sw/README.rst``). The directed test programs are built
+against both, and the driver is tested on the core by the top-level tests
+``top_vision_host_sw_pmu`` and ``top_bringup_min_sw_pmu``; ``mwhbuserr`` decoding is
+tested there on constructed values only, not on a recorded bus error.

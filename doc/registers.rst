@@ -12,8 +12,16 @@ and the *RISC-V Count Overflow and Mode-Based Filtering Extension* (Sscofpmf),
 version 1.0. Encodings and field layouts are named in ``wh_isa_pkg``.
 
 Status: written before the RTL (the Sscofpmf fields, the events 24, 31, 36, 50,
-59 and 80 to 93 and the triggers before their RTL). The register header in ``sw/`` is generated
-from or checked against this chapter.
+59 and 80 to 93 and the triggers before their RTL).
+
+Software sees these registers through ``sw/``: the register header
+``sw/wh_core_regs.h`` names, for C and assembly, the CSR numbers of the custom,
+counter, Sscofpmf and trigger CSRs, the ``mwhctl`` and ``mwhbuserr`` fields and
+causes, every event number with the top-down classes, and the ``mcontrol6``
+fields; it is hand-written from this chapter, each group citing its section, and
+where the two disagree this chapter holds. ``sw/wh_pmu.h`` is a small driver for
+the counters, the top-down CPI stack and ``mwhbuserr`` (integration chapter,
+section "Software interface").
 
 Conventions
 -----------
