@@ -178,19 +178,26 @@ $(SYN_CHECKS): synth-vision_host-%:
 pnr:
 	@rm -f $(addprefix $(RES)/,$(PNR_CHECKS))
 	@$(MAKE) --no-print-directory $(PNR_CHECKS) || true
-	@for t in $(PNR_TOPS); do echo "  $$t"; \
-	  sed -n 's/^/    /p' $(call flow_reports,bringup_min,$${t})/wh_signoff.rpt 2>/dev/null | \
-	    sed -n '1,/^    $$/p'; \
+	@for t in $(PNR_TOPS); do \
+	  r=$(call flow_reports,bringup_min,$${t})/wh_signoff.rpt; \
+	  if head -n 1 $$r 2>/dev/null | grep -q "^summary $$t: .*: \(pass\|fail\)$$"; then \
+	    head -n 1 $$r | sed 's/^summary /  /'; \
+	  else echo "  $$t: sign-off report or its summary line missing ($$r): fail"; fi; \
 	done
 	@$(call summary,$(PNR_CHECKS))
 
 # The flow to the final stage, then syn/signoff.tcl on the routed design; it fails on an
-# unrouted net, a router DRC violation or a negative setup or hold slack at either corner.
+# unrouted net, a router DRC violation, a negative setup or hold slack at either corner, or
+# a missing input of these checks. The report of an earlier run is removed first, so that
+# the summary never shows a stale one.
 $(PNR_CHECKS): pnr-bringup_min-%:
-	$(call check,$@,$(call flow,bringup_min,$*,NUM_CORES=$(JOBS) finish) && \
+	$(call check,$@,rm -f $(call flow_reports,bringup_min,$*)/wh_signoff.rpt && \
+	  $(call flow,bringup_min,$*,NUM_CORES=$(JOBS) finish) && \
 	  $(call flow,bringup_min,$*,run RUN_SCRIPT=$(CURDIR)/syn/signoff.tcl \
 	    RUN_LOG_NAME_STEM=wh_signoff) && \
-	  grep -q '^wh_signoff: pass' $(call flow_logs,bringup_min,$*)/wh_signoff.log)
+	  grep -q '^wh_signoff: pass' $(call flow_logs,bringup_min,$*)/wh_signoff.log && \
+	  head -n 1 $(call flow_reports,bringup_min,$*)/wh_signoff.rpt | \
+	    grep -q '^summary $*: .*: pass$$')
 
 # Gate-level check of bringup-min (dv/gl): the flow's synthesis netlist of wh_core (made
 # by the flow into build/synth/bringup_min/wh_core/ if it is not there, or GL_NETLIST),

@@ -1,28 +1,40 @@
 # Layout checks of make pnr, run by the flow's `run` target after its final stage.
 #
 # Reads 6_final.odb with the parasitics the final stage extracted (6_final.spef) and
-# writes $REPORTS_DIR/wh_signoff.rpt: nets without wires, the detailed router's DRC
-# violations (5_route_drc.rpt), and the worst setup and hold slack at the slow (WC) and
-# fast (BC) corners. It prints "wh_signoff: pass" only when every signal net is routed,
-# the router left no violation and no slack is negative; otherwise "wh_signoff: fail".
+# writes $REPORTS_DIR/wh_signoff.rpt. Its first line is the summary of the unit, one line:
+#   summary <design>: unrouted N, DRC N, setup WC S BC S ps, hold WC S BC S ps,
+#   parasitics extracted: pass
+# (pass or fail), followed by one line per check and the worst paths. The checks: signal
+# nets without wires, the detailed router's DRC violations (5_route_drc.rpt), and the
+# worst setup and hold slack at the slow (WC) and fast (BC) corners with the extracted
+# parasitics. A check whose input is missing (the DRC report, the extracted parasitics,
+# a corner without a constrained path) is written as "missing" and fails. It prints
+# "wh_signoff: pass" only when every check ran and passed; otherwise "wh_signoff: fail".
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
+
+set ok 1
+set lines {}
+
+proc wh_line {text} {
+  lappend ::lines $text
+  puts "wh_signoff: $text"
+}
+
+# Parasitics: those the final stage extracted. Without them the slack below is from
+# global-routing estimates, which is no sign-off: the figures are still given, and the
+# check fails.
 set spef $::env(RESULTS_DIR)/6_final.spef
 if {[file exists $spef]} {
   read_spef $spef
+  set parasitics "extracted"
 } else {
   estimate_parasitics -global_routing
+  set parasitics "missing (estimated from global routing)"
+  set ok 0
 }
-
-set rpt $::env(REPORTS_DIR)/wh_signoff.rpt
-set out [open $rpt w]
-set ok 1
-
-proc wh_line {out text} {
-  puts $out $text
-  puts "wh_signoff: $text"
-}
+wh_line "parasitics $parasitics"
 
 # Signal nets with two or more connections and no wire
 set unrouted 0
@@ -37,7 +49,7 @@ foreach net [[ord::get_db_block] getNets] {
     incr unrouted
   }
 }
-wh_line $out "unrouted signal nets $unrouted"
+wh_line "unrouted signal nets $unrouted"
 if {$unrouted > 0} {
   set ok 0
 }
@@ -45,14 +57,15 @@ if {$unrouted > 0} {
 # The router writes one "violation type" entry per remaining violation
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if {![file exists $drc_file]} {
-  wh_line $out "router DRC report missing: $drc_file"
+  wh_line "router DRC report missing: $drc_file"
+  set drc "missing"
   set ok 0
 } else {
   set fh [open $drc_file r]
-  set violations [regexp -all -line {^\s*violation type} [read $fh]]
+  set drc [regexp -all -line {^\s*violation type} [read $fh]]
   close $fh
-  wh_line $out "router DRC violations $violations"
-  if {$violations > 0} {
+  wh_line "router DRC violations $drc"
+  if {$drc > 0} {
     set ok 0
   }
 }
@@ -61,20 +74,34 @@ foreach scene {WC BC} {
   foreach {kind delay} {setup max hold min} {
     set ends [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1]
     if {[llength $ends] == 0} {
-      wh_line $out "$scene worst $kind slack none (no constrained path)"
+      wh_line "$scene worst $kind slack missing (no constrained path)"
+      set slack($scene,$kind) "missing"
       set ok 0
       continue
     }
     # Path slack is in the timer's internal unit (seconds); the report gives ps
-    set slack [sta::time_sta_ui [[lindex $ends 0] slack]]
-    wh_line $out "$scene worst $kind slack [format %.1f $slack] ps"
-    if {$slack < 0} {
+    set value [sta::time_sta_ui [[lindex $ends 0] slack]]
+    set slack($scene,$kind) [format %+.1f $value]
+    wh_line "$scene worst $kind slack $slack($scene,$kind) ps"
+    if {$value < 0} {
       set ok 0
     }
   }
+}
+
+set result [expr {$ok ? {pass} : {fail}}]
+set summary [format "summary %s: unrouted %s, DRC %s, setup WC %s BC %s ps, hold WC %s BC %s ps,\
+  parasitics %s: %s" $::env(DESIGN_NAME) $unrouted $drc $slack(WC,setup) $slack(BC,setup) \
+  $slack(WC,hold) $slack(BC,hold) $parasitics $result]
+set rpt $::env(REPORTS_DIR)/wh_signoff.rpt
+set out [open $rpt w]
+puts $out $summary
+foreach line $lines {
+  puts $out $line
 }
 close $out
 foreach scene {WC BC} {
   report_checks -path_delay min_max -scenes $scene -fields {fanout} -digits 1 >> $rpt
 }
-puts "wh_signoff: [expr {$ok ? {pass} : {fail}}]"
+puts "wh_signoff: $summary"
+puts "wh_signoff: $result"
