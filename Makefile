@@ -195,10 +195,13 @@ $(PNR_CHECKS): pnr-bringup_min-%:
 # Gate-level check of bringup-min (dv/gl): the flow's synthesis netlist of wh_core (made
 # by the flow into build/synth/bringup_min/wh_core/ if it is not there, or GL_NETLIST),
 # simulated in Icarus from X with the ASAP7 cell models and the project's macro models.
+# The netlist's commit log is compared with the RTL bench's log of the same program (the
+# top-level test top_bringup_min_$(GL_PROGRAM), run first when its log is not there).
 # Not part of make ci: synthesis and the gate-level simulation take too long for it. The
 # compile needs about 7 GB (dv/gl/run_gl.sh fails without GL_MIN_MEM_GB of free memory).
 GL_NETLIST ?= $(SYN_BUILD)/bringup_min/$(TOP)/results/asap7/$(TOP)_bringup_min/base/1_2_yosys.v
 GL_PROGRAM ?= fencei
+GL_RTL_LOG := build/tests/top_bringup_min_$(GL_PROGRAM)/core.commits
 .PHONY: gl gl-bringup_min
 gl:
 	@rm -f $(RES)/gl-bringup_min
@@ -208,7 +211,9 @@ gl:
 gl-bringup_min:
 	$(call check,$@,{ [ -s $(GL_NETLIST) ] || $(call flow,bringup_min,$(TOP),NUM_CORES=1 synth); } && \
 	  $(MAKE) --no-print-directory programs && \
-	  dv/gl/run_gl.sh $(GL_NETLIST) $(GL_PROGRAM))
+	  { [ -s $(GL_RTL_LOG) ] || \
+	    $(MAKE) --no-print-directory test TESTS=top_bringup_min_$(GL_PROGRAM); } && \
+	  GL_RTL_LOG=$(GL_RTL_LOG) dv/gl/run_gl.sh $(GL_NETLIST) $(GL_PROGRAM))
 
 # Formal proofs (dv/formal/README.rst). Each .sby runs from the repository root with its
 # work folders under build/formal/, one task after the other (--sequential) and outside

@@ -7,7 +7,10 @@
 # The program's ELF comes from make programs (build/programs/<program>/<program>.elf); its
 # image is moved down to the bench memory's base. Passes when the bench's last line (vvp's
 # own $finish note aside) is TEST PASSED: the X check held from reset and the program
-# wrote the finisher's pass value. Work folder: build/gl/.
+# wrote the finisher's pass value; and the netlist's commit log begins with every line of
+# the RTL bench's commit log of the same program (GL_RTL_LOG, the log of the top-level test
+# top_bringup_min_<program>; the RTL log ends at the finisher's store, the netlist may
+# retire a few more before that store reaches the bus). Work folder: build/gl/.
 set -uo pipefail
 netlist=${1:?usage: run_gl.sh <netlist.v> <program> [max cycles]}
 prog=${2:?usage: run_gl.sh <netlist.v> <program> [max cycles]}
@@ -23,6 +26,8 @@ fail() {
 command -v iverilog > /dev/null || fail "iverilog not on PATH"
 [ -s "$netlist" ] || fail "netlist $netlist not found (make gl synthesizes it first)"
 [ -f "$elf" ] || fail "$elf not found (make programs)"
+rtl_log=${GL_RTL_LOG:-build/tests/top_bringup_min_$prog/core.commits}
+[ -s "$rtl_log" ] || fail "RTL commit log $rtl_log not found (make test TESTS=top_bringup_min_$prog)"
 models=()
 for f in AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 SEQ_RVT_TT_220101 \
   SIMPLE_RVT_TT_201020; do
@@ -56,9 +61,19 @@ timed compile iverilog -g2012 -o "$out/sim" -s tb_gl "${models[@]}" $macros "$ne
   { tail -n 5 "$out/compile.log"; fail "iverilog failed"; }
 grep '^gl: ' "$out/compile.log"
 echo "gl: running $prog (at most $max_cycles core cycles)"
-timed run vvp -n "$out/sim" +hex="$out/$prog.hex" +max_cycles="$max_cycles" ${GL_PLUSARGS:-} \
-  > "$out/run.log" 2>&1
+timed run vvp -n "$out/sim" +hex="$out/$prog.hex" +max_cycles="$max_cycles" \
+  +commit_log="$out/$prog.commits" ${GL_PLUSARGS:-} > "$out/run.log" 2>&1
 grep -v '^gl: ' "$out/run.log" | tail -n 3
 grep '^gl: ' "$out/run.log"
 # The last line of the bench, without the note vvp adds at $finish
-[ "$(grep -v -E '\$finish called at|^gl: ' "$out/run.log" | tail -n 1)" = "TEST PASSED" ]
+[ "$(grep -v -E '\$finish called at|^gl: ' "$out/run.log" | tail -n 1)" = "TEST PASSED" ] ||
+  fail "the netlist run did not pass"
+n=$(wc -l < "$rtl_log")
+[ "$(wc -l < "$out/$prog.commits")" -ge "$n" ] ||
+  fail "the netlist retired fewer records than the RTL log's $n ($out/$prog.commits)"
+head -n "$n" "$out/$prog.commits" | cmp -s - "$rtl_log" ||
+  fail "the netlist's commit log differs from $rtl_log: $(head -n "$n" "$out/$prog.commits" |
+    diff - "$rtl_log" | head -n 3 | tr '\n' ' ')"
+echo "gl: commit log matches the RTL's $n records ($rtl_log)"
+echo "TEST PASSED"
+

@@ -14,6 +14,9 @@
 //   zero except the finisher, writes to I/O other than the finisher are dropped. It checks
 //   nothing of the protocol (the RTL benches do). Interrupts, debug request and test
 //   enable are held low, mtime at zero. Clocks: core 400 MHz, system 250 MHz.
+// +commit_log=<file> writes the trace port's records in the project's commit log text
+//   format (one line per retired instruction, then the cycle's trap line), as the RTL bench
+//   does, for dv/gl/run_gl.sh to compare with the RTL's log of the same program.
 // +dump=<file.vcd> writes the core's top-level nets for diagnosis (below).
 `timescale 1ns / 1ps
 module tb_gl;
@@ -175,6 +178,7 @@ module tb_gl;
 
   task automatic finish(input bit pass, input string why);
     $display("tb_gl: %0d core cycles, %0d instructions retired", core_cycles, retired);
+    if (log_fd != 0) $fclose(log_fd);
     if (pass) $display("TEST PASSED");
     else $display("TEST FAILED: %0s", why);
     $finish;
@@ -204,6 +208,44 @@ module tb_gl;
     if (core_cycles % 1000 == 0) begin
       $display("tb_gl: cycle %0d, %0d instructions retired", core_cycles, retired);
       $fflush;
+    end
+  end
+
+  // Commit log: sampled at the falling core clock edge, between the trace registers' edges
+  reg [1023:0] commit_log;
+  integer log_fd = 0;
+  initial begin
+    if ($value$plusargs("commit_log=%s", commit_log)) begin
+      log_fd = $fopen(commit_log, "w");
+      if (log_fd == 0) begin
+        $display("TEST FAILED: cannot open commit log %0s for writing", commit_log);
+        $finish;
+      end
+    end
+  end
+
+  always @(negedge core_clk) begin
+    if (core_out && log_fd != 0) begin
+      for (int s = 0; s < W; s++) begin
+        if (trace_valid[s] === 1'b1) begin
+          $fwrite(log_fd, "core   0: %0d 0x%016h (0x%08h)", trace_priv, trace_pc[64*s+:64],
+                  trace_insn[32*s+:32]);
+          if (trace_rd_valid[s] === 1'b1) begin
+            $fwrite(log_fd, " %s", trace_rd_fp[s] ? "f" : "x");
+            if (trace_rd[5*s+:5] < 5'd10) $fwrite(log_fd, " ");
+            $fwrite(log_fd, "%0d 0x%016h", trace_rd[5*s+:5], trace_rd_data[64*s+:64]);
+          end
+          $fwrite(log_fd, "\n");
+        end
+      end
+      if (trace_trap_valid === 1'b1)
+        $fwrite(
+            log_fd,
+            "core   0: trap cause 0x%016h epc 0x%016h tval 0x%016h\n",
+            trace_trap_cause,
+            trace_trap_epc,
+            trace_trap_tval
+        );
     end
   end
 
