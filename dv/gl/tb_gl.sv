@@ -175,6 +175,8 @@ module tb_gl;
   reg core_out = 1'b0;  // core reset released: core-domain outputs checked
   reg sys_out = 1'b0;  // system reset released: AXI outputs checked
   reg [1023:0] hex;
+  reg [1023:0] commit_log;
+  integer log_fd = 0;  // commit log file (+commit_log), 0 when none
 
   task automatic finish(input bit pass, input string why);
     $display("tb_gl: %0d core cycles, %0d instructions retired", core_cycles, retired);
@@ -212,8 +214,6 @@ module tb_gl;
   end
 
   // Commit log: sampled at the falling core clock edge, between the trace registers' edges
-  reg [1023:0] commit_log;
-  integer log_fd = 0;
   initial begin
     if ($value$plusargs("commit_log=%s", commit_log)) begin
       log_fd = $fopen(commit_log, "w");
