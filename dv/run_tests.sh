@@ -27,6 +27,8 @@
 # the builds are kept apart from the plain ones) and each run writes
 # build/tests/<name>/coverage.dat, which make coverage merges; the tests of
 # dv/coverage/plain_builds.list (`<name> <reason>` a line) are built without coverage.
+# The coverage builds read dv/coverage/wh_cov_scope.vlt first: only the RTL (rtl/) gets
+# coverage points, not the benches, checkers and model under dv/.
 set -uo pipefail
 TIMEFORMAT='%R %U %S'
 
@@ -52,6 +54,7 @@ vflags=(--binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initia
 plusargs=(+verilator+seed+1 +verilator+rand+reset+2)
 coverage=${COVERAGE:-0}
 plain_list=dv/coverage/plain_builds.list
+cov_scope=dv/coverage/wh_cov_scope.vlt
 # Lines of the Verilator runtime, not of the test.
 runtime_lines='^- (S i m u l a t i o n   R e p o r t: |Verilator: |[^ ]+:[0-9]+: Verilog \$finish$)'
 
@@ -101,6 +104,7 @@ done < <(cat "$known_list" 2> /dev/null)
 
 if [ "$coverage" = 1 ]; then
   [ -f "$plain_list" ] || errors+=("$plain_list: missing")
+  [ -f "$cov_scope" ] || errors+=("$cov_scope: missing")
   while read -r name reason; do
     [ -z "$name" ] && continue
     if [ -z "$reason" ]; then
@@ -136,7 +140,7 @@ build_key() {
   done
   [[ " ${args[*]} " == *" --top-module "* || " ${args[*]} " == *" --top "* ]] && top=()
   if [ "$coverage" = 1 ] && [ -z "${plain[$name]+x}" ]; then
-    args+=(--coverage-line)
+    args=("$cov_scope" --coverage-line "${args[@]}")
     covrun[$name]=1
   fi
   key=$(md5sum <<< "${flist[$name]} ${top[*]} ${args[*]}" | cut -c1-12)
