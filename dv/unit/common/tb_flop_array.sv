@@ -9,7 +9,10 @@
 // selected entry as last written before this cycle (the lowest-numbered port winning a
 // collision), zero without a select. Entries never written are not compared (the content
 // after power-up is undefined); the data is not reset, the bench's control is (the cell's
-// rst_n, which qualifies its checker, is the bench's reset).
+// rst_n, which qualifies its checker, is the bench's reset). The cell's inputs are built in
+// variables of the task and driven with nonblocking assignments, so the cell's
+// combinational logic reads only variables written in the NBA region and Verilator
+// evaluates it there alone, not also in the active region.
 module tb_flop_array;
   import tb_common_pkg::*;
 
@@ -121,13 +124,19 @@ module tb_flop_array;
       bit written_now[E];
       int unsigned cnt;
       int unsigned ent;
+      logic [WR-1:0][E-1:0] wr_en_v;
+      logic [WR-1:0][W-1:0] wr_data_v;
+      logic [RD-1:0][E-1:0] rd_sel_v;
       $display("set %0d (ENTRIES %0d WIDTH %0d RD %0d WR %0d EXCL %0d): seed %h", g, E, W, RD, WR,
                EXCL, rng);
       foreach (known[i]) known[i] = 1'b0;
       foreach (hot[i]) hot[i] = rng_range(rng, 0, E - 1);
-      wr_en = '0;
-      wr_data = '0;
-      rd_sel = '0;
+      wr_en_v = '0;
+      wr_data_v = '0;
+      rd_sel_v = '0;
+      wr_en <= '0;
+      wr_data <= '0;
+      rd_sel <= '0;
       for (int cyc = 0; cyc < TRAFFIC_CYCLES; cyc++) begin
         @(posedge clk);
         #200ps;
@@ -138,11 +147,11 @@ module tb_flop_array;
         end
         // Writes of this cycle: the first cycles write every entry once, by port 0
         foreach (taken[i]) taken[i] = 1'b0;
-        wr_en = '0;
+        wr_en_v = '0;
         for (int k = 0; k < WR; k++) begin
-          wr_data[k] = random_word(rng);
+          wr_data_v[k] = random_word(rng);
           if (cyc < E) begin
-            if (k == 0) wr_en[k][cyc] = 1'b1;
+            if (k == 0) wr_en_v[k][cyc] = 1'b1;
           end else if (rng_chance(rng, write_pct)) begin
             cnt = rng_chance(rng, 10) ? rng_range(rng, 2, 4) : 1;
             for (int j = 0; j < cnt; j++) begin
@@ -152,29 +161,32 @@ module tb_flop_array;
                 for (int e = 0; e < E; e++) if (taken[e]) ent = e;
               end
               if (EXCL && taken[ent]) continue;
-              wr_en[k][ent] = 1'b1;
+              wr_en_v[k][ent] = 1'b1;
             end
           end
           for (int e = 0; e < E; e++) begin
-            if (wr_en[k][e]) begin
+            if (wr_en_v[k][e]) begin
               if (taken[e]) n_collide++;
               taken[e] = 1'b1;
             end
           end
-          n_writes += (wr_en[k] != '0);
-          n_multi += !$onehot0(wr_en[k]);
+          n_writes += (wr_en_v[k] != '0);
+          n_multi += !$onehot0(wr_en_v[k]);
         end
         // Reads of this cycle
-        rd_sel = '0;
+        rd_sel_v = '0;
         for (int p = 0; p < RD; p++) begin
           sel_valid[p] = rng_chance(rng, read_pct);
           sel_entry[p] = pick_entry(rng, hot);
           if (sel_valid[p] && rng_chance(rng, 25)) begin
             for (int e = 0; e < E; e++) if (taken[e]) sel_entry[p] = e;
           end
-          if (sel_valid[p]) rd_sel[p][sel_entry[p]] = 1'b1;
+          if (sel_valid[p]) rd_sel_v[p][sel_entry[p]] = 1'b1;
         end
 
+        wr_en <= wr_en_v;
+        wr_data <= wr_data_v;
+        rd_sel <= rd_sel_v;
         // Reads see the content before this cycle's writes
         @(negedge clk);
         for (int p = 0; p < RD; p++) begin
@@ -202,8 +214,8 @@ module tb_flop_array;
         foreach (written_now[i]) written_now[i] = 1'b0;
         for (int k = 0; k < WR; k++) begin
           for (int e = 0; e < E; e++) begin
-            if (wr_en[k][e] && !written_now[e]) begin
-              mem[e] = wr_data[k];
+            if (wr_en_v[k][e] && !written_now[e]) begin
+              mem[e] = wr_data_v[k];
               known[e] = 1'b1;
               written_now[e] = 1'b1;
             end

@@ -55,44 +55,50 @@ module tb_issue_harness #(
   // ---------------------------------------------------------------------------
   // Pin-level drive and sample
   // ---------------------------------------------------------------------------
+  // The inputs are driven with nonblocking assignments: the DUT's combinational logic then
+  // only reads variables written in the NBA region, and Verilator evaluates it there alone
+  // (a blocking drive from this process makes it build a second copy for the active region).
   task automatic drive(tb_in_t in);
+    stset_hold_t [wh_cfg_pkg::MAX_DECODE_WIDTH-1:0] stset_hold;
+    wh_isa_pkg::mwhctl_t mwhctl;
     for (int i = 0; i < int'(W); i++) begin
-      alloc_if.valid[i] = in.disp_valid[i];
-      alloc_if.entry[i] = in.disp_entry[i];
+      alloc_if.valid[i] <= in.disp_valid[i];
+      alloc_if.entry[i] <= in.disp_entry[i];
     end
-    alloc_if.pend_tail_valid = in.pend_tail_valid;
-    alloc_if.pend_tail = in.pend_tail;
-    alloc_if.pend_release = in.pend_release;
-    issue_if.div_ready = in.div_ready;
-    issue_if.fdiv_ready = in.fdiv_ready;
-    wakeup_if.div_wakeup = in.div_wakeup;
-    wakeup_if.fdiv_wakeup = in.fdiv_wakeup;
-    wakeup_if.lsu_wakeup = in.lsu_wakeup;
-    wakeup_if.ld_resolve = in.ld_resolve;
-    wakeup_if.stset_hold = '0;
-    for (int k = 0; k < int'(W); k++) wakeup_if.stset_hold[k] = in.stset_hold[k];
-    wakeup_if.st_addr = in.st_addr;
-    branch_if.resolve[0] = in.resolve[0];
-    branch_if.resolve[1] = in.resolve[1];
-    branch_if.kill = in.kill;
-    branch_if.kill_resolve = '0;
-    flush_if.valid = in.flush;
-    flush_if.kind = FLUSH_TRAP;
-    flush_if.pc = '0;
-    flush_if.fence_i = 1'b0;
-    flush_if.icache_inval_done = 1'b1;
-    commit_if.slot = '0;
-    commit_if.ftq_release = 1'b0;
-    commit_if.ftq_release_idx = '0;
-    commit_if.head = in.head;
-    commit_if.head_valid = in.head_valid;
-    csr_if.mwhctl = '1;
-    csr_if.mwhctl.load_spec_en = in.load_spec_en;
-    csr_if.priv = wh_isa_pkg::PRIV_M;
-    csr_if.ld_st_priv = wh_isa_pkg::PRIV_M;
-    csr_if.sum = 1'b0;
-    csr_if.mxr = 1'b0;
-    csr_if.satp = '0;
+    alloc_if.pend_tail_valid <= in.pend_tail_valid;
+    alloc_if.pend_tail <= in.pend_tail;
+    alloc_if.pend_release <= in.pend_release;
+    issue_if.div_ready <= in.div_ready;
+    issue_if.fdiv_ready <= in.fdiv_ready;
+    wakeup_if.div_wakeup <= in.div_wakeup;
+    wakeup_if.fdiv_wakeup <= in.fdiv_wakeup;
+    wakeup_if.lsu_wakeup <= in.lsu_wakeup;
+    wakeup_if.ld_resolve <= in.ld_resolve;
+    stset_hold = '0;
+    for (int k = 0; k < int'(W); k++) stset_hold[k] = in.stset_hold[k];
+    wakeup_if.stset_hold <= stset_hold;
+    wakeup_if.st_addr <= in.st_addr;
+    branch_if.resolve[0] <= in.resolve[0];
+    branch_if.resolve[1] <= in.resolve[1];
+    branch_if.kill <= in.kill;
+    branch_if.kill_resolve <= '0;
+    flush_if.valid <= in.flush;
+    flush_if.kind <= FLUSH_TRAP;
+    flush_if.pc <= '0;
+    flush_if.fence_i <= 1'b0;
+    flush_if.icache_inval_done <= 1'b1;
+    commit_if.slot <= '0;
+    commit_if.ftq_release <= 1'b0;
+    commit_if.ftq_release_idx <= '0;
+    commit_if.head <= in.head;
+    commit_if.head_valid <= in.head_valid;
+    mwhctl = '1;
+    mwhctl.load_spec_en = in.load_spec_en;
+    csr_if.mwhctl <= mwhctl;
+    csr_if.priv <= wh_isa_pkg::PRIV_M;
+    csr_if.ld_st_priv <= wh_isa_pkg::PRIV_M;
+    {csr_if.sum, csr_if.mxr} <= 2'b00;
+    csr_if.satp <= '0;
   endtask
 
   function automatic tb_out_t sample ();
@@ -294,10 +300,10 @@ module tb_issue_harness #(
     env = new(cfg_name, W, N, CFG.phys_regs, CFG.fp_phys_regs, CFG.rob_entries,
               CFG.br_checkpoints, MUL_LATENCY, FMA_LATENCY, SEED);
     in = '{default: '0};
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     drive(in);
     repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     foreach (phases[ph]) begin
       int unsigned cycles;
       int unsigned settle;
@@ -373,11 +379,11 @@ module tb_issue_harness #(
         @(negedge clk);
         if ((reset_at != 0) && (cycles == reset_at)) begin
           // Reset under traffic: two cycles of reset, then the program restarts empty
-          rst_n = 1'b0;
+          rst_n <= 1'b0;
           in = '{default: '0};
           drive(in);
           repeat (2) @(negedge clk);
-          rst_n = 1'b1;
+          rst_n <= 1'b1;
           env.hard_reset();
           model.reset();
           env.gen_left = 500;
