@@ -181,27 +181,38 @@ module tb_decode #(
   int unsigned flushes;
   int unsigned stalls;
 
+  // The unit's inputs are driven with nonblocking assignments (built in variables first):
+  // its combinational logic then reads only variables written in the NBA region, and the
+  // simulator evaluates it there alone, not also in the active region.
   task automatic drive();
     int unsigned n;
+    logic [W-1:0] valid;
+    fetch_slot_t [W-1:0] slot;
+    br_kill_t kill;
+    logic flush;
     if (offer.size() == 0 && todo.size() != 0) begin
       n = rng_range(rng, 1, W);
       for (int unsigned i = 0; i < n && todo.size() != 0; i++) offer.push_back(todo.pop_front());
     end
     for (int unsigned i = 0; i < W; i++) begin
-      fetch_if.valid[i] = (i < offer.size());
-      fetch_if.slot[i] = (i < offer.size()) ? offer[i] : fetch_slot_t'(rng_next(rng));
+      valid[i] = (i < offer.size());
+      slot[i]  = (i < offer.size()) ? offer[i] : fetch_slot_t'(rng_next(rng));
     end
     // An offered group is sometimes withheld for a cycle (an empty buffer)
-    if (rng_chance(rng, 10)) fetch_if.valid = '0;
-    decode_if.ready = rng_chance(rng, 70);
-    branch_if.kill = '0;
-    branch_if.kill.valid = rng_chance(rng, 1);
-    flush_if.valid = rng_chance(rng, 1);
-    flush_if.fence_i = flush_if.valid && rng_chance(rng, 30);
-    if (rng_chance(rng, 2)) csr_if.mwhctl.mop_group_en = ~csr_if.mwhctl.mop_group_en;
+    if (rng_chance(rng, 10)) valid = '0;
+    fetch_if.valid <= valid;
+    fetch_if.slot <= slot;
+    decode_if.ready <= rng_chance(rng, 70);
+    kill = '0;
+    kill.valid = rng_chance(rng, 1);
+    branch_if.kill <= kill;
+    flush = rng_chance(rng, 1);
+    flush_if.valid <= flush;
+    flush_if.fence_i <= flush && rng_chance(rng, 30);
+    if (rng_chance(rng, 2)) csr_if.mwhctl.mop_group_en <= ~csr_if.mwhctl.mop_group_en;
     // FS Off about a tenth of the time; frm takes every value, the reserved ones too
-    if (rng_chance(rng, 3)) csr_if.fs = rng_chance(rng, 10) ? FS_OFF : fs_e'(rng_range(rng, 1, 3));
-    if (rng_chance(rng, 5)) csr_if.frm = 3'(rng_range(rng, 0, 7));
+    if (rng_chance(rng, 3)) csr_if.fs <= rng_chance(rng, 10) ? FS_OFF : fs_e'(rng_range(rng, 1, 3));
+    if (rng_chance(rng, 5)) csr_if.frm <= 3'(rng_range(rng, 0, 7));
   endtask
 
   function automatic string show(dec_uop_t u);
@@ -337,19 +348,19 @@ module tb_decode #(
     kills = 0;
     flushes = 0;
     stalls = 0;
-    csr_if.mwhctl = '1;
-    csr_if.fs = FS_INITIAL;
-    csr_if.frm = 3'd0;
-    fetch_if.valid = '0;
-    fetch_if.slot = '0;
-    decode_if.ready = 1'b0;
-    branch_if.kill = '0;
-    flush_if.valid = 1'b0;
+    csr_if.mwhctl <= '1;
+    csr_if.fs <= FS_INITIAL;
+    csr_if.frm <= 3'd0;
+    fetch_if.valid <= '0;
+    fetch_if.slot <= '0;
+    decode_if.ready <= 1'b0;
+    branch_if.kill <= '0;
+    flush_if.valid <= 1'b0;
     build_stimulus();
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     forever begin
       drive();
       @(posedge clk);

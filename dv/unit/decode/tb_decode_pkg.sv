@@ -89,9 +89,12 @@ package tb_decode_pkg;
   // regs: letters d, 1, 2 for integer rd, rs1, rs2 and D, A, B, C for FP rd, rs1, rs2,
   // rs3; flags: w (W form), u (unsigned load), s (serialize), c (CSR immediate form),
   // f (F or D instruction), r (rm field), e (format D), y (fp_dirty)
-  function automatic void add(string name, bit [31:0] mask, bit [31:0] match, fu_e fu, bit [4:0] op,
-                              string regs, imm_kind_e imm, src1_sel_e src1, src2_sel_e src2,
-                              mem_size_e msize, string flags);
+  // The row of one instruction; a function of its arguments only, kept out of line: the
+  // table is built in each inlined copy of lookup (Verilator inlines functions by default).
+  function automatic row_t make_row(string name, bit [31:0] mask, bit [31:0] match, fu_e fu,
+                                    bit [4:0] op, string regs, imm_kind_e imm, src1_sel_e src1,
+                                    src2_sel_e src2, mem_size_e msize, string flags);
+    /*verilator no_inline_task*/
     row_t r;
     r.name = name;
     r.mask = mask;
@@ -136,7 +139,13 @@ package tb_decode_pkg;
       if (flags[i] == "e") r.fmt_d = 1;
       if (flags[i] == "y") r.dirty = 1;
     end
-    rows.push_back(r);
+    return r;
+  endfunction
+
+  function automatic void add(string name, bit [31:0] mask, bit [31:0] match, fu_e fu, bit [4:0] op,
+                              string regs, imm_kind_e imm, src1_sel_e src1, src2_sel_e src2,
+                              mem_size_e msize, string flags);
+    rows.push_back(make_row(name, mask, match, fu, op, regs, imm, src1, src2, msize, flags));
   endfunction
 
   localparam bit [31:0] M_OPC = 32'h0000_007f;  // opcode
@@ -417,6 +426,7 @@ package tb_decode_pkg;
   endfunction
 
   function automatic bit [31:0] imm_value(bit [31:0] x, imm_kind_e kind);
+    /*verilator no_inline_task*/
     case (kind)
       IMM_I: return sext(32'(x[31:20]), 12);
       IMM_S: return sext(32'({x[31:25], x[11:7]}), 12);
@@ -487,6 +497,7 @@ package tb_decode_pkg;
   endfunction
 
   function automatic bit tb_rvc_expand(bit [15:0] p, output bit [31:0] x);
+    /*verilator no_inline_task*/
     int rd, rs2, rdp, rs1p, imm;
     rd = int'(p[11:7]);
     rs2 = int'(p[6:2]);
