@@ -521,60 +521,86 @@ module tb_rename_fp;
   // ---------------------------------------------------------------------------
   // One cycle: drive at the falling edge, sample 0.3 ns later
   // ---------------------------------------------------------------------------
+  // The phases call tick() for every cycle after the reset; the cycle itself runs in the
+  // one process p_cycle, so the checks it calls are compiled once (the simulator inlines a
+  // task at each of its calls, and tick has many). tick returns when the cycle's checks
+  // are done, 0.3 ns after the falling edge, as a task that ran them itself would. The
+  // unit's inputs are driven with nonblocking assignments (built in variables first): its
+  // combinational logic then reads only variables written in the NBA region and is
+  // evaluated there alone, not also in the active region.
+  bit tick_req;
+
   task automatic tick();
-    int unsigned nd;
-    @(negedge clk);
-    cyc++;
-    dec_if.valid = '0;
-    dec_if.uop = '0;
-    if (dec_q.size() > 0) begin
-      foreach (dec_q[0][i]) begin
-        dec_if.valid[i] = 1'b1;
-        dec_if.uop[i] = dec_q[0][i];
-      end
-    end
-    cm_if.slot = '0;
-    for (int j = 0; j < int'(W); j++) begin
-      if (cm_next.size() > 0) cm_if.slot[j] = cm_next.pop_front();
-    end
-    br_if.kill = kill_next;
-    br_if.resolve = '0;
-    br_if.resolve[0] = res_next;
-    fl_if.valid = flush_next;
-    kill_next = '0;
-    res_next = '0;
-    flush_next = 0;
-    rob_if.tail = rob_ptr_t'(rob_tail);
-    rob_if.free_count = (ROB_IDX_BITS + 1)'(ROB_N - recs.size());
-    lsq_if.lq_tail = lq_idx_t'(lq_tail);
-    lsq_if.sq_tail = sq_idx_t'(sq_tail);
-    #0.3ns;
-    if (dec_q.size() > 0 && dec_if.ready && !br_if.kill.valid && !fl_if.valid) begin
-      void'(dec_q.pop_front());
-      last_take_cycle = cyc;
-    end
-    if (pf_if.rename.dispatch_stall_preg) seen_stall_preg = 1;
-    if (pf_if.rename.dispatch_stall_fp_preg) seen_stall_fp_preg = 1;
-    fp_pairs_seen += int'(pf_if.rename.fp_pairs_formed);
-    nd = 0;
-    for (int i = 0; i < int'(W); i++) begin
-      if (rob_if.valid[i]) begin
-        check_rob(rob_if.entry[i]);
-        nd++;
-      end
-    end
-    // A pending tail is the first instruction of its group, ahead of the group's IQ entries
-    if (iq_if.pend_tail_valid) check_pend_tail(iq_if.pend_tail);
-    for (int k = 0; k < int'(W); k++) begin
-      if (iq_if.valid[k]) check_iq(iq_if.entry[k]);
-    end
-    for (int k = 0; k < int'(W); k++) begin
-      if (lsq_if.valid[k]) check_lsq(lsq_if.entry[k]);
-    end
-    if (nd > 0) last_disp_cycle = cyc;
-    n_disp += nd;
-    rob_tail = (rob_tail + nd) % ROB_N;
+    tick_req = 1'b1;
+    wait (!tick_req);
   endtask
+
+  initial begin : p_cycle
+    int unsigned nd;
+    logic [W-1:0] dec_valid;
+    dec_uop_t [W-1:0] dec_uop;
+    commit_slot_t [W-1:0] cm_slot;
+    br_resolve_t [1:0] br_resolve;
+    forever begin
+      wait (tick_req);
+      @(negedge clk);
+      cyc++;
+      dec_valid = '0;
+      dec_uop = '0;
+      if (dec_q.size() > 0) begin
+        foreach (dec_q[0][i]) begin
+          dec_valid[i] = 1'b1;
+          dec_uop[i] = dec_q[0][i];
+        end
+      end
+      dec_if.valid <= dec_valid;
+      dec_if.uop <= dec_uop;
+      cm_slot = '0;
+      for (int j = 0; j < int'(W); j++) begin
+        if (cm_next.size() > 0) cm_slot[j] = cm_next.pop_front();
+      end
+      cm_if.slot <= cm_slot;
+      br_if.kill <= kill_next;
+      br_resolve = '0;
+      br_resolve[0] = res_next;
+      br_if.resolve <= br_resolve;
+      fl_if.valid <= flush_next;
+      kill_next = '0;
+      res_next = '0;
+      flush_next = 0;
+      rob_if.tail <= rob_ptr_t'(rob_tail);
+      rob_if.free_count <= (ROB_IDX_BITS + 1)'(ROB_N - recs.size());
+      lsq_if.lq_tail <= lq_idx_t'(lq_tail);
+      lsq_if.sq_tail <= sq_idx_t'(sq_tail);
+      #0.3ns;
+      if (dec_q.size() > 0 && dec_if.ready && !br_if.kill.valid && !fl_if.valid) begin
+        void'(dec_q.pop_front());
+        last_take_cycle = cyc;
+      end
+      if (pf_if.rename.dispatch_stall_preg) seen_stall_preg = 1;
+      if (pf_if.rename.dispatch_stall_fp_preg) seen_stall_fp_preg = 1;
+      fp_pairs_seen += int'(pf_if.rename.fp_pairs_formed);
+      nd = 0;
+      for (int i = 0; i < int'(W); i++) begin
+        if (rob_if.valid[i]) begin
+          check_rob(rob_if.entry[i]);
+          nd++;
+        end
+      end
+      // A pending tail is the first instruction of its group, ahead of the group's IQ entries
+      if (iq_if.pend_tail_valid) check_pend_tail(iq_if.pend_tail);
+      for (int k = 0; k < int'(W); k++) begin
+        if (iq_if.valid[k]) check_iq(iq_if.entry[k]);
+      end
+      for (int k = 0; k < int'(W); k++) begin
+        if (lsq_if.valid[k]) check_lsq(lsq_if.entry[k]);
+      end
+      if (nd > 0) last_disp_cycle = cyc;
+      n_disp += nd;
+      rob_tail = (rob_tail + nd) % ROB_N;
+      tick_req = 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Checks of the dispatched entries
@@ -1108,7 +1134,7 @@ module tb_rename_fp;
   task automatic ph_fp_pairs();
     dec_uop_t g[$];
     bit p[$];
-    cs_if.mwhctl.mop_group_en = 1;
+    cs_if.mwhctl.mop_group_en <= 1;
     // FADD head, FMUL tail reading it as a (own source f5 in field 2)
     grp2(i_fma(FP_ADD, 1, 2, 3), i_fma(FP_MUL, 4, 1, 5), 1);
     // A consumer of the tail waits on the MOP tag (the head's register)
@@ -1171,7 +1197,7 @@ module tb_rename_fp;
     if (fp_pairs_seen != fp_pairs_exp)
       fail($sformatf(
            "fp_pairs_formed counted %0d FP pairs, expected %0d", fp_pairs_seen, fp_pairs_exp));
-    cs_if.mwhctl.mop_group_en = 0;
+    cs_if.mwhctl.mop_group_en <= 0;
   endtask
 
   // After each phase everything has retired: both free lists are full again
@@ -1207,41 +1233,40 @@ module tb_rename_fp;
     flush_next = 0;
     pend_head_at = -1;
     pend_wait = 0;
-    rst_n = 0;
-    dec_if.valid = '0;
-    dec_if.uop = '0;
-    cm_if.slot = '0;
-    cm_if.ftq_release = 0;
-    cm_if.ftq_release_idx = '0;
-    cm_if.head = '0;
-    cm_if.head_valid = 0;
-    br_if.resolve = '0;
-    br_if.kill = '0;
-    br_if.kill_resolve = '0;
-    fl_if.valid = 0;
-    fl_if.kind = FLUSH_TRAP;
-    fl_if.pc = '0;
-    fl_if.fence_i = 0;
-    fl_if.icache_inval_done = 0;
-    cs_if.priv = PRIV_M;
-    cs_if.ld_st_priv = PRIV_M;
-    cs_if.sum = 0;
-    cs_if.mxr = 0;
-    cs_if.satp = '0;
-    cs_if.mwhctl = '0;
-    cs_if.trig = '0;
-    cs_if.fs = FS_DIRTY;
-    cs_if.frm = '0;
-    rob_if.tail = '0;
-    rob_if.free_count = (ROB_IDX_BITS + 1)'(ROB_N);
-    iq_if.free_count = (IQ_IDX_BITS + 1)'(IQ_N);
-    lsq_if.lq_tail = '0;
-    lsq_if.sq_tail = '0;
-    lsq_if.lq_free_count = (LQ_IDX_BITS + 1)'(LQ_N);
-    lsq_if.sq_free_count = (SQ_IDX_BITS + 1)'(SQ_N);
+    rst_n <= 0;
+    dec_if.valid <= '0;
+    dec_if.uop <= '0;
+    cm_if.slot <= '0;
+    cm_if.ftq_release <= 0;
+    cm_if.ftq_release_idx <= '0;
+    cm_if.head <= '0;
+    cm_if.head_valid <= 0;
+    br_if.resolve <= '0;
+    br_if.kill <= '0;
+    br_if.kill_resolve <= '0;
+    fl_if.valid <= 0;
+    fl_if.kind <= FLUSH_TRAP;
+    fl_if.pc <= '0;
+    fl_if.fence_i <= 0;
+    fl_if.icache_inval_done <= 0;
+    cs_if.priv <= PRIV_M;
+    cs_if.ld_st_priv <= PRIV_M;
+    {cs_if.sum, cs_if.mxr} <= 2'b00;
+    cs_if.satp <= '0;
+    cs_if.mwhctl <= '0;
+    cs_if.trig <= '0;
+    cs_if.fs <= FS_DIRTY;
+    cs_if.frm <= '0;
+    rob_if.tail <= '0;
+    rob_if.free_count <= (ROB_IDX_BITS + 1)'(ROB_N);
+    iq_if.free_count <= (IQ_IDX_BITS + 1)'(IQ_N);
+    lsq_if.lq_tail <= '0;
+    lsq_if.sq_tail <= '0;
+    lsq_if.lq_free_count <= (LQ_IDX_BITS + 1)'(LQ_N);
+    lsq_if.sq_free_count <= (SQ_IDX_BITS + 1)'(SQ_N);
     ref_reset();
     repeat (4) @(negedge clk);
-    rst_n = 1;
+    rst_n <= 1;
     ph_name_spaces();
     check_idle("name spaces");
     ph_mixed();
