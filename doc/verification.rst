@@ -681,6 +681,230 @@ Registered tests that run without the core:
   trigger's debug entry (cause 2, ``dpc``), the ``mhpmevent`` write mask,
   ``scountovf`` in M- and S-mode, ``mie``, ``mideleg`` and ``sip`` bit 13.
 
+CI time
+-------
+
+``make ci`` must end within 90 minutes of wall time on a machine with two
+processors. Most of it is
+``make test COVERAGE=1``: the builds of the benches and their runs. Each
+build's and each run's wall, user and system seconds are kept in
+``build/tests/build-<key>/time`` and ``build/tests/<name>/time``; the figures
+below are CPU seconds (user plus system) from those files.
+
+Where the C++ of a unit bench goes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The generated C++ of the largest unit benches (``verilator --cc`` with the
+runner's flags and ``--coverage-line``; lines of all ``.cpp`` files, summed per
+kind of function) showed three causes besides the size of the RTL itself:
+
+* **The RTL's combinational logic compiled twice.** When a bench drives the
+  unit's inputs with blocking assignments from a process with timing controls,
+  Verilator evaluates the logic that reads those inputs in the active region
+  (where the process runs) and again in the NBA region (where the flops'
+  outputs change), and emits both copies. In ``wh_issue`` the active-region
+  copy was 215,000 lines of 741,000, in ``rename`` 64,000 of 329,000, in
+  ``rename_fp_vision_host`` 40,000, in ``decode_vision_host`` 21,000, in
+  ``flop_array`` 22,500 of 156,000. Those benches now drive the inputs with
+  nonblocking assignments (built in variables first, the values and the
+  instants unchanged: at the edge or the delay where they were driven, before
+  the unit samples them); the active-region copy is gone.
+* **Functions and tasks inlined at every call.** Verilator inlines each task
+  and function at each call site. The decode bench's ``lookup`` built the
+  117-row decode table inline (each row one inlined ``add``) at each of its
+  calls, and its RVC expander was inlined four times: the bench's initial
+  process was 199,000 lines. The row is now made by a function of its
+  arguments only, ``make_row``, and it, the RVC expander and ``imm_value``
+  carry ``/*verilator no_inline_task*/`` (allowed only on functions that read
+  no variable outside themselves): 61,000 lines. ``rename_fp`` called its
+  cycle task ``tick`` from 15 places, each with the checks of every dispatched
+  ROB, IQ and LSQ entry inlined four times (454,000 lines of initial
+  processes); the cycle now runs in one process that ``tick`` hands each cycle
+  to and waits for (same instants: ``tick`` returns 0.3 ns after the falling
+  edge, when the checks are done): 55,000 lines.
+* **Coverage points on the bench.** ``--coverage-line`` instrumented every
+  bench, checker, model and agent under ``dv/``; ``make coverage`` drops those
+  points. The coverage builds now read ``dv/coverage/wh_cov_scope.vlt``
+  (``coverage_off -file "dv/*"``) first, unit and top-level alike.
+
+Generated C++ lines of the coverage build, before (the tree before these
+changes, ``verilator --cc``) and after (the build folder of ``dv/run_tests.sh``
+with ``COVERAGE=1``, the ``.vlt`` included):
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - before
+     - after
+   * - ``wh_issue``
+     - 741,689
+     - 517,458
+   * - ``flop_array``
+     - 155,765
+     - 105,416
+   * - ``decode_vision_host``
+     - 290,458
+     - 134,059
+   * - ``decode_mop_vision_host``
+     - 187,421
+     - 136,565
+   * - ``rename``
+     - 328,789
+     - 240,838
+   * - ``rename_fp_vision_host``
+     - 603,447
+     - 152,693
+   * - ``tb_wh_core``, bringup-min (``verilator --cc`` only)
+     - 694,378 (77,343 counter increments)
+     - 665,289 (51,274)
+
+The large initial processes of other benches have the same cause and are not
+changed: ``rob_fp_retire`` (224,000 lines at vision-host: its task ``tick``,
+with the trace and completion checks, is called from 28 places), ``csr``
+(123,000), ``csr_fp`` (62,000) and ``bpu`` (58,000).
+
+The same benches before and after these changes, both coverage builds at
+``-O0`` and compiled at the same time (``dv/run_tests.sh`` with
+``COVERAGE=1``; the tree before the changes in a copy), CPU seconds:
+
+.. list-table:: Bench changes at the same flags (``-O0``)
+   :header-rows: 1
+
+   * - test
+     - build before
+     - build after
+     - run before
+     - run after
+   * - ``decode_vision_host``
+     - 99.5
+     - 54.4
+     - DEC_RB
+     - 76.5
+   * - ``rename_fp_vision_host``
+     - RFP_BB
+     - 62.1
+     - RFP_RB
+     - 0.1
+   * - ``flop_array``
+     - FA_BB
+     - 54.5
+     - FA_RB
+     - 16.8
+
+Optimization of the bench's C++
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator compiles the evaluation code at ``-Os`` (``OPT_FAST``) and the code
+run once without optimization. A unit bench runs for seconds to a few minutes,
+so for the largest ones the compile costs more than the optimization saves. A
+line of ``dv/tests.list`` may carry ``-MAKEFLAGS OPT_FAST=-O0``; it is set
+where build and run together took less CPU time at ``-O0``:
+
+Measured with ``dv/run_tests.sh`` as ``make test COVERAGE=1`` runs it
+(``COVERAGE=1``, ``JOBS=2``, on processors 2 to 7 of the eight-processor build
+machine, shared with other work at a load average of 25 to 35), on a list
+holding each bench twice, once as it was and once with ``-MAKEFLAGS
+OPT_FAST=-O0``, both builds compiled at the same time; the benches with the
+changes above; CPU seconds:
+
+.. list-table:: Coverage build and run, ``-Os`` (default) against ``-O0``
+   :header-rows: 1
+
+   * - test
+     - build ``-Os``
+     - run ``-Os``
+     - build ``-O0``
+     - run ``-O0``
+     - chosen
+   * - ``wh_issue``
+     - not measured
+     - not measured
+     - 162.2
+     - 217.7
+     - ``-O0``
+   * - ``flop_array``
+     - 304.7
+     - 2.1
+     - 54.5
+     - 16.8
+     - ``-O0``
+   * - ``decode_vision_host``
+     - 346.2
+     - 8.7
+     - 54.4
+     - 76.5
+     - ``-O0``
+
+At ``-O0`` the two measured pairs took 5.6 and 6.4 times less CPU time to
+build and 8.1 and 8.8 times more to run. The ``-Os`` coverage build of
+``wh_issue`` after the change did not end within the runner's 3,600 s
+wall-clock limit on the loaded machine and has no figure; the previous full
+``make ci`` run, before these changes, gave 616 to 850 CPU seconds for that
+build alone, more than the 380 s of build and run at ``-O0``. Under this load a CPU second costs more than on an idle machine,
+for builds and runs alike, so the figures compare with each other, not with
+those of an idle machine. ``-O0`` is set on these three and on the benches below, whose ``-Os`` build
+after the change was not measured: at the build ratio measured above their
+``-Os`` builds would take about 300 CPU seconds, more than build and run at
+``-O0``:
+
+.. list-table:: Coverage build and run at ``-O0`` only
+   :header-rows: 1
+
+   * - test
+     - build ``-O0``
+     - run ``-O0``
+   * - ``decode_bringup_min``
+     - DBM_B
+     - DBM_R
+   * - ``decode_mop_vision_host``
+     - 53.1
+     - 35.9
+   * - ``decode_mop_bringup_min``
+     - DMBM_B
+     - DMBM_R
+   * - ``rename``
+     - REN_B
+     - REN_R
+   * - ``rename_fp_vision_host``
+     - 62.1
+     - 0.1
+   * - ``rename_fp_bringup_min``
+     - RFBM_B
+     - RFBM_R
+
+Every other test keeps ``-Os``: its two figures were not measured. A bench
+whose run is long against its build (the top-level tests, whose runs take up to
+650 CPU seconds) would lose at ``-O0``.
+
+Coverage figures unchanged
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scope file removes points of ``dv/`` only. Coverage points that Verilator
+inserts per source file, counted in the generated C++ of the coverage builds
+before and after: ``wh_issue`` 2,628 in ``rtl/`` both times (399 in ``dv/``
+before, none after), ``flop_array`` 1,549 (484 in ``dv/`` before),
+``tb_wh_core`` at bringup-min 9,226 (1,037 in ``dv/`` before), and the bench
+changes above leave the ``rtl/`` counts of ``decode``, ``rename`` and
+``rename_fp`` as they were (1,188, 1,695 and 1,005). The data files of the
+runs after the change hold only ``rtl/`` points (``decode_vision_host`` and
+``decode_mop_vision_host`` 452, ``wh_issue`` 806, ``flop_array`` 54 after the
+merge of instances). ``make coverage`` was not run on the whole suite after
+the change.
+
+Builds shared by several tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tests with the same file list and Verilator arguments already share one build
+(``dcache`` seeds and tests, ``fpu_fma``, ``mmu_vision_host_ad_exact``, the
+top-level tests). Of the tests whose builds differ by a parameter, ``CONFIG``
+selects the unit's structure and stays a parameter; only ``biu_async`` and
+``biu_async_reset`` differ by a parameter that sets run-time behaviour alone
+(``RESETS``, the count of resets under traffic, which also seeds the bench and
+its memory model). Made a plusarg, the two would share one build; this is not
+done yet (the memory model's seed is a parameter of ``tb_axi_mem``, which the
+D-cache bench shares).
+
 How to run
 ----------
 
