@@ -782,15 +782,21 @@ The same benches before and after these changes, both coverage builds at
      - DEC_RB
      - 76.5
    * - ``rename_fp_vision_host``
-     - RFP_BB
+     - 188.0
      - 62.1
-     - RFP_RB
+     - 0.2
      - 0.1
    * - ``flop_array``
-     - FA_BB
+     - 74.5
      - 54.5
-     - FA_RB
+     - 43.8
      - 16.8
+
+The runs print the same lines before and after (``flop_array``: the whole log
+but the Verilator summary; ``rename_fp_vision_host``: 245 instructions
+dispatched, 130 of them F and D, 5 FP pairs, ``$finish`` at 638 ns). The
+``flop_array`` run takes less time because the array's read logic is no longer
+evaluated in the active region as well.
 
 Optimization of the bench's C++
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -855,23 +861,23 @@ after the change was not measured: at the build ratio measured above their
      - build ``-O0``
      - run ``-O0``
    * - ``decode_bringup_min``
-     - DBM_B
+     - 59.0
      - DBM_R
    * - ``decode_mop_vision_host``
      - 53.1
      - 35.9
    * - ``decode_mop_bringup_min``
-     - DMBM_B
+     - 55.8
      - DMBM_R
    * - ``rename``
-     - REN_B
-     - REN_R
+     - 101.5
+     - 43.4
    * - ``rename_fp_vision_host``
      - 62.1
      - 0.1
    * - ``rename_fp_bringup_min``
-     - RFBM_B
-     - RFBM_R
+     - 58.0
+     - 0.1
 
 Every other test keeps ``-Os``: its two figures were not measured. A bench
 whose run is long against its build (the top-level tests, whose runs take up to

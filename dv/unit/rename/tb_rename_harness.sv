@@ -277,8 +277,11 @@ module tb_rename_harness #(
   // ---------------------------------------------------------------------------
   // Drive (falling edge)
   // ---------------------------------------------------------------------------
-  function automatic void drive();
+  task automatic drive();
     commit_slot_t [W-1:0] cs;
+    logic [W-1:0] dec_valid;
+    dec_uop_t [W-1:0] dec_uop;
+    wh_isa_pkg::mwhctl_t mwhctl;
     br_resolve_t [1:0] rs;
     br_kill_t kl;
     // Kill and flush decided in the previous cycle
@@ -375,27 +378,30 @@ module tb_rename_harness #(
       n = ($urandom_range(99) < full_rate) ? W : $urandom_range(W, 1);
       for (int i = 0; i < n; i++) dec_grp.push_back(stream.pop());
     end
-    dec_if.valid = '0;
-    dec_if.uop = '0;
+    dec_valid = '0;
+    dec_uop = '0;
     foreach (dec_grp[i]) begin
-      dec_if.valid[i] = 1'b1;
-      dec_if.uop[i] = dec_grp[i];
+      dec_valid[i] = 1'b1;
+      dec_uop[i] = dec_grp[i];
     end
-    cm_if.slot = cs;
-    br_if.resolve = rs;
-    br_if.kill = kl;
-    br_if.kill_resolve = '0;
-    fl_if.valid = flush_now;
-    rob_if.tail = rob_tail;
-    rob_if.free_count = (ROB_IDX_BITS + 1)'(ROB_N - rob.size());
-    iq_if.free_count = (IQ_IDX_BITS + 1)'(IQ_N - iq_held.size());
-    lsq_if.lq_tail = lq_idx_t'(lq_tail());
-    lsq_if.sq_tail = sq_idx_t'(sq_tail());
-    lsq_if.lq_free_count = (LQ_IDX_BITS + 1)'(LQ_N - lq_occ);
-    lsq_if.sq_free_count = (SQ_IDX_BITS + 1)'(SQ_N - sq_occ);
-    cs_if.mwhctl = '0;
-    cs_if.mwhctl.mop_group_en = group_en;
-  endfunction
+    dec_if.valid <= dec_valid;
+    dec_if.uop <= dec_uop;
+    cm_if.slot <= cs;
+    br_if.resolve <= rs;
+    br_if.kill <= kl;
+    br_if.kill_resolve <= '0;
+    fl_if.valid <= flush_now;
+    rob_if.tail <= rob_tail;
+    rob_if.free_count <= (ROB_IDX_BITS + 1)'(ROB_N - rob.size());
+    iq_if.free_count <= (IQ_IDX_BITS + 1)'(IQ_N - iq_held.size());
+    lsq_if.lq_tail <= lq_idx_t'(lq_tail());
+    lsq_if.sq_tail <= sq_idx_t'(sq_tail());
+    lsq_if.lq_free_count <= (LQ_IDX_BITS + 1)'(LQ_N - lq_occ);
+    lsq_if.sq_free_count <= (SQ_IDX_BITS + 1)'(SQ_N - sq_occ);
+    mwhctl = '0;
+    mwhctl.mop_group_en = group_en;
+    cs_if.mwhctl <= mwhctl;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Dispatch check
@@ -1202,10 +1208,10 @@ module tb_rename_harness #(
       // Decode ready must not depend on decode valid
       v = dec_if.valid;
       r_a = dec_if.ready;
-      dec_if.valid = ~v;
+      dec_if.valid <= ~v;
       #0.05ns;
       r_b = dec_if.ready;
-      dec_if.valid = v;
+      dec_if.valid <= v;
       #0.05ns;
       if (r_a != r_b) fail("decode ready depends on decode valid");
       sample ();
@@ -1412,12 +1418,13 @@ module tb_rename_harness #(
   task automatic do_reset(int unsigned cycles);
     running = 0;
     @(posedge clk);
+    // The reset is applied at this edge, as the checkers sample it (a blocking assignment)
     rst_n = 0;
-    dec_if.valid = '0;
-    cm_if.slot = '0;
-    br_if.resolve = '0;
-    br_if.kill = '0;
-    fl_if.valid = 0;
+    dec_if.valid <= '0;
+    cm_if.slot <= '0;
+    br_if.resolve <= '0;
+    br_if.kill <= '0;
+    fl_if.valid <= 0;
     repeat (cycles) @(negedge clk);
     model_reset();
     @(negedge clk);
@@ -1451,14 +1458,14 @@ module tb_rename_harness #(
     st_fp_pairs = 0;
     last_disp_cycle = 0;
     running = 0;
-    fl_if.kind = FLUSH_TRAP;
-    fl_if.pc = '0;
-    fl_if.fence_i = 0;
-    fl_if.icache_inval_done = 0;
-    cm_if.ftq_release = 0;
-    cm_if.ftq_release_idx = '0;
-    cm_if.head = '0;
-    cm_if.head_valid = 0;
+    fl_if.kind <= FLUSH_TRAP;
+    fl_if.pc <= '0;
+    fl_if.fence_i <= 0;
+    fl_if.icache_inval_done <= 0;
+    cm_if.ftq_release <= 0;
+    cm_if.ftq_release_idx <= '0;
+    cm_if.head <= '0;
+    cm_if.head_valid <= 0;
     set_knobs(80, 70, 80, 30, 30, 20, 10, 6);
     do_reset(5);
     throughput();
