@@ -779,7 +779,7 @@ The same benches before and after these changes, both coverage builds at
    * - ``decode_vision_host``
      - 99.5
      - 54.4
-     - DEC_RB
+     - 92.8
      - 76.5
    * - ``rename_fp_vision_host``
      - 188.0
@@ -847,9 +847,10 @@ build and 8.1 and 8.8 times more to run. The ``-Os`` coverage build of
 ``wh_issue`` after the change did not end within the runner's 3,600 s
 wall-clock limit on the loaded machine and has no figure; the previous full
 ``make ci`` run, before these changes, gave 616 to 850 CPU seconds for that
-build alone, more than the 380 s of build and run at ``-O0``. Under this load a CPU second costs more than on an idle machine,
-for builds and runs alike, so the figures compare with each other, not with
-those of an idle machine. ``-O0`` is set on these three and on the benches below, whose ``-Os`` build
+build alone, more than the 380 s of build and run at ``-O0``. Under this load a
+CPU second costs more than on an idle machine, for builds and runs alike, so
+the figures compare with each other, not with those of an idle machine.
+``-O0`` is set on these three and on the benches below, whose ``-Os`` build
 after the change was not measured: at the build ratio measured above their
 ``-Os`` builds would take about 300 CPU seconds, more than build and run at
 ``-O0``:
@@ -862,13 +863,13 @@ after the change was not measured: at the build ratio measured above their
      - run ``-O0``
    * - ``decode_bringup_min``
      - 59.0
-     - DBM_R
+     - 79.3
    * - ``decode_mop_vision_host``
      - 53.1
-     - 35.9
+     - 29.8
    * - ``decode_mop_bringup_min``
      - 55.8
-     - DMBM_R
+     - 14.6
    * - ``rename``
      - 101.5
      - 43.4
@@ -879,9 +880,14 @@ after the change was not measured: at the build ratio measured above their
      - 58.0
      - 0.1
 
-Every other test keeps ``-Os``: its two figures were not measured. A bench
-whose run is long against its build (the top-level tests, whose runs take up to
-650 CPU seconds) would lose at ``-O0``.
+The builds without coverage (``make test``) take the same setting; measured
+with ``make test TESTS="flop_array wh_issue decode_vision_host"`` at ``-O0``:
+builds 56.3, 151.3 and 55.4 CPU seconds, runs 18.4, 146.4 and 68.4 (all
+pass; the target's program check failed on that run, a QEMU time-out of the
+loaded machine, outside these tests). Every other test keeps
+``-Os``: its figures at ``-O0`` were not measured. The top-level tests were not
+tried at ``-O0``: their runs (up to 650 CPU seconds each, many tests per
+build) are long against their build.
 
 Coverage figures unchanged
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
