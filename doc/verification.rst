@@ -889,6 +889,13 @@ loaded machine, outside these tests). Every other test keeps
 tried at ``-O0``: their runs (up to 650 CPU seconds each, many tests per
 build) are long against their build.
 
+After the changes ``make mutant-m01``, ``m04``, ``m06`` and ``m11`` (the
+scheduler bench's planted faults) were run: all four killed by a check of the
+bench. The mutants of ``rename``, ``decode_bringup_min`` and
+``decode_mop_bringup_min`` were not run after the changes, nor the builds
+without coverage of ``decode_bringup_min``, ``decode_mop_*``, ``rename`` and
+``rename_fp_*`` (their coverage builds pass).
+
 Coverage figures unchanged
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
