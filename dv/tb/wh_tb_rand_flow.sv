@@ -11,6 +11,10 @@
 // - computed jumps into a table of four 16-byte blocks selected by two bits of a loop
 //   counter or of a data register, so the target changes between executions; as an
 //   indirect call, each block returns through x1.
+// The functions are generated before the stream (placed between the prologue and the
+// stream, which the prologue jumps to), the later ones first, so that the cost of each
+// call is known where it is generated: a loop's trip count and a recursion's depth are
+// cut, or the segment is refused, where the cost would pass the bound (wh_tb_rand_stream).
 // Segment kinds of all the generator classes are numbered here; each class handles its
 // own in gen_seg() and passes the others to its parent.
 class wh_tb_rand_flow extends wh_tb_rand_stream;
@@ -41,6 +45,8 @@ class wh_tb_rand_flow extends wh_tb_rand_stream;
   protected int     cur_fn;       // function being generated (-1: none, NUM_FN: recursive)
   protected int     fn_label[NUM_FN];
   protected int     rec_label;
+  protected longint fn_cost[NUM_FN];  // estimated cost of one call, callees included
+  protected longint rec_level_cost;   // the same for one level of the recursive function
 
   function new();
     super.new();
@@ -119,20 +125,35 @@ class wh_tb_rand_flow extends wh_tb_rand_stream;
     int       top;
     int       exit_l;
     int       n;
+    int       trips;
+    longint   body;
+    longint   left;
     bit       outer_inner_done;
     if (cur_fn >= 0 || loop_depth >= 2 || (loop_depth == 1 && inner_done)) begin
       gen_basic();
       return 1'b0;
     end
+    trips = int'(urange(2, loop_depth == 0 ? 12 : 6));
+    n = int'(urange(3, loop_depth == 0 ? 14 : 8));
+    // Fewer trips where the body's slots and the latch would pass the bound; no loop
+    // where two would
+    body = longint'(n * SLOT_COST + 3);
+    left = room();
+    if (dyn_mult * body * 2 > left) begin
+      gen_basic();
+      return 1'b0;
+    end
+    if (dyn_mult * body * trips > left) trips = int'(left / (dyn_mult * body));
     c = loop_depth == 0 ? X_LOOP0 : X_LOOP1;
-    emit(wh_tb_rv_asm::addi(c, 5'd0, 12'(urange(2, loop_depth == 0 ? 12 : 6))));
+    emit(wh_tb_rv_asm::addi(c, 5'd0, 12'(trips)));
+    account();
+    dyn_mult *= trips;
     top = code.here();
     exit_l = code.new_label();
     if (loop_depth == 1) inner_done = 1'b1;
     outer_inner_done = inner_done;
     if (loop_depth == 0) inner_done = 1'b0;
     loop_depth++;
-    n = int'(urange(3, loop_depth == 1 ? 14 : 8));
     gen_region(n);
     if (chance(35)) begin
       // Data-dependent exit: leave when some bits of a data register are zero.
@@ -151,6 +172,8 @@ class wh_tb_rand_flow extends wh_tb_rand_stream;
       void'(code.emit(wh_tb_rv_asm::b_type(3'd4, 5'd0, c, 13'd0), 4, wh_tb_rand_code::FIX_BRANCH,
                       top));  // blt x0, c
     end
+    account();
+    dyn_mult /= longint'(trips);
     code.place(exit_l);
     loop_depth--;
     if (loop_depth == 0) inner_done = 1'b0;
@@ -161,19 +184,32 @@ class wh_tb_rand_flow extends wh_tb_rand_stream;
   // ---------------------------------------------------------------------------
   // Calls and functions
   // ---------------------------------------------------------------------------
+  // A call to a function whose cost fits the bound, or to the recursive function with a
+  // depth cut to fit it.
   protected function bit gen_call();
     int k;
+    int d;
     if (cur_fn == NUM_FN - 1) begin
       gen_basic();
       return 1'b0;
     end
     if (cur_fn < 0 && chance(30)) begin
-      emit(wh_tb_rv_asm::addi(X_DEPTH, 5'd0, 12'(urange(1, MAX_DEPTH))));
-      void'(code.emit(wh_tb_rv_asm::jal(X_RA, 21'd0), 4, wh_tb_rand_code::FIX_JAL, rec_label));
-      return 1'b1;
+      d = int'(urange(1, MAX_DEPTH));
+      while (d > 0 && !fits((longint'(d) + 1) * rec_level_cost + 2)) d--;
+      if (d > 0) begin
+        emit(wh_tb_rv_asm::addi(X_DEPTH, 5'd0, 12'(d)));
+        void'(code.emit(wh_tb_rv_asm::jal(X_RA, 21'd0), 4, wh_tb_rand_code::FIX_JAL, rec_label));
+        add_cost((longint'(d) + 1) * rec_level_cost);
+        return 1'b1;
+      end
     end
     k = int'(urange(cur_fn < 0 ? 0 : (cur_fn >= NUM_FN ? 0 : cur_fn + 1), NUM_FN - 1));
+    if (!fits(fn_cost[k] + 1)) begin
+      gen_basic();
+      return 1'b0;
+    end
     void'(code.emit(wh_tb_rv_asm::jal(X_RA, 21'd0), 4, wh_tb_rand_code::FIX_JAL, fn_label[k]));
+    add_cost(fn_cost[k]);
     return 1'b1;
   endfunction
 
@@ -189,19 +225,29 @@ class wh_tb_rand_flow extends wh_tb_rand_stream;
     else emit(wh_tb_rv_asm::jalr(5'd0, X_RA, 12'd0));
   endfunction
 
-  // The functions and the recursive function, after the epilogue.
-  protected virtual function void gen_appendix();
+  // The functions and the recursive function, after a jump from the prologue to the
+  // stream; the last function first (each calls only later ones, the recursive function
+  // any), each one's cost counted from its code with dyn_mult 1.
+  protected virtual function void gen_functions();
     int skip;
-    super.gen_appendix();
-    for (int k = 0; k < NUM_FN; k++) begin
+    super.gen_functions();
+    void'(code.emit(wh_tb_rv_asm::jal(5'd0, 21'd0), 4, wh_tb_rand_code::FIX_JAL, stream_label));
+    dyn_off = 1'b1;
+    for (int k = NUM_FN - 1; k >= 0; k--) begin
       cur_fn = k;
       code.place(fn_label[k]);
+      dyn_items = code.size();
+      dyn_est = 0;
       fn_enter();
       gen_region(int'(urange(2, 9)));
       fn_return();
+      account();
+      fn_cost[k] = dyn_est;
     end
     cur_fn = NUM_FN;
     code.place(rec_label);
+    dyn_items = code.size();
+    dyn_est = 0;
     fn_enter();
     skip = code.new_label();
     void'(code.emit(
@@ -212,7 +258,10 @@ class wh_tb_rand_flow extends wh_tb_rand_stream;
     code.place(skip);
     gen_region(int'(urange(1, 4)));
     fn_return();
+    account();
+    rec_level_cost = dyn_est;
     cur_fn = -1;
+    dyn_off = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------

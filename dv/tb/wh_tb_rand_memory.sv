@@ -53,7 +53,14 @@ class wh_tb_rand_memory extends wh_tb_rand_flow;
       SEG_ORDER: gen_order();
       SEG_CONFLICT: gen_conflict();
       SEG_ATOMIC: gen_atomic();
-      SEG_SMC: gen_smc();
+      SEG_SMC: begin
+        // its fence.i only where the cost fits the bound
+        if (!fits(COST_FENCE_I)) begin
+          gen_basic();
+          return 1'b0;
+        end
+        gen_smc();
+      end
       default: return super.gen_seg(k);
     endcase
     return 1'b1;
@@ -332,6 +339,7 @@ class wh_tb_rand_memory extends wh_tb_rand_flow;
         wh_tb_rv_asm::store(3'd2, u, t, 12'd0), 4, wh_tb_rand_code::FIX_PCREL_LO_S, patch, a
     ));
     emit(wh_tb_rv_asm::fence_i());
+    add_cost(COST_FENCE_I);
     for (int i = int'(urange(0, 2)); i > 0; i--) gen_alu(free_except(r), rs_any(), any_free());
     code.align_to(4);
     code.place(patch);

@@ -62,8 +62,14 @@ class wh_tb_rand_priv extends wh_tb_rand_memory;
     case (k)
       SEG_SATP: gen_satp();
       SEG_PTE: gen_pte();
-      SEG_FAULT: gen_fault();
-      SEG_SOFT_IRQ: emit(wh_tb_rv_asm::csr(3'd6, 5'd0, 12'h144, 5'd2));  // csrsi sip, SSIP
+      SEG_FAULT: begin
+        gen_fault();
+        add_cost(COST_TRAP);
+      end
+      SEG_SOFT_IRQ: begin
+        emit(wh_tb_rv_asm::csr(3'd6, 5'd0, 12'h144, 5'd2));  // csrsi sip, SSIP
+        add_cost(COST_TRAP);
+      end
       default: return super.gen_seg(k);
     endcase
     return 1'b1;

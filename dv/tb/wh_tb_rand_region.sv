@@ -6,16 +6,20 @@
 // `pending` for the slot they name; `short_until` is the last slot named by a
 // conditional branch still pending, before which only single instructions are
 // generated, so that every conditional branch stays within its encoding's reach.
+// `mult` is the number of times one slot runs (the product of the trip counts of the
+// enclosing loops), for the generator's cost estimate.
 class wh_tb_rand_region;
   int slot;
   int n;
   int short_until;
+  longint mult;
   int pending[int][$];  // slot -> labels to bind at its start
 
-  function new(int n_arg);
+  function new(int n_arg, longint mult_arg = 1);
     slot = 0;
     n = n_arg;
     short_until = -1;
+    mult = mult_arg;
   endfunction
 
   // A label for slot `at` (at most n: the end of the region).

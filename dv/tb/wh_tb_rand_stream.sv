@@ -33,6 +33,13 @@
 // FP loads and stores (RVC forms too), fflags/frm/fcsr accesses, and dependent FP chains
 // (FP pair candidates) by the same dependence bias as the integer stream; with traps,
 // also reserved rounding modes (illegal instructions).
+// Cost: the generator keeps an estimate of the main region's dynamic cost (dyn_est, in
+// instructions, with a trap and its handler counted as COST_TRAP, an uncached access as
+// COST_IO and a fence.i as COST_FENCE_I) and generates a loop or a call only where it
+// fits the bound dyn_max with the rest of the region (+rand_cost_per_slot per slot,
+// default DYN_PER_SLOT, unless set), so that the streams of all seeds cost about the same. The classes that cost
+// many cycles for one check (uncached accesses, fences, traps, CSR accesses, divides)
+// are drawn at a fixed fraction of the others' weight (CHEAP_SCALE).
 // No instruction traps unless traps (ecall, ebreak, illegal encodings, misaligned
 // loads) or error loads are enabled. Reserved registers: x2, x3, x4, x8, x23 to x29
 // (bases, loop and recursion counters, acknowledge address), x21, x22, x30, x31
@@ -73,6 +80,16 @@ class wh_tb_rand_stream;
   localparam bit [4:0] X_T1 = 5'd31;
   // Basic instruction classes of gen_basic()
   localparam int NUM_BASIC = 18;
+  // Cost estimate: units per instruction kind, bound per slot of the main region, slots
+  // reserved per remaining slot of an open region, and the weight factor of the classes
+  // that cost few cycles (the others are drawn at 1/CHEAP_SCALE of their weight, uncached
+  // accesses and fences at a further half)
+  localparam longint COST_TRAP = 20;
+  localparam longint COST_IO = 50;
+  localparam longint COST_FENCE_I = 300;
+  localparam int DYN_PER_SLOT = 8;  // default of +rand_cost_per_slot
+  localparam longint SLOT_COST = 2;
+  localparam int CHEAP_SCALE = 2;
 
   // Switches, set before randomize()
   int unsigned      n_insns;     // slots of the main region
@@ -83,6 +100,10 @@ class wh_tb_rand_stream;
   bit [1:0]         priv;        // privilege of the stream (3 M, 1 S, 0 U)
   bit               buserr_irq;  // enable the bus-error interrupt (mie bit 16)
   bit               fp;          // F and D instructions (+rand_fp=1)
+  bit               lean;        // costly classes at a fraction of their weight
+  longint           dyn_max;     // bound of dyn_est (0: cost_per_slot * n_insns)
+  int unsigned      cost_per_slot;  // +rand_cost_per_slot, default DYN_PER_SLOT
+  longint           dyn_est;     // estimated dynamic cost of the main region
 
   rand int unsigned w_alu;
   rand int unsigned w_alu_imm;
@@ -140,17 +161,24 @@ class wh_tb_rand_stream;
   bit [4:0]         free_regs[$];
   protected int unsigned w_basic[NUM_BASIC];
   protected int unsigned w_basic_total;
+  protected longint dyn_mult;        // runs of the code being generated (loop trip counts)
+  protected int     dyn_items;       // items of code counted in dyn_est so far
+  protected bit     dyn_off;         // no bound (function bodies, counted at their calls)
 
   function new();
     int v;
     n_insns = 4000;
     fp = $value$plusargs("rand_fp=%d", v) && v != 0;
+    cost_per_slot = DYN_PER_SLOT;
+    if ($value$plusargs("rand_cost_per_slot=%d", v) && v > 0) cost_per_slot = v;
     io_access = 1'b0;
     err_loads = 1'b0;
     traps = 1'b0;
     irq = 1'b0;
     priv = 2'd3;
     buserr_irq = 1'b0;
+    lean = 1'b1;
+    dyn_max = 0;
     code = new();
     gen_error = "";
     free_regs = '{5'd1, 5'd5, 5'd6, 5'd7, 5'd9, 5'd10, 5'd11, 5'd12, 5'd13, 5'd14, 5'd15,
@@ -208,6 +236,43 @@ class wh_tb_rand_stream;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Cost estimate
+  // ---------------------------------------------------------------------------
+  // Adds the items emitted since the last call, each run dyn_mult times.
+  protected function void account();
+    dyn_est += dyn_mult * (longint'(code.size()) - longint'(dyn_items));
+    dyn_items = code.size();
+  endfunction
+
+  // Adds the cost of n more instructions run in the current code (a callee, a handler).
+  protected function void add_cost(longint n);
+    dyn_est += dyn_mult * n;
+  endfunction
+
+  // What the bound leaves for a nested segment in the current slot: the bound is spent
+  // in step with the main region's slots (an eighth of it at once at most), after
+  // SLOT_COST for each remaining slot of the open nested regions (loop bodies).
+  protected function longint room();
+    longint left;
+    longint slack;
+    wh_tb_rand_region m;
+    account();
+    m = regions[0];
+    slack = dyn_max / 8;
+    left = (dyn_max - slack) * (longint'(m.slot) + 1) / longint'(m.n) + slack - dyn_est;
+    for (int i = 1; i < regions.size(); i++) begin
+      left -= regions[i].mult * SLOT_COST *
+          (longint'(regions[i].n) - longint'(regions[i].slot) - 1);
+    end
+    return left;
+  endfunction
+
+  // True when a nested segment that costs c runs of the current code fits the bound.
+  protected function bit fits(longint c);
+    return dyn_off || dyn_mult * c <= room();
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Regions and forward targets
   // ---------------------------------------------------------------------------
   protected function wh_tb_rand_region cur_region();
@@ -245,7 +310,7 @@ class wh_tb_rand_stream;
   // Generates a region of n slots; nested segments take one slot each.
   protected function void gen_region(int n);
     wh_tb_rand_region r;
-    r = new(n);
+    r = new(n, dyn_mult);
     regions.push_back(r);
     while (r.slot < n) begin
       bind_pending(r, r.slot);
@@ -276,15 +341,33 @@ class wh_tb_rand_stream;
     gen_error = "";
     w_basic = '{w_alu, w_alu_imm, w_upper, w_mul, w_div, w_load, w_store, w_branch, w_jal,
                 w_jalr, w_rvc, w_csr, w_fence, w_io, w_err, w_trap, w_agen, w_fp};
+    // 4 div, 11 csr, 12 fence, 13 io, 14 err, 15 trap: the classes that cost many cycles
+    foreach (w_basic[i]) begin
+      if (!lean) break;
+      if (!(i inside {4, 11, 12, 13, 14, 15})) w_basic[i] *= 2 * CHEAP_SCALE;
+      else if (!(i inside {12, 13})) w_basic[i] *= 2;
+    end
     w_basic_total = 0;
     foreach (w_basic[i]) w_basic_total += w_basic[i];
+    if (dyn_max == 0) dyn_max = longint'(cost_per_slot) * longint'(n_insns);
+    dyn_mult = 1;
+    dyn_off = 1'b0;
     pick_weights();
     stream_label = code.new_label();
     gen_prologue();
+    gen_functions();
+    dyn_items = code.size();
+    dyn_est = 0;
     code.place(stream_label);
     gen_region(int'(n_insns));
+    account();
     gen_epilogue();
     gen_appendix();
+  endfunction
+
+  // Code between the prologue and the stream (functions), reached only by calls; the
+  // prologue's last instruction leaves it or jumps over it.
+  protected virtual function void gen_functions();
   endfunction
 
   // Code after the epilogue (functions, constant pool).
@@ -350,13 +433,26 @@ class wh_tb_rand_stream;
       end
       10: gen_rvc();
       11: gen_csr(rd, rs1);
-      12: emit(urange(0, 3) == 0 ? wh_tb_rv_asm::fence_i() : wh_tb_rv_asm::fence());
-      13: gen_io(rd, rs2);
+      12: begin
+        if (urange(0, 3) == 0 && fits(COST_FENCE_I)) begin
+          emit(wh_tb_rv_asm::fence_i());
+          add_cost(COST_FENCE_I);
+        end else begin
+          emit(wh_tb_rv_asm::fence());
+        end
+      end
+      13: begin
+        gen_io(rd, rs2);
+        add_cost(COST_IO);
+      end
       14: begin
         f3 = chance(50) ? 3'd3 : 3'd2;
         emit(wh_tb_rv_asm::load(f3, rd, X_ERR, mem_off(8, 0, 4095)));
       end
-      15: gen_trap(rd);
+      15: begin
+        gen_trap(rd);
+        add_cost(COST_TRAP);
+      end
       16: gen_agen();
       default: gen_fp(rd, rs1);
     endcase
@@ -904,6 +1000,7 @@ class wh_tb_rand_stream;
     write_tables(mem);
     $display("tb: random stream: %0d slots (%0d items) at 0x%010h..0x%010h", n_insns, code.size(),
              PROLOGUE, code_end);
+    $display("tb: random stream: estimated cost %0d (bound %0d)", dyn_est, dyn_max);
     return 1'b1;
   endfunction
 

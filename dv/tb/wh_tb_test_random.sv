@@ -48,6 +48,7 @@ class wh_tb_test_random extends wh_tb_test_base;
     st.traps = cfg.rand_traps || cfg.rand_stress;
     st.irq = cfg.rand_irq;
     st.structured = !cfg.rand_flat;
+    st.lean = !cfg.rand_flat;  // the flat stream (AXI violations) keeps its error-load rate
     case (cfg.rand_priv)
       "m": st.priv = 2'd3;
       "s": st.priv = 2'd1;
