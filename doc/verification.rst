@@ -462,12 +462,39 @@ loop body), a segment; a segment takes one slot of its region, so a forward
 branch lands at the start of a slot and never inside a loop (which would skip
 its counter's initialisation). Conditional branches reach 1 to 12 slots ahead
 and no segment is generated before their target, so they stay within their
-encoding's reach; ``jal`` and ``auipc`` + ``jalr`` may skip over segments. A
-4000-slot stream retires about 40,000 to 100,000 instructions.
+encoding's reach; ``jal`` and ``auipc`` + ``jalr`` may skip over segments.
+
+Cost bound. The generator estimates the dynamic cost of the main region while
+it generates it: an instruction counts once per run (the product of the trip
+counts of its enclosing loops), a call the cost of its callee (the functions
+and the recursive function are generated first, between the prologue and the
+stream, the later ones first, so that each call's cost is known where it is
+made), a trapping instruction, a fault segment or a software interrupt 20
+more (its handler), an uncached access 50 and a ``fence.i`` 300 (each costs
+many cycles for one instruction). A loop, a call, a recursion depth or a
+``fence.i`` is generated only where it fits the bound, ``+rand_cost_per_slot``
+(default 8) times the slots of the main region, spent in step with those
+slots (an eighth of it at once at most), with 2 reserved for each remaining
+slot of an open loop body; otherwise the loop runs fewer times (at least
+twice), the recursion is shallower, or a single instruction takes the slot.
+The estimate is an upper bound (forward branches, early loop exits and the
+unused blocks of jump tables are counted as run). The classes that cost many
+cycles for one check are drawn at a lower share of the randomized weights:
+divides, CSR accesses, error-area loads and trapping instructions at half
+their former share, uncached accesses and fences at a quarter; the flat
+stream of the AXI-violation tests (``+rand_flat``) keeps the drawn weights.
+The log's line ``tb: random stream: estimated cost`` gives the estimate and
+the bound. Instructions retired by the reference model on the random tests'
+seeds and switches (``tb_trace_replay`` with ``+replay_random=1``, which runs
+the stream without the core; the halt requests of seeds 13 and 17 cannot be
+honoured there, so those two were run without ``+rand_debug``): 15,769 to
+23,996 for the 4000-slot streams, 16,843 to 30,728 for the 5000-slot ones;
+without the bound the streams retired 25,696 to 265,418 instructions.
 
 Layout:
 
-* 0x8000_0000 jumps to the prologue at 0x8000_0200. The machine trap handler
+* 0x8000_0000 jumps to the prologue at 0x8000_0200, which is followed by the
+  functions (jumped over) and the stream. The machine trap handler
   at 0x8000_0040 resumes after a faulting instruction (``mepc`` plus 2 or 4
   from its first parcel), after an instruction access or page fault at the
   return address in x1 (the stream reaches such targets only by ``jalr x1``),

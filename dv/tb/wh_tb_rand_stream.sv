@@ -15,11 +15,12 @@
 //                only.
 //   0x8000_0100  supervisor trap handler (stvec), the same with the S-mode registers and
 //                sret; uses x21 and x22 only (an M-mode interrupt may arrive inside it).
-//   0x8000_0200  prologue, then the stream, an epilogue that loads every doubleword of
-//                the data region (store data checked through the trace), fence.i (the
-//                D-cache is cleaned, so the memory can be compared with the model's at
-//                the end) and the test finisher's pass store; then the functions and
-//                the constant pool of the derived generators.
+//   0x8000_0200  prologue, the functions of the derived generators (jumped over), then
+//                the stream, an epilogue that loads every doubleword of the data region
+//                (store data checked through the trace), fence.i (the D-cache is
+//                cleaned, so the memory can be compared with the model's at the end)
+//                and the test finisher's pass store; then the constant pool of the
+//                derived generators.
 // Data: 8 KiB at 0x8010_0000 (x8 = +0x800, x2 = +0x1800 as bases), the call stack
 // (4 KiB at 0x8010_3000, x3), an error area of 4 KiB at 0x8020_0000 (x27 = +0x800;
 // loads only, since a committed store's refill error is imprecise), a conflict area of
