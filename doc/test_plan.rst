@@ -2714,7 +2714,7 @@ Verification environment
        random tests of each configuration (`Random streams`_),
        ``sb_replay_random``; ``make regress``
      - with the cost bound: bringup-min 19 of 19 run passing (of 19);
-       vision-host 3 of 12 run passing, 7 not run since the bound
+       vision-host 3 of 3 run passing, 16 not run since the bound
        (`Random streams`_); ``sb_replay_random`` passing (its simulation run
        with the test's arguments)
    * - VE-05

@@ -160,6 +160,20 @@ scheduler's trigger evaluation about 4 % (3.9 time slots, 5.8 NBA passes and 9
 active-region passes per core cycle, from the two core edges, 1.25 system
 edges and the clocking blocks' output skew of 1 ps).
 
+A profile after the random streams' cost bound (``perf record`` at 200 Hz,
+5,433 samples, of ``top_bringup_min_random_s1`` in the plain simulation that
+``make test TESTS=top_bringup_min_random_s1`` builds): 62 % in the top's
+evaluation functions (the core with the bench's modules, which the profile does
+not separate), 5 % in the wide-word helpers, 7 % in the classes of the bench and
+the reference model (the environment's two clock loops 1.4 %, ``wait_end``
+0.4 %, the trace monitor, scoreboard and watchdog 0.1 to 0.2 % each), 5 % in the
+top's scheduling functions, and 22 % in the simulation runtime and the C
+library, most of it the coroutines of the timed processes (shared-pointer
+counts, resumes and awaits, ``malloc`` and ``free``). No bench class was
+changed after it; the event reference (``wh_tb_event_ref``), whose per-cycle
+work serves only programs with counter rounds, was not measured apart. A
+vision-host profile was not taken.
+
 What was changed: in the coverage build Verilator reported seven
 combinational loops (UNOPTFLAT) that are not loops of the hardware: blocks that
 both drive a register file's read address and take its data (branch unit,
