@@ -38,9 +38,9 @@
 // instructions, with a trap and its handler counted as COST_TRAP, an uncached access as
 // COST_IO and a fence.i as COST_FENCE_I) and generates a loop or a call only where it
 // fits the bound dyn_max with the rest of the region (+rand_cost_per_slot per slot,
-// default DYN_PER_SLOT, unless set), so that the streams of all seeds cost about the same. The classes that cost
-// many cycles for one check (uncached accesses, fences, traps, CSR accesses, divides)
-// are drawn at a fixed fraction of the others' weight (CHEAP_SCALE).
+// default DYN_PER_SLOT, unless set), so that the streams of all seeds cost about the
+// same. The classes that cost many cycles for one check (uncached accesses, fences,
+// traps, CSR accesses, divides) are drawn at a fixed fraction of the others' weight.
 // No instruction traps unless traps (ecall, ebreak, illegal encodings, misaligned
 // loads) or error loads are enabled. Reserved registers: x2, x3, x4, x8, x23 to x29
 // (bases, loop and recursion counters, acknowledge address), x21, x22, x30, x31
