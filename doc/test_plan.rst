@@ -2320,36 +2320,36 @@ are the scoreboard's closing line (for the reset test, of the second run).
      - state
    * - ``top_vision_host_random_s1``
      - 54,475
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 18,841
+     - 0
+     - 80,313
+     - 0.23
+     - 38
+     - passes
    * - ``top_vision_host_random_s2``
      - 91,997
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 17,783
+     - 0
+     - 70,349
+     - 0.25
+     - 22
+     - passes
    * - ``top_vision_host_random_axi_errors``
      - 56,775
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 17,263
+     - 101
+     - 180,909
+     - 0.10
+     - 82
+     - passes
    * - ``top_vision_host_random_reset``
      - 84,376
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 15,769
+     - 0
+     - 77,271
+     - 0.20
+     - 38
+     - passes
    * - ``top_vision_host_random_irq_debug``
      - 68,360
      - 26,422
@@ -2400,12 +2400,12 @@ are the scoreboard's closing line (for the reset test, of the second run).
      - passes
    * - ``top_vision_host_random_fp_s31``
      - 40,329
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 20,913
+     - 0
+     - 98,833
+     - 0.21
+     - 35
+     - passes
    * - ``top_vision_host_random_fp_s32``
      - 220,929
      - 19,431
@@ -2416,12 +2416,12 @@ are the scoreboard's closing line (for the reset test, of the second run).
      - passes
    * - ``top_vision_host_random_fp_s33``
      - 111,557
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 31,396
+     - 870
+     - 285,977
+     - 0.11
+     - 135
+     - passes
    * - ``top_bringup_min_random_fp_s31``
      - 40,329
      - 20,913
@@ -2448,52 +2448,52 @@ are the scoreboard's closing line (for the reset test, of the second run).
      - passes
    * - ``top_vision_host_random_deep_s11``
      - 25,707
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 16,827
+     - 0
+     - 120,497
+     - 0.14
+     - 44
+     - passes
    * - ``top_vision_host_random_deep_s12``
      - 34,601
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 24,043
+     - 151
+     - 105,648
+     - 0.23
+     - 35
+     - passes
    * - ``top_vision_host_random_deep_s13``
      - 165,750
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 29,753
+     - 197
+     - 116,943
+     - 0.25
+     - 55
+     - passes
    * - ``top_vision_host_random_deep_s14``
      - 47,045
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 21,566
+     - 204
+     - 158,141
+     - 0.14
+     - 66
+     - passes
    * - ``top_vision_host_random_deep_s15``
      - 46,316
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 22,391
+     - 0
+     - 95,121
+     - 0.24
+     - 38
+     - passes
    * - ``top_vision_host_random_deep_s16``
      - 66,957
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 27,523
+     - 27
+     - 96,723
+     - 0.28
+     - 36
+     - passes
    * - ``top_vision_host_random_deep_s17``
      - 243,540
      - 29,862
@@ -2504,36 +2504,36 @@ are the scoreboard's closing line (for the reset test, of the second run).
      - passes
    * - ``top_vision_host_random_deep_s18``
      - 64,222
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 21,089
+     - 203
+     - 149,954
+     - 0.14
+     - 53
+     - passes
    * - ``top_vision_host_random_deep_s19``
      - 92,133
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 21,955
+     - 0
+     - 109,289
+     - 0.20
+     - 41
+     - passes
    * - ``top_vision_host_random_deep_s20``
      - 115,381
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 30,730
+     - 379
+     - 154,614
+     - 0.20
+     - 68
+     - passes
    * - ``top_vision_host_random_deep_s21``
      - 70,952
-     - not run
-     -
-     -
-     -
-     -
-     -
+     - 22,106
+     - 541
+     - 150,968
+     - 0.15
+     - 58
+     - passes
    * - ``top_bringup_min_random_deep_s11``
      - 25,707
      - 16,827
@@ -2623,7 +2623,7 @@ are the scoreboard's closing line (for the reset test, of the second run).
      - 47
      - passes
 
-Totals of the runs above: vision-host: 3 tests run, 3 passing, 75,715 instructions, 457,263 core cycles, 264 CPU s; bringup-min: 19 tests run, 19 passing, 454,614 instructions, 4,494,883 core cycles, 977 CPU s. A test marked "not run" was not run with the bound (out of time); its stream is bounded like the others, but it is not shown to pass.
+Totals (all 38 pass): vision-host 435,663 instructions, 2,508,813 core cycles, 1107 CPU s; bringup-min 454,614 instructions, 4,494,883 core cycles, 977 CPU s (2,084 CPU s together, against 8,750 for the 38 streams in coverage builds before; the plain and coverage builds differ, so the ratio is not exact).
 
 The core's IPC on these streams stays low (0.05 to 0.2 at bringup-min): the
 straight-line stream runs once, so most of its code lines miss in the
@@ -2713,8 +2713,7 @@ Verification environment
        ``wh_tb_rand_memory``, ``wh_tb_rand_priv``, ``wh_tb_rand_vm``); the 19
        random tests of each configuration (`Random streams`_),
        ``sb_replay_random``; ``make regress``
-     - with the cost bound: bringup-min 19 of 19 run passing (of 19);
-       vision-host 3 of 3 run passing, 16 not run since the bound
+     - passing with the cost bound: the 19 random tests of each configuration
        (`Random streams`_); ``sb_replay_random`` passing (its simulation run
        with the test's arguments)
    * - VE-05
