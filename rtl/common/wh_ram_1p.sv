@@ -6,12 +6,17 @@
 // Latency: read data is registered: valid in the cycle after a read and held until the
 //   next read; a write or an idle cycle leaves rdata unchanged.
 // Handshakes: none; the RAM accepts an access every cycle.
-// Technology: with WH_ASAP7 defined, an array of more than FLOP_ARRAY_MAX_BITS bits is
-//   built from the platform's one-port RAM macros (wh_ram_1p_macro); otherwise, and for
-//   simulation, the array is the flop model below.
+// Technology: with WH_ASAP7 defined and STORAGE = RAM_STORAGE_PLATFORM, the array is built
+//   from the platform's one-port RAM macros (wh_ram_1p_macro) wherever a macro shape holds
+//   it at half its bits or better, and always above FLOP_ARRAY_MAX_BITS (the rule of
+//   wh_ram_macro_pkg); otherwise, and for simulation without WH_ASAP7, it is the flop
+//   model below. STORAGE = RAM_STORAGE_FLOPS keeps it in flops (at most
+//   FLOP_ARRAY_MAX_BITS bits).
 module wh_ram_1p #(
   parameter int unsigned WIDTH = 64,
   parameter int unsigned DEPTH = 64,
+  // Macros by the platform's rule, or flops
+  parameter wh_ram_macro_pkg::ram_storage_e STORAGE = wh_ram_macro_pkg::RAM_STORAGE_PLATFORM,
   // Derived widths, not to be overridden
   localparam int unsigned ADDR_BITS = $clog2(DEPTH)
 ) (
@@ -34,13 +39,23 @@ module wh_ram_1p #(
   if (DEPTH < 2) begin : g_check_depth
     $fatal(1, "wh_ram_1p: DEPTH must be at least 2");
   end
+  if (STORAGE == wh_ram_macro_pkg::RAM_STORAGE_FLOPS && wh_ram_macro_pkg::above_flop_limit(
+          WIDTH, DEPTH
+      )) begin : g_check_flop_storage
+    $fatal(1, "wh_ram_1p: a flop array is limited to FLOP_ARRAY_MAX_BITS bits");
+  end
 
 `ifdef WH_ASAP7
   localparam bit TECH_HAS_MACROS = 1'b1;
 `else
   localparam bit TECH_HAS_MACROS = 1'b0;
 `endif
-  localparam bit USE_MACROS = TECH_HAS_MACROS && wh_ram_macro_pkg::needs_macros(WIDTH, DEPTH);
+  // Read by the benches to check the choice
+  localparam bit USE_MACROS = TECH_HAS_MACROS &&
+      STORAGE == wh_ram_macro_pkg::RAM_STORAGE_PLATFORM &&
+      wh_ram_macro_pkg::ram_1p_uses_macros(
+      WIDTH, DEPTH
+  );
 
   if (USE_MACROS) begin : g_macro
     wh_ram_1p_macro #(

@@ -1,19 +1,35 @@
 // wh_ram_macro_pkg: ASAP7 RAM macro shapes and the macro choice of the RAM wrappers.
 //
 // Function: lists the one-port RAM macros and the one-read one-write register-file macros
-//   of the ASAP7 platform (depth, width, footprint) and chooses, for a WIDTH x DEPTH
-//   array, the macro whose tiling (ceil(DEPTH/depth) rows by ceil(WIDTH/width) columns)
-//   has the least cost. The cost of one tile is its footprint grown by the macro
-//   placement halo on every side plus a fixed overhead for its pin access and power
-//   hookup, so that a tiling of many small macros loses to a few larger ones of similar
-//   area. Ties keep the earlier shape of the list.
+//   of the ASAP7 platform (depth, width, footprint), decides whether a WIDTH x DEPTH array
+//   is built from them, and chooses the macro. A tiling of a shape is ceil(DEPTH/depth)
+//   rows by ceil(WIDTH/width) columns; it holds the array at half its bits or better when
+//   WIDTH x DEPTH is at least half the tiling's bits. An array is built from macros when a
+//   shape holds it so, whatever its size, and also when it is above the flow's limit on
+//   inferred arrays (FLOP_ARRAY_MAX_BITS) though no shape holds it so; otherwise it stays
+//   in flops. The macro is the shape of least cost among those holding the array at half
+//   its bits or better (among all shapes if none does). The cost of one tile is its
+//   footprint grown by the macro placement halo on every side plus a fixed overhead for
+//   its pin access and power hookup, so that a tiling of many small macros loses to a few
+//   larger ones of similar area. Ties keep the earlier shape of the list.
 // Footprints are the SIZE statements of the macros' LEF views, in nm. Macro depths are
 //   powers of two, so a tile row is selected by the high address bits.
-// Used only under WH_ASAP7; no logic.
+// The platform's macros are used only under WH_ASAP7; no logic.
 package wh_ram_macro_pkg;
 
-  // Arrays of more bits than this are built from macros; smaller ones stay in flops
+  // The flow's limit on inferred arrays: a larger array is always a macro tiling, and an
+  // instance kept in flops may not exceed it
   localparam int unsigned FLOP_ARRAY_MAX_BITS = 4096;
+
+  // Storage kind of a RAM wrapper instance (its STORAGE parameter)
+  typedef enum logic [0:0] {
+    // The platform's macros where the rule above says so, else flops
+    RAM_STORAGE_PLATFORM,
+    // Flops whatever the platform: a structure that the architecture keeps in flops
+    // (searched or read by many ports besides the wrapper's port, such as the load and
+    // store queues); at most FLOP_ARRAY_MAX_BITS bits
+    RAM_STORAGE_FLOPS
+  } ram_storage_e;
   // Macro placement halo on each side, nm (the flow's macro placement halo)
   localparam longint unsigned MACRO_HALO_NM = 2000;
   // Fixed cost of each macro instance, nm^2 (100 um^2)
@@ -91,14 +107,22 @@ package wh_ram_macro_pkg;
     return RAM_1R1W_SHAPES[macro];
   endfunction
 
-  // An array of more bits than FLOP_ARRAY_MAX_BITS is built from macros
-  function automatic bit needs_macros(int unsigned width, int unsigned depth);
-    return width * depth > FLOP_ARRAY_MAX_BITS;
-  endfunction
-
   // Tiles needed along one dimension
   function automatic int unsigned tiles(int unsigned size, int unsigned tile_size);
     return (size + tile_size - 1) / tile_size;
+  endfunction
+
+  // The tiling of the shape holds the array at half its bits or better
+  function automatic bit holds_half(macro_shape_t shape, int unsigned width, int unsigned depth);
+    longint unsigned tiled_bits;
+    tiled_bits = 64'(tiles(depth, shape.depth)) * 64'(shape.depth) *
+        64'(tiles(width, shape.width)) * 64'(shape.width);
+    return 2 * 64'(width) * 64'(depth) >= tiled_bits;
+  endfunction
+
+  // The array is above the flow's limit on inferred arrays
+  function automatic bit above_flop_limit(int unsigned width, int unsigned depth);
+    return 64'(width) * 64'(depth) > 64'(FLOP_ARRAY_MAX_BITS);
   endfunction
 
   // Cost of a tiling, nm^2: tiles times (footprint with halo plus overhead)
@@ -110,30 +134,59 @@ package wh_ram_macro_pkg;
     return 64'(tiles(depth, shape.depth)) * 64'(tiles(width, shape.width)) * tile_cost;
   endfunction
 
-  function automatic ram_1p_macro_e ram_1p_select(int unsigned width, int unsigned depth);
-    ram_1p_macro_e   best = ram_1p_macro_e'(0);
-    longint unsigned best_cost = tiling_cost(ram_1p_shape(best), width, depth);
-    for (int unsigned m = 1; m < RAM_1P_MACROS; m++) begin
-      longint unsigned cost = tiling_cost(ram_1p_shape(ram_1p_macro_e'(m)), width, depth);
-      if (cost < best_cost) begin
-        best      = ram_1p_macro_e'(m);
+  // Shapes of one port kind: the one-port RAMs (regfile = 0) or the register files (1)
+  function automatic int unsigned macro_count(bit regfile);
+    return regfile ? RAM_1R1W_MACROS : RAM_1P_MACROS;
+  endfunction
+
+  function automatic macro_shape_t macro_shape(bit regfile, int unsigned m);
+    return regfile ? RAM_1R1W_SHAPES[m] : RAM_1P_SHAPES[m];
+  endfunction
+
+  // Some shape of the kind holds the array at half its bits or better
+  function automatic bit kind_fits(bit regfile, int unsigned width, int unsigned depth);
+    bit fits = 1'b0;
+    for (int unsigned m = 0; m < macro_count(regfile); m++) begin
+      fits |= holds_half(macro_shape(regfile, m), width, depth);
+    end
+    return fits;
+  endfunction
+
+  // Index of the chosen shape of the kind: least cost among the shapes holding the array
+  // at half its bits or better, among all shapes if none does
+  function automatic int unsigned kind_select(bit regfile, int unsigned width, int unsigned depth);
+    bit              fits = kind_fits(regfile, width, depth);
+    bit              found = 1'b0;
+    int unsigned     best = 0;
+    longint unsigned best_cost = 0;
+    for (int unsigned m = 0; m < macro_count(regfile); m++) begin
+      macro_shape_t    shape = macro_shape(regfile, m);
+      longint unsigned cost = tiling_cost(shape, width, depth);
+      if ((!fits || holds_half(shape, width, depth)) && (!found || cost < best_cost)) begin
+        found     = 1'b1;
+        best      = m;
         best_cost = cost;
       end
     end
     return best;
   endfunction
 
+  // One-port arrays built from the platform's macros, and their macro
+  function automatic bit ram_1p_uses_macros(int unsigned width, int unsigned depth);
+    return above_flop_limit(width, depth) || kind_fits(1'b0, width, depth);
+  endfunction
+
+  function automatic ram_1p_macro_e ram_1p_select(int unsigned width, int unsigned depth);
+    return ram_1p_macro_e'(kind_select(1'b0, width, depth));
+  endfunction
+
+  // One-read one-write arrays built from the platform's macros, and their macro
+  function automatic bit ram_1r1w_uses_macros(int unsigned width, int unsigned depth);
+    return above_flop_limit(width, depth) || kind_fits(1'b1, width, depth);
+  endfunction
+
   function automatic ram_1r1w_macro_e ram_1r1w_select(int unsigned width, int unsigned depth);
-    ram_1r1w_macro_e best = ram_1r1w_macro_e'(0);
-    longint unsigned best_cost = tiling_cost(ram_1r1w_shape(best), width, depth);
-    for (int unsigned m = 1; m < RAM_1R1W_MACROS; m++) begin
-      longint unsigned cost = tiling_cost(ram_1r1w_shape(ram_1r1w_macro_e'(m)), width, depth);
-      if (cost < best_cost) begin
-        best      = ram_1r1w_macro_e'(m);
-        best_cost = cost;
-      end
-    end
-    return best;
+    return ram_1r1w_macro_e'(kind_select(1'b1, width, depth));
   endfunction
 
 endpackage

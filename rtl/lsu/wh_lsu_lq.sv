@@ -444,8 +444,10 @@ module wh_lsu_lq #(
   logic [RAM_BITS-1:0] ram_rdata;
 
   wh_ram_1r1w #(
-      .WIDTH(RAM_BITS),
-      .DEPTH(N)
+      .WIDTH  (RAM_BITS),
+      .DEPTH  (N),
+      // The load and store queues stay in flops (architecture: searched structures)
+      .STORAGE(wh_ram_macro_pkg::RAM_STORAGE_FLOPS)
   ) u_va_ram (
       .clk    (clk),
       .rd_en  (rx_grant),
