@@ -112,11 +112,13 @@ package wh_ram_macro_pkg;
     return (size + tile_size - 1) / tile_size;
   endfunction
 
-  // The tiling of the shape holds the array at half its bits or better
-  function automatic bit holds_half(macro_shape_t shape, int unsigned width, int unsigned depth);
+  // The tiling of a macro_depth x macro_width shape holds the array at half its bits or
+  // better
+  function automatic bit holds_half(int unsigned macro_depth, int unsigned macro_width,
+                                    int unsigned width, int unsigned depth);
     longint unsigned tiled_bits;
-    tiled_bits = 64'(tiles(depth, shape.depth)) * 64'(shape.depth) *
-        64'(tiles(width, shape.width)) * 64'(shape.width);
+    tiled_bits = 64'(tiles(depth, macro_depth)) * 64'(macro_depth) *
+        64'(tiles(width, macro_width)) * 64'(macro_width);
     return 2 * 64'(width) * 64'(depth) >= tiled_bits;
   endfunction
 
@@ -139,15 +141,25 @@ package wh_ram_macro_pkg;
     return regfile ? RAM_1R1W_MACROS : RAM_1P_MACROS;
   endfunction
 
+  // Shape m of the kind; all zeros past the end of its list
   function automatic macro_shape_t macro_shape(bit regfile, int unsigned m);
-    return regfile ? RAM_1R1W_SHAPES[m] : RAM_1P_SHAPES[m];
+    if (m >= macro_count(regfile)) begin
+      return '0;
+    end
+    return regfile ? ram_1r1w_shape(ram_1r1w_macro_e'(m)) : ram_1p_shape(ram_1p_macro_e'(m));
+  endfunction
+
+  // The tiling of shape m of the kind holds the array at half its bits or better
+  function automatic bit kind_holds_half(bit regfile, int unsigned m, int unsigned width,
+                                         int unsigned depth);
+    return holds_half(macro_shape(regfile, m).depth, macro_shape(regfile, m).width, width, depth);
   endfunction
 
   // Some shape of the kind holds the array at half its bits or better
   function automatic bit kind_fits(bit regfile, int unsigned width, int unsigned depth);
     bit fits = 1'b0;
     for (int unsigned m = 0; m < macro_count(regfile); m++) begin
-      fits |= holds_half(macro_shape(regfile, m), width, depth);
+      fits |= kind_holds_half(regfile, m, width, depth);
     end
     return fits;
   endfunction
@@ -160,9 +172,9 @@ package wh_ram_macro_pkg;
     int unsigned     best = 0;
     longint unsigned best_cost = 0;
     for (int unsigned m = 0; m < macro_count(regfile); m++) begin
-      macro_shape_t    shape = macro_shape(regfile, m);
-      longint unsigned cost = tiling_cost(shape, width, depth);
-      if ((!fits || holds_half(shape, width, depth)) && (!found || cost < best_cost)) begin
+      bit              eligible = !fits || kind_holds_half(regfile, m, width, depth);
+      longint unsigned cost = tiling_cost(macro_shape(regfile, m), width, depth);
+      if (eligible && (!found || cost < best_cost)) begin
         found     = 1'b1;
         best      = m;
         best_cost = cost;

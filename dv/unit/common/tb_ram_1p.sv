@@ -1,6 +1,9 @@
-// Unit test of wh_ram_1p (simulation model, WH_ASAP7 not defined) against an
-// array model, for several WIDTH/DEPTH sets including non-power-of-two depths
-// and an array above 4,096 bits. One access a cycle: read, write or idle, from
+// Unit test of wh_ram_1p against an array model: the flop model (test ram_1p), or
+// under WH_ASAP7 the macro tilings with the project's macro models (ram_1p_macro);
+// several WIDTH/DEPTH sets including non-power-of-two depths, arrays above 4,096
+// bits, arrays below it that tile from macros, and one kept in flops by its
+// STORAGE parameter. Each set first checks the wrapper's choice (macros or
+// flops) against the bench's table. One access a cycle: read, write or idle, from
 // phases of different mixes, with half of the addresses drawn from four hot
 // addresses so that reads follow writes to the same word closely. Checks every
 // cycle: rdata equals the word read by the last read (registered: valid the
@@ -25,9 +28,22 @@ module tb_ram_1p;
       .rdata(rdata)
   );
 
-  localparam int NUM_SETS = 6;
-  localparam int SET_WIDTH[NUM_SETS] = '{8, 39, 64, 128, 1, 256};
-  localparam int SET_DEPTH[NUM_SETS] = '{2, 24, 128, 256, 5, 64};
+  localparam int NUM_SETS = 9;
+  localparam int SET_WIDTH[NUM_SETS] = '{8, 39, 64, 128, 1, 256, 29, 64, 58};
+  localparam int SET_DEPTH[NUM_SETS] = '{2, 24, 128, 256, 5, 64, 32, 64, 32};
+  // Set 8 is kept in flops by its STORAGE parameter
+  localparam bit SET_FLOPS[NUM_SETS] = '{0, 0, 0, 0, 0, 0, 0, 0, 1};
+  // Expected choice under WH_ASAP7, from the macro list (depth x width): sets 0 and 4
+  // are too small for any shape (the smallest tiling, fakeram_32x46, has 1,472 bits);
+  // sets 2, 3 and 5 are above 4,096 bits; set 1 (936 bits) and set 6 (928 bits, the
+  // I-cache tag way at bringup-min) fill one fakeram_32x46 to 64 % and 63 %; set 7
+  // (4,096 bits, the D-cache bank at bringup-min) fills fakeram7_128x64 to 50 %; set 8
+  // would fill two fakeram_32x46 to 63 % but is kept in flops.
+`ifdef WH_ASAP7
+  localparam bit SET_MACROS[NUM_SETS] = '{0, 1, 1, 1, 0, 1, 1, 1, 0};
+`else
+  localparam bit SET_MACROS[NUM_SETS] = '{0, 0, 0, 0, 0, 0, 0, 0, 0};
+`endif
   localparam int TRAFFIC_CYCLES = 30000;
   localparam int PHASE_CYCLES = 500;
   localparam int WATCHDOG_CYCLES = 60000;
@@ -79,8 +95,10 @@ module tb_ram_1p;
     logic [ W-1:0] rdata;
 
     wh_ram_1p #(
-        .WIDTH(W),
-        .DEPTH(D)
+        .WIDTH  (W),
+        .DEPTH  (D),
+        .STORAGE(SET_FLOPS[g] ? wh_ram_macro_pkg::RAM_STORAGE_FLOPS :
+                                wh_ram_macro_pkg::RAM_STORAGE_PLATFORM)
     ) u_dut (
         .clk  (clk),
         .req  (req),
@@ -180,7 +198,18 @@ module tb_ram_1p;
     endtask
 
     initial begin : p_test
+      string choice;
       set_done[g] = 1'b0;
+      choice = u_dut.USE_MACROS ? "macro tiling" : "flops";
+      $display("set %0d (WIDTH %0d DEPTH %0d): %s", g, W, D, choice);
+      if (u_dut.USE_MACROS != SET_MACROS[g]) begin
+        tb_fail($sformatf(
+                "%s: built from %s, expected %s",
+                tag(),
+                u_dut.USE_MACROS ? "macros" : "flops",
+                SET_MACROS[g] ? "macros" : "flops"
+                ));
+      end
       run_set();
       set_done[g] = 1'b1;
     end

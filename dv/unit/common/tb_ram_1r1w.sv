@@ -1,6 +1,9 @@
-// Unit test of wh_ram_1r1w (simulation model, WH_ASAP7 not defined) against an
-// array model, for several WIDTH/DEPTH sets including non-power-of-two depths
-// and an array above 4,096 bits. Each cycle a read and a write are enabled at
+// Unit test of wh_ram_1r1w against an array model: the flop model (test ram_1r1w),
+// or under WH_ASAP7 the register-file macro tilings with the project's macro models
+// (ram_1r1w_macro); several WIDTH/DEPTH sets including non-power-of-two depths,
+// arrays above 4,096 bits, arrays below it that tile from macros or are too small
+// for any shape, and one kept in flops by its STORAGE parameter. Each set first
+// checks the wrapper's choice (macros or flops) against the bench's table. Each cycle a read and a write are enabled at
 // random, from phases of different mixes; half of the addresses come from four
 // hot addresses and a quarter of the cycles with both enabled read the address
 // being written. Checks every cycle: rd_data equals the word read by the last
@@ -27,9 +30,23 @@ module tb_ram_1r1w;
       .wr_data(wr_data)
   );
 
-  localparam int NUM_SETS = 6;
-  localparam int SET_WIDTH[NUM_SETS] = '{8, 39, 64, 128, 1, 256};
-  localparam int SET_DEPTH[NUM_SETS] = '{2, 24, 128, 256, 5, 64};
+  localparam int NUM_SETS = 9;
+  localparam int SET_WIDTH[NUM_SETS] = '{8, 39, 64, 128, 1, 256, 97, 40, 73};
+  localparam int SET_DEPTH[NUM_SETS] = '{2, 24, 128, 256, 5, 64, 32, 16, 32};
+  // Set 8 is kept in flops by its STORAGE parameter
+  localparam bit SET_FLOPS[NUM_SETS] = '{0, 0, 0, 0, 0, 0, 0, 0, 1};
+  // Expected choice under WH_ASAP7, from the register-file macro list (depth x width):
+  // sets 0 and 4 are too small for any shape (the smallest, fakeregfile_32x46, has
+  // 1,472 bits), and so is set 7 (640 bits, the MOP pointer table way at bringup-min:
+  // 43 %); sets 2, 3 and 5 are above 4,096 bits; set 1 (936 bits) fills one
+  // fakeregfile_32x46 to 64 % and set 6 (3,104 bits, the ROB bank at vision-host) three
+  // of them to 70 %; set 8 (the load queue's shape at vision-host) would fill two to 79 %
+  // but is kept in flops.
+`ifdef WH_ASAP7
+  localparam bit SET_MACROS[NUM_SETS] = '{0, 1, 1, 1, 0, 1, 1, 0, 0};
+`else
+  localparam bit SET_MACROS[NUM_SETS] = '{0, 0, 0, 0, 0, 0, 0, 0, 0};
+`endif
   localparam int TRAFFIC_CYCLES = 30000;
   localparam int PHASE_CYCLES = 500;
   localparam int WATCHDOG_CYCLES = 60000;
@@ -82,8 +99,10 @@ module tb_ram_1r1w;
     logic [ W-1:0] wr_data;
 
     wh_ram_1r1w #(
-        .WIDTH(W),
-        .DEPTH(D)
+        .WIDTH  (W),
+        .DEPTH  (D),
+        .STORAGE(SET_FLOPS[g] ? wh_ram_macro_pkg::RAM_STORAGE_FLOPS :
+                                wh_ram_macro_pkg::RAM_STORAGE_PLATFORM)
     ) u_dut (
         .clk    (clk),
         .rd_en  (rd_en),
@@ -190,7 +209,18 @@ module tb_ram_1r1w;
     endtask
 
     initial begin : p_test
+      string choice;
       set_done[g] = 1'b0;
+      choice = u_dut.USE_MACROS ? "macro tiling" : "flops";
+      $display("set %0d (WIDTH %0d DEPTH %0d): %s", g, W, D, choice);
+      if (u_dut.USE_MACROS != SET_MACROS[g]) begin
+        tb_fail($sformatf(
+                "%s: built from %s, expected %s",
+                tag(),
+                u_dut.USE_MACROS ? "macros" : "flops",
+                SET_MACROS[g] ? "macros" : "flops"
+                ));
+      end
       run_set();
       set_done[g] = 1'b1;
     end
