@@ -107,7 +107,11 @@ latch in this cell is the only intended latch in the design.
 One-port RAM: ``wh_ram_1p``
 ---------------------------
 
-Parameters: ``WIDTH``, ``DEPTH`` (at least 2).
+Parameters: ``WIDTH``, ``DEPTH`` (at least 2), ``STORAGE`` (storage kind, a
+``wh_ram_macro_pkg::ram_storage_e``: ``RAM_STORAGE_PLATFORM``, the default, builds the
+array from the platform's macros by the rule of "ASAP7 macro mapping" below;
+``RAM_STORAGE_FLOPS`` keeps it in flops, and is refused at elaboration for an array
+above 4,096 bits).
 
 Ports: ``clk``, ``req`` (access this cycle), ``we`` (write when ``req``),
 ``addr`` (``$clog2(DEPTH)`` bits), ``wdata``, ``rdata``.
@@ -116,14 +120,15 @@ One access a cycle: a read or a write of a whole word. **There is no write
 mask**: a partial write is done by the user as a read-modify-write. Read data
 is registered (valid the cycle after a read, held until the next read); a
 write leaves ``rdata`` unchanged. The content after reset is undefined; users
-that need valid bits keep them in flops. With ``WH_ASAP7`` defined, an array of
-more than 4,096 bits is built from the platform's one-port RAM macros (tiled in
-width and depth); smaller arrays and the simulation model are flops.
+that need valid bits keep them in flops. With ``WH_ASAP7`` defined, the array is
+built from the platform's one-port RAM macros (tiled in width and depth) where
+"ASAP7 macro mapping" says so; otherwise, and in simulation without ``WH_ASAP7``,
+it is flops.
 
 Two-port RAM: ``wh_ram_1r1w``
 -----------------------------
 
-Parameters: ``WIDTH``, ``DEPTH`` (at least 2).
+Parameters: ``WIDTH``, ``DEPTH`` (at least 2), ``STORAGE`` as for ``wh_ram_1p``.
 
 Ports: ``clk``, ``rd_en``, ``rd_addr``, ``rd_data``, ``wr_en``, ``wr_addr``,
 ``wr_data``. One read and one write a cycle. Read data is registered; a read
@@ -253,15 +258,35 @@ Each unit test binds its checker (the flop array's checker file binds itself).
 ASAP7 macro mapping
 -------------------
 
-With ``WH_ASAP7`` defined, ``wh_ram_1p`` and ``wh_ram_1r1w`` build an array of more
-than 4,096 bits (``WIDTH * DEPTH``) from the platform's macros; smaller arrays stay in
-flops. The one-port wrapper uses the ``fakeram7_*`` and ``fakeram_*`` one-port RAMs, the
-two-port wrapper the ``fakeregfile_*`` register files. A constant function in
-``wh_ram_macro_pkg`` walks the list of macro shapes (depth, width and the footprint from
-each macro's LEF view) and picks the shape whose tiling costs least: the number of tiles,
-``ceil(DEPTH/depth) * ceil(WIDTH/width)``, times the footprint grown by the 2 um
-placement halo on each side plus a fixed 100 um^2 per macro. That per-macro cost makes a
-few larger macros win over many small ones of about the same area. The array is then
+The one-port wrapper uses the ``fakeram7_*`` and ``fakeram_*`` one-port RAMs, the
+two-port wrapper the ``fakeregfile_*`` register files. A tiling of a macro shape (depth
+x width) covers a ``WIDTH`` x ``DEPTH`` array with ``ceil(DEPTH/depth)`` rows of
+``ceil(WIDTH/width)`` macros; it holds the array at half its bits or better when
+``WIDTH * DEPTH`` is at least half the tiling's bits. With ``WH_ASAP7`` defined and
+``STORAGE`` = ``RAM_STORAGE_PLATFORM``, an array is built from macros:
+
+* wherever a shape of its wrapper's macro list holds it at half its bits or better,
+  whatever its size (the architecture's decision on storage in macros: every array read
+  by one port a cycle goes into the platform's macros where a shape holds it so);
+* and always when it is above 4,096 bits, the flow's limit on inferred arrays, even when
+  no shape holds it at half its bits (it is then the least costly tiling, never an
+  inferred array).
+
+Every other array is flops: one too small for any shape, or one whose user sets
+``RAM_STORAGE_FLOPS`` because the architecture keeps that structure in flops (the load
+and store queues, a searched structure). Multi-ported files (the register files, the
+scheduler payload) are ``wh_flop_array`` instances, not RAM wrappers. A flop array
+above 4,096 bits is refused at elaboration, so no instance can bring an inferred array
+over the flow's limit. The choice is the constant function ``ram_1p_uses_macros`` or
+``ram_1r1w_uses_macros`` of ``wh_ram_macro_pkg``; the wrapper's ``USE_MACROS``
+localparam holds it, and the RAM benches check it against their own table.
+
+Among the shapes that hold the array at half its bits or better (all shapes if none
+does), a constant function in ``wh_ram_macro_pkg`` picks the shape whose tiling costs
+least: the number of tiles, ``ceil(DEPTH/depth) * ceil(WIDTH/width)``, times the
+footprint (from each macro's LEF view) grown by the 2 um placement halo on each side
+plus a fixed 100 um^2 per macro. That per-macro cost makes a few larger macros win over
+many small ones of about the same area. The array is then
 tiled in width and depth. All macro depths are powers of two, so the high address bits
 pick the row, and only that row's macros are enabled. The columns share the address and
 split the data, and the unused bits of the last column are written as zeros. The
@@ -273,14 +298,17 @@ whatever a macro drives on its outputs in write or idle cycles. The macro's own 
 register takes the place of the flop model's read register, so the read latency stays
 one cycle.
 
-The macros are black boxes: the project declares no module for them and uses none of
-the platform's simulation models; the flow reads their LEF and Liberty views
+For synthesis the macros are black boxes: the flow reads their LEF and Liberty views
 (``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``) and must pass ``WH_ASAP7`` as a Verilog
 define. The wrappers rely on what the LEF and Liberty views state: the pin names, and
 read data launched by the clock edge. They also assume three things the views do not
 state: the enables ``ce_in``, ``we_in``, ``ren_in`` and ``wen_in`` are active high (as
 their names suggest); a one-port macro reads when ``ce_in`` is high and ``we_in`` low;
 and, for ``wh_ram_1r1w``, a register-file read of the address written in the same cycle
-returns the old word. The mapping has been elaborated and linted with the macros as
-black boxes, and simulated with behavioural stand-ins built from those assumptions. It
-has not been through synthesis against the Liberty views, nor through layout.
+returns the old word. For simulation the project has its own models of the macros
+(``dv/macros``, built from those assumptions; none of the platform's simulation models is
+used): the tests ``ram_1p_macro`` and ``ram_1r1w_macro`` run the RAM benches with
+``WH_ASAP7`` through them, and the gate-level check uses them for the netlist's macros.
+Other simulation builds do not define ``WH_ASAP7`` and run the flop model. Synthesis
+against the Liberty views is described in "Synthesis and timing", section
+"Storage in macros".
