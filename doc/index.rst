@@ -56,6 +56,7 @@ Chapters
    verification_model
    verification
    test_plan
+   known_issues
 
 Conventions
 -----------

@@ -1,0 +1,135 @@
+Known issues
+============
+
+The one list of what is not met, not built or known to fail: each item is one
+line and its reason. A figure names the make target that measured it; the
+chapters named give the detail. A release has every feature and no data
+corruption or hang in this list.
+
+Release conditions
+------------------
+
+* **No release 1.0 tag.** Reason: the layout of every bringup-min unit
+  (``make pnr``) and the gate-level check (``make gl``) have not both passed
+  (below).
+* **Layout of bringup-min not complete** (``make pnr``). Reason: bringup-min is
+  past 40,000 cells, so it is laid out unit by unit; the units passed so far
+  are listed in "Synthesis and timing", section "Layout, unit by unit"; the
+  others have not been run or did not pass.
+* **The gate-level check fails** (``make gl``). Reason: the netlist, run from
+  X, does not yet run a program to its end with the RTL's commit trace
+  (gate-level check notes in ``dv/gl/README.rst``).
+* **The vision-host core has not been laid out.** Reason: only synthesis and
+  timing before placement are required for it (``make synth``); its margin
+  there is small (+89.8 ps on the tree of "Whole core with F and D").
+
+Targets
+-------
+
+* **Misprediction restart over 14 cycles.** Reason: two hit restarts of the
+  kernels' measured regions (one in crc32, one in the linked list, of 753)
+  take longer; their cause has not been analysed, and the restart counters do
+  not yet separate restarts held up by older work
+  (``top_vision_host_kernels_ipc``).
+* **Integer kernels at 1.548, 3 % above the 1.5 target.** Reason: losses left
+  in the back end (the CRC loop's ALU port binding, the linked list's shared
+  load port, the sort's branch port and bank conflicts; integration chapter
+  figures from ``top_vision_host_kernels_ipc``).
+* **CI time on two processors.** Reason: see "Verification environment",
+  section "CI time", for the figure of the last measured run.
+
+Design
+------
+
+* **Crossing macro-op pairs are formed.** Reason: the detector's cycle
+  heuristic does not refuse them; such a couple is split at the ROB head and
+  runs in commit order (correct, slow).
+* **A harmful mark in the MOP pointer table never decays.** Reason: one late
+  operand refuses a pair until the entry is replaced (sort: 17,639 refusals
+  from 6 reports, ``top_vision_host_sort``).
+* **Two FP tail stations.** Reason: the FMA pipe's own waiting station takes a
+  tail linked to one operand; execute holds FP tails in a station of its own
+  (``wh_execute_fp_ws``) and ties the pipe's off, which is still synthesized
+  (5,297 cells a pipe).
+* **FP pairs save entries, not latency.** Reason: the pair's broadcast is timed
+  for its tail; a dependent FP pair chain runs at 0.250 a cycle both ways
+  (``top_vision_host_fp_pair_chain``); no FP target is stated.
+* **Non-coherent memory system.** Reason: only the hardware A/D update is
+  atomic with respect to other masters; cached data shared with another master
+  belongs in the I/O region (no cache-maintenance instructions, no PMP).
+* **A/D update without an exclusive monitor is atomic only to this core.**
+  Reason: an OKAY answer to the exclusive read turns the update into an ordinary
+  write; after 16 refusals in a row the walk ends in an access fault (no test
+  reaches that case).
+* **A store to a page with D clear waits for the ROB head before its walk.**
+  Reason: stores proven free of older branches and exceptions earlier are not
+  used; a walk whose compare-and-set fails restarts from the root.
+* **D-cache forward progress rests on an argument.** Reason: no MSHR is
+  reserved for a miss that keeps losing the race for a freed one; the finite,
+  in-order load queue bounds it in the core (not a test).
+* **Early restart serves LSU loads only.** Reason: page walks, LR, SC and AMOs
+  wait for the line's install; the I-cache prefetch buffer answers no fetch
+  before a demand claims it; under MSHR-full pressure the early-restart pulses
+  are held until the next install.
+* **A late response after its ID was reused is taken for the new access.**
+  Reason: AXI gives no way to tell it apart once the bus interface's violation
+  timeout has released the ID (bus interface chapter, "Protocol violations of
+  the slave"); a single read then returns wrong data.
+* **No response timeout for legal requests.** Reason: a slave that never
+  answers a legal request holds that ID; only violations are timed out.
+* **The bridge's write tracker may overflow after a write completes by
+  timeout.** Reason: a slave that holds WREADY low for about 1,000 cycles
+  while it accepts new write addresses could give the system side more than
+  its 8 tracked writes (found by reasoning, no test).
+* **AxPROT bit 0 of a store's refill is the privilege at drain time.** Reason:
+  the store drain interface carries no privilege.
+* **Debug-mode fetch is uncached, one block per bus round trip.** Reason: the
+  debug module page is I/O; debug code runs slowly.
+* **Not synthesized: the level-0 BTB and IF2 redirect logic alone.** Reason:
+  synthesized only inside the whole core.
+* **Timing margins are thin.** Reason: after synthesis only, before placement
+  (the scheduler alone +37.3 ps, set by unbuffered nets of fanout over 230);
+  "Synthesis and timing".
+* The unit chapters list further items under "Not implemented".
+
+Verification
+------------
+
+* **``top_*_misaligned`` fail their QEMU comparison** (known failures).
+  Reason: QEMU performs misaligned loads and stores that the core and the
+  reference model trap on (both allowed by the architecture).
+* **Counter overflows are checked one way.** Reason: the reference model
+  accepts an overflow interrupt the core takes and does not predict it.
+* **Some events have no independent figure in ``pmu_events``.** Reason: events
+  10 to 15, 17, 19, 24, 33, 35, 50, 60 and 61 are decided inside a unit with
+  nothing on an interface; 82 to 85 are compared as a sum; 16, 25, 37, 51 and
+  56 to 59 only as bounds; 13, 14, 17, 37, 50, 51, 59 and 93 count 0; S-mode
+  windows and SINH are not exercised.
+* **Top-down front-end-bound slots include rename's wait for a pair's tail.**
+  Reason: the class definition of the registers chapter.
+* **QEMU cannot run ``sscofpmf`` nor ``triggers``.** Reason: QEMU 10 keeps
+  ``mie.LCOFIE`` at 0 and stops after returning to an instruction whose
+  trigger was disabled; both are bench-only programs.
+* **The FP reference arithmetic is the FP unit benches' host-IEEE DPI-C.**
+  Reason: an error there would not show as a mismatch; the programs' expected
+  values come from a separate exact IEEE implementation and QEMU agrees.
+* **FP pair candidate probes are bench heuristics.** Reason: ``cg_fp_pair``
+  counts candidates without the refusal rules; ``cg_pair`` takes the nearest
+  writer of any source as the only possible head.
+* **``top_bringup_min_lrsc_evict`` does not detect a missing LR line hold.**
+  Reason: its 4-entry load queue keeps too few misses in flight; the
+  vision-host test and ``dcache_resv_*`` do.
+* **The reference model does not model a reservation lost by eviction.**
+  Reason: it takes an SC the core reports failed as failed.
+* **Some event 31 cases are not reached.** Reason: a load sent back in its
+  MSHR's notification cycle, a merge after an early restart without the
+  load's doubleword, and page-walk reads have no test.
+* **Debug triggers are checked only at the top level.** Reason: the decode and
+  LSU unit benches run with every trigger disabled.
+* **Random-stream covergroup hits are printed, not recorded.** Reason:
+  ``make test`` builds without ``--coverage-user``.
+* **Coverage counts line and branch points of procedural blocks only.**
+  Reason: Verilator counts no continuous assignment or conditional operator.
+* **A livelock in a directed program's handlers ends at the wall-clock
+  guard.** Reason: those handlers are not declared to the watchdog's livelock
+  check.
