@@ -64,7 +64,9 @@ Parameters
      -
      - 97
      - 97
-   * - Bits per bank (flops behind ``wh_ram_1r1w``, below its 4,096-bit macro limit)
+   * - Bits per bank (``wh_ram_1r1w``: under WH_ASAP7 three 32 x 46 register-file
+       macros at vision-host, flops at bringup-min, where no shape holds the bank at
+       half its bits; common-cells chapter)
      -
      - 3,104
      - 1,164
@@ -248,8 +250,8 @@ violation), ``fflags`` (5 bits, the FP exception flags NV, DZ, OF, UF, NX
 reported at completion). Dispatch writes the flags of the entries it allocates
 (``fflags`` to 0); completions set them. The flags cannot be a RAM: every
 completion source and every dispatch slot writes them in the same cycle. The
-1,664 flag flops of vision-host are below the 4,096-bit limit at which an
-array goes to the platform's RAM macros. A window slot's flags come from its bank's registered row through a
+1,664 flag flops of vision-host stay flops: they are written by many ports in
+one cycle, so no RAM macro can hold them. A window slot's flags come from its bank's registered row through a
 R:1 multiplexer and the W:1 slot rotation, both from registers.
 
 Trap value
