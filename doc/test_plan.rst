@@ -1782,6 +1782,17 @@ Performance monitor and trace
      - passing (every directed program with a QEMU log except ``misaligned``,
        in both configurations; ``sb_replay_qemu``, ``sb_replay_corrupt``);
        failing: ``misaligned`` (ISA-11)
+   * - PM-06
+     - Software interface: the register header and the performance-monitor
+       driver of ``sw/`` (program, start, stop and read events with mode
+       inhibits, CPI stack from events 80 to 85, ``mwhbuserr`` decode)
+     - ``top_vision_host_sw_pmu``, ``top_bringup_min_sw_pmu`` (bench only: the
+       CPI stack against its definition by multiplication, the top-down sum
+       within the ROB size, M-mode inhibits exactly; ``mwhbuserr`` decode on
+       constructed values only); every PMU, trigger and kernel program is built
+       against the header and the kernels against the driver
+     - passing (``make test`` of the sw/ branch, both configurations); no
+       recorded bus error is decoded by a test
 
 Event figures of the pmu_events tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
