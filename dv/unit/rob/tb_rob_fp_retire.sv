@@ -323,7 +323,32 @@ module tb_rob_fp_retire;
     end
   endfunction
 
+  // The phases call tick() for every cycle after the reset; the cycle itself, run_cycle, is
+  // called from the one process p_cycle, so it and the checks it calls are compiled once (the
+  // simulator inlines a task at each of its calls, and tick has many). tick returns when the
+  // cycle's checks are done, 0.3 ns after the falling edge, as a task that ran them itself
+  // would. The unit's inputs are driven with nonblocking assignments (built in variables
+  // first): its combinational logic then reads only variables written in the NBA region and
+  // is evaluated there alone, not also in the active region.
+  bit tick_req;
+
   task automatic tick();
+    tick_req = 1'b1;
+    wait (!tick_req);
+  endtask
+
+  initial begin : p_cycle
+    tick_req = 1'b0;
+    forever begin
+      wait (tick_req);
+      run_cycle();
+      tick_req = 1'b0;
+    end
+  end
+
+  task automatic run_cycle();
+    logic [W-1:0] a_valid;
+    rob_entry_t [W-1:0] a_entry;
     int unsigned nret;
     int unsigned nexp;
     fflags_t acc;
@@ -335,8 +360,8 @@ module tb_rob_fp_retire;
     @(negedge clk);
     cyc++;
     // Dispatch of the next group when the ROB has room
-    alloc.valid = '0;
-    alloc.entry = '0;
+    a_valid = '0;
+    a_entry = '0;
     if (disp_q.size() > 0 && !c_kill.valid && int'(alloc.free_count) >= disp_q[0].size()) begin
       rob_entry_t g[$];
       g = disp_q.pop_front();
@@ -344,12 +369,12 @@ module tb_rob_fp_retire;
         fail($sformatf("ROB tail %0d, expected %0d", alloc.tail[ROB_IDX_BITS-1:0], tail_idx));
       foreach (g[s]) begin
         rec_t r;
-        alloc.valid[s] = 1'b1;
+        a_valid[s] = 1'b1;
         r.e = g[s];
         r.seq = seq;
         r.e.ftq_idx = ftq_idx_t'((seq / 4) % NFTQ);
         r.e.ftq_offset = ftq_offset_t'((seq % 4) * 2);
-        alloc.entry[s] = r.e;
+        a_entry[s] = r.e;
         r.idx = tail_idx;
         r.ready = r.e.complete ? cyc + 1 : NOT_DONE;
         r.exc = 0;
@@ -361,18 +386,20 @@ module tb_rob_fp_retire;
         tail_idx = (tail_idx + 1) % N;
       end
     end
-    complete.alu0 = c_alu0;
-    complete.alu1 = '0;
-    complete.bru = c_bru;
-    complete.mdu = '0;
-    complete.load = c_load;
-    complete.store = c_store;
-    complete.lsu_head = '0;
-    complete.fp0 = c_fp0;
-    complete.fp1 = c_fp1;
-    complete.fdiv = c_fdiv;
-    branch.kill = c_kill;
-    trap.irq_pending = irq_on;
+    alloc.valid <= a_valid;
+    alloc.entry <= a_entry;
+    complete.alu0 <= c_alu0;
+    complete.alu1 <= '0;
+    complete.bru <= c_bru;
+    complete.mdu <= '0;
+    complete.load <= c_load;
+    complete.store <= c_store;
+    complete.lsu_head <= '0;
+    complete.fp0 <= c_fp0;
+    complete.fp1 <= c_fp1;
+    complete.fdiv <= c_fdiv;
+    branch.kill <= c_kill;
+    trap.irq_pending <= irq_on;
     running = !(event_seen && cyc <= event_cycle + 2);
     // Completions in the two cycles after an event are ignored by the ROB
     if (running) begin
@@ -830,7 +857,7 @@ module tb_rob_fp_retire;
     tick();
     if (rob.size() != 1) fail("bench: the pair's head has not retired alone");
     irq_on = 1;
-    trap.irq_cause = 5'd11;
+    trap.irq_cause <= 5'd11;
     tick();
     if (!(event_seen && event_cycle == cyc)) fail("the interrupt was not taken before the tail");
     c_fp1 = comp_of(s0 + 1, 5'b10000);
@@ -865,36 +892,36 @@ module tb_rob_fp_retire;
     c_alu0 = '0;
     c_kill = '0;
     rst_n = 0;
-    alloc.valid = '0;
-    alloc.entry = '0;
-    complete.alu0 = '0;
-    complete.alu1 = '0;
-    complete.bru = '0;
-    complete.mdu = '0;
-    complete.load = '0;
-    complete.store = '0;
-    complete.lsu_head = '0;
-    complete.fp0 = '0;
-    complete.fp1 = '0;
-    complete.fdiv = '0;
-    commit.sq_empty = 1;
-    branch.resolve = '0;
-    branch.kill = '0;
-    branch.kill_resolve = '0;
-    flush.icache_inval_done = 1;
-    flush.dcache_clean_done = 0;
-    trap.irq_pending = 0;
-    trap.irq_cause = 5'd11;
-    trap.debug_req = 0;
-    trap.debug_step = 0;
-    trap.wfi_wakeup = 0;
-    trap.target_pc = TRAP_VECTOR;
-    trap.target_priv = PRIV_M;
-    trap.priv = PRIV_M;
-    trap.debug_mode = 0;
-    trap.tsr = 0;
-    trap.tw = 0;
-    trap.ebreak_debug = 0;
+    alloc.valid <= '0;
+    alloc.entry <= '0;
+    complete.alu0 <= '0;
+    complete.alu1 <= '0;
+    complete.bru <= '0;
+    complete.mdu <= '0;
+    complete.load <= '0;
+    complete.store <= '0;
+    complete.lsu_head <= '0;
+    complete.fp0 <= '0;
+    complete.fp1 <= '0;
+    complete.fdiv <= '0;
+    commit.sq_empty <= 1;
+    branch.resolve <= '0;
+    branch.kill <= '0;
+    branch.kill_resolve <= '0;
+    flush.icache_inval_done <= 1;
+    flush.dcache_clean_done <= 0;
+    trap.irq_pending <= 0;
+    trap.irq_cause <= 5'd11;
+    trap.debug_req <= 0;
+    trap.debug_step <= 0;
+    trap.wfi_wakeup <= 0;
+    trap.target_pc <= TRAP_VECTOR;
+    trap.target_priv <= PRIV_M;
+    trap.priv <= PRIV_M;
+    trap.debug_mode <= 0;
+    trap.tsr <= 0;
+    trap.tw <= 0;
+    trap.ebreak_debug <= 0;
     repeat (4) @(negedge clk);
     rst_n = 1;
     repeat (2) tick();
