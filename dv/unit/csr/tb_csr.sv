@@ -704,7 +704,7 @@ module tb_csr;
   bit ev_dret;
   bit entry_wait_q;
 
-  task automatic settle();
+  task automatic settle_step();
     bit take, wake;
     logic [4:0] cause;
     #0.2ns;
@@ -717,7 +717,7 @@ module tb_csr;
     priv_pre = m_priv;
   endtask
 
-  task automatic end_cycle();
+  task automatic end_cycle_step();
     bit stop;
     int unsigned inc;
     // Debug halted: set once the entry and its flush cycle are past and the SQ is empty
@@ -807,6 +807,53 @@ module tb_csr;
     m_event_pre = m_event;
   endtask
 
+  // The operations call drive_cycle, settle and end_cycle for every cycle; those steps
+  // run in the one process p_cycle, so the drives, the model updates and the checks they
+  // hold are compiled once (the simulator inlines a task at each of its calls, and these
+  // have many). Each step returns at the instant it would have returned had the caller run
+  // it itself. The unit's inputs are driven with nonblocking assignments: its
+  // combinational logic then reads only variables written in the NBA region and is
+  // evaluated there alone, not also in the active region.
+  typedef enum int {
+    STEP_NONE,
+    STEP_DRIVE,
+    STEP_SETTLE,
+    STEP_END
+  } step_e;
+  step_e step_req = STEP_NONE;
+
+  task automatic run_step(step_e s);
+    step_req = s;
+    wait (step_req == STEP_NONE);
+  endtask
+
+  task automatic drive_cycle();
+    run_step(STEP_DRIVE);
+  endtask
+
+  task automatic settle();
+    run_step(STEP_SETTLE);
+  endtask
+
+  task automatic end_cycle();
+    run_step(STEP_END);
+  endtask
+
+  initial begin : p_cycle
+    forever begin
+      wait (step_req != STEP_NONE);
+      unique case (step_req)
+        STEP_DRIVE: begin
+          drive_idle();
+          drive_background();
+        end
+        STEP_SETTLE: settle_step();
+        default: end_cycle_step();
+      endcase
+      step_req = STEP_NONE;
+    end
+  end
+
   // Selector and inhibit state of the cycle (writes take effect at its end)
   logic [10:0] m_inhibit_pre;
   bit m_stopcount_pre;
@@ -847,29 +894,29 @@ module tb_csr;
   // Cycle and stimulus helpers
   // ---------------------------------------------------------------------------
   task automatic drive_idle();
-    access.req_valid = 1'b0;
-    access.req_op = CSR_OP_RW;
-    access.req_addr = '0;
-    access.req_wdata = '0;
-    access.req_write = 1'b0;
-    access.sfence_vaddr_valid = 1'b0;
-    access.sfence_asid_valid = 1'b0;
-    access.sfence_asid = '0;
-    trap.trap_valid = 1'b0;
-    trap.trap_interrupt = 1'b0;
-    trap.trap_cause = '0;
-    trap.trap_tval = '0;
-    trap.trap_epc = '0;
-    trap.xret_valid = 1'b0;
-    trap.xret_op = SYS_MRET;
-    trap.debug_entry = 1'b0;
-    trap.debug_cause = DBG_CAUSE_HALTREQ;
-    trap.debug_pc = '0;
-    trap.wfi_wait = 1'b0;
-    trap.retire_count = '0;
-    trap.fflags_accrue = '0;
-    trap.fp_dirty = 1'b0;
-    bus_err_valid = 1'b0;
+    access.req_valid <= 1'b0;
+    access.req_op <= CSR_OP_RW;
+    access.req_addr <= '0;
+    access.req_wdata <= '0;
+    access.req_write <= 1'b0;
+    access.sfence_vaddr_valid <= 1'b0;
+    access.sfence_asid_valid <= 1'b0;
+    access.sfence_asid <= '0;
+    trap.trap_valid <= 1'b0;
+    trap.trap_interrupt <= 1'b0;
+    trap.trap_cause <= '0;
+    trap.trap_tval <= '0;
+    trap.trap_epc <= '0;
+    trap.xret_valid <= 1'b0;
+    trap.xret_op <= SYS_MRET;
+    trap.debug_entry <= 1'b0;
+    trap.debug_cause <= DBG_CAUSE_HALTREQ;
+    trap.debug_pc <= '0;
+    trap.wfi_wait <= 1'b0;
+    trap.retire_count <= '0;
+    trap.fflags_accrue <= '0;
+    trap.fp_dirty <= 1'b0;
+    bus_err_valid <= 1'b0;
   endtask
 
   // Random background of every cycle: inputs, events, MMU busy, store queue
@@ -882,16 +929,16 @@ module tb_csr;
     perf_lsu_t pl;
     perf_dcache_t pc;
     perf_execute_t px;
-    if (chance(3)) irq_m_ext = !irq_m_ext;
-    if (chance(3)) irq_s_ext = !irq_s_ext;
-    if (chance(3)) irq_m_timer = !irq_m_timer;
-    if (chance(3)) irq_m_soft = !irq_m_soft;
-    if (chance(2)) debug_req = !debug_req;
-    if (chance(30)) mtime = mtime + 64'(rnd(0, 3));
+    if (chance(3)) irq_m_ext <= !irq_m_ext;
+    if (chance(3)) irq_s_ext <= !irq_s_ext;
+    if (chance(3)) irq_m_timer <= !irq_m_timer;
+    if (chance(3)) irq_m_soft <= !irq_m_soft;
+    if (chance(2)) debug_req <= !debug_req;
+    if (chance(30)) mtime <= mtime + 64'(rnd(0, 3));
     if (chance(2)) begin
-      bus_err_valid = 1'b1;
-      bus_err_refill = chance(50);
-      bus_err_line = line_addr_t'(rng_next(rng));
+      bus_err_valid <= 1'b1;
+      bus_err_refill <= chance(50);
+      bus_err_line <= line_addr_t'(rng_next(rng));
     end
     if (chance(10)) sq_empty_in = !sq_empty_in;
     pr = '0;
@@ -931,17 +978,17 @@ module tb_csr;
     pl.io_access = chance(10);
     pc.secondary_miss = 2'(rnd(0, 2));
     px.replay_squashed = 4'(rnd(0, 8));
-    perf.frontend = pf;
-    perf.lsu = pl;
-    perf.dcache = pc;
-    perf.execute = px;
-    perf.mmu = '0;
-    perf.rob = pr;
-    perf.issue = pi;
-    perf.rename = pn;
-    perf.decode = pd;
-    trap.sq_empty = sq_empty_in;
-    sfence.busy = sf_busy_cycles > 0;
+    perf.frontend <= pf;
+    perf.lsu <= pl;
+    perf.dcache <= pc;
+    perf.execute <= px;
+    perf.mmu <= '0;
+    perf.rob <= pr;
+    perf.issue <= pi;
+    perf.rename <= pn;
+    perf.decode <= pd;
+    trap.sq_empty <= sq_empty_in;
+    sfence.busy <= sf_busy_cycles > 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -989,18 +1036,16 @@ module tb_csr;
     write = (op == CSR_OP_RW) || chance(75);
     if (!write) wd = '0;
     // Cycle t: request
-    drive_idle();
-    drive_background();
-    access.req_valid = 1'b1;
-    access.req_op = op;
-    access.req_addr = a;
-    access.req_wdata = wd;
-    access.req_write = write;
+    drive_cycle();
+    access.req_valid <= 1'b1;
+    access.req_op <= op;
+    access.req_addr <= a;
+    access.req_wdata <= wd;
+    access.req_write <= write;
     settle();
     end_cycle();
     // Cycle t+1: response
-    drive_idle();
-    drive_background();
+    drive_cycle();
     settle();
     ill = m_illegal(a, write);
     n_access++;
@@ -1065,20 +1110,18 @@ module tb_csr;
   task automatic op_sfence();
     bit ill;
     int waited;
-    drive_idle();
-    drive_background();
-    access.req_valid = 1'b1;
-    access.req_op = CSR_OP_SFENCE_VMA;
-    access.req_addr = '0;
-    access.req_wdata = rng_next(rng);
-    access.req_write = 1'b0;
-    access.sfence_vaddr_valid = chance(50);
-    access.sfence_asid_valid = chance(50);
-    access.sfence_asid = rng_next(rng);
+    drive_cycle();
+    access.req_valid <= 1'b1;
+    access.req_op <= CSR_OP_SFENCE_VMA;
+    access.req_addr <= '0;
+    access.req_wdata <= rng_next(rng);
+    access.req_write <= 1'b0;
+    access.sfence_vaddr_valid <= chance(50);
+    access.sfence_asid_valid <= chance(50);
+    access.sfence_asid <= rng_next(rng);
     settle();
     end_cycle();
-    drive_idle();
-    drive_background();
+    drive_cycle();
     settle();
     ill = m_priv == 0 || (m_priv == 1 && m_tvm);
     n_sfence++;
@@ -1093,8 +1136,7 @@ module tb_csr;
     end_cycle();
     waited = 0;
     forever begin
-      drive_idle();
-      drive_background();
+      drive_cycle();
       settle();
       if (sfence.valid) fail("second sfence.valid pulse");
       if (access.resp_valid) begin
@@ -1122,13 +1164,12 @@ module tb_csr;
         5'(exc_codes[rnd(0, 12)]);
     epc = {rng_next(rng)[63:1], 1'b0};
     tval = irq ? '0 : rng_next(rng);
-    drive_idle();
-    drive_background();
-    trap.trap_valid = 1'b1;
-    trap.trap_interrupt = irq;
-    trap.trap_cause = cause;
-    trap.trap_tval = tval;
-    trap.trap_epc = epc;
+    drive_cycle();
+    trap.trap_valid <= 1'b1;
+    trap.trap_interrupt <= irq;
+    trap.trap_cause <= cause;
+    trap.trap_tval <= tval;
+    trap.trap_epc <= epc;
     settle();
     deleg = m_priv != 3 && (irq ? m_mideleg[{1'b0, cause}] : m_medeleg[{1'b0, cause}]);
     if (m_dmode) begin
@@ -1185,10 +1226,9 @@ module tb_csr;
     else if (m_priv == 3) op = chance(60) ? SYS_MRET : SYS_SRET;
     else if (m_priv == 1 && !m_tsr) op = SYS_SRET;
     else return;  // no legal xRET in this state (the ROB traps illegal ones)
-    drive_idle();
-    drive_background();
-    trap.xret_valid = 1'b1;
-    trap.xret_op = op;
+    drive_cycle();
+    trap.xret_valid <= 1'b1;
+    trap.xret_op <= op;
     settle();
     unique case (op)
       SYS_MRET: begin
@@ -1239,10 +1279,9 @@ module tb_csr;
     if (m_fs == 0) return;
     acc = chance(50) ? fflags_t'(rnd(0, 31)) : '0;
     dirty = chance(60);
-    drive_idle();
-    drive_background();
-    trap.fflags_accrue = acc;
-    trap.fp_dirty = dirty;
+    drive_cycle();
+    trap.fflags_accrue <= acc;
+    trap.fp_dirty <= dirty;
     settle();
     m_fflags = m_fflags | acc;
     if (dirty) begin
@@ -1258,11 +1297,10 @@ module tb_csr;
     vaddr_t pc;
     c = chance(50) ? DBG_CAUSE_HALTREQ : (chance(50) ? DBG_CAUSE_STEP : DBG_CAUSE_EBREAK);
     pc = {rng_next(rng)[63:1], 1'b0};
-    drive_idle();
-    drive_background();
-    trap.debug_entry = 1'b1;
-    trap.debug_cause = c;
-    trap.debug_pc = pc;
+    drive_cycle();
+    trap.debug_entry <= 1'b1;
+    trap.debug_cause <= c;
+    trap.debug_pc <= pc;
     settle();
     if (trap.target_pc != DM_HALT || trap.target_priv != PRIV_M) fail("debug entry target");
     if (!m_dmode) begin
@@ -1290,28 +1328,28 @@ module tb_csr;
     rng = SEED;
     cycle = 0;
     rst_n = 1'b0;
-    mtime = 64'h0000_0123_4567_0000;
-    irq_m_ext = 1'b0;
-    irq_s_ext = 1'b0;
-    irq_m_timer = 1'b0;
-    irq_m_soft = 1'b0;
-    debug_req = 1'b0;
-    bus_err_refill = 1'b0;
-    bus_err_line = '0;
+    mtime <= 64'h0000_0123_4567_0000;
+    irq_m_ext <= 1'b0;
+    irq_s_ext <= 1'b0;
+    irq_m_timer <= 1'b0;
+    irq_m_soft <= 1'b0;
+    debug_req <= 1'b0;
+    bus_err_refill <= 1'b0;
+    bus_err_line <= '0;
     sq_empty_in = 1'b1;
     sf_busy_cycles = 0;
-    perf.frontend = '0;
-    perf.decode = '0;
-    perf.rename = '0;
-    perf.issue = '0;
-    perf.execute = '0;
-    perf.lsu = '0;
-    perf.dcache = '0;
-    perf.mmu = '0;
-    perf.rob = '0;
-    sfence.busy = 1'b0;
+    perf.frontend <= '0;
+    perf.decode <= '0;
+    perf.rename <= '0;
+    perf.issue <= '0;
+    perf.execute <= '0;
+    perf.lsu <= '0;
+    perf.dcache <= '0;
+    perf.mmu <= '0;
+    perf.rob <= '0;
+    sfence.busy <= 1'b0;
     drive_idle();
-    trap.sq_empty = 1'b1;
+    trap.sq_empty <= 1'b1;
     // Reset values of the registers chapter
     m_priv = 3;
     m_dmode = 1'b0;
@@ -1402,8 +1440,7 @@ module tb_csr;
       else if (pick < 88) op_sfence();
       else if (pick < 93) op_fp_retire();
       else begin
-        drive_idle();
-        drive_background();
+        drive_cycle();
         settle();
         end_cycle();
       end
