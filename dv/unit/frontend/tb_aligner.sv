@@ -33,6 +33,7 @@ module tb_aligner;
   localparam int unsigned PARCELS = 8192;  // code region: 16 KiB
   localparam vaddr_t CODE_BASE = 64'h0000_0000_8000_0000;
   localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned PHASE_CYCLES[4] = '{60000, 30000, 100, 5000};
 
   logic clk;
   logic rst_n;
@@ -493,17 +494,20 @@ module tb_aligner;
     if (got.is_rvc) n_rvc++;
   endtask
 
+  // The unit's inputs are driven with nonblocking assignments (the reset excepted): its
+  // combinational logic then reads only variables written in the NBA region and is
+  // evaluated there alone, not also in the active region.
   task automatic run_cycles(int unsigned n);
     for (int unsigned c = 0; c < n; c++) begin
       bit kill;
       // Inputs of this cycle
       kill = rng_range(rng, 0, 999) < kill_permille;
-      redirect = kill || (fix_due == cycle);
-      redirect_clear = kill;
+      redirect <= kill || (fix_due == cycle);
+      redirect_clear <= kill;
       while (!gen_stopped && items.size() < QUEUE_DEPTH) gen_entry();
-      item_valid = items.size() != 0 && rng_chance(rng, supply_pct);
-      item = (items.size() != 0) ? items[0] : '0;
-      fetch_if.ready = rng_chance(rng, ready_pct);
+      item_valid <= items.size() != 0 && rng_chance(rng, supply_pct);
+      item <= (items.size() != 0) ? items[0] : '0;
+      fetch_if.ready <= rng_chance(rng, ready_pct);
       #1ns;
       // Outputs of this cycle
       for (int i = 0; i < int'(W); i++) begin
@@ -558,8 +562,8 @@ module tb_aligner;
       end
       // A fault stops fetch until the trap flushes
       if (gen_stopped && items.size() == 0 && expected.size() == 0 && rng_chance(rng, 20)) begin
-        redirect = 1'b1;
-        redirect_clear = 1'b1;
+        redirect <= 1'b1;
+        redirect_clear <= 1'b1;
         #1ns;
         @(posedge clk);
         #0.1ns;
@@ -579,11 +583,11 @@ module tb_aligner;
     fix_expected = 1'b0;
     fix_due = 32'hFFFF_FFFF;
     gen_ftq = 0;
-    redirect = 1'b0;
-    redirect_clear = 1'b0;
-    item_valid = 1'b0;
-    item = '0;
-    fetch_if.ready = 1'b0;
+    redirect <= 1'b0;
+    redirect_clear <= 1'b0;
+    item_valid <= 1'b0;
+    item <= '0;
+    fetch_if.ready <= 1'b0;
     make_code(50);
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -591,41 +595,50 @@ module tb_aligner;
     rst_n = 1'b1;
     restart();
 
-    // Phase 1: everything at random
-    fault_pct = 2;
-    wrong_pct = 4;
-    taken_pct = 40;
-    kill_permille = 4;
-    ready_pct = 70;
-    supply_pct = 85;
-    run_cycles(60000);
-
-    // Phase 2: mostly 32-bit code, reset in the middle of traffic
-    make_code(15);
-    rst_n = 1'b0;
-    @(posedge clk);
-    #0.1ns;
-    rst_n = 1'b1;
-    restart();
-    run_cycles(30000);
-
-    // Phase 3: delivery rate with full supply, no back-pressure, no faults or kills
-    make_code(60);
-    fault_pct = 0;
-    wrong_pct = 0;
-    kill_permille = 0;
-    ready_pct = 100;
-    supply_pct = 100;
-    redirect = 1'b1;
-    redirect_clear = 1'b1;
-    @(posedge clk);
-    #0.1ns;
-    restart();
-    redirect = 1'b0;
-    run_cycles(100);
-    start_cycle = cycle;
-    start_insn = n_insn;
-    run_cycles(5000);
+    // The phases, each a setting and a run of cycles; run_cycles is called from one place
+    // (the simulator inlines a task at each of its calls)
+    for (int ph = 0; ph < 4; ph++) begin
+      unique case (ph)
+        0: begin
+          // Phase 1: everything at random
+          fault_pct = 2;
+          wrong_pct = 4;
+          taken_pct = 40;
+          kill_permille = 4;
+          ready_pct = 70;
+          supply_pct = 85;
+        end
+        1: begin
+          // Phase 2: mostly 32-bit code, reset in the middle of traffic
+          make_code(15);
+          rst_n = 1'b0;
+          @(posedge clk);
+          #0.1ns;
+          rst_n = 1'b1;
+          restart();
+        end
+        2: begin
+          // Phase 3: delivery rate with full supply, no back-pressure, no faults or kills
+          make_code(60);
+          fault_pct = 0;
+          wrong_pct = 0;
+          kill_permille = 0;
+          ready_pct = 100;
+          supply_pct = 100;
+          redirect <= 1'b1;
+          redirect_clear <= 1'b1;
+          @(posedge clk);
+          #0.1ns;
+          restart();
+          redirect <= 1'b0;
+        end
+        default: begin
+          start_cycle = cycle;
+          start_insn = n_insn;
+        end
+      endcase
+      run_cycles(PHASE_CYCLES[ph]);
+    end
     rate = real'(n_insn - start_insn) / real'(cycle - start_cycle);
     $display("delivery: %0.2f instructions a cycle at decode width %0d", rate, W);
     if (rate < 0.85 * W) tb_fail($sformatf("delivery rate %0.2f below %0.2f", rate, 0.85 * W));
