@@ -88,6 +88,7 @@ module tb_age_matrix;
 
     // The model's grant: the requester with the smallest sequence number.
     function automatic logic [N-1:0] model_grant(logic [N-1:0] r, const ref longint seq[N]);
+      /*verilator no_inline_task*/
       int best = -1;
       for (int i = 0; i < N; i++) begin
         if (r[i] && (best < 0 || seq[i] < seq[best])) best = i;
@@ -111,13 +112,19 @@ module tb_age_matrix;
       int unsigned n_resets = 0;
       int unsigned n_alloc = 0;
       int cand[$];
+      logic a_valid[A];
+      logic [IW-1:0] a_index[A];
+      logic [N-1:0] r[S];
       $display("set %0d: seed %h", g, rng);
       foreach (allocated[i]) allocated[i] = 1'b0;
       foreach (seq[i]) seq[i] = 0;
-      rst_n = 1'b0;
-      foreach (alloc_valid[s]) alloc_valid[s] = 1'b0;
-      foreach (alloc_index[s]) alloc_index[s] = '0;
-      foreach (req[k]) req[k] = '0;
+      foreach (a_valid[s]) a_valid[s] = 1'b0;
+      foreach (a_index[s]) a_index[s] = '0;
+      foreach (r[k]) r[k] = '0;
+      rst_n <= 1'b0;
+      alloc_valid <= a_valid;
+      alloc_index <= a_index;
+      req <= r;
       for (int cyc = 0; cyc < TRAFFIC_CYCLES; cyc++) begin
         @(posedge clk);
         #200ps;
@@ -131,34 +138,42 @@ module tb_age_matrix;
           n_resets++;
         end
         if (reset_left != 0) begin
-          rst_n = 1'b0;
-          foreach (alloc_valid[s]) alloc_valid[s] = 1'b0;
-          foreach (req[k]) req[k] = '0;
+          foreach (a_valid[s]) a_valid[s] = 1'b0;
+          foreach (r[k]) r[k] = '0;
+          rst_n <= 1'b0;
+          alloc_valid <= a_valid;
+          req <= r;
           foreach (allocated[i]) allocated[i] = 1'b0;
           reset_left--;
           @(negedge clk);
           continue;
         end
-        rst_n = 1'b1;
+        rst_n <= 1'b1;
         // Entries freed at the end of this cycle; they may still request now.
         foreach (freeing[i]) freeing[i] = allocated[i] && rng_chance(rng, free_pct);
         // Requests from entries allocated in earlier cycles.
-        foreach (req[k]) begin
-          for (int i = 0; i < N; i++) req[k][i] = allocated[i] && rng_chance(rng, req_pct);
+        foreach (r[k]) begin
+          for (int i = 0; i < N; i++) r[k][i] = allocated[i] && rng_chance(rng, req_pct);
         end
         // Allocations from free entries and entries freed in this cycle.
         cand.delete();
         for (int i = 0; i < N; i++) if (!allocated[i] || freeing[i]) cand.push_back(i);
         for (int s = 0; s < A; s++) begin
-          alloc_valid[s] = (cand.size() != 0) && rng_chance(rng, alloc_pct);
-          if (alloc_valid[s]) begin
+          a_valid[s] = (cand.size() != 0) && rng_chance(rng, alloc_pct);
+          if (a_valid[s]) begin
             int unsigned c = rng_range(rng, 0, cand.size() - 1);
-            alloc_index[s] = IW'(cand[c]);
+            a_index[s] = IW'(cand[c]);
             cand.delete(c);
           end else begin
-            alloc_index[s] = IW'(rng_range(rng, 0, N - 1));
+            a_index[s] = IW'(rng_range(rng, 0, N - 1));
           end
         end
+        // The unit's inputs are driven with nonblocking assignments (built in variables
+        // first): its combinational logic then reads only variables written in the NBA
+        // region and is evaluated there alone, not also in the active region.
+        alloc_valid <= a_valid;
+        alloc_index <= a_index;
+        req <= r;
 
         @(negedge clk);
         for (int k = 0; k < S; k++) begin

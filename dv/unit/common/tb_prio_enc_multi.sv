@@ -88,6 +88,7 @@ module tb_prio_enc_multi;
 
     // Positions of the K lowest set bits; -1 where the input has fewer.
     function automatic void model_lowest(logic [N-1:0] v, output int pos[K]);
+      /*verilator no_inline_task*/
       int k = 0;
       foreach (pos[j]) pos[j] = -1;
       for (int i = 0; i < N; i++) begin
