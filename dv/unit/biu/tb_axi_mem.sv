@@ -17,9 +17,12 @@
 // until ready, WLAST on exactly the last beat of each burst, INCR bursts but for 4-beat
 // reads, which are WRAP bursts (beat addresses as the AXI4 specification's burst address
 // rules give them: from the start beat to the end of the line, then from its start).
-// Counters (stat_*) are read by the benches.
+// Counters (stat_*) are read by the benches. The seed is SEED, or, when SEED_PLUSARG names
+// a plusarg given at run time (+<SEED_PLUSARG>=H), H XOR SEED_XOR.
 module tb_axi_mem #(
-  parameter longint unsigned SEED = 64'h0A11_0000_0000_0001
+  parameter longint unsigned SEED = 64'h0A11_0000_0000_0001,
+  parameter string SEED_PLUSARG = "",
+  parameter longint unsigned SEED_XOR = 64'h0
 ) (
   input logic      clk,
   input logic      rst_n,
@@ -98,7 +101,9 @@ module tb_axi_mem #(
   bit last_r_mid_q;
 
   initial begin
+    longint unsigned seed;
     rng = SEED;
+    if (SEED_PLUSARG != "" && $value$plusargs({SEED_PLUSARG, "=%h"}, seed)) rng = seed ^ SEED_XOR;
     now = 0;
     stat_ar = 0;
     stat_aw = 0;

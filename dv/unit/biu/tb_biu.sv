@@ -18,7 +18,9 @@
 // sys_ready is low, the final memory against the reference model. Phases: random
 // traffic; deep latency (8 reads and 8 writes outstanding); read and write throughput
 // (at least 0.9 beat per cycle of the slower clock); drain. RESETS resets of both
-// domains are applied in the middle of traffic; the bench then restarts its models.
+// domains (or +resets=N) are applied in the middle of traffic; the bench then restarts its
+// models. +seed=H replaces the bench's seed (the slave model's is that seed XOR 0x5A), so
+// tests that differ only in the count of resets share one build.
 // Line reads are WRAP bursts from the requested beat, and the requesters check the
 // wrapping order. In the random phase the slave also breaks the protocol on purpose
 // (tb_axi_mem_pkg viol_*): every injected beat or response must be dropped (no
@@ -46,6 +48,7 @@ module tb_biu;
 
   localparam longint unsigned SEED = 64'hB1B1_0000_0000_0005 + 64'(ASYNC * 16 + RESETS) +
       64'(VIOL * 256);
+  localparam longint unsigned MEM_SEED_XOR = 64'h5A;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned RANDOM_CYCLES = 40000;
   localparam int unsigned DEEP_CYCLES = 6000;
@@ -231,7 +234,9 @@ module tb_biu;
   end
 
   tb_axi_mem #(
-      .SEED(SEED ^ 64'h5A)
+      .SEED        (SEED ^ MEM_SEED_XOR),
+      .SEED_PLUSARG("seed"),
+      .SEED_XOR    (MEM_SEED_XOR)
   ) u_mem (
       .clk  (slave_clk),
       .rst_n(sys_rst_n),
@@ -399,10 +404,12 @@ module tb_biu;
   longint unsigned st_w_beats;
 
   initial begin
-    rng_ic = SEED ^ 64'h1;
-    rng_dc = SEED ^ 64'h2;
-    rng_wd = SEED ^ 64'h3;
-    rng_ctl = SEED ^ 64'h4;
+    longint unsigned seed;
+    if (!$value$plusargs("seed=%h", seed)) seed = SEED;
+    rng_ic = seed ^ 64'h1;
+    rng_dc = seed ^ 64'h2;
+    rng_wd = seed ^ 64'h3;
+    rng_ctl = seed ^ 64'h4;
     seq_q = 0;
     phase = PH_RANDOM;
     in_reset = 1'b1;
@@ -1423,14 +1430,16 @@ module tb_biu;
     real rd_rate;
     real wr_rate;
     int unsigned reset_at[$];
+    int unsigned resets;
+    if (!$value$plusargs("resets=%d", resets)) resets = RESETS;
     core_rst_n = 1'b0;
     sys_rst_n = 1'b0;
     err_addrs = 1'b1;
     wd_gap_pct = 20;
     set_rates(0, 0, 0, 50);
     models_reset();
-    for (int i = 0; i < int'(RESETS); i++) begin
-      reset_at.push_back((i + 1) * RANDOM_CYCLES / (RESETS + 1));
+    for (int i = 0; i < int'(resets); i++) begin
+      reset_at.push_back((i + 1) * RANDOM_CYCLES / (resets + 1));
     end
     // Phase 1: random traffic with errors, back-pressure and resets under traffic
     err_permille = 150;
