@@ -122,9 +122,9 @@ module tb_age_matrix;
       foreach (a_index[s]) a_index[s] = '0;
       foreach (r[k]) r[k] = '0;
       rst_n <= 1'b0;
-      alloc_valid <= a_valid;
-      alloc_index <= a_index;
-      req <= r;
+      foreach (a_valid[s]) alloc_valid[s] <= a_valid[s];
+      foreach (a_index[s]) alloc_index[s] <= a_index[s];
+      foreach (r[k]) req[k] <= r[k];
       for (int cyc = 0; cyc < TRAFFIC_CYCLES; cyc++) begin
         @(posedge clk);
         #200ps;
@@ -141,8 +141,8 @@ module tb_age_matrix;
           foreach (a_valid[s]) a_valid[s] = 1'b0;
           foreach (r[k]) r[k] = '0;
           rst_n <= 1'b0;
-          alloc_valid <= a_valid;
-          req <= r;
+          foreach (a_valid[s]) alloc_valid[s] <= a_valid[s];
+          foreach (r[k]) req[k] <= r[k];
           foreach (allocated[i]) allocated[i] = 1'b0;
           reset_left--;
           @(negedge clk);
@@ -169,11 +169,13 @@ module tb_age_matrix;
           end
         end
         // The unit's inputs are driven with nonblocking assignments (built in variables
-        // first): its combinational logic then reads only variables written in the NBA
-        // region and is evaluated there alone, not also in the active region.
-        alloc_valid <= a_valid;
-        alloc_index <= a_index;
-        req <= r;
+        // first, one assignment per element: Verilator 5.052 drops a nonblocking assignment
+        // of a whole unpacked array from a task's variable): its combinational logic then
+        // reads only variables written in the NBA region and is evaluated there alone, not
+        // also in the active region.
+        foreach (a_valid[s]) alloc_valid[s] <= a_valid[s];
+        foreach (a_index[s]) alloc_index[s] <= a_index[s];
+        foreach (r[k]) req[k] <= r[k];
 
         @(negedge clk);
         for (int k = 0; k < S; k++) begin

@@ -811,16 +811,17 @@ module tb_csr;
   // run in the one process p_cycle, so the drives, the model updates and the checks they
   // hold are compiled once (the simulator inlines a task at each of its calls, and these
   // have many). Each step returns at the instant it would have returned had the caller run
-  // it itself. The unit's inputs are driven with nonblocking assignments: its
-  // combinational logic then reads only variables written in the NBA region and is
-  // evaluated there alone, not also in the active region.
+  // it itself. The inputs stay blocking assignments: a cycle drives each input twice (idle,
+  // then the operation's value), and Verilator 5.052 commits two nonblocking assignments to
+  // one variable in one time step in the order of their statements, not in the order they
+  // ran.
   typedef enum int {
     STEP_NONE,
     STEP_DRIVE,
     STEP_SETTLE,
     STEP_END
   } step_e;
-  step_e step_req = STEP_NONE;
+  step_e step_req;
 
   task automatic run_step(step_e s);
     step_req = s;
@@ -840,6 +841,8 @@ module tb_csr;
   endtask
 
   initial begin : p_cycle
+    // Set here, before the first request (the callers make none at time 0)
+    step_req = STEP_NONE;
     forever begin
       wait (step_req != STEP_NONE);
       unique case (step_req)
@@ -894,29 +897,29 @@ module tb_csr;
   // Cycle and stimulus helpers
   // ---------------------------------------------------------------------------
   task automatic drive_idle();
-    access.req_valid <= 1'b0;
-    access.req_op <= CSR_OP_RW;
-    access.req_addr <= '0;
-    access.req_wdata <= '0;
-    access.req_write <= 1'b0;
-    access.sfence_vaddr_valid <= 1'b0;
-    access.sfence_asid_valid <= 1'b0;
-    access.sfence_asid <= '0;
-    trap.trap_valid <= 1'b0;
-    trap.trap_interrupt <= 1'b0;
-    trap.trap_cause <= '0;
-    trap.trap_tval <= '0;
-    trap.trap_epc <= '0;
-    trap.xret_valid <= 1'b0;
-    trap.xret_op <= SYS_MRET;
-    trap.debug_entry <= 1'b0;
-    trap.debug_cause <= DBG_CAUSE_HALTREQ;
-    trap.debug_pc <= '0;
-    trap.wfi_wait <= 1'b0;
-    trap.retire_count <= '0;
-    trap.fflags_accrue <= '0;
-    trap.fp_dirty <= 1'b0;
-    bus_err_valid <= 1'b0;
+    access.req_valid = 1'b0;
+    access.req_op = CSR_OP_RW;
+    access.req_addr = '0;
+    access.req_wdata = '0;
+    access.req_write = 1'b0;
+    access.sfence_vaddr_valid = 1'b0;
+    access.sfence_asid_valid = 1'b0;
+    access.sfence_asid = '0;
+    trap.trap_valid = 1'b0;
+    trap.trap_interrupt = 1'b0;
+    trap.trap_cause = '0;
+    trap.trap_tval = '0;
+    trap.trap_epc = '0;
+    trap.xret_valid = 1'b0;
+    trap.xret_op = SYS_MRET;
+    trap.debug_entry = 1'b0;
+    trap.debug_cause = DBG_CAUSE_HALTREQ;
+    trap.debug_pc = '0;
+    trap.wfi_wait = 1'b0;
+    trap.retire_count = '0;
+    trap.fflags_accrue = '0;
+    trap.fp_dirty = 1'b0;
+    bus_err_valid = 1'b0;
   endtask
 
   // Random background of every cycle: inputs, events, MMU busy, store queue
@@ -929,16 +932,16 @@ module tb_csr;
     perf_lsu_t pl;
     perf_dcache_t pc;
     perf_execute_t px;
-    if (chance(3)) irq_m_ext <= !irq_m_ext;
-    if (chance(3)) irq_s_ext <= !irq_s_ext;
-    if (chance(3)) irq_m_timer <= !irq_m_timer;
-    if (chance(3)) irq_m_soft <= !irq_m_soft;
-    if (chance(2)) debug_req <= !debug_req;
-    if (chance(30)) mtime <= mtime + 64'(rnd(0, 3));
+    if (chance(3)) irq_m_ext = !irq_m_ext;
+    if (chance(3)) irq_s_ext = !irq_s_ext;
+    if (chance(3)) irq_m_timer = !irq_m_timer;
+    if (chance(3)) irq_m_soft = !irq_m_soft;
+    if (chance(2)) debug_req = !debug_req;
+    if (chance(30)) mtime = mtime + 64'(rnd(0, 3));
     if (chance(2)) begin
-      bus_err_valid <= 1'b1;
-      bus_err_refill <= chance(50);
-      bus_err_line <= line_addr_t'(rng_next(rng));
+      bus_err_valid = 1'b1;
+      bus_err_refill = chance(50);
+      bus_err_line = line_addr_t'(rng_next(rng));
     end
     if (chance(10)) sq_empty_in = !sq_empty_in;
     pr = '0;
@@ -978,17 +981,17 @@ module tb_csr;
     pl.io_access = chance(10);
     pc.secondary_miss = 2'(rnd(0, 2));
     px.replay_squashed = 4'(rnd(0, 8));
-    perf.frontend <= pf;
-    perf.lsu <= pl;
-    perf.dcache <= pc;
-    perf.execute <= px;
-    perf.mmu <= '0;
-    perf.rob <= pr;
-    perf.issue <= pi;
-    perf.rename <= pn;
-    perf.decode <= pd;
-    trap.sq_empty <= sq_empty_in;
-    sfence.busy <= sf_busy_cycles > 0;
+    perf.frontend = pf;
+    perf.lsu = pl;
+    perf.dcache = pc;
+    perf.execute = px;
+    perf.mmu = '0;
+    perf.rob = pr;
+    perf.issue = pi;
+    perf.rename = pn;
+    perf.decode = pd;
+    trap.sq_empty = sq_empty_in;
+    sfence.busy = sf_busy_cycles > 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1037,11 +1040,11 @@ module tb_csr;
     if (!write) wd = '0;
     // Cycle t: request
     drive_cycle();
-    access.req_valid <= 1'b1;
-    access.req_op <= op;
-    access.req_addr <= a;
-    access.req_wdata <= wd;
-    access.req_write <= write;
+    access.req_valid = 1'b1;
+    access.req_op = op;
+    access.req_addr = a;
+    access.req_wdata = wd;
+    access.req_write = write;
     settle();
     end_cycle();
     // Cycle t+1: response
@@ -1111,14 +1114,14 @@ module tb_csr;
     bit ill;
     int waited;
     drive_cycle();
-    access.req_valid <= 1'b1;
-    access.req_op <= CSR_OP_SFENCE_VMA;
-    access.req_addr <= '0;
-    access.req_wdata <= rng_next(rng);
-    access.req_write <= 1'b0;
-    access.sfence_vaddr_valid <= chance(50);
-    access.sfence_asid_valid <= chance(50);
-    access.sfence_asid <= rng_next(rng);
+    access.req_valid = 1'b1;
+    access.req_op = CSR_OP_SFENCE_VMA;
+    access.req_addr = '0;
+    access.req_wdata = rng_next(rng);
+    access.req_write = 1'b0;
+    access.sfence_vaddr_valid = chance(50);
+    access.sfence_asid_valid = chance(50);
+    access.sfence_asid = rng_next(rng);
     settle();
     end_cycle();
     drive_cycle();
@@ -1165,11 +1168,11 @@ module tb_csr;
     epc = {rng_next(rng)[63:1], 1'b0};
     tval = irq ? '0 : rng_next(rng);
     drive_cycle();
-    trap.trap_valid <= 1'b1;
-    trap.trap_interrupt <= irq;
-    trap.trap_cause <= cause;
-    trap.trap_tval <= tval;
-    trap.trap_epc <= epc;
+    trap.trap_valid = 1'b1;
+    trap.trap_interrupt = irq;
+    trap.trap_cause = cause;
+    trap.trap_tval = tval;
+    trap.trap_epc = epc;
     settle();
     deleg = m_priv != 3 && (irq ? m_mideleg[{1'b0, cause}] : m_medeleg[{1'b0, cause}]);
     if (m_dmode) begin
@@ -1227,8 +1230,8 @@ module tb_csr;
     else if (m_priv == 1 && !m_tsr) op = SYS_SRET;
     else return;  // no legal xRET in this state (the ROB traps illegal ones)
     drive_cycle();
-    trap.xret_valid <= 1'b1;
-    trap.xret_op <= op;
+    trap.xret_valid = 1'b1;
+    trap.xret_op = op;
     settle();
     unique case (op)
       SYS_MRET: begin
@@ -1280,8 +1283,8 @@ module tb_csr;
     acc = chance(50) ? fflags_t'(rnd(0, 31)) : '0;
     dirty = chance(60);
     drive_cycle();
-    trap.fflags_accrue <= acc;
-    trap.fp_dirty <= dirty;
+    trap.fflags_accrue = acc;
+    trap.fp_dirty = dirty;
     settle();
     m_fflags = m_fflags | acc;
     if (dirty) begin
@@ -1298,9 +1301,9 @@ module tb_csr;
     c = chance(50) ? DBG_CAUSE_HALTREQ : (chance(50) ? DBG_CAUSE_STEP : DBG_CAUSE_EBREAK);
     pc = {rng_next(rng)[63:1], 1'b0};
     drive_cycle();
-    trap.debug_entry <= 1'b1;
-    trap.debug_cause <= c;
-    trap.debug_pc <= pc;
+    trap.debug_entry = 1'b1;
+    trap.debug_cause = c;
+    trap.debug_pc = pc;
     settle();
     if (trap.target_pc != DM_HALT || trap.target_priv != PRIV_M) fail("debug entry target");
     if (!m_dmode) begin
@@ -1328,28 +1331,28 @@ module tb_csr;
     rng = SEED;
     cycle = 0;
     rst_n = 1'b0;
-    mtime <= 64'h0000_0123_4567_0000;
-    irq_m_ext <= 1'b0;
-    irq_s_ext <= 1'b0;
-    irq_m_timer <= 1'b0;
-    irq_m_soft <= 1'b0;
-    debug_req <= 1'b0;
-    bus_err_refill <= 1'b0;
-    bus_err_line <= '0;
+    mtime = 64'h0000_0123_4567_0000;
+    irq_m_ext = 1'b0;
+    irq_s_ext = 1'b0;
+    irq_m_timer = 1'b0;
+    irq_m_soft = 1'b0;
+    debug_req = 1'b0;
+    bus_err_refill = 1'b0;
+    bus_err_line = '0;
     sq_empty_in = 1'b1;
     sf_busy_cycles = 0;
-    perf.frontend <= '0;
-    perf.decode <= '0;
-    perf.rename <= '0;
-    perf.issue <= '0;
-    perf.execute <= '0;
-    perf.lsu <= '0;
-    perf.dcache <= '0;
-    perf.mmu <= '0;
-    perf.rob <= '0;
-    sfence.busy <= 1'b0;
+    perf.frontend = '0;
+    perf.decode = '0;
+    perf.rename = '0;
+    perf.issue = '0;
+    perf.execute = '0;
+    perf.lsu = '0;
+    perf.dcache = '0;
+    perf.mmu = '0;
+    perf.rob = '0;
+    sfence.busy = 1'b0;
     drive_idle();
-    trap.sq_empty <= 1'b1;
+    trap.sq_empty = 1'b1;
     // Reset values of the registers chapter
     m_priv = 3;
     m_dmode = 1'b0;

@@ -276,34 +276,32 @@ module tb_csr_fp;
   // ---------------------------------------------------------------------------
   // Cycle: inputs driven after the rising edge, combinational outputs checked before the
   // next one, the model's registered state updated at it, registered outputs checked
-  // after it. The unit's inputs are driven with nonblocking assignments: its combinational
-  // logic then reads only variables written in the NBA region and is evaluated there
-  // alone, not also in the active region.
+  // after it.
   // ---------------------------------------------------------------------------
   task automatic drive_idle();
-    access.req_valid <= 1'b0;
-    access.req_op <= CSR_OP_RW;
-    access.req_addr <= '0;
-    access.req_wdata <= '0;
-    access.req_write <= 1'b0;
-    access.sfence_vaddr_valid <= 1'b0;
-    access.sfence_asid_valid <= 1'b0;
-    access.sfence_asid <= '0;
-    trap.trap_valid <= 1'b0;
-    trap.trap_interrupt <= 1'b0;
-    trap.trap_cause <= '0;
-    trap.trap_tval <= '0;
-    trap.trap_epc <= '0;
-    trap.xret_valid <= 1'b0;
-    trap.xret_op <= SYS_MRET;
-    trap.debug_entry <= 1'b0;
-    trap.debug_cause <= DBG_CAUSE_HALTREQ;
-    trap.debug_pc <= '0;
-    trap.wfi_wait <= 1'b0;
-    trap.retire_count <= '0;
-    trap.fflags_accrue <= '0;
-    trap.fp_dirty <= 1'b0;
-    trap.sq_empty <= 1'b1;
+    access.req_valid = 1'b0;
+    access.req_op = CSR_OP_RW;
+    access.req_addr = '0;
+    access.req_wdata = '0;
+    access.req_write = 1'b0;
+    access.sfence_vaddr_valid = 1'b0;
+    access.sfence_asid_valid = 1'b0;
+    access.sfence_asid = '0;
+    trap.trap_valid = 1'b0;
+    trap.trap_interrupt = 1'b0;
+    trap.trap_cause = '0;
+    trap.trap_tval = '0;
+    trap.trap_epc = '0;
+    trap.xret_valid = 1'b0;
+    trap.xret_op = SYS_MRET;
+    trap.debug_entry = 1'b0;
+    trap.debug_cause = DBG_CAUSE_HALTREQ;
+    trap.debug_pc = '0;
+    trap.wfi_wait = 1'b0;
+    trap.retire_count = '0;
+    trap.fflags_accrue = '0;
+    trap.fp_dirty = 1'b0;
+    trap.sq_empty = 1'b1;
   endtask
 
   task automatic check_registered();
@@ -361,11 +359,11 @@ module tb_csr_fp;
     int unsigned pi;
     bit [1:0] fs_before;
     drive_idle();
-    access.req_valid <= 1'b1;
-    access.req_op <= op;
-    access.req_addr <= a;
-    access.req_wdata <= wd;
-    access.req_write <= write;
+    access.req_valid = 1'b1;
+    access.req_op = op;
+    access.req_addr = a;
+    access.req_wdata = wd;
+    access.req_write = write;
     next_cycle();
     drive_idle();
     #0.2ns;
@@ -422,9 +420,9 @@ module tb_csr_fp;
   task automatic commit_fp(fflags_t acc, bit dirty);
     if (m_fs == 2'd0) return;
     drive_idle();
-    trap.retire_count <= 3'(rnd(0, CFG.decode_width));
-    trap.fflags_accrue <= acc;
-    trap.fp_dirty <= dirty;
+    trap.retire_count = 3'(rnd(0, CFG.decode_width));
+    trap.fflags_accrue = acc;
+    trap.fp_dirty = dirty;
     #0.2ns;
     if (m_fs != 2'd3 && dirty) n_dirty_by_commit++;
     if (acc != 0) n_accrue++;
@@ -442,10 +440,10 @@ module tb_csr_fp;
       if (m_priv == PRIV_M) return;
     end
     drive_idle();
-    trap.trap_valid <= 1'b1;
-    trap.trap_cause <= EXC_ILLEGAL_INSN;
-    trap.trap_tval <= rng_next(rng);
-    trap.trap_epc <= {rng_next(rng)[63:1], 1'b0};
+    trap.trap_valid = 1'b1;
+    trap.trap_cause = EXC_ILLEGAL_INSN;
+    trap.trap_tval = rng_next(rng);
+    trap.trap_epc = {rng_next(rng)[63:1], 1'b0};
     #0.2ns;
     if (trap.target_priv !== PRIV_M) fail("exception not taken to M");
     m_mpie = m_mie;
@@ -466,8 +464,8 @@ module tb_csr_fp;
     v[12:11] = 2'(p);
     access_csr(A_MSTATUS, CSR_OP_RW, v, 1'b1);
     drive_idle();
-    trap.xret_valid <= 1'b1;
-    trap.xret_op <= SYS_MRET;
+    trap.xret_valid = 1'b1;
+    trap.xret_op = SYS_MRET;
     #0.2ns;
     if (trap.target_priv !== p) fail($sformatf("mret to %0d, target %0d", p, trap.target_priv));
     m_priv = p;
@@ -482,9 +480,9 @@ module tb_csr_fp;
   // Debug entry (a halt request taken at the head): dcsr.prv = the privilege, M privilege
   task automatic enter_debug();
     drive_idle();
-    trap.debug_entry <= 1'b1;
-    trap.debug_cause <= DBG_CAUSE_HALTREQ;
-    trap.debug_pc <= {rng_next(rng)[63:1], 1'b0};
+    trap.debug_entry = 1'b1;
+    trap.debug_cause = DBG_CAUSE_HALTREQ;
+    trap.debug_pc = {rng_next(rng)[63:1], 1'b0};
     #0.2ns;
     if (trap.target_priv !== PRIV_M) fail("debug entry not at M privilege");
     m_dprv = m_priv;
@@ -497,8 +495,8 @@ module tb_csr_fp;
   // dret: back to dcsr.prv; MPRV cleared below M
   task automatic dret();
     drive_idle();
-    trap.xret_valid <= 1'b1;
-    trap.xret_op <= SYS_DRET;
+    trap.xret_valid = 1'b1;
+    trap.xret_op = SYS_DRET;
     #0.2ns;
     if (trap.target_priv !== m_dprv) fail("dret to another privilege than dcsr.prv");
     m_priv = m_dprv;

@@ -494,20 +494,17 @@ module tb_aligner;
     if (got.is_rvc) n_rvc++;
   endtask
 
-  // The unit's inputs are driven with nonblocking assignments (the reset excepted): its
-  // combinational logic then reads only variables written in the NBA region and is
-  // evaluated there alone, not also in the active region.
   task automatic run_cycles(int unsigned n);
     for (int unsigned c = 0; c < n; c++) begin
       bit kill;
       // Inputs of this cycle
       kill = rng_range(rng, 0, 999) < kill_permille;
-      redirect <= kill || (fix_due == cycle);
-      redirect_clear <= kill;
+      redirect = kill || (fix_due == cycle);
+      redirect_clear = kill;
       while (!gen_stopped && items.size() < QUEUE_DEPTH) gen_entry();
-      item_valid <= items.size() != 0 && rng_chance(rng, supply_pct);
-      item <= (items.size() != 0) ? items[0] : '0;
-      fetch_if.ready <= rng_chance(rng, ready_pct);
+      item_valid = items.size() != 0 && rng_chance(rng, supply_pct);
+      item = (items.size() != 0) ? items[0] : '0;
+      fetch_if.ready = rng_chance(rng, ready_pct);
       #1ns;
       // Outputs of this cycle
       for (int i = 0; i < int'(W); i++) begin
@@ -562,8 +559,8 @@ module tb_aligner;
       end
       // A fault stops fetch until the trap flushes
       if (gen_stopped && items.size() == 0 && expected.size() == 0 && rng_chance(rng, 20)) begin
-        redirect <= 1'b1;
-        redirect_clear <= 1'b1;
+        redirect = 1'b1;
+        redirect_clear = 1'b1;
         #1ns;
         @(posedge clk);
         #0.1ns;
@@ -583,11 +580,11 @@ module tb_aligner;
     fix_expected = 1'b0;
     fix_due = 32'hFFFF_FFFF;
     gen_ftq = 0;
-    redirect <= 1'b0;
-    redirect_clear <= 1'b0;
-    item_valid <= 1'b0;
-    item <= '0;
-    fetch_if.ready <= 1'b0;
+    redirect = 1'b0;
+    redirect_clear = 1'b0;
+    item_valid = 1'b0;
+    item = '0;
+    fetch_if.ready = 1'b0;
     make_code(50);
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -625,12 +622,12 @@ module tb_aligner;
           kill_permille = 0;
           ready_pct = 100;
           supply_pct = 100;
-          redirect <= 1'b1;
-          redirect_clear <= 1'b1;
+          redirect = 1'b1;
+          redirect_clear = 1'b1;
           @(posedge clk);
           #0.1ns;
           restart();
-          redirect <= 1'b0;
+          redirect = 1'b0;
         end
         default: begin
           start_cycle = cycle;

@@ -445,17 +445,17 @@ module tb_bpu;
     int unsigned e;
     head_ok = rng_chance(rng, 80);
     e = (m_head + rng_range(rng, 0, FTQ_N - 1)) % FTQ_N;
-    cm_head_valid <= head_ok;
-    cm_rd.rd_idx[0] <= ftq_idx_t'(e);
+    cm_head_valid = head_ok;
+    cm_rd.rd_idx[0] = ftq_idx_t'(e);
     tick();
-    cm_head_valid <= head_ok;
-    cm_rd.rd_idx[0] <= ftq_idx_t'(e);
+    cm_head_valid = head_ok;
+    cm_rd.rd_idx[0] = ftq_idx_t'(e);
     tick();
-    cm_head_valid <= 1'b0;
-    flush_valid <= 1'b1;
+    cm_head_valid = 1'b0;
+    flush_valid = 1'b1;
     kind = rng_chance(rng, 50) ? FLUSH_REFETCH : FLUSH_TRAP;
-    flush_kind <= kind;
-    flush_pc <= pc;
+    flush_kind = kind;
+    flush_pc = pc;
     model_flush(pc, kind, head_ok, e);
     if (head_ok) n_flush_exact++;
     tick();
@@ -647,18 +647,16 @@ module tb_bpu;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Cycle-level driving. The unit's inputs are driven with nonblocking assignments (the
-  // reset excepted): its combinational logic then reads only variables written in the NBA
-  // region and is evaluated there alone, not also in the active region.
+  // Cycle-level driving
   // ---------------------------------------------------------------------------
   task automatic idle_inputs();
-    resolve[0] <= '0;
-    resolve[1] <= '0;
-    kill_valid <= 1'b0;
-    kill_resolve <= '0;
-    flush_valid <= 1'b0;
-    if2_fix <= '0;
-    release_valid <= 1'b0;
+    resolve[0] = '0;
+    resolve[1] = '0;
+    kill_valid = 1'b0;
+    kill_resolve = '0;
+    flush_valid = 1'b0;
+    if2_fix = '0;
+    release_valid = 1'b0;
   endtask
 
   task automatic tick();
@@ -697,7 +695,7 @@ module tb_bpu;
     for (int i = 0; i < 3; i++) begin
       int unsigned idx;
       idx = (m_head + rng_range(rng, 0, FTQ_N - 1)) % FTQ_N;
-      exe_rd.rd_idx[i] <= ftq_idx_t'(idx);
+      exe_rd.rd_idx[i] = ftq_idx_t'(idx);
       #0.1ns;
       if (exe_rd.rd_block_pc[i] != {m_ftq[idx].start_pc[63:4], 4'd0} ||
           exe_rd.rd_next_pc[i] != m_ftq[idx].next_pc) begin
@@ -732,8 +730,8 @@ module tb_bpu;
 
   // Release the oldest entry: the BPU predicts one more block
   task automatic release_one();
-    release_valid <= 1'b1;
-    release_idx <= ftq_idx_t'((m_head + 1) % FTQ_N);
+    release_valid = 1'b1;
+    release_idx = ftq_idx_t'((m_head + 1) % FTQ_N);
     m_head++;
     tick();
   endtask
@@ -757,8 +755,8 @@ module tb_bpu;
     r.taken = 1'b1;
     r.target = arch_pc;
     r.mispredict = 1'b1;
-    kill_valid <= 1'b1;
-    kill_resolve <= r;
+    kill_valid = 1'b1;
+    kill_resolve = r;
     model_kill(r);
     tick();
   endtask
@@ -815,7 +813,7 @@ module tb_bpu;
       jr.imm = JUMP_IMM_BITS'(p_target[blk][jump_at] - (CODE_BASE + vaddr_t'(16 * blk + 2 *
                                                                         jump_at)));
       if (jr.kind == IF2_RET) jr.imm = '0;
-      if2_fix <= jr;
+      if2_fix = jr;
       model_if2(k, jr);
       b = m_ftq[k];
       if (jr.kind == IF2_RET) n_if2_ret++;
@@ -828,7 +826,7 @@ module tb_bpu;
       fr.ftq_idx = ftq_idx_t'(k);
       fr.kind = IF2_FALL;
       fr.btb_inv = 1'b1;
-      if2_fix <= fr;
+      if2_fix = fr;
       model_fix(k);
       b = m_ftq[k];
       n_fix++;
@@ -906,13 +904,13 @@ module tb_bpu;
       // which the simulator inlines at each call)
       train.delete();
       if (swap) begin
-        resolve[0] <= second_r;
-        resolve[1] <= first_r;
+        resolve[0] = second_r;
+        resolve[1] = first_r;
         if (second_trains) train.push_back(second_r);
         train.push_back(first_r);
       end else begin
-        resolve[0] <= first_r;
-        if (two) resolve[1] <= second_r;
+        resolve[0] = first_r;
+        if (two) resolve[1] = second_r;
         train.push_back(first_r);
         if (two && second_trains) train.push_back(second_r);
       end
@@ -920,8 +918,8 @@ module tb_bpu;
       if (two) n_pair++;
       tick();
       if (i == kill_at || (two && second_trains && i + 1 == kill_at)) begin
-        kill_valid <= 1'b1;
-        kill_resolve <= rs[kill_at];
+        kill_valid = 1'b1;
+        kill_resolve = rs[kill_at];
         model_kill(rs[kill_at]);
         n_kill++;
         n_mispredict++;
@@ -962,7 +960,7 @@ module tb_bpu;
     STEP_REFILL,
     STEP_FLUSH
   } step_e;
-  step_e step_req = STEP_NONE;
+  step_e step_req;
   int unsigned step_n;
   vaddr_t step_pc;
 
@@ -986,6 +984,8 @@ module tb_bpu;
   endtask
 
   initial begin : p_steps
+    // Set here, before the first request (the callers make none at time 0)
+    step_req = STEP_NONE;
     forever begin
       wait (step_req != STEP_NONE);
       unique case (step_req)
@@ -1041,14 +1041,14 @@ module tb_bpu;
     int unsigned no_bound[P_COUNT];
     int unsigned trained[P_COUNT];
     rng = SEED;
-    exe_rd.rd_idx <= '0;
-    cm_rd.rd_idx <= '0;
-    dec_rd.rd_idx <= '0;
-    rn_rd.rd_idx <= '0;
-    flush_pc <= '0;
-    flush_kind <= FLUSH_TRAP;
-    cm_head_valid <= 1'b0;
-    release_idx <= '0;
+    exe_rd.rd_idx = '0;
+    cm_rd.rd_idx = '0;
+    dec_rd.rd_idx = '0;
+    rn_rd.rd_idx = '0;
+    flush_pc = '0;
+    flush_kind = FLUSH_TRAP;
+    cm_head_valid = 1'b0;
+    release_idx = '0;
     {n_blocks, n_mispredict, n_kill, n_fix, n_pair, n_dropped_younger} = '0;
     {n_if2_jump, n_if2_ret, n_flush_exact} = '0;
     {n_taken_pred, n_ret_pred, n_miss_taken_model} = '0;
@@ -1058,7 +1058,7 @@ module tb_bpu;
     no_bound = '{100, 100, 100, 100, 100, 100};
     trained = '{1, 1, 2, 2, 100, 100};
     flush_permille = 5;
-    pred_en <= 1'b1;
+    pred_en = 1'b1;
     m_pred_en = 1'b1;
     last_cond_taken = 1'b0;
     reset_all();
@@ -1089,10 +1089,10 @@ module tb_bpu;
     check_accuracy("small program", no_bound, 100);
 
     // Phase 3: prediction disabled, then enabled again after a reset under traffic
-    pred_en <= 1'b0;
+    pred_en = 1'b0;
     m_pred_en = 1'b0;
     run_blocks(500);
-    pred_en <= 1'b1;
+    pred_en = 1'b1;
     m_pred_en = 1'b1;
     reset_all();
     make_program(BIG_BLOCKS, 1'b0);
