@@ -800,10 +800,195 @@ with ``COVERAGE=1``, the ``.vlt`` included):
      - 694,378 (77,343 counter increments)
      - 665,289 (51,274)
 
-The large initial processes of other benches have the same cause and are not
-changed: ``rob_fp_retire`` (224,000 lines at vision-host: its task ``tick``,
-with the trace and completion checks, is called from 28 places), ``csr``
-(123,000), ``csr_fp`` (62,000) and ``bpu`` (58,000).
+The large initial processes of the other unit benches had the same causes.
+Generated C++ lines of their coverage builds (``verilator --cc`` with the
+runner's flags, ``--coverage-line`` and the scope file; lines of all ``.cpp``
+files), the tree before these changes and after:
+
+.. list-table:: Remaining unit benches, generated C++ lines
+   :header-rows: 1
+
+   * - bench
+     - before
+     - after
+     - change
+   * - ``rob_fp_retire``, vision-host
+     - 201,847
+     - 30,219
+     - the cycle of ``tick`` (28 calls) in one process; nonblocking drives
+   * - ``rob_fp_retire``, bringup-min
+     - 150,523
+     - 25,656
+     - as above
+   * - ``csr``
+     - 113,643
+     - 29,603
+     - the drive, settle and end-of-cycle steps in one process
+   * - ``csr_fp``, vision-host
+     - 66,424
+     - 27,383
+     - ``access_csr`` (47 calls) in one process
+   * - ``csr_fp``, bringup-min
+     - 66,411
+     - 27,370
+     - as above
+   * - ``bpu``, vision-host
+     - 78,811
+     - 39,116
+     - ``run_blocks``, ``refill_and_redirect`` and ``do_flush`` in one
+       process; the model trained from one call
+   * - ``bpu``, bringup-min
+     - 57,261
+     - 24,378
+     - as above
+   * - ``aligner``, vision-host
+     - 29,961
+     - 18,186
+     - ``run_cycles`` called from one place (a loop over the phases)
+   * - ``aligner``, bringup-min
+     - 28,467
+     - 17,343
+     - as above
+   * - ``age_matrix``
+     - 52,007
+     - 44,400
+     - nonblocking drives; ``model_grant`` not inlined
+   * - ``prio_enc_multi``
+     - 53,959
+     - 47,090
+     - ``model_lowest`` not inlined
+
+Nonblocking drives are used only where the bench assigns each input once in a
+time step (``rob_fp_retire``, ``age_matrix``). Two limits of Verilator 5.052
+were found on the way. It commits two nonblocking assignments to one variable
+in one time step in the order of their statements in the code, not in the
+order they ran: ``csr``, ``csr_fp``, ``bpu`` and ``aligner`` drive an input
+twice in a cycle (an idle value, then the cycle's), and the BPU bench's FTQ
+release never reached the unit. Their drives stay blocking (``csr_fp`` with
+nonblocking drives measured 33,571 lines, more than with blocking ones). And a
+nonblocking assignment of a whole unpacked array from a task's variable has no
+effect: ``age_matrix`` assigns element by element. In ``age_matrix`` the
+nonblocking drives removed the active-region copy of the unit's logic (9,186
+lines) but a copy of the same size appeared in the settle code, which runs
+once. ``prio_enc_multi`` drives a combinational unit: its logic was generated
+once, in the active region; nonblocking drives moved it to the NBA region and
+added a settle copy (68,822 lines), so its drive stays blocking.
+
+The runs print the same lines before and after (the whole log but the
+Verilator summary, compared with ``diff``, with and without coverage where
+both were run).
+
+Their coverage builds and runs, before and after, at ``-Os`` and at
+``-O0`` (``dv/run_tests.sh`` with ``COVERAGE=1``, ``JOBS=2``, on processors 2
+to 7 at a load average of about 12; the tree before the changes in a copy,
+run at the same time as a list holding each changed bench twice, as listed and
+with ``-MAKEFLAGS OPT_FAST=-O0``). The compiler cache was off
+(``CCACHE_DISABLE=1``): every build also compiles the Verilator runtime
+library, about 30 CPU seconds at ``-Os`` whatever ``OPT_FAST`` says (the
+``rob_fp_retire`` vision-host build at ``-O0`` took 20.7 s with the cache and
+52.8 s without), which ``make test`` takes from the cache after its first
+build. ``-O0`` is set in ``dv/tests.list`` where build and run together took
+less CPU time:
+
+.. list-table:: Remaining unit benches, coverage build and run (CPU seconds)
+   :header-rows: 1
+
+   * - test
+     - build before, ``-Os``
+     - run before, ``-Os``
+     - build ``-Os``
+     - run ``-Os``
+     - build ``-O0``
+     - run ``-O0``
+     - chosen
+   * - ``rob_fp_retire_vision_host``
+     - 252.0
+     - 0.02
+     - 62.3
+     - not measured
+     - 52.8
+     - not measured
+     - not decided
+   * - ``rob_fp_retire_bringup_min``
+     - 215.0
+     - 0.01
+     - 60.3
+     - not measured
+     - 53.4
+     - not measured
+     - not decided
+   * - ``csr``
+     - not measured
+     - 0.57
+     - 55.6
+     - not measured
+     - 48.2
+     - not measured
+     - not decided
+   * - ``csr_fp_vision_host``
+     - not measured
+     - 0.22
+     - not measured
+     - not measured
+     - 48.8
+     - not measured
+     - not decided
+   * - ``csr_fp_bringup_min``
+     - 92.4
+     - 0.22
+     - 63.3
+     - not measured
+     - 44.9
+     - not measured
+     - not decided
+   * - ``bpu_vision_host``
+     - 89.8
+     - 2.39
+     - 55.8
+     - not measured
+     - 53.5
+     - not measured
+     - not decided
+   * - ``bpu_bringup_min``
+     - 78.4
+     - 1.05
+     - 56.6
+     - not measured
+     - 42.7
+     - not measured
+     - not decided
+   * - ``aligner_vision_host``
+     - not measured
+     - 0.91
+     - 48.6
+     - not measured
+     - not measured
+     - not measured
+     - not decided
+   * - ``aligner_bringup_min``
+     - 54.3
+     - 1.27
+     - 52.7
+     - not measured
+     - 49.4
+     - not measured
+     - not decided
+   * - ``age_matrix``
+     - not measured
+     - 0.97
+     - not measured
+     - not measured
+     - not measured
+     - not measured
+     - not decided
+   * - ``prio_enc_multi``
+     - not measured
+     - 9.05
+     - not measured
+     - not measured
+     - not measured
+     - not measured
+     - not decided
 
 The same benches before and after these changes, both coverage builds at
 ``-O0`` and compiled at the same time (``dv/run_tests.sh`` with
@@ -959,11 +1144,18 @@ Tests with the same file list and Verilator arguments already share one build
 (``dcache`` seeds and tests, ``fpu_fma``, ``mmu_vision_host_ad_exact``, the
 top-level tests). Of the tests whose builds differ by a parameter, ``CONFIG``
 selects the unit's structure and stays a parameter; only ``biu_async`` and
-``biu_async_reset`` differ by a parameter that sets run-time behaviour alone
-(``RESETS``, the count of resets under traffic, which also seeds the bench and
-its memory model). Made a plusarg, the two would share one build; this is not
-done yet (the memory model's seed is a parameter of ``tb_axi_mem``, which the
-D-cache bench shares).
+``biu_async_reset`` differed by a parameter that sets run-time behaviour alone
+(``RESETS``, the count of resets under traffic, which also seeded the bench and
+its memory model). The bus interface bench now also takes ``+resets=N`` and
+``+seed=H`` (its seed; the memory model ``tb_axi_mem`` takes the seed XOR
+0x5A from the plusarg that its ``SEED_PLUSARG`` parameter names, and keeps its
+``SEED`` parameter when the name is empty, as in the D-cache bench).
+``biu_async_reset`` is now built as ``biu_async`` and passes ``+resets=3`` and
+the seed that ``RESETS=3`` gave. Both tests and all 11 ``dcache`` tests print
+the same lines as before (``dv/run_tests.sh`` without coverage, the tree
+before the change in a copy, logs compared with ``diff``). The two builds took
+40.2 and 51.3 CPU seconds before, the one build 65.7 (on the loaded machine,
+not at the same time).
 
 How to run
 ----------
