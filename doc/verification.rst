@@ -905,93 +905,107 @@ less CPU time:
      - 252.0
      - 0.02
      - 62.3
-     - not measured
+     - 0.02
      - 52.8
-     - not measured
-     - not decided
+     - 0.04
+     - ``-O0``
    * - ``rob_fp_retire_bringup_min``
      - 215.0
-     - 0.01
+     - 0.02
      - 60.3
-     - not measured
+     - 0.03
      - 53.4
-     - not measured
-     - not decided
+     - 0.04
+     - ``-O0``
    * - ``csr``
-     - not measured
+     - 223.9
      - 0.57
      - 55.6
-     - not measured
+     - 1.08
      - 48.2
-     - not measured
-     - not decided
+     - 5.20
+     - ``-O0``
    * - ``csr_fp_vision_host``
-     - not measured
-     - 0.22
-     - not measured
-     - not measured
+     - 84.9
+     - 0.19
+     - 54.1
+     - 0.44
      - 48.8
-     - not measured
-     - not decided
+     - 1.94
+     - ``-O0``
    * - ``csr_fp_bringup_min``
      - 92.4
      - 0.22
      - 63.3
-     - not measured
+     - 0.34
      - 44.9
-     - not measured
-     - not decided
+     - 2.02
+     - ``-O0``
    * - ``bpu_vision_host``
      - 89.8
-     - 2.39
+     - 2.66
      - 55.8
-     - not measured
+     - 2.76
      - 53.5
-     - not measured
-     - not decided
+     - 21.09
+     - ``-Os``
    * - ``bpu_bringup_min``
      - 78.4
-     - 1.05
+     - 1.65
      - 56.6
-     - not measured
+     - 1.07
      - 42.7
-     - not measured
-     - not decided
+     - 9.47
+     - ``-O0``
    * - ``aligner_vision_host``
-     - not measured
-     - 0.91
+     - 52.6
+     - 0.84
      - 48.6
-     - not measured
-     - not measured
-     - not measured
-     - not decided
+     - 1.64
+     - 44.1
+     - 16.61
+     - ``-Os``
    * - ``aligner_bringup_min``
      - 54.3
-     - 1.27
+     - 0.76
      - 52.7
-     - not measured
+     - 1.56
      - 49.4
-     - not measured
-     - not decided
+     - 16.43
+     - ``-Os``
    * - ``age_matrix``
-     - not measured
-     - 0.97
-     - not measured
-     - not measured
-     - not measured
-     - not measured
-     - not decided
+     - 70.2
+     - 0.93
+     - 55.1
+     - 0.60
+     - 48.3
+     - 5.23
+     - ``-O0``
    * - ``prio_enc_multi``
-     - not measured
-     - 9.05
-     - not measured
-     - not measured
-     - not measured
-     - not measured
-     - not decided
+     - 94.2
+     - 6.37
+     - 87.6
+     - 8.83
+     - 52.0
+     - 88.59
+     - ``-Os``
 
-The same benches before and after these changes, both coverage builds at
-``-O0`` and compiled at the same time (``dv/run_tests.sh`` with
+Every run of these benches is short: at most 8.8 CPU seconds with coverage at
+``-Os``; at ``-O0`` up to 21.1, and 88.6 for ``prio_enc_multi``. ``-O0`` is
+set for ``rob_fp_retire``, ``csr``, ``csr_fp``, ``bpu_bringup_min`` and
+``age_matrix``; ``bpu_vision_host``, ``aligner`` and ``prio_enc_multi`` keep
+``-Os``, their runs at ``-O0`` costing more than the build saves. Each changed
+test was also built and run without coverage (``dv/run_tests.sh``,
+``JOBS=2``) at the setting of ``dv/tests.list``, and ``bpu_vision_host`` and
+``aligner`` also at ``-O0``; all pass and print the same lines as before.
+After the changes ``make mutant-m05`` (BPU, killed: the taken-BTB-miss event
+count differs from the model), ``make mutant-m17`` and ``make mutant-m18``
+(CSR unit, killed: an mip read, an mret target) were run. The ROB bench
+``tb_rob`` was not changed; its mutants were not run again.
+
+The benches of the first table (``decode``, ``rename_fp``, ``flop_array``)
+before and after their changes, both coverage builds at ``-O0`` and compiled at
+the same time (``dv/run_tests.sh`` with
 ``COVERAGE=1``; the tree before the changes in a copy), CPU seconds:
 
 .. list-table:: Bench changes at the same flags (``-O0``)
