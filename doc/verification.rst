@@ -800,13 +800,212 @@ with ``COVERAGE=1``, the ``.vlt`` included):
      - 694,378 (77,343 counter increments)
      - 665,289 (51,274)
 
-The large initial processes of other benches have the same cause and are not
-changed: ``rob_fp_retire`` (224,000 lines at vision-host: its task ``tick``,
-with the trace and completion checks, is called from 28 places), ``csr``
-(123,000), ``csr_fp`` (62,000) and ``bpu`` (58,000).
+The large initial processes of the other unit benches had the same causes.
+Generated C++ lines of their coverage builds (``verilator --cc`` with the
+runner's flags, ``--coverage-line`` and the scope file; lines of all ``.cpp``
+files), the tree before these changes and after:
 
-The same benches before and after these changes, both coverage builds at
-``-O0`` and compiled at the same time (``dv/run_tests.sh`` with
+.. list-table:: Remaining unit benches, generated C++ lines
+   :header-rows: 1
+
+   * - bench
+     - before
+     - after
+     - change
+   * - ``rob_fp_retire``, vision-host
+     - 201,847
+     - 30,219
+     - the cycle of ``tick`` (28 calls) in one process; nonblocking drives
+   * - ``rob_fp_retire``, bringup-min
+     - 150,523
+     - 25,656
+     - as above
+   * - ``csr``
+     - 113,643
+     - 29,603
+     - the drive, settle and end-of-cycle steps in one process
+   * - ``csr_fp``, vision-host
+     - 66,424
+     - 27,383
+     - ``access_csr`` (47 calls) in one process
+   * - ``csr_fp``, bringup-min
+     - 66,411
+     - 27,370
+     - as above
+   * - ``bpu``, vision-host
+     - 78,811
+     - 39,116
+     - ``run_blocks``, ``refill_and_redirect`` and ``do_flush`` in one
+       process; the model trained from one call
+   * - ``bpu``, bringup-min
+     - 57,261
+     - 24,378
+     - as above
+   * - ``aligner``, vision-host
+     - 29,961
+     - 18,186
+     - ``run_cycles`` called from one place (a loop over the phases)
+   * - ``aligner``, bringup-min
+     - 28,467
+     - 17,343
+     - as above
+   * - ``age_matrix``
+     - 52,007
+     - 44,400
+     - nonblocking drives; ``model_grant`` not inlined
+   * - ``prio_enc_multi``
+     - 53,959
+     - 47,090
+     - ``model_lowest`` not inlined
+
+Nonblocking drives are used only where the bench assigns each input once in a
+time step (``rob_fp_retire``, ``age_matrix``). Two limits of Verilator 5.052
+were found on the way. It commits two nonblocking assignments to one variable
+in one time step in the order of their statements in the code, not in the
+order they ran: ``csr``, ``csr_fp``, ``bpu`` and ``aligner`` drive an input
+twice in a cycle (an idle value, then the cycle's), and the BPU bench's FTQ
+release never reached the unit. Their drives stay blocking (``csr_fp`` with
+nonblocking drives measured 33,571 lines, more than with blocking ones). And a
+nonblocking assignment of a whole unpacked array from a task's variable has no
+effect: ``age_matrix`` assigns element by element. In ``age_matrix`` the
+nonblocking drives removed the active-region copy of the unit's logic (9,186
+lines) but a copy of the same size appeared in the settle code, which runs
+once. ``prio_enc_multi`` drives a combinational unit: its logic was generated
+once, in the active region; nonblocking drives moved it to the NBA region and
+added a settle copy (68,822 lines), so its drive stays blocking.
+
+The runs print the same lines before and after (the whole log but the
+Verilator summary, compared with ``diff``, with and without coverage where
+both were run).
+
+Their coverage builds and runs, before and after, at ``-Os`` and at
+``-O0`` (``dv/run_tests.sh`` with ``COVERAGE=1``, ``JOBS=2``, on processors 2
+to 7 at a load average of about 12; the tree before the changes in a copy,
+run at the same time as a list holding each changed bench twice, as listed and
+with ``-MAKEFLAGS OPT_FAST=-O0``). The compiler cache was off
+(``CCACHE_DISABLE=1``): every build also compiles the Verilator runtime
+library, about 30 CPU seconds at ``-Os`` whatever ``OPT_FAST`` says (the
+``rob_fp_retire`` vision-host build at ``-O0`` took 20.7 s with the cache and
+52.8 s without), which ``make test`` takes from the cache after its first
+build. ``-O0`` is set in ``dv/tests.list`` where build and run together took
+less CPU time:
+
+.. list-table:: Remaining unit benches, coverage build and run (CPU seconds)
+   :header-rows: 1
+
+   * - test
+     - build before, ``-Os``
+     - run before, ``-Os``
+     - build ``-Os``
+     - run ``-Os``
+     - build ``-O0``
+     - run ``-O0``
+     - chosen
+   * - ``rob_fp_retire_vision_host``
+     - 252.0
+     - 0.02
+     - 62.3
+     - 0.02
+     - 52.8
+     - 0.04
+     - ``-O0``
+   * - ``rob_fp_retire_bringup_min``
+     - 215.0
+     - 0.02
+     - 60.3
+     - 0.03
+     - 53.4
+     - 0.04
+     - ``-O0``
+   * - ``csr``
+     - 223.9
+     - 0.57
+     - 55.6
+     - 1.08
+     - 48.2
+     - 5.20
+     - ``-O0``
+   * - ``csr_fp_vision_host``
+     - 84.9
+     - 0.19
+     - 54.1
+     - 0.44
+     - 48.8
+     - 1.94
+     - ``-O0``
+   * - ``csr_fp_bringup_min``
+     - 92.4
+     - 0.22
+     - 63.3
+     - 0.34
+     - 44.9
+     - 2.02
+     - ``-O0``
+   * - ``bpu_vision_host``
+     - 89.8
+     - 2.66
+     - 55.8
+     - 2.76
+     - 53.5
+     - 21.09
+     - ``-Os``
+   * - ``bpu_bringup_min``
+     - 78.4
+     - 1.65
+     - 56.6
+     - 1.07
+     - 42.7
+     - 9.47
+     - ``-O0``
+   * - ``aligner_vision_host``
+     - 52.6
+     - 0.84
+     - 48.6
+     - 1.64
+     - 44.1
+     - 16.61
+     - ``-Os``
+   * - ``aligner_bringup_min``
+     - 54.3
+     - 0.76
+     - 52.7
+     - 1.56
+     - 49.4
+     - 16.43
+     - ``-Os``
+   * - ``age_matrix``
+     - 70.2
+     - 0.93
+     - 55.1
+     - 0.60
+     - 48.3
+     - 5.23
+     - ``-O0``
+   * - ``prio_enc_multi``
+     - 94.2
+     - 6.37
+     - 87.6
+     - 8.83
+     - 52.0
+     - 88.59
+     - ``-Os``
+
+Every run of these benches is short: at most 8.8 CPU seconds with coverage at
+``-Os``; at ``-O0`` up to 21.1, and 88.6 for ``prio_enc_multi``. ``-O0`` is
+set for ``rob_fp_retire``, ``csr``, ``csr_fp``, ``bpu_bringup_min`` and
+``age_matrix``; ``bpu_vision_host``, ``aligner`` and ``prio_enc_multi`` keep
+``-Os``, their runs at ``-O0`` costing more than the build saves. Each changed
+test was also built and run without coverage (``dv/run_tests.sh``,
+``JOBS=2``) at the setting of ``dv/tests.list``, and ``bpu_vision_host`` and
+``aligner`` also at ``-O0``; all pass and print the same lines as before.
+After the changes ``make mutant-m05`` (BPU, killed: the taken-BTB-miss event
+count differs from the model), ``make mutant-m17`` and ``make mutant-m18``
+(CSR unit, killed: an mip read, an mret target) were run. The ROB bench
+``tb_rob`` was not changed; its mutants were not run again.
+
+The benches of the first table (``decode``, ``rename_fp``, ``flop_array``)
+before and after their changes, both coverage builds at ``-O0`` and compiled at
+the same time (``dv/run_tests.sh`` with
 ``COVERAGE=1``; the tree before the changes in a copy), CPU seconds:
 
 .. list-table:: Bench changes at the same flags (``-O0``)
@@ -959,11 +1158,18 @@ Tests with the same file list and Verilator arguments already share one build
 (``dcache`` seeds and tests, ``fpu_fma``, ``mmu_vision_host_ad_exact``, the
 top-level tests). Of the tests whose builds differ by a parameter, ``CONFIG``
 selects the unit's structure and stays a parameter; only ``biu_async`` and
-``biu_async_reset`` differ by a parameter that sets run-time behaviour alone
-(``RESETS``, the count of resets under traffic, which also seeds the bench and
-its memory model). Made a plusarg, the two would share one build; this is not
-done yet (the memory model's seed is a parameter of ``tb_axi_mem``, which the
-D-cache bench shares).
+``biu_async_reset`` differed by a parameter that sets run-time behaviour alone
+(``RESETS``, the count of resets under traffic, which also seeded the bench and
+its memory model). The bus interface bench now also takes ``+resets=N`` and
+``+seed=H`` (its seed; the memory model ``tb_axi_mem`` takes the seed XOR
+0x5A from the plusarg that its ``SEED_PLUSARG`` parameter names, and keeps its
+``SEED`` parameter when the name is empty, as in the D-cache bench).
+``biu_async_reset`` is now built as ``biu_async`` and passes ``+resets=3`` and
+the seed that ``RESETS=3`` gave. Both tests and all 11 ``dcache`` tests print
+the same lines as before (``dv/run_tests.sh`` without coverage, the tree
+before the change in a copy, logs compared with ``diff``). The two builds took
+40.2 and 51.3 CPU seconds before, the one build 65.7 (on the loaded machine,
+not at the same time).
 
 How to run
 ----------

@@ -704,7 +704,7 @@ module tb_csr;
   bit ev_dret;
   bit entry_wait_q;
 
-  task automatic settle();
+  task automatic settle_step();
     bit take, wake;
     logic [4:0] cause;
     #0.2ns;
@@ -717,7 +717,7 @@ module tb_csr;
     priv_pre = m_priv;
   endtask
 
-  task automatic end_cycle();
+  task automatic end_cycle_step();
     bit stop;
     int unsigned inc;
     // Debug halted: set once the entry and its flush cycle are past and the SQ is empty
@@ -806,6 +806,56 @@ module tb_csr;
     m_stopcount_pre = m_stopcount;
     m_event_pre = m_event;
   endtask
+
+  // The operations call drive_cycle, settle and end_cycle for every cycle; those steps
+  // run in the one process p_cycle, so the drives, the model updates and the checks they
+  // hold are compiled once (the simulator inlines a task at each of its calls, and these
+  // have many). Each step returns at the instant it would have returned had the caller run
+  // it itself. The inputs stay blocking assignments: a cycle drives each input twice (idle,
+  // then the operation's value), and Verilator 5.052 commits two nonblocking assignments to
+  // one variable in one time step in the order of their statements, not in the order they
+  // ran.
+  typedef enum int {
+    STEP_NONE,
+    STEP_DRIVE,
+    STEP_SETTLE,
+    STEP_END
+  } step_e;
+  step_e step_req;
+
+  task automatic run_step(step_e s);
+    step_req = s;
+    wait (step_req == STEP_NONE);
+  endtask
+
+  task automatic drive_cycle();
+    run_step(STEP_DRIVE);
+  endtask
+
+  task automatic settle();
+    run_step(STEP_SETTLE);
+  endtask
+
+  task automatic end_cycle();
+    run_step(STEP_END);
+  endtask
+
+  initial begin : p_cycle
+    // Set here, before the first request (the callers make none at time 0)
+    step_req = STEP_NONE;
+    forever begin
+      wait (step_req != STEP_NONE);
+      unique case (step_req)
+        STEP_DRIVE: begin
+          drive_idle();
+          drive_background();
+        end
+        STEP_SETTLE: settle_step();
+        default: end_cycle_step();
+      endcase
+      step_req = STEP_NONE;
+    end
+  end
 
   // Selector and inhibit state of the cycle (writes take effect at its end)
   logic [10:0] m_inhibit_pre;
@@ -989,8 +1039,7 @@ module tb_csr;
     write = (op == CSR_OP_RW) || chance(75);
     if (!write) wd = '0;
     // Cycle t: request
-    drive_idle();
-    drive_background();
+    drive_cycle();
     access.req_valid = 1'b1;
     access.req_op = op;
     access.req_addr = a;
@@ -999,8 +1048,7 @@ module tb_csr;
     settle();
     end_cycle();
     // Cycle t+1: response
-    drive_idle();
-    drive_background();
+    drive_cycle();
     settle();
     ill = m_illegal(a, write);
     n_access++;
@@ -1065,8 +1113,7 @@ module tb_csr;
   task automatic op_sfence();
     bit ill;
     int waited;
-    drive_idle();
-    drive_background();
+    drive_cycle();
     access.req_valid = 1'b1;
     access.req_op = CSR_OP_SFENCE_VMA;
     access.req_addr = '0;
@@ -1077,8 +1124,7 @@ module tb_csr;
     access.sfence_asid = rng_next(rng);
     settle();
     end_cycle();
-    drive_idle();
-    drive_background();
+    drive_cycle();
     settle();
     ill = m_priv == 0 || (m_priv == 1 && m_tvm);
     n_sfence++;
@@ -1093,8 +1139,7 @@ module tb_csr;
     end_cycle();
     waited = 0;
     forever begin
-      drive_idle();
-      drive_background();
+      drive_cycle();
       settle();
       if (sfence.valid) fail("second sfence.valid pulse");
       if (access.resp_valid) begin
@@ -1122,8 +1167,7 @@ module tb_csr;
         5'(exc_codes[rnd(0, 12)]);
     epc = {rng_next(rng)[63:1], 1'b0};
     tval = irq ? '0 : rng_next(rng);
-    drive_idle();
-    drive_background();
+    drive_cycle();
     trap.trap_valid = 1'b1;
     trap.trap_interrupt = irq;
     trap.trap_cause = cause;
@@ -1185,8 +1229,7 @@ module tb_csr;
     else if (m_priv == 3) op = chance(60) ? SYS_MRET : SYS_SRET;
     else if (m_priv == 1 && !m_tsr) op = SYS_SRET;
     else return;  // no legal xRET in this state (the ROB traps illegal ones)
-    drive_idle();
-    drive_background();
+    drive_cycle();
     trap.xret_valid = 1'b1;
     trap.xret_op = op;
     settle();
@@ -1239,8 +1282,7 @@ module tb_csr;
     if (m_fs == 0) return;
     acc = chance(50) ? fflags_t'(rnd(0, 31)) : '0;
     dirty = chance(60);
-    drive_idle();
-    drive_background();
+    drive_cycle();
     trap.fflags_accrue = acc;
     trap.fp_dirty = dirty;
     settle();
@@ -1258,8 +1300,7 @@ module tb_csr;
     vaddr_t pc;
     c = chance(50) ? DBG_CAUSE_HALTREQ : (chance(50) ? DBG_CAUSE_STEP : DBG_CAUSE_EBREAK);
     pc = {rng_next(rng)[63:1], 1'b0};
-    drive_idle();
-    drive_background();
+    drive_cycle();
     trap.debug_entry = 1'b1;
     trap.debug_cause = c;
     trap.debug_pc = pc;
@@ -1402,8 +1443,7 @@ module tb_csr;
       else if (pick < 88) op_sfence();
       else if (pick < 93) op_fp_retire();
       else begin
-        drive_idle();
-        drive_background();
+        drive_cycle();
         settle();
         end_cycle();
       end

@@ -276,7 +276,7 @@ module tb_csr_fp;
   // ---------------------------------------------------------------------------
   // Cycle: inputs driven after the rising edge, combinational outputs checked before the
   // next one, the model's registered state updated at it, registered outputs checked
-  // after it
+  // after it.
   // ---------------------------------------------------------------------------
   task automatic drive_idle();
     access.req_valid = 1'b0;
@@ -324,8 +324,35 @@ module tb_csr_fp;
   endtask
 
   // One CSR access: request in cycle t, response in t + 1 (its write takes effect at the
-  // end of t + 1)
+  // end of t + 1). The phases call access_csr from many places; the access itself runs in
+  // the one process p_access, so the model's read and write and the checks are compiled
+  // once (the simulator inlines a task at each of its calls). access_csr returns when the
+  // access is done, at the instant the access would have returned had the caller run it.
+  bit acc_req;
+  csr_addr_t acc_addr;
+  csr_op_e acc_op;
+  xlen_t acc_wdata;
+  bit acc_write;
+
   task automatic access_csr(csr_addr_t a, csr_op_e op, xlen_t wd, bit write);
+    acc_addr = a;
+    acc_op = op;
+    acc_wdata = wd;
+    acc_write = write;
+    acc_req = 1'b1;
+    wait (!acc_req);
+  endtask
+
+  initial begin : p_access
+    acc_req = 1'b0;
+    forever begin
+      wait (acc_req);
+      run_access(acc_addr, acc_op, acc_wdata, acc_write);
+      acc_req = 1'b0;
+    end
+  end
+
+  task automatic run_access(csr_addr_t a, csr_op_e op, xlen_t wd, bit write);
     bit ill;
     xlen_t old;
     xlen_t nv;

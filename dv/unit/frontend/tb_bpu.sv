@@ -439,8 +439,9 @@ module tb_bpu;
   endfunction
 
   // Flush of this cycle (set up the commit port two cycles before)
-  task automatic do_flush(vaddr_t pc);
+  task automatic do_flush_step(vaddr_t pc);
     bit head_ok;
+    flush_kind_e kind;
     int unsigned e;
     head_ok = rng_chance(rng, 80);
     e = (m_head + rng_range(rng, 0, FTQ_N - 1)) % FTQ_N;
@@ -452,9 +453,10 @@ module tb_bpu;
     tick();
     cm_head_valid = 1'b0;
     flush_valid = 1'b1;
-    flush_kind = rng_chance(rng, 50) ? FLUSH_REFETCH : FLUSH_TRAP;
+    kind = rng_chance(rng, 50) ? FLUSH_REFETCH : FLUSH_TRAP;
+    flush_kind = kind;
     flush_pc = pc;
-    model_flush(pc, flush_kind, head_ok, e);
+    model_flush(pc, kind, head_ok, e);
     if (head_ok) n_flush_exact++;
     tick();
   endtask
@@ -736,7 +738,7 @@ module tb_bpu;
 
   // After a reset or a flush the BPU fills the FTQ; then the youngest entry is killed
   // (no training) to send prediction to the program's current position
-  task automatic refill_and_redirect();
+  task automatic refill_step();
     br_resolve_t r;
     expect_blocks(FTQ_N);
     wait_cycles(3);
@@ -772,6 +774,7 @@ module tb_bpu;
     int jump_at;
     logic has_ghost;
     br_resolve_t ghost;
+    br_resolve_t train[$];
     int i;
     release_one();
     expect_blocks(1);
@@ -897,18 +900,21 @@ module tb_bpu;
         if (two) second_r = rs[i+1];
       end
       swap = two && rng_chance(rng, 50);
-      // The model trains in port order, as the training queue does
+      // The model trains in port order, as the training queue does (one call of model_train,
+      // which the simulator inlines at each call)
+      train.delete();
       if (swap) begin
         resolve[0] = second_r;
         resolve[1] = first_r;
-        if (second_trains) model_train(second_r);
-        model_train(first_r);
+        if (second_trains) train.push_back(second_r);
+        train.push_back(first_r);
       end else begin
         resolve[0] = first_r;
         if (two) resolve[1] = second_r;
-        model_train(first_r);
-        if (two && second_trains) model_train(second_r);
+        train.push_back(first_r);
+        if (two && second_trains) train.push_back(second_r);
       end
+      foreach (train[t]) model_train(train[t]);
       if (two) n_pair++;
       tick();
       if (i == kill_at || (two && second_trains && i + 1 == kill_at)) begin
@@ -929,7 +935,7 @@ module tb_bpu;
     if (rng_chance(rng, 10)) check_read_ports();
   endtask
 
-  task automatic run_blocks(int unsigned n);
+  task automatic run_blocks_step(int unsigned n);
     for (int unsigned i = 0; i < n; i++) begin
       run_block();
       if (rng_range(rng, 0, 999) < flush_permille) begin
@@ -938,11 +944,58 @@ module tb_bpu;
           arch_pc = random_target();
           arch_stack.delete();
         end
-        do_flush(arch_pc);
-        refill_and_redirect();
+        do_flush_step(arch_pc);
+        refill_step();
       end
     end
   endtask
+
+  // The main process calls run_blocks, refill_and_redirect and do_flush from several places;
+  // they run in the one process p_steps, so the blocks' model, drives and checks are compiled
+  // once (the simulator inlines a task at each of its calls). Each returns at the instant it
+  // would have returned had the caller run it itself.
+  typedef enum int {
+    STEP_NONE,
+    STEP_BLOCKS,
+    STEP_REFILL,
+    STEP_FLUSH
+  } step_e;
+  step_e step_req;
+  int unsigned step_n;
+  vaddr_t step_pc;
+
+  task automatic run_step(step_e s);
+    step_req = s;
+    wait (step_req == STEP_NONE);
+  endtask
+
+  task automatic run_blocks(int unsigned n);
+    step_n = n;
+    run_step(STEP_BLOCKS);
+  endtask
+
+  task automatic refill_and_redirect();
+    run_step(STEP_REFILL);
+  endtask
+
+  task automatic do_flush(vaddr_t pc);
+    step_pc = pc;
+    run_step(STEP_FLUSH);
+  endtask
+
+  initial begin : p_steps
+    // Set here, before the first request (the callers make none at time 0)
+    step_req = STEP_NONE;
+    forever begin
+      wait (step_req != STEP_NONE);
+      unique case (step_req)
+        STEP_BLOCKS: run_blocks_step(step_n);
+        STEP_REFILL: refill_step();
+        default: do_flush_step(step_pc);
+      endcase
+      step_req = STEP_NONE;
+    end
+  end
 
   task automatic clear_accuracy();
     for (int p = 0; p < P_COUNT; p++) begin
