@@ -10,10 +10,10 @@
 //   RAM_BASE) runs from boot_addr; the test passes when the program writes the test
 //   finisher's pass value, and fails on its fail value or after +max_cycles core cycles.
 // The AXI slave is minimal: one read and one write burst at a time, data RAM_BYTES from
-//   RAM_BASE, a fixed latency of +mem_latency system clock cycles [4]; I/O reads return
-//   zero except the finisher, writes to I/O other than the finisher are dropped. It checks
-//   nothing of the protocol (the RTL benches do). Interrupts, debug request and test
-//   enable are held low, mtime at zero. Clocks: core 400 MHz, system 250 MHz.
+//   RAM_BASE (0 where the image writes nothing, as in the RTL bench), a fixed latency of
+//   +mem_latency system clock cycles [4]; I/O reads return zero except the finisher, I/O
+//   writes other than the finisher's are dropped. No protocol check (the RTL benches do).
+//   Interrupts, debug request, test enable low, mtime 0. Clocks: core 400, system 250 MHz.
 // +commit_log=<file> writes the trace port's records in the project's commit log text
 //   format (one line per retired instruction, then the cycle's trap line), as the RTL bench
 //   does, for dv/gl/run_gl.sh to compare with the RTL's log of the same program.
@@ -193,6 +193,8 @@ module tb_gl;
     end
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("mem_latency=%d", mem_latency));
+    // The bench memory is not part of the core: bytes outside the image are 0, not unknown
+    foreach (mem[i]) mem[i] = 8'd0;
     $readmemh(hex, mem);
     // Both resets held for 10 system clock cycles from time 0, then released
     repeat (10) @(posedge sys_clk);
