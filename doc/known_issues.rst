@@ -15,10 +15,21 @@ Release conditions
 * **Layout of bringup-min not complete** (``make pnr``). Reason: bringup-min is
   past 40,000 cells, so it is laid out unit by unit; the units passed so far
   are listed in "Synthesis and timing", section "Layout, unit by unit"; the
-  others have not been run or did not pass.
-* **The gate-level check fails** (``make gl``). Reason: the netlist, run from
-  X, does not yet run a program to its end with the RTL's commit trace
-  (gate-level check notes in ``dv/gl/README.rst``).
+  others have not been run or did not pass. Rename (52,641 cells after
+  synthesis at bringup-min) and the scheduler (70,044) need more memory than
+  the 23 GB build machine leaves beside other work (about 18 GB for 60,000
+  cells), and execute is 326,746 cells (register files and FP units in flops
+  and logic).
+* **The gate-level check fails** (``make gl``). Reason: on the bringup-min
+  netlist of the RAM-macro tree (741,080 cells) the run from X retires the
+  first 34 instructions of ``fencei`` and stops on an unknown ``trace_valid``:
+  the branch predictor's training decision reads a direction counter of the
+  never-initialised counter RAM (``wh_bht``); with those counters forced, it
+  stops at cycle 227 where a BTB way's unwritten position field, hidden in
+  the RTL by the way's valid bit, reaches the taken position through the gates.
+  Both need a change in ``rtl/frontend`` (a reset valid per counter row, or a
+  default written after reset; the way's entry masked by its valid bit) and a
+  new netlist (``dv/gl/README.rst``).
 * **The vision-host core has not been laid out.** Reason: only synthesis and
   timing before placement are required for it (``make synth``); its margin
   there is small (+89.8 ps on the tree of "Whole core with F and D").
@@ -106,7 +117,16 @@ Verification
   56 to 59 only as bounds; 13, 14, 17, 37, 50, 51, 59 and 93 count 0; S-mode
   windows and SINH are not exercised.
 * **Top-down front-end-bound slots include rename's wait for a pair's tail.**
-  Reason: the class definition of the registers chapter.
+  Reason: the class definition of the registers chapter. A kernel's printed CPI
+  stack exceeds W x cycles of its region by the slots of the counter reads
+  around the mcycle/minstret pair.
+* **The scheduler's 400 MHz structure cost the CRC kernel 0.5 %.** Reason: not
+  found (broadcasts not qualified in their own cycle, a conservative free
+  count; 44,544 against 44,304 cycles, ``top_vision_host_kernels_ipc``).
+* **Most F and D unit checks of decode, rename, the ROB and the CSR unit are
+  the designers' own.** Reason: independent F and D benches exist beside them
+  (``decode_fp_*``, ``rename_fp_*``, ``rob_fp_*``, ``csr_fp_*``) and the top
+  level checks every FP result against the reference model and QEMU.
 * **QEMU cannot run ``sscofpmf`` nor ``triggers``.** Reason: QEMU 10 keeps
   ``mie.LCOFIE`` at 0 and stops after returning to an instruction whose
   trigger was disabled; both are bench-only programs.
