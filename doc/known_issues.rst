@@ -14,8 +14,9 @@ Release conditions
   (below).
 * **Layout of bringup-min not complete** (``make pnr``). Reason: bringup-min is
   past 40,000 cells, so it is laid out unit by unit; the units passed so far
-  are listed in "Synthesis and timing", section "Layout, unit by unit"; the
-  others have not been run or did not pass. Rename (52,641 cells after
+  are the bus interface, the AXI bridge, the PMU, the CSR unit and the LSU
+  ("Synthesis and timing", section "Layout, unit by unit"); the ROB's detailed
+  routing did not finish; the others have not been run. Rename (52,641 cells after
   synthesis at bringup-min) and the scheduler (70,044) need more memory than
   the 23 GB build machine leaves beside other work (about 18 GB for 60,000
   cells), and execute is 326,746 cells (register files and FP units in flops
