@@ -47,8 +47,10 @@ Targets
   in the back end (the CRC loop's ALU port binding, the linked list's shared
   load port, the sort's branch port and bank conflicts; integration chapter
   figures from ``top_vision_host_kernels_ipc``).
-* **CI time on two processors.** Reason: see "Verification environment",
-  section "CI time", for the figure of the last measured run.
+* **CI time on two processors over the 90-minute aim.** Reason: the test
+  phase alone needs about 110 minutes there (12,650 CPU-seconds: builds 7,380,
+  runs 5,272; ``.ci/run`` with ``taskset -c 0,1`` stopped by its own time-out
+  after 226 of 228 runs); "Verification environment", section "CI time".
 
 Design
 ------

@@ -1171,6 +1171,28 @@ before the change in a copy, logs compared with ``diff``). The two builds took
 40.2 and 51.3 CPU seconds before, the one build 65.7 (on the loaded machine,
 not at the same time).
 
+Two-processor run
+~~~~~~~~~~~~~~~~~
+
+``.ci/run`` on a clean clone of this tree before the last bench changes (the
+``rob_fp_retire``, ``csr``, ``csr_fp``, ``bpu``, ``aligner``, ``age_matrix``,
+``prio_enc_multi`` and shared ``biu_async`` builds above came after it), with
+two processors (``taskset -c 0,1``, ``JOBS=2``) while six other processors ran
+layouts and other builds: lint 48 s, then ``make test`` was stopped by the
+run's own 6,600 s time-out (``CI_TIMEOUT``) after 226 of its 228 runs
+(``fpu_divsqrt`` and ``fpu_fma_pairs`` were running), with no failure and the
+two known failures; elab, coverage, formal and mutants did not run. CPU
+seconds of that test phase (the ``time`` files): 75 builds 7,380 (the
+vision-host top-level bench 1,845, bringup-min's 652, the unit benches 4,883,
+the largest ``execute_bringup_min`` 309, ``execute_vision_host`` 283,
+``rob_fp_retire_vision_host`` 233, ``execute_fp_bringup_min`` 211,
+``rob_fp_retire_bringup_min`` 193, ``execute_fp_vision_host`` 167, ``lsu``
+161, ``lsu_order`` 155), 226 runs 5,272 (the 38 random streams 2,644
+of them). ``make formal`` alone on two processors took 10 min 11 s of user
+time (25 min 36 s of wall time on the loaded machine). The aim of 90 minutes
+on two processors is therefore not met: the test phase alone needs about
+110 minutes there.
+
 How to run
 ----------
 
