@@ -9,8 +9,10 @@
 //   wraps the burst); beats fill the buffer except the store bytes, and port B reports the
 //   beats that have arrived (b_buf_hit, b_buf_word) so that a load is served from the
 //   buffer before the install (early restart). The sequencer takes ready MSHRs (install,
-//   or notify after an error) and frees them with refill_valid; a failed one is not
-//   allocated for ERR_HOLD_CYCLES after its notify (err_hold). wake_* is the refill
+//   or notify after an error) and frees them with refill_valid; a failed one keeps its
+//   error record, and is not allocated, for ERR_HOLD_CYCLES after its notify (err_hold):
+//   the accesses it woke find the record on their replay, and once the hold ends the line
+//   misses and refills again. wake_* is the refill
 //   notification of the LSU: refill_valid, or else a pending early-restart pulse of an
 //   MSHR whose critical beat has arrived.
 // Latency: an allocation in cycle t presents its read request in t+1 (or after the
@@ -96,8 +98,10 @@ module wh_dcache_mshr #(
   line_data_t buf_q[NM];
   logic [LINE_BYTES-1:0] st_mask_q[NM];
   logic [NM-1:0] err_q;        // refill failed (while busy)
-  logic [NM-1:0] err_rec_q;    // error record (while idle)
-  logic [$clog2(ERR_HOLD_CYCLES+1)-1:0] err_hold_q[NM];  // record held: not allocated
+  logic [NM-1:0] err_rec_q;    // error record (while idle, until the hold ends)
+  localparam int unsigned HOLD_BITS = $clog2(ERR_HOLD_CYCLES + 1);
+  localparam logic [HOLD_BITS-1:0] HOLD_LAST = 1;  // last held cycle
+  logic [HOLD_BITS-1:0] err_hold_q[NM];  // record held: not allocated
   logic [BEAT_BITS-1:0] beat_cnt_q[NM];  // buffer beat of the next bus beat (wrapping)
   logic [BEAT_BITS-1:0] crit_q[NM];      // first beat of the burst
   logic [LINE_BEATS-1:0] have_q[NM];     // beats received without error
@@ -109,7 +113,6 @@ module wh_dcache_mshr #(
   logic [NM-1:0] is_busy;
   logic [NM-1:0] a_hit;
   logic [NM-1:0] b_hit;
-  logic [NM-1:0] free_clean;
   logic [NM-1:0] free_any;
   logic [NM-1:0] idle;
   logic [NM-1:0] a_free_pick;
@@ -135,8 +138,8 @@ module wh_dcache_mshr #(
       a_hit[m] = is_busy[m] && (line_q[m] == a_line);
       b_hit[m] = is_busy[m] && (line_q[m] == b_line);
       idle[m] = (state_q[m] == M_IDLE);
+      // An MSHR with an error record is held (err_hold_q is not zero): not free
       free_any[m] = idle[m] && (err_hold_q[m] == '0);
-      free_clean[m] = free_any[m] && !err_rec_q[m];
     end
   end
 
@@ -152,15 +155,9 @@ module wh_dcache_mshr #(
         a_match_idx = IDX_BITS'(m);
       end
     end
-    // A free MSHR without an error record first, so that a failed line stays recorded
     for (int m = NM - 1; m >= 0; m--) begin
       if (free_any[m]) begin
         a_free = 1'b1;
-        a_free_idx = IDX_BITS'(m);
-      end
-    end
-    for (int m = NM - 1; m >= 0; m--) begin
-      if (free_clean[m]) begin
         a_free_idx = IDX_BITS'(m);
       end
     end
@@ -181,7 +178,6 @@ module wh_dcache_mshr #(
 
   always_comb begin : p_pick_b
     logic [NM-1:0] avail;
-    logic [NM-1:0] avail_clean;
     b_match = 1'b0;
     b_match_idx = '0;
     b_match_writing = 1'b0;
@@ -189,14 +185,14 @@ module wh_dcache_mshr #(
     b_free = 1'b0;
     b_free_idx = '0;
     avail = free_any & ~a_free_pick;
-    avail_clean = free_clean & ~a_free_pick;
     for (int m = NM - 1; m >= 0; m--) begin
       if (b_hit[m]) begin
         b_match = 1'b1;
         b_match_idx = IDX_BITS'(m);
         b_match_writing = (state_q[m] == M_WRITE);
       end
-      // Error record: an idle MSHR whose refill failed, also in its M_NOTIFY cycle
+      // Error record: an idle MSHR whose refill failed, from its M_NOTIFY cycle to the end
+      // of its hold
       if (((idle[m] && err_rec_q[m]) || state_q[m] == M_NOTIFY) && (line_q[m] == b_line)) begin
         b_err = 1'b1;
       end
@@ -209,11 +205,6 @@ module wh_dcache_mshr #(
     for (int m = NM - 1; m >= 0; m--) begin
       if (avail[m]) begin
         b_free = 1'b1;
-        b_free_idx = IDX_BITS'(m);
-      end
-    end
-    for (int m = NM - 1; m >= 0; m--) begin
-      if (avail_clean[m]) begin
         b_free_idx = IDX_BITS'(m);
       end
     end
@@ -386,10 +377,15 @@ module wh_dcache_mshr #(
         st_mask_q[gm] <= '0;
         err_hold_q[gm] <= '0;
       end else begin
+        // The error record lasts as long as the hold: the last held cycle clears it, so a
+        // later access of the line misses and reads it again
         if (state_q[gm] == M_NOTIFY) begin
           err_hold_q[gm] <= ($bits(err_hold_q[gm]))'(ERR_HOLD_CYCLES);
         end else if (err_hold_q[gm] != '0) begin
           err_hold_q[gm] <= err_hold_q[gm] - 1'b1;
+          if (err_hold_q[gm] == HOLD_LAST) begin
+            err_rec_q[gm] <= 1'b0;
+          end
         end
         // Early-restart pulse: pending from the critical beat (unless it failed or is the
         // last, whose install pulses anyway) until given or superseded by refill_valid
