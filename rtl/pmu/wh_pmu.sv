@@ -6,11 +6,14 @@
 //   mhpmeventN selects (numbers in wh_pmu_pkg; top-down slots from wh_pmu_topdown,
 //   misprediction restarts from wh_pmu_restart). A counter does not count while its
 //   mcountinhibit bit is set, while stop_count is high (debug mode with dcsr.stopcount), or
-//   (mhpmcounterN) in a mode whose MINH, SINH or UINH bit is set. A CSR write sets a
-//   counter and wins over that cycle's increment. After a write to minstret the next
-//   nonzero retire count is reduced by one: the writing instruction is serializing and
-//   retires alone after its write, and it is not counted. An increment of mhpmcounterN that
-//   carries out of bit 63 sets mhpmeventN.OF and, if OF was clear, raises ovf_irq.
+//   (mhpmcounterN) in a mode whose MINH, SINH or UINH bit is set; stop_count and the mode
+//   are registered with the records, so a retirement is filtered by the state it retired
+//   in. A CSR write sets a counter and wins over that cycle's increment. After a write to
+//   minstret or mhpmcounterN the next nonzero retire count of that counter's retirement
+//   events (minstret, events 2 and 81) is reduced by one: the writing instruction is
+//   serializing and retires alone after its write, and it is not counted. An increment of
+//   mhpmcounterN that carries out of bit 63 sets mhpmeventN.OF and, if OF was clear,
+//   raises ovf_irq.
 // Latency: events of cycle e are in the counters at the end of e+1 (e+2 for the units that
 //   register their records); a write of cycle w is read back from w+1; ovf_irq one cycle
 //   after the overflowing increment. CSR reads (wh_pmu_csr_if) are combinational.
@@ -65,6 +68,7 @@ module wh_pmu
   perf_mmu_t mm_q;
   perf_rob_t rb_q;
   priv_e priv_q;
+  logic stop_q;             // stop_count of the cycle whose records are registered
   br_kill_t kill_q;
   logic [NUM_PORTS-1:0] iss_valid_q;
   rob_idx_t [NUM_PORTS-1:0] iss_idx_q;
@@ -92,6 +96,7 @@ module wh_pmu
       mm_q <= '0;
       rb_q <= '0;
       priv_q <= PRIV_M;
+      stop_q <= 1'b0;
       kill_q <= '0;
       iss_valid_q <= '0;
       head_q <= '0;
@@ -108,6 +113,7 @@ module wh_pmu
       mm_q <= perf.mmu;
       rb_q <= perf.rob;
       priv_q <= csr.count_priv;
+      stop_q <= csr.stop_count;
       kill_q <= branch.kill;
       iss_valid_q <= issue.valid;
       head_q <= commit.head[ROB_IDX_BITS-1:0];
@@ -248,7 +254,8 @@ module wh_pmu
   // ---------------------------------------------------------------------------
   logic [10:0] inhibit_q;
   hpm_event_t event_q[NUM_HPM];
-  logic skip_q;
+  logic skip_q;                 // minstret was written: its writer's retirement is not counted
+  logic [NUM_HPM-1:0] hpm_skip_q;  // the same for each mhpmcounterN
 
   logic wr_inhibit;
   logic [NUM_HPM-1:0] wr_event;
@@ -271,6 +278,7 @@ module wh_pmu
     if (!rst_n) begin
       inhibit_q <= '0;
       skip_q <= 1'b0;
+      hpm_skip_q <= '0;
       for (int unsigned k = 0; k < NUM_HPM; k++) begin
         event_q[k] <= '{of: 1'b0, minh: 1'b0, sinh: 1'b0, uinh: 1'b0, num: EV_NONE};
       end
@@ -299,6 +307,13 @@ module wh_pmu
       end else if (rb_q.insn_committed != '0) begin
         skip_q <= 1'b0;
       end
+      for (int unsigned k = 0; k < NUM_HPM; k++) begin
+        if (wr_hpm[k]) begin
+          hpm_skip_q[k] <= 1'b1;
+        end else if (rb_q.insn_committed != '0) begin
+          hpm_skip_q[k] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -313,8 +328,10 @@ module wh_pmu
   logic ovf_irq_q;
 
   logic [2:0] instret_count;
+  logic [2:0] retired_less_one;  // the retire count without the writer of a counter
 
-  assign instret_count = (skip_q && rb_q.insn_committed != '0) ? rb_q.insn_committed - 3'd1 :
+  assign retired_less_one = rb_q.insn_committed - 3'd1;
+  assign instret_count = (skip_q && rb_q.insn_committed != '0) ? retired_less_one :
       rb_q.insn_committed;
   assign instret_inc = event_count_t'(instret_count);
 
@@ -332,7 +349,7 @@ module wh_pmu
   wh_pmu_counter u_minstret (
       .clk     (clk),
       .rst_n   (rst_n),
-      .count_en(!inhibit_q[2] && !csr.stop_count),
+      .count_en(!inhibit_q[2] && !stop_q),
       .inc     (instret_inc),
       .wr_en   (wr_minstret),
       .wr_data (csr.wr_data),
@@ -342,7 +359,14 @@ module wh_pmu
 
   for (genvar k = 0; k < NUM_HPM; k++) begin : g_hpm
     event_count_t inc;
-    assign inc = ev_cnt[event_q[k].num];
+    logic retire_event;
+    logic skip_writer;
+    // Events 2 and 81 count retirements (td.retiring is the retire count): after a write
+    // of this counter, its writer's retirement is the next nonzero count
+    assign retire_event = (event_q[k].num == EV_INSN_RETIRED) ||
+        (event_q[k].num == EV_TD_RETIRING);
+    assign skip_writer = hpm_skip_q[k] && retire_event && (rb_q.insn_committed != '0);
+    assign inc = skip_writer ? event_count_t'(retired_less_one) : ev_cnt[event_q[k].num];
     // Mode filter (Sscofpmf) by the privilege registered with the events
     assign mode_inhibit[k] = (priv_q == PRIV_M && event_q[k].minh) ||
         (priv_q == PRIV_S && event_q[k].sinh) || (priv_q == PRIV_U && event_q[k].uinh);
@@ -350,7 +374,7 @@ module wh_pmu
     wh_pmu_counter u_counter (
         .clk     (clk),
         .rst_n   (rst_n),
-        .count_en(!inhibit_q[3+k] && !csr.stop_count && !mode_inhibit[k]),
+        .count_en(!inhibit_q[3+k] && !stop_q && !mode_inhibit[k]),
         .inc     (inc),
         .wr_en   (wr_hpm[k]),
         .wr_data (csr.wr_data),
