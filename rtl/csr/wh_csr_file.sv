@@ -316,6 +316,7 @@ module wh_csr_file
             s_d.buserr_valid = 1'b0;
             s_d.buserr_overflow = 1'b0;
             s_d.buserr_cause = BUSERR_WRITEBACK;
+            s_d.buserr_line = '0;
           end
         end
         default: ;
