@@ -563,6 +563,7 @@ module wh_lsu #(
       .wb_op             (wb_op),
       .bump_valid        (bump_valid),
       .bump_slot         (bump_slot),
+      .store_set_en      (csr_status_i.mwhctl.store_set_en),
       .bump_br_mask      (bump_br_mask),
       .kill_valid        (kill_valid),
       .kill_tag          (kill_tag),

@@ -4,7 +4,8 @@
 //   cycle: a load finishes (cache data, forwarded data after the page-number check, or a
 //   fault that writes zero) or replays with a cause and a wait condition for the LQ (the
 //   store named by the store-set predictor has no address; or the store whose address was
-//   written in the previous cycle, which the load's SQ search could not see, overlaps it);
+//   written in the previous cycle, which the load's SQ search could not see, overlaps it;
+//   a store-set wait only while store_set_en is set in this cycle);
 //   an uncached load at the ROB head is handed to the head engine; a store's translation
 //   result is written into the SQ (address, I/O mark, fault, walk wait) and given to the
 //   ordering check (a store to a page with D clear that is not yet the ROB head waits for
@@ -28,6 +29,8 @@ module wh_lsu_wb #(
   input  wh_lsu_pkg::wb_op_t            wb_op,
   input  logic                          bump_valid,
   input  wh_lsu_pkg::ld_slot_t          bump_slot,
+  // Store-set predictor enable (mwhctl), of this cycle
+  input  logic                          store_set_en,
   input  wh_core_pkg::br_mask_t         bump_br_mask,
   // Kill, mask clear, flush, ROB head
   input  logic                          kill_valid,
@@ -118,6 +121,7 @@ module wh_lsu_wb #(
   logic          fwd_ok;
   logic          fwd_blocked;
   logic          late_conflict;
+  logic          stset_wait;
   logic          prev_valid_q;
   qptr_t         prev_ptr_q;
   dw_off_t       prev_off_q;
@@ -132,6 +136,10 @@ module wh_lsu_wb #(
   lq_state_e     ld_state;
   lq_wait_e      ld_wait;
   qidx_t         ld_wait_idx;
+
+  // The predictor's wait was found in TR; a write of mwhctl that disables the predictor
+  // may take effect between TR and WB, and from then on no load waits on it
+  assign stset_wait = wb_op.fwd.stset_wait && store_set_en;
 
   assign fwd_ok = wb_op.fwd.covers && (wb_op.fwd.ppn == tlb_resp_paddr[PADDR_BITS-1:12]);
   // The store the load could not forward from is still older than the load
@@ -149,7 +157,7 @@ module wh_lsu_wb #(
   // s4_kill depends on flops and the DTLB response only (no page compare)
   assign dc_s4_kill    = wb_valid && wb_op.dc_req &&
       (!live || !tlb_resp_valid || tlb_resp_miss || tlb_resp_exc_valid || tlb_resp_io ||
-       wb_op.fwd.sel || wb_op.fwd.stset_wait || late_conflict || wb_op.trig != TRIG_NONE);
+       wb_op.fwd.sel || stset_wait || late_conflict || wb_op.trig != TRIG_NONE);
 
   always_comb begin : p_load_result
     ld_finish   = 1'b0;
@@ -191,7 +199,7 @@ module wh_lsu_wb #(
         ld_state   = LQ_WAIT;
         ld_wait    = WAIT_IOHEAD;
       end
-    end else if (wb_op.fwd.stset_wait) begin
+    end else if (stset_wait) begin
       ld_cause    = REPLAY_FORWARD_FAIL;
       ld_state    = LQ_WAIT;
       ld_wait     = WAIT_STSET;
