@@ -183,22 +183,25 @@ module wh_axi_async_bridge #(
   assign sys.ar_qos = ar_sys.qos;
 
   // ---------------------------------------------------------------------------
-  // W after AW on the system side: aw_ahead_q counts writes whose address was accepted and
-  // whose last data beat was not yet sent. W beats are in AW order, so the W beat at the
-  // FIFO head belongs to the oldest such write or, when there is none, to the AW now at
-  // the head of the AW FIFO. The write ID pool bounds the count to 8; 5 bits leave margin.
+  // W after AW on the system side. W bursts are in AW order, so the burst at the W FIFO
+  // head is the (n+1)-th, n the bursts completed, and it may be presented once its AW, the
+  // (n+1)-th, has been presented: accepted, or now at the AW FIFO head. aw_ahead_q is the
+  // AWs accepted minus the W bursts completed, a signed count: -1 when a slave has taken
+  // the whole burst of the AW it has not yet accepted (AXI4 allows WREADY before AWREADY);
+  // the next burst then waits for its own AW. The write ID pool bounds the count to 8;
+  // 5 bits leave margin.
   // ---------------------------------------------------------------------------
   localparam int unsigned AW_AHEAD_BITS = 5;
+  localparam logic signed [AW_AHEAD_BITS-1:0] AW_AHEAD_ONE = 1;
 
-  logic [AW_AHEAD_BITS-1:0] aw_ahead_q;
+  logic signed [AW_AHEAD_BITS-1:0] aw_ahead_q;
   logic aw_accept;
   logic w_last_accept;
+  logic w_address_presented;
 
   assign aw_accept = sys.aw_valid && sys.aw_ready;
   assign w_last_accept = sys.w_valid && sys.w_ready && w_sys.last;
-  logic w_address_presented;
-
-  assign w_address_presented = (aw_ahead_q != '0) || sys.aw_valid;
+  assign w_address_presented = (aw_ahead_q > 0) || ((aw_ahead_q == 0) && sys.aw_valid);
   assign sys.w_valid = w_sys_fifo_valid && w_address_presented;
   assign w_sys_fifo_ready = sys.w_ready && w_address_presented;
   assign sys.w_data = w_sys.data;
@@ -208,8 +211,8 @@ module wh_axi_async_bridge #(
   always_ff @(posedge sys_clk) begin
     if (!sys_rst_n) begin
       aw_ahead_q <= '0;
-    end else begin
-      aw_ahead_q <= aw_ahead_q + AW_AHEAD_BITS'(aw_accept) - AW_AHEAD_BITS'(w_last_accept);
+    end else if (aw_accept != w_last_accept) begin
+      aw_ahead_q <= aw_accept ? aw_ahead_q + AW_AHEAD_ONE : aw_ahead_q - AW_AHEAD_ONE;
     end
   end
 
