@@ -1129,7 +1129,9 @@ conflicts stops delaying its load; a recurring alias is learnt again at its
 next violation.
 
 ``mwhctl.store_set_en`` (bit 2) = 0: no load waits on a prediction (the TR
-test is gated with it, and no hold is sent) and the predictor is not trained. The lookup still
+test is gated with it, WB gates the wait found in TR with the enable of its own
+cycle, so a write of ``mwhctl`` between the two stages applies at once, and no
+hold is sent) and the predictor is not trained. The lookup still
 runs. ``load_spec_en`` does not concern the predictor (it selects the
 speculative wakeup of consumers).
 

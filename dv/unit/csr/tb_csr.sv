@@ -158,6 +158,9 @@ module tb_csr;
   bit m_lcof_pend;               // an overflow of the last cycle: LCOFIP set at this one's end
   bit of_check_pending;
   int unsigned m_cpriv_q;        // counting privilege registered with the events
+  bit m_cstop_q;                 // stopcount in debug mode, registered with the events
+  bit m_hpm_skip[8];             // mhpmcounterN written: its writer's retirement not counted
+  bit m_mode_inh[8];             // the counter's mode filter stops it in this cycle
   perf_frontend_t perf_frontend_q;
   perf_lsu_t perf_lsu_q;
   perf_dcache_t perf_dcache_q;
@@ -579,10 +582,12 @@ module tb_csr;
       end
       12'h7C0: m_mwhctl = v[4:0];
       12'h7C1: begin
+        // A write with bit 0 clear clears the whole register
         if (!v[0]) begin
           m_be_valid = 1'b0;
           m_be_ovf = 1'b0;
           m_be_refill = 1'b0;
+          m_be_line = '0;
         end
       end
       12'h320: m_inhibit = v[10:0] & 11'h7FD;
@@ -740,26 +745,35 @@ module tb_csr;
         m_be_line = bus_err_line;
       end
     end
-    // Counters: the write of the cycle wins over the increment. stopcount applies with
-    // the debug mode of this cycle
+    // Counters: the write of the cycle wins over the increment. mcycle stops with the
+    // debug mode of this cycle; minstret and the mhpmcounters count the registered
+    // records, and stop with the debug mode of the cycle the records are of
     stop = dmode_pre && m_stopcount_pre;
     if (cnt_wr && cnt_wr_addr == 12'hB00) m_mcycle = cnt_wr_data;
     else if (!m_inhibit_pre[0] && !stop) m_mcycle++;
     inc = int'(perf_rob_q.insn_committed);
     if (m_skip && inc != 0) inc--;
     if (cnt_wr && cnt_wr_addr == 12'hB02) m_minstret = cnt_wr_data;
-    else if (!m_inhibit_pre[2] && !stop) m_minstret += 64'(inc);
+    else if (!m_inhibit_pre[2] && !m_cstop_q) m_minstret += 64'(inc);
     if (cnt_wr && cnt_wr_addr == 12'hB02) m_skip = 1'b1;
     else if (perf_rob_q.insn_committed != 0) m_skip = 1'b0;
     // An overflow of the last cycle sets LCOFIP now, after this cycle's software write
     if (m_lcof_pend) m_lcofip = 1'b1;
     m_lcof_pend = 1'b0;
     for (int k = 0; k < 8; k++) begin
+      m_mode_inh[k] = mode_inhibited(m_event_pre[k], m_cpriv_q);
       if (cnt_wr && cnt_wr_addr == 12'hB03 + 12'(k)) begin
         m_hpm[k] = cnt_wr_data;
-      end else if (!m_inhibit_pre[3+k] && !stop && !mode_inhibited(m_event_pre[k], m_cpriv_q)) begin
+      end else if (!m_inhibit_pre[3+k] && !m_cstop_q && !m_mode_inh[k]) begin
         logic [64:0] sum;
-        sum = {1'b0, m_hpm[k]} + 65'(m_event_count(m_event_pre[k][7:0]));
+        int unsigned ev_inc;
+        ev_inc = m_event_count(m_event_pre[k][7:0]);
+        // The writer of the counter is not counted by its retirement events (2 and 81)
+        if (m_hpm_skip[k] && perf_rob_q.insn_committed != 0 &&
+            (m_event_pre[k][7:0] == 8'd2 || m_event_pre[k][7:0] == 8'd81)) begin
+          ev_inc--;
+        end
+        sum = {1'b0, m_hpm[k]} + 65'(ev_inc);
         m_hpm[k] = sum[63:0];
         if (sum[64]) begin
           // Overflow: OF set (after a write of this cycle); an interrupt request if OF was 0
@@ -769,8 +783,13 @@ module tb_csr;
         end
       end
     end
+    for (int k = 0; k < 8; k++) begin
+      if (cnt_wr && cnt_wr_addr == 12'hB03 + 12'(k)) m_hpm_skip[k] = 1'b1;
+      else if (perf_rob_q.insn_committed != 0) m_hpm_skip[k] = 1'b0;
+    end
     cnt_wr = 1'b0;
     m_cpriv_q = dmode_pre ? 3 : priv_pre;
+    m_cstop_q = dmode_pre && m_stopcount_pre;
     // Overflow flags of the monitor after this cycle (seen at the next edge)
     of_check_pending = 1'b1;
     // The monitor registers the records driven in this cycle
@@ -1403,6 +1422,8 @@ module tb_csr;
     perf_execute_q = '0;
     perf_mmu_q = '0;
     m_skip = 1'b0;
+    m_cstop_q = 1'b0;
+    m_hpm_skip = '{default: 1'b0};
     perf_rob_q = '0;
     perf_issue_q = '0;
     perf_rename_q = '0;
