@@ -172,10 +172,11 @@ Error line
 
 One register (valid, line address). Set by a refill that ended with an error,
 or when a demand claims a prefetched line that ended with an error; cleared
-when a refill starts and by fence.i. A request that misses on it gets an
-instruction access fault, so the faulting block is reported once the fetch
-unit asks again after ``retry``; a fault is reported only for a line that a
-demand fetch needed.
+when a refill starts, by fence.i, and by the first fetch it answers (IF1 not
+killed). A request that misses on it gets an instruction access fault, so the
+faulting block is reported once the fetch unit asks again after ``retry``; a
+fault is reported only for a line that a demand fetch needed, and only to
+that fetch: any later fetch of the line misses and reads it again.
 
 Uncached fetch
 --------------

@@ -82,6 +82,7 @@ module wh_icache #(
   logic cached_hit;
   logic ub_hit;
   logic err_hit;
+  logic err_taken;
   logic killed;
   logic dm_valid;
   logic touch_en;
@@ -230,6 +231,10 @@ module wh_icache #(
                                              (!tlb_exc && !tlb_o.resp_io && !hit && !rb_hit &&
                                               !err_hit));
 
+  // The error line answers one unkilled fetch (the demand that waited on the failed read)
+  assign err_taken = if1_valid_q && !killed && !tlb_miss && !tlb_exc && !tlb_o.resp_io &&
+      err_hit;
+
   assign dm_valid = if1_valid_q && !killed && !tlb_miss && !tlb_exc &&
       (tlb_o.resp_io ? !ub_hit : (!hit && !rb_hit && !err_hit));
   assign touch_en = if1_valid_q && !killed && cached_hit && hit;
@@ -262,6 +267,7 @@ module wh_icache #(
       .install_line (install_line),
       .err_valid    (err_valid),
       .err_line     (err_line),
+      .err_taken    (err_taken),
       .ub_valid     (ub_valid),
       .ub_line      (ub_line),
       .ub_blk       (ub_blk),

@@ -7,7 +7,8 @@
 //   buffer answers fetches of the blocks that have arrived (rb_*) until the line is installed
 //   (early restart). A completed refill, or a claimed prefetch, is installed through install_req
 //   (always taken in its cycle). A refill that ends with a bus error, or a claimed prefetch with an
-//   error, sets the error line that the cache answers with an access fault. An uncached demand (I/O
+//   error, sets the error line that the cache answers with an access fault once (err_taken). An
+//   uncached demand (I/O
 //   region) uses the idle refill engine for one single-beat read (id 0) into the uncached block,
 //   valid until the next IF1 fetch (ub_clear); it installs nothing and starts no prefetch. fence.i
 //   (inval) marks bus transactions under way as not to be installed and drops the prefetch buffer,
@@ -43,9 +44,11 @@ module wh_icache_miss #(
   output logic                   [SET_BITS-1:0] install_set,
   output logic                   [TAG_BITS-1:0] install_tag,
   output wh_core_pkg::line_data_t         install_line,
-  // Error line: a miss on it is answered with an instruction access fault
+  // Error line: a miss on it is answered with an instruction access fault; err_taken, an
+  // unkilled fetch was so answered, ends it
   output logic                            err_valid,
   output wh_core_pkg::line_addr_t         err_line,
+  input  logic                            err_taken,
   // Uncached block: the last single-beat read, until the next IF1 fetch clears it
   output logic                            ub_valid,
   output wh_core_pkg::line_addr_t         ub_line,
@@ -411,7 +414,9 @@ module wh_icache_miss #(
     end
   end
 
-  // Error line: set by an error on a line a demand needs, cleared by a refill start
+  // Error line: set by an error on a line a demand needs; cleared by a refill start and by
+  // the fetch that it answers, so that the fault goes to the demand that waited on the
+  // failed read and a later fetch of the line reads it again
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_valid_q <= 1'b0;
@@ -419,7 +424,7 @@ module wh_icache_miss #(
       err_valid_q <= 1'b0;
     end else if (rf_end_error || pf_err_claim) begin
       err_valid_q <= 1'b1;
-    end else if (start_rf) begin
+    end else if (start_rf || err_taken) begin
       err_valid_q <= 1'b0;
     end
   end
