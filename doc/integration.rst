@@ -484,9 +484,9 @@ Reset sequence
 1. Assert ``core_rst_n`` and ``sys_rst_n`` together, with both clocks running,
    for at least 8 ``sys_clk`` cycles. Asserting one reset without the other is
    not supported. Every control output takes its reset value at the first
-   rising edge of its clock after assertion: AXI valids low, ``rready`` and
-   ``bready`` low, ``trace_valid`` and ``trace_trap_valid`` low,
-   ``debug_mode`` and ``debug_halted`` low.
+   rising edge of its clock after assertion: AXI valids low (``rready`` and
+   ``bready`` are high: the bridge FIFOs are empty), ``trace_valid`` and
+   ``trace_trap_valid`` low, ``debug_mode`` and ``debug_halted`` low.
 2. Release the resets in either order; releasing ``sys_rst_n`` no later than
    ``core_rst_n`` avoids a wait. Each is released synchronously after 2 cycles
    of its clock. The core side of the bus interface sends no request into the
