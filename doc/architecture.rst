@@ -430,10 +430,12 @@ Stages
      - Free-list allocation, map-table write, checkpoint allocation.
    * - DS
      - ROB, IQ, LQ and SQ allocation and write; a pending pair is completed
-       here.
+       here. An IQ entry is written with its sources' ready bits (from the
+       tag ready table and the cycle's broadcasts) and takes part in select
+       from the next cycle.
    * - WK
-     - Wakeup: destination tags broadcast; source comparators set ready bits
-       (registered).
+     - Wakeup of the sources not ready at dispatch: destination tags
+       broadcast; source comparators set ready bits (registered).
    * - SL
      - Select: per port, the oldest ready entry (registered grant).
    * - RF
@@ -450,10 +452,10 @@ Fetch to commit
 
 An independent single-cycle ALU instruction that meets no stall passes one
 stage a cycle. With its BP stage in cycle 0 it is in IF0 in 1, IF1 in 2, IF2 in
-3, ID in 4, RN1 in 5, RN2 in 6, DS in 7, WK in 8, SL in 9, RF in 10, EX in 11,
-WB in 12 and commits in cycle 13. The instruction buffer and the FTQ pass an
-entry through in the cycle after it is written when they are empty. A load
-(see `Load timing`_) commits in cycle 15.
+3, ID in 4, RN1 in 5, RN2 in 6, DS in 7, SL in 8, RF in 9, EX in 10, WB in 11
+and commits in cycle 12. The instruction buffer and the FTQ pass an entry
+through in the cycle after it is written when they are empty. A load (see
+`Load timing`_) commits in cycle 14.
 
 Wakeup and select loop
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -616,20 +618,18 @@ A branch that resolves in EX in cycle r with a misprediction:
      - RN2.
    * - r+8
      - 8
-     - DS (the entries freed by the kill are counted free since r+2).
+     - DS (the free counts include the entries freed by the kill).
    * - r+9
      - 9
-     - WK.
-   * - r+10
-     - 10
      - SL: first correct-path issue.
-   * - r+12
-     - 12
+   * - r+11
+     - 11
      - EX of the first correct-path instruction.
 
-The first correct-path issue is in r+10, within the requirement of r+14. The
+The first correct-path issue is in r+9, within the requirement of r+14; the
+restart counters read 9 (registers chapter, "Misprediction restarts"). The
 count assumes I-cache and ITLB hits and a target instruction that does not
-straddle a block boundary (one more cycle if it does). The 4 cycles of margin
+straddle a block boundary (one more cycle if it does). The 5 cycles of margin
 are not a budget for any stage: a change that lengthens this path is a
 specification change. A redirect from IF2 (a direct jump whose target the BTB
 did not provide, or a BTB hit on a non-transfer) restarts BP in the next cycle

@@ -1113,8 +1113,8 @@ loads that the TR test makes wait (0 to ``decode_width`` + 1). Event 37 counts
 the ordering-violation records.
 
 Prediction timing: a load whose AG is earlier than DS+3 reads no prediction
-(it speculates). In the core, AG is at DS+4 at the earliest (WK, SL, RF),
-so every load sees its prediction.
+(it speculates). In the core, AG is at DS+3 at the earliest (SL in DS+1,
+RF in DS+2), so every load sees its prediction.
 
 Training, on each ordering-violation record (t+1): T1 registers the load's
 and the store's SSIT indices; T2 reads both SSIT entries and writes both with
