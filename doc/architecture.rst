@@ -573,7 +573,7 @@ A load granted on P4 in cycle S:
 The consumer executes 3 cycles after the AGU cycle: the load-to-use target.
 With load-hit speculation disabled (``mwhctl`` bit 1 = 0) the LSU broadcasts
 the tag with ``lsu_wakeup`` in S+5 (from a register, the cycle after the load
-result) and the consumer executes in S+8.
+result) and the consumer executes in S+8, 6 cycles after the AGU cycle.
 
 Branch misprediction timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

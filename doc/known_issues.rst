@@ -139,6 +139,11 @@ Verification
 * **FP pair candidate probes are bench heuristics.** Reason: ``cg_fp_pair``
   counts candidates without the refusal rules; ``cg_pair`` takes the nearest
   writer of any source as the only possible head.
+* **Load-to-use with load speculation off is not measured on the core.**
+  Reason: ``wh_issue``'s stand-in LSU sends ``lsu_wakeup`` in S+4, a cycle
+  before the core's LSU, so it checks 5 cycles from RF to RF where the core
+  takes 6; the top-level run with ``mwhctl`` bit 1 clear is planned (test
+  plan IQ-08).
 * **``top_bringup_min_lrsc_evict`` does not detect a missing LR line hold.**
   Reason: its 4-entry load queue keeps too few misses in flight; the
   vision-host test and ``dcache_resv_*`` do.

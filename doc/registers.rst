@@ -1472,7 +1472,8 @@ Custom registers
      - LOAD_SPEC_EN
      - 1
      - Speculative wakeup of load consumers (consumers are woken by the LSU
-       after the hit is known: load-to-use 5 cycles after the AGU cycle).
+       after the hit is known: the consumer executes 6 cycles after the AGU
+       cycle, architecture chapter, "Load timing").
    * - 2
      - STORE_SET_EN
      - 1

@@ -617,11 +617,16 @@ printed at the end of the log).
      - ``wh_issue`` (exactly-once scoreboard), ``wh_issue_chk``
      - passing
    * - IQ-08
-     - Load speculation disabled (``mwhctl`` bit 1): load-to-use 5 cycles
-     - ``wh_issue`` (load to use with speculation off: 5 cycles, and a random
-       phase with speculation off). The top-level A/B run
+     - Load speculation disabled (``mwhctl`` bit 1): the consumer executes 6
+       cycles after the load's AGU cycle (S+8)
+     - ``wh_issue`` (the scheduler's part: with speculation off a consumer is
+       granted in the cycle after ``lsu_wakeup``; the bench's LSU sends
+       ``lsu_wakeup`` in S+4, a cycle before the core's LSU, so the distance
+       it checks is 5 cycles from the load's RF to the consumer's RF; and a
+       random phase with speculation off). The top-level A/B run
        (``top:perf_load_use`` with the bit clear) is planned.
-     - passing (``wh_issue``); no test (top level)
+     - passing (``wh_issue``, the scheduler's part); no test (top level, the
+       6 cycles)
    * - IQ-09
      - FP ports: P6 (FMA pipe 0, FMISC but FMV.D.X/FMV.W.X, FCVT to integer and
        between the formats), P7 (FMA pipe 1, FDIV/FSQRT, FMV and FCVT from
@@ -647,8 +652,8 @@ printed at the end of the log).
      - ``wh_issue`` (directed: ALU, FMV.D.X, FMA, FLT chain issued at the
        intervals 2, 2, ``FMA_LATENCY``, 2; dependent FMA chain one every
        ``FMA_LATENCY`` cycles; FLD to FMA RF distance 3 with speculation on,
-       5 off; scoreboard: no operand read before the integration chapter's
-       result time)
+       5 off with the bench's ``lsu_wakeup``, see IQ-08; scoreboard: no
+       operand read before the integration chapter's result time)
      - passing
    * - IQ-12
      - FP pairs: one entry and one tag, broadcast in t + 2 x ``FMA_LATENCY``

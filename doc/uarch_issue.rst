@@ -1225,7 +1225,8 @@ operations of an FP port take its result register in one cycle. Directed phases
 measure an ALU, FMV.D.X, FMA, FLT chain (issued at the intervals 2, 2,
 ``FMA_LATENCY``, 2), a dependent FMA chain and a chain of FP pairs (one
 instruction every ``FMA_LATENCY`` cycles), FP load to use (3 cycles, 5 with
-speculation off), the FP deadlock breaker on pairs whose tail reads an FP I/O load,
+speculation off, whose ``lsu_wakeup`` the bench sends a cycle before the core's
+LSU), the FP deadlock breaker on pairs whose tail reads an FP I/O load,
 FP divides, and P6's result slots with ready operations of every P6 kind and FP
 pairs. Run (``make test TESTS=wh_issue``): the unit test passes in both
 configurations with the FP phases, every cycle against the model, no scoreboard or
