@@ -744,11 +744,12 @@ Detector
 The detector sits off the critical path after ID. It receives a copy of each
 decoded group, keeps a window of the last 8 decoded instructions (the MOP
 scope, dissertation section "MOP scope") and, for each head candidate in the
-window, oldest first, looks for the nearest later instruction within the next
-7 that reads the head's destination before it is overwritten. If that
-instruction is a tail candidate not yet claimed, the detector pairs them unless
-one of the refusal rules holds; instructions that read the head's destination
-before the tail count as consumers between head and tail. Refusal rules, in
+window, oldest first, looks for the nearest unclaimed tail candidate within
+the next 7 that reads the head's destination before it is overwritten and that
+no refusal rule refuses, and pairs them; other readers of the destination
+before it count as consumers between head and tail. When there is none but an
+unclaimed tail candidate exists, the head is refused for the first rule that
+holds for the nearest one (decode chapter, "Pairing rule"). Refusal rules, in
 the order in which a refusal is counted:
 
 1. Cycle heuristic: the head has a consumer between head and tail and the
