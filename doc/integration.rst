@@ -362,7 +362,14 @@ held constant while the core is out of reset.
      - out
      - W
      - core
-     - The slot wrote an integer register (rd is not ``x0``).
+     - The slot wrote a register: an integer register other than ``x0``, or
+       an FP register (``trace_rd_fp``).
+   * - ``trace_rd_fp``
+     - out
+     - W
+     - core
+     - The slot's rd is an FP register (``trace_rd_data`` is its 64 bits, a
+       binary32 value NaN-boxed); set only with ``trace_rd_valid``.
    * - ``trace_rd``
      - out
      - W x 5
