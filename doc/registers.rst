@@ -780,8 +780,9 @@ fault, illegal instruction / ecall / ebreak, load/store/AMO address breakpoint,
 address misaligned, page fault, access fault).
 
 Illegal-instruction sources: undefined or reserved encodings (including the
-all-zero parcel and every F/D instruction, also in RVC form), the CSR access
-rules above, ``mret`` below M, ``sret`` in U or in S with TSR, ``sfence.vma``
+all-zero parcel), every F and D instruction, also in RVC form, while
+``mstatus.FS`` is Off, an F or D instruction with rm = DYN while ``frm`` holds
+5, 6 or 7, the CSR access rules above, ``mret`` below M, ``sret`` in U or in S with TSR, ``sfence.vma``
 in U or in S with TVM, ``wfi`` in U or in S with TW, ``dret`` outside debug
 mode.
 
