@@ -10,20 +10,29 @@ Release conditions
 ------------------
 
 * **No release 1.0 tag.** Reason: the layout of every bringup-min unit
-  (``make pnr``) and the gate-level check (``make gl``) have not both passed
-  (below).
+  (``make pnr``), the gate-level check (``make gl``) and the synthesis of the
+  vision-host core (``make synth``) have not passed on the delivered RTL, that
+  of this tree (below); a release condition counts only what passed on it.
 * **Layout of bringup-min not complete** (``make pnr``). Reason: bringup-min is
-  past 40,000 cells, so it is laid out unit by unit; the units passed so far
-  are the bus interface, the AXI bridge, the PMU, the CSR unit and the LSU
-  ("Synthesis and timing", section "Layout, unit by unit"); the ROB's detailed
-  routing did not finish; the others have not been run. Rename (52,641 cells after
-  synthesis at bringup-min) and the scheduler (70,044) need more memory than
-  the 23 GB build machine leaves beside other work (about 18 GB for 60,000
-  cells), and execute is 326,746 cells (register files and FP units in flops
-  and logic).
+  past 40,000 cells, so it is laid out unit by unit, and no unit has passed on
+  the delivered RTL. These passed on trees that predate it and count once laid
+  out again ("Synthesis and timing", section "Layout, unit by unit"):
+  the bus interface, the PMU and the CSR unit on the RTL of commit 852b547
+  (since changed: the bus interface's violation handling, the PMU's FP events,
+  the F and D CSRs), the AXI bridge on a tree before commit 25f7c61 (without
+  its response checks), the LSU on commit 0978689 (since changed: its queues'
+  RAM storage). The ROB's detailed routing did not finish; the others have not
+  been run. Rename (52,641 cells after synthesis at bringup-min) and the
+  scheduler (70,044), both on the tree of commit 0978689, whose RTL of the two
+  units has not changed since, need more memory than the 23 GB build machine
+  leaves beside other work (about 18 GB for 60,000 cells), and execute is
+  326,746 cells in the netlist of the gate-level check (register files and FP
+  units in flops and logic).
 * **The gate-level check fails** (``make gl``). Reason: on the bringup-min
-  netlist of the RAM-macro tree (741,080 cells) the run from X retires the
-  first 34 instructions of ``fencei`` and stops on an unknown ``trace_valid``:
+  netlist of the RAM-macro tree (741,080 cells; a tree before commit 3e55b95,
+  the bus interface's violation change, so it predates the delivered RTL) the
+  run from X retires the first 34 instructions of ``fencei`` and stops on an
+  unknown ``trace_valid``:
   the branch predictor's training decision reads a direction counter of the
   never-initialised counter RAM (``wh_bht``); with those counters forced, it
   stops at cycle 227 where a BTB way's unwritten position field, hidden in
@@ -31,9 +40,14 @@ Release conditions
   Both need a change in ``rtl/frontend`` (a reset valid per counter row, or a
   default written after reset; the way's entry masked by its valid bit) and a
   new netlist (``dv/gl/README.rst``).
-* **The vision-host core has not been laid out.** Reason: only synthesis and
-  timing before placement are required for it (``make synth``); its margin
-  there is small (+89.8 ps on the tree of "Whole core with F and D").
+* **The vision-host core has not been synthesized on the delivered RTL**
+  (``make synth``). Reason: its last run, +89.8 ps worst setup slack before
+  placement ("Synthesis and timing", section "Whole core with F and D"), is of
+  the tree of commit 9d6ddc1, which predates the delivered RTL: 16 RTL files
+  have changed since, among them ``rtl/issue/wh_issue_alloc.sv``, where its
+  worst path ends, and the RAM macro choice
+  (``rtl/common/wh_ram_macro_pkg.sv``). It has not been laid out; only
+  synthesis and timing before placement are required for it.
 
 Targets
 -------
