@@ -240,9 +240,11 @@ taken and returned in one cycle, at least 1 each).
 
 Ports: ``clk``, ``rst_n``, ``take`` (credits consumed this cycle, up to
 ``MAX_TAKE``), ``give`` (credits returned, up to ``MAX_GIVE``), ``credits``
-(available now), ``full`` (all credits home). Resets to ``MAX_CREDITS``. Taking
-more than available or returning more than outstanding is an error flagged by
-its checker.
+(available now), ``full`` (all credits home). Resets to ``MAX_CREDITS``.
+``take`` is bounded by ``credits`` and ``give`` by ``MAX_CREDITS`` -
+``credits``; both bounds use the credits of the same cycle: a credit given in
+cycle t can be taken from t+1. A violation of either bound is an error flagged
+by its checker.
 
 Checkers
 --------
