@@ -808,14 +808,14 @@ read and the write.
      - The slave wrote nothing (another master wrote the location since the
        read): the walk starts again. After 16 such answers in a row the walk
        ends in an access fault instead (the cause is the interconnect, not the
-       program).
+       program), which is kept in the L1 TLB (`Errors`_).
    * - Read OKAY (no exclusive support at the address)
      - If the value is the one the walk checked, an ordinary write
        (``AWLOCK`` = 0) of the new value follows: the update is then atomic
        only with respect to this core, not to other masters. The core makes
        progress; it never loops on such a slave.
    * - SLVERR or DECERR on either
-     - Access fault on the walk.
+     - Access fault on the walk, kept in the L1 TLB (`Errors`_).
 
 What the interconnect must provide: an exclusive monitor (AXI4 exclusive
 access support) for the memory that holds page tables, keyed on the core's
@@ -871,6 +871,11 @@ instruction that needed the access (fetch, load, page walk, uncached load or
 store, LR/SC/AMO), or, for a write-back or a refill needed only by committed
 stores, in ``mwhbuserr`` with local interrupt 16. EXOKAY is treated as OKAY
 except on the exclusive pair of an A/D update (`Exclusive accesses`_).
+An access fault of a page walk is kept in the L1 TLB of the port that walked,
+as a negative entry for the region of the page-table level where the walk
+stopped (the page itself when it stopped at its leaf): later accesses of that
+region fault without a walk until ``sfence.vma`` covers it or the entry is
+replaced.
 Protocol violations of the slave corrupt no state. The bus interface checks
 every response against its outstanding transactions: per read ID the number
 of beats of the burst, per write ID whether the write's last data beat has
