@@ -406,8 +406,9 @@ held constant while the core is out of reset.
      - out
      - 64
      - core
-     - ``mcause``/``scause`` value (bit 63 = interrupt); for debug entry the
-       ``dcsr.cause`` value.
+     - ``mcause``/``scause`` value (bit 63 = interrupt); for debug entry, and
+       for ``ebreak`` in debug mode, the ``dcsr.cause`` code of the entry (1
+       for ``ebreak``, also when ``dcsr`` is not written).
    * - ``trace_trap_tval``
      - out
      - 64

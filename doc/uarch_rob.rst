@@ -662,9 +662,10 @@ Trap record fields: ``trap_valid`` for exceptions, interrupts and debug
 entries (including an exception or ``ebreak`` in debug mode); ``trap_interrupt``;
 ``trap_debug`` for debug entry and for any trap taken in debug mode;
 ``trap_cause`` = {interrupt, 58 zeros, code} for traps, the ``dcsr.cause``
-value for debug entry; ``trap_tval`` (0 for interrupts and debug entry);
-``trap_epc``; ``trap_priv`` = ``target_priv`` (3 for debug-module code).
-Refetch flushes and xRETs produce no trap record.
+code of the entry for debug entry and for ``ebreak`` in debug mode (1 for
+``ebreak``, also when ``dcsr`` is not written); ``trap_tval`` (0 for
+interrupts and debug entry); ``trap_epc``; ``trap_priv`` = ``target_priv`` (3
+for debug-module code). Refetch flushes and xRETs produce no trap record.
 
 Performance events of the ROB
 -----------------------------
