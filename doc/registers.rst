@@ -931,7 +931,9 @@ Write mask 0xF000_0000_0000_00FF.
 
 ``mcountinhibit`` (0x320): bit 0 CY (``mcycle``), bit 2 IR (``minstret``), bits
 3 to 10 HPM3 to HPM10; bit 1 (TM) and bits 11 to 31 read 0. Write mask
-0x7FD.
+0x7FD. Whether the instruction that writes ``mcountinhibit`` is counted by
+the counters it starts or stops is not specified; software must not rely on
+either.
 
 ``mcounteren`` (0x306), ``scounteren`` (0x106): 32 bits; bit 0 CY, bit 1 TM,
 bit 2 IR, bits 3 to 10 HPM3 to HPM10 RW; bits 11 to 31 read 0 (so
