@@ -1064,7 +1064,11 @@ bringup-min) and N the number of ROB entries.
      - issue
      -
    * - 18
-     - Last-arriving-operand reports (pointers marked harmful)
+     - Last-arriving-operand reports (pointers marked harmful): one per cycle
+       with a pair grant whose tail's own source became ready last, or a
+       split grant (a grant later squashed by a load replay included; of
+       two in one cycle one is reported); a pointer may be reported more
+       than once
      - 1
      - issue
      -
