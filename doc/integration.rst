@@ -362,7 +362,14 @@ held constant while the core is out of reset.
      - out
      - W
      - core
-     - The slot wrote an integer register (rd is not ``x0``).
+     - The slot wrote a register: an integer register other than ``x0``, or
+       an FP register (``trace_rd_fp``).
+   * - ``trace_rd_fp``
+     - out
+     - W
+     - core
+     - The slot's rd is an FP register (``trace_rd_data`` is its 64 bits, a
+       binary32 value NaN-boxed); set only with ``trace_rd_valid``.
    * - ``trace_rd``
      - out
      - W x 5
@@ -399,8 +406,9 @@ held constant while the core is out of reset.
      - out
      - 64
      - core
-     - ``mcause``/``scause`` value (bit 63 = interrupt); for debug entry the
-       ``dcsr.cause`` value.
+     - ``mcause``/``scause`` value (bit 63 = interrupt); for debug entry, and
+       for ``ebreak`` in debug mode, the ``dcsr.cause`` code of the entry (1
+       for ``ebreak``, also when ``dcsr`` is not written).
    * - ``trace_trap_tval``
      - out
      - 64
@@ -484,9 +492,9 @@ Reset sequence
 1. Assert ``core_rst_n`` and ``sys_rst_n`` together, with both clocks running,
    for at least 8 ``sys_clk`` cycles. Asserting one reset without the other is
    not supported. Every control output takes its reset value at the first
-   rising edge of its clock after assertion: AXI valids low, ``rready`` and
-   ``bready`` low, ``trace_valid`` and ``trace_trap_valid`` low,
-   ``debug_mode`` and ``debug_halted`` low.
+   rising edge of its clock after assertion: AXI valids low (``rready`` and
+   ``bready`` are high: the bridge FIFOs are empty), ``trace_valid`` and
+   ``trace_trap_valid`` low, ``debug_mode`` and ``debug_halted`` low.
 2. Release the resets in either order; releasing ``sys_rst_n`` no later than
    ``core_rst_n`` avoids a wait. Each is released synchronously after 2 cycles
    of its clock. The core side of the bus interface sends no request into the
@@ -801,14 +809,14 @@ read and the write.
      - The slave wrote nothing (another master wrote the location since the
        read): the walk starts again. After 16 such answers in a row the walk
        ends in an access fault instead (the cause is the interconnect, not the
-       program).
+       program), which is kept in the L1 TLB (`Errors`_).
    * - Read OKAY (no exclusive support at the address)
      - If the value is the one the walk checked, an ordinary write
        (``AWLOCK`` = 0) of the new value follows: the update is then atomic
        only with respect to this core, not to other masters. The core makes
        progress; it never loops on such a slave.
    * - SLVERR or DECERR on either
-     - Access fault on the walk.
+     - Access fault on the walk, kept in the L1 TLB (`Errors`_).
 
 What the interconnect must provide: an exclusive monitor (AXI4 exclusive
 access support) for the memory that holds page tables, keyed on the core's
@@ -864,6 +872,11 @@ instruction that needed the access (fetch, load, page walk, uncached load or
 store, LR/SC/AMO), or, for a write-back or a refill needed only by committed
 stores, in ``mwhbuserr`` with local interrupt 16. EXOKAY is treated as OKAY
 except on the exclusive pair of an A/D update (`Exclusive accesses`_).
+An access fault of a page walk is kept in the L1 TLB of the port that walked,
+as a negative entry for the region of the page-table level where the walk
+stopped (the page itself when it stopped at its leaf): later accesses of that
+region fault without a walk until ``sfence.vma`` covers it or the entry is
+replaced.
 Protocol violations of the slave corrupt no state. The bus interface checks
 every response against its outstanding transactions: per read ID the number
 of beats of the burst, per write ID whether the write's last data beat has

@@ -780,8 +780,9 @@ fault, illegal instruction / ecall / ebreak, load/store/AMO address breakpoint,
 address misaligned, page fault, access fault).
 
 Illegal-instruction sources: undefined or reserved encodings (including the
-all-zero parcel and every F/D instruction, also in RVC form), the CSR access
-rules above, ``mret`` below M, ``sret`` in U or in S with TSR, ``sfence.vma``
+all-zero parcel), every F and D instruction, also in RVC form, while
+``mstatus.FS`` is Off, an F or D instruction with rm = DYN while ``frm`` holds
+5, 6 or 7, the CSR access rules above, ``mret`` below M, ``sret`` in U or in S with TSR, ``sfence.vma``
 in U or in S with TVM, ``wfi`` in U or in S with TW, ``dret`` outside debug
 mode.
 
@@ -930,7 +931,9 @@ Write mask 0xF000_0000_0000_00FF.
 
 ``mcountinhibit`` (0x320): bit 0 CY (``mcycle``), bit 2 IR (``minstret``), bits
 3 to 10 HPM3 to HPM10; bit 1 (TM) and bits 11 to 31 read 0. Write mask
-0x7FD.
+0x7FD. Whether the instruction that writes ``mcountinhibit`` is counted by
+the counters it starts or stops is not specified; software must not rely on
+either.
 
 ``mcounteren`` (0x306), ``scounteren`` (0x106): 32 bits; bit 0 CY, bit 1 TM,
 bit 2 IR, bits 3 to 10 HPM3 to HPM10 RW; bits 11 to 31 read 0 (so
@@ -1061,7 +1064,11 @@ bringup-min) and N the number of ROB entries.
      - issue
      -
    * - 18
-     - Last-arriving-operand reports (pointers marked harmful)
+     - Last-arriving-operand reports (pointers marked harmful): one per cycle
+       with a pair grant whose tail's own source became ready last, or a
+       split grant (a grant later squashed by a load replay included; of
+       two in one cycle one is reported); a pointer may be reported more
+       than once
      - 1
      - issue
      -
@@ -1472,7 +1479,8 @@ Custom registers
      - LOAD_SPEC_EN
      - 1
      - Speculative wakeup of load consumers (consumers are woken by the LSU
-       after the hit is known: load-to-use 5 cycles after the AGU cycle).
+       after the hit is known: the consumer executes 6 cycles after the AGU
+       cycle, architecture chapter, "Load timing").
    * - 2
      - STORE_SET_EN
      - 1
