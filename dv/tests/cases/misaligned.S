@@ -3,28 +3,40 @@
  * unaligned offsets, inside a doubleword, across doublewords and across
  * 64-byte lines). The architecture lets each such access either complete or
  * raise an address-misaligned exception (cause 4 for loads, 6 for stores),
- * so this program accepts both per access: with a trap it checks mcause,
- * mepc and mtval (the address) and skips the instruction; without one it
- * checks the data. The QEMU used for reference logs completes them all; a
- * core that traps instead produces a commit log that differs from QEMU's.
+ * so this program accepts both per access. With a trap the handler checks
+ * mcause, mepc and mtval (the address) and skips the instruction, and the
+ * program checks that the access had no effect: a load left its destination
+ * unchanged, a store left both doublewords it touches at zero. Without a trap
+ * it checks the data. The QEMU used for reference completes them all; a core
+ * that traps instead produces a commit log that differs from QEMU's, so the
+ * core's tests of this program check it against the reference model only.
  */
 #include "wh_test.h"
 
-/* Misaligned load from buf + off; checks the value unless it trapped. */
+/* Destination value before each misaligned load; no expected result equals it. */
+#define MIS_MARK 0x5a5a5a5a5a5a5a5a
+
+/* Misaligned load from buf + off; checks the value, or after a trap that
+ * the destination still holds the marker written before the load. */
 .macro T_MLD inst, off, res
   addi a1, s1, \off
   li s3, 4
   la s2, .Lacc\@
   li s9, 0
+  li a3, MIS_MARK
 .Lacc\@:
   \inst a3, 0(a1)
-  bnez s9, .Ldone\@
+  bnez s9, .Ltrap\@
   WH_EXPECT a3, \res
+  j .Ldone\@
+.Ltrap\@:
+  WH_EXPECT a3, MIS_MARK
 .Ldone\@:
 .endm
 
 /* Misaligned store of val at buf2 + off; checks the two doublewords it
- * touches (at lo and lo + 8) unless it trapped. */
+ * touches (at lo and lo + 8), which are zero before it and still zero after
+ * a trap. */
 .macro T_MST inst, off, val, lo, dw0, dw1
   sd zero, \lo(s5)
   sd zero, (\lo + 8)(s5)
@@ -35,11 +47,15 @@
   li s9, 0
 .Lacc\@:
   \inst a2, 0(a1)
-  bnez s9, .Ldone\@
   ld a3, \lo(s5)
+  ld a4, (\lo + 8)(s5)
+  bnez s9, .Ltrap\@
   WH_EXPECT a3, \dw0
-  ld a3, (\lo + 8)(s5)
-  WH_EXPECT a3, \dw1
+  WH_EXPECT a4, \dw1
+  j .Ldone\@
+.Ltrap\@:
+  WH_EXPECT a3, 0
+  WH_EXPECT a4, 0
 .Ldone\@:
 .endm
 
