@@ -109,9 +109,10 @@ Design
 Verification
 ------------
 
-* **``top_*_misaligned`` fail their QEMU comparison** (known failures).
-  Reason: QEMU performs misaligned loads and stores that the core and the
-  reference model trap on (both allowed by the architecture).
+* **The commit log of ``misaligned`` is not compared with QEMU's**
+  (``top_*_misaligned`` run with ``+no_qemu=1``). Reason: QEMU performs the
+  misaligned loads and stores that the core and the reference model trap on
+  (both allowed by the architecture); the model and the program check the traps.
 * **Counter overflows are checked one way.** Reason: the reference model
   accepts an overflow interrupt the core takes and does not predict it.
 * **Some events have no independent figure in ``pmu_events``.** Reason: events

@@ -13,9 +13,13 @@ passed: Verilator and slang on each shipped configuration, and the Verible
 format check), ``make test`` (the program build with its QEMU check, and every
 test of ``dv/tests.list`` run with ``dv/run_tests.sh``) and ``make elab`` (2 of
 2 passed, one for each shipped configuration). In that run every test passed
-except the three of ``dv/known_failures.list`` (``top_vision_host_misaligned``,
-``top_bringup_min_misaligned`` and ``mmu_vision_host_ad_exact``), which failed
-for the reasons the list gives. ``make formal`` (8 proofs) and ``make
+except the three then in ``dv/known_failures.list``
+(``top_vision_host_misaligned``, ``top_bringup_min_misaligned`` and
+``mmu_vision_host_ad_exact``). The two misaligned tests now run without the
+QEMU comparison; the three passed in a later run of ``make test
+TESTS="top_vision_host_misaligned top_bringup_min_misaligned
+mmu_vision_host_ad_exact"``, from which the states of ISA-11 and of the rows
+that name ``misaligned`` come. ``make formal`` (8 proofs) and ``make
 formal-faults`` (21 planted faults caught) also passed; they are not part of
 ``make ci``. The synthesis states come from the runs of the synthesis chapter;
 synthesis, coverage, mutants and layout were not part of this run. The
@@ -299,13 +303,17 @@ ISA and privilege
      - passing (both configurations); no test (priority)
    * - ISA-11
      - Misaligned loads, stores and AMOs trap
-     - ``top_vision_host_misaligned`` (plain misaligned loads and stores),
+     - ``top_vision_host_misaligned`` (plain misaligned loads and stores: 13
+       loads, LH, LHU, LW, LWU and LD, and 5 stores, SH, SW and SD, inside a
+       doubleword, across doublewords and across lines; each trap's cause,
+       tval and epc against the reference model, the handler's mcause, mepc
+       and mtval and the access's lack of effect by the program), run without
+       the QEMU comparison (QEMU completes these accesses; PM-05),
        ``top_vision_host_traps`` (misaligned LR/SC/AMO), ``lsu`` (misaligned
        accesses against the LSU model)
-     - failing: ``top_*_misaligned``. QEMU completes misaligned loads and
-       stores that the core traps on, so the QEMU log differs at record 839;
-       the reference model matches up to there. passing: ``traps``, ``lsu``
-       (both configurations)
+     - passing (both configurations): ``top_*_misaligned`` (the later run of
+       the last update: 18 traps, 13 of cause 4 and 5 of cause 6, then the
+       program's pass), ``traps``, ``lsu``
 
 Front end and branch prediction
 -------------------------------
@@ -1777,11 +1785,13 @@ Performance monitor and trace
      - passing; no test (latency)
    * - PM-05
      - Trace log matches the ISA simulator's commit log
-     - log-match on every directed program; ``sb_replay_qemu`` and
-       ``sb_replay_corrupt`` check the comparison
+     - log-match on every directed program with a QEMU log; ``sb_replay_qemu``
+       and ``sb_replay_corrupt`` check the comparison
      - passing (every directed program with a QEMU log except ``misaligned``,
        in both configurations; ``sb_replay_qemu``, ``sb_replay_corrupt``);
-       failing: ``misaligned`` (ISA-11)
+       not compared: ``misaligned``, whose misaligned accesses QEMU completes
+       and the core traps on (both allowed by the architecture); its tests run
+       without the QEMU comparison (ISA-11)
    * - PM-06
      - Software interface: the register header and the performance-monitor
        driver of ``sw/`` (program, start, stop and read events with mode
@@ -2081,15 +2091,13 @@ Configurations, clocks, reset, memory map
    * - CF-01
      - vision-host builds, passes lint and the top-level suite
      - ``make lint``; the ``top_vision_host_*`` tests
-     - failing: ``top_vision_host_misaligned`` (ISA-11); passing: ``make
-       lint`` (Verilator and slang on vision-host), ``make elab`` and every
-       other ``top_vision_host_*`` test
+     - passing: ``make lint`` (Verilator and slang on vision-host), ``make
+       elab`` and every ``top_vision_host_*`` test
    * - CF-02
      - bringup-min builds, passes lint and the top-level suite
      - ``make lint``; the ``top_bringup_min_*`` tests
-     - failing: ``top_bringup_min_misaligned`` (ISA-11); passing: ``make
-       lint`` (Verilator and slang on bringup-min), ``make elab`` and every
-       other ``top_bringup_min_*`` test
+     - passing: ``make lint`` (Verilator and slang on bringup-min), ``make
+       elab`` and every ``top_bringup_min_*`` test
    * - CF-03
      - Elaboration checks reject invalid records and parameters
      - ``tb_cfg_check`` (planned: expects elaboration to stop on each bad
@@ -2810,7 +2818,7 @@ Verification environment
        simulator; commit logs compared
      - ``dv/tests/cases`` (``make programs``, ``make programs-qemu-check``),
        ``dv/tests/scripts``; log-match (PM-05)
-     - passing; failing: ``misaligned`` (ISA-11)
+     - passing; not compared with the core's log: ``misaligned`` (PM-05)
    * - VE-08
      - Test inputs written by the project in ``dv/tests/cases``, files taken
        from elsewhere in ``dv/tests/fixtures``
@@ -2848,8 +2856,9 @@ Sign-off checks
        state and assertions on; throughput and latency measured in cycles
      - ``make test``
      - passing: the program build with its QEMU check, and every test of
-       ``dv/tests.list`` except those named here. failing (known failures):
-       ``mmu_vision_host_ad_exact`` (MM-04), ``top_*_misaligned`` (ISA-11)
+       ``dv/tests.list`` in the last full run but its three known failures,
+       which passed in the later run of the last update;
+       ``dv/known_failures.list`` lists none
    * - S-05
      - Yosys reads the whole design: no unintended latch, combinational loop,
        undriven or multiply driven net
@@ -2990,5 +2999,5 @@ rows below.
        targets met (the first release)
      - RB-07, RB-08, PM-01 to PM-05, BI-05, T-01 to T-05
      - failing: T-04 and T-05 missed. passing: RB-07, RB-08, PM-01 to PM-04,
-       PM-05 except ``misaligned``, BI-05, T-01 to T-03, with the parts those
-       rows give as no test
+       PM-05 (``misaligned`` not compared), BI-05, T-01 to T-03, with the parts
+       those rows give as no test

@@ -631,7 +631,8 @@ Registered in ``dv/tests.list``, for each configuration ``<cfg>``
 (``vision_host``, ``bringup_min``): ``top_<cfg>_<program>`` for every directed
 program of ``dv/tests/cases`` (``add_chain_nogroup``, ``fp_pair_chain_nogroup`` and
 ``pmu_fp_events`` without a QEMU log, since QEMU has no ``mwhctl`` and does not count
-the core's events); ``top_<cfg>_random_fp_s31`` to ``_s33`` (F and D in the stream,
+the core's events; ``misaligned`` without the QEMU comparison, below);
+``top_<cfg>_random_fp_s31`` to ``_s33`` (F and D in the stream,
 ``+rand_fp=1``); ``top_<cfg>_random_s1`` and ``_random_s2`` (seeds 1
 and 2); ``top_<cfg>_random_axi_errors`` (seed 3, back-pressure, errors,
 traps); ``top_<cfg>_random_reset`` (seed 4, reset under traffic);
@@ -642,12 +643,14 @@ line to the simulation. ``make test`` builds the programs and their QEMU logs
 (``programs-qemu-check``) before the tests; a missing image or log fails the
 test.
 
-Until the core retires instructions every top-level test fails by the
-watchdog, which is correct; each is in ``dv/known_failures.list`` with that
-reason. ``top_<cfg>_misaligned`` will also differ from its QEMU log at record
-839 on a core that follows the specification: QEMU performs the misaligned
-loads and stores that the core and the model trap on (README of
-``dv/tests/cases``); the entry says so.
+``top_<cfg>_misaligned`` runs with ``+no_qemu=1``: QEMU performs the
+misaligned loads and stores that the core and the model trap on (both allowed
+by the architecture; README of ``dv/tests/cases``), so its log differs from
+the core's at the first misaligned access. The reference model checks every
+trap (cause, tval, epc); the program checks its handler's mcause, mepc and
+mtval and that the trapped access changed neither its destination register
+nor memory; QEMU runs the program's completing path in
+``programs-qemu-check``.
 
 Measurements
 ------------
@@ -1218,10 +1221,11 @@ What is checked and what is not
 
 Checked: every retired instruction and every trap against the model (pc,
 instruction, privilege, destination, write data; cause, tval, epc, entered
-privilege); the directed programs record by record against QEMU; the trace
-port's count/valid rules and its idle state in reset; the AXI rules listed
-under `Memory agent`_; the finisher value on the bus; for random streams the
-data region in memory after the run; halt requests honoured and resumed.
+privilege); the directed programs record by record against QEMU, except
+``misaligned`` (above); the trace port's count/valid rules and its idle state
+in reset; the AXI rules listed under `Memory agent`_; the finisher value on
+the bus; for random streams the data region in memory after the run; halt
+requests honoured and resumed.
 
 Not checked, or only indirectly:
 
