@@ -600,6 +600,11 @@ formats with static rounding modes and DYN, fused multiply-adds, sign injection,
 min/max, compares, FCLASS, moves, conversions, FP loads and stores and their RVC forms,
 fflags/frm/fcsr accesses that keep frm in 0..4, and dependent FP chains by the stream's
 dependence bias; with ``+rand_traps`` also reserved static rounding modes.
+``+rand_mwhctl=1`` (read by the generator itself; M-mode streams only) starts half of the
+ordering segments with a ``csrw mwhctl`` of ``0x1B`` or'ed with bit 0 of the loop
+counter shifted to bit 2: STORE_SET_EN alternates between the iterations of a loop and
+every other bit keeps its reset value, so that a loop trains the store-set predictor in
+one iteration and disables it in the next, in front of the trained load.
 
 ``+dump_hex=<file>`` writes the generated image, which the model's standalone
 harness also runs. ``make regress SEEDS=N`` runs N more seeds (from

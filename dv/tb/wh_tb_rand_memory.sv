@@ -11,7 +11,11 @@
 //   virtual page mapped to the same physical page).
 // - order: a store whose base comes from a divide or multiply and a younger load of the
 //   same address that can execute first: an ordering violation, and inside a loop the
-//   store-set predictor trained by it.
+//   store-set predictor trained by it. With +rand_mwhctl=1 (read by the constructor) and
+//   the stream in M mode, half of these segments start with a write of mwhctl whose
+//   STORE_SET_EN is bit 0 of the loop counter (every other bit at its reset value), so
+//   that a loop trains the predictor in one iteration and disables it in the next right
+//   in front of the trained load.
 // - conflict: loads and stores to one set of the D-cache in up to 16 pages (x23), more
 //   lines than any configuration has ways, so dirty lines are evicted.
 // - atomic: LR then SC to the same doubleword with at most three ALU instructions
@@ -34,6 +38,13 @@ class wh_tb_rand_memory extends wh_tb_rand_flow;
   };
 
   int unsigned conflict_line;  // line index within a page of the conflict set
+  bit          mwhctl_writes;  // +rand_mwhctl=1: writes of mwhctl in the order segments
+
+  function new();
+    int v;
+    super.new();
+    mwhctl_writes = $value$plusargs("rand_mwhctl=%d", v) && v != 0;
+  endfunction
 
   protected virtual function void pick_weights();
     super.pick_weights();
@@ -234,6 +245,13 @@ class wh_tb_rand_memory extends wh_tb_rand_flow;
     q = any_free();
     p = free_except(q);
     v = free_except(q, p);
+    if (mwhctl_writes && priv == 2'd3 && chance(50)) begin
+      // mwhctl = 0x1B | (counter & 1) << 2 (0x1B: STORE_SET_EN clear, the rest at reset)
+      emit(wh_tb_rv_asm::andi(q, loop_depth == 2 ? X_LOOP1 : X_LOOP0, 12'd1));
+      emit(wh_tb_rv_asm::slli(q, q, 6'd2));
+      emit(wh_tb_rv_asm::addi(q, q, 12'h01B));
+      emit(wh_tb_rv_asm::csr(3'd1, 5'd0, 12'h7C0, q));  // csrw mwhctl, q
+    end
     // A late store address: p = x8 + (q & 0), q from a divide or multiply.
     if (chance(50))
       emit(wh_tb_rv_asm::r_type(7'h33, 3'(urange(4, 7)), 7'd1, q, any_free(), any_free()));
