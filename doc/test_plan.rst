@@ -120,9 +120,9 @@ Naming
   the commit log of the ISA simulator. The simulator is QEMU, which stands in
   for Spike because Spike is not packaged for the build machines
   (``dv/tests/cases/README.rst``). Every ``top_*_<program>`` test does this
-  comparison, except ``add_chain_nogroup`` and ``fp_pair_chain_nogroup``, which use a
-  CSR that QEMU does not have. FP destination writes are compared too (see `F and D in
-  the core`_).
+  comparison, except ``add_chain_nogroup``, ``fp_pair_chain_nogroup`` and ``stset_off``,
+  which use a CSR that QEMU does not have. FP destination writes are compared too (see
+  `F and D in the core`_).
 
 Common cells
 ------------
@@ -1208,7 +1208,15 @@ configurations. ``wh_lsu_chk`` is bound in both.
        ``wh_issue`` (random store-set holds against the model),
        ``top_vision_host_stset_alias`` and ``top_bringup_min_stset_alias``
        (recurring store-to-load alias: fewer than 1 ordering violation per
-       1,000 iterations after warm-up, from the hpmcounters)
+       1,000 iterations after warm-up, from the hpmcounters),
+       ``top_vision_host_stset_off`` and ``top_bringup_min_stset_off`` (trained
+       loads fetched past a ``csrw mwhctl`` that clears STORE_SET_EN, the write
+       delayed by 0 to 23 dependent adds so that it takes effect while they pass
+       TR and WB: no load waits on the disabled predictor, ``a_stset_off``),
+       ``top_vision_host_random_mwhctl_s2`` and
+       ``top_bringup_min_random_mwhctl_s2`` (M-mode streams with
+       ``+rand_mwhctl=1``: writes of mwhctl that toggle STORE_SET_EN in front
+       of the ordering segments, ``a_stset_off``)
      - passing
    * - LS-06
      - LR/SC reservation: success, failure, loss by eviction and by trap
@@ -2339,15 +2347,17 @@ The random top-level tests run the generator of the chapter Verification
 environment, section Random instruction streams (``wh_tb_rand_priv`` and its
 parents) on fixed seeds, every instruction checked by the reference model,
 with the data region, the call stack and the conflict area compared with the
-model's memory at the end. Per configuration, ``make test`` runs 19 seeds:
+model's memory at the end. Per configuration, ``make test`` runs 20 seeds:
 ``top_<config>_random_s1`` and ``_s2`` (seeds 1 and 2), ``_random_axi_errors``
 (seed 3, AXI stress and errors, traps), ``_random_reset`` (seed 4, reset under
 traffic), ``_random_irq_debug`` (seed 5, interrupts, halt requests, traps),
 with the privilege drawn from the seed and 4000 slots;
 ``top_<config>_random_fp_s31`` to ``_s33`` (4000 slots with F and D: plain,
-traps, interrupts with AXI stress); and ``top_<config>_random_deep_s11`` to
+traps, interrupts with AXI stress); ``top_<config>_random_deep_s11`` to
 ``_s21`` (5000 slots, M-, S- and U-mode in turn, plain, traps, interrupts with
-halt requests and traps, AXI stress in turn). No commit log is written for the
+halt requests and traps, AXI stress in turn); and ``top_<config>_random_mwhctl_s2``
+(seed 2, M-mode, 4000 slots, ``+rand_mwhctl=1``: writes of mwhctl that toggle
+STORE_SET_EN in front of ordering segments). No commit log is written for the
 deep tests. ``make regress SEEDS=N`` runs N further seeds in each
 configuration (not in ``make ci``); a seed that fails is added to
 ``dv/tests.list`` with its reason in ``dv/known_failures.list``.
@@ -2607,6 +2617,14 @@ are the scoreboard's closing line (for the reset test, of the second run).
      - 0.15
      - 58
      - passes
+   * - ``top_vision_host_random_mwhctl_s2``
+     - none (no stream before the bound)
+     - 18,066
+     - 0
+     - 84,289
+     - 0.21
+     - 33
+     - passes
    * - ``top_bringup_min_random_deep_s11``
      - 25,707
      - 16,827
@@ -2695,8 +2713,20 @@ are the scoreboard's closing line (for the reset test, of the second run).
      - 0.11
      - 47
      - passes
+   * - ``top_bringup_min_random_mwhctl_s2``
+     - none (no stream before the bound)
+     - 18,066
+     - 0
+     - 125,934
+     - 0.14
+     - 26
+     - passes
 
 Totals (all 38 pass): vision-host 435,663 instructions, 2,508,813 core cycles, 1107 CPU s; bringup-min 454,614 instructions, 4,494,883 core cycles, 977 CPU s (2,084 CPU s together, against 8,750 for the 38 streams in coverage builds before; the plain and coverage builds differ, so the ratio is not exact).
+
+The two ``random_mwhctl_s2`` streams came after the cost bound and after that run: their
+rows are of a separate run (same kind of build, load about 20) and they are not in the
+totals above.
 
 The core's IPC on these streams stays low (0.05 to 0.2 at bringup-min): the
 straight-line stream runs once, so most of its code lines miss in the

@@ -634,10 +634,11 @@ and ends with ``$finish`` or ``$fatal``.
 
 Registered in ``dv/tests.list``, for each configuration ``<cfg>``
 (``vision_host``, ``bringup_min``): ``top_<cfg>_<program>`` for every directed
-program of ``dv/tests/cases`` (``add_chain_nogroup``, ``fp_pair_chain_nogroup`` and
-``pmu_fp_events`` without a QEMU log, since QEMU has no ``mwhctl`` and does not count
-the core's events); ``top_<cfg>_random_fp_s31`` to ``_s33`` (F and D in the stream,
-``+rand_fp=1``); ``top_<cfg>_random_s1`` and ``_random_s2`` (seeds 1
+program of ``dv/tests/cases`` (``add_chain_nogroup``, ``fp_pair_chain_nogroup``,
+``stset_off`` and ``pmu_fp_events`` without a QEMU log, since QEMU has no ``mwhctl`` and
+does not count the core's events); ``top_<cfg>_random_fp_s31`` to ``_s33`` (F and D in the
+stream, ``+rand_fp=1``); ``top_<cfg>_random_mwhctl_s2`` (seed 2, M-mode,
+``+rand_mwhctl=1``); ``top_<cfg>_random_s1`` and ``_random_s2`` (seeds 1
 and 2); ``top_<cfg>_random_axi_errors`` (seed 3, back-pressure, errors,
 traps); ``top_<cfg>_random_reset`` (seed 4, reset under traffic);
 ``top_<cfg>_random_irq_debug`` (seed 5, interrupts, halt requests, traps);
