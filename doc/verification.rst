@@ -600,6 +600,11 @@ formats with static rounding modes and DYN, fused multiply-adds, sign injection,
 min/max, compares, FCLASS, moves, conversions, FP loads and stores and their RVC forms,
 fflags/frm/fcsr accesses that keep frm in 0..4, and dependent FP chains by the stream's
 dependence bias; with ``+rand_traps`` also reserved static rounding modes.
+``+rand_mwhctl=1`` (read by the generator itself; M-mode streams only) starts half of the
+ordering segments with a ``csrw mwhctl`` of ``0x1B`` or'ed with bit 0 of the loop
+counter shifted to bit 2: STORE_SET_EN alternates between the iterations of a loop and
+every other bit keeps its reset value, so that a loop trains the store-set predictor in
+one iteration and disables it in the next, in front of the trained load.
 
 ``+dump_hex=<file>`` writes the generated image, which the model's standalone
 harness also runs. ``make regress SEEDS=N`` runs N more seeds (from
@@ -629,11 +634,12 @@ and ends with ``$finish`` or ``$fatal``.
 
 Registered in ``dv/tests.list``, for each configuration ``<cfg>``
 (``vision_host``, ``bringup_min``): ``top_<cfg>_<program>`` for every directed
-program of ``dv/tests/cases`` (``add_chain_nogroup``, ``fp_pair_chain_nogroup`` and
-``pmu_fp_events`` without a QEMU log, since QEMU has no ``mwhctl`` and does not count
-the core's events; ``misaligned`` without the QEMU comparison, below);
-``top_<cfg>_random_fp_s31`` to ``_s33`` (F and D in the stream,
-``+rand_fp=1``); ``top_<cfg>_random_s1`` and ``_random_s2`` (seeds 1
+program of ``dv/tests/cases`` (``add_chain_nogroup``, ``fp_pair_chain_nogroup``,
+``stset_off`` and ``pmu_fp_events`` without a QEMU log, since QEMU has no ``mwhctl`` and
+does not count the core's events; ``misaligned`` without the QEMU comparison, below);
+``top_<cfg>_random_fp_s31`` to ``_s33`` (F and D in the stream, ``+rand_fp=1``);
+``top_<cfg>_random_mwhctl_s2`` (seed 2, M-mode, ``+rand_mwhctl=1``);
+``top_<cfg>_random_s1`` and ``_random_s2`` (seeds 1
 and 2); ``top_<cfg>_random_axi_errors`` (seed 3, back-pressure, errors,
 traps); ``top_<cfg>_random_reset`` (seed 4, reset under traffic);
 ``top_<cfg>_random_irq_debug`` (seed 5, interrupts, halt requests, traps);
