@@ -2178,12 +2178,32 @@ this specification adds.
        sign-off update)
    * - C-04
      - An ordering-violation flush while a page walk is updating A/D bits
-     - ``top_vision_host_pair_corners`` (store behind a divide and a younger
-       load on a page with A and D clear), ``mmu_vision_host`` (kills during
-       walks, PTE changes during walks); the S- and U-mode random streams
-       (ordering segments on pages with A or D clear; ``cg_order`` counts an
-       ordering-violation flush within 64 cycles of a DTLB walk)
-     - passing (both configurations)
+     - ``top_vision_host_corner_flush_ad`` and
+       ``top_bringup_min_corner_flush_ad`` (program ``corner_flush_ad``: steps
+       of a store whose address waits for divides and D-cache misses, a
+       younger load of its doubleword that executes first, and a still younger
+       access to a page whose PTE has A clear, whose walk sets A), which
+       require the cover points ``c04_flush_in_ad_update`` (bench probe
+       ``wh_tb_probe_walk_ad``: an ordering-violation flush in a cycle in
+       which a walker's A/D update is in flight, from the D-cache's taking of
+       the read of the PTE that leads to the update to the response of its
+       exclusive write) and ``c04_flush_in_ad_excl_read`` (the same flush while
+       the update's exclusive read is at memory); the phase points
+       ``c04_flush_in_ad_leaf_read``, ``c04_flush_in_ad_line`` and
+       ``c04_flush_in_ad_excl_write`` are counted, not required.
+       A D update cannot coincide with such a flush: D is set only for a store
+       that is the oldest instruction, and while it is, no load reaches commit
+       to be flushed. ``mmu_vision_host`` kills walks and changes PTEs during
+       walks at the unit level. ``top_*_pair_corners`` has an ordering
+       violation on a page with A and D clear, but its flush follows the end
+       of the walk (the probe counts 0 there)
+     - passing (both configurations): ``c04_flush_in_ad_update`` hit 26
+       times (vision-host: 26 of the run's 31 ordering-violation flushes) and
+       31 times (bringup-min: all 31), ``c04_flush_in_ad_excl_read`` 10 and 20
+       times (``make test
+       TESTS="top_vision_host_corner_flush_ad top_bringup_min_corner_flush_ad"``);
+       by phase, leaf PTE read 8 and 8, line given up 3 and 2, exclusive
+       write 5 and 1
    * - C-05
      - ``sfence.vma`` or ``fence.i`` racing outstanding walks and stale MOP
        pointers
@@ -2747,9 +2767,9 @@ since) (cycles for the core events, records otherwise):
    * - ``cg_pairing``, ``cg_replay``, ``cg_order``, ``cg_mmu`` (core event records, cycles)
      - pairs formed, two or more formed, split, harmful, pointer rejected, stale; replays by cause; ordering violations and flushes, forwards, store-set waits; ITLB and DTLB walks; mispredicts; pair tails committed
      - pair formed: 570822; two or more pairs formed: 48748; pair split: 375; pair harmful: 14629; pointer rejected: 184880; pointer stale: 5007; replay miss: 38150; replay bank conflict: 13766; replay DTLB miss: 15987; replay forward: 58017; ordering violation: 12385; ordering-violation flush: 7530; store forward: 39915; store-set wait: 39463; ITLB walk: 3165; DTLB walk: 8847; mispredict: 236485; pair tail committed: 239197
-   * - corner coincidences (core event records)
-     - ordering-violation flush within 64 cycles of a DTLB walk (C-04); replay in a cycle with pairs formed (C-01, approximated)
-     - 135; 13930
+   * - corner coincidence (core event records)
+     - replay in a cycle with pairs formed (C-01, approximated)
+     - 13930
 
 Verification environment
 ------------------------

@@ -435,9 +435,12 @@ cycle by ``wh_tb_events`` with the core's performance-event records (those the
 performance monitor counts), covers them: ``cg_pairing`` (pairs formed, two or
 more in a cycle, split, harmful, pointers rejected or stale, pair tails
 committed), ``cg_replay`` (replays by cause, a replay in a cycle with pairs
-formed), ``cg_order`` (ordering violations and their flushes, a flush within
-64 cycles of a DTLB walk, forwards, store-set waits) and ``cg_mmu`` (ITLB and
-DTLB walks, mispredicts).
+formed), ``cg_order`` (ordering violations and their flushes, forwards,
+store-set waits) and ``cg_mmu`` (ITLB and DTLB walks, mispredicts); a record
+wider than one bit (pairs formed, pointers rejected, pair tails committed,
+loads held by the store-set predictor) is sampled as "not zero". Whether an
+ordering-violation flush falls into a walk's A/D update is counted by the
+probe ``wh_tb_probe_walk_ad`` (`Cover points`_).
 ``wh_tb_event_ref`` computes, without those records and without the
 monitor, the bench's own figure of every event of the registers chapter from
 the commit trace and from unit interfaces inside ``wh_core`` (fetch, IQ and
@@ -1326,8 +1329,11 @@ Cover points
 
 The cover points of the test plan that the trace cannot show are counted by
 bench probes, bound into the RTL modules from ``dv/tb`` (the RTL has none):
-``wh_tb_probe_issue`` in every issue-queue entry (C-01, C-06) and
-``wh_tb_probe_rob`` in the ROB (C-03, FPC-12). They and the covergroup class
+``wh_tb_probe_issue`` in every issue-queue entry (C-01, C-06),
+``wh_tb_probe_rob`` in the ROB (C-03, FPC-12) and ``wh_tb_probe_walk_ad`` in
+``wh_core`` (C-04, from the page-walker port, the flush interface, the ROB's
+``order_violation_flush`` record and the D-cache's bus requests). They and the
+covergroup class
 (``wh_tb_coverage``, whose bins are also exported) count named points in
 ``wh_tb_cover_pkg``; every top-level test prints them as ``tb: cover: <point>
 <count>`` lines. A test given ``+require_cover=<point>,...`` fails when one of
@@ -1363,6 +1369,24 @@ the point's count above zero.
      - C-03: an interrupt taken while a formed pair's head has retired and
        its tail has not (ROB entries' pair flags)
      - ``top_<config>_corner_irq_between_pair``
+   * - ``c04_flush_in_ad_update``
+     - C-04: an ordering-violation flush (``flush.valid`` in the cycle of the
+       ROB's ``order_violation_flush`` record) while a walker's A/D update is
+       in flight: from the cycle the D-cache takes the walker's read of the
+       PTE that leads to the update (its last PTE read before its
+       ``req_cas`` request) to the response of the update's exclusive write,
+       or the walker's compare-and-set response when no write was made; each
+       flush counted once
+     - ``top_<config>_corner_flush_ad``
+   * - ``c04_flush_in_ad_leaf_read``, ``c04_flush_in_ad_line``,
+       ``c04_flush_in_ad_excl_read``, ``c04_flush_in_ad_excl_write``
+     - The same flushes by the update's phase: leaf PTE read up to the
+       compare-and-set request taken; the D-cache giving the line up (flush,
+       write-back, wait for its write response) up to the exclusive read
+       request; the exclusive read up to the update's write request; the
+       write up to its write response
+     - ``c04_flush_in_ad_excl_read``:
+       ``top_<config>_corner_flush_ad``
    * - ``cg_irq_pair_<kind>_tail``, ``cg_pair_<kind>_tail``,
        ``cg_pair_cond_<condition>``, ``cg_pair_split``, ``cg_retire_<n>``
      - The bins of ``cg_irq_pair``, ``cg_pair`` and ``cg_retire``
@@ -1376,6 +1400,27 @@ configuration's ``pair_corners``; ``c06_pair_tail_replay`` 1 in
 ``c06_pair_grant_s4`` 281 at vision-host, 0 at bringup-min;
 ``c03_irq_between_pair`` 69 (vision-host) and 21 (bringup-min) in the sweep,
 0 in every other test printed; ``cg_irq_pair_alu_tail`` 22 and 46.
+In the ``make test`` run of ``top_vision_host_corner_flush_ad`` and
+``top_bringup_min_corner_flush_ad``: ``c04_flush_in_ad_update`` 26
+(vision-host, of 31 ordering-violation flushes) and 31 (bringup-min, of 31),
+``c04_flush_in_ad_excl_read`` 10 and 20; 0 in ``top_*_pair_corners``,
+``top_*_random_deep_s11``, ``top_*_mmu_pte_rewrite``,
+``top_vision_host_mmu_dirty_spec_excl_lost`` and
+``top_bringup_min_mmu_dirty_spec_no_excl``.
+
+The program ``corner_flush_ad`` (``dv/tests/cases``) makes the
+C-04 case in steps at their own PCs: a store whose address waits for a chain
+of divides (in some steps also for one or two D-cache misses), a younger load
+of the same doubleword that executes first (an ordering violation, flushed
+when it reaches commit), and a still younger access to a page whose PTE has A
+clear, whose walk updates A; the next step waits for that access's data, so
+each flush falls a fixed time after its step's walk started, and the chain
+lengths spread the flushes over the update's phases. The steps' SSIT indices
+are all different, so the store-set predictor, trained by each violation,
+holds no later step's load. A D update cannot coincide with such a flush: a
+walk sets D only for a store that is the oldest instruction (MMU chapter, "A
+and D bits"), and while it is, no load reaches commit to be flushed; so the
+store steps' pages have D set and their stores walk for A only.
 
 The interrupt sweep ``corner_irq_between_pair`` (``dv/tests/cases``) runs a
 loop of dependent single-cycle pairs (distances 1 to 3, a store tail and a

@@ -35,6 +35,7 @@ dv/tb/wh_tb_pkg.sv
 dv/tb/wh_tb_probe_issue.sv
 dv/tb/wh_tb_probe_rob.sv
 dv/tb/wh_tb_cov_fp_probe.sv
+dv/tb/wh_tb_probe_walk_ad.sv
 dv/tb/wh_tb_events.sv
 dv/tb/wh_tb_event_ref.sv
 dv/tb/tb_wh_core.sv

@@ -2,14 +2,12 @@
 // records the performance monitor counts), which show what the trace cannot: pairs
 // formed, split by the deadlock breaker and reported harmful, MOP pointers rejected or
 // stale, scheduler replays by cause, ordering violations and their flushes,
-// store-to-load forwards, store-set waits, TLB misses and walks, mispredicts. Two
-// coincidences of the requirements' corner cases are counted: an ordering-violation
-// flush within WALK_WINDOW cycles after a DTLB walk started (a walk that may be
-// updating A/D bits), and a replay in a cycle in which pairs are formed. wh_tb_events
-// calls sample() every cycle with the records' bits. The class keeps its own counts, since
+// store-to-load forwards, store-set waits, TLB misses and walks, mispredicts. One
+// coincidence is counted: a replay in a cycle in which pairs are formed. wh_tb_events
+// calls sample() every cycle with the records' bits, one bit per event (a record wider
+// than one bit is sampled as "not zero"). The class keeps its own counts, since
 // get_coverage() is not usable in Verilator.
 class wh_tb_cov_events;
-  localparam int WALK_WINDOW = 64;
   localparam int NUM_EV = 18;
   localparam string EV_NAME[NUM_EV] = '{
       "pair formed",
@@ -33,12 +31,9 @@ class wh_tb_cov_events;
   };
 
   bit [NUM_EV-1:0] ev;
-  bit              flush_in_walk;
   bit              replay_with_pair;
   longint unsigned hits[NUM_EV];
-  longint unsigned flush_in_walk_hits;
   longint unsigned replay_with_pair_hits;
-  protected int unsigned since_walk;
 
   covergroup cg_pairing;
     cp_formed: coverpoint ev[0];
@@ -63,7 +58,6 @@ class wh_tb_cov_events;
     cp_flush: coverpoint ev[11];
     cp_forward: coverpoint ev[12];
     cp_wait: coverpoint ev[13];
-    cp_flush_in_walk: coverpoint flush_in_walk;
   endgroup
 
   covergroup cg_mmu;
@@ -78,21 +72,15 @@ class wh_tb_cov_events;
     cg_order = new();
     cg_mmu = new();
     foreach (hits[i]) hits[i] = 0;
-    flush_in_walk_hits = 0;
     replay_with_pair_hits = 0;
-    since_walk = WALK_WINDOW;
   endfunction
 
   // ev_in: this cycle's events, in the order of EV_NAME (wh_tb_events composes it).
   function void sample (bit [NUM_EV-1:0] ev_in);
     ev = ev_in;
-    if (ev[15]) since_walk = 0;
-    else if (since_walk < WALK_WINDOW) since_walk++;
-    flush_in_walk = ev[11] && since_walk < WALK_WINDOW;
     replay_with_pair = ev[0] && (ev[6] || ev[7] || ev[8] || ev[9]);
     if (ev == '0) return;
     foreach (hits[i]) if (ev[i]) hits[i]++;
-    if (flush_in_walk) flush_in_walk_hits++;
     if (replay_with_pair) replay_with_pair_hits++;
     cg_pairing.sample();
     cg_replay.sample();
@@ -105,10 +93,6 @@ class wh_tb_cov_events;
     s = "";
     foreach (hits[i]) s = {s, $sformatf(" [%s]:%0d", EV_NAME[i], hits[i])};
     $display("tb: coverage: core events (cycles):%s", s);
-    $display("%s",
-             $sformatf(
-                 {"tb: coverage: ordering-violation flush within %0d cycles of a DTLB walk: %0d;",
-                  " replay in a cycle with pairs formed: %0d"}, WALK_WINDOW, flush_in_walk_hits,
-                   replay_with_pair_hits));
+    $display("tb: coverage: replay in a cycle with pairs formed: %0d", replay_with_pair_hits);
   endfunction
 endclass

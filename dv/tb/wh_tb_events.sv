@@ -79,7 +79,7 @@ module wh_tb_events #(
                  execute.br_mispredict,
                  mmu.dtlb_walk,
                  mmu.itlb_walk,
-                 lsu.load_wait_store,
+                 lsu.load_wait_store != 0,
                  lsu.store_forward,
                  rob.order_violation_flush,
                  lsu.order_violation,
