@@ -21,7 +21,7 @@
  * and D clear, and an unmapped page):
  *   (b) A page fault on a pair's tail: addi (head, the address) -> sd to the
  *       unmapped page; the handler skips the store; the head's result retires.
- *   (C-04) The ordering violation of (d) on the A/D page: the load's walk sets
+ *   (f) The ordering violation of (d) on the A/D page: the load's walk sets
  *       A while the store waits; A and D are set afterwards.
  *   (e) PTE change + sfence.vma (by address; every fourth time the whole TLB,
  *       so that the next fetch walks too) while a load of page P walks: the
@@ -253,7 +253,8 @@ s_part:
   ld t0, skip_count
   WH_EXPECT t0, 4
 
-  # C-04: ordering violation on a page whose A and D bits are clear.
+  # (f): ordering violation on a page whose A and D bits are clear (its flush comes
+  # after the walk's update; corner_flush_ad makes the two coincide).
   li s6, VA_AD
   li s7, 0x0ad0
   li t0, 8000
