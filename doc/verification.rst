@@ -283,7 +283,11 @@ Devices (``wh_tb_io``; QEMU ``virt`` addresses where QEMU has the device):
    * - Address
      - Device
    * - 0x0000_0700..0x0000_07FF
-     - Debug agent: resume flag at 0x7F0 (reads 1 when the agent resumes).
+     - Debug agent: resume flag at 0x7F0 (reads 1 when the agent resumes),
+       the ROM's command and its operands; for programs, a 32-bit write of n
+       to 0x7B0 asks for n halt requests, to 0x7B8 for a halt request and n
+       single steps; 0x7B0 reads the halt requests resumed, 0x7B8 the steps
+       made.
    * - 0x0000_0800..0x0000_08FF
      - Debug ROM, memory-backed, written by the environment.
    * - 0x0010_0000
@@ -320,9 +324,16 @@ Interrupt, debug and timer agents
   release it, set the resume flag a few cycles later; the ROM at
   ``DM_HALT_ADDR`` saves s0 in ``dscratch0``, polls the flag, restores s0 and
   executes ``dret``; an exception in debug mode (``DM_EXCEPTION_ADDR``) goes
-  back to polling. The ROM is written into the memory agent and into the
-  reference model. A halt request not honoured, or a resume not made, within
-  20,000 core cycles fails the test.
+  back to polling. Given a command, the ROM first reports ``dcsr`` and
+  ``dpc`` and then writes a trigger (``tselect``, ``tdata2``, ``tdata1``) or,
+  for a dcsr command, clears and sets given ``dcsr`` bits. The ROM is written
+  into the memory agent and into the reference model. A halt request not
+  honoured, or a resume not made, within 20,000 core cycles fails the test.
+  Besides the random schedules and the scripted entries of
+  ``debug_triggers``, a program may ask for halt requests, or for a halt
+  request followed by single steps (the ROM sets ``dcsr.step`` and clears it
+  in the last step entry, each entry's cause checked), and read how many were
+  made (``pmu_debug_count``).
 * ``wh_tb_mtime_agent`` counts ``sys_clk`` cycles from time 0 on ``mtime``
   (not reset with the core); the CLINT reads the same value.
 

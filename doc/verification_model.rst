@@ -287,7 +287,9 @@ the Registers chapter (MBEI, MEI, MSI, MTI, SEI, SSI, STI, LCOFI; M before S).
 
 Counters: ``minstret`` counts retired instructions (an instruction that traps
 does not retire; the instruction that writes ``minstret`` is not counted; not
-while ``mcountinhibit.IR`` is set or in debug mode with ``dcsr.stopcount``).
+while ``mcountinhibit.IR`` is set or in debug mode with ``dcsr.stopcount``, by
+the mode the instruction executed in: ``dret``, which leaves debug mode, is not
+counted, and a single-stepped instruction is).
 ``mcycle`` and the programmable counters are not predicted (see below).
 
 Debug: entry (halt request, ``ebreak`` selected by ``dcsr``, single step)

@@ -520,10 +520,11 @@ class wh_model_csr;
   // ---------------------------------------------------------------------------
   // Called when an instruction retires: minstret counts it unless the instruction
   // wrote minstret itself, counting is inhibited, or dcsr.stopcount holds it in
-  // debug mode. mcycle counts steps (only the standalone harness reads it).
-  function void retire_count();
+  // debug mode. in_debug is the mode the instruction executed in (dret executes in
+  // debug mode and leaves it). mcycle counts steps (only the standalone harness reads it).
+  function void retire_count(bit in_debug);
     bit stop;
-    stop = debug_mode && dcsr[DCSR_STOPCOUNT];
+    stop = in_debug && dcsr[DCSR_STOPCOUNT];
     if (!minstret_written && !mcountinhibit[2] && !stop) minstret++;
     if (!mcountinhibit[0] && !stop) mcycle++;
     minstret_written = 1'b0;

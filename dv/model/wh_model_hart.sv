@@ -182,6 +182,8 @@ class wh_model_hart;
     bit [31:0]   raw;
     bit [31:0]   insn;
     int unsigned ilen;
+    bit          in_debug;
+    in_debug = csr.debug_mode;
     cur = new();
     src_unknown = 1'b0;
     dest_fp = 1'b0;
@@ -206,7 +208,7 @@ class wh_model_hart;
       cur.rd_fp = 1'b0;
       csr.minstret_written = 1'b0;
     end else begin
-      csr.retire_count();
+      csr.retire_count(in_debug);
     end
     e = exc;
   endfunction

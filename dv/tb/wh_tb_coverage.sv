@@ -7,7 +7,9 @@
 //   store and a later load, more than one taken transfer, an indirect jump, the cycle
 //   heuristic: the head has a consumer between and the tail reads a value produced
 //   between), and whether head and tail retired in different trace cycles.
-// - cg_trap: trap causes (exceptions, interrupts, debug entry), entered privilege.
+// - cg_trap: trap causes (exceptions, interrupts, debug entry), entered privilege; also
+//   counted: a step entry in the trace record of the stepped instruction (it retired in
+//   the commit cycle of its step entry).
 // - cg_irq_pair: an interrupt taken after a candidate head whose tail (read from the
 //   model's memory at the interrupt's epc onward, straight-line, M-mode only) is still
 //   to come: the interrupt between head and tail, by kind and distance.
@@ -50,6 +52,7 @@ class wh_tb_coverage;
   longint unsigned pair_hits[NUM_KINDS][SCOPE];
   longint unsigned cond_hits[NUM_KINDS][NUM_CONDS];
   longint unsigned split_hits;
+  longint unsigned step_same_cycle_hits;
   longint unsigned irq_pair_hits[NUM_KINDS][SCOPE];
   longint unsigned fault_pair_hits[NUM_KINDS][SCOPE];
   longint unsigned retire_hits[5];
@@ -138,6 +141,7 @@ class wh_tb_coverage;
     foreach (fault_pair_hits[k, d]) fault_pair_hits[k][d] = 0;
     foreach (retire_hits[i]) retire_hits[i] = 0;
     split_hits = 0;
+    step_same_cycle_hits = 0;
     clear_window();
   endfunction
 
@@ -250,8 +254,10 @@ class wh_tb_coverage;
     end
   endfunction
 
-  function void sample_trap(wh_trap_rec tr, bit [1:0] from_priv);
+  // n_retired: the instructions retired in the trap's own trace record (commit cycle)
+  function void sample_trap(wh_trap_rec tr, bit [1:0] from_priv, int unsigned n_retired);
     string key;
+    if (tr.debug && tr.cause == 64'd4 && n_retired > 0) step_same_cycle_hits++;
     trap_irq = tr.interrupt;
     trap_dbg = tr.debug;
     trap_code = int'(tr.cause[5:0]);
@@ -399,6 +405,7 @@ class wh_tb_coverage;
       wh_tb_cover_pkg::hit($sformatf("cg_pair_cond_%s", conds[c]), n);
     end
     wh_tb_cover_pkg::hit("cg_pair_split", split_hits);
+    wh_tb_cover_pkg::hit("cg_step_same_cycle", step_same_cycle_hits);
     for (int i = 1; i <= 4; i++)
     wh_tb_cover_pkg::hit($sformatf("cg_retire_%0d", i), retire_hits[i]);
   endfunction

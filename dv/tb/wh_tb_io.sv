@@ -1,9 +1,16 @@
 // wh_tb_io: the bench's devices in the I/O region of the memory map (the integration
 // chapter's memory map; QEMU virt addresses where QEMU has the device):
 //   0x0000_0700..0x0000_07FF  debug agent: resume flag at 0x7F0 (reads 1 to resume),
-//                             command at 0x7F4 (a 32-bit word; the ROM clears it),
-//                             the command's tselect 0x7E0, tdata2 0x7E8, tdata1 0x7F8;
-//                             the ROM reports dcsr at 0x7D0 and dpc at 0x7D8
+//                             command at 0x7F4 (a 32-bit word, bit 0 a command, bit 1
+//                             a dcsr command; the ROM clears it), the command's
+//                             tselect 0x7E0, tdata2 0x7E8, tdata1 0x7F8, the dcsr
+//                             command's bits to clear 0x7C0 and to set 0x7C8; the ROM
+//                             reports dcsr at 0x7D0 and dpc at 0x7D8. For programs
+//                             (bench only): a 32-bit write of n to 0x7B0 asks for n
+//                             halt requests, of n to 0x7B8 for a halt request followed
+//                             by n single steps; 0x7B0 reads the number of those
+//                             halt requests resumed (a step sequence's at its last
+//                             resume), 0x7B8 the number of step entries
 //   0x0000_0800..0x0000_08FF  debug module ROM (DM_HALT_ADDR 0x800, exception 0x808),
 //                             memory-backed, written by the debug agent
 //   0x0010_0000..0x0010_0FFF  test finisher: 32-bit write 0x5555 pass,
@@ -29,6 +36,10 @@ class wh_tb_io;
   localparam bit [63:0] DBG_TDATA1 = 64'h0000_07F8;
   localparam bit [63:0] DBG_DCSR = 64'h0000_07D0;
   localparam bit [63:0] DBG_DPC = 64'h0000_07D8;
+  localparam bit [63:0] DBG_DCSR_CLEAR = 64'h0000_07C0;
+  localparam bit [63:0] DBG_DCSR_SET = 64'h0000_07C8;
+  localparam bit [63:0] DBG_HALTS = 64'h0000_07B0;
+  localparam bit [63:0] DBG_STEPS = 64'h0000_07B8;
   localparam bit [63:0] ROM_BASE = 64'h0000_0800;
   localparam bit [63:0] ROM_SIZE = 64'h100;
   localparam bit [63:0] FINISHER = 64'h0010_0000;
@@ -60,6 +71,16 @@ class wh_tb_io;
   bit [63:0]       debug_dcsr;
   bit [63:0]       debug_dpc;
   bit              debug_reported;
+  // dcsr command (debug_cmd_dcsr): the ROM clears, then sets these dcsr bits instead of
+  // writing the trigger
+  bit              debug_cmd_dcsr;
+  bit [63:0]       debug_dcsr_clear;
+  bit [63:0]       debug_dcsr_set;
+  // The program's requests to the debug agent (taken and cleared by it), and their counts
+  int unsigned     debug_halts_asked;
+  int unsigned     debug_steps_asked;
+  int unsigned     debug_halts_done;
+  int unsigned     debug_steps_done;
   int unsigned     n_reads;
   int unsigned     n_writes;
 
@@ -85,6 +106,13 @@ class wh_tb_io;
     debug_dcsr = '0;
     debug_dpc = '0;
     debug_reported = 1'b0;
+    debug_cmd_dcsr = 1'b0;
+    debug_dcsr_clear = '0;
+    debug_dcsr_set = '0;
+    debug_halts_asked = 0;
+    debug_steps_asked = 0;
+    debug_halts_done = 0;
+    debug_steps_done = 0;
     n_reads = 0;
     n_writes = 0;
   endfunction
@@ -142,7 +170,11 @@ class wh_tb_io;
   function bit [63:0] read_dw(bit [63:0] a);
     n_reads++;
     if (in(a, ROM_BASE, ROM_SIZE) || in(a, SCRATCH, SCRATCH_SIZE)) return mem.read(a, 8);
-    if (a == DBG_FLAG) return {31'd0, debug_cmd, 31'd0, debug_resume};
+    if (a == DBG_FLAG) return {30'd0, debug_cmd_dcsr, debug_cmd, 31'd0, debug_resume};
+    if (a == DBG_DCSR_CLEAR) return debug_dcsr_clear;
+    if (a == DBG_DCSR_SET) return debug_dcsr_set;
+    if (a == DBG_HALTS) return 64'(debug_halts_done);
+    if (a == DBG_STEPS) return 64'(debug_steps_done);
     if (a == DBG_TSELECT) return debug_tselect;
     if (a == DBG_TDATA2) return debug_tdata2;
     if (a == DBG_TDATA1) return debug_tdata1;
@@ -164,6 +196,11 @@ class wh_tb_io;
       mem.write(a, (mem.read(a, 8) & ~mask) | (d & mask), 8);
     end else if (a == DBG_FLAG && strb[7:4] == 4'hF) begin
       debug_cmd = d[32];
+      debug_cmd_dcsr = d[33];
+    end else if (a == DBG_HALTS && strb[3:0] == 4'hF) begin
+      debug_halts_asked += d[31:0];
+    end else if (a == DBG_STEPS && strb[3:0] == 4'hF) begin
+      debug_steps_asked += d[31:0];
     end else if (a == DBG_DCSR && strb == 8'hFF) begin
       debug_dcsr = d;
     end else if (a == DBG_DPC && strb == 8'hFF) begin

@@ -183,7 +183,8 @@ class wh_tb_scoreboard;
       end
       n_traps++;
       last_retire_cycle = c.cycle;
-      cov.sample_trap(c.trap, c.recs.size() > 0 ? c.recs[c.recs.size()-1].priv : last_priv);
+      cov.sample_trap(c.trap, c.recs.size() > 0 ? c.recs[c.recs.size()-1].priv : last_priv,
+                      c.recs.size());
     end
   endfunction
 

@@ -7,12 +7,14 @@
 // delegation and vectored targets, mret / sret / dret, debug entry, interrupt selection
 // and priority, wfi wake-up, the bus-error record, the FP state (fflags, frm, fcsr, FS with
 // its accrual at commit and the FS-Off access rule), and the counters (mcycle, minstret with
-// its writer not counted, mhpmcounter3..10 with the event table, mcountinhibit,
-// stopcount). The bench drives random CSR accesses in every privilege mode and in debug
-// mode (privilege changes through traps and xRETs), SFENCE.VMA with a busy MMU, trap
-// events, interrupt inputs, halt requests, bus errors, time and performance events on
-// fixed seeds, and checks each response, each redirect target and, every cycle, the
-// outputs to the ROB, the status outputs and the debug outputs.
+// its writer not counted, mhpmcounter3..10 with the event table and their writer not
+// counted by events 2 and 81, mcountinhibit, stopcount: for mcycle by the cycle's debug
+// mode, for the event counts by the one registered with them). The bench drives random
+// CSR accesses in every privilege mode and in debug mode (privilege changes through traps
+// and xRETs), SFENCE.VMA with a busy MMU, trap events, interrupt inputs, halt requests,
+// bus errors, time and performance events on fixed seeds, and checks each response, each
+// redirect target and, every cycle, the outputs to the ROB, the status outputs and the
+// debug outputs.
 module tb_csr;
   import wh_isa_pkg::*;
   import wh_core_pkg::*;
@@ -154,6 +156,8 @@ module tb_csr;
   xlen_t m_event[8];             // mhpmevent: OF, MINH, SINH, UINH, EVENT
   logic [10:0] m_inhibit;
   bit m_skip;
+  bit m_hpm_skip[8];             // mhpmcounterN written: its writer's retirement not counted
+  bit m_stop_q;                  // debug mode with stopcount, registered with the events
   bit m_lcofip;                  // mip.LCOFIP
   bit m_lcof_pend;               // an overflow of the last cycle: LCOFIP set at this one's end
   bit of_check_pending;
@@ -720,6 +724,7 @@ module tb_csr;
   task automatic end_cycle_step();
     bit stop;
     int unsigned inc;
+    bit [7:0] hpm_on;
     // Debug halted: set once the entry and its flush cycle are past and the SQ is empty
     if (ev_dret) begin
       m_halted = 1'b0;
@@ -740,26 +745,39 @@ module tb_csr;
         m_be_line = bus_err_line;
       end
     end
-    // Counters: the write of the cycle wins over the increment. stopcount applies with
-    // the debug mode of this cycle
+    // Counters: the write of the cycle wins over the increment. stopcount applies to
+    // mcycle with the debug mode of this cycle, and to the counts of the registered events
+    // (retirements among them) with the debug mode registered with them, as the counting
+    // privilege: a retirement is counted by the mode its instruction retired in
     stop = dmode_pre && m_stopcount_pre;
     if (cnt_wr && cnt_wr_addr == 12'hB00) m_mcycle = cnt_wr_data;
     else if (!m_inhibit_pre[0] && !stop) m_mcycle++;
     inc = int'(perf_rob_q.insn_committed);
     if (m_skip && inc != 0) inc--;
     if (cnt_wr && cnt_wr_addr == 12'hB02) m_minstret = cnt_wr_data;
-    else if (!m_inhibit_pre[2] && !stop) m_minstret += 64'(inc);
+    else if (!m_inhibit_pre[2] && !m_stop_q) m_minstret += 64'(inc);
     if (cnt_wr && cnt_wr_addr == 12'hB02) m_skip = 1'b1;
     else if (perf_rob_q.insn_committed != 0) m_skip = 1'b0;
     // An overflow of the last cycle sets LCOFIP now, after this cycle's software write
     if (m_lcof_pend) m_lcofip = 1'b1;
     m_lcof_pend = 1'b0;
     for (int k = 0; k < 8; k++) begin
+      hpm_on[k] = !m_inhibit_pre[3+k] && !m_stop_q && !mode_inhibited(m_event_pre[k], m_cpriv_q);
+    end
+    for (int k = 0; k < 8; k++) begin
       if (cnt_wr && cnt_wr_addr == 12'hB03 + 12'(k)) begin
         m_hpm[k] = cnt_wr_data;
-      end else if (!m_inhibit_pre[3+k] && !stop && !mode_inhibited(m_event_pre[k], m_cpriv_q)) begin
+      end else if (hpm_on[k]) begin
         logic [64:0] sum;
-        sum = {1'b0, m_hpm[k]} + 65'(m_event_count(m_event_pre[k][7:0]));
+        int unsigned n;
+        n = m_event_count(m_event_pre[k][7:0]);
+        // The writer of this counter is not counted by its retirement events (2 and 81):
+        // its retirement is the first nonzero retire count after the write, as for minstret
+        if (m_hpm_skip[k] && m_event_pre[k][7:0] inside {8'd2, 8'd81} &&
+            perf_rob_q.insn_committed != 0) begin
+          n--;
+        end
+        sum = {1'b0, m_hpm[k]} + 65'(n);
         m_hpm[k] = sum[63:0];
         if (sum[64]) begin
           // Overflow: OF set (after a write of this cycle); an interrupt request if OF was 0
@@ -769,8 +787,13 @@ module tb_csr;
         end
       end
     end
+    for (int k = 0; k < 8; k++) begin
+      if (cnt_wr && cnt_wr_addr == 12'hB03 + 12'(k)) m_hpm_skip[k] = 1'b1;
+      else if (perf_rob_q.insn_committed != 0) m_hpm_skip[k] = 1'b0;
+    end
     cnt_wr = 1'b0;
     m_cpriv_q = dmode_pre ? 3 : priv_pre;
+    m_stop_q = stop;
     // Overflow flags of the monitor after this cycle (seen at the next edge)
     of_check_pending = 1'b1;
     // The monitor registers the records driven in this cycle
@@ -1403,6 +1426,8 @@ module tb_csr;
     perf_execute_q = '0;
     perf_mmu_q = '0;
     m_skip = 1'b0;
+    m_stop_q = 1'b0;
+    foreach (m_hpm_skip[k]) m_hpm_skip[k] = 1'b0;
     perf_rob_q = '0;
     perf_issue_q = '0;
     perf_rename_q = '0;
