@@ -863,7 +863,13 @@ Counting rules:
   register their event records and the performance monitor registers them
   again. An event's count is added whole in one cycle.
 * A counter does not count while its ``mcountinhibit`` bit is set, nor in
-  debug mode while ``dcsr.stopcount`` = 1.
+  debug mode while ``dcsr.stopcount`` = 1. ``mcycle`` stops in the cycles of
+  debug mode; for ``minstret`` and ``mhpmcounter3`` to ``mhpmcounter10``,
+  debug mode and ``dcsr.stopcount`` are registered with the event records,
+  like the mode below, so a retirement is counted by the state its
+  instruction executed in: ``dret``, which retires in debug mode, is not
+  counted, and an instruction stepped with ``dcsr.step`` = 1 is, also when
+  its step entry is taken in its commit cycle.
 * ``mhpmcounter3`` to ``mhpmcounter10`` also do not count in a mode whose
   inhibit bit is set in their ``mhpmevent`` (MINH, SINH, UINH; debug mode
   counts as M). The mode of a count is the privilege registered by the
@@ -873,8 +879,13 @@ Counting rules:
   cycle of that event until the refetched instructions arrive, so a
   retirement is always counted in the mode its instruction executed in.
 * A CSR write to a counter sets its value; the write has priority over the
-  increment of that cycle. The instruction that writes ``minstret`` is not
-  counted by it.
+  increment of that cycle. The instruction that writes a counter of
+  retirements (``minstret``, or an ``mhpmcounter`` selecting event 2 or 81) is
+  not counted by that counter, so the next instruction reads the value written
+  (*The RISC-V Instruction Set Manual, Volume I: Unprivileged ISA*, chapter
+  "Zicsr", section "CSR Instructions": for a CSR modified as a side effect of
+  instruction execution, the write is done instead of the increment); the
+  other counters count it.
 * A counter read returns a value that includes the events of every
   instruction retired before the reading instruction.
 
@@ -994,7 +1005,8 @@ bringup-min) and N the number of ROB entries.
      - Instructions retired
      - W
      - rob
-     - As ``minstret`` (but the writer of ``minstret`` counts)
+     - As ``minstret``: the instruction that writes this counter is not
+       counted by it (the writer of ``minstret`` or of another counter is)
    * - 3
      - Instructions issued: grants on the eight ports (P0 to P7), a pair
        counting two (an integer pair on P0 or P1, an FP pair on P6 or P7);
@@ -1288,7 +1300,8 @@ bringup-min) and N the number of ROB entries.
      - Top-down retiring slots: instructions retired
      - W
      - pmu
-     - `Top-down slots`_
+     - `Top-down slots`_; the instruction that writes this counter is not
+       counted by it
    * - 82
      - Top-down bad-speculation slots: instructions removed from the ROB
        without retiring, plus the empty slots of recovery cycles

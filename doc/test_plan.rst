@@ -1466,7 +1466,8 @@ ROB, commit and trap
        ``top_vision_host_random_irq_debug`` (halt requests through the debug
        agent). Halt at reset (``dcsr.cause`` 5): ``rob_*`` (a halt before the
        first retirement) and ``top_<config>_debug_triggers`` (halt request
-       held through reset by the debug agent). An exception in debug mode at
+       held through reset by the debug agent). Single step at the top level:
+       ``top_<config>_pmu_debug_count`` (PM-10). An exception in debug mode at
        the top level is planned (``top:debug_step``, ``top:debug_ebreak``).
      - passing (unit; ``random_irq_debug`` and ``top_*_debug_triggers``: both
        configurations); no test (the planned programs)
@@ -1793,6 +1794,34 @@ Performance monitor and trace
        against the header and the kernels against the driver
      - passing (``make test`` of the sw/ branch, both configurations); no
        recorded bus error is decoded by a test
+   * - PM-09
+     - Counters of retirements written by CSR instructions (the Unprivileged
+       ISA, "Zicsr", section "CSR Instructions"): ``minstret`` and
+       ``mhpmcounter3..10`` of events 2 and 81 read back the value the
+       instruction before wrote (zero and non-zero, by ``csrrw``, ``csrrs``,
+       ``csrrc`` and ``csrrwi``) and then count only what retires after the
+       writer; the writer is counted by the other counters
+     - ``top_vision_host_pmu_counter_write``,
+       ``top_bringup_min_pmu_counter_write`` (bench only: QEMU counts the
+       writer); ``csr`` (the writer of a counter of event 2 or 81 not counted
+       by it)
+     - passing (``top_*_pmu_counter_write``: both configurations); ``csr``
+       fails before its counter checks end, at its ``mwhbuserr`` rule (a
+       clearing write keeps LINE), which is not that of the registers chapter
+   * - PM-10
+     - Counting around debug mode with ``dcsr.stopcount`` = 1: ``minstret``
+       and counters of events 2 and 81 count exactly the instructions retired
+       outside debug mode, around halt requests (the debug ROM's code and its
+       ``dret`` not counted) and single steps (every stepped instruction
+       counted, also one whose step entry is taken in its commit cycle)
+     - ``top_vision_host_pmu_debug_count``, ``top_bringup_min_pmu_debug_count``
+       (three halt requests and eight single steps of the debug agent at the
+       program's request; cover point ``cg_step_same_cycle`` required);
+       ``csr`` (``stopcount`` applied to the event counts with the debug mode
+       registered with them); the reference model (``minstret`` by the mode
+       the instruction executed in)
+     - passing (``top_*_pmu_debug_count``: both configurations); ``csr`` as
+       in PM-09
 
 Event figures of the pmu_events tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

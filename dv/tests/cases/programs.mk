@@ -63,8 +63,14 @@ PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
 # chapter does, and the bench compares the core's counter values, not QEMU's.
 # sw_pmu: computes on counter values (the driver's CPI stack), which differ between QEMU and
 # the core, so its commit log cannot match QEMU's.
+# pmu_counter_write: QEMU 10 counts the instruction that writes minstret or an mhpmcounter
+# of event 2 (the read right after a write of 0 gives 1), against the rule of the
+# Unprivileged ISA that the program checks, so the program fails there.
+# pmu_debug_count: its halt requests and single steps come from the bench's debug agent,
+# which QEMU does not have.
 PROG_BENCH_ONLY := add_chain_nogroup sscofpmf triggers corner_irq_between_pair \
-  triggers_chain dcache_secondary pmu_events sw_pmu $(PROG_FP_BENCH_ONLY)
+  triggers_chain dcache_secondary pmu_events sw_pmu pmu_counter_write pmu_debug_count \
+  $(PROG_FP_BENCH_ONLY)
 
 # Source and extra flags of a program whose source is not <name>.c or <name>.S.
 PROG_SRC_add_chain_nogroup := $(PROG_DIR)/add_chain.S
