@@ -921,25 +921,31 @@ the six issue ports, RF stage) and ``wh_commit_if.sink`` (ROB head, retired
 slots).
 
 Input registers. Every cycle ``wh_pmu`` registers every ``wh_perf_if`` record,
-the counting privilege ``csr.count_priv`` (the privilege, M in debug mode), the
-kill, the issue ports' valid bits and ROB indices, the ROB head index and the
+the counting privilege ``csr.count_priv`` (the privilege, M in debug mode),
+``csr.stop_count``, the kill, the issue ports' valid bits and ROB indices, the ROB head index and the
 retire count. Events of cycle e are therefore counted at the end of e+1 (e+2
 for the units that register their records, which all do except the front
 end's fetch bubble, I-cache and BTB fields and the LSU's ordering-violation
-field). The privilege is registered with the records, so an event is
-filtered by the privilege of the cycle after it; see the registers chapter for
-why that is the privilege of the retiring instruction.
+field). The privilege and ``stop_count`` are registered with the records, so
+an event is filtered by the state of the cycle after it; see the registers
+chapter for why that is the state the retiring instruction executed in (a
+``dret`` retires in debug mode and is not counted with ``dcsr.stopcount`` set;
+an instruction stepped out of debug mode is counted, also when its step entry
+follows it in its commit cycle).
 
 Counters (``wh_pmu_counter``, 64 bits): ``mcycle`` adds 1 a cycle;
 ``minstret`` adds ``insn_committed``; ``mhpmcounter3..10`` add the count of
 the event their ``mhpmevent`` selects. A counter does not count while its
-``mcountinhibit`` bit is set or while ``stop_count`` is high; an
-``mhpmcounter`` also not while the registered privilege is M with MINH, S
-with SINH or U with UINH. A CSR write sets the value and wins over the
-increment of that cycle. After a write to ``minstret`` the next nonzero
-retire count is reduced by one: the writing instruction is serializing and
-retires alone after the write, so that count is its own retirement, which the
-registers chapter says is not counted. Each counter adds a 16-bit count to a
+``mcountinhibit`` bit is set or while ``stop_count`` is high (``mcycle``: the
+live value; ``minstret`` and the ``mhpmcounter``\ s: the value registered with
+the records); an ``mhpmcounter`` also not while the registered privilege is M
+with MINH, S with SINH or U with UINH. A CSR write sets the value and wins
+over the increment of that cycle. After a write to ``minstret``, or to an
+``mhpmcounter`` selecting event 2 or 81 (retired instructions, retiring
+slots), that counter's next nonzero retire count is reduced by one: the
+writing instruction is serializing and retires alone after the write, so that
+count is its own retirement, which the registers chapter says is not
+counted. Each counter adds a 16-bit count to a
 64-bit value: the low 16 bits are added, and the carry selects between the
 upper 48 bits and the upper bits plus one, which is formed from the register
 in parallel. The counter flags an overflow when that carry leaves bit 63
