@@ -1806,7 +1806,7 @@ Performance monitor and trace
        not compared: ``misaligned``, whose misaligned accesses QEMU completes
        and the core traps on (both allowed by the architecture); its tests run
        without the QEMU comparison (ISA-11)
-   * - PM-06
+   * - PM-11
      - Software interface: the register header and the performance-monitor
        driver of ``sw/`` (program, start, stop and read events with mode
        inhibits, CPI stack from events 80 to 85, ``mwhbuserr`` decode)
