@@ -1577,8 +1577,12 @@ the slave, directed and at random (BI-10).
        and walker errors), ``mmu_vision_host`` (PTE bus errors), ``lsu``
        (bus-error pages for loads, AMOs and I/O), ``biu``,
        ``top_vision_host_random_axi_errors`` (precise access faults on loads
-       and uncached accesses). The top-level program ``top:bus_errors`` is
-       planned.
+       and uncached accesses),
+       ``top_<config>_icache_refill_err`` (the AXI agent fails the first
+       instruction read of a line: the fetch that waited on it takes the
+       access fault; the next fetch of the line, with no other I-cache miss
+       between, reads it again and runs). The top-level program
+       ``top:bus_errors`` is planned.
      - passing (both configurations); no test (``top:bus_errors``)
    * - BI-04
      - Imprecise errors: write-back and committed-store refill recorded in

@@ -230,6 +230,18 @@ region from the sparse memory and the I/O region from the devices.
   outside the devices below answers DECERR. All these ranges are also
   declared to the reference model as access-fault regions, so the model
   expects the access faults the core must raise.
+* **Transient fetch error** (``wh_tb_axi_fetch_error``, ``+axi_fetch_err_*``):
+  the n-th instruction read (``ARPROT`` bit 2 set: I-cache refills, next-line
+  prefetches and uncached fetches) that covers one 64-byte line, named by address
+  or by a symbol of the program's ELF, gets SLVERR or DECERR on every beat; every
+  other read of the line is served normally, and data reads are not counted.
+  When that read's address is accepted, the reference model gets a one-time
+  access fault on the line (``add_access_fault_once()``): its next access there
+  faults, which is the fetch the read was made for as long as the program makes
+  no other access of the line between them and no prefetch or wrong-path fetch
+  makes the failing read. At the end of the test the failing read must have
+  happened and at least ``+axi_fetch_err_reads_after`` instruction reads of the
+  line must have followed it.
 * **Protocol checks** against the Integration chapter, section AXI4 usage
   (each fails the test): a read or write ID reused while outstanding, a line
   read that is not WRAP or another burst that is not INCR, a 4-beat burst that

@@ -12,7 +12,9 @@
 //   of read beats of different IDs (mem_interleave).
 // - Errors: a transaction that touches an error region gets its SLVERR/DECERR on
 //   every beat (reads) or its B response (writes); a failed write changes nothing.
-//   Unmapped I/O addresses answer DECERR.
+//   Unmapped I/O addresses answer DECERR. A transient fetch error (wh_tb_axi_fetch_error,
+//   +axi_fetch_err_*): the n-th instruction read of one line fails, every other read of it
+//   is served.
 // - Protocol checks against the integration chapter's AXI usage (fail the test): read
 //   or write ID reused while outstanding, burst not INCR, a line transfer that is not
 //   4 beats of 16 bytes aligned to 64 bytes in cacheable memory, a single beat not
@@ -49,6 +51,7 @@ class wh_tb_axi_slave;
   wh_tb_axi_attr       attr;  // attribute checks (set by the environment)
   wh_tb_axi_violation  viol;  // violations to inject (set by the environment)
   wh_tb_axi_rewrite    rewrite;  // another master's PTE write (null: none)
+  wh_tb_axi_fetch_error fetch_err;  // a transient error of one line's fetches (null: none)
 
   protected wh_tb_axi_txn reads[$];    // outstanding reads, AR order
   protected wh_tb_axi_txn aw_wait[$];  // writes waiting for data, AW order
@@ -280,6 +283,7 @@ class wh_tb_axi_slave;
     if (t.lock) check_exclusive(t);
     if (attr != null) attr.check(t);
     t.resp = resp_of(t);
+    if (fetch_err != null) fetch_err.accept(t, clk.core);
     if (t.resp != 2'b00) n_err_reads++;
     else if (t.lock && excl_enabled) t.resp = RESP_EXOKAY;
     if (t.lock) begin

@@ -17,6 +17,8 @@
 //   +bp_ar= +bp_aw= +bp_w=<pct> [0]  chance that ARREADY/AWREADY/WREADY is low a cycle
 //   +gap_r= +gap_b=<pct> [0]  chance that no R/B beat is offered in a cycle it could be
 //   +err_region<k>=<base>:<size>:<slverr|decerr>  (k = 0..7, hex base and size)
+//   +axi_fetch_err_*        a transient error of one line's instruction reads, read by
+//                           the AXI agent's hook itself (wh_tb_axi_fetch_error)
 //   +max_cycles=<n> [20000000]  core cycles of the whole test
 //   +stall_cycles=<n> [20000]   core cycles without a retirement before the test fails
 //   +seed=<n> [1]           seed of the random stimulus (generator, agents)

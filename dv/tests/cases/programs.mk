@@ -63,8 +63,10 @@ PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
 # chapter does, and the bench compares the core's counter values, not QEMU's.
 # sw_pmu: computes on counter values (the driver's CPI stack), which differ between QEMU and
 # the core, so its commit log cannot match QEMU's.
+# icache_refill_err: needs a bus error on the first fetch of a line (the bench's AXI
+# agent), which QEMU cannot inject, and checks the core's I-cache miss count (event 28).
 PROG_BENCH_ONLY := add_chain_nogroup sscofpmf triggers corner_irq_between_pair \
-  triggers_chain dcache_secondary pmu_events sw_pmu $(PROG_FP_BENCH_ONLY)
+  triggers_chain dcache_secondary pmu_events sw_pmu icache_refill_err $(PROG_FP_BENCH_ONLY)
 
 # Source and extra flags of a program whose source is not <name>.c or <name>.S.
 PROG_SRC_add_chain_nogroup := $(PROG_DIR)/add_chain.S
