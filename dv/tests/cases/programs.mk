@@ -69,9 +69,11 @@ PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
 # Unprivileged ISA that the program checks, so the program fails there.
 # pmu_debug_count: its halt requests and single steps come from the bench's debug agent,
 # which QEMU does not have.
+# icache_refill_err: needs a bus error on the first fetch of a line (the bench's AXI
+# agent), which QEMU cannot inject, and checks the core's I-cache miss count (event 28).
 PROG_BENCH_ONLY := add_chain_nogroup sscofpmf triggers corner_irq_between_pair \
   triggers_chain dcache_secondary pmu_events sw_pmu stset_off pmu_counter_write \
-  pmu_debug_count $(PROG_FP_BENCH_ONLY)
+  pmu_debug_count icache_refill_err $(PROG_FP_BENCH_ONLY)
 
 # Source and extra flags of a program whose source is not <name>.c or <name>.S.
 PROG_SRC_add_chain_nogroup := $(PROG_DIR)/add_chain.S
