@@ -271,6 +271,17 @@ region from the sparse memory and the I/O region from the devices.
   and as access-fault regions to the model). The random test's trap handler
   reads and clears ``mwhbuserr``; every kind must have been injected and
   reported, and every report must name an injected kind and ID.
+* **Transient read error** (``wh_tb_axi_read_error``, ``+axi_read_err_*``): the
+  n-th data read (``ARPROT`` bit 2 clear, so that an I-cache prefetch cannot take
+  it) that covers one 64-byte line, named by address or by a symbol of the
+  program's ELF, gets SLVERR or DECERR on every beat, and if asked its RLAST
+  early, late or on no beat (``mwhbuserr`` causes 3 and 4); every other access of
+  the line is served normally. When that read's address is accepted, the
+  reference model gets a one-time access fault on the line: its next access
+  there faults, which is the access the read was made for as long as the program
+  makes no other access of the line between them. At the end of the test the
+  failing read must have happened and at least ``+axi_read_err_reads_after``
+  data reads of the line must have followed it.
 * **Reset**: all transactions are dropped while ``sys_rst_n`` is low; ready
   and valid outputs are low.
 

@@ -312,7 +312,11 @@ never for fetch). The hardware A/D update sets A on every access and A and D
 on a store or AMO, by writing the PTE before the access. A physical address at
 or above 2^40, a PTE in the I/O region, and the access-fault regions that the
 bench declares (``add_access_fault_region()``, for the AXI agent's error
-injection) raise the access fault of the access that needed it. A 32-bit
+injection) raise the access fault of the access that needed it. A one-time
+fault region (``add_access_fault_once()``, for a transient read error the AXI
+agent has just injected) does so for the first access that reaches it and is
+then gone; a fetch translation without A/D update (the quiet lookups for a
+record's instruction bits and the ebreak check) does not use it up. A 32-bit
 instruction that straddles a page is translated twice; a fault on its second
 half has ``tval`` = pc + 2.
 

@@ -58,6 +58,12 @@ class wh_model;
     hart.mmu.add_access_fault_region(base, size);
   endfunction
 
+  // The next access of a physical range answers with a bus error, once (a transient
+  // error the AXI agent has just injected on a read of that range).
+  function void add_access_fault_once(bit [63:0] base, bit [63:0] size);
+    hart.mmu.add_access_fault_once(base, size);
+  endfunction
+
   // Direct memory access for the bench (initial images, the debug module's code in
   // the I/O region, checks at the end of a test). Not a program access: no
   // translation, no finisher, no reservation effect.

@@ -6,7 +6,9 @@
 // write of the PTE before the access. The model has no TLB: every access walks
 // the current page table, which matches a core only while software follows the
 // sfence.vma rules. Physical addresses at or above 2^pa_bits, PTEs in the I/O
-// region and the access-fault regions given by the bench raise access faults.
+// region and the access-fault regions given by the bench raise access faults; a
+// one-time fault region (a transient bus error) faults the first access that reaches it
+// and is then gone (a quiet lookup, a fetch translation without A/D update, leaves it).
 class wh_model_mmu;
   localparam int PTE_V = 0;
   localparam int PTE_R = 1;
@@ -21,6 +23,8 @@ class wh_model_mmu;
   int unsigned pa_bits = 40;
   protected bit [63:0] fault_base[$];
   protected bit [63:0] fault_limit[$];
+  protected bit [63:0] once_base[$];
+  protected bit [63:0] once_limit[$];
 
   function new(wh_model_mem mem_i, wh_model_csr csr_i);
     mem = mem_i;
@@ -33,19 +37,37 @@ class wh_model_mmu;
     fault_limit.push_back(base + size);
   endfunction
 
+  // The next access of physical range [base, base + size) answers with a bus error once.
+  function void add_access_fault_once(bit [63:0] base, bit [63:0] size);
+    once_base.push_back(base);
+    once_limit.push_back(base + size);
+  endfunction
+
   function void clear_access_fault_regions();
     fault_base.delete();
     fault_limit.delete();
+    once_base.delete();
+    once_limit.delete();
   endfunction
 
   static function bit is_io(bit [63:0] pa);
     return pa < IO_REGION_LIMIT;
   endfunction
 
-  // True when an access to physical address pa is refused with an access fault.
-  function bit pa_fault(bit [63:0] pa);
+  // True when an access to physical address pa is refused with an access fault. A
+  // one-time fault region that answers is used up unless consume is 0 (a quiet lookup).
+  function bit pa_fault(bit [63:0] pa, bit consume = 1'b1);
     if (pa_bits < 64 && (pa >> pa_bits) != 64'd0) return 1'b1;
     foreach (fault_base[i]) if (pa >= fault_base[i] && pa < fault_limit[i]) return 1'b1;
+    foreach (once_base[i]) begin
+      if (pa >= once_base[i] && pa < once_limit[i]) begin
+        if (consume) begin
+          once_base.delete(i);
+          once_limit.delete(i);
+        end
+        return 1'b1;
+      end
+    end
     return 1'b0;
   endfunction
 
@@ -78,11 +100,15 @@ class wh_model_mmu;
     bit [8:0]  vpn[3];
     int        level;
     bit        leaf;
+    bit        consume;
+    // A fetch translation without A/D update is a quiet lookup (instruction bits of a
+    // record, ebreak check): it does not use up a one-time fault
+    consume = update_ad || acc != ACC_FETCH;
     eff = (acc == ACC_FETCH) ? csr.priv : csr.data_priv();
     pa = va;
     cause = '0;
     if (eff == PRV_M || csr.satp[63:60] == 4'd0) begin
-      if (pa_fault(pa)) begin
+      if (pa_fault(pa, consume)) begin
         cause = access_fault_cause(acc);
         return 1'b1;
       end
@@ -103,7 +129,7 @@ class wh_model_mmu;
     pte_addr = '0;
     while (!leaf) begin
       pte_addr = a + {52'd0, vpn[level], 3'b000};
-      if (pa_fault(pte_addr) || is_io(pte_addr)) begin
+      if (is_io(pte_addr) || pa_fault(pte_addr, consume)) begin
         cause = access_fault_cause(acc);
         return 1'b1;
       end
@@ -142,7 +168,7 @@ class wh_model_mmu;
       1: pa = {8'd0, pte[53:19], va[20:0]};
       default: pa = {8'd0, pte[53:10], va[11:0]};
     endcase
-    if (pa_fault(pa)) begin
+    if (pa_fault(pa, consume)) begin
       cause = access_fault_cause(acc);
       return 1'b1;
     end

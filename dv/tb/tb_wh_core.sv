@@ -325,6 +325,9 @@ module tb_wh_core #(
     else t.run();
     env.report();
     u_events.report();
+    // The AXI agent's transient read error: it happened, and the line was read again
+    if (!env.status.failed && env.slave.read_err != null && env.slave.read_err.check() != "")
+      env.status.fail(env.slave.read_err.check());
     // Top-down identity and the restart counters against the bench's measurement
     if (!env.status.failed && u_events.check() != "") env.status.fail(u_events.check());
     // Counter rounds of the program against the bench's figures of each event

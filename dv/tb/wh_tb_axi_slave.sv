@@ -33,6 +33,8 @@
 // - Protocol violations on purpose (wh_tb_axi_violation, +axi_violations): extra R
 //   beats and B responses for IDs with nothing outstanding, an extra B before a write's
 //   data, and RLAST early or missing on the line reads of violation regions.
+// - A transient read error (wh_tb_axi_read_error, +axi_read_err_*): the n-th data read of
+//   one line fails (with its RLAST broken if asked), every other access of it is served.
 typedef class wh_tb_axi_attr;
 
 class wh_tb_axi_slave;
@@ -49,6 +51,7 @@ class wh_tb_axi_slave;
   wh_tb_axi_attr       attr;  // attribute checks (set by the environment)
   wh_tb_axi_violation  viol;  // violations to inject (set by the environment)
   wh_tb_axi_rewrite    rewrite;  // another master's PTE write (null: none)
+  wh_tb_axi_read_error read_err;  // a transient read error of one line (null: none)
 
   protected wh_tb_axi_txn reads[$];    // outstanding reads, AR order
   protected wh_tb_axi_txn aw_wait[$];  // writes waiting for data, AW order
@@ -280,6 +283,7 @@ class wh_tb_axi_slave;
     if (t.lock) check_exclusive(t);
     if (attr != null) attr.check(t);
     t.resp = resp_of(t);
+    if (read_err != null) read_err.accept(t, clk.core);
     if (t.resp != 2'b00) n_err_reads++;
     else if (t.lock && excl_enabled) t.resp = RESP_EXOKAY;
     if (t.lock) begin

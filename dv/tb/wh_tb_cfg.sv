@@ -39,6 +39,8 @@
 //                           debug-mode triggers on the program's dbg_* symbols
 //                           (debug_triggers; wh_tb_test_program)
 //   +require_cover=<a,b,..>  cover points (wh_tb_cover_pkg) the test must hit, or fail
+// Read by the AXI agent's hooks themselves: +axi_rewrite_* (wh_tb_axi_rewrite), another
+// master's PTE write; +axi_read_err_* (wh_tb_axi_read_error), a transient read error.
 class wh_tb_cfg;
   int unsigned     config_id;
   int unsigned     commit_w;

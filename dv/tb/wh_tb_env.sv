@@ -7,7 +7,8 @@
 //   every record until the finisher store retires or a check fails.
 // The reference model is created afresh for each program (fresh_model()), with the
 // bench's memory map: unmapped I/O ranges and the error regions are access-fault
-// regions, and the debug ROM is in its memory.
+// regions, and the debug ROM is in its memory; the AXI agent's transient read error
+// (wh_tb_axi_read_error) gives the current model a one-time access fault when it strikes.
 class wh_tb_env;
   localparam bit [63:0] BOOT_ADDR = 64'h8000_0000;
 
@@ -54,6 +55,7 @@ class wh_tb_env;
     io = new(mem);
     slave = new(axi_vif, cfg, mem, io, status, clk);
     slave.rewrite = wh_tb_axi_rewrite::from_plusargs(this, mem, status);
+    slave.read_err = wh_tb_axi_read_error::from_plusargs(this);
     mtime = new(mtime_vif, io);
     irq = new(irq_vif, io, cfg.seed);
     debug = new(debug_vif, io, status, cfg.seed);
@@ -253,6 +255,7 @@ class wh_tb_env;
     slave.report();
     slave.attr.report();
     slave.viol.report();
+    if (slave.read_err != null) slave.read_err.report();
     irq.report();
     if (debug.n_halts > 0) $display("tb: halt requests honoured: %0d", debug.n_halts);
     cov.report();

@@ -16,6 +16,7 @@ package wh_tb_pkg;
   `include "wh_tb_axi_txn.sv"
   `include "wh_tb_axi_violation.sv"
   `include "wh_tb_axi_rewrite.sv"
+  `include "wh_tb_axi_read_error.sv"
   `include "wh_tb_axi_slave.sv"
   `include "wh_tb_axi_master.sv"
   `include "wh_tb_mtime_agent.sv"

@@ -7,7 +7,8 @@
 // debug-mode triggers (debug-mode entry action) on the program's symbols dbg_exec_tgt
 // (execute), dbg_data (load by dbg_load) and dbg_data + 8 (store by dbg_store), expecting
 // dcsr.cause 5, then 2 with dpc at each of the three; every scripted entry must have
-// happened by the end.
+// happened by the end. A transient read error of the AXI agent (wh_tb_axi_read_error) may
+// name its line by a symbol of the program's ELF.
 class wh_tb_test_program extends wh_tb_test_base;
   function new(wh_tb_env env);
     super.new(env);
@@ -55,6 +56,14 @@ class wh_tb_test_program extends wh_tb_test_base;
     end
     $display("tb: program %s", cfg.hex);
     if (!env.load_hex(cfg.hex)) return;
+    // A transient read error named by a symbol of the program (+axi_read_err_sym)
+    if (env.slave.read_err != null) begin
+      err = env.slave.read_err.locate(cfg.elf);
+      if (err != "") begin
+        fail(err);
+        return;
+      end
+    end
     if (cfg.debug_script) begin
       err = debug_script();
       if (err != "") begin
