@@ -120,9 +120,12 @@ Naming
   the commit log of the ISA simulator. The simulator is QEMU, which stands in
   for Spike because Spike is not packaged for the build machines
   (``dv/tests/cases/README.rst``). Every ``top_*_<program>`` test does this
-  comparison, except ``add_chain_nogroup`` and ``fp_pair_chain_nogroup``, which use a
-  CSR that QEMU does not have. FP destination writes are compared too (see `F and D in
-  the core`_).
+  comparison, except the programs that run with ``+no_qemu=1`` (those run on the
+  core only, ``PROG_BENCH_ONLY`` of ``dv/tests/cases/programs.mk``: for example
+  ``add_chain_nogroup`` and ``fp_pair_chain_nogroup``, which use a CSR that QEMU does
+  not have, and ``dcache_refill_err`` and ``mmu_walk_err``, which need a bus error that
+  QEMU cannot inject; and ``mmu_pte_rewrite``, whose other bus master QEMU does not
+  have). FP destination writes are compared too (see `F and D in the core`_).
 
 Common cells
 ------------
@@ -1577,9 +1580,31 @@ the slave, directed and at random (BI-10).
        and walker errors), ``mmu_vision_host`` (PTE bus errors), ``lsu``
        (bus-error pages for loads, AMOs and I/O), ``biu``,
        ``top_vision_host_random_axi_errors`` (precise access faults on loads
-       and uncached accesses). The top-level program ``top:bus_errors`` is
-       planned.
-     - passing (both configurations); no test (``top:bus_errors``)
+       and uncached accesses). A failed line is not allocated (integration
+       chapter, "Errors"); the AXI agent's transient read error fails one read
+       of a line, tells the reference model the one access fault it causes, and
+       requires a read of the line after it:
+
+       - ``top_vision_host_dcache_refill_err``: M-mode, the first refill of a
+         line answered SLVERR on every beat; the load faults (cause 5, mtval
+         the address) and is skipped; about 3,000 cycles later another word of
+         the line misses, is read again and loads the image's value.
+       - ``top_vision_host_dcache_refill_err_rlast_early``: the same with
+         RLAST on the second beat of the failing refill (``mwhbuserr`` cause 3).
+       - ``top_vision_host_dcache_refill_err_rlast_none``: the same with no
+         RLAST at all (cause 4).
+       - ``top_vision_host_mmu_walk_err``: S-mode, Sv39, a walk whose PTE read
+         is answered SLVERR faults the load (cause 5, mtval the virtual
+         address); after ``sfence.vma`` the next walk reads the PTE line again
+         and loads of two pages whose PTEs share it succeed.
+
+       The top-level program ``top:bus_errors`` (fetch, uncached and LR/SC/AMO
+       errors) is planned.
+     - passing (both configurations; the four tests above from their own run
+       of ``make test TESTS=...``, not from the run of the last update; on the
+       design whose error record lasted until its MSHR was allocated again they
+       fail: the later load takes the access fault without a bus read); no test
+       (``top:bus_errors``)
    * - BI-04
      - Imprecise errors: write-back and committed-store refill recorded in
        ``mwhbuserr``, interrupt 16, overflow, clear

@@ -308,7 +308,8 @@ first, the lowest pending early-restart pulse otherwise. A load replayed from
 the cycle after an early-restart pulse hits the line buffer if its beat has
 arrived, and otherwise misses on ``m`` again and waits for the next pulse; a
 load replayed from the cycle after the final pulse hits (or, after an error,
-gets ``resp_err`` until MSHR ``m`` is allocated again). ``resp_miss`` for
+gets ``resp_err`` from the error record, which lasts until the end of its hold:
+`MSHRs`_, "Errors"). ``resp_miss`` for
 ``m`` and ``refill_valid`` for ``m`` are never in the same cycle. The
 auxiliary engine waits for the final pulse only (the wake-up of an auxiliary
 access is ``refill_valid`` of the MSHR sequencer, not the LSU's).
@@ -361,7 +362,8 @@ mask of write-back-buffer entries it waits for.
    * - State
      - Meaning
    * - ``M_IDLE``
-     - Free. Its line address and ``err_valid`` form the error record.
+     - Free. Its line address and ``err_valid`` form the error record, from
+       ``M_NOTIFY`` to the end of the hold (``ERR_HOLD_CYCLES``).
    * - ``M_WAIT_WB``
      - Allocated; a write-back-buffer entry holds the same line: waits for
        every such entry's write response.
@@ -392,11 +394,11 @@ mask of write-back-buffer entries it waits for.
        error record is set. Next: ``M_IDLE``.
 
 Allocation: two ports a cycle, the store pipeline's ST1 (priority) and P4.
-ST1 takes the lowest free MSHR without an error record, else the lowest free
-one; P4 takes the same choice among the rest. A line that ST1 allocates in the
+ST1 takes the lowest free MSHR; P4 takes the lowest of the rest. An MSHR whose
+error record lasts is not free (it is held). A line that ST1 allocates in the
 same cycle in which P4 misses on it counts as held for P4. Allocation clears
-the MSHR's error record and its ``st_mask``, and records the write-back
-entries of the same line (not those freed in that cycle).
+the MSHR's ``st_mask`` and records the write-back entries of the same line (not
+those freed in that cycle).
 
 Store merge: a store that misses in ST1 writes its bytes into the line buffer
 of the MSHR that holds the line (``M_WAIT_WB`` to ``M_INSTALL``), or of the
@@ -404,13 +406,19 @@ one it allocates, and sets their ``st_mask`` bits. Store bytes always win over
 refill beats, also in the same cycle. The install writes the line dirty when
 ``st_mask`` is not zero.
 
-Errors: a refill with an error is not installed. Loads that wait on it are
-woken by ``refill_valid`` and get ``resp_err`` (the record matches) until
-that MSHR is allocated again. For ``ERR_HOLD_CYCLES`` = 16 cycles after its
-notification the MSHR is not free for any allocation, so that the loads it
-woke find the record on their replay even when other misses keep every MSHR
-busy (without the hold, such a load could lose the record to another miss on
-every attempt). If store bytes were merged (``st_mask`` not
+Errors: a refill with an error is not installed. The loads that wait on it
+are woken by ``refill_valid`` and get ``resp_err`` on their replay: the
+MSHR's error record (its line and ``err_valid``), set in ``M_NOTIFY``, matches
+their lookup. The record lasts for the MSHR's hold, ``ERR_HOLD_CYCLES`` = 16
+cycles after its notification, during which the MSHR is not free for any
+allocation, so that the loads it woke find the record even when other misses
+keep every MSHR busy (without the hold, such a load could lose the record to
+another miss on every attempt). A lookup of the line within the hold by an
+access that did not wait on the refill (a load, a walker read or an auxiliary
+access at P4 after the notification) also gets ``resp_err``, as it would have had it merged
+into the MSHR before the error. The record ends with the last cycle of the
+hold; from then on every access of the line misses and refills it, so a failed
+line leaves nothing behind. If store bytes were merged (``st_mask`` not
 zero), they are lost: ``bus_err_valid`` pulses with ``bus_err_refill`` = 1
 and the line (``mwhbuserr`` CAUSE 1), in the cycle of ``refill_valid``.
 A load served from the line buffer before a later beat of the same refill

@@ -36,9 +36,14 @@ Files
        per-component random sequences (splitmix64, seeded from ``+seed``);
        clock edge counters.
    * - ``wh_tb_mem.sv``, ``wh_tb_io.sv``, ``wh_tb_err_region.sv``,
-       ``wh_tb_axi_txn.sv``, ``wh_tb_axi_slave.sv``
+       ``wh_tb_axi_txn.sv``, ``wh_tb_axi_slave.sv``, ``wh_tb_axi_attr.sv``,
+       ``wh_tb_axi_violation.sv``, ``wh_tb_axi_rewrite.sv``,
+       ``wh_tb_axi_read_error.sv``
      - Sparse memory with its own loader of ``objcopy -O verilog`` images;
-       the I/O devices; error regions; the AXI slave memory agent.
+       the I/O devices; error regions; the AXI slave memory agent and its
+       hooks: attribute checks, protocol violations on purpose, another
+       master's PTE write, a transient read error of one line (`Memory
+       agent`_).
    * - ``wh_tb_irq_agent.sv``, ``wh_tb_debug_agent.sv``,
        ``wh_tb_mtime_agent.sv``
      - Interrupt, debug and timer agents.

@@ -63,14 +63,24 @@ PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
 # chapter does, and the bench compares the core's counter values, not QEMU's.
 # sw_pmu: computes on counter values (the driver's CPI stack), which differ between QEMU and
 # the core, so its commit log cannot match QEMU's.
+# dcache_refill_err (and its variants with RLAST broken) and mmu_walk_err: the bench's AXI
+# agent answers one read with an error (+axi_read_err_*), which QEMU cannot do; there the
+# loads would not fault.
+PROG_BUS_ERR_NAMES := dcache_refill_err dcache_refill_err_rlast_early \
+  dcache_refill_err_rlast_none mmu_walk_err
 PROG_BENCH_ONLY := add_chain_nogroup sscofpmf triggers corner_irq_between_pair \
-  triggers_chain dcache_secondary pmu_events sw_pmu $(PROG_FP_BENCH_ONLY)
+  triggers_chain dcache_secondary pmu_events sw_pmu $(PROG_FP_BENCH_ONLY) \
+  $(PROG_BUS_ERR_NAMES)
 
 # Source and extra flags of a program whose source is not <name>.c or <name>.S.
 PROG_SRC_add_chain_nogroup := $(PROG_DIR)/add_chain.S
 PROG_DEFS_add_chain_nogroup := -DWH_GROUPING_OFF
 PROG_SRC_fp_pair_chain_nogroup := $(PROG_DIR)/fp_pair_chain.S
 PROG_DEFS_fp_pair_chain_nogroup := -DWH_GROUPING_OFF
+PROG_SRC_dcache_refill_err_rlast_early := $(PROG_DIR)/dcache_refill_err.S
+PROG_DEFS_dcache_refill_err_rlast_early := -DWH_BUSERR_CAUSE=3
+PROG_SRC_dcache_refill_err_rlast_none := $(PROG_DIR)/dcache_refill_err.S
+PROG_DEFS_dcache_refill_err_rlast_none := -DWH_BUSERR_CAUSE=4
 
 $(foreach p,$(PROG_FP_NAMES) $(PROG_FP_BENCH_ONLY),$(eval PROG_DEFS_$(p) += -DWH_FP))
 
