@@ -7,7 +7,8 @@
 //   every record until the finisher store retires or a check fails.
 // The reference model is created afresh for each program (fresh_model()), with the
 // bench's memory map: unmapped I/O ranges and the error regions are access-fault
-// regions, and the debug ROM is in its memory.
+// regions, and the debug ROM is in its memory; the AXI agent's transient read error
+// (wh_tb_axi_read_error) gives the current model a one-time access fault when it strikes.
 class wh_tb_env;
   localparam bit [63:0] BOOT_ADDR = 64'h8000_0000;
 
@@ -55,6 +56,7 @@ class wh_tb_env;
     slave = new(axi_vif, cfg, mem, io, status, clk);
     slave.rewrite = wh_tb_axi_rewrite::from_plusargs(this, mem, status);
     slave.fetch_err = wh_tb_axi_fetch_error::from_plusargs(this);
+    slave.read_err = wh_tb_axi_read_error::from_plusargs(this);
     mtime = new(mtime_vif, io);
     irq = new(irq_vif, io, cfg.seed);
     debug = new(debug_vif, io, status, cfg.seed);
@@ -255,6 +257,7 @@ class wh_tb_env;
     slave.attr.report();
     slave.viol.report();
     if (slave.fetch_err != null) slave.fetch_err.report();
+    if (slave.read_err != null) slave.read_err.report();
     irq.report();
     if (debug.n_halts > 0) $display("tb: halt requests honoured: %0d", debug.n_halts);
     cov.report();

@@ -7,7 +7,8 @@
 // debug-mode triggers (debug-mode entry action) on the program's symbols dbg_exec_tgt
 // (execute), dbg_data (load by dbg_load) and dbg_data + 8 (store by dbg_store), expecting
 // dcsr.cause 5, then 2 with dpc at each of the three; every scripted entry must have
-// happened by the end. The AXI agent's transient fetch error (wh_tb_axi_fetch_error) may
+// happened by the end. The AXI agent's transient fetch error (wh_tb_axi_fetch_error) and
+// transient read error (wh_tb_axi_read_error) may each
 // name its line by a symbol of the program's ELF.
 class wh_tb_test_program extends wh_tb_test_base;
   function new(wh_tb_env env);
@@ -59,6 +60,14 @@ class wh_tb_test_program extends wh_tb_test_base;
     // A transient fetch error named by a symbol of the program (+axi_fetch_err_sym)
     if (env.slave.fetch_err != null) begin
       err = env.slave.fetch_err.locate(cfg.elf);
+      if (err != "") begin
+        fail(err);
+        return;
+      end
+    end
+    // A transient read error named by a symbol of the program (+axi_read_err_sym)
+    if (env.slave.read_err != null) begin
+      err = env.slave.read_err.locate(cfg.elf);
       if (err != "") begin
         fail(err);
         return;

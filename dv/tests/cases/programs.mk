@@ -71,15 +71,24 @@ PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
 # which QEMU does not have.
 # icache_refill_err: needs a bus error on the first fetch of a line (the bench's AXI
 # agent), which QEMU cannot inject, and checks the core's I-cache miss count (event 28).
+# dcache_refill_err (and its variants with RLAST broken) and mmu_walk_err: the bench's AXI
+# agent answers one read with an error (+axi_read_err_*), which QEMU cannot do; there the
+# loads would not fault.
+PROG_BUS_ERR_NAMES := dcache_refill_err dcache_refill_err_rlast_early \
+  dcache_refill_err_rlast_none mmu_walk_err
 PROG_BENCH_ONLY := add_chain_nogroup sscofpmf triggers corner_irq_between_pair \
   triggers_chain dcache_secondary pmu_events sw_pmu stset_off pmu_counter_write \
-  pmu_debug_count icache_refill_err $(PROG_FP_BENCH_ONLY)
+  pmu_debug_count icache_refill_err $(PROG_FP_BENCH_ONLY) $(PROG_BUS_ERR_NAMES)
 
 # Source and extra flags of a program whose source is not <name>.c or <name>.S.
 PROG_SRC_add_chain_nogroup := $(PROG_DIR)/add_chain.S
 PROG_DEFS_add_chain_nogroup := -DWH_GROUPING_OFF
 PROG_SRC_fp_pair_chain_nogroup := $(PROG_DIR)/fp_pair_chain.S
 PROG_DEFS_fp_pair_chain_nogroup := -DWH_GROUPING_OFF
+PROG_SRC_dcache_refill_err_rlast_early := $(PROG_DIR)/dcache_refill_err.S
+PROG_DEFS_dcache_refill_err_rlast_early := -DWH_BUSERR_CAUSE=3
+PROG_SRC_dcache_refill_err_rlast_none := $(PROG_DIR)/dcache_refill_err.S
+PROG_DEFS_dcache_refill_err_rlast_none := -DWH_BUSERR_CAUSE=4
 
 $(foreach p,$(PROG_FP_NAMES) $(PROG_FP_BENCH_ONLY),$(eval PROG_DEFS_$(p) += -DWH_FP))
 
