@@ -1702,7 +1702,10 @@ the slave, directed and at random (BI-10).
        reissued 1,089 to 2,049 and 1,047 to 2,048 cycles after; at the top
        level 2 silent reads and 11 silent write-backs); on the RTL before the
        rule ``biu_viol`` and ``biu_viol_async`` fail (a read ID kept for good).
-       ``top_vision_host_axi_violations`` not run with the silent forms.
+       ``top_vision_host_axi_violations`` (seed 6) fails its own stimulus
+       check: the AXI agent injects no silent early write response in that
+       stream (known failures); ``top_vision_host_axi_violations_s7`` (seed 7)
+       injects both silent forms and passes.
    * - BI-09
      - Critical-beat-first line refills (WRAP) with early restart
      - ``biu`` (wrapping order checked per beat), ``icache_vision_host``
