@@ -92,6 +92,11 @@ Design
 * **A store to a page with D clear waits for the ROB head before its walk.**
   Reason: stores proven free of older branches and exceptions earlier are not
   used; a walk whose compare-and-set fails restarts from the root.
+* **An access of a failed D-cache line within 16 cycles of the failure gets
+  its error.** Reason: the MSHR's error record answers every lookup of its
+  line during its hold (``ERR_HOLD_CYCLES``), as for an access merged into the
+  failed refill; it does not tell the woken accesses from new ones (D-cache
+  chapter, "Errors").
 * **D-cache forward progress rests on an argument.** Reason: no MSHR is
   reserved for a miss that keeps losing the race for a freed one; the finite,
   in-order load queue bounds it in the core (not a test).
@@ -181,6 +186,14 @@ Verification
   ``make test`` builds without ``--coverage-user``.
 * **Coverage counts line and branch points of procedural blocks only.**
   Reason: Verilator counts no continuous assignment or conditional operator.
+* **Bound checkers can fire before the first reset.** Reason: they are
+  disabled by the unit's synchronized reset, which the random initial state
+  may start released (``wh_flop_array_chk`` ``a_wr_exclusive`` at 1,250 ps of
+  every top-level test with ``+verilator+seed+2``); CI runs the runner's fixed
+  seed, with which no checker fires.
+* **A run with a raised assertion error limit can end in ``TEST PASSED``.**
+  Reason: the bench's verdict does not count assertion errors; under the
+  default limit the first one stops the run and the test fails.
 * **A livelock in a directed program's handlers ends at the wall-clock
   guard.** Reason: those handlers are not declared to the watchdog's livelock
   check.
