@@ -1584,9 +1584,13 @@ the slave, directed and at random (BI-10).
      - Imprecise errors: write-back and committed-store refill recorded in
        ``mwhbuserr``, interrupt 16, overflow, clear
      - ``dcache_vision_host`` (failing write-backs and refills reported on
-       ``bus_err``), ``csr`` (the bus-error record). The top-level program
-       ``top:bus_errors_imprecise`` is planned.
-     - passing (unit); no test (top level)
+       ``bus_err``), ``csr`` (the bus-error record),
+       ``top_vision_host_buserr_clear`` (write-back errors at the top level,
+       their record and its clearing: BI-11). The top-level program
+       ``top:bus_errors_imprecise`` (committed-store refill, interrupt 16,
+       overflow) is planned.
+     - passing (unit; top level: write-back record and clear); no test (top
+       level: refill, interrupt 16, overflow)
    * - BI-05
      - Asynchronous bridge to ``sys_clk``; read channel sustains one beat per
        system cycle
@@ -1668,6 +1672,22 @@ the slave, directed and at random (BI-10).
      - ``biu``, ``dcache_vision_host``, ``axi_mem_check``,
        ``top_vision_host_random_axi_errors`` (back-pressure on every channel).
        The directed programs run without back-pressure.
+     - passing (both configurations)
+   * - BI-11
+     - ``mwhbuserr`` after a failed write-back: VALID, CAUSE 0 and LINE; a
+       write whose bit 0 is 0 clears the whole register, one whose bit 0 is 1
+       changes nothing (registers chapter, ``mwhbuserr``)
+     - ``top_vision_host_buserr_clear``, ``top_bringup_min_buserr_clear``
+       (program ``buserr_clear``; the AXI agent answers the writes of a 4 KiB
+       range with SLVERR and serves its reads): eight write-backs, one by
+       eviction and seven by the clean of ``fence.i``, each record read whole;
+       after ``csrw`` with ``x0`` and with ~1, ``csrrw`` with ``x0``,
+       ``csrwi`` 0, ``csrrc`` and ``csrrci`` with bit 0 in the mask and
+       ``csrrc`` with every bit, a later read is 0 in every bit and
+       ``mip.MBEIP`` is 0; after ``csrwi`` 1, ``csrs``, ``csrsi`` and
+       ``csrrc`` with every bit but bit 0, the record is unchanged. Not
+       checked: an error in the cycle of the clearing write, ``OVERFLOW`` set
+       by a second error, interrupt 16 (``mie.MBEIE`` stays 0)
      - passing (both configurations)
 
 Deliberate test faults of BI-10 (one-line changes applied by hand to a copy of

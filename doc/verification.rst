@@ -229,7 +229,11 @@ region from the sparse memory and the I/O region from the devices.
   every beat; a write gets it in B and changes nothing. Every I/O address
   outside the devices below answers DECERR. All these ranges are also
   declared to the reference model as access-fault regions, so the model
-  expects the access faults the core must raise.
+  expects the access faults the core must raise. A region of writes only
+  (``<slverr|decerr>_write``) answers only writes with the error and serves
+  its reads: loads and stores there complete (it is no access-fault region of
+  the model), and the write-back of a dirty line of it fails, which the core
+  reports in ``mwhbuserr``.
 * **Protocol checks** against the Integration chapter, section AXI4 usage
   (each fails the test): a read or write ID reused while outstanding, a line
   read that is not WRAP or another burst that is not INCR, a 4-beat burst that

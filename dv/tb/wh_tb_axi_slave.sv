@@ -217,7 +217,9 @@ class wh_tb_axi_slave;
   // I/O, else OKAY.
   protected function bit [1:0] resp_of(wh_tb_axi_txn t);
     foreach (regions[i]) begin
-      if (regions[i].overlaps(64'(t.start_addr()), t.bytes())) return regions[i].resp;
+      if (regions[i].answers_error(64'(t.start_addr()), t.bytes(), t.is_write)) begin
+        return regions[i].resp;
+      end
     end
     if (wh_tb_io::is_io(64'(t.addr)) && !wh_tb_io::mapped(64'(t.addr), t.bytes())) begin
       return wh_tb_err_region::RESP_DECERR;

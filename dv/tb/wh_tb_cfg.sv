@@ -16,7 +16,8 @@
 //   +mem_interleave=<pct> [0]  chance to switch to another burst between read beats
 //   +bp_ar= +bp_aw= +bp_w=<pct> [0]  chance that ARREADY/AWREADY/WREADY is low a cycle
 //   +gap_r= +gap_b=<pct> [0]  chance that no R/B beat is offered in a cycle it could be
-//   +err_region<k>=<base>:<size>:<slverr|decerr>  (k = 0..7, hex base and size)
+//   +err_region<k>=<base>:<size>:<slverr|decerr>[_write]  (k = 0..7, hex base and size;
+//                           _write: a region of writes only, wh_tb_err_region)
 //   +max_cycles=<n> [20000000]  core cycles of the whole test
 //   +stall_cycles=<n> [20000]   core cycles without a retirement before the test fails
 //   +seed=<n> [1]           seed of the random stimulus (generator, agents)
@@ -196,13 +197,17 @@ class wh_tb_cfg;
     int        n;
     wh_tb_err_region r;
     n = $sscanf(s, "%h:%h:%s", base, size, kind);
-    if (n != 3 || size == 0 || !(kind inside {"slverr", "decerr"})) begin
-      errors.push_back($sformatf(
-                       "+err_region%0d=%s: expected <hex base>:<hex size>:slverr|decerr", k, s));
+    if (n != 3 || size == 0 ||
+        !(kind inside {"slverr", "decerr", "slverr_write", "decerr_write"})) begin
+      errors.push_back(
+          $sformatf("+err_region%0d=%s: expected <hex base>:<hex size>:slverr|decerr[_write]", k, s
+          ));
       return;
     end
     r = new(base, size,
-            kind == "slverr" ? wh_tb_err_region::RESP_SLVERR : wh_tb_err_region::RESP_DECERR);
+            kind inside {"slverr", "slverr_write"} ? wh_tb_err_region::RESP_SLVERR :
+            wh_tb_err_region::RESP_DECERR);
+    r.writes_only = kind inside {"slverr_write", "decerr_write"};
     err_regions.push_back(r);
   endfunction
 

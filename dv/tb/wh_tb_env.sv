@@ -6,8 +6,8 @@
 //   asynchronously, held for 10 system cycles, released in a random order), check
 //   every record until the finisher store retires or a check fails.
 // The reference model is created afresh for each program (fresh_model()), with the
-// bench's memory map: unmapped I/O ranges and the error regions are access-fault
-// regions, and the debug ROM is in its memory.
+// bench's memory map: unmapped I/O ranges and the error regions (but those of writes
+// only) are access-fault regions, and the debug ROM is in its memory.
 class wh_tb_env;
   localparam bit [63:0] BOOT_ADDR = 64'h8000_0000;
 
@@ -120,7 +120,10 @@ class wh_tb_env;
     model.reset(BOOT_ADDR, 64'd0);
     wh_tb_io::unmapped_ranges(base, size);
     foreach (base[i]) model.add_access_fault_region(base[i], size[i]);
-    foreach (regions[i]) model.add_access_fault_region(regions[i].base, regions[i].size);
+    foreach (regions[i]) begin
+      if (regions[i].faults_access())
+        model.add_access_fault_region(regions[i].base, regions[i].size);
+    end
     wh_tb_debug_agent::rom(rom_addr, rom_word);
     foreach (rom_addr[i]) model.write_mem(rom_addr[i], 64'(rom_word[i]), 4);
     cov.model = model;

@@ -94,7 +94,11 @@ class wh_tb_trace_replay;
     producer.reset(64'h8000_0000, 64'd0);
     wh_tb_io::unmapped_ranges(base, size);
     foreach (base[i]) producer.add_access_fault_region(base[i], size[i]);
-    foreach (regions[i]) producer.add_access_fault_region(regions[i].base, regions[i].size);
+    foreach (regions[i]) begin
+      if (regions[i].faults_access()) begin
+        producer.add_access_fault_region(regions[i].base, regions[i].size);
+      end
+    end
     mem.beat_addresses(addrs);
     foreach (addrs[i]) begin
       beat = mem.read_beat(addrs[i]);

@@ -63,8 +63,11 @@ PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
 # chapter does, and the bench compares the core's counter values, not QEMU's.
 # sw_pmu: computes on counter values (the driver's CPI stack), which differ between QEMU and
 # the core, so its commit log cannot match QEMU's.
+# buserr_clear: needs a write-back answered with an error, which QEMU cannot inject (its
+# memory answers every access), and reads mwhbuserr, which QEMU does not have; the bench
+# answers the writes of its error range with SLVERR (+err_region0=...:slverr_write).
 PROG_BENCH_ONLY := add_chain_nogroup sscofpmf triggers corner_irq_between_pair \
-  triggers_chain dcache_secondary pmu_events sw_pmu $(PROG_FP_BENCH_ONLY)
+  triggers_chain dcache_secondary pmu_events sw_pmu buserr_clear $(PROG_FP_BENCH_ONLY)
 
 # Source and extra flags of a program whose source is not <name>.c or <name>.S.
 PROG_SRC_add_chain_nogroup := $(PROG_DIR)/add_chain.S
