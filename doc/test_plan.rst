@@ -1547,7 +1547,10 @@ Bus interface
 400/250 MHz) and ``biu_async_reset`` (through the bridge, resets of both
 domains under traffic) run the bus interface against the bench's AXI4 slave
 memory; ``biu_viol`` and ``biu_viol_async`` add every protocol violation of
-the slave, directed and at random (BI-10).
+the slave, directed and at random (BI-10); ``biu_w_first`` and
+``biu_async_w_first`` a slave that takes write data before the address
+(BI-12). ``wh_axi_async_bridge_chk`` is bound into every bridge (the
+``biu_async*`` tests, the D-cache bench and every top-level test).
 
 .. list-table::
    :header-rows: 1
@@ -1688,6 +1691,24 @@ the slave, directed and at random (BI-10).
        ``csrrc`` with every bit but bit 0, the record is unchanged. Not
        checked: an error in the cycle of the clearing write, ``OVERFLOW`` set
        by a second error, interrupt 16 (``mie.MBEIE`` stays 0)
+     - passing (both configurations)
+   * - BI-12
+     - A W beat is presented only once its AW has been presented (``AWVALID``
+       high, or already accepted), also when the slave takes W before AW,
+       which AXI4 allows (integration chapter, "Bursts and sizes")
+     - ``biu_async_w_first``, ``biu_w_first`` (line writes to a slave with
+       WREADY high that holds each AW for 24 of its cycles: W bursts complete
+       before their AW's handshake, through the bridge with the next write
+       queued behind; the phase fails if that did not occur),
+       ``top_vision_host_wb_stream_w_first``,
+       ``top_bringup_min_wb_stream_w_first`` (program ``wb_stream``, a stream
+       of write-backs, with ``+axi_w_first=32``: the AXI agent raises WREADY
+       before AWREADY and holds each AW for 32 system cycles; every line read
+       back and checked). The rule is checked exactly, counting AW handshakes
+       against complete W bursts, by ``wh_axi_async_bridge_chk``
+       (``a_w_after_aw``; ``a_w_not_held``: a beat whose AW has been presented
+       is not held back), by the unit bench's AXI monitor and on every edge by
+       the AXI agent in every top-level test
      - passing (both configurations)
 
 Deliberate test faults of BI-10 (one-line changes applied by hand to a copy of

@@ -274,6 +274,17 @@ I-cache-like and a D-cache-like requester against an AXI4 slave memory model
 DECERR by address), alone, through the asynchronous bridge at 400/250 MHz, and
 with resets of both domains under traffic. The D-cache bench
 (``dv/unit/dcache``) runs the D-cache through this unit and the bridge.
+``biu_w_first`` and ``biu_async_w_first`` add, before the random phase, line
+writes to a slave that raises ``WREADY`` before ``AWREADY`` and holds each AW
+for 24 of its cycles, so that W bursts complete before their AW's handshake
+(behind the bridge with the next write queued). The bench's AXI monitor, and
+behind the bridge the bound checker ``dv/assert/wh_axi_async_bridge_chk.sv``,
+fail a W beat presented before its own AW, counting AW handshakes against
+complete W bursts; the checker also fails a beat held back once its AW has
+been presented. It is bound into every bridge, so it also runs in the D-cache
+bench and at the top level, where ``top_vision_host_wb_stream_w_first`` and
+``top_bringup_min_wb_stream_w_first`` run a stream of write-backs against the
+AXI agent's mode of the same kind (``+axi_w_first``).
 
 In this release the three tests check line reads as WRAP bursts (the
 requesters check the wrapping order of every beat), ``ARPROT``/``AWPROT`` from

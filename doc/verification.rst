@@ -221,6 +221,12 @@ region from the sparse memory and the I/O region from the devices.
   the chance (percent) that ARREADY, AWREADY or WREADY is low in a cycle;
   ``+gap_r`` and ``+gap_b`` the chance that an R beat or B response that could
   be offered is not. An offered beat keeps its payload until its handshake.
+  WREADY is raised only for a write whose AW has been accepted, unless
+  ``+axi_w_first=<n>``: then WREADY does not wait for an AW (AXI4 lets a slave
+  raise WREADY before AWREADY) and AWREADY rises only after AWVALID has been
+  high for n system cycles, so that a W burst is taken whole while its AW
+  waits; beats taken ahead of their AW are attached to the AWs in order. A run
+  with it fails if no W burst was taken before its AW.
 * **Completion order**: in AR order by default; with ``+mem_ooo=1`` any ready
   transaction (random among them), with ``+mem_interleave`` the chance of
   switching to another ID between beats of a burst.
@@ -241,8 +247,12 @@ region from the sparse memory and the I/O region from the devices.
   address, a read at a beat address), a single beat not aligned to its size, a
   length other than 1 or 4 beats, a burst crossing 4 KiB, AxQOS set, an
   exclusive access (AxLOCK) that is not one aligned 8-byte beat, an exclusive
-  write without an exclusive read of its ID and address before it, a W beat
-  with no AW accepted before it, a wrong WLAST.
+  write without an exclusive read of its ID and address before it, a wrong
+  WLAST, a W beat with no AW accepted before it (without ``+axi_w_first``),
+  and on every edge a W beat presented before its own AW (Integration
+  chapter, "Bursts and sizes"): W bursts are in AW order, so the beat on the
+  channel belongs to the burst after those complete, whose AW must have been
+  accepted (more AW handshakes than complete bursts) or be valid now.
 * **Exclusive monitor** (AXI4 specification, "Exclusive accesses"): an
   exclusive read sets its ID's monitor on its bytes when its data is read and
   answers EXOKAY; an exclusive write answers EXOKAY and writes only if its ID's

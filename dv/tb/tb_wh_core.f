@@ -16,6 +16,7 @@ dv/assert/wh_execute_chk.sv
 dv/assert/wh_lsu_chk.sv
 dv/assert/wh_dcache_chk.sv
 dv/assert/wh_biu_chk.sv
+dv/assert/wh_axi_async_bridge_chk.sv
 dv/assert/wh_mmu_chk.sv
 dv/assert/wh_rob_chk.sv
 dv/assert/wh_csr_chk.sv

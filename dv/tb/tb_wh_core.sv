@@ -325,6 +325,8 @@ module tb_wh_core #(
     else t.run();
     env.report();
     u_events.report();
+    // The AXI agent's settings of the run were exercised
+    if (!env.status.failed && env.slave.check() != "") env.status.fail(env.slave.check());
     // Top-down identity and the restart counters against the bench's measurement
     if (!env.status.failed && u_events.check() != "") env.status.fail(u_events.check());
     // Counter rounds of the program against the bench's figures of each event

@@ -16,8 +16,17 @@
 // - Protocol checks against the integration chapter's AXI usage (fail the test): read
 //   or write ID reused while outstanding, burst not INCR, a line transfer that is not
 //   4 beats of 16 bytes aligned to 64 bytes in cacheable memory, a single beat not
-//   aligned to its size, a burst crossing 4 KiB, a W beat without its AW, a wrong
-//   WLAST.
+//   aligned to its size, a burst crossing 4 KiB, a wrong WLAST, and a W beat presented
+//   before its AW (integration chapter, "Bursts and sizes": a W beat of a transaction is
+//   presented only once its AW has been presented, AWVALID high or already accepted),
+//   checked exactly on every edge: the beat on the channel belongs to the burst after
+//   the completed ones, whose AW is that many AW handshakes plus one, or the AW valid now.
+// - Write data before the address (+axi_w_first=<n>, n > 0): AXI4 lets a slave raise
+//   WREADY before AWREADY. WREADY then does not wait for an accepted AW, and AWREADY is
+//   held low until AWVALID has been high for n system cycles, so that a W burst is taken
+//   whole while its AW waits; beats taken ahead of their AW are kept in order and
+//   attached to the AWs as they are accepted. Without it, the slave takes write data
+//   only for an address it has accepted (a slave may wait for AWVALID before WREADY).
 // - Attributes: every AR and AW goes to wh_tb_axi_attr (AxCACHE and AxPROT against the
 //   access that caused it).
 // - Exclusive accesses (AXI4 specification, "Exclusive accesses"): an exclusive read sets
@@ -55,6 +64,14 @@ class wh_tb_axi_slave;
   protected wh_tb_axi_txn writes[$];   // writes waiting for their response
   protected wh_tb_axi_txn r_cur;       // read whose beat is offered
   protected wh_tb_axi_txn b_cur;       // write whose response is offered
+  // W beats taken before the AW of their burst was accepted (+axi_w_first), in order
+  protected bit [127:0] w_early_data[$];
+  protected bit [15:0] w_early_strb[$];
+  protected bit w_early_last[$];
+  protected int unsigned aw_held;      // system cycles the AW on the channel has waited
+  // For the W-after-AW rule, since the system reset: AW handshakes, W bursts completed
+  protected longint unsigned n_aw_taken;
+  protected longint unsigned n_w_bursts;
   protected bit [127:0] r_data_q;      // payload of the offered beat, held until taken
   protected bit arready_q;
   protected bit awready_q;
@@ -91,6 +108,7 @@ class wh_tb_axi_slave;
   longint unsigned n_w_stall;
   longint unsigned n_r_withheld;  // cycles with a ready beat not offered
   longint unsigned n_b_withheld;
+  longint unsigned n_w_before_aw;  // W bursts complete before the handshake of their AW
   longint unsigned lat_min;
   longint unsigned lat_max;
   int unsigned     max_outstanding_reads;
@@ -129,6 +147,7 @@ class wh_tb_axi_slave;
     n_w_stall = 0;
     n_r_withheld = 0;
     n_b_withheld = 0;
+    n_w_before_aw = 0;
     lat_min = '1;
     lat_max = 0;
     max_outstanding_reads = 0;
@@ -150,6 +169,12 @@ class wh_tb_axi_slave;
     writes.delete();
     r_cur = null;
     b_cur = null;
+    w_early_data.delete();
+    w_early_strb.delete();
+    w_early_last.delete();
+    aw_held = 0;
+    n_aw_taken = 0;
+    n_w_bursts = 0;
     arready_q = 1'b0;
     awready_q = 1'b0;
     wready_q = 1'b0;
@@ -192,19 +217,38 @@ class wh_tb_axi_slave;
   // One system clock edge (called right after it): handshakes of the edge, then the
   // outputs for the next one.
   function void tick();
+    bit aw_fire;
     if (!vif.cb.rst_n) begin
       drop_all();
       drive();
       return;
     end
     count_stalls();
+    check_w_order();
+    aw_fire = awready_q && vif.cb.awvalid;
     if (r_cur != null && vif.cb.rready) read_beat_done();
     if (b_cur != null && vif.cb.bready) write_resp_done();
     if (arready_q && vif.cb.arvalid) accept_ar();
-    if (awready_q && vif.cb.awvalid) accept_aw();
+    if (aw_fire) accept_aw();
     if (wready_q && vif.cb.wvalid) accept_w();
+    aw_held = (vif.cb.awvalid && !aw_fire) ? aw_held + 1 : 0;
     choose();
     drive();
+  endfunction
+
+  // A W beat on the channel belongs to burst n_w_bursts + 1 (W bursts are in AW order);
+  // its AW has been presented if it was accepted (more AW handshakes than completed
+  // bursts) or if it is the AW valid now (as many handshakes as completed bursts).
+  protected function void check_w_order();
+    if (!vif.cb.wvalid) return;
+    if (n_aw_taken + 64'(vif.cb.awvalid) > n_w_bursts) return;
+    protocol_error($sformatf(
+                   "W beat of write burst %0d presented before its AW (%0d AWs %s %0b)",
+                   n_w_bursts + 1,
+                   n_aw_taken,
+                   "accepted, AWVALID",
+                   vif.cb.awvalid
+                   ));
   endfunction
 
   protected function void count_stalls();
@@ -338,22 +382,41 @@ class wh_tb_axi_slave;
     t.resp = resp_of(t);
     if (t.resp != 2'b00) n_err_writes++;
     n_writes++;
+    n_aw_taken++;
     aw_wait.push_back(t);
+    // Data taken ahead of this address belongs to it (and to the AWs after it)
+    while (w_early_data.size() != 0 && aw_wait.size() != 0) begin
+      take_w(w_early_data.pop_front(), w_early_strb.pop_front(), w_early_last.pop_front());
+    end
   endfunction
 
+  // A W beat at the handshake: to the oldest write whose data is incomplete, or, before
+  // any address of it was accepted (+axi_w_first), kept until its AW is
   protected function void accept_w();
-    wh_tb_axi_txn t;
-    if (aw_wait.size() == 0) begin
-      protocol_error("W beat with no write address accepted before it");
-      return;
-    end
-    t = aw_wait[0];
-    t.wdata.push_back(vif.cb.wdata);
-    t.wstrb.push_back(vif.cb.wstrb);
-    t.beat++;
     n_write_beats++;
-    if (vif.cb.wlast != (t.beat == int'(t.len) + 1)) begin
-      protocol_error($sformatf("WLAST %0d on beat %0d of %s", vif.cb.wlast, t.beat, t.to_string()));
+    if (vif.cb.wlast) n_w_bursts++;
+    if (aw_wait.size() != 0) begin
+      take_w(vif.cb.wdata, vif.cb.wstrb, vif.cb.wlast);
+    end else if (cfg.axi_w_first != 0) begin
+      w_early_data.push_back(vif.cb.wdata);
+      w_early_strb.push_back(vif.cb.wstrb);
+      w_early_last.push_back(vif.cb.wlast);
+      if (vif.cb.wlast) n_w_before_aw++;
+    end else begin
+      protocol_error("W beat with no write address accepted before it");
+    end
+  endfunction
+
+  // One data beat of the oldest write whose data is incomplete; the write is performed
+  // with its last beat
+  protected function void take_w(bit [127:0] data, bit [15:0] strb, bit last);
+    wh_tb_axi_txn t;
+    t = aw_wait[0];
+    t.wdata.push_back(data);
+    t.wstrb.push_back(strb);
+    t.beat++;
+    if (last != (t.beat == int'(t.len) + 1)) begin
+      protocol_error($sformatf("WLAST %0d on beat %0d of %s", last, t.beat, t.to_string()));
     end
     if (t.beat < int'(t.len) + 1) return;
     void'(aw_wait.pop_front());
@@ -470,9 +533,14 @@ class wh_tb_axi_slave;
     wh_tb_axi_txn mid;
     arready_q = !rng.chance(cfg.bp_ar);
     awready_q = !rng.chance(cfg.bp_aw);
-    // AXI4 lets a master present W before AW; this slave takes write data only for an
-    // address it has accepted (a slave may wait for AWVALID before asserting WREADY).
-    wready_q = !rng.chance(cfg.bp_w) && aw_wait.size() > 0;
+    wready_q = !rng.chance(cfg.bp_w);
+    if (cfg.axi_w_first != 0) begin
+      // AWREADY once the AW has waited n cycles; WREADY whether an address was taken or not
+      awready_q = awready_q && aw_held >= cfg.axi_w_first;
+    end else begin
+      // Write data only for an address already accepted
+      wready_q = wready_q && aw_wait.size() > 0;
+    end
     // Injected extra beat or response, before the regular choice
     if (viol != null) inject();
     // Read data channel
@@ -609,5 +677,18 @@ class wh_tb_axi_slave;
     $display("tb: AXI: exclusive reads %0d, writes performed %0d, refused %0d, %s %0d (%s)",
              n_excl_reads, n_excl_ok, n_excl_lost, "written without exclusive support",
              n_excl_plain, excl_enabled ? "monitor on" : "no exclusive support");
+    if (cfg.axi_w_first != 0) begin
+      $display("tb: AXI: write data first: AWREADY after %0d cycles of AWVALID, %0d %s",
+               cfg.axi_w_first, n_w_before_aw, "W bursts complete before their AW's handshake");
+    end
+  endfunction
+
+  // Empty when the settings of the run were exercised: with +axi_w_first, at least one W
+  // burst taken whole before its AW was accepted
+  function string check();
+    if (cfg.axi_w_first != 0 && n_w_before_aw == 0) begin
+      return "+axi_w_first: no W burst was taken before its AW";
+    end
+    return "";
   endfunction
 endclass

@@ -29,6 +29,10 @@
 //   +rand_flat=<0|1> [0]    the plain stream without loops, calls and segments
 //   +axi_violations=<0|1> [0]  the AXI slave agent breaks the protocol on purpose
 //                           (wh_tb_axi_violation); the random test checks the reports
+//   +axi_w_first=<n> [0]    the AXI slave agent raises WREADY before AWREADY and holds
+//                           AWREADY low until AWVALID has been high n system cycles
+//                           (wh_tb_axi_slave); the test fails if no W burst was taken
+//                           before its AW
 //   +perf_chain_rd=<reg>    register of the measured dependent chain (add_chain)
 //   +perf_load_use=<0|1> [0]  the chain of +perf_chain_rd is a chain of dependent L1-hit
 //                           loads (load_use): cycles per load against the load-to-use target
@@ -72,6 +76,7 @@ class wh_tb_cfg;
   string           rand_priv;
   bit              rand_flat;
   bit              axi_violations;
+  int unsigned     axi_w_first;
   int              perf_chain_rd;
   bit              perf_grouping_off;
   bit              perf_load_use;
@@ -111,6 +116,7 @@ class wh_tb_cfg;
     rand_priv = "any";
     rand_flat = 1'b0;
     axi_violations = 1'b0;
+    axi_w_first = 0;
     perf_chain_rd = -1;
     perf_grouping_off = 1'b0;
     perf_load_use = 1'b0;
@@ -179,6 +185,7 @@ class wh_tb_cfg;
       errors.push_back($sformatf("+rand_priv=%s: expected m, s, u or any", rand_priv));
     end
     flag("axi_violations", axi_violations);
+    void'($value$plusargs("axi_w_first=%d", axi_w_first));
     flag("perf_grouping_off", perf_grouping_off);
     flag("perf_load_use", perf_load_use);
     flag("perf_stream", perf_stream);
@@ -218,6 +225,10 @@ class wh_tb_cfg;
              mem_latency, mem_write_latency, mem_jitter, mem_ooo);
     $display("tb:   interleave %0d%%, back-pressure AR %0d%% AW %0d%% W %0d%% R %0d%% B %0d%%",
              mem_interleave, bp_ar, bp_aw, bp_w, gap_r, gap_b);
+    if (axi_w_first != 0) begin
+      $display("tb:   write data before the address: AWREADY after %0d cycles of AWVALID",
+               axi_w_first);
+    end
     foreach (err_regions[i]) $display("tb: error region %s", err_regions[i].to_string());
   endfunction
 endclass

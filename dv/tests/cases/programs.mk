@@ -47,7 +47,7 @@ PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
   misaligned fencei add_chain sort crc32 linked_list matmul \
   smode_kernel interrupts pair_corners pmu_csr priv_mstatus load_use stream \
   debug_triggers stset_alias \
-  mmu_dirty_spec lrsc_evict mmu_pte_rewrite \
+  mmu_dirty_spec lrsc_evict mmu_pte_rewrite wb_stream \
   $(PROG_FP_NAMES)
 # Bench only: programs that use the core's custom CSRs (QEMU has no mwhctl) or whose
 # interrupts depend on the core's timing (corner_irq_between_pair).

@@ -2,7 +2,8 @@
 // tb_axi_mem_pkg).
 //
 // AR and AW are taken under random back-pressure (ar/aw_ready_pct) and W beats likewise
-// (w_ready_pct). A read is answered after lat_min..lat_max cycles of clk counted from its
+// (w_ready_pct), whether their AW has been taken or not; with aw_hold, AWREADY rises only
+// after AWVALID has been high for aw_hold cycles. A read is answered after lat_min..lat_max cycles of clk counted from its
 // AR handshake to its first beat; the R channel then picks any answerable burst, keeps
 // or switches bursts between beats (r_switch_pct: read data of different IDs
 // interleave), leaves random gaps and holds each beat until RREADY. Bursts of one ID are
@@ -99,6 +100,7 @@ module tb_axi_mem #(
   logic [BUS_DATA_BITS+BUS_STRB_BITS:0] w_prev_q;
   logic [AXI_ID_BITS-1:0] last_r_id_q;
   bit last_r_mid_q;
+  int unsigned aw_waited;  // cycles the AW on the channel has waited for AWREADY
 
   initial begin
     longint unsigned seed;
@@ -248,6 +250,7 @@ module tb_axi_mem #(
       aw_stall_q <= 1'b0;
       w_stall_q <= 1'b0;
       last_r_mid_q <= 1'b0;
+      aw_waited = 0;
     end else begin
       now++;
       // Stability of the master's channels
@@ -483,7 +486,9 @@ module tb_axi_mem #(
         end
       end
       axi.ar_ready <= rng_chance(rng, ar_ready_pct);
-      axi.aw_ready <= rng_chance(rng, aw_ready_pct);
+      aw_waited = (axi.aw_valid && !axi.aw_ready) ? aw_waited + 1 : 0;
+      if (aw_hold != 0) axi.aw_ready <= aw_waited >= aw_hold;
+      else axi.aw_ready <= rng_chance(rng, aw_ready_pct);
       // An injected early response is taken before its write's data can complete
       axi.w_ready <= rng_chance(rng, w_ready_pct) && b_sel != -3;
     end

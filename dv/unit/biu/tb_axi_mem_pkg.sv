@@ -11,7 +11,10 @@
 // of the three kinds above (chosen by hash) whatever err_permille is, and
 // [wr_err_base, wr_err_limit] lines that read without error but answer SLVERR to every
 // write (a failed write-back). The settings (latency, ready rates, interleaving) are read
-// by the slave every cycle, so a bench can change them between phases.
+// by the slave every cycle, so a bench can change them between phases. aw_hold (when not
+// 0) replaces the random AWREADY: it is raised only once AWVALID has been high for aw_hold
+// cycles, so that with WREADY high a W burst is taken while its AW waits (AXI4 lets a
+// slave raise WREADY before AWREADY).
 package tb_axi_mem_pkg;
   import wh_core_pkg::*;
 
@@ -35,6 +38,7 @@ package tb_axi_mem_pkg;
   int unsigned ar_ready_pct = 70;
   int unsigned aw_ready_pct = 70;
   int unsigned w_ready_pct = 70;
+  int unsigned aw_hold = 0;  // cycles of AWVALID before AWREADY; 0: aw_ready_pct
   int unsigned r_gap_pct = 20;  // a cycle with no R beat although one could be sent
   int unsigned b_gap_pct = 20;
   int unsigned r_switch_pct = 40;  // interleave: take another ready burst between beats

@@ -12,12 +12,17 @@
 // interleaved and out-of-order bursts, and SLVERR/DECERR by address.
 // Checks: every AR and AW against the accepted requests in order (address, length,
 // size, burst, cache, protection, lock, QoS), AXI IDs below 8 and never shared by two
-// outstanding transactions, every W beat's strobes and strobed bytes in AW order, W
-// never before its AW, every read beat's id, order, data, last flag and error (sticky
+// outstanding transactions, every W beat's strobes and strobed bytes in AW order, no W
+// beat presented before its own AW (counted exactly: AWs taken against W bursts complete),
+// every read beat's id, order, data, last flag and error (sticky
 // from the failing beat), every write response's id and error, no request taken while
 // sys_ready is low, the final memory against the reference model. Phases: random
 // traffic; deep latency (8 reads and 8 writes outstanding); read and write throughput
-// (at least 0.9 beat per cycle of the slower clock); drain. RESETS resets of both
+// (at least 0.9 beat per cycle of the slower clock); drain. +w_first=1 adds, before the
+// random phase, line writes to a slave that takes write data before the address (WREADY
+// high, AWREADY only after W_FIRST_HOLD cycles of AWVALID): W bursts complete before their
+// AW's handshake, through the bridge with the next write queued behind, which must wait
+// for its own AW (the phase fails if that case did not occur). RESETS resets of both
 // domains (or +resets=N) are applied in the middle of traffic; the bench then restarts its
 // models. +seed=H replaces the bench's seed (the slave model's is that seed XOR 0x5A), so
 // tests that differ only in the count of resets share one build.
@@ -67,6 +72,9 @@ module tb_biu;
   localparam int unsigned DIR_WAIT = 4000;  // directed case: cycles to find its injection
   localparam int unsigned POOL_CYCLES = 6000;  // pool check: 8 reads and 8 writes at once
   localparam int unsigned NUM_AXI_IDS = 8;
+  // Write data first: slave cycles of AWVALID before AWREADY, core cycles of the phase
+  localparam int unsigned W_FIRST_HOLD = 24;
+  localparam int unsigned W_FIRST_CYCLES = 4000;
   localparam int unsigned IC_IDS = 2;
   localparam int unsigned DC_IDS = 16;
   localparam real TPUT_TARGET = 0.9;
@@ -78,6 +86,7 @@ module tb_biu;
   typedef enum int unsigned {
     PH_DIRECTED,
     PH_RANDOM,
+    PH_W_FIRST,
     PH_DEEP,
     PH_TPUT_RD,
     PH_TPUT_WR,
@@ -383,7 +392,8 @@ module tb_biu;
   bit axi_wr_busy[NUM_AXI_IDS];
   int unsigned axi_rd_count;
   int unsigned axi_wr_count;
-  int unsigned axi_aw_ahead;  // AWs taken whose W burst is not complete
+  // AWs taken minus W bursts complete: -1 once a W burst completed before its AW's handshake
+  int axi_aw_ahead;
 
   // Statistics and coverage
   int unsigned st_rd_id_used[NUM_AXI_IDS];
@@ -402,6 +412,8 @@ module tb_biu;
   int unsigned st_sys_ready_block;
   longint unsigned st_rd_beats;
   longint unsigned st_w_beats;
+  int unsigned st_w_early;  // W bursts complete before their AW's handshake
+  int unsigned st_w_early_queued;  // those with another write accepted behind their AW
 
   initial begin
     longint unsigned seed;
@@ -431,6 +443,8 @@ module tb_biu;
     st_sys_ready_block = 0;
     st_rd_beats = 0;
     st_w_beats = 0;
+    st_w_early = 0;
+    st_w_early_queued = 0;
     st_hang_rd = 0;
     st_hang_wr = 0;
     st_pool_r = 0;
@@ -872,9 +886,16 @@ module tb_biu;
     int unsigned id;
     bus_strb_t strb_exp;
     if (sys_rst_n && !in_reset) begin
-      // W never ahead of its AW: an AW taken earlier and not yet complete, or valid now
-      if (axi_sys.w_valid && axi_aw_ahead == 0 && !axi_sys.aw_valid) begin
-        tb_fail("AXI: W beat presented before the AW of its burst");
+      // W never ahead of its AW (integration chapter, "Bursts and sizes"): the beat on the
+      // channel belongs to the burst after the complete ones, whose AW was taken
+      // (axi_aw_ahead above 0) or is the one valid now (axi_aw_ahead 0)
+      if (axi_sys.w_valid && axi_aw_ahead + int'(axi_sys.aw_valid) <= 0) begin
+        tb_fail($sformatf(
+                "AXI: W beat presented before the AW of its burst (%0d AWs taken %s, AWVALID %0b)",
+                axi_aw_ahead,
+                "minus W bursts complete",
+                axi_sys.aw_valid
+                ));
       end
       if (axi_sys.ar_valid && axi_sys.ar_ready) begin
         if (exp_ar.size() == 0) tb_fail("AXI: AR with no request taken");
@@ -1012,6 +1033,9 @@ module tb_biu;
           // data
           if (w_order.size() == 0) begin
             w_done_early++;
+            st_w_early++;
+            // The case of the write-data-first phase: another write waits behind it
+            if (exp_aw.size() >= 2) st_w_early_queued++;
           end else begin
             id = w_order.pop_front();
             w_hung = axi_wr_hang[id];
@@ -1426,6 +1450,43 @@ module tb_biu;
     end
   endtask
 
+  // Write data before the address: line writes only, no errors or violations, WREADY
+  // high, every AW held for W_FIRST_HOLD slave cycles. W bursts must complete before their
+  // AW's handshake; through the bridge, with the next write queued behind (the unit alone
+  // takes the next write's request only as the waiting AW is accepted). The random phase's
+  // settings are restored after it.
+  task automatic w_first_phase();
+    int unsigned err_permille_0;
+    bit err_addrs_0;
+    bit viol_on_0;
+    phase = PH_W_FIRST;
+    err_permille_0 = err_permille;
+    err_addrs_0 = err_addrs;
+    viol_on_0 = viol_on;
+    err_permille = 0;
+    err_addrs = 1'b0;
+    viol_on = 1'b0;
+    slave_normal();
+    aw_hold = W_FIRST_HOLD;
+    w_ready_pct = 100;
+    wd_gap_pct = 0;
+    set_rates(0, 0, 100, 100);
+    repeat (W_FIRST_CYCLES) @(posedge core_clk);
+    wait_idle("write data first");
+    aw_hold = 0;
+    slave_normal();
+    err_permille = err_permille_0;
+    err_addrs = err_addrs_0;
+    viol_on = viol_on_0;
+    phase = PH_RANDOM;
+    $display("write data first: %0d W bursts complete before their AW's handshake, %0d %s",
+             st_w_early, st_w_early_queued, "of them with another write queued behind");
+    if (st_w_early == 0) tb_fail("write data first: no W burst completed before its AW");
+    if (ASYNC != 0 && st_w_early_queued == 0) begin
+      tb_fail("write data first: no W burst completed before its AW with a write behind it");
+    end
+  endtask
+
   initial begin : p_main
     real rd_rate;
     real wr_rate;
@@ -1482,6 +1543,7 @@ module tb_biu;
       viol_b_hang_pct = 30;
     end
     reset_both(10);
+    if ($test$plusargs("w_first")) w_first_phase();
     for (int unsigned c = 0; c < RANDOM_CYCLES; c++) begin
       if (c % 2000 == 0) begin
         set_rates(rng_range(rng_ctl, 20, 90), rng_range(rng_ctl, 20, 90), rng_range(rng_ctl, 10, 70

@@ -15,6 +15,7 @@ rtl/if/wh_csr_status_if.sv
 -f rtl/biu/wh_biu.f
 dv/assert/wh_dcache_chk.sv
 dv/assert/wh_biu_chk.sv
+dv/assert/wh_axi_async_bridge_chk.sv
 dv/unit/common/tb_common_pkg.sv
 dv/unit/biu/tb_axi_mem_pkg.sv
 dv/unit/biu/tb_axi_mem.sv
