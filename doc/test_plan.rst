@@ -1572,7 +1572,10 @@ Bus interface
 400/250 MHz) and ``biu_async_reset`` (through the bridge, resets of both
 domains under traffic) run the bus interface against the bench's AXI4 slave
 memory; ``biu_viol`` and ``biu_viol_async`` add every protocol violation of
-the slave, directed and at random (BI-10).
+the slave, directed and at random (BI-10); ``biu_w_first`` and
+``biu_async_w_first`` a slave that takes write data before the address
+(BI-12). ``wh_axi_async_bridge_chk`` is bound into every bridge (the
+``biu_async*`` tests, the D-cache bench and every top-level test).
 
 .. list-table::
    :header-rows: 1
@@ -1633,9 +1636,13 @@ the slave, directed and at random (BI-10).
      - Imprecise errors: write-back and committed-store refill recorded in
        ``mwhbuserr``, interrupt 16, overflow, clear
      - ``dcache_vision_host`` (failing write-backs and refills reported on
-       ``bus_err``), ``csr`` (the bus-error record). The top-level program
-       ``top:bus_errors_imprecise`` is planned.
-     - passing (unit); no test (top level)
+       ``bus_err``), ``csr`` (the bus-error record),
+       ``top_vision_host_buserr_clear`` (write-back errors at the top level,
+       their record and its clearing: BI-11). The top-level program
+       ``top:bus_errors_imprecise`` (committed-store refill, interrupt 16,
+       overflow) is planned.
+     - passing (unit; top level: write-back record and clear); no test (top
+       level: refill, interrupt 16, overflow)
    * - BI-05
      - Asynchronous bridge to ``sys_clk``; read channel sustains one beat per
        system cycle
@@ -1720,6 +1727,40 @@ the slave, directed and at random (BI-10).
      - ``biu``, ``dcache_vision_host``, ``axi_mem_check``,
        ``top_vision_host_random_axi_errors`` (back-pressure on every channel).
        The directed programs run without back-pressure.
+     - passing (both configurations)
+   * - BI-11
+     - ``mwhbuserr`` after a failed write-back: VALID, CAUSE 0 and LINE; a
+       write whose bit 0 is 0 clears the whole register, one whose bit 0 is 1
+       changes nothing (registers chapter, ``mwhbuserr``)
+     - ``top_vision_host_buserr_clear``, ``top_bringup_min_buserr_clear``
+       (program ``buserr_clear``; the AXI agent answers the writes of a 4 KiB
+       range with SLVERR and serves its reads): eight write-backs, one by
+       eviction and seven by the clean of ``fence.i``, each record read whole;
+       after ``csrw`` with ``x0`` and with ~1, ``csrrw`` with ``x0``,
+       ``csrwi`` 0, ``csrrc`` and ``csrrci`` with bit 0 in the mask and
+       ``csrrc`` with every bit, a later read is 0 in every bit and
+       ``mip.MBEIP`` is 0; after ``csrwi`` 1, ``csrs``, ``csrsi`` and
+       ``csrrc`` with every bit but bit 0, the record is unchanged. Not
+       checked: an error in the cycle of the clearing write, ``OVERFLOW`` set
+       by a second error, interrupt 16 (``mie.MBEIE`` stays 0)
+     - passing (both configurations)
+   * - BI-12
+     - A W beat is presented only once its AW has been presented (``AWVALID``
+       high, or already accepted), also when the slave takes W before AW,
+       which AXI4 allows (integration chapter, "Bursts and sizes")
+     - ``biu_async_w_first``, ``biu_w_first`` (line writes to a slave with
+       WREADY high that holds each AW for 24 of its cycles: W bursts complete
+       before their AW's handshake, through the bridge with the next write
+       queued behind; the phase fails if that did not occur),
+       ``top_vision_host_wb_stream_w_first``,
+       ``top_bringup_min_wb_stream_w_first`` (program ``wb_stream``, a stream
+       of write-backs, with ``+axi_w_first=32``: the AXI agent raises WREADY
+       before AWREADY and holds each AW for 32 system cycles; every line read
+       back and checked). The rule is checked exactly, counting AW handshakes
+       against complete W bursts, by ``wh_axi_async_bridge_chk``
+       (``a_w_after_aw``; ``a_w_not_held``: a beat whose AW has been presented
+       is not held back), by the unit bench's AXI monitor and on every edge by
+       the AXI agent in every top-level test
      - passing (both configurations)
 
 Deliberate test faults of BI-10 (one-line changes applied by hand to a copy of

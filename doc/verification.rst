@@ -226,6 +226,12 @@ region from the sparse memory and the I/O region from the devices.
   the chance (percent) that ARREADY, AWREADY or WREADY is low in a cycle;
   ``+gap_r`` and ``+gap_b`` the chance that an R beat or B response that could
   be offered is not. An offered beat keeps its payload until its handshake.
+  WREADY is raised only for a write whose AW has been accepted, unless
+  ``+axi_w_first=<n>``: then WREADY does not wait for an AW (AXI4 lets a slave
+  raise WREADY before AWREADY) and AWREADY rises only after AWVALID has been
+  high for n system cycles, so that a W burst is taken whole while its AW
+  waits; beats taken ahead of their AW are attached to the AWs in order. A run
+  with it fails if no W burst was taken before its AW.
 * **Completion order**: in AR order by default; with ``+mem_ooo=1`` any ready
   transaction (random among them), with ``+mem_interleave`` the chance of
   switching to another ID between beats of a burst.
@@ -234,7 +240,11 @@ region from the sparse memory and the I/O region from the devices.
   every beat; a write gets it in B and changes nothing. Every I/O address
   outside the devices below answers DECERR. All these ranges are also
   declared to the reference model as access-fault regions, so the model
-  expects the access faults the core must raise.
+  expects the access faults the core must raise. A region of writes only
+  (``<slverr|decerr>_write``) answers only writes with the error and serves
+  its reads: loads and stores there complete (it is no access-fault region of
+  the model), and the write-back of a dirty line of it fails, which the core
+  reports in ``mwhbuserr``.
 * **Transient fetch error** (``wh_tb_axi_fetch_error``, ``+axi_fetch_err_*``):
   the n-th instruction read (``ARPROT`` bit 2 set: I-cache refills, next-line
   prefetches and uncached fetches) that covers one 64-byte line, named by address
@@ -254,8 +264,12 @@ region from the sparse memory and the I/O region from the devices.
   address, a read at a beat address), a single beat not aligned to its size, a
   length other than 1 or 4 beats, a burst crossing 4 KiB, AxQOS set, an
   exclusive access (AxLOCK) that is not one aligned 8-byte beat, an exclusive
-  write without an exclusive read of its ID and address before it, a W beat
-  with no AW accepted before it, a wrong WLAST.
+  write without an exclusive read of its ID and address before it, a wrong
+  WLAST, a W beat with no AW accepted before it (without ``+axi_w_first``),
+  and on every edge a W beat presented before its own AW (Integration
+  chapter, "Bursts and sizes"): W bursts are in AW order, so the beat on the
+  channel belongs to the burst after those complete, whose AW must have been
+  accepted (more AW handshakes than complete bursts) or be valid now.
 * **Exclusive monitor** (AXI4 specification, "Exclusive accesses"): an
   exclusive read sets its ID's monitor on its bytes when its data is read and
   answers EXOKAY; an exclusive write answers EXOKAY and writes only if its ID's

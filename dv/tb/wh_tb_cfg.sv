@@ -16,7 +16,8 @@
 //   +mem_interleave=<pct> [0]  chance to switch to another burst between read beats
 //   +bp_ar= +bp_aw= +bp_w=<pct> [0]  chance that ARREADY/AWREADY/WREADY is low a cycle
 //   +gap_r= +gap_b=<pct> [0]  chance that no R/B beat is offered in a cycle it could be
-//   +err_region<k>=<base>:<size>:<slverr|decerr>  (k = 0..7, hex base and size)
+//   +err_region<k>=<base>:<size>:<slverr|decerr>[_write]  (k = 0..7, hex base and size;
+//                           _write: a region of writes only, wh_tb_err_region)
 //   +axi_fetch_err_*        a transient error of one line's instruction reads, read by
 //                           the AXI agent's hook itself (wh_tb_axi_fetch_error)
 //   +max_cycles=<n> [20000000]  core cycles of the whole test
@@ -30,6 +31,10 @@
 //   +rand_flat=<0|1> [0]    the plain stream without loops, calls and segments
 //   +axi_violations=<0|1> [0]  the AXI slave agent breaks the protocol on purpose
 //                           (wh_tb_axi_violation); the random test checks the reports
+//   +axi_w_first=<n> [0]    the AXI slave agent raises WREADY before AWREADY and holds
+//                           AWREADY low until AWVALID has been high n system cycles
+//                           (wh_tb_axi_slave); the test fails if no W burst was taken
+//                           before its AW
 //   +perf_chain_rd=<reg>    register of the measured dependent chain (add_chain)
 //   +perf_load_use=<0|1> [0]  the chain of +perf_chain_rd is a chain of dependent L1-hit
 //                           loads (load_use): cycles per load against the load-to-use target
@@ -75,6 +80,7 @@ class wh_tb_cfg;
   string           rand_priv;
   bit              rand_flat;
   bit              axi_violations;
+  int unsigned     axi_w_first;
   int              perf_chain_rd;
   bit              perf_grouping_off;
   bit              perf_load_use;
@@ -114,6 +120,7 @@ class wh_tb_cfg;
     rand_priv = "any";
     rand_flat = 1'b0;
     axi_violations = 1'b0;
+    axi_w_first = 0;
     perf_chain_rd = -1;
     perf_grouping_off = 1'b0;
     perf_load_use = 1'b0;
@@ -182,6 +189,7 @@ class wh_tb_cfg;
       errors.push_back($sformatf("+rand_priv=%s: expected m, s, u or any", rand_priv));
     end
     flag("axi_violations", axi_violations);
+    void'($value$plusargs("axi_w_first=%d", axi_w_first));
     flag("perf_grouping_off", perf_grouping_off);
     flag("perf_load_use", perf_load_use);
     flag("perf_stream", perf_stream);
@@ -200,13 +208,17 @@ class wh_tb_cfg;
     int        n;
     wh_tb_err_region r;
     n = $sscanf(s, "%h:%h:%s", base, size, kind);
-    if (n != 3 || size == 0 || !(kind inside {"slverr", "decerr"})) begin
-      errors.push_back($sformatf(
-                       "+err_region%0d=%s: expected <hex base>:<hex size>:slverr|decerr", k, s));
+    if (n != 3 || size == 0 ||
+        !(kind inside {"slverr", "decerr", "slverr_write", "decerr_write"})) begin
+      errors.push_back(
+          $sformatf("+err_region%0d=%s: expected <hex base>:<hex size>:slverr|decerr[_write]", k, s
+          ));
       return;
     end
     r = new(base, size,
-            kind == "slverr" ? wh_tb_err_region::RESP_SLVERR : wh_tb_err_region::RESP_DECERR);
+            kind inside {"slverr", "slverr_write"} ? wh_tb_err_region::RESP_SLVERR :
+            wh_tb_err_region::RESP_DECERR);
+    r.writes_only = kind inside {"slverr_write", "decerr_write"};
     err_regions.push_back(r);
   endfunction
 
@@ -217,6 +229,10 @@ class wh_tb_cfg;
              mem_latency, mem_write_latency, mem_jitter, mem_ooo);
     $display("tb:   interleave %0d%%, back-pressure AR %0d%% AW %0d%% W %0d%% R %0d%% B %0d%%",
              mem_interleave, bp_ar, bp_aw, bp_w, gap_r, gap_b);
+    if (axi_w_first != 0) begin
+      $display("tb:   write data before the address: AWREADY after %0d cycles of AWVALID",
+               axi_w_first);
+    end
     foreach (err_regions[i]) $display("tb: error region %s", err_regions[i].to_string());
   endfunction
 endclass

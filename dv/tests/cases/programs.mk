@@ -47,7 +47,7 @@ PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
   misaligned fencei add_chain sort crc32 linked_list matmul \
   smode_kernel interrupts pair_corners pmu_csr priv_mstatus load_use stream \
   debug_triggers stset_alias \
-  mmu_dirty_spec lrsc_evict mmu_pte_rewrite corner_flush_ad \
+  mmu_dirty_spec lrsc_evict mmu_pte_rewrite corner_flush_ad wb_stream \
   $(PROG_FP_NAMES)
 # Bench only: programs that use the core's custom CSRs (QEMU has no mwhctl) or whose
 # interrupts depend on the core's timing (corner_irq_between_pair).
@@ -74,11 +74,15 @@ PROG_NAMES := rv64i_alu rv64i_branch rv64i_mem rv64m rv64a rvc zicsr traps \
 # dcache_refill_err (and its variants with RLAST broken) and mmu_walk_err: the bench's AXI
 # agent answers one read with an error (+axi_read_err_*), which QEMU cannot do; there the
 # loads would not fault.
+# buserr_clear: needs a write-back answered with an error, which QEMU cannot inject (its
+# memory answers every access), and reads mwhbuserr, which QEMU does not have; the bench
+# answers the writes of its error range with SLVERR (+err_region0=...:slverr_write).
 PROG_BUS_ERR_NAMES := dcache_refill_err dcache_refill_err_rlast_early \
   dcache_refill_err_rlast_none mmu_walk_err
 PROG_BENCH_ONLY := add_chain_nogroup sscofpmf triggers corner_irq_between_pair \
   triggers_chain dcache_secondary pmu_events sw_pmu stset_off pmu_counter_write \
-  pmu_debug_count icache_refill_err $(PROG_FP_BENCH_ONLY) $(PROG_BUS_ERR_NAMES)
+  pmu_debug_count icache_refill_err buserr_clear $(PROG_FP_BENCH_ONLY) \
+  $(PROG_BUS_ERR_NAMES)
 
 # Source and extra flags of a program whose source is not <name>.c or <name>.S.
 PROG_SRC_add_chain_nogroup := $(PROG_DIR)/add_chain.S
