@@ -3,12 +3,14 @@
 # Reads 6_final.odb with the parasitics the final stage extracted (6_final.spef) and
 # writes $REPORTS_DIR/wh_signoff.rpt. Its first line is the summary of the unit, one line:
 #   summary <design>: unrouted N, DRC N, setup WC S BC S ps, hold WC S BC S ps,
-#   parasitics extracted: pass
+#   port hold in WC S BC S out WC S BC S ps, parasitics extracted: pass
 # (pass or fail), followed by one line per check and the worst paths. The checks: signal
-# nets without wires, the detailed router's DRC violations (5_route_drc.rpt), and the
-# worst setup and hold slack at the slow (WC) and fast (BC) corners with the extracted
-# parasitics. A check whose input is missing (the DRC report, the extracted parasitics,
-# a corner without a constrained path) is written as "missing" and fails. It prints
+# nets without wires, the detailed router's DRC violations (5_route_drc.rpt), the worst
+# setup and hold slack at the slow (WC) and fast (BC) corners with the extracted
+# parasitics, and the worst hold slack from an input port and to an output port at each
+# corner (the SDC's minimum port delays). A check whose input is missing (the DRC report,
+# the extracted parasitics, a corner or port side without a constrained path) is written
+# as "missing" and fails. It prints
 # "wh_signoff: pass" only when every check ran and passed; otherwise "wh_signoff: fail".
 
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -89,10 +91,42 @@ foreach scene {WC BC} {
   }
 }
 
+# Hold at the ports, with the SDC's minimum port delays: the worst hold path from an input
+# port and the worst to an output port at each corner. Such a path always exists (every
+# unit has inputs that reach a register and registers that drive an output); none found
+# means that the minimum delays are missing, and the check fails.
+set port_sel(in) [list -from [all_inputs -no_clocks]]
+set port_sel(out) [list -to [all_outputs]]
+set port_ends {}
+foreach scene {WC BC} {
+  foreach side {in out} {
+    set ends [find_timing_paths -path_delay min -scenes $scene {*}$port_sel($side) \
+      -group_path_count 1]
+    if {[llength $ends] == 0} {
+      wh_line "$scene worst hold slack at the $side ports missing (no constrained path)"
+      set slack($scene,hold_$side) "missing"
+      set ok 0
+      continue
+    }
+    set end [lindex $ends 0]
+    set value [sta::time_sta_ui [$end slack]]
+    set slack($scene,hold_$side) [format %+.1f $value]
+    set from [get_full_name [[[$end path] start_path] pin]]
+    wh_line "$scene worst hold slack at the $side ports $slack($scene,hold_$side) ps\
+ ($from -> [get_full_name [$end pin]])"
+    lappend port_ends $scene $side
+    if {$value < 0} {
+      set ok 0
+    }
+  }
+}
+
 set result [expr {$ok ? {pass} : {fail}}]
 set summary [format "summary %s: unrouted %s, DRC %s, setup WC %s BC %s ps, hold WC %s BC %s ps,\
-  parasitics %s: %s" $::env(DESIGN_NAME) $unrouted $drc $slack(WC,setup) $slack(BC,setup) \
-  $slack(WC,hold) $slack(BC,hold) $parasitics $result]
+  port hold in WC %s BC %s out WC %s BC %s ps, parasitics %s: %s" $::env(DESIGN_NAME) \
+  $unrouted $drc $slack(WC,setup) $slack(BC,setup) $slack(WC,hold) $slack(BC,hold) \
+  $slack(WC,hold_in) $slack(BC,hold_in) $slack(WC,hold_out) $slack(BC,hold_out) \
+  $parasitics $result]
 set rpt $::env(REPORTS_DIR)/wh_signoff.rpt
 set out [open $rpt w]
 puts $out $summary
@@ -102,6 +136,10 @@ foreach line $lines {
 close $out
 foreach scene {WC BC} {
   report_checks -path_delay min_max -scenes $scene -fields {fanout} -digits 1 >> $rpt
+}
+foreach {scene side} $port_ends {
+  report_checks -path_delay min -scenes $scene {*}$port_sel($side) -fields {fanout} \
+    -digits 1 >> $rpt
 }
 puts "wh_signoff: $summary"
 puts "wh_signoff: $result"
