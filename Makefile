@@ -34,7 +34,8 @@
 #               per clock, cell count and area, worst paths in build/synth/<config>/<top>/
 #               reports/; make synth SYN_TOPS="wh_issue wh_rename ..." synthesizes units
 #   make pnr    the flow from synthesis to routing of bringup-min unit by unit (PNR_TOPS,
-#               by default every syn/wh_syn_*.sv with a CONFIG parameter), with the
+#               by default every syn/wh_syn_*.sv with a CONFIG parameter and the AXI
+#               bridge, which has no configuration parameter), with the
 #               router's DRC and setup and hold slack at both corners (syn/signoff.tcl)
 #               Neither runs in make ci.
 #
@@ -141,8 +142,11 @@ $(CONFIGS:%=elab-yosys-%): elab-yosys-%:
 FLOW_HOME ?= /opt/orfs/flow
 SYN_TOPS ?= $(TOP)
 # bringup-min is past the 40,000 cells up to which it is laid out whole: make pnr lays out
-# the units that have a bringup-min synthesis wrapper (syn/README.rst), one after the other
-PNR_TOPS ?= $(patsubst syn/%.sv,%,$(shell grep -l 'parameter int unsigned CONFIG' syn/wh_syn_*.sv))
+# the units that have a bringup-min synthesis wrapper (syn/README.rst) and the AXI bridge
+# (the same in both configurations, synthesized from rtl/biu/wh_biu.f by syn/config.mk),
+# one after the other
+PNR_TOPS ?= $(patsubst syn/%.sv,%,$(shell grep -l 'parameter int unsigned CONFIG' syn/wh_syn_*.sv)) \
+  wh_axi_async_bridge
 SYN_BUILD := build/synth
 SYN_FLOW_ARGS ?=
 SYN_CHECKS := $(SYN_TOPS:%=synth-vision_host-%)

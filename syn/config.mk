@@ -23,6 +23,12 @@ SYN_TOP ?= wh_core
 SYN_UNIT = $(patsubst wh_syn_%,wh_%,$(SYN_TOP))
 # File list of a unit top, after rtl/wh_core.f
 SYN_FLIST ?= rtl/$(patsubst wh_%,%,$(SYN_UNIT))/$(SYN_UNIT).f
+# Unit tops without a configuration parameter, the same in both configurations: the AXI
+# bridge (no CFG record, its FIFO depths fixed), synthesized from the bus interface's list
+WH_CONFIG_FREE_TOPS := wh_axi_async_bridge
+ifeq ($(SYN_TOP),wh_axi_async_bridge)
+  SYN_FLIST := rtl/biu/wh_biu.f
+endif
 
 # $(call wh_flist,FILE): the source files of a file list (comments and -G lines dropped,
 # -f lines expanded), as absolute paths
@@ -37,6 +43,7 @@ ifeq ($(SYN_TOP),wh_core)
   export VERILOG_FILES = $(call wh_flist,$(WH_ROOT)/rtl/cfg/$(SYN_CONFIG).f)
   export VERILOG_TOP_PARAMS = CONFIG $(if $(filter bringup_min,$(SYN_CONFIG)),1,0)
 else
+  ifeq ($(filter $(SYN_TOP),$(WH_CONFIG_FREE_TOPS)),)
   ifneq ($(SYN_CONFIG),vision_host)
     ifeq ($(wildcard $(SYN_DIR)/$(SYN_TOP).sv),)
       $(error a unit top at $(SYN_CONFIG) needs its wrapper syn/wh_syn_<unit>.sv)
@@ -45,6 +52,7 @@ else
       $(error syn/$(SYN_TOP).sv has no CONFIG parameter: vision_host only)
     endif
     export VERILOG_TOP_PARAMS = CONFIG $(if $(filter bringup_min,$(SYN_CONFIG)),1,0)
+  endif
   endif
   export VERILOG_FILES = $(call wh_flist,$(WH_ROOT)/rtl/wh_core.f) \
     $(call wh_flist,$(WH_ROOT)/$(SYN_FLIST)) $(wildcard $(SYN_DIR)/$(SYN_TOP).sv)
