@@ -160,6 +160,12 @@ set wh_budgets {
                                       starts its tag and data reads with it, the MMU its
                                       lookup}
   dtlb.req_valid               0.55  {}
+  dcache_st.req_ready          0.60  {the D-cache's store acceptance after the store-side
+                                      tag read and hit; the LSU registers it}
+  dcache_head.req_ready        0.70  {the D-cache's head and walker arbitration after the
+                                      request (req_io, req_valid); the LSU and the MMU
+                                      register it}
+  ptw.req_ready                0.70  {}
   dcache_ld.resp_data          0.66  {the D-cache's S+4 data: tag compare with s4_paddr,
                                       way and word select; the LSU aligns it into
                                       lsu_issue.ld_wb}
