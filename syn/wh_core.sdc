@@ -28,13 +28,24 @@ set sys_period 4000.0
 # wh_core's interfaces, or top.<net> for a net of wh_core that is no interface (the first
 # entry that matches, as a glob pattern, applies).
 #
-# Hold: every port also has a minimum delay of 0 (hold_delay). A neighbouring unit's
-# register launches at the clock edge at the earliest, and its clock insertion delay and
-# clock-to-output time are not known to the unit laid out alone, so an input is taken to
-# change at the edge itself (no credit for them): the unit's own clock insertion delay and
-# hold time are then checked against its input paths. An output is required not to change
-# before the edge; the reader's input check, made with the same 0, covers the rest of the
-# path. The SoC ports take the same 0: the SoC's registers are clocked by the same edges.
+# Reference: the delays of a port are counted from the clock edge as one register of the
+# block sees it (-reference_pin: the clock pin of the block's first register of that clock
+# by name, a standard cell, not a RAM macro). The driver and the readers of a boundary
+# signal sit on one clock tree in wh_core, balanced with the block's own registers, so
+# their clock arrives with the block's insertion delay; the SoC's registers are balanced
+# with it likewise. Before clock tree synthesis the clock is ideal and the reference adds
+# nothing; after it, the tree's insertion delay cancels between the two sides of a port
+# instead of being given to the inputs and taken from the outputs.
+#
+# Hold: every port also has a minimum delay of 0 (hold_delay) from that reference. A
+# neighbouring register's output changes no earlier than the clock reaches it, and the
+# clock-to-output time is not counted (no credit for it): an input is taken to change at
+# the reference edge, and the block's own clock skew, hold times and the flow's hold margin
+# are checked against its input paths. An output is required not to change before the
+# reference edge; the reader's input check, made with the same 0, covers the rest of the
+# path. A minimum delay of 0 at the ideal clock port instead would take the block's whole
+# insertion delay as the hold requirement of every input: tried first, the clock tree
+# step's hold repair ran out of its buffer limit on the CSR unit and the PMU.
 # ----------------------------------------------------------------------------------------
 set soc_share 0.3
 set hold_delay 0.0
@@ -86,8 +97,9 @@ set wh_budgets {
   lsq_alloc.*_tail             0.20  {}
   rob_alloc.free_count         0.20  {}
   rob_alloc.tail               0.20  {}
-  csr_status.*                 0.20  {CSR registers (the trigger record through a few
-                                      gates); the LSU passes mwhctl on into
+  csr_status.trig              0.30  {the CSR unit's trigger record through its enable
+                                      decode; the readers register their compares}
+  csr_status.*                 0.20  {CSR registers; the LSU passes mwhctl on into
                                       lsu_issue.ld_wb}
   commit.head                  0.20  {a ROB register; the LSU passes it on into
                                       dtlb.req_nonspec}
@@ -360,14 +372,34 @@ foreach port [concat $in_ports [all_outputs]] {
   }
   dict lappend delay_ports [list $dir $clk [expr {$share * $period}]] $port
 }
+# The reference pin of a clock: the clock pin of the first of the block's standard-cell
+# registers of that clock, by name (an error if it has none)
+proc wh_reference_pin {clk} {
+  set names {}
+  foreach pin [all_registers -clock [get_clocks $clk] -clock_pins] {
+    set cell [get_cells -of_objects $pin]
+    if {![string match fake* [get_property $cell ref_name]]} {
+      lappend names [get_full_name $pin]
+    }
+  }
+  if {[llength $names] == 0} {
+    error "wh_core.sdc: no register of $clk for the port delays' reference"
+  }
+  return [get_pins [lindex [lsort $names] 0]]
+}
+set reference_pin(core_clk) [wh_reference_pin core_clk]
+if {$is_top} {
+  set reference_pin(sys_clk) [wh_reference_pin sys_clk]
+}
 dict for {group ports} $delay_ports {
   lassign $group dir clk delay
+  set ref $reference_pin($clk)
   if {$dir eq "in"} {
-    set_input_delay -max $delay -clock $clk $ports
-    set_input_delay -min $hold_delay -clock $clk $ports
+    set_input_delay -max $delay -clock $clk -reference_pin $ref $ports
+    set_input_delay -min $hold_delay -clock $clk -reference_pin $ref $ports
   } else {
-    set_output_delay -max $delay -clock $clk $ports
-    set_output_delay -min $hold_delay -clock $clk $ports
+    set_output_delay -max $delay -clock $clk -reference_pin $ref $ports
+    set_output_delay -min $hold_delay -clock $clk -reference_pin $ref $ports
   }
 }
 
