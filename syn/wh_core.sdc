@@ -178,9 +178,14 @@ set wh_budgets {
                                       request (req_io, req_valid); the LSU and the MMU
                                       register it}
   ptw.req_ready                0.70  {}
+  dcache_ld.resp_valid         0.30  {the D-cache's S+4 stage register; the LSU's load
+                                      queue update follows it}
   dcache_ld.resp_data          0.66  {the D-cache's S+4 data: tag compare with s4_paddr,
                                       way and word select; the LSU aligns it into
                                       lsu_issue.ld_wb}
+  dcache_ld.resp_replay        0.66  {the D-cache's replay decision after the tag compare
+                                      with s4_paddr; the LSU's load queue update follows
+                                      it}
   dcache_ld.resp_*             0.68  {the D-cache's S+4 answer: tag compare with s4_paddr,
                                       data select, replay decision; the LSU passes it on
                                       into lsu_issue.ld_wb and updates its queues}
