@@ -13,21 +13,16 @@ Release conditions
   (``make pnr``), the gate-level check (``make gl``) and the synthesis of the
   vision-host core (``make synth``) have not passed on the delivered RTL, that
   of this tree (below); a release condition counts only what passed on it.
-* **Layout of bringup-min not complete** (``make pnr``). Reason: bringup-min is
-  past 40,000 cells, so it is laid out unit by unit, and no unit has passed on
-  the delivered RTL. These passed on trees that predate it and count once laid
-  out again ("Synthesis and timing", section "Layout, unit by unit"):
-  the bus interface, the PMU and the CSR unit on the RTL of commit 852b547
-  (since changed: the bus interface's violation handling, the PMU's FP events,
-  the F and D CSRs), the AXI bridge on a tree before commit 25f7c61 (without
-  its response checks), the LSU on commit 0978689 (since changed: its queues'
-  RAM storage). The ROB's detailed routing did not finish; the others have not
-  been run. Rename (52,641 cells after synthesis at bringup-min) and the
-  scheduler (70,044), both on the tree of commit 0978689, whose RTL of the two
-  units has not changed since, need more memory than the 23 GB build machine
-  leaves beside other work (about 18 GB for 60,000 cells), and execute is
-  326,746 cells in the netlist of the gate-level check (register files and FP
-  units in flops and logic).
+* **Layout of bringup-min not complete** (``make pnr``). Reason: bringup-min
+  is past 40,000 cells, so it is laid out unit by unit; with the current port
+  budgets the PMU, the CSR unit and the bus interface passed on the delivered
+  RTL of those units; the LSU and the AXI bridge have no sign-off report (their
+  layouts had not finished: "Synthesis and timing", section "Layout, unit by
+  unit"); the MMU, ROB, rename and scheduler have not been laid out with them,
+  and the D-cache, execute, front end, decode and I-cache have no bringup-min
+  wrapper. Rename (52,641 cells after synthesis) and the scheduler (70,044)
+  need more memory in detailed routing than the 23 GB build machine leaves
+  beside other work (about 18 GB for 60,000 cells).
 * **The gate-level check fails** (``make gl``). Reason: on the bringup-min
   netlist of the RAM-macro tree (741,080 cells; a tree before commit 3e55b95,
   the bus interface's violation change, so it predates the delivered RTL) the
@@ -120,6 +115,18 @@ Design
   debug module page is I/O; debug code runs slowly.
 * **Not synthesized: the level-0 BTB and IF2 redirect logic alone.** Reason:
   synthesized only inside the whole core.
+* **The load hit's S+4 path keeps about 100 ps of its period before
+  placement** (``make synth SYN_TOPS="wh_syn_dcache wh_syn_lsu"``: LSU +15.4
+  ps, D-cache +56.7 ps, with the port budgets). Reason: the DTLB response, the
+  D-cache's tag compare and replay decision and the LSU's load-queue update
+  are one cycle; it has not been laid out at vision-host.
+* **Port budgets of the front end, I-cache, decode, rename, scheduler and
+  execute not measured** (``make synth``). Reason: these units have not been
+  synthesized with the current constraints; their entries come from the RTL
+  and earlier runs ("Synthesis and timing", section "Port budgets").
+* **The I-cache's error-line change is not synthesized.** Reason: the I-cache
+  has not been synthesized alone since; it is one gate term and one register
+  clear (``make synth`` of ``wh_core`` not run).
 * **Timing margins are thin.** Reason: after synthesis only, before placement
   (the scheduler alone +37.3 ps, set by unbuffered nets of fanout over 230);
   "Synthesis and timing".

@@ -109,7 +109,10 @@ plan chapter gives every other measured figure (F and D, bringup-min, the divide
 | 400 MHz core clock on ASAP7 | +89.8 ps worst setup slack after synthesis, before placement, of the whole vision-host core on the tree of commit 9d6ddc1 (synthesis notes, "Whole core with F and D"), which predates the RTL of this tree: 16 RTL files changed since, among them the scheduler's allocation, where the worst path ends, and the RAM macro choice; not measured on this tree | `make synth` |
 
 The synthesis notes (`syn/README.rst`) give the unit figures, the layouts of bringup-min
-units (`make pnr`) and the macro choice of every RAM wrapper instance.
+units (`make pnr`) and the macro choice of every RAM wrapper instance. A unit's ports have
+one arrival budget per boundary signal, so the unit-by-unit figures add up to one period
+in the assembled core, and minimum delays for hold (synthesis notes, "Port budgets"); with
+them the PMU, the CSR unit and the bus interface pass `make pnr` at bringup-min.
 
 ## Test command
 
