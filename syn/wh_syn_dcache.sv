@@ -1,13 +1,17 @@
 // wh_syn_dcache: synthesis top for wh_dcache alone (unit-by-unit flow), not part of the
 // design.
 //
-// Function: wh_dcache with each interface port brought out as the signals of that
-//   interface. The flow makes one port of each signal of an interface port, but builds
-//   the interface with its default parameters; the D-cache's bus interface has 4 id bits
-//   (MSHR indices and the uncached id), not the default 3, so it is instantiated here and
-//   its signals are flat ports. No logic.
+// Function: wh_dcache with the configuration record that CONFIG selects (as in wh_core)
+//   and each interface port brought out as the signals of that interface. The flow makes
+//   one port of each signal of an interface port, but builds the interface with its
+//   default parameters; the D-cache's bus interface has 4 id bits (MSHR indices and the
+//   uncached id) in both configurations, not the default 3, so it is instantiated here
+//   and its signals are flat ports. No logic.
 // Latency and handshakes: those of wh_dcache.
-module wh_syn_dcache (
+module wh_syn_dcache #(
+  parameter int unsigned CONFIG = wh_cfg_pkg::CFG_VISION_HOST,
+  localparam wh_cfg_pkg::cfg_t CFG = wh_cfg_pkg::cfg_select(CONFIG)
+) (
   // Clock and synchronous reset
   input  logic                    clk,
   input  logic                    rst_n,
@@ -84,7 +88,9 @@ module wh_syn_dcache (
   assign mem.wr_resp_id = mem_wr_resp_id;
   assign mem.wr_resp_err = mem_wr_resp_err;
 
-  wh_dcache u_dcache (
+  wh_dcache #(
+      .CFG(CFG)
+  ) u_dcache (
       .clk           (clk),
       .rst_n         (rst_n),
       .ld_i          (ld),
