@@ -528,8 +528,10 @@ Other fixed latencies
      - see `Load timing`_; broadcast S+2
      - S+5
    * - Load completed by the LSU (``lsu_wakeup``)
-     - broadcast one cycle before the register write
-     - three cycles after ``lsu_wakeup``
+     - broadcast from a register of the LSU in the cycle after the LSU's WB
+       (``ld_wb``), the cycle of the register write; S+5 for a load granted in
+       S with load speculation off
+     - three cycles after ``lsu_wakeup`` (S+8 for that load)
    * - Conditional branch (P2)
      - resolves in EX t+2 (cycle r)
      - not applicable
