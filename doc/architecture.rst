@@ -763,10 +763,17 @@ the order in which a refusal is counted:
    ``fence.i``, ``sfence.vma``, AMO, LR, SC, ``ecall``, ``ebreak``, ``wfi``,
    ``mret``, ``sret``, ``dret``.
 4. An indirect jump (JALR) lies between.
-5. More than one taken control transfer lies between, or the one taken
-   transfer is not direct.
+5. Two or more taken control transfers lie between (one taken indirect jump
+   is already rule 4).
 6. The head's pointer is marked harmful (see `Last-arriving-operand
    feedback`_).
+7. FP pairs only (chapter "F and D in the core", section "FP pairs"): the
+   pair's sources do not fit the IQ entry's three source fields. Fields 0
+   and 1 hold the head's rs1 and rs2, field 2 the head's rs3 or the one
+   register that the tail's operands other than the head's result name; the
+   rule holds when the head is an R4 form (FMADD, FMSUB, FNMSUB, FNMADD) and
+   the tail has such an operand, or when the tail's such operands name two or
+   more different registers.
 
 The detector writes forward pointers (section "MOP pointers") into the MPT:
 for the head's fetch block, at the head's first parcel position, the pointer
@@ -815,6 +822,8 @@ all of these hold:
   between (formation sees all of them: the head's group carries a summary of
   its instructions after the head to the next cycle when the tail is in the
   next group);
+* for an FP pair, rule 7 of the detector does not hold (the pair's sources
+  fit the IQ entry);
 * for a tail in the next group, no other pair of the head's group is pending
   (the IQ holds at most one pending entry).
 

@@ -1383,7 +1383,7 @@ bringup-min) and N the number of ROB entries.
        IQ entry's three source fields (``refuse_fp_sources``)
      - 1
      - decode
-     - Detector rule for FP pairs
+     - Detector rule 7
    * - 97
      - Rename stall cycles: no free FP physical register
      - 1
