@@ -127,9 +127,12 @@ Design
 * **The I-cache's error-line change is not synthesized.** Reason: the I-cache
   has not been synthesized alone since; it is one gate term and one register
   clear (``make synth`` of ``wh_core`` not run).
-* **Timing margins are thin.** Reason: after synthesis only, before placement
-  (the scheduler alone +37.3 ps, set by unbuffered nets of fanout over 230);
-  "Synthesis and timing".
+* **Timing margins are thin.** Reason: the scheduler alone has +37.3 ps of
+  worst setup slack after synthesis, before placement, set by unbuffered nets
+  of fanout over 230 (``make synth SYN_TOPS=wh_issue`` on the tree of commit
+  6e16363, whose scheduler RTL is that of this tree, with the 30 % port delays
+  that the port budgets have since replaced; "Synthesis and timing", section
+  "F and D units alone"); it has not been measured with the port budgets.
 * The unit chapters list further items under "Not implemented".
 
 Verification
