@@ -332,12 +332,14 @@ Front end and branch prediction
    * - FE-01
      - Decoupled FTQ: BP runs ahead of fetch; FTQ full stalls BP; entry kept
        to commit
-     - ``bpu_vision_host`` (the BPU with the FTQ held full),
-       ``frontend_vision_host`` (FTQ released at commit),
-       ``wh_frontend_ftq_chk``
-     - passing (both configurations), but ``frontend_vision_host`` and
-       ``frontend_bringup_min`` fail since the I-cache refills critical beat
-       first (known failures; this applies to every row naming them)
+     - ``bpu_vision_host`` (the BPU with the FTQ held full: after a refill or
+       a release no FTQ write while the queue is full, one block predicted per
+       released entry), ``frontend_vision_host`` (entries released at commit
+       by the bench's back end; each slot's pc and predicted next pc read back
+       from its entry through the commit and execute read ports),
+       ``wh_frontend_ftq_chk`` (occupancy within the queue size, BP1 writes
+       only with room, a release does not pass the tail)
+     - passing (both configurations; ``.ci/run`` of commit 4e271be)
    * - FE-02
      - 512-entry BTB (64 in bringup-min): hit, miss, replacement, false hit
        corrected at IF2
@@ -3146,9 +3148,9 @@ rows below.
        takes traps boots
      - ``top_vision_host_smode_kernel``, IQ-05 to IQ-07, LS-01 to LS-08,
        MM-01 to MM-06
-     - failing: MM-04 (conditional A/D update). passing: ``smode_kernel``
-       (both configurations) and the other rows named here, with the parts
-       those rows give as no test
+     - passing: ``top_*_smode_kernel`` (both configurations) and the rows
+       named here, with the parts those rows give as no test (IQ-06: replays
+       by cause at the top level; LS-06: loss of a reservation by a trap)
    * - D-03
      - Debug, counters and the asynchronous bridge complete; the cycle
        targets met (the first release)
