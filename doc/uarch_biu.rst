@@ -267,7 +267,8 @@ Not implemented
 Tests
 -----
 
-``dv/unit/biu/tb_biu.sv`` (tests ``biu``, ``biu_async``, ``biu_async_reset``),
+``dv/unit/biu/tb_biu.sv`` (tests ``biu``, ``biu_async``, ``biu_async_reset``,
+``biu_w_first``, ``biu_async_w_first``, ``biu_viol``, ``biu_viol_async``),
 written from this chapter by a verification engineer: the unit with an
 I-cache-like and a D-cache-like requester against an AXI4 slave memory model
 (latency, back-pressure on every channel, out-of-order completion, SLVERR and
@@ -301,18 +302,28 @@ landing; a deliberate test fault, not in the product) failed
 ``top_vision_host_smode_kernel`` at the attribute check (a user-mode data line
 read marked privileged).
 
-The slave models of these tests always follow a missing ``RLAST`` with a
-beat that has it, and an early write response with the write's own response
-after its data, so they do not reach the violation timeout: the completion
-of a write by timeout and the release of a drained ID by it are not
-exercised by them. With the rule of section `Protocol violations of the
-slave`_ in the RTL, ``biu``, ``biu_async``, ``biu_async_reset``,
-``dcache_vision_host``, ``dcache_bringup_min``, ``dcache_stream_vision_host``
-(4.19 bytes per core cycle), ``dcache_resv_bringup_min`` and
-``top_bringup_min_axi_violations`` passed. The bound checker
-``dv/assert/wh_biu_chk.sv`` (report timing, the error end of a burst without
-``RLAST``, no drained beat delivered, IDs returned only after their AR or
-their W burst was transferred at the port, the bounds of the drain and of
-the completion by timeout) is compiled by the top-level bench only; the unit
-benches' file lists do not include it (it held in a run of the three ``biu``
-tests and the four D-cache tests above with it added).
+In the random phase of ``biu``, ``biu_async``, ``biu_async_reset`` and the
+``_w_first`` tests the slave model follows a missing
+``RLAST`` with a beat that has it, and an early write response with the
+write's own response after its data, so they do not reach the violation
+timeout. ``biu_viol`` (core clock) and ``biu_viol_async`` (through the
+bridge, both built with ``VIOL`` = 1) do: first one directed case per kind,
+including a read whose ``RLAST`` is missing with nothing after it and a
+write whose early response is its only one, each injected with other
+transactions in flight and followed by the report check and a pool check
+(8 reads and 8 writes outstanding at once; after those two forms, no later
+than the violation timeout); then every kind at random, those two forms
+included. A read left without ``RLAST`` must keep its ID for at least the
+violation timeout, and a write answered early only must complete with
+``wr_resp_err`` after it. At the top level the AXI agent's violation mode
+(``top_*_axi_violations``) makes both forms too.
+
+The bound checker ``dv/assert/wh_biu_chk.sv`` (report timing, the error end
+of a burst without ``RLAST``, no drained beat delivered, IDs returned only
+after their AR or their W burst was transferred at the port, the bounds of
+the drain and of the completion by timeout) binds itself into every
+``wh_biu`` by the bind statement at the end of its file. The file lists of
+the bus interface bench (``dv/unit/biu/tb_biu.f``: every ``biu*`` test), of
+the D-cache bench (``dv/unit/dcache/tb_dcache.f``: every ``dcache*`` test)
+and of the top-level bench (``dv/tb/tb_wh_core.f``) compile it; no bench adds
+a bind of its own.
