@@ -1239,9 +1239,10 @@ not at the same time).
 Two-processor run
 ~~~~~~~~~~~~~~~~~
 
-``.ci/run`` on a clean clone of this tree before the last bench changes (the
-``rob_fp_retire``, ``csr``, ``csr_fp``, ``bpu``, ``aligner``, ``age_matrix``,
-``prio_enc_multi`` and shared ``biu_async`` builds above came after it), with
+``.ci/run`` on a clean clone of an earlier tree, one before commit 58bce73
+and before the bench changes above (the ``rob_fp_retire``, ``csr``,
+``csr_fp``, ``bpu``, ``aligner``, ``age_matrix``, ``prio_enc_multi`` and
+shared ``biu_async`` builds above came after it), with
 two processors (``taskset -c 0,1``, ``JOBS=2``) while six other processors ran
 layouts and other builds: lint 48 s, then ``make test`` was stopped by the
 run's own 6,600 s time-out (``CI_TIMEOUT``) after 226 of its 228 runs
@@ -1316,17 +1317,29 @@ Not checked, or only indirectly:
 What was run
 ------------
 
-At the time of writing, with Verilator 5.052, QEMU 10.0 and the core's top
-level with no unit integrated: ``axi_mem_check``, ``sb_replay_model``,
-``sb_replay_qemu``, ``sb_replay_random``, ``sb_replay_corrupt`` and
-``model_lockstep`` pass; every top-level test builds and fails by the
-watchdog (no instruction retires), as listed in ``dv/known_failures.list``.
-Outside the registered tests, the replay driver with a producer model was run
-on every directed program against its QEMU log (all match except
-``misaligned``, as described above), the model harness's own logs and the
-QEMU logs were replayed through the scoreboard and accepted, and the random
-streams of seeds 1 to 5 were dumped and run on the model's standalone harness
-(each reaches the finisher; seeds 1, 2 and 4 take no trap).
+The last full run of the checks: ``.ci/run`` (``make ci``) on a clean clone of
+commit 4e271be, with ``JOBS=5`` on the eight-processor machine, which ended
+with "368 passed, 0 failed" after 78 minutes:
+
+* ``make lint``: 13 passed, 0 failed;
+* ``make test``: 255 passed, 0 failed, and the one known failure of
+  ``dv/known_failures.list`` (``top_vision_host_axi_violations``), run and
+  reported without failing the target;
+* ``make elab``: 2 passed, 0 failed;
+* ``make coverage``: 60 passed, 0 failed: line coverage of ``rtl/`` 96.3 %,
+  branch coverage 98.8 %, and the 58 cover points of
+  ``dv/coverage/cover_points.list``;
+* ``make formal``: 9 passed, 0 failed (the 8 proofs and the check of their
+  assertion twins);
+* ``make mutants``: 29 passed, 0 failed (m21 waived with its reason in the
+  table).
+
+The commits after 4e271be change the synthesis and layout files (``syn/``),
+the Makefile's ``make pnr`` unit list, the README and the specification; the
+RTL and the benches, tests and checks of ``dv/`` are those of 4e271be.
+``make gl``, ``make synth`` and ``make pnr`` are not part of ``make ci``: see
+`Gate-level check`_ and the synthesis notes. The other run figures of this
+chapter come from the runs described with them, not from this one.
 
 Sign-off checks
 ---------------
@@ -1369,9 +1382,12 @@ coverage, 675 s with it; run of ``sort`` 15.7 s against 27.2 s, of
 ``rv64i_alu`` 5.2 s against 5.4 s. Building the tests once with coverage
 costs less than building them twice, so CI builds them once, with coverage.
 
-Result of the sign-off run (on the tree before the merge of ``f382771``, which
-changed the D-cache, bus interface and I-cache; not repeated after it;
-``make test COVERAGE=1 JOBS=2``, the bringup-min
+Result in the ``.ci/run`` of commit 4e271be (`What was run`_): line coverage
+of ``rtl/`` 96.3 %, branch coverage 98.8 %, every cover point of
+``dv/coverage/cover_points.list`` hit by its test. The point counts and the
+rest of this paragraph are of an earlier sign-off run, on the tree before the
+merge of ``f382771``, which changed the D-cache, bus interface and I-cache
+(``make test COVERAGE=1 JOBS=2``, the bringup-min
 top-level tests run again after their build exceeded the runner's former
 1,200 s build limit, then ``dv/coverage/coverage.sh``): line coverage of
 ``rtl/`` 96.8 % (1,601 of 1,654 points), branch coverage 98.4 % (1,992 of 2,024
@@ -1383,9 +1399,9 @@ which hold instances and continuous assignments, and the fixed-priority
 arbiter, one continuous assignment), each with its reason. Verilator's line
 points are procedural blocks, so continuous assignments and conditional
 operators are not counted in either figure. Tests that fail produce no data
-(the three known failures); the ROB benches are built without coverage
-(``dv/coverage/plain_builds.list``): built with ``--coverage-line`` they fail
-at the same cycle for every seed and pass without it, which is not analysed.
+(the three known failures of that run), and in that run the ROB benches were
+built without coverage. ``dv/coverage/plain_builds.list``, the list of tests
+built without coverage, names no test.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1455,7 +1471,9 @@ the point's count above zero.
      - The bins of ``cg_irq_pair``, ``cg_pair`` and ``cg_retire``
      - ``cg_irq_pair_alu_tail``: ``top_<config>_corner_irq_between_pair``
 
-Counts in the sign-off run: ``c01_pair_head_replay`` 1,023 in each
+Counts in the earlier sign-off run (`Code coverage`_; in the run of 4e271be
+every point was above zero, and its counts are not given here):
+``c01_pair_head_replay`` 1,023 in each
 configuration's ``pair_corners``; ``c06_pair_tail_replay`` 1 in
 ``top_bringup_min_pair_corners`` (0 in ``top_vision_host_pair_corners``; 1 or
 2 in eleven other top-level tests of both configurations: a rare position);
@@ -1525,8 +1543,10 @@ cycle watchdog is one. A survivor gets a new test, or an equivalence proof with
 not kill it. The catching tests are unit benches where one has the line, in
 the smallest configuration whose build has it.
 
-Result of ``make mutants JOBS=1`` (25.8 minutes, before the merge of
-``f382771``; after it and after the merge of ``cfffde5`` every old text was
+In the ``.ci/run`` of commit 4e271be (`What was run`_) ``make mutants``
+passed 29 checks, 0 failed, with m21 waived. The figures of the rest of this
+paragraph are of an earlier run: ``make mutants JOBS=1`` (25.8 minutes, before
+the merge of ``f382771``; after it and after the merge of ``cfffde5`` every old text was
 found again, and the mutants whose lines had moved (m17, m18, m19, m26, then
 m09, m17, m18, m21, m24) were run again: killed, m21 waived as before; the
 kill messages are in ``build/mutants/<id>/verdict``): 28 killed, m14 proved equivalent by ``eqy``
@@ -1555,8 +1575,8 @@ from the flow's platform folder at run time (``$FLOW_HOME/platforms/asap7/
 verilog/stdcell``, never copied into the project), the project's own models of
 the RAM macros (``dv/macros``, also used by ``ram_1p_macro`` and
 ``ram_1r1w_macro``) and the bench ``dv/gl/tb_gl.sv``, and runs one directed
-program (``GL_PROGRAM``, default ``fencei``, the shortest top-level program,
-305 instructions) from X: nothing is initialised, as Icarus starts every net
+program (``GL_PROGRAM``, default ``fencei``, a short program: 385 records in
+its QEMU log) from X: nothing is initialised, as Icarus starts every net
 and flop at X. From the first clock edge after each reset is released, every
 control output of the core must be known (AXI valid and ready outputs, and the
 channel's ID, address, length, size, burst and last while its valid is high;
