@@ -869,8 +869,9 @@ an earlier beat without error (early restart) keeps that data; the accesses
 that need the failing beat or a later one take the access fault. The core reports them as listed in the
 architecture chapter's section on errors: as the matching access fault on the
 instruction that needed the access (fetch, load, page walk, uncached load or
-store, LR/SC/AMO), or, for a write-back or a refill needed only by committed
-stores, in ``mwhbuserr`` with local interrupt 16. EXOKAY is treated as OKAY
+store, LR/SC/AMO), or, for a write-back or a refill into which committed
+stores merged their bytes (which are then lost), in ``mwhbuserr`` with local
+interrupt 16. EXOKAY is treated as OKAY
 except on the exclusive pair of an A/D update (`Exclusive accesses`_).
 An access fault of a page walk is kept in the L1 TLB of the port that walked,
 as a negative entry for the region of the page-table level where the walk

@@ -1519,9 +1519,12 @@ The write is serializing, so a new setting applies from the next instruction.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Records the first bus error that cannot be reported as an exception: an error
-response to the write-back of a dirty line, or to a refill needed only by
-committed stores, or an AXI protocol violation of the slave (integration
-chapter, section "Errors").
+response to the write-back of a dirty line, or to a refill into which bytes of
+committed stores were merged (the bytes are lost; loads that wait on the same
+refill get their access fault as well), or an AXI protocol violation of the
+slave (integration chapter, section "Errors"). Of a D-cache error and a
+protocol violation in the same cycle, the D-cache's is recorded and the other
+sets OVERFLOW.
 
 .. list-table::
    :header-rows: 1
@@ -1538,8 +1541,8 @@ chapter, section "Errors").
    * - 1
      - OVERFLOW
      - RO/clear
-     - Another such error occurred while VALID was set; the fields keep the
-       first error.
+     - Another such error occurred while VALID was set, or in the cycle of
+       the recorded one; the fields keep the first error.
    * - 4:2
      - CAUSE
      - RO/clear

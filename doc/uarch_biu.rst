@@ -88,8 +88,8 @@ requester's buffer (an MSHR, a write-back entry, the uncached engine) or a
 request in use for good. Where the data of the access may be lost, it
 completes as a bus error (``rd_resp_err`` or ``wr_resp_err``), which its
 requester handles as it handles SLVERR: an access fault on the instruction
-that needed it, or, for a write-back or a refill needed only by committed
-stores, a record in ``mwhbuserr`` (cause 0 or 1). A W burst whose AW the unit
+that needed it, or, for a write-back or a refill into which committed stores
+merged their bytes, a record in ``mwhbuserr`` (cause 0 or 1). A W burst whose AW the unit
 has issued is always completed on the bus with all its beats, whatever the
 slave answered.
 

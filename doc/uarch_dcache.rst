@@ -408,9 +408,9 @@ refill beats, also in the same cycle. The install writes the line dirty when
 
 Errors: a refill with an error is not installed. The loads that wait on it
 are woken by ``refill_valid`` and get ``resp_err`` on their replay: the
-MSHR's error record (its line and ``err_valid``), set in ``M_NOTIFY``, matches
-their lookup. The record lasts for the MSHR's hold, ``ERR_HOLD_CYCLES`` = 16
-cycles after its notification, during which the MSHR is not free for any
+MSHR's error record (its line and its error flag), which port B finds from the
+``M_NOTIFY`` cycle on, matches their lookup. The record lasts for the MSHR's
+hold, ``ERR_HOLD_CYCLES`` = 16 cycles after its notification, during which the MSHR is not free for any
 allocation, so that the loads it woke find the record even when other misses
 keep every MSHR busy (without the hold, such a load could lose the record to
 another miss on every attempt). A lookup of the line within the hold by an
@@ -420,7 +420,9 @@ into the MSHR before the error. The record ends with the last cycle of the
 hold; from then on every access of the line misses and refills it, so a failed
 line leaves nothing behind. If store bytes were merged (``st_mask`` not
 zero), they are lost: ``bus_err_valid`` pulses with ``bus_err_refill`` = 1
-and the line (``mwhbuserr`` CAUSE 1), in the cycle of ``refill_valid``.
+and the line (``mwhbuserr`` CAUSE 1) from a register, in the cycle after
+``refill_valid`` (one cycle later when a write-back error takes that cycle,
+section `Write-back buffer and write channel`_).
 A load served from the line buffer before a later beat of the same refill
 failed (early restart) keeps its data: its own beat came without error. Loads
 of the failing beat, and every load after the first error, wait and get
