@@ -7,35 +7,42 @@ and gives its state. The tests are written from this specification, not from
 the RTL; expected values come from the transaction-level reference model or
 from an independent implementation, never from the design.
 
-**Last update.** The states below come from the full run of the current design
-by ``make ci`` through ``.ci/run``, which passed: ``make lint`` (5 of 5 checks
-passed: Verilator and slang on each shipped configuration, and the Verible
-format check), ``make test`` (the program build with its QEMU check, and every
-test of ``dv/tests.list`` run with ``dv/run_tests.sh``) and ``make elab`` (2 of
-2 passed, one for each shipped configuration). In that run every test passed
-except the three then in ``dv/known_failures.list``
-(``top_vision_host_misaligned``, ``top_bringup_min_misaligned`` and
-``mmu_vision_host_ad_exact``). The two misaligned tests now run without the
-QEMU comparison; the three passed in a later run of ``make test
-TESTS="top_vision_host_misaligned top_bringup_min_misaligned
-mmu_vision_host_ad_exact"``, from which the states of ISA-11 and of the rows
-that name ``misaligned`` come. ``make formal`` (8 proofs) and ``make
-formal-faults`` (21 planted faults caught) also passed; they are not part of
-``make ci``. The synthesis states come from the runs of the synthesis chapter;
-synthesis, coverage, mutants and layout were not part of this run. The
-measured figures of T-01, T-02 and T-05 were read from this run's logs, T-03's
-top-level figure from the run of ``top_vision_host_stream`` added after it; the
-others are from the runs their rows name. ``.ci/run`` took about 15 minutes
-with 8 processors. A state claims no more than those runs show.
-The rows C-01, C-03, C-06, VE-06 and S-07 to S-12 come from the later
-sign-off runs their rows name (``make test COVERAGE=1``, ``make coverage``,
-``make mutants``) on the tree before the merge of the D-cache, bus-interface
-and I-cache changes at ``f382771``; after that merge and the next one
-(``cfffde5``) the mutants whose lines had moved were run again (killed, m21
-waived as before), and the coverage run was not repeated. Their cover points are checked by ``make coverage``. Other cover points that the benches print are not recorded,
-so no other state here depends on a cover point being hit. The states do not update themselves: a row changes
-when its test lands or its result changes, and the output of ``make test`` is
-the record of the last run.
+**Last update.** The checks of this tree: ``make lint`` has 13 (Verilator and
+slang on each of the two shipped configurations and on each of the four FP
+execution units alone, and the Verible format check); ``make test`` the
+program build with its QEMU check and the 255 tests of ``dv/tests.list``, one
+of which is listed in ``dv/known_failures.list``
+(``top_vision_host_axi_violations``); ``make elab`` 2 (one for each shipped
+configuration); ``make coverage`` 60 (the line and the branch figure and the
+58 cover points of ``dv/coverage/cover_points.list``); ``make formal`` 9 (the
+8 proofs of ``dv/formal`` and the check of their assertion twins); ``make
+mutants`` the 30 mutants of ``dv/mutants/mutants.list``, m21 waived with its
+reason, so 29 checks. ``make ci`` runs these six targets; ``make
+formal-faults`` (21 planted faults), ``make gl``, ``make synth`` and ``make
+pnr`` are outside it. The last full run is ``.ci/run`` (``make ci``) on a
+clean clone of commit 4e271be with ``JOBS=5`` on the eight-processor machine,
+which ended with "368 passed, 0 failed" after 78 minutes: lint 13 passed, 0
+failed; test 255 passed, 0 failed, and the one known failure run and reported
+without failing the target; elab 2 passed, 0 failed; coverage 60 passed, 0
+failed (line 96.3 %, branch 98.8 %); formal 9 passed, 0 failed; mutants 29
+passed, 0 failed. The commits after 4e271be change the synthesis and layout
+files, the Makefile's ``make pnr`` unit list and the documentation; the RTL
+and ``dv/`` are those of 4e271be (chapter Verification environment, section
+What was run). The states below come from that run unless a row names
+another. Measured figures come from the runs their rows name: the figures of
+T-01 to T-05 are of earlier runs of their tests (in the run of 4e271be the
+tests of T-01, T-02, T-03 and T-05 passed, and each fails when its figure
+misses the target); the counts of the cover points in C-01 and C-03 and of
+the coverage points in S-07 are of an earlier sign-off run (``make test
+COVERAGE=1`` and ``dv/coverage/coverage.sh`` on the tree before the merge of
+the D-cache, bus-interface and I-cache changes at ``f382771``; in the run of
+4e271be every point of ``dv/coverage/cover_points.list`` was hit, and its
+counts are not recorded here); the synthesis, layout and gate-level states
+(S-11 to S-13) come from the runs those rows name. Other cover points that the
+benches print are not recorded, so no other state here depends on a cover
+point being hit. A state claims no more than those runs show. The states do
+not update themselves: a row changes when its test lands or its result
+changes, and the output of ``make test`` is the record of the last run.
 
 States
 ------
@@ -314,9 +321,11 @@ ISA and privilege
        the QEMU comparison (QEMU completes these accesses; PM-05),
        ``top_vision_host_traps`` (misaligned LR/SC/AMO), ``lsu`` (misaligned
        accesses against the LSU model)
-     - passing (both configurations): ``top_*_misaligned`` (the later run of
-       the last update: 18 traps, 13 of cause 4 and 5 of cause 6, then the
-       program's pass), ``traps``, ``lsu``
+     - passing (both configurations): ``top_*_misaligned``, ``traps``,
+       ``lsu``. Trap counts of ``top_*_misaligned`` from ``make test
+       TESTS="top_vision_host_misaligned top_bringup_min_misaligned
+       mmu_vision_host_ad_exact"`` on an earlier tree: 18 traps, 13 of cause
+       4 and 5 of cause 6, then the program's pass
 
 Front end and branch prediction
 -------------------------------
@@ -2277,8 +2286,8 @@ this specification adds.
        issue-queue entries), required by ``top_bringup_min_pair_corners``.
      - passing (both configurations): ``c01_pair_head_replay`` hit 1,023
        times in ``top_bringup_min_pair_corners`` and in
-       ``top_vision_host_pair_corners`` (``make coverage`` run of the
-       sign-off update)
+       ``top_vision_host_pair_corners`` (the earlier sign-off run of the last
+       update)
    * - C-02
      - A page fault on a pair's tail after its head has completed
      - ``top_vision_host_pair_corners`` (S-mode, store tail to an unmapped
@@ -2297,8 +2306,8 @@ this specification adds.
        (interrupt agent on a random stream)
      - passing (both configurations): ``c03_irq_between_pair`` hit 69 times
        (vision-host) and 21 times (bringup-min) in the sweep,
-       ``cg_irq_pair_alu_tail`` 22 and 46 times (``make coverage`` run of the
-       sign-off update)
+       ``cg_irq_pair_alu_tail`` 22 and 46 times (the earlier sign-off run of
+       the last update)
    * - C-04
      - An ordering-violation flush while a page walk is updating A/D bits
      - ``top_vision_host_corner_flush_ad`` and
@@ -3013,9 +3022,9 @@ Sign-off checks
        state and assertions on; throughput and latency measured in cycles
      - ``make test``
      - passing: the program build with its QEMU check, and every test of
-       ``dv/tests.list`` in the last full run but its three known failures,
-       which passed in the later run of the last update;
-       ``dv/known_failures.list`` lists none
+       ``dv/tests.list`` in the ``.ci/run`` of commit 4e271be but the one of
+       ``dv/known_failures.list``, ``top_vision_host_axi_violations``
+       (Known issues, section Verification)
    * - S-05
      - Yosys reads the whole design: no unintended latch, combinational loop,
        undriven or multiply driven net
@@ -3024,24 +3033,27 @@ Sign-off checks
    * - S-06
      - CI of lint, test and elab within ten minutes on 2 cores
      - ``.ci/run``
-     - passing (lint, test and elab); failing (time: about 15 minutes with 8
-       processors; not run on 2 cores, where it is expected to take longer than
-       ten minutes)
+     - passing (lint, test and elab, ``.ci/run`` of commit 4e271be); failing
+       (time: that run of all six targets took 78 minutes at ``JOBS=5`` on
+       eight processors, lint, test and elab not timed apart here; on two
+       processors the ``.ci/run`` of an earlier tree was stopped by its
+       time-out in the test phase, which needs about 110 minutes there:
+       chapter Verification environment, section CI time)
    * - S-07
      - Coverage: 90 % of RTL lines and branches, every exclusion with a
        reason, and the cover points of this plan
      - ``make coverage`` (chapter Verification environment, section
        Sign-off checks)
-     - passing: line 96.8 % (1,601 of 1,654 points), branch 98.4 % (1,992
-       of 2,024 points), no point excluded (the exclusions list names only
-       files without a point, each with its reason); the 10 cover points of
-       the list hit by their tests. Verilator's line points are procedural
-       blocks: continuous assignments and conditional operators are not
-       counted. The ROB benches are built without coverage
-       (``dv/coverage/plain_builds.list``: they fail only in that build).
-       Run: ``make test COVERAGE=1 JOBS=2``, the bringup-min top-level tests
-       run again after their build exceeded the runner's former 1,200 s
-       limit, then ``dv/coverage/coverage.sh``
+     - passing: in the ``.ci/run`` of commit 4e271be ``make coverage``
+       passed 60 checks, 0 failed: line 96.3 %, branch 98.8 %, and the 58
+       cover points of the list hit by their tests; the exclusions list
+       names only whole files, each with its reason, and
+       ``dv/coverage/plain_builds.list`` names no test. Verilator's line
+       points are procedural blocks: continuous assignments and conditional
+       operators are not counted. Point counts of the earlier sign-off run
+       (``make test COVERAGE=1 JOBS=2``, then ``dv/coverage/coverage.sh``, on
+       the tree before the merge of ``f382771``): line 96.8 % (1,601 of 1,654
+       points), branch 98.4 % (1,992 of 2,024 points), no point excluded
    * - S-08
      - Formal: SymbiYosys proves small control blocks (``wh_arb_rr``,
        ``wh_fifo_sync``, ``wh_credit_counter``, the AXI ID pool); each
@@ -3053,9 +3065,11 @@ Sign-off checks
        bound checkers of CC-01 to CC-13 (check ``formal-sva-twins``: every
        proved property has a checker assertion of the same name in a
        checker that a test builds). The AXI ID pool has no proof.
-     - passing (common cells: ``make formal JOBS=2`` after the merge of
-       ``f382771``, 9 of 9 checks: the 8 proofs and ``formal-sva-twins``, 5.9
-       minutes); no test (AXI ID pool)
+     - passing (common cells: ``make formal`` in the ``.ci/run`` of commit
+       4e271be, 9 passed, 0 failed: the 8 proofs and ``formal-sva-twins``;
+       ``make formal-faults``, outside ``make ci``, in the last run that
+       ``dv/formal/README.rst`` gives: 21 passed, 0 failed); no test (AXI ID
+       pool)
    * - S-09
      - Mutants: 30 one-line RTL faults on lines drawn once with ``shuf``
        across the units, half in control logic, one table (old text, new
@@ -3063,21 +3077,24 @@ Sign-off checks
        that has the line; survivors get a new test or an ``eqy``/``mcy``
        equivalence proof; at most two waived with a reason
      - ``make mutants`` (``dv/mutants/mutants.list``)
-     - passing: 28 killed by their tests, 1 proved equivalent by ``eqy``
-       (m14, an unreachable default branch), 1 waived (m21, the physical
-       register looked up for x0, which no output uses; reason in the table);
-       no other survivor. Two mutants had no catching test at first and got
-       new tests: m02 (no test built the ASAP7 macro tiling; now
+     - passing: in the ``.ci/run`` of commit 4e271be ``make mutants`` passed
+       29 checks, 0 failed, m21 waived (the physical register looked up for
+       x0, which no output uses; reason in the table). By kind, in the
+       earlier run of the verification chapter (``make mutants JOBS=1``,
+       25.8 minutes, with the moved mutants run again after the merges of
+       ``f382771`` and ``cfffde5``): 28 killed by their tests, 1 proved
+       equivalent by ``eqy`` (m14, an unreachable default branch), m21
+       waived; no other survivor. Two mutants had no catching test at first
+       and got new tests: m02 (no test built the ASAP7 macro tiling; now
        ``ram_1r1w_macro``) and m05 (survived ``bpu_bringup_min``, which now
-       checks the taken-BTB-miss event against its model). ``make mutants JOBS=1``: 25.8 minutes
+       checks the taken-BTB-miss event against its model)
    * - S-10
      - CI with coverage, formal and mutants within half an hour once every
        unit runs at the top level
      - ``.ci/run``
-     - failing (time): measured in parts on the loaded shared machine, not as
-       one run; about 71 CPU-minutes in all, so at least 36 minutes on two
-       cores (README, Test command), above the half-hour aim and inside
-       120 minutes by that estimate
+     - failing (time): the ``.ci/run`` of commit 4e271be, all six targets,
+       took 78 minutes at ``JOBS=5`` on the eight-processor machine, above
+       the half-hour aim; not run to its end on two processors (S-06)
    * - S-11
      - Layout of bringup-min with the OpenROAD flow (whole, or unit by unit
        past 40,000 cells from one configuration and SDC): every net routed,
