@@ -440,9 +440,12 @@ Decode and MOP detection
        ``cg_pair`` (distance 1 to 7, from the trace)
      - passing (both configurations)
    * - DE-04
-     - Refusal rules 1 to 6, each counted by its event
-     - ``decode_mop_vision_host`` (fails if a refusal rule never happened;
-       event pulses checked)
+     - Refusal rules 1 to 7 (rule 7, FP sources: an FMA tail whose pair does
+       not fit the issue-queue entry's three source fields), each counted by
+       its event
+     - ``decode_mop_vision_host`` (the detector's refusal reason against its
+       cycle model, which has all seven rules; fails if one of rules 1 to 7
+       never happened; the seven refusal event pulses checked every cycle)
      - passing (both configurations)
    * - DE-05
      - MPT lookup (IF0/IF1) and training; pointer per fetch block, ctrl bit
