@@ -3175,6 +3175,7 @@ rows below.
      - Debug, counters and the asynchronous bridge complete; the cycle
        targets met (the first release)
      - RB-07, RB-08, PM-01 to PM-05, BI-05, T-01 to T-05
-     - failing: T-04 and T-05 missed. passing: RB-07, RB-08, PM-01 to PM-04,
-       PM-05 (``misaligned`` not compared), BI-05, T-01 to T-03, with the parts
-       those rows give as no test
+     - failing: T-04 missed (hit restarts over 14 cycles). passing: RB-07,
+       RB-08, PM-01 to PM-04, PM-05 (``misaligned`` not compared), BI-05,
+       T-01 to T-03 and T-05 (met, 3 % above its target: Known issues, section
+       Targets), with the parts those rows give as no test
