@@ -3104,36 +3104,55 @@ Sign-off checks
        no router DRC violation, no negative setup or hold slack at the slow
        and fast corners at 400 and 250 MHz with delays on all ports
      - ``make pnr`` (release only, outside per-landing CI)
-     - waived: ``make pnr`` not run; bringup-min ``wh_core`` is 685,189 cells
-       after synthesis (tree before the flop-array change), so the layout
-       runs unit by unit
+     - failing (not complete; Known issues, section Release conditions):
+       bringup-min ``wh_core`` had 741,080 cells after synthesis on the tree
+       with the RAM macros (synthesis notes, section Storage in macros), so
+       the layout runs unit by unit. passing: ``wh_syn_pmu``, ``wh_syn_csr``
+       and ``wh_syn_biu`` (``make pnr PNR_TOPS=<unit> JOBS=2`` with the port
+       budgets on the trees of commits 1802efb and 5ca72fb, whose RTL of
+       these units is that of this tree; synthesis notes, section Layout,
+       unit by unit). Not finished, no sign-off report: ``wh_syn_lsu`` and
+       ``wh_axi_async_bridge``. Not laid out with the port budgets: the MMU,
+       the ROB, rename, the scheduler and the D-cache. No bringup-min
+       wrapper: execute, the front end, decode and the I-cache. ``make pnr``
+       with its default unit list has not run as one target
    * - S-12
      - bringup-min's synthesized netlist passes one top-level test and,
        started from X in Icarus, leaves reset with every control output known
      - ``make gl`` (``dv/gl``; outside ``make ci``)
-     - failing: not run to completion. The bench, the macro models and the
-       target exist; the bringup-min netlist (685,189 cells, made by the
-       flow's synthesis from the same RTL) did not finish compiling in Icarus:
-       the compile was stopped at 6.7 GB of memory on the shared machine.
-       Neither the X check nor the program has run on the netlist
+     - failing (Known issues, section Release conditions): ``make gl``'s
+       script, ``dv/gl/run_gl.sh <netlist> fencei 2000``, on the bringup-min
+       netlist of the tree with the RAM macros (741,080 cells, 26 macros; a
+       tree before commit 3e55b95, so not the RTL of this tree;
+       ``dv/gl/README.rst``): the core leaves reset with every checked output
+       known and retires 34 instructions of ``fencei``, the first 34 records
+       of the RTL log, then the X check stops at core cycle 99 on an unknown
+       ``trace_valid`` (the direction-counter RAM read before anything wrote
+       it). The compile peaked at 7.9 GB. Not run on a netlist of this tree
    * - S-13
      - vision-host synthesized and timed; failing paths fixed in the RTL;
        every timing exception with a reason
      - ``make synth`` (``syn/README.rst``)
-     - failing: ``wh_core`` synthesizes (1,418,401 cells, nothing inferred
-       over the 4,096-bit limit) and misses 2.5 ns by 1,359.7 ps at the slow
-       corner before placement; the failing paths are listed in
-       ``syn/README.rst`` and not yet fixed; the crossing check of
-       ``timing.tcl`` passes on vision-host ``wh_core``, bringup-min and the
-       bridge alone
+     - failing: not synthesized on the RTL of this tree (Known issues,
+       section Release conditions). The last run, ``make synth
+       SYN_TOPS=wh_core JOBS=1`` on the tree of commit 9d6ddc1 (synthesis
+       notes, section Whole core with F and D): 2,038,565 cells, worst setup
+       slack +89.8 ps at the slow corner at 2.5 ns before placement, so no
+       failing path there; the crossing check found none of the 2,268
+       endpoints reached from the other clock outside the crossing cells.
+       The RTL changed since includes the scheduler's allocation, where that
+       run's worst path ends, and the RAM macro choice
    * - S-14
      - A test that has passed keeps passing; a failing test stays in the
        suite and in the known-issues list with a reason
      - ``dv/known_failures.list``, review
-     - passing: in the full run the only failing tests are the three of
-       ``dv/known_failures.list``; they stay in the suite, the list gives each
-       its reason, and no test in the list passed. test written (review not
-       recorded)
+     - passing in the ``.ci/run`` of commit 4e271be (``make test``: 255
+       passed, 0 failed, 1 known failure): the one failing test is the one
+       of ``dv/known_failures.list``, ``top_vision_host_axi_violations``;
+       it stays in the suite, and the list and Known issues (section
+       Verification) give its reason; no test of the list passed. test
+       written (review not recorded; no run compares the results with those
+       of earlier runs)
    * - S-15
      - Coding standard: module prefix, one module per file, header of at
        most 20 lines, split past about 600 lines of logic, one port or
