@@ -717,31 +717,39 @@ nor memory; QEMU runs the program's completing path in
 Measurements
 ------------
 
-The directed programs ``add_chain``, ``add_chain_nogroup`` and the four
-kernels store raw ``mcycle`` and ``minstret`` values before and after their
-measured region into ``wh_perf`` (``crt0.S``). The stores carry the core's own
-counter reads (the model takes ``mcycle`` from the core and checks
-``minstret``), so ``wh_tb_perf`` reads the four values from the model's memory
-at the ``wh_perf`` symbol of the ELF and prints, per program, the region's
-instructions, cycles and IPC:
+The directed programs ``add_chain``, ``add_chain_nogroup``, ``load_use``,
+``stream`` and the four kernels store raw ``mcycle`` and ``minstret`` values
+before and after their measured region into ``wh_perf`` (``crt0.S``). The
+stores carry the core's own counter reads (the model takes ``mcycle`` from the
+core and checks ``minstret``), so ``wh_tb_perf`` reads the four values from
+the model's memory at the ``wh_perf`` symbol of the ELF and prints, per
+program, the region's instructions, cycles and IPC:
 
 * add chain: the instructions that write the chain register
   (``+perf_chain_rd=12``, a2) between the two ``mcycle`` reads, per cycle,
   against the target of at least 0.9 with grouping on; with grouping off
   (``add_chain_nogroup``) against the 0.5 that the two-stage wakeup/select
   loop allows at most;
+* load to use (``top_<cfg>_load_use``): a chain of dependent L1-hit loads
+  in a long and a short run of the same walk (the short run's marks in
+  ``wh_perf_short``, the two load counts in ``wh_perf_loads``); the figure is
+  the slope between the runs, against the target of 3 cycles a load;
+* streaming (``top_<cfg>_stream``): one load per new 64-byte line, 64 bytes
+  for each of the region's loads (the writes of ``+perf_chain_rd=5``, t0,
+  that the scoreboard counts) per cycle, against the target of at least 4;
 * the kernels: each kernel's IPC, and in ``top_vision_host_kernels_ipc`` their
   geometric mean against the target of at least 1.5.
 
 Targets are the requirements' figures at vision-host with a 100-cycle memory;
 in another configuration or with another latency the figure is printed with
 "target not compared". A target that the core meets is a check: the add
-chains, load to use (the slope between a long and a short run of the same
-walk, exactly 3 cycles), streaming and the kernels' geometric mean fail their
-test when the figure misses the target (``met (checked)`` / ``NOT MET: the test
-fails``); a target not yet met would be printed as ``NOT MET (known issue, not
-a test failure)``. The misprediction restart is measured by ``wh_tb_events``
-and reported, not checked.
+chains, load to use (the slope: the long run's extra cycles within 8 of 3 a
+load over its 512 extra loads), streaming and the kernels' geometric mean fail
+their test when the figure misses the target (``met (checked)`` / ``NOT MET:
+the test fails``); a target not yet met would be printed as ``NOT MET (known
+issue, not a test failure)``. The misprediction restart is measured by
+``wh_tb_events`` (its agreement with the core's restart records is a check)
+and its 14-cycle bound is reported, not checked.
 
 Checks of the environment
 -------------------------
@@ -1298,12 +1306,25 @@ Not checked, or only indirectly:
   programs check their own results).
 * The write-back data of evicted lines is not compared when it is written;
   only the final memory of the random streams is.
-* Cycle-level timing (load-to-use, mispredict restart, streaming bandwidth)
-  is not measured by these tests; only the IPC figures above are.
+* At the top level, cycle-level timing is checked only by the tests of the
+  performance targets (`Measurements`_): load to use (``top_<cfg>_load_use``),
+  streaming bandwidth (``top_<cfg>_stream``), the add chains and the kernels'
+  IPC, each checked against its target at vision-host and printed at
+  bringup-min. The misprediction restart is measured in every top-level test
+  by ``wh_tb_events``, whose count and cycles must agree with the core's
+  restart records, and read from the core's restart counters by the kernels
+  (``top_vision_host_kernels_ipc``); its 14-cycle bound is reported, not
+  checked.
 * Interrupt priority among simultaneously pending interrupts is not checked
   (the model accepts any pending and enabled one, as its chapter states).
-* Debug single-step and ``ebreak`` entry by ``dcsr`` are not exercised by the
-  registered tests; halt requests are.
+* Debug mode: single steps in ``top_<cfg>_pmu_debug_count`` (a halt request,
+  then eight steps by the debug agent, each entry's ``dcsr.cause`` checked;
+  a step entry in the stepped instruction's commit cycle is its required
+  cover point ``cg_step_same_cycle``); halt requests there, in
+  ``top_<cfg>_random_irq_debug`` and the random streams with
+  ``+rand_debug=1``; a halt request held through reset and entries from
+  triggers in ``top_<cfg>_debug_triggers``. ``ebreak`` entry by
+  ``dcsr.ebreakm`` is not exercised by a registered test.
 * Sv39, S- and U-mode are exercised by the directed programs that use them and
   by the random streams in S- and U-mode (identity and alias mappings of the
   random page tables; no stream places code at a non-identity address).
