@@ -768,8 +768,10 @@ Registered tests that run without the core:
 * ``sb_replay_model``: a producer reference model runs the ``traps`` program
   alone (the standalone harness's loop) and a replay driver puts its records
   on the trace interface, 0 to 4 slots a cycle at random; monitor, scoreboard,
-  a second model and the QEMU-log comparison accept all 710 records, and the
-  commit log written equals the standalone harness's log.
+  a second model and the QEMU-log comparison accept all its records (790 in
+  the QEMU log of this tree, as ``make programs-qemu-check`` prints it; the
+  comparison fails on a record left in the log), and the commit log written
+  equals the standalone harness's log.
 * ``sb_replay_qemu``: the QEMU log of ``rvc`` replayed as the trace (2 slots)
   against the model: the model and QEMU agree through the scoreboard path.
 * ``sb_replay_random``: a generated random stream (seed 5, traps, error
