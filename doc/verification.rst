@@ -689,21 +689,33 @@ Each test prints one final line, ``TEST PASSED`` or ``TEST FAILED: <reason>``,
 and ends with ``$finish`` or ``$fatal``.
 
 Registered in ``dv/tests.list``, for each configuration ``<cfg>``
-(``vision_host``, ``bringup_min``): ``top_<cfg>_<program>`` for every directed
-program of ``dv/tests/cases`` (``add_chain_nogroup``, ``fp_pair_chain_nogroup``,
-``stset_off`` and ``pmu_fp_events`` without a QEMU log, since QEMU has no ``mwhctl`` and
-does not count the core's events; ``misaligned`` without the QEMU comparison, below);
-``top_<cfg>_random_fp_s31`` to ``_s33`` (F and D in the stream, ``+rand_fp=1``);
-``top_<cfg>_random_mwhctl_s2`` (seed 2, M-mode, ``+rand_mwhctl=1``);
-``top_<cfg>_random_s1`` and ``_random_s2`` (seeds 1
-and 2); ``top_<cfg>_random_axi_errors`` (seed 3, back-pressure, errors,
-traps); ``top_<cfg>_random_reset`` (seed 4, reset under traffic);
+(``vision_host``, ``bringup_min``): the tests of every directed program of
+``dv/tests/cases``, named in the Programs table of their README (mostly
+``top_<cfg>_<program>``); ``top_<cfg>_random_fp_s31`` to ``_s33`` (F and D
+in the stream, ``+rand_fp=1``); ``top_<cfg>_random_mwhctl_s2`` (seed 2,
+M-mode, ``+rand_mwhctl=1``); ``top_<cfg>_random_s1`` and ``_random_s2``
+(seeds 1 and 2); ``top_<cfg>_random_axi_errors`` (seed 3, back-pressure,
+errors, traps); ``top_<cfg>_random_reset`` (seed 4, reset under traffic);
 ``top_<cfg>_random_irq_debug`` (seed 5, interrupts, halt requests, traps);
-``top_<cfg>_random_deep_s11`` to ``_s21`` (the modes and options in turn, see
-the test plan, section Random streams); and ``top_vision_host_kernels_ipc``. The runner passes the words after ``--`` of a
-line to the simulation. ``make test`` builds the programs and their QEMU logs
-(``programs-qemu-check``) before the tests; a missing image or log fails the
-test.
+``top_<cfg>_axi_violations`` (seed 6, protocol violations of the AXI agent,
+``+axi_violations=1``; at vision-host also ``_s7``, seed 7);
+``top_<cfg>_random_deep_s11`` to ``_s21`` (the modes and options in turn,
+see the test plan, section Random streams); and ``top_<cfg>_kernels_ipc``.
+
+The 19 bench-only programs, ``(core)`` in the Records column of that table
+(``PROG_BENCH_ONLY`` of ``programs.mk``, which gives each one's reason: the
+custom CSR ``mwhctl``, the core's own event counts or interrupt timing, bus
+errors that QEMU cannot inject, the bench's debug agent, limits of QEMU), have
+no QEMU log, and their tests run with ``+no_qemu=1``. So do the tests of three
+programs that have a QEMU log, which ``programs-qemu-check`` checks:
+``misaligned`` (below), ``debug_triggers`` (the trace holds the debug ROM's
+instructions, which QEMU does not run) and ``mmu_pte_rewrite`` (the AXI agent
+rewrites a PTE between the walk's read and its update; QEMU has no other
+master, so there the store retires).
+
+The runner passes the words after ``--`` of a line to the simulation. ``make
+test`` builds the programs and their QEMU logs (``programs-qemu-check``)
+before the tests; a missing image or log fails the test.
 
 ``top_<cfg>_misaligned`` runs with ``+no_qemu=1``: QEMU performs the
 misaligned loads and stores that the core and the model trap on (both allowed
