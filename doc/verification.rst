@@ -1618,9 +1618,23 @@ channel's ID, address, length, size, burst and last while its valid is high;
 the trace port's valid, retire count, trap valid and privilege; the debug
 status); the program must write the finisher's pass value. The bench's AXI
 slave is minimal (one read and one write burst at a time, 4 system-clock
-cycles of latency) and checks no protocol rule. It does not compare the
-program's instructions with the model; the RTL tests do that.
+cycles of latency) and checks no protocol rule. The bench writes the trace
+port's records as a commit log, and ``run_gl.sh`` requires it to begin with
+every line of the RTL bench's log of the same program (``GL_RTL_LOG``, the log
+of ``top_bringup_min_<program>``, which ``make gl`` runs first when it is not
+there); the netlist is not checked against the reference model itself.
 
-``make gl`` is not part of ``make ci``: the synthesis of bringup-min took
-17 minutes on one core of the loaded 8-core machine, the netlist has 685,189
-cells, and Icarus needed more than 6.7 GB of memory to compile it.
+``make gl`` is not part of ``make ci``. Its last run (``dv/gl/README.rst``)
+was ``dv/gl/run_gl.sh <netlist> fencei 2000`` on the bringup-min netlist of a
+tree before commit 3e55b95 (the bus interface's violation change; the RTL of
+this tree differs from it in that and in later changes): 741,080 cells with
+26 RAM macros, made by the flow's synthesis step in the flow folder of ``make
+gl`` in 1 h 37 min on the shared machine (55 CPU-minutes; synthesis notes,
+section Storage in macros). Icarus's compile of it peaked at 7.9 GB, so
+``run_gl.sh`` does not start the compile with less than ``GL_MIN_MEM_GB`` (8
+GB) of available memory. The check failed: the core left reset with every
+checked output known and retired the first 34 instructions of ``fencei``, the
+first 34 records of the RTL log, then the X check stopped at core cycle 99 on
+an unknown ``trace_valid``, which comes from the branch predictor's
+direction-counter RAM read before anything wrote it (Known issues, section
+Release conditions).
