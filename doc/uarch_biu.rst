@@ -287,20 +287,27 @@ bench and at the top level, where ``top_vision_host_wb_stream_w_first`` and
 ``top_bringup_min_wb_stream_w_first`` run a stream of write-backs against the
 AXI agent's mode of the same kind (``+axi_w_first``).
 
-In this release the three tests check line reads as WRAP bursts (the
-requesters check the wrapping order of every beat), ``ARPROT``/``AWPROT`` from
-the requests' random privilege, and, in the random phase, protocol violations
-injected by the slave model: every kind was injected (``biu``: 56, 103, 263,
-77 and 74 of causes 2 to 6) and every report named an injected kind and ID,
-with all injections reported (behind the bridge, the few read and write
-violations of one cycle as ``proto_err_more``). At the top level
-``top_vision_host_axi_violations`` and ``top_bringup_min_axi_violations``
-passed with every kind injected and reported through ``mwhbuserr``, and the
-AXI agent's attribute check passed in every top-level test run. A hand-made
-copy of this unit with ``ARPROT`` bit 0 always set (the behaviour before this
-landing; a deliberate test fault, not in the product) failed
+The tests check line reads as WRAP bursts (the requesters check the wrapping
+order of every beat), ``ARPROT``/``AWPROT`` from the requests' random
+privilege, and, in the random phase, protocol violations injected by the
+slave model: a test fails when a cause of 2 to 6 was never injected, when a
+report names a cause or an ID that was not injected, or when an injection
+is not reported (behind the bridge, a second read or write violation of one
+cycle only as ``proto_err_more``); each phase prints its counts
+(``violations injected (cause 2..6)``). In ``make test TESTS=biu`` on the
+tree of commit c8150a7 the random phase injected 56, 103, 263, 77 and 74 of
+causes 2 to 6; no later counts are recorded here. At the top level
+``top_<cfg>_axi_violations`` (seed 6) and ``top_vision_host_axi_violations_s7``
+(seed 7) fail when a kind or one of the two silent forms was never injected,
+or was never reported through ``mwhbuserr``, or when a report names a kind or
+ID not injected; in the ``.ci/run`` of commit 4e271be the bringup-min test
+and the seed-7 test passed, and ``top_vision_host_axi_violations`` failed as
+its known failure (no silent early write response injected; Known issues,
+section Verification). The AXI agent's attribute check runs in every
+top-level test. A hand-made copy of this unit with ``ARPROT`` bit 0 always
+set (a deliberate test fault, not in the product) failed
 ``top_vision_host_smode_kernel`` at the attribute check (a user-mode data line
-read marked privileged).
+read marked privileged; run on the tree of commit c8150a7).
 
 In the random phase of ``biu``, ``biu_async``, ``biu_async_reset`` and the
 ``_w_first`` tests the slave model follows a missing
