@@ -116,10 +116,13 @@ Design
 * **Not synthesized: the level-0 BTB and IF2 redirect logic alone.** Reason:
   synthesized only inside the whole core.
 * **The load hit's S+4 path keeps about 100 ps of its period before
-  placement** (``make synth SYN_TOPS="wh_syn_dcache wh_syn_lsu"``: LSU +15.4
-  ps, D-cache +56.7 ps, with the port budgets). Reason: the DTLB response, the
-  D-cache's tag compare and replay decision and the LSU's load-queue update
-  are one cycle; it has not been laid out at vision-host.
+  placement** (``make synth SYN_TOPS="wh_syn_dcache wh_syn_lsu" JOBS=2`` at
+  vision-host on the RTL of commit f81c3a9, which for both units is that of
+  this tree, timed with the port budgets of commit 5ca72fb, those of this
+  tree: worst setup slack LSU +15.4 ps, D-cache +56.7 ps; "Synthesis and
+  timing", section "Units with the port budgets"). Reason: the DTLB response,
+  the D-cache's tag compare and replay decision and the LSU's load-queue
+  update are one cycle; it has not been laid out at vision-host.
 * **Port budgets of the front end, I-cache, decode, rename, scheduler and
   execute not measured** (``make synth``). Reason: these units have not been
   synthesized with the current constraints; their entries come from the RTL
