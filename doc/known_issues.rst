@@ -18,8 +18,8 @@ Release conditions
   budgets the PMU, the CSR unit and the bus interface passed on the delivered
   RTL of those units; the LSU and the AXI bridge have no sign-off report (their
   layouts had not finished: "Synthesis and timing", section "Layout, unit by
-  unit"); the MMU, ROB, rename and scheduler have not been laid out with them,
-  and the D-cache, execute, front end, decode and I-cache have no bringup-min
+  unit"); the MMU, ROB, rename, scheduler and D-cache have not been laid out
+  with them, and execute, front end, decode and I-cache have no bringup-min
   wrapper. Rename (52,641 cells after synthesis) and the scheduler (70,044)
   need more memory in detailed routing than the 23 GB build machine leaves
   beside other work (about 18 GB for 60,000 cells).
