@@ -165,6 +165,19 @@ set wh_budgets {
                                       are in the request cycle); the LSU passes the
                                       address on into dcache_ld.s4_paddr and its faults
                                       into dcache_ld.s4_kill}
+  itlb.resp_*                  0.15  {registers of the L1 TLB, as dtlb.resp_*; the I-cache
+                                      compares its tags with the address and passes the
+                                      result on into icache_fetch.resp_*}
+  icache_fetch.resp_*          0.55  {the I-cache's IF1 tag compare and block select after
+                                      itlb.resp_*; the front end writes the block into its
+                                      fetch-block queue}
+  icache_fetch.req_valid       0.40  {the front end's IF0 request; the I-cache passes it
+                                      on, gated with its readiness, into itlb.req_valid
+                                      and the enables of its RAMs}
+  icache_fetch.req_*           0.45  {the front end's IF0 address and IF1 kill; the I-cache
+                                      passes them on into itlb.req_* and its RAM address}
+  itlb.req_*                   0.50  {icache_fetch.req_* through the I-cache; the MMU's
+                                      lookup and checks register the answer}
   dcache_ld.s4_paddr           0.25  {dtlb.resp_paddr through the LSU}
   dcache_ld.s4_kill            0.40  {the LSU's S+4 kill after branch.kill and
                                       dtlb.resp_*; the D-cache drops the access with it}
