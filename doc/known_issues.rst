@@ -135,13 +135,14 @@ Design
 Verification
 ------------
 
-* **``top_vision_host_axi_violations`` injects no silent early write
-  response** (known failure). Reason: in its seed-6 stream the AXI agent's
-  silent turn finds no line write waiting for its data within its 2,500
-  cycles since a failed D-cache line is read again after its error record's
-  hold (the stream's timing changed); seeds 7 and 8 inject it, and
-  ``top_vision_host_axi_violations_s7`` runs seed 7; why the silent turns
-  miss every write-back of seed 6 has not been analysed.
+* **The top-level AXI-violation tests check the reports by kind, not each
+  injection.** Reason: ``mwhbuserr`` keeps its first error until the handler
+  clears it (``OVERFLOW`` for the others), so the test requires each kind
+  reported at least once and every report to name an injected kind and
+  ID; the record of a write-back answered early only is not told apart from
+  the other kind-6 records and may be lost to ``OVERFLOW``. In ``biu``,
+  ``biu_async`` and ``biu_async_reset`` every injection was reported (bus
+  interface chapter, section "Tests").
 
 * **The commit log of ``misaligned`` is not compared with QEMU's**
   (``top_*_misaligned`` run with ``+no_qemu=1``). Reason: QEMU performs the

@@ -1697,22 +1697,27 @@ the slave, directed and at random (BI-10); ``biu_w_first`` and
        ``top_vision_host_axi_violations``, ``top_bringup_min_axi_violations``:
        the AXI agent also ends every second RLAST-missing read of a violation
        region after its fourth beat with nothing after, and answers a
-       write-back early with its only response; the program must end and both
-       forms must be injected. Not checked: the exact release cycle (only the
-       bounds above), ``proto_err_more`` timing, exclusive accesses (the unit
-       bench makes none)
+       write-back early with its only response (armed by its turn, taken by the
+       first write-back waiting for its data from then on); the program must
+       end and both forms must be injected. Not checked: the exact release
+       cycle (only the bounds above), ``proto_err_more`` timing, exclusive
+       accesses (the unit bench makes none)
      - passing with the bus interface's rule for protocol violations
        (``biu_viol``, ``biu_viol_async``, ``biu``, ``biu_async``,
        ``biu_async_reset`` and ``top_bringup_min_axi_violations`` run on the
        RTL of that rule: early-only writes completed 1,061 to 2,019 and 1,046
        to 2,048 cycles after their response, IDs left without ``RLAST``
-       reissued 1,089 to 2,049 and 1,047 to 2,048 cycles after; at the top
-       level 2 silent reads and 11 silent write-backs); on the RTL before the
-       rule ``biu_viol`` and ``biu_viol_async`` fail (a read ID kept for good).
-       ``top_vision_host_axi_violations`` (seed 6) fails its own stimulus
-       check: the AXI agent injects no silent early write response in that
-       stream (known failures); ``top_vision_host_axi_violations_s7`` (seed 7)
-       injects both silent forms and passes.
+       reissued 1,089 to 2,049 and 1,047 to 2,048 cycles after); on the RTL
+       before the rule ``biu_viol`` and ``biu_viol_async`` fail (a read ID kept
+       for good). At the top level ``top_bringup_min_axi_violations`` (4 silent
+       reads, 11 silent write-backs), ``top_vision_host_axi_violations`` (5 and
+       1: its stream writes back only at its epilogue's ``fence.i``, whose
+       first write-back takes the armed form) and
+       ``top_vision_host_axi_violations_s7`` (4 and 10, at core cycles 13,454
+       to 119,262 while the program runs) pass; seeds 8 and 9 of the same
+       stream, which are not in ``dv/tests.list``, passed in both
+       configurations (seed 9 at vision-host, like seed 6, writes back only at
+       its epilogue).
    * - BI-09
      - Critical-beat-first line refills (WRAP) with early restart
      - ``biu`` (wrapping order checked per beat), ``icache_vision_host``

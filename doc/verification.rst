@@ -299,9 +299,15 @@ region from the sparse memory and the I/O region from the devices.
   outstanding, an extra B before a write's data (WREADY held low until it is
   taken), in turn every 2,500 core cycles, and RLAST early or missing on the
   line reads of violation regions that the random test declares (with SLVERR,
-  and as access-fault regions to the model). The random test's trap handler
-  reads and clears ``mwhbuserr``; every kind must have been injected and
-  reported, and every report must name an injected kind and ID.
+  and as access-fault regions to the model). Two forms leave the transaction
+  to the bus interface's violation timeout: every second read with RLAST
+  missing ends after its fourth beat, and a write-back gets an early B as its
+  only response. The early-only B has a turn of its own that arms it: the
+  first write-back waiting for its data from then on takes it, in that turn
+  or later, so that a stream whose write-backs all come at one time (a
+  fence.i) gets it too. The random test's trap handler reads and clears
+  ``mwhbuserr``; every kind and both silent forms must have been injected,
+  every kind reported, and every report must name an injected kind and ID.
 * **Transient read error** (``wh_tb_axi_read_error``, ``+axi_read_err_*``): the
   n-th data read (``ARPROT`` bit 2 clear, so that an I-cache prefetch cannot take
   it) that covers one 64-byte line, named by address or by a symbol of the

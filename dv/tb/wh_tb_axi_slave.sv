@@ -43,7 +43,8 @@
 //   exclusive read of the same ID and bytes (checked).
 // - Protocol violations on purpose (wh_tb_axi_violation, +axi_violations): extra R
 //   beats and B responses for IDs with nothing outstanding, an extra B before a write's
-//   data, and RLAST early or missing on the line reads of violation regions.
+//   data (for a write-back also as its only B), and RLAST early or missing on the line
+//   reads of violation regions.
 // - A transient read error (wh_tb_axi_read_error, +axi_read_err_*): the n-th data read of
 //   one line fails (with its RLAST broken if asked), every other access of it is served.
 typedef class wh_tb_axi_attr;
@@ -606,11 +607,17 @@ class wh_tb_axi_slave;
   endfunction
 
   // The extra beat or response of wh_tb_axi_violation that is due, when its channel is
-  // free: it is offered like a regular one and held until its handshake
+  // free: it is offered like a regular one and held until its handshake. The silent early
+  // response, once armed, goes to the first line write waiting for its data, whichever
+  // kind of the rotation is due.
   protected function void inject();
     bit [2:0] cause;
     int id;
-    wh_tb_axi_txn t;
+    viol.advance(clk.core);
+    if (b_cur == null && aw_wait.size() != 0 && viol.silent_ok(aw_wait[0])) begin
+      offer_spurious(wh_tb_axi_violation::C_B_EARLY, int'(aw_wait[0].id));
+      viol.silent_sent(aw_wait[0], clk.core);
+    end
     cause = viol.due(clk.core);
     if (cause == 3'd0) return;
     if (cause == wh_tb_axi_violation::C_R_NO_TXN) begin
@@ -620,7 +627,7 @@ class wh_tb_axi_slave;
       if (b_cur != null) return;
       // An early response waits for a write whose address is taken and data is not
       if (cause == wh_tb_axi_violation::C_B_EARLY && aw_wait.size() == 0) return;
-      if (cause == wh_tb_axi_violation::C_B_EARLY && !viol.early_ok(aw_wait[0], clk.core)) return;
+      if (cause == wh_tb_axi_violation::C_B_EARLY && !viol.early_ok(aw_wait[0])) return;
       if (cause == wh_tb_axi_violation::C_B_NO_TXN) id = free_id(1'b1);
       else id = int'(aw_wait[0].id);
     end
@@ -628,6 +635,15 @@ class wh_tb_axi_slave;
       viol.skip();
       return;
     end
+    offer_spurious(cause, id);
+    if (cause == wh_tb_axi_violation::C_B_EARLY) viol.early_sent(aw_wait[0]);
+    viol.injected(cause, 4'(id), clk.core);
+  endfunction
+
+  // Offers an injected beat (cause 2) or response (5, 6) of ID id with no transaction
+  // behind it
+  protected function void offer_spurious(bit [2:0] cause, int id);
+    wh_tb_axi_txn t;
     t = new(cause != wh_tb_axi_violation::C_R_NO_TXN);
     t.id = 4'(id);
     t.len = 8'd0;
@@ -640,8 +656,6 @@ class wh_tb_axi_slave;
     end else begin
       b_cur = t;
     end
-    if (cause == wh_tb_axi_violation::C_B_EARLY) viol.early_sent(aw_wait[0]);
-    viol.injected(cause, 4'(id), clk.core);
   endfunction
 
   protected function void drive();

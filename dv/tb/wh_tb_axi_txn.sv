@@ -23,6 +23,7 @@ class wh_tb_axi_txn;
   bit [2:0]        violation;    // injected violation (mwhbuserr cause 2 to 6), or 0
   bit              silent;       // nothing follows the violation: no beat after a missing
                                  // RLAST, no B after an early response (wh_tb_axi_violation)
+  bit              early;        // a write answered early (violation kind 6, either form)
 
   function new(bit is_write_arg);
     is_write = is_write_arg;
@@ -31,6 +32,7 @@ class wh_tb_axi_txn;
     spurious = 1'b0;
     violation = 3'd0;
     silent = 1'b0;
+    early = 1'b0;
   endfunction
 
   // Beats the slave sends: one more than the burst when RLAST is withheld (none more when
