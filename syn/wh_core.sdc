@@ -77,9 +77,13 @@ set wh_budgets {
   flush.pc                     0.20  {}
   flush.fence_i                0.20  {}
   flush.dcache_clean_req       0.20  {}
-  branch.kill                  0.15  {a register of execute (wh_execute_kill); the LSU
-                                      passes it on into its D-cache and DTLB requests,
-                                      completions, wakeups and events}
+  flush.icache_inval_done      0.10  {an I-cache register; the front end's next request
+                                      follows it}
+  branch.kill*                 0.15  {registers of execute (wh_execute_kill: kill and its
+                                      record kill_resolve); the LSU passes kill on into its
+                                      D-cache and DTLB requests, completions, wakeups and
+                                      events, the front end repairs its return stack with
+                                      the record}
   wakeup.ld_resolve            0.15  {an LSU register (S+5); execute passes it on into
                                       lsu_issue.st_base, the scheduler has its free count
                                       behind it}
@@ -168,16 +172,28 @@ set wh_budgets {
   itlb.resp_*                  0.15  {registers of the L1 TLB, as dtlb.resp_*; the I-cache
                                       compares its tags with the address and passes the
                                       result on into icache_fetch.resp_*}
-  icache_fetch.resp_*          0.55  {the I-cache's IF1 tag compare and block select after
+  icache_fetch.resp_*          0.45  {the I-cache's IF1 tag compare and block select after
                                       itlb.resp_*; the front end writes the block into its
                                       fetch-block queue}
-  icache_fetch.req_valid       0.40  {the front end's IF0 request; the I-cache passes it
+  icache_fetch.retry           0.10  {an I-cache register; the front end's next request
+                                      follows it}
+  icache_fetch.req_ready       0.35  {the I-cache's line-write and invalidation state
+                                      through a few gates; the front end passes it on into
+                                      mpt.rd_valid}
+  icache_fetch.req_vaddr       0.51  {the front end's IF0 address, after the redirect
+                                      multiplexer (flush.valid); the I-cache passes it on
+                                      into itlb.req_vaddr and its RAM address}
+  icache_fetch.req_valid       0.42  {the front end's IF0 request; the I-cache passes it
                                       on, gated with its readiness, into itlb.req_valid
                                       and the enables of its RAMs}
-  icache_fetch.req_*           0.45  {the front end's IF0 address and IF1 kill; the I-cache
-                                      passes them on into itlb.req_* and its RAM address}
-  itlb.req_*                   0.50  {icache_fetch.req_* through the I-cache; the MMU's
-                                      lookup and checks register the answer}
+  icache_fetch.req_*           0.45  {the front end's IF1 kill; the I-cache passes it on
+                                      into itlb.req_kill}
+  itlb.req_vaddr               0.535 {icache_fetch.req_vaddr through the I-cache's wires;
+                                      the MMU's lookup and checks register the answer}
+  itlb.req_valid               0.52  {icache_fetch.req_valid through the I-cache's gate;
+                                      the MMU registers its answer with it}
+  itlb.req_*                   0.50  {icache_fetch.req_* through the I-cache; the MMU
+                                      registers its answer}
   dcache_ld.s4_paddr           0.25  {dtlb.resp_paddr through the LSU}
   dcache_ld.s4_kill            0.40  {the LSU's S+4 kill after branch.kill and
                                       dtlb.resp_*; the D-cache drops the access with it}
