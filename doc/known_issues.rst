@@ -123,13 +123,23 @@ Design
   timing", section "Units with the port budgets"). Reason: the DTLB response,
   the D-cache's tag compare and replay decision and the LSU's load-queue
   update are one cycle; it has not been laid out at vision-host.
-* **Port budgets of the front end, I-cache, decode, rename, scheduler and
-  execute not measured** (``make synth``). Reason: these units have not been
-  synthesized with the current constraints; their entries come from the RTL
-  and earlier runs ("Synthesis and timing", section "Port budgets").
-* **The I-cache's error-line change is not synthesized.** Reason: the I-cache
-  has not been synthesized alone since; it is one gate term and one register
-  clear (``make synth`` of ``wh_core`` not run).
+* **The front end alone misses 400 MHz at its FTQ read ports by -430.8 ps**
+  (``make synth SYN_TOPS=wh_syn_frontend JOBS=1``, RTL of 5947dfb, SDC of
+  1447d00, before placement). Reason: the FTQ's read multiplexer takes 1,431 ps
+  from index to data, against the 1,000 ps that the entries ``ftq_*.rd_idx``
+  and ``ftq_*.rd_block_pc`` leave it; moving them needs the readers' sides
+  (the ROB, execute, rename) timed with the budgets, which they have not been
+  ("Synthesis and timing", section "Units with the port budgets").
+* **Port budgets of decode, rename, the scheduler, execute and the ROB not
+  measured** (``make synth``). Reason: these units have not been synthesized
+  with the current constraints; their entries come from the RTL and earlier
+  runs ("Synthesis and timing", section "Port budgets").
+* **The redirect-to-ITLB path keeps 10 to 48 ps a segment** (``make synth
+  SYN_TOPS="wh_icache wh_syn_mmu wh_syn_frontend"``: the redirect into
+  ``icache_fetch.req_vaddr`` +48.1 ps, the I-cache's wires into
+  ``itlb.req_vaddr`` +10.3 ps, the MMU's lookup +24.7 ps, before placement).
+  Reason: the ROB's flush, the front end's redirect multiplexer and the ITLB's
+  lookup and checks are one cycle.
 * **Timing margins are thin.** Reason: the scheduler alone has +37.3 ps of
   worst setup slack after synthesis, before placement, set by unbuffered nets
   of fanout over 230 (``make synth SYN_TOPS=wh_issue`` on the tree of commit
