@@ -256,6 +256,9 @@ round-robin fairness bound, credit underflow and overflow, one-hot read selects
 and exclusive writes of the flop array, Gray code changing
 one bit at a time across the asynchronous FIFO, and the RAM address range.
 Each unit test binds its checker (the flop array's checker file binds itself).
+The properties of a checker start at the first reset seen on its clock
+(``wh_chk_reset_guard``; verification chapter, section Bound checkers and the
+verdict).
 
 ASAP7 macro mapping
 -------------------

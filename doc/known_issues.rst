@@ -193,14 +193,26 @@ Verification
   ``make test`` builds without ``--coverage-user``.
 * **Coverage counts line and branch points of procedural blocks only.**
   Reason: Verilator counts no continuous assignment or conditional operator.
-* **Bound checkers can fire before the first reset.** Reason: they are
-  disabled by the unit's synchronized reset, which the random initial state
-  may start released (``wh_flop_array_chk`` ``a_wr_exclusive`` at 1,250 ps of
-  every top-level test with ``+verilator+seed+2``); CI runs the runner's fixed
-  seed, with which no checker fires.
-* **A run with a raised assertion error limit can end in ``TEST PASSED``.**
-  Reason: the bench's verdict does not count assertion errors; under the
-  default limit the first one stops the run and the test fails.
 * **A livelock in a directed program's handlers ends at the wall-clock
   guard.** Reason: those handlers are not declared to the watchdog's livelock
   check.
+* **``top_vision_host_random_reset`` hangs with ``+verilator+seed+2``**
+  (the runner's seed is 1, with which it passes). Reason: not analysed; after
+  the reset under traffic the core stops retiring at 11,017 instructions (last
+  pc 0x8000_84f8; the watchdog: no instruction retired for 20,000 core cycles);
+  no bound checker fired before it (run with ``+verilator+error+limit+1000``).
+  A hang of the core or of the bench; the simulator seed changes the random
+  initial state and the system clock's phase.
+* **``frontend_bringup_min`` and ``bpu_bringup_min`` miss an event-class
+  minimum with another simulator seed.** Reason: their stimulus comes from
+  fixed seeds, but the design's random initial state follows
+  ``+verilator+seed`` and changes the run; with ``+verilator+seed+2``
+  ``frontend_bringup_min`` takes 1 fetch fault on a second parcel (minimum 3),
+  with ``+verilator+seed+3`` ``bpu_bringup_min`` has 84 cycles with two
+  resolutions (minimum 100); no checker fired in either run.
+* **The checkers of the scheduler payload's flop arrays start at the bench's
+  first reset.** Reason: ``wh_issue_payload`` ties the arrays' ``rst_n`` high,
+  so their reset guard sees no reset of its own; ``tb_wh_core`` and
+  ``tb_wh_issue`` declare their first reset released to the guards
+  (``wh_chk_pkg``), and a bench that holds such a cell without declaring it
+  fails at the guard's final check.

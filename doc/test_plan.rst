@@ -119,7 +119,10 @@ Naming
   are planned cover points.
 * Assertions: bound checkers ``wh_<module>_chk`` in ``dv/assert``, which bind
   themselves into their unit. They run in the unit benches and in the
-  top-level bench.
+  top-level bench, from the first reset seen on their clock on
+  (``wh_chk_reset_guard``), and a test passes only when none of them fired,
+  whatever the error limit (verification chapter, section Bound checkers and
+  the verdict).
 * log-match: a directed program's commit trace is compared line by line with
   the commit log of the ISA simulator. The simulator is QEMU, which stands in
   for Spike because Spike is not packaged for the build machines

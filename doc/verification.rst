@@ -35,6 +35,12 @@ Files
      - Settings from plusargs; the test verdict (first failure wins);
        per-component random sequences (splitmix64, seeded from ``+seed``);
        clock edge counters.
+   * - ``wh_tb_verdict_pkg.sv``, ``wh_tb_verdict.cpp``, ``wh_tb_common.f``
+     - The passing verdict of every bench, top level and unit benches (no
+       failed assertion and no ``$error`` in the run, `Bound checkers and the
+       verdict`_), its DPI-C error count, and the file list that every
+       bench's file list names first (the verdict and the checkers' reset
+       guard ``dv/assert/wh_chk_reset_guard.sv`` with ``wh_chk_pkg.sv``).
    * - ``wh_tb_mem.sv``, ``wh_tb_io.sv``, ``wh_tb_err_region.sv``,
        ``wh_tb_axi_txn.sv``, ``wh_tb_axi_slave.sv``, ``wh_tb_axi_attr.sv``,
        ``wh_tb_axi_violation.sv``, ``wh_tb_axi_rewrite.sv``,
@@ -431,6 +437,48 @@ mismatches): ``+test=random +seed=17`` with the options of
 cycle 24,497, where the first check alone would have let it run into the
 runner's limit.
 
+Bound checkers and the verdict
+------------------------------
+
+The bound checkers of ``dv/assert`` (``wh_<module>_chk``; each file binds its
+checker into every instance of its module, or the unit bench binds it, as the
+checker's header says) report every failure with ``$error`` in the fail action
+of a concurrent assertion. The top-level bench compiles the units' checkers and
+the flop array's (the list in ``tb_wh_core.f``), a unit bench those of its unit
+and cells.
+
+Reset guard: every checker disables its properties with ``disable iff
+(!chk_en)``, where ``chk_en`` comes from a ``wh_chk_reset_guard`` on the
+checker's clock and reset (the checkers of the asynchronous FIFO and the
+handshake synchronizer have one guard per clock domain).
+``chk_en`` is low until the first rising clock edge at which the reset is low,
+and equals the reset from that edge on. Before the first reset the unit's
+flops, its synchronized reset (which can start released) and the checker's own
+flops hold random values (random initial state), states that the design never
+reaches from reset; after the first reset each property is disabled exactly
+while the reset is low, as by the reset alone. A cell whose reset port the RTL
+ties high (the scheduler payload's flop arrays, ``wh_issue_payload``) has no
+reset for its guard to see: its guard opens when the bench declares its first
+reset released (``wh_chk_pkg::bench_reset_released()``, called by
+``wh_tb_env`` and ``tb_wh_issue``). A guard that saw neither ends the run with
+``$fatal`` in its final block, so a checker that checked nothing fails its
+test. In ``wh_reset_sync_chk`` the guard, on the
+cell's asynchronous reset input, disables the release properties; its
+assertion and bypass properties are checks of the reset itself and are not
+guarded.
+
+Verdict: every bench whose own checks found no failure ends with
+``wh_tb_verdict_pkg::test_passed()``, which prints ``TEST PASSED`` only when
+the Verilator runtime has counted no failed assertion and no ``$error`` report
+in the run (the context's error count, read by the DPI-C function of
+``wh_tb_verdict.cpp``); otherwise it prints ``TEST FAILED: <n> failed
+assertions or $error reports`` and ends with ``$fatal``. Under the default
+error limit of 1 the first report stops the run with a non-zero exit status;
+with ``+verilator+error+limit+N`` the run goes on past the first N-1 reports
+(to see more of them), and the test still fails. The runner also fails a run
+whose log holds a ``%Error`` or ``%Fatal`` line. The gate-level bench
+(``dv/gl``, run by Icarus) has no checkers and keeps its own verdict.
+
 Coverage
 --------
 
@@ -686,7 +734,9 @@ Tests
   the stream runs again from reset to its end with every check.
 
 Each test prints one final line, ``TEST PASSED`` or ``TEST FAILED: <reason>``,
-and ends with ``$finish`` or ``$fatal``.
+and ends with ``$finish`` or ``$fatal``; ``TEST PASSED`` only when no assertion
+failed and no ``$error`` was reported in the run (`Bound checkers and the
+verdict`_).
 
 Registered in ``dv/tests.list``, for each configuration ``<cfg>``
 (``vision_host``, ``bringup_min``): ``top_<cfg>_<program>`` for every directed

@@ -12,9 +12,11 @@
 # Each test is built with verilator --binary into build/tests/build-<key> (tests with the
 # same file list and Verilator arguments share one build) and run from the repository
 # root, its log in build/tests/<name>, with a fixed seed and random initial values. It
-# passes only when the run exits 0 and the last line the test prints is `TEST PASSED`
-# (the lines the Verilator runtime adds after $finish are not the test's). A build error,
-# a crash, another last line or a time-out is a failure. A known failure is run and
+# passes only when the run exits 0, the last line the test prints is `TEST PASSED` (the
+# lines the Verilator runtime adds after $finish are not the test's) and no line of the log
+# is a Verilator error report (`%Error`, `%Fatal`: a failed assertion or $error, also one
+# that a raised +verilator+error+limit let the run go past). A build error, a crash, an
+# error report, another last line or a time-out is a failure. A known failure is run and
 # reported but does not fail the target; a known failure that passes is reported. JOBS
 # slots: a build or a run takes one, a large build as many as its compile processes (see
 # below); every build is started first, the largest first, and each test starts once its
@@ -200,6 +202,9 @@ run_one() {
     elif [ $rc -ne 0 ]; then
       last=$(grep -m 1 -E '%(Error|Fatal)|TEST FAILED' "$dir/run.log" || echo "$last")
       result="FAIL exit status $rc: ${last:0:120} ($dir/run.log)"
+    elif grep -q -E '%(Error|Fatal)' "$dir/run.log"; then
+      last=$(grep -m 1 -E '%(Error|Fatal)' "$dir/run.log")
+      result="FAIL error report: ${last:0:120} ($dir/run.log)"
     elif [ "$last" != "TEST PASSED" ]; then
       result="FAIL last line: ${last:0:120} ($dir/run.log)"
     else

@@ -27,6 +27,15 @@ module wh_age_matrix_chk #(
   input logic [         N-1:0] grant_onehot[NUM_SEL]
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   typedef logic [63:0] seq_t;
 
   seq_t         cycle_q;  // cycles since reset
@@ -78,12 +87,13 @@ module wh_age_matrix_chk #(
   // ---------------------------------------------------------------------------
   for (genvar a = 0; a < ALLOC_W; a++) begin : g_alloc
     a_alloc_range :
-    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid[a] |-> 32'(alloc_index[a]) < N)
+    assert property (@(posedge clk) disable iff (!chk_en)
+        alloc_valid[a] |-> 32'(alloc_index[a]) < N)
     else $error("wh_age_matrix_chk: allocation index %0d not below N", alloc_index[a]);
 
     for (genvar b = a + 1; b < ALLOC_W; b++) begin : g_pair
       a_alloc_distinct :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!chk_en)
           alloc_valid[a] && alloc_valid[b] |-> alloc_index[a] != alloc_index[b])
       else $error("wh_age_matrix_chk: slots %0d and %0d allocate the same entry", a, b);
     end
@@ -94,23 +104,23 @@ module wh_age_matrix_chk #(
   // ---------------------------------------------------------------------------
   for (genvar s = 0; s < NUM_SEL; s++) begin : g_sel
     a_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_onehot[s]))
+    assert property (@(posedge clk) disable iff (!chk_en) $onehot0(grant_onehot[s]))
     else $error("wh_age_matrix_chk: selector %0d has more than one grant", s);
 
     a_grant_requester :
-    assert property (@(posedge clk) disable iff (!rst_n) (grant_onehot[s] & ~req[s]) == '0)
+    assert property (@(posedge clk) disable iff (!chk_en) (grant_onehot[s] & ~req[s]) == '0)
     else $error("wh_age_matrix_chk: selector %0d grants a non-requester", s);
 
     a_grant_present :
-    assert property (@(posedge clk) disable iff (!rst_n) req[s] != '0 |-> grant_onehot[s] != '0)
+    assert property (@(posedge clk) disable iff (!chk_en) req[s] != '0 |-> grant_onehot[s] != '0)
     else $error("wh_age_matrix_chk: selector %0d has requests but no grant", s);
 
     a_req_allocated :
-    assert property (@(posedge clk) disable iff (!rst_n) (req[s] & ~allocated_q) == '0)
+    assert property (@(posedge clk) disable iff (!chk_en) (req[s] & ~allocated_q) == '0)
     else $error("wh_age_matrix_chk: selector %0d request from an entry never allocated", s);
 
     a_oldest :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         (req[s] & ~allocated_q) == '0 |-> grant_onehot[s] == oldest[s])
     else $error("wh_age_matrix_chk: selector %0d did not grant the oldest requester", s);
   end

@@ -18,24 +18,33 @@ module wh_arb_fixed_chk #(
   input logic [N-1:0] grant_onehot
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   logic [N-1:0] below_grant;  // positions below the granted one
 
   assign below_grant = grant_onehot - 1'b1;
 
   a_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_onehot))
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(grant_onehot))
   else $error("wh_arb_fixed_chk: more than one grant");
 
   a_grant_requester :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant_onehot & ~req) == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) (grant_onehot & ~req) == '0)
   else $error("wh_arb_fixed_chk: grant to a requester that does not request");
 
   a_grant_present :
-  assert property (@(posedge clk) disable iff (!rst_n) req != '0 |-> grant_onehot != '0)
+  assert property (@(posedge clk) disable iff (!chk_en) req != '0 |-> grant_onehot != '0)
   else $error("wh_arb_fixed_chk: no grant while a request is present");
 
   a_priority :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       grant_onehot != '0 |-> (req & below_grant) == '0)
   else $error("wh_arb_fixed_chk: a lower index was requesting");
 

@@ -21,6 +21,15 @@ module wh_arb_rr_chk #(
   input logic         advance
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   // Counts up to N so that a violation of the N-1 bound is visible
   localparam int unsigned WAIT_BITS = $clog2(N + 1);
   localparam logic [WAIT_BITS-1:0] WAIT_LIMIT = WAIT_BITS'(N - 1);
@@ -30,15 +39,15 @@ module wh_arb_rr_chk #(
   assign served = advance && (grant_onehot != '0);
 
   a_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_onehot))
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(grant_onehot))
   else $error("wh_arb_rr_chk: more than one grant");
 
   a_grant_requester :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant_onehot & ~req) == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) (grant_onehot & ~req) == '0)
   else $error("wh_arb_rr_chk: grant to a requester that does not request");
 
   a_grant_present :
-  assert property (@(posedge clk) disable iff (!rst_n) req != '0 |-> grant_onehot != '0)
+  assert property (@(posedge clk) disable iff (!chk_en) req != '0 |-> grant_onehot != '0)
   else $error("wh_arb_rr_chk: no grant while a request is present");
 
   for (genvar i = 0; i < N; i++) begin : g_fair
@@ -53,7 +62,7 @@ module wh_arb_rr_chk #(
     end
 
     a_fair :
-    assert property (@(posedge clk) disable iff (!rst_n) waited_q <= WAIT_LIMIT)
+    assert property (@(posedge clk) disable iff (!chk_en) waited_q <= WAIT_LIMIT)
     else $error("wh_arb_rr_chk: requester %0d passed over more than N-1 times", i);
   end
 

@@ -24,6 +24,15 @@ module wh_axi_async_bridge_chk (
   input logic w_fifo_valid
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic sys_chk_en;
+
+  wh_chk_reset_guard u_sys_reset_guard (
+      .clk   (sys_clk),
+      .rst_n (sys_rst_n),
+      .chk_en(sys_chk_en)
+  );
+
   localparam int unsigned COUNT_BITS = 32;
 
   logic [COUNT_BITS-1:0] aw_taken_q;  // AW handshakes since the reset
@@ -45,7 +54,8 @@ module wh_axi_async_bridge_chk (
       ((aw_taken_q == w_done_q) && sys_aw_valid);
 
   a_w_after_aw :
-  assert property (@(posedge sys_clk) disable iff (!sys_rst_n) sys_w_valid |-> w_burst_aw_presented)
+  assert property (@(posedge sys_clk) disable iff (!sys_chk_en)
+      sys_w_valid |-> w_burst_aw_presented)
   else
     $error(
         "wh_axi_async_bridge_chk: W beat of burst %0d presented before its AW (%0d AWs taken)",
@@ -54,7 +64,7 @@ module wh_axi_async_bridge_chk (
     );
 
   a_w_not_held :
-  assert property (@(posedge sys_clk) disable iff (!sys_rst_n)
+  assert property (@(posedge sys_clk) disable iff (!sys_chk_en)
       w_fifo_valid && w_burst_aw_presented |-> sys_w_valid)
   else $error("wh_axi_async_bridge_chk: W beat held back although its AW has been presented");
 

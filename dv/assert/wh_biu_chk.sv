@@ -51,6 +51,15 @@ module wh_biu_chk #(
   input logic [TRK_IDS-1:0]  trk_sent
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   if (TRK_IDS < NUM_IDS) begin : g_check_trk
     $fatal(1, "wh_biu_chk: tracker narrower than the ID pool");
   end
@@ -65,22 +74,22 @@ module wh_biu_chk #(
   // Violation report and read completions
   // ---------------------------------------------------------------------------
   a_report_next_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (r_violation || b_violation) |=> proto_err_valid)
   else $error("wh_biu_chk: protocol violation not reported in the next cycle");
 
   a_report_only_violation :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       !(r_violation || b_violation) |=> !proto_err_valid)
   else $error("wh_biu_chk: protocol violation reported without one");
 
   a_missing_rlast_ends :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       r_missing |=> (rd_resp_valid != '0) && rd_resp_last && rd_resp_err)
   else $error("wh_biu_chk: a beat without RLAST did not end its transaction with an error");
 
   a_drain_not_delivered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       r_valid && rd_drain[r_idx] |=> rd_resp_valid == '0)
   else $error("wh_biu_chk: a beat of a draining read ID reached a requester");
 
@@ -113,19 +122,23 @@ module wh_biu_chk #(
 
   for (genvar g = 0; g < NUM_IDS; g++) begin : g_id
     a_rd_return_after_ar :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(rd_id_busy[g]) |-> $past(rd_sent[g]))
+    assert property (@(posedge clk) disable iff (!chk_en) $fell(
+        rd_id_busy[g]
+    ) |-> $past(
+        rd_sent[g]
+    ))
     else $error("wh_biu_chk: read ID %0d returned before its AR was transferred", g);
 
     a_rd_ar_for_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_sent[g] |-> rd_id_busy[g])
+    assert property (@(posedge clk) disable iff (!chk_en) rd_sent[g] |-> rd_id_busy[g])
     else $error("wh_biu_chk: read ID %0d has an AR transferred but is free", g);
 
     a_drain_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n) drain_cycles_q[g] <= CNT_BITS'(HOLD_MAX))
+    assert property (@(posedge clk) disable iff (!chk_en) drain_cycles_q[g] <= CNT_BITS'(HOLD_MAX))
     else $error("wh_biu_chk: read ID %0d drained past the violation timeout", g);
 
     a_wr_return_after_data :
-    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+    assert property (@(posedge clk) disable iff (!chk_en) $fell(
         wr_id_busy[g]
     ) |-> $past(
         trk_out[g] && trk_sent[g]
@@ -133,16 +146,16 @@ module wh_biu_chk #(
     else $error("wh_biu_chk: write ID %0d returned before its data was transferred", g);
 
     a_wr_early_only_busy :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         wr_early[g] |-> wr_id_busy[g] && trk_out[g])
     else $error("wh_biu_chk: write ID %0d marked answered early but not outstanding", g);
 
     a_wr_expire_bounded :
-    assert property (@(posedge clk) disable iff (!rst_n) early_cycles_q[g] <= CNT_BITS'(HOLD_MAX))
+    assert property (@(posedge clk) disable iff (!chk_en) early_cycles_q[g] <= CNT_BITS'(HOLD_MAX))
     else $error("wh_biu_chk: write ID %0d answered early not expired by the timeout", g);
 
     a_wr_timeout_completes :
-    assert property (@(posedge clk) disable iff (!rst_n) scan_cycles_q[g] <= CNT_BITS'(SCAN_MAX))
+    assert property (@(posedge clk) disable iff (!chk_en) scan_cycles_q[g] <= CNT_BITS'(SCAN_MAX))
     else $error("wh_biu_chk: expired write ID %0d with its data sent did not complete", g);
   end
 
@@ -150,16 +163,16 @@ module wh_biu_chk #(
   // Write completions
   // ---------------------------------------------------------------------------
   a_wr_done_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_done |-> wr_id_busy[wr_done_idx])
+  assert property (@(posedge clk) disable iff (!chk_en) wr_done |-> wr_id_busy[wr_done_idx])
   else $error("wh_biu_chk: write completion for a free write ID");
 
   a_wr_timeout_no_b :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       wr_timeout_done |-> !b_valid && wr_expired[wr_done_idx] && trk_sent[wr_done_idx])
   else $error("wh_biu_chk: completion by timeout of a write that is not expired or not sent");
 
   a_wr_timeout_error :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       wr_timeout_done |=> (wr_resp_valid != '0) && wr_resp_err && !wr_resp_exokay)
   else $error("wh_biu_chk: completion by timeout without the error flag");
 

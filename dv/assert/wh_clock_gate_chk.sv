@@ -19,6 +19,15 @@ module wh_clock_gate_chk (
   input logic gclk
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   logic enable_at_rise_q;  // en || test_en at the last rising edge of clk
 
   always_ff @(posedge clk) begin
@@ -26,11 +35,11 @@ module wh_clock_gate_chk (
   end
 
   a_low_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) !gclk)
+  assert property (@(posedge clk) disable iff (!chk_en) !gclk)
   else $error("wh_clock_gate_chk: gclk high while clk is low");
 
   a_high_phase :
-  assert property (@(negedge clk) disable iff (!rst_n) gclk == enable_at_rise_q)
+  assert property (@(negedge clk) disable iff (!chk_en) gclk == enable_at_rise_q)
   else $error("wh_clock_gate_chk: gclk does not follow the enable latched at the edge");
 
 endmodule

@@ -27,6 +27,15 @@ module wh_credit_counter_chk #(
   input logic                   full
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   int unsigned outstanding;  // credits held by the receiver
   int credits_next;  // credits expected in the next cycle
 
@@ -36,37 +45,39 @@ module wh_credit_counter_chk #(
   end
 
   a_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(take) <= 32'(credits))
+  assert property (@(posedge clk) disable iff (!chk_en) 32'(take) <= 32'(credits))
   else $error("wh_credit_counter_chk: took %0d with %0d credits (underflow)", take, credits);
 
   a_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(give) <= outstanding)
+  assert property (@(posedge clk) disable iff (!chk_en) 32'(give) <= outstanding)
   else $error("wh_credit_counter_chk: gave %0d with %0d outstanding (overflow)", give, outstanding);
 
   a_take_max :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(take) <= MAX_TAKE)
+  assert property (@(posedge clk) disable iff (!chk_en) 32'(take) <= MAX_TAKE)
   else $error("wh_credit_counter_chk: take above MAX_TAKE");
 
   a_give_max :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(give) <= MAX_GIVE)
+  assert property (@(posedge clk) disable iff (!chk_en) 32'(give) <= MAX_GIVE)
   else $error("wh_credit_counter_chk: give above MAX_GIVE");
 
   a_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(credits) <= MAX_CREDITS)
+  assert property (@(posedge clk) disable iff (!chk_en) 32'(credits) <= MAX_CREDITS)
   else $error("wh_credit_counter_chk: credits above MAX_CREDITS");
 
   a_full :
-  assert property (@(posedge clk) disable iff (!rst_n) full == (32'(credits) == MAX_CREDITS))
+  assert property (@(posedge clk) disable iff (!chk_en) full == (32'(credits) == MAX_CREDITS))
   else $error("wh_credit_counter_chk: full does not match the credits");
 
   a_next :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> int'(credits) == $past(
+  assert property (@(posedge clk) disable iff (!chk_en) 1'b1 |=> int'(credits) == $past(
       credits_next
   ))
   else $error("wh_credit_counter_chk: credits do not follow take and give");
 
   a_reset_value :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(rst_n) |-> 32'(credits) == MAX_CREDITS)
+  assert property (@(posedge clk) disable iff (!chk_en) $rose(
+      rst_n
+  ) |-> 32'(credits) == MAX_CREDITS)
   else $error("wh_credit_counter_chk: credits not MAX_CREDITS after reset");
 
 endmodule

@@ -37,6 +37,15 @@ module wh_csr_chk
   input fs_e   fs
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   // Requests waiting for their response
   logic outstanding_q;
 
@@ -51,61 +60,61 @@ module wh_csr_chk
   end
 
   a_one_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       req_valid |-> !(outstanding_q && !resp_valid))
   else $error("wh_csr_chk: CSR request while another waits for its response");
 
   a_resp_has_req :
-  assert property (@(posedge clk) disable iff (!rst_n) resp_valid |-> outstanding_q)
+  assert property (@(posedge clk) disable iff (!chk_en) resp_valid |-> outstanding_q)
   else $error("wh_csr_chk: CSR response without a request");
 
   a_resp_next_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (req_valid && !sfence_valid) |=> (resp_valid || sfence_valid))
   else $error("wh_csr_chk: no response (or SFENCE.VMA start) in the cycle after a request");
 
   a_sfence_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) sfence_valid |=> !sfence_valid)
+  assert property (@(posedge clk) disable iff (!chk_en) sfence_valid |=> !sfence_valid)
   else $error("wh_csr_chk: sfence.valid longer than one cycle");
 
   a_events_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(
       {trap_valid, xret_valid, debug_entry}
   ))
   else $error("wh_csr_chk: trap, xRET and debug entry in one cycle");
 
   a_no_event_with_resp :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       resp_valid |-> !(trap_valid || xret_valid || debug_entry))
   else $error("wh_csr_chk: trap event in the cycle of a CSR response");
 
   a_no_irq_in_debug :
-  assert property (@(posedge clk) disable iff (!rst_n) (debug_mode && $past(
+  assert property (@(posedge clk) disable iff (!chk_en) (debug_mode && $past(
       debug_mode
   )) |-> !irq_pending)
   else $error("wh_csr_chk: interrupt offered in debug mode");
 
   a_counter_decode :
-  assert property (@(posedge clk) disable iff (!rst_n) pmu_addr == pmu_rd_hit)
+  assert property (@(posedge clk) disable iff (!chk_en) pmu_addr == pmu_rd_hit)
   else $error("wh_csr_chk: counter-address decode differs from the monitor's rd_hit");
 
   a_counter_write_with_resp :
-  assert property (@(posedge clk) disable iff (!rst_n) pmu_wr_valid |-> resp_valid)
+  assert property (@(posedge clk) disable iff (!chk_en) pmu_wr_valid |-> resp_valid)
   else $error("wh_csr_chk: counter write without a CSR response");
 
   // A CSR instruction is at the ROB head while it is answered: nothing retires then
   a_fp_accrue_no_resp :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (fflags_accrue != '0 || fp_dirty) |-> !resp_valid)
   else $error("wh_csr_chk: FP flags accrued in the cycle of a CSR response");
 
   a_fp_accrue_fs_on :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (fflags_accrue != '0 || fp_dirty) |-> fs != FS_OFF)
   else $error("wh_csr_chk: an F or D instruction retired while mstatus.FS is Off");
 
   a_priv_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) priv != priv_e'(2'd2))
+  assert property (@(posedge clk) disable iff (!chk_en) priv != priv_e'(2'd2))
   else $error("wh_csr_chk: privilege 2");
 
 endmodule

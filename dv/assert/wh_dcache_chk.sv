@@ -38,6 +38,15 @@ module wh_dcache_chk #(
 
   import wh_core_pkg::*;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   localparam int unsigned IDS = 1 << mem_o.ID_BITS;
 
   logic [IDS-1:0] rd_out_q;
@@ -87,62 +96,62 @@ module wh_dcache_chk #(
   // Load port
   // ---------------------------------------------------------------------------
   a_p4_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_i.resp_valid |-> $onehot(
+  assert property (@(posedge clk) disable iff (!chk_en) ld_i.resp_valid |-> $onehot(
       {ld_i.resp_hit, ld_i.resp_miss, ld_i.resp_replay, ld_i.resp_err}
   ))
   else $error("wh_dcache_chk: P4 answer without exactly one outcome");
 
   a_p4_no_outcome_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       !ld_i.resp_valid |-> !(ld_i.resp_hit || ld_i.resp_miss || ld_i.resp_replay ||
                              ld_i.resp_err))
   else $error("wh_dcache_chk: P4 outcome without a load");
 
   a_p4_answer_follows_request :
-  assert property (@(posedge clk) disable iff (!rst_n) ld_i.resp_valid == $past(ld_i.req_valid))
+  assert property (@(posedge clk) disable iff (!chk_en) ld_i.resp_valid == $past(ld_i.req_valid))
   else $error("wh_dcache_chk: P4 answer not in the cycle after the request");
 
   a_replay_cause :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       ld_i.resp_replay |-> (ld_i.resp_cause == REPLAY_BANK_CONFLICT ||
                             ld_i.resp_cause == REPLAY_DCACHE_MISS))
   else $error("wh_dcache_chk: replay without a D-cache cause");
 
   a_refill_not_with_own_miss :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       ld_i.refill_valid && ld_i.resp_miss |-> ld_i.resp_mshr != ld_i.refill_mshr)
   else $error("wh_dcache_chk: refill_valid and a miss answer name the same MSHR");
 
   a_refill_busy_mshr :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       ld_i.refill_valid |-> mshr_busy[ld_i.refill_mshr])
   else $error("wh_dcache_chk: refill_valid for an idle MSHR");
 
   a_mshr_unique_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !mshr_dup)
+  assert property (@(posedge clk) disable iff (!chk_en) !mshr_dup)
   else $error("wh_dcache_chk: two busy MSHRs hold one line");
 
   // ---------------------------------------------------------------------------
   // Store, head and walker ports
   // ---------------------------------------------------------------------------
   a_done_with_store :
-  assert property (@(posedge clk) disable iff (!rst_n) st_i.done |-> st_out_q != 0)
+  assert property (@(posedge clk) disable iff (!chk_en) st_i.done |-> st_out_q != 0)
   else $error("wh_dcache_chk: done without an accepted store");
 
   a_head_one :
-  assert property (@(posedge clk) disable iff (!rst_n) head_i.resp_valid |-> head_out_q)
+  assert property (@(posedge clk) disable iff (!chk_en) head_i.resp_valid |-> head_out_q)
   else $error("wh_dcache_chk: head response without a request");
 
   a_ptw_one :
-  assert property (@(posedge clk) disable iff (!rst_n) ptw_i.resp_valid |-> ptw_out_q)
+  assert property (@(posedge clk) disable iff (!chk_en) ptw_i.resp_valid |-> ptw_out_q)
   else $error("wh_dcache_chk: walker response without a request");
 
   a_ptw_ready_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) ptw_i.req_ready |-> !ptw_out_q)
+  assert property (@(posedge clk) disable iff (!chk_en) ptw_i.req_ready |-> !ptw_out_q)
   else $error("wh_dcache_chk: a second walker request taken");
 
   a_clean_done :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_i.dcache_clean_done |-> $past(
+  assert property (@(posedge clk) disable iff (!chk_en) flush_i.dcache_clean_done |-> $past(
       flush_i.dcache_clean_req
   ))
   else $error("wh_dcache_chk: dcache_clean_done without a clean request");
@@ -151,7 +160,7 @@ module wh_dcache_chk #(
   // Bus port
   // ---------------------------------------------------------------------------
   a_rd_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.rd_req_valid && !mem_o.rd_req_ready |=> mem_o.rd_req_valid &&
       $stable(
       mem_o.rd_req_addr
@@ -165,7 +174,7 @@ module wh_dcache_chk #(
   else $error("wh_dcache_chk: read request changed before it was taken");
 
   a_wr_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.wr_req_valid && !mem_o.wr_req_ready |=> mem_o.wr_req_valid &&
       $stable(
       mem_o.wr_req_addr
@@ -179,7 +188,7 @@ module wh_dcache_chk #(
   else $error("wh_dcache_chk: write request changed before it was taken");
 
   a_wr_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.wr_data_valid && !mem_o.wr_data_ready |=> mem_o.wr_data_valid &&
       $stable(
       mem_o.wr_data
@@ -191,26 +200,26 @@ module wh_dcache_chk #(
   else $error("wh_dcache_chk: write data changed before it was taken");
 
   a_wr_data_after_req :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_o.wr_data_valid |-> wr_data_due_q != 0)
+  assert property (@(posedge clk) disable iff (!chk_en) mem_o.wr_data_valid |-> wr_data_due_q != 0)
   else $error("wh_dcache_chk: write data ahead of its request");
 
   a_rd_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.rd_req_valid |-> !rd_out_q[mem_o.rd_req_id])
   else $error("wh_dcache_chk: read request on an id still outstanding");
 
   a_wr_id_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.wr_req_valid |-> !wr_out_q[mem_o.wr_req_id])
   else $error("wh_dcache_chk: write request on an id still outstanding");
 
   a_rd_beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.rd_resp_valid |-> rd_out_q[mem_o.rd_resp_id])
   else $error("wh_dcache_chk: read beat for an id without a request");
 
   a_wr_resp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.wr_resp_valid |-> wr_out_q[mem_o.wr_resp_id])
   else $error("wh_dcache_chk: write response for an id without a request");
 
@@ -218,13 +227,13 @@ module wh_dcache_chk #(
   // Compare-and-set at memory
   // ---------------------------------------------------------------------------
   a_excl_read_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.rd_req_valid && mem_o.rd_req_excl |->
       !mem_o.rd_req_line && mem_o.rd_req_size == 3'd3 && mem_o.rd_req_addr[2:0] == 3'd0)
   else $error("wh_dcache_chk: exclusive read that is not one aligned 8-byte beat");
 
   a_excl_write_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.wr_req_valid && mem_o.wr_req_excl |->
       !mem_o.wr_req_line && mem_o.wr_req_size == 3'd3 && mem_o.wr_req_addr[2:0] == 3'd0)
   else $error("wh_dcache_chk: exclusive write that is not one aligned 8-byte beat");
@@ -237,7 +246,7 @@ module wh_dcache_chk #(
 
   for (genvar m = 0; m < NM; m++) begin : g_cas_alloc
     a_cas_line_not_allocated :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (!chk_en) $past(
         cas_mem_phase
     ) && mshr_busy[m] && !$past(
         mshr_busy[m]
@@ -251,7 +260,7 @@ module wh_dcache_chk #(
   // Data banks: one user a cycle
   // ---------------------------------------------------------------------------
   a_bank_one_user :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       ((bank_use_ln & bank_use_dww) | (bank_use_ln & bank_use_ld) |
        (bank_use_ln & bank_use_dwr) | (bank_use_dww & bank_use_ld) |
        (bank_use_dww & bank_use_dwr) | (bank_use_ld & bank_use_dwr)) == '0)

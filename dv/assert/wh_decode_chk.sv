@@ -33,6 +33,15 @@ module wh_decode_chk #(
 );
   import wh_core_pkg::*;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   initial begin : p_width
     a_width :
     assert ((FETCH_W == W) && (DECODE_W == W))
@@ -41,21 +50,21 @@ module wh_decode_chk #(
 
   for (genvar i = 1; i < W; i++) begin : g_order
     a_fetch_order :
-    assert property (@(posedge clk) disable iff (!rst_n) fetch_valid[i] |-> fetch_valid[i-1])
+    assert property (@(posedge clk) disable iff (!chk_en) fetch_valid[i] |-> fetch_valid[i-1])
     else $error("wh_decode_chk: fetch slot %0d valid without slot %0d", i, i - 1);
 
     a_decode_order :
-    assert property (@(posedge clk) disable iff (!rst_n) decode_valid[i] |-> decode_valid[i-1])
+    assert property (@(posedge clk) disable iff (!chk_en) decode_valid[i] |-> decode_valid[i-1])
     else $error("wh_decode_chk: decode slot %0d valid without slot %0d", i, i - 1);
   end
 
   a_fetch_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       fetch_ready == (decode_ready || (decode_valid == '0)))
   else $error("wh_decode_chk: fetch ready differs from an empty or taken ID register");
 
   a_decode_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       decode_valid[0] && !decode_ready && !id_drop |=>
       $stable(
       decode_valid
@@ -65,12 +74,12 @@ module wh_decode_chk #(
   else $error("wh_decode_chk: offered decode group changed before it was taken");
 
   a_drop_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) id_drop |=> decode_valid == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) id_drop |=> decode_valid == '0)
   else $error("wh_decode_chk: ID register not empty after a kill or flush");
 
   for (genvar i = 0; i < W; i++) begin : g_slot
     a_no_x0 :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         decode_valid[i] |->
         (!decode_uop[i].rd_valid || decode_uop[i].rd_fp || (decode_uop[i].rd != '0)) &&
         (!decode_uop[i].rs1_valid || decode_uop[i].rs1_fp || (decode_uop[i].rs1 != '0)) &&
@@ -78,7 +87,7 @@ module wh_decode_chk #(
     else $error("wh_decode_chk: slot %0d has a valid register field naming x0", i);
 
     a_exc_no_exec :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         decode_valid[i] && decode_uop[i].exc.valid |->
         !decode_uop[i].rd_valid && !decode_uop[i].rs1_valid && !decode_uop[i].rs2_valid &&
         !decode_uop[i].rs3_valid && !decode_uop[i].fp_dirty &&
@@ -86,17 +95,17 @@ module wh_decode_chk #(
     else $error("wh_decode_chk: slot %0d has an exception but names a register", i);
 
     a_fp_rm :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         decode_valid[i] |-> (decode_uop[i].fp_rm <= 3'd4))
     else $error("wh_decode_chk: slot %0d has a DYN or reserved rounding mode", i);
 
     a_rs3_fma :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         decode_valid[i] && decode_uop[i].rs3_valid |-> (decode_uop[i].fu == FU_FMA))
     else $error("wh_decode_chk: slot %0d reads rs3 but is no FMA operation", i);
 
     a_serialize :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         decode_valid[i] && !decode_uop[i].exc.valid |->
         decode_uop[i].serialize == ((decode_uop[i].fu == FU_CSR) ||
         (decode_uop[i].fu == FU_SYS) || (decode_uop[i].fu == FU_AMO)))

@@ -22,24 +22,33 @@ module wh_decode_mop_detect_chk #(
 );
   import wh_decode_pkg::*;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   a_window_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) win_cnt <= W + MOP_DIST)
+  assert property (@(posedge clk) disable iff (!chk_en) win_cnt <= W + MOP_DIST)
   else $error("wh_decode_mop_detect_chk: window holds more than W + 7 entries");
 
   a_break_clears :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       brk |=> (win_cnt == 0) && (d0_valid == '0) && (dec_valid == '0))
   else $error("wh_decode_mop_detect_chk: state left after a break");
 
   for (genvar i = 0; i < W; i++) begin : g_slot
     if (i > 0) begin : g_order
       a_order :
-      assert property (@(posedge clk) disable iff (!rst_n) dec_valid[i] |-> dec_valid[i-1])
+      assert property (@(posedge clk) disable iff (!chk_en) dec_valid[i] |-> dec_valid[i-1])
       else $error("wh_decode_mop_detect_chk: decision %0d without decision %0d", i, i - 1);
     end
 
     a_pointer :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         dec_valid[i] && dec[i].new_ptr.valid |->
         (dec[i].new_ptr.offset != 3'd0) && (dec[i].refuse == REFUSE_NONE))
     else $error("wh_decode_mop_detect_chk: decision %0d has a bad pointer", i);

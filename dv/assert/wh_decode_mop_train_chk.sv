@@ -17,16 +17,25 @@ module wh_decode_mop_train_chk (
 );
   import wh_decode_pkg::*;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) q_cnt <= MPT_WQ_DEPTH)
+  assert property (@(posedge clk) disable iff (!chk_en) q_cnt <= MPT_WQ_DEPTH)
   else $error("wh_decode_mop_train_chk: write queue count above its depth");
 
   a_write_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> q_cnt != 0)
+  assert property (@(posedge clk) disable iff (!chk_en) wr_valid |-> q_cnt != 0)
   else $error("wh_decode_mop_train_chk: write presented from an empty queue");
 
   a_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_clear |=> q_cnt == 0)
+  assert property (@(posedge clk) disable iff (!chk_en) queue_clear |=> q_cnt == 0)
   else $error("wh_decode_mop_train_chk: queue not empty after a clear");
 
 endmodule

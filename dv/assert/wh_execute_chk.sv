@@ -83,6 +83,15 @@ module wh_execute_chk (
   import wh_core_pkg::*;
   import wh_execute_pkg::*;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   localparam int unsigned P0 = 32'(PORT_ALU0);
   localparam int unsigned P1 = 32'(PORT_ALU1);
   localparam int unsigned P2 = 32'(PORT_BRU);
@@ -100,21 +109,21 @@ module wh_execute_chk (
   // ---------------------------------------------------------------------------
   for (genvar l = 0; l < 2; l++) begin : g_lane
     a_ws_port_free :
-    assert property (@(posedge clk) disable iff (!rst_n) ws_valid[l] |-> !iss_valid[l])
+    assert property (@(posedge clk) disable iff (!chk_en) ws_valid[l] |-> !iss_valid[l])
     else $error("wh_execute_chk: lane %0d gets an instruction while its WS holds a tail", l);
 
     a_pair_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) iss_is_pair[l] |-> iss_valid[l])
+    assert property (@(posedge clk) disable iff (!chk_en) iss_is_pair[l] |-> iss_valid[l])
     else $error("wh_execute_chk: lane %0d pair flag without an instruction", l);
 
     a_flush_clears_lane :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         flush |=> !ws_valid[l] && !lane_ex_valid[l])
     else $error("wh_execute_chk: lane %0d holds an instruction after a flush", l);
 
     for (genvar o = 0; o < 3; o++) begin : g_opnd
       a_sel_onehot :
-      assert property (@(posedge clk) disable iff (!rst_n) lane_ex_valid[l] |-> $onehot0(
+      assert property (@(posedge clk) disable iff (!chk_en) lane_ex_valid[l] |-> $onehot0(
           lane_ex_sel[l][o]
       ))
       else $error("wh_execute_chk: lane %0d operand %0d has two bypass selects", l, o);
@@ -122,12 +131,12 @@ module wh_execute_chk (
   end
 
   a_lane0_tail_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       iss_is_pair[0] |-> iss_tail[0].fu inside {FU_ALU, FU_BRU})
   else $error("wh_execute_chk: lane 0 tail is not an ALU op or a branch");
 
   a_lane1_tail_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       iss_is_pair[1] |-> iss_tail[1].fu inside {FU_ALU, FU_STORE})
   else $error("wh_execute_chk: lane 1 tail is not an ALU op or a store");
 
@@ -135,29 +144,29 @@ module wh_execute_chk (
   // Port kinds
   // ---------------------------------------------------------------------------
   a_p0_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       iss_valid[P0] |-> iss_uop[P0].fu inside {FU_ALU, FU_CSR})
   else $error("wh_execute_chk: P0 gets an instruction of another unit");
 
   a_p1_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_valid[P1] |-> iss_uop[P1].fu == FU_ALU)
+  assert property (@(posedge clk) disable iff (!chk_en) iss_valid[P1] |-> iss_uop[P1].fu == FU_ALU)
   else $error("wh_execute_chk: P1 gets an instruction of another unit");
 
   a_p2_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_valid[P2] |-> iss_uop[P2].fu == FU_BRU)
+  assert property (@(posedge clk) disable iff (!chk_en) iss_valid[P2] |-> iss_uop[P2].fu == FU_BRU)
   else $error("wh_execute_chk: P2 gets an instruction of another unit");
 
   a_p3_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       iss_valid[P3] |-> iss_uop[P3].fu inside {FU_MUL, FU_DIV})
   else $error("wh_execute_chk: P3 gets an instruction of another unit");
 
   a_p4_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) iss_valid[P4] |-> iss_uop[P4].fu == FU_LOAD)
+  assert property (@(posedge clk) disable iff (!chk_en) iss_valid[P4] |-> iss_uop[P4].fu == FU_LOAD)
   else $error("wh_execute_chk: P4 gets an instruction of another unit");
 
   a_p5_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       iss_valid[P5] |-> iss_uop[P5].fu inside {FU_STORE, FU_AMO})
   else $error("wh_execute_chk: P5 gets an instruction of another unit");
 
@@ -179,7 +188,7 @@ module wh_execute_chk (
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_set_resolves :
-    assert property (@(posedge clk) disable iff (!rst_n) rf_live_q[p] && !is_killed(
+    assert property (@(posedge clk) disable iff (!chk_en) rf_live_q[p] && !is_killed(
         rf_mask_q[p], kill_now
     ) |-> (rf_left_q[p] & ~resolved) == '0)
     else $error("wh_execute_chk: port %0d instruction has a slot that resolves after its EX", p);
@@ -189,38 +198,38 @@ module wh_execute_chk (
   // CSR access, store issue, divider, write ports
   // ---------------------------------------------------------------------------
   a_csr_lane0_free :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_req_valid |=> !lane_ex_valid[0])
+  assert property (@(posedge clk) disable iff (!chk_en) csr_req_valid |=> !lane_ex_valid[0])
   else $error("wh_execute_chk: lane 0 EX is busy in the cycle after a CSR request");
 
   a_csr_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
                    csr_req_valid && !csr_req_sfence |=> csr_resp_valid)
   else $error("wh_execute_chk: no CSR response in the cycle after a CSR access");
 
   a_csr_response_only :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_resp_valid |-> csr_wait)
+  assert property (@(posedge clk) disable iff (!chk_en) csr_resp_valid |-> csr_wait)
   else $error("wh_execute_chk: CSR response without a request in the previous cycle");
 
   a_one_store :
-  assert property (@(posedge clk) disable iff (!rst_n) !(st_tail_valid && st_port_valid))
+  assert property (@(posedge clk) disable iff (!chk_en) !(st_tail_valid && st_port_valid))
   else $error("wh_execute_chk: store tail and P5 store in the same cycle");
 
   a_div_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) div_start |-> div_idle)
+  assert property (@(posedge clk) disable iff (!chk_en) div_start |-> div_idle)
   else $error("wh_execute_chk: divide in EX while the divider is busy");
 
   a_div_port :
-  assert property (@(posedge clk) disable iff (!rst_n) div_done |-> !mul_m3_busy)
+  assert property (@(posedge clk) disable iff (!chk_en) div_done |-> !mul_m3_busy)
   else $error("wh_execute_chk: divider result in a cycle with a multiply in M3");
 
   a_div_completion :
-  assert property (@(posedge clk) disable iff (!rst_n) div_done |-> mdu_cpl_valid_next)
+  assert property (@(posedge clk) disable iff (!chk_en) div_done |-> mdu_cpl_valid_next)
   else $error("wh_execute_chk: divider result not taken into the MDU write port");
 
   for (genvar k = 0; k < NUM_WR_PORTS; k++) begin : g_wr
     for (genvar j = k + 1; j < NUM_WR_PORTS; j++) begin : g_other
       a_wr_unique :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!chk_en)
           !(wr[k].valid && wr[j].valid && wr[k].pdst == wr[j].pdst))
       else $error("wh_execute_chk: write ports %0d and %0d write one register", k, j);
     end
@@ -228,21 +237,21 @@ module wh_execute_chk (
 
   for (genvar o = 0; o < 2; o++) begin : g_sel2
     a_bru_sel_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) bru_ex_valid |-> $onehot0(bru_ex_sel[o]))
+    assert property (@(posedge clk) disable iff (!chk_en) bru_ex_valid |-> $onehot0(bru_ex_sel[o]))
     else $error("wh_execute_chk: branch unit operand %0d has two bypass selects", o);
 
     a_mdu_sel_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) mdu_ex_valid |-> $onehot0(mdu_ex_sel[o]))
+    assert property (@(posedge clk) disable iff (!chk_en) mdu_ex_valid |-> $onehot0(mdu_ex_sel[o]))
     else $error("wh_execute_chk: MDU operand %0d has two bypass selects", o);
   end
 
   a_ld_sel_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_ex_valid[0] |-> $onehot0(mem_ex_sel[0]))
+  assert property (@(posedge clk) disable iff (!chk_en) mem_ex_valid[0] |-> $onehot0(mem_ex_sel[0]))
   else $error("wh_execute_chk: load base has two bypass selects");
 
   for (genvar o = 1; o < 3; o++) begin : g_sel3
     a_st_sel_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) mem_ex_valid[1] |-> $onehot0(
+    assert property (@(posedge clk) disable iff (!chk_en) mem_ex_valid[1] |-> $onehot0(
         mem_ex_sel[o]
     ))
     else $error("wh_execute_chk: store operand %0d has two bypass selects", o);
@@ -255,14 +264,14 @@ module wh_execute_chk (
   localparam int unsigned P7 = 32'(PORT_FP1);
 
   a_p6_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       iss_valid[P6] |-> iss_uop[P6].fu == FU_FMA ||
       (iss_uop[P6].fu == FU_FMISC && iss_uop[P6].op.fp != FP_MV_F_X) ||
       (iss_uop[P6].fu == FU_FCVT && iss_uop[P6].op.fp inside {FP_CVT_X_F, FP_CVT_F_F}))
   else $error("wh_execute_chk: P6 gets an instruction of another unit");
 
   a_p7_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       iss_valid[P7] |-> iss_uop[P7].fu inside {FU_FMA, FU_FDIV} ||
       (iss_uop[P7].fu == FU_FMISC && iss_uop[P7].op.fp == FP_MV_F_X) ||
       (iss_uop[P7].fu == FU_FCVT && iss_uop[P7].op.fp == FP_CVT_F_X))
@@ -270,40 +279,40 @@ module wh_execute_chk (
 
   for (genvar f = 0; f < 2; f++) begin : g_fp
     a_fp_pair_kind :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         iss_fp_is_pair[f] |-> iss_valid[P6+f] && iss_uop[P6+f].fu == FU_FMA &&
         iss_fp_tail[f].fu == FU_FMA && iss_fp_tail_link[f] != '0)
     else $error("wh_execute_chk: P%0d pair is not two linked FMA operations", 6 + f);
 
     a_fp_tail_port :
-    assert property (@(posedge clk) disable iff (!rst_n) !fp_fma_conflict[f])
+    assert property (@(posedge clk) disable iff (!chk_en) !fp_fma_conflict[f])
     else $error("wh_execute_chk: P%0d FMA request in the cycle its pair's tail is due", 6 + f);
 
     a_fp_one_result :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fp_unit_res_valid[f]))
+    assert property (@(posedge clk) disable iff (!chk_en) $onehot0(fp_unit_res_valid[f]))
     else $error("wh_execute_chk: P%0d has two unit results in one cycle", 6 + f);
 
     a_fp_slot_free :
-    assert property (@(posedge clk) disable iff (!rst_n) !fp_slot_conflict[f])
+    assert property (@(posedge clk) disable iff (!chk_en) !fp_slot_conflict[f])
     else $error("wh_execute_chk: P%0d operation enters a unit onto a taken result slot", 6 + f);
 
     a_fp_slot_valid :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         fp_slot_now_valid[f] == (fp_unit_res_valid[f] != '0))
     else $error("wh_execute_chk: P%0d result slot and unit result disagree", 6 + f);
 
     a_fp_slot_pdst :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         fp_slot_now_valid[f] |-> fp_slot_now_pdst[f] == fp_res_pdst[f])
     else $error("wh_execute_chk: P%0d result slot names another destination", 6 + f);
 
     a_flush_clears_fp :
-    assert property (@(posedge clk) disable iff (!rst_n) flush |=> !fp_ex_valid[f])
+    assert property (@(posedge clk) disable iff (!chk_en) flush |=> !fp_ex_valid[f])
     else $error("wh_execute_chk: P%0d holds an operation after a flush", 6 + f);
 
     for (genvar o = 0; o < 3; o++) begin : g_opnd
       a_fp_sel_onehot :
-      assert property (@(posedge clk) disable iff (!rst_n) fp_ex_valid[f] |-> $onehot0(
+      assert property (@(posedge clk) disable iff (!chk_en) fp_ex_valid[f] |-> $onehot0(
           fp_ex_sel[f][o]
       ))
       else $error("wh_execute_chk: P%0d operand %0d has two bypass selects", 6 + f, o);
@@ -311,11 +320,11 @@ module wh_execute_chk (
   end
 
   a_fdiv_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) fdiv_req |-> fdiv_ready)
+  assert property (@(posedge clk) disable iff (!chk_en) fdiv_req |-> fdiv_ready)
   else $error("wh_execute_chk: divide or square root in EX while its unit is busy");
 
   a_fdiv_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       fdiv_wakeup.valid |=> fwb[FWP_FDIV].valid && fwb[FWP_FDIV].pdst == $past(
       fdiv_wakeup.tag
   ))
@@ -324,14 +333,14 @@ module wh_execute_chk (
   for (genvar k = 0; k < NUM_FP_WR_PORTS; k++) begin : g_fwr
     for (genvar j = k + 1; j < NUM_FP_WR_PORTS; j++) begin : g_other
       a_fwr_unique :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!chk_en)
           !(fwr[k].valid && fwr[j].valid && fwr[k].pdst == fwr[j].pdst))
       else $error("wh_execute_chk: FP write ports %0d and %0d write one register", k, j);
     end
   end
 
   a_st_data_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_ex_valid[1] |-> $onehot0(
+  assert property (@(posedge clk) disable iff (!chk_en) mem_ex_valid[1] |-> $onehot0(
       {mem_st_ex_fsel, mem_ex_sel[2]}
   ))
   else $error("wh_execute_chk: store data has two bypass selects");
@@ -340,17 +349,17 @@ module wh_execute_chk (
   // Resolutions and kill
   // ---------------------------------------------------------------------------
   a_one_resolve :
-  assert property (@(posedge clk) disable iff (!rst_n) !(resolve[0].valid && resolve[1].valid))
+  assert property (@(posedge clk) disable iff (!chk_en) !(resolve[0].valid && resolve[1].valid))
   else $error("wh_execute_chk: branch unit and lane 0 resolve in the same cycle");
 
   a_kill_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       kill.valid |-> kill_resolve.valid && kill_resolve.mispredict &&
       kill_resolve.br_tag == kill.br_tag && kill_resolve.rob_idx == kill.rob_idx)
   else $error("wh_execute_chk: kill without a matching mispredicting record");
 
   a_kill_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) kill.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!chk_en) kill.valid |-> $past(
       (resolve[0].valid && resolve[0].mispredict) || (resolve[1].valid && resolve[1].mispredict)
   ))
   else $error("wh_execute_chk: kill without a mispredict in the previous cycle");

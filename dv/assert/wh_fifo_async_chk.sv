@@ -40,6 +40,22 @@ module wh_fifo_async_chk #(
   input logic [PTR_BITS-1:0] rd_gray
 );
 
+  // Reset guards: the properties start at the first reset seen on each clock
+  logic wr_chk_en;
+  logic rd_chk_en;
+
+  wh_chk_reset_guard u_wr_reset_guard (
+      .clk   (wr_clk),
+      .rst_n (wr_rst_n),
+      .chk_en(wr_chk_en)
+  );
+
+  wh_chk_reset_guard u_rd_reset_guard (
+      .clk   (rd_clk),
+      .rst_n (rd_rst_n),
+      .chk_en(rd_chk_en)
+  );
+
   localparam logic [PTR_BITS-1:0] DEPTH = PTR_BITS'(2 ** ADDR_BITS);
 
   function automatic logic [PTR_BITS-1:0] gray_to_bin(logic [PTR_BITS-1:0] gray);
@@ -65,28 +81,28 @@ module wh_fifo_async_chk #(
   // Write domain
   // ---------------------------------------------------------------------------
   a_wr_stable :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n)
+  assert property (@(posedge wr_clk) disable iff (!wr_chk_en)
       wr_valid && !wr_ready |=> wr_valid && $stable(
       wr_data
   ))
   else $error("wh_fifo_async_chk: write withdrawn or changed while waiting");
 
   a_wr_gray_one_bit :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n) $onehot0(wr_gray ^ $past(wr_gray)))
+  assert property (@(posedge wr_clk) disable iff (!wr_chk_en) $onehot0(wr_gray ^ $past(wr_gray)))
   else $error("wh_fifo_async_chk: write Gray pointer changed more than one bit");
 
   a_no_overflow :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !rd_rst_n) fill <= DEPTH)
+  assert property (@(posedge wr_clk) disable iff (!wr_chk_en || !rd_chk_en) fill <= DEPTH)
   else $error("wh_fifo_async_chk: write pointer more than the depth ahead (overflow)");
 
   a_full_not_ready :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !rd_rst_n)
+  assert property (@(posedge wr_clk) disable iff (!wr_chk_en || !rd_chk_en)
       fill == DEPTH |-> !wr_ready)
   else $error("wh_fifo_async_chk: wr_ready high while full");
 
   // A freed entry becomes writable once the read pointer has crossed
   a_wr_ready_live :
-  assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !rd_rst_n)
+  assert property (@(posedge wr_clk) disable iff (!wr_chk_en || !rd_chk_en)
       fill < DEPTH |-> ##[0:CROSS_CYCLES] wr_ready)
   else $error("wh_fifo_async_chk: wr_ready not restored after the crossing delay");
 
@@ -94,18 +110,18 @@ module wh_fifo_async_chk #(
   // Read domain
   // ---------------------------------------------------------------------------
   a_rd_stable :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!rd_chk_en)
       rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_data
   ))
   else $error("wh_fifo_async_chk: read payload changed while waiting");
 
   a_rd_gray_one_bit :
-  assert property (@(posedge rd_clk) disable iff (!rd_rst_n) $onehot0(rd_gray ^ $past(rd_gray)))
+  assert property (@(posedge rd_clk) disable iff (!rd_chk_en) $onehot0(rd_gray ^ $past(rd_gray)))
   else $error("wh_fifo_async_chk: read Gray pointer changed more than one bit");
 
   a_no_underflow :
-  assert property (@(posedge rd_clk) disable iff (!wr_rst_n || !rd_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!wr_chk_en || !rd_chk_en)
       rd_valid |-> !pointers_equal)
   else $error("wh_fifo_async_chk: rd_valid while empty (underflow)");
 
@@ -139,13 +155,13 @@ module wh_fifo_async_chk #(
   end
 
   a_data_order :
-  assert property (@(posedge rd_clk) disable iff (!wr_rst_n || !rd_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!wr_chk_en || !rd_chk_en)
       rd_valid |-> rd_data == model_q[rd_seq_q])
   else $error("wh_fifo_async_chk: read beat out of order or with wrong data");
 
   // A written entry becomes readable once the write pointer has crossed
   a_rd_valid_live :
-  assert property (@(posedge rd_clk) disable iff (!wr_rst_n || !rd_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!wr_chk_en || !rd_chk_en)
       !pointers_equal |-> ##[0:CROSS_CYCLES] rd_valid)
   else $error("wh_fifo_async_chk: rd_valid not raised after the crossing delay");
 

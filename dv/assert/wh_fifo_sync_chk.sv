@@ -33,6 +33,15 @@ module wh_fifo_sync_chk #(
   input logic [COUNT_BITS-1:0] count
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   localparam logic [COUNT_BITS-1:0] FULL_COUNT = COUNT_BITS'(DEPTH);
 
   logic push_fire;
@@ -48,14 +57,14 @@ module wh_fifo_sync_chk #(
 
   // A waiting push keeps its payload; a flush in the next cycle releases the sender
   a_push_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       push_valid && !push_ready && !flush |=> flush || (push_valid && $stable(
       push_data
   )))
   else $error("wh_fifo_sync_chk: push withdrawn or changed while waiting");
 
   a_pop_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       pop_valid && !pop_ready && !flush |=> pop_valid && $stable(
       pop_data
   ))
@@ -64,24 +73,24 @@ module wh_fifo_sync_chk #(
   // count can hold values above DEPTH only when DEPTH is not 2**COUNT_BITS - 1
   if (DEPTH < 2 ** COUNT_BITS - 1) begin : g_count_range
     a_count_range :
-    assert property (@(posedge clk) disable iff (!rst_n) count <= FULL_COUNT)
+    assert property (@(posedge clk) disable iff (!chk_en) count <= FULL_COUNT)
     else $error("wh_fifo_sync_chk: count above DEPTH");
   end
 
   a_push_ready_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push_ready == (count != FULL_COUNT))
+  assert property (@(posedge clk) disable iff (!chk_en) push_ready == (count != FULL_COUNT))
   else $error("wh_fifo_sync_chk: push_ready does not match the full state");
 
   a_pop_valid_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid == (count != '0))
+  assert property (@(posedge clk) disable iff (!chk_en) pop_valid == (count != '0))
   else $error("wh_fifo_sync_chk: pop_valid does not match the empty state");
 
   a_count_next :
-  assert property (@(posedge clk) disable iff (!rst_n) !flush |=> 32'(count) == $past(count_next))
+  assert property (@(posedge clk) disable iff (!chk_en) !flush |=> 32'(count) == $past(count_next))
   else $error("wh_fifo_sync_chk: count does not follow pushes and pops");
 
   a_flush_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |=> count == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) flush |=> count == '0)
   else $error("wh_fifo_sync_chk: not empty after flush");
 
   // ---------------------------------------------------------------------------
@@ -136,17 +145,17 @@ module wh_fifo_sync_chk #(
     assign tracking[t] = tracking_q;
 
     a_tracked_held :
-    assert property (@(posedge clk) disable iff (!rst_n) tracking_q |-> ahead_q < count)
+    assert property (@(posedge clk) disable iff (!chk_en) tracking_q |-> ahead_q < count)
     else $error("wh_fifo_sync_chk: a beat was lost before it was popped");
 
     a_data_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         tracking_q && ahead_q == '0 |-> pop_valid && pop_data == track_data_q)
     else $error("wh_fifo_sync_chk: head beat out of order or with wrong data");
   end
 
   a_reset_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(rst_n) |-> count == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) $rose(rst_n) |-> count == '0)
   else $error("wh_fifo_sync_chk: not empty after reset");
 
 endmodule

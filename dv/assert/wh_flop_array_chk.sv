@@ -24,6 +24,15 @@ module wh_flop_array_chk #(
   input logic [RD_PORTS-1:0][  WIDTH-1:0] rd_data
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   logic [  WIDTH-1:0] shadow_q     [ENTRIES];  // last word written to each entry
   logic [ENTRIES-1:0] written_q;  // entries written since reset
   logic [ENTRIES-1:0] collide;  // entries written by more than one port this cycle
@@ -79,30 +88,30 @@ module wh_flop_array_chk #(
   end
 
   a_ctrl_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({wr_en, rd_sel}))
+  assert property (@(posedge clk) disable iff (!chk_en) !$isunknown({wr_en, rd_sel}))
   else $error("wh_flop_array_chk: unknown write enable or read select");
 
   a_wdata_known :
-  assert property (@(posedge clk) disable iff (!rst_n) wdata_unknown == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) wdata_unknown == '0)
   else $error("wh_flop_array_chk: unknown write data on a writing port");
 
   if (WR_EXCLUSIVE) begin : g_exclusive
     a_wr_exclusive :
-    assert property (@(posedge clk) disable iff (!rst_n) collide == '0)
+    assert property (@(posedge clk) disable iff (!chk_en) collide == '0)
     else $error("wh_flop_array_chk: entries %h written by two ports in one cycle", collide);
   end
 
   for (genvar p = 0; p < RD_PORTS; p++) begin : g_rd
     a_rd_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_sel[p]))
+    assert property (@(posedge clk) disable iff (!chk_en) $onehot0(rd_sel[p]))
     else $error("wh_flop_array_chk: read port %0d selects more than one entry", p);
 
     a_rd_none :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_sel[p] == '0 |-> rd_data[p] == '0)
+    assert property (@(posedge clk) disable iff (!chk_en) rd_sel[p] == '0 |-> rd_data[p] == '0)
     else $error("wh_flop_array_chk: read port %0d without a select is not zero", p);
 
     a_rd_data :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         expect_valid[p] |-> rd_data[p] == expect_data[p])
     else $error("wh_flop_array_chk: read port %0d does not return the last word written", p);
   end

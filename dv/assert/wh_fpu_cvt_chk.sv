@@ -22,6 +22,15 @@ module wh_fpu_cvt_chk (
 
   import wh_fpu_pkg::*;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   cvt_op_e op_q;
   fp_fmt_e fmt_q;
   int_fmt_e ifmt_q;
@@ -44,35 +53,35 @@ module wh_fpu_cvt_chk (
   end
 
   a_to_int :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid |-> res_o.to_int == (op_q == CVT_X_F))
   else $error("wh_fpu_cvt_chk: result sent to the wrong register file");
 
   a_int_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid && res_o.to_int |-> !(res_o.flags.nv && res_o.flags.nx)
           && !res_o.flags.dz && !res_o.flags.of && !res_o.flags.uf)
   else $error("wh_fpu_cvt_chk: integer result with NV and NX, or another flag");
 
   a_int_sext :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid && res_o.to_int && ifmt_q inside {INT_W, INT_WU}
           |-> res_o.data[63:32] == {32{res_o.data[31]}})
   else $error("wh_fpu_cvt_chk: W or WU result not sign-extended");
 
   a_boxed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid && !res_o.to_int && fmt_q == FMT_S |-> res_o.data[63:32] == NAN_BOX)
   else $error("wh_fpu_cvt_chk: binary32 result not NaN-boxed");
 
   a_canonical_nan :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid && !res_o.to_int && res_nan
           |-> res_o.data == ((fmt_q == FMT_S) ? {NAN_BOX, CANON_NAN_S} : CANON_NAN_D))
   else $error("wh_fpu_cvt_chk: NaN result is not the canonical NaN");
 
   a_fp_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid && !res_o.to_int |-> !res_o.flags.dz
           && (!(res_o.flags.of || res_o.flags.uf) || (res_o.flags.nx && op_q == CVT_F_F
           && fmt_q == FMT_S)))

@@ -38,6 +38,15 @@ module wh_fpu_divsqrt_chk #(
   import wh_fpu_pkg::*;
   import wh_execute_pkg::is_killed;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   logic res_nan;
 
   always_comb begin
@@ -49,31 +58,31 @@ module wh_fpu_divsqrt_chk #(
   end
 
   a_req_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) req_i.valid |-> ready_o)
+  assert property (@(posedge clk) disable iff (!chk_en) req_i.valid |-> ready_o)
   else $error("wh_fpu_divsqrt_chk: request while an operation is in flight");
 
   a_one_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) req_i.valid && !is_killed(
+  assert property (@(posedge clk) disable iff (!chk_en) req_i.valid && !is_killed(
       req_i.tag.br_mask, kill_i
   ) |=> !ready_o)
   else $error("wh_fpu_divsqrt_chk: ready_o high with an operation in flight");
 
   a_kill_frees :
-  assert property (@(posedge clk) disable iff (!rst_n) busy && is_killed(
+  assert property (@(posedge clk) disable iff (!chk_en) busy && is_killed(
       mask, kill_i
   ) |=> ready_o && !res_o.valid)
   else $error("wh_fpu_divsqrt_chk: a killed operation holds the unit or gives a result");
 
   a_flush_frees :
-  assert property (@(posedge clk) disable iff (!rst_n) kill_i.flush |=> ready_o && !res_o.valid)
+  assert property (@(posedge clk) disable iff (!chk_en) kill_i.flush |=> ready_o && !res_o.valid)
   else $error("wh_fpu_divsqrt_chk: an operation survives a flush");
 
   a_wake_result :
-  assert property (@(posedge clk) disable iff (!rst_n) wake_o |=> res_o.valid)
+  assert property (@(posedge clk) disable iff (!chk_en) wake_o |=> res_o.valid)
   else $error("wh_fpu_divsqrt_chk: wakeup without a result in the next cycle");
 
   a_result_woken :
-  assert property (@(posedge clk) disable iff (!rst_n) res_o.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!chk_en) res_o.valid |-> $past(
       wake_o
   ) && res_o.tag == $past(
       wake_tag_o
@@ -81,26 +90,26 @@ module wh_fpu_divsqrt_chk #(
   else $error("wh_fpu_divsqrt_chk: result without a wakeup in the cycle before, or its tag");
 
   a_count :
-  assert property (@(posedge clk) disable iff (!rst_n) iterating |-> count < COUNT_BITS'(ITER_MAX))
+  assert property (@(posedge clk) disable iff (!chk_en) iterating |-> count < COUNT_BITS'(ITER_MAX))
   else $error("wh_fpu_divsqrt_chk: iteration counter beyond the binary64 count");
 
   a_state_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({busy, ready_o, wake_o}))
+  assert property (@(posedge clk) disable iff (!chk_en) !$isunknown({busy, ready_o, wake_o}))
   else $error("wh_fpu_divsqrt_chk: control state unknown");
 
   a_fp_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid |-> !res_o.to_int && (fmt == FMT_D || res_o.data[63:32] == NAN_BOX))
   else $error("wh_fpu_divsqrt_chk: integer or non-NaN-boxed binary32 result");
 
   a_canonical_nan :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid && res_nan
           |-> res_o.data == ((fmt == FMT_S) ? {NAN_BOX, CANON_NAN_S} : CANON_NAN_D))
   else $error("wh_fpu_divsqrt_chk: NaN result is not the canonical NaN");
 
   a_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid |-> (!res_o.flags.dz || (op == DS_DIV && !res_o.flags.nv && !res_o.flags.of
           && !res_o.flags.uf && !res_o.flags.nx))
           && (!(res_o.flags.of || res_o.flags.uf) || res_o.flags.nx))

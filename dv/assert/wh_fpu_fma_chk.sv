@@ -38,6 +38,15 @@ module wh_fpu_fma_chk (
 
   import wh_fpu_pkg::*;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   localparam int unsigned LAT = FMA_LATENCY;
 
   // An operation enters stage 1 and is not killed in that cycle
@@ -65,15 +74,15 @@ module wh_fpu_fma_chk (
   // Port rules of the issuer
   // ---------------------------------------------------------------------------
   a_port_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_due |-> !req_i.valid)
+  assert property (@(posedge clk) disable iff (!chk_en) tail_due |-> !req_i.valid)
   else $error("wh_fpu_fma_chk: an operation issued in the cycle a station tail enters");
 
   a_tail_with_head :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_i.valid |-> req_i.valid)
+  assert property (@(posedge clk) disable iff (!chk_en) tail_i.valid |-> req_i.valid)
   else $error("wh_fpu_fma_chk: tail_i valid without req_i");
 
   a_tail_mask :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       tail_i.valid |-> (req_i.tag.br_mask & ~tail_i.tag.br_mask) == '0)
   else $error("wh_fpu_fma_chk: a tail's mask lacks a bit of its head's");
 
@@ -81,39 +90,39 @@ module wh_fpu_fma_chk (
   // Local forwarding and latency
   // ---------------------------------------------------------------------------
   a_tail_head_result :
-  assert property (@(posedge clk) disable iff (!rst_n) tail_enter |-> res_o.valid)
+  assert property (@(posedge clk) disable iff (!chk_en) tail_enter |-> res_o.valid)
   else $error("wh_fpu_fma_chk: a tail enters stage 1 without its head's result on res_o");
 
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) res_o.valid |-> $past(s1_live, LAT))
+  assert property (@(posedge clk) disable iff (!chk_en) res_o.valid |-> $past(s1_live, LAT))
   else $error("wh_fpu_fma_chk: a result without an operation %0d cycles before", LAT);
 
   // ---------------------------------------------------------------------------
   // Known values and result rules
   // ---------------------------------------------------------------------------
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({res_o.valid, ws_busy_o}))
+  assert property (@(posedge clk) disable iff (!chk_en) !$isunknown({res_o.valid, ws_busy_o}))
   else $error("wh_fpu_fma_chk: res_o.valid or ws_busy_o unknown");
 
   a_result_known :
-  assert property (@(posedge clk) disable iff (!rst_n) res_o.valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!chk_en) res_o.valid |-> !$isunknown(
       {res_o.to_int, res_o.data, res_o.flags, res_o.tag}
   ))
   else $error("wh_fpu_fma_chk: a valid result has unknown bits");
 
   a_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid |-> !res_o.to_int && !res_o.flags.dz && (!res_o.flags.of || res_o.flags.nx) &&
       (!res_o.flags.uf || res_o.flags.nx))
   else $error("wh_fpu_fma_chk: flags %b impossible for an FMA result", res_o.flags);
 
   a_canonical_nan_d :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid && (res_fmt == FMT_D) && res_nan_d |-> res_o.data == CANON_NAN_D)
   else $error("wh_fpu_fma_chk: binary64 NaN result %h not canonical", res_o.data);
 
   a_boxed_s :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid && (res_fmt == FMT_S) |->
       (res_o.data[63:32] == NAN_BOX) && (!res_nan_s || (res_o.data[31:0] == CANON_NAN_S)))
   else $error("wh_fpu_fma_chk: binary32 result %h not NaN-boxed or NaN not canonical", res_o.data);
@@ -122,7 +131,7 @@ module wh_fpu_fma_chk (
   // Flush
   // ---------------------------------------------------------------------------
   a_flush_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!chk_en) $past(
       kill_i.flush
   ) |-> !s2_valid && !s3_valid && !s4_valid && !res_o.valid && !ws_busy_o)
   else $error("wh_fpu_fma_chk: an operation survived a flush");

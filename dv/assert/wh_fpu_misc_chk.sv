@@ -21,6 +21,15 @@ module wh_fpu_misc_chk (
 
   import wh_fpu_pkg::*;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   misc_op_e op_q;
   fp_fmt_e fmt_q;
 
@@ -32,19 +41,19 @@ module wh_fpu_misc_chk (
   end
 
   a_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid |-> res_o.flags[3:0] == '0
           && (!res_o.flags.nv || op_q inside {MISC_MIN, MISC_MAX, MISC_EQ, MISC_LT, MISC_LE}))
   else $error("wh_fpu_misc_chk: flag other than NV, or NV from an operation without it");
 
   a_compare_bit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid && op_q inside {MISC_EQ, MISC_LT, MISC_LE}
           |-> res_o.to_int && res_o.data[63:1] == '0)
   else $error("wh_fpu_misc_chk: compare result is not 0 or 1");
 
   a_class_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid && op_q == MISC_CLASS
           |-> res_o.to_int && $onehot(
       res_o.data[FCLASS_BITS-1:0]
@@ -52,18 +61,18 @@ module wh_fpu_misc_chk (
   else $error("wh_fpu_misc_chk: FCLASS result is not one-hot");
 
   a_boxed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid && !res_o.to_int && fmt_q == FMT_S |-> res_o.data[63:32] == NAN_BOX)
   else $error("wh_fpu_misc_chk: binary32 FP result not NaN-boxed");
 
   a_mv_x_w_sext :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid && op_q == MISC_MV_X_F && fmt_q == FMT_S
           |-> res_o.to_int && res_o.data[63:32] == {32{res_o.data[31]}})
   else $error("wh_fpu_misc_chk: FMV.X.W result not sign-extended");
 
   a_to_int :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       res_o.valid |-> res_o.to_int == !(op_q inside {MISC_SGNJ, MISC_SGNJN, MISC_SGNJX,
                                                      MISC_MIN, MISC_MAX, MISC_MV_F_X}))
   else $error("wh_fpu_misc_chk: result sent to the wrong register file");

@@ -23,19 +23,28 @@ module wh_fpu_misc_stage_chk (
 
   import wh_execute_pkg::is_killed;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   logic enters;
   assign enters = valid_i && !is_killed(tag_i.br_mask, kill_i);
 
   a_enters :
-  assert property (@(posedge clk) disable iff (!rst_n) enters |=> valid_o)
+  assert property (@(posedge clk) disable iff (!chk_en) enters |=> valid_o)
   else $error("wh_fpu_misc_stage_chk: an operation that entered is missing");
 
   a_killed_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) !enters |=> !valid_o)
+  assert property (@(posedge clk) disable iff (!chk_en) !enters |=> !valid_o)
   else $error("wh_fpu_misc_stage_chk: a killed or absent operation is in the stage");
 
   a_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) enters |=> tag_o ==
+  assert property (@(posedge clk) disable iff (!chk_en) enters |=> tag_o ==
   '{
       pdst: $past(tag_i.pdst),
       rob_idx: $past(tag_i.rob_idx),
@@ -45,7 +54,7 @@ module wh_fpu_misc_stage_chk (
   else $error("wh_fpu_misc_stage_chk: tag not taken with its cleared mask bits removed");
 
   a_valid_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid_o))
+  assert property (@(posedge clk) disable iff (!chk_en) !$isunknown(valid_o))
   else $error("wh_fpu_misc_stage_chk: valid bit unknown");
 
 endmodule

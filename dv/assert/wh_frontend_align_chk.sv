@@ -27,55 +27,64 @@ module wh_frontend_align_chk (
   input wh_frontend_pkg::block_base_t      pend_base_q
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   a_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       item_ready_o |-> item_valid_i && !redirect_i && 5'(wr_count_o) <= ibuf_free_i)
   else $error("wh_frontend_align_chk: block taken without room or offer");
 
   a_no_write_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !item_ready_o |-> wr_count_o == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) !item_ready_o |-> wr_count_o == '0)
   else $error("wh_frontend_align_chk: instructions written without taking a block");
 
   a_at_most_eight :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_count_o <= 4'd8)
+  assert property (@(posedge clk) disable iff (!chk_en) wr_count_o <= 4'd8)
   else $error("wh_frontend_align_chk: more than eight instructions from one block");
 
   a_pend_sequential :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       item_ready_o && pend_valid_q && !item_i.cont && !item_i.exc_valid |->
       item_i.start_pos == '0 && item_i.base == pend_base_q + 1'b1)
   else $error("wh_frontend_align_chk: a pending first half met a block that does not follow");
 
   a_cont_after_pend :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       item_ready_o && item_i.cont |-> pend_valid_q && item_i.ftq_idx == pend_idx_q)
   else $error("wh_frontend_align_chk: continuation block without its first half");
 
   a_fault_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       item_ready_o && item_i.exc_valid |-> wr_count_o == 4'd1)
   else $error("wh_frontend_align_chk: faulting block did not write one instruction");
 
   a_fix_normal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       fix_now_o |-> item_ready_o && !item_i.cont && !item_i.exc_valid)
   else $error("wh_frontend_align_chk: IF2 redirect of a continuation or faulting block");
 
   a_fall_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       fix_now_o ##1 fix_o.kind == wh_frontend_pkg::IF2_FALL |-> $past(
       item_i.taken
   ))
   else $error("wh_frontend_align_chk: fall-through fix of a block not predicted taken");
 
   a_inv_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) fix_now_o ##1 fix_o.btb_inv |-> $past(
+  assert property (@(posedge clk) disable iff (!chk_en) fix_now_o ##1 fix_o.btb_inv |-> $past(
       item_i.taken
   ))
   else $error("wh_frontend_align_chk: BTB invalidation for a block not predicted taken");
 
   a_fix_request :
-  assert property (@(posedge clk) disable iff (!rst_n) fix_o.valid == $past(fix_now_o))
+  assert property (@(posedge clk) disable iff (!chk_en) fix_o.valid == $past(fix_now_o))
   else $error("wh_frontend_align_chk: fix request not in the cycle after the fix");
 
 endmodule

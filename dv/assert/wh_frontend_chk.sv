@@ -24,38 +24,47 @@ module wh_frontend_chk #(
   input logic                                  fix_now
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   logic [PTR_BITS-1:0] ahead;
   assign ahead = ftq_tail - fetch_ptr;
 
   a_fetch_behind_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(ahead) <= CFG.ftq_entries)
+  assert property (@(posedge clk) disable iff (!chk_en) 32'(ahead) <= CFG.ftq_entries)
   else $error("wh_frontend_chk: fetch pointer passed the FTQ tail");
 
   a_no_write_in_redirect :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ftq_wr_valid && bp_redirect.valid))
+  assert property (@(posedge clk) disable iff (!chk_en) !(ftq_wr_valid && bp_redirect.valid))
   else $error("wh_frontend_chk: FTQ write in a redirect cycle");
 
   a_no_request_in_redirect :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       fetch_redirect.valid |-> !icache_o.req_valid && !mpt_o.rd_valid)
   else $error("wh_frontend_chk: fetch request in a redirect cycle");
 
   a_redirects_agree :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_redirect.valid == bp_redirect.valid)
+  assert property (@(posedge clk) disable iff (!chk_en) fetch_redirect.valid == bp_redirect.valid)
   else $error("wh_frontend_chk: redirects of BPU and fetch disagree");
 
   a_clear_is_redirect :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (fetch_redirect.clear_all || fetch_redirect.fence_i) |-> fetch_redirect.valid)
   else $error("wh_frontend_chk: flush or kill without a redirect");
 
   a_no_align_in_redirect :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       fetch_redirect.valid |-> !fbq_ready && !fix_now)
   else $error("wh_frontend_chk: block taken by the aligner in a redirect cycle");
 
   a_no_slot_in_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       fetch_redirect.valid && fetch_redirect.clear_all |-> fetch_o.valid == '0)
   else $error("wh_frontend_chk: decode slot valid in a flush or kill cycle");
 

@@ -19,27 +19,36 @@ module wh_frontend_ibuf_chk #(
   wh_fetch_if.frontend         fetch_o
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !flush_i |-> 5'(wr_count_i) <= free_o)
+  assert property (@(posedge clk) disable iff (!chk_en) !flush_i |-> 5'(wr_count_i) <= free_o)
   else $error("wh_frontend_ibuf_chk: write of more instructions than free entries");
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count_q) <= ENTRIES)
+  assert property (@(posedge clk) disable iff (!chk_en) 32'(count_q) <= ENTRIES)
   else $error("wh_frontend_ibuf_chk: occupancy above ENTRIES");
 
   for (genvar i = 1; i < WIDTH; i++) begin : g_order
     a_no_gap :
-    assert property (@(posedge clk) disable iff (!rst_n) fetch_o.valid[i] |-> fetch_o.valid[i-1])
+    assert property (@(posedge clk) disable iff (!chk_en) fetch_o.valid[i] |-> fetch_o.valid[i-1])
     else $error("wh_frontend_ibuf_chk: slot %0d valid without slot %0d", i, i - 1);
   end
 
   a_flush_gates :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_i |-> fetch_o.valid == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) flush_i |-> fetch_o.valid == '0)
   else $error("wh_frontend_ibuf_chk: valid slot in a flush cycle");
 
   for (genvar i = 0; i < WIDTH; i++) begin : g_hold
     a_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         fetch_o.valid[i] && !fetch_o.ready ##1 !flush_i |->
         fetch_o.valid[i] && $stable(
         fetch_o.slot[i]

@@ -35,6 +35,15 @@ module wh_icache_chk #(
   import wh_core_pkg::*;
   import wh_icache_pkg::*;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   localparam int unsigned ID_BITS = $bits(mem_o.rd_req_id);
   localparam logic [2:0] FETCH_SIZE = 3'($clog2(FETCH_BYTES));  // AXI size of 16 bytes
 
@@ -76,18 +85,18 @@ module wh_icache_chk #(
   end
 
   a_if1_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) if1_valid_q |-> $onehot(
+  assert property (@(posedge clk) disable iff (!chk_en) if1_valid_q |-> $onehot(
       {fetch_i.resp_valid, fetch_i.resp_miss, fetch_i.resp_exc_valid}
   ))
   else $error("wh_icache_chk: IF1 request without exactly one outcome");
 
   a_no_outcome_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       !if1_valid_q |-> !(fetch_i.resp_valid || fetch_i.resp_miss || fetch_i.resp_exc_valid))
   else $error("wh_icache_chk: response without a request in IF1");
 
   a_rd_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.rd_req_valid && !mem_o.rd_req_ready |=> mem_o.rd_req_valid &&
       $stable(
       mem_o.rd_req_addr
@@ -99,7 +108,7 @@ module wh_icache_chk #(
   else $error("wh_icache_chk: read request changed before it was taken");
 
   a_rd_req_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.rd_req_valid && mem_o.rd_req_line |-> rd_req_cacheable &&
       mem_o.rd_req_addr[3:0] == '0 && 32'(mem_o.rd_req_id) < 2 &&
       (mem_o.rd_req_id[0] == 1'(REFILL_ID) || mem_o.rd_req_addr[5:4] == '0))
@@ -111,7 +120,7 @@ module wh_icache_chk #(
     );
 
   a_rd_req_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.rd_req_valid && !mem_o.rd_req_line |-> !rd_req_cacheable &&
       mem_o.rd_req_addr[3:0] == '0 && mem_o.rd_req_id == ID_BITS'(REFILL_ID) &&
       mem_o.rd_req_size == FETCH_SIZE)
@@ -123,50 +132,51 @@ module wh_icache_chk #(
     );
 
   a_wr_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !mem_o.wr_req_valid && !mem_o.wr_data_valid)
+  assert property (@(posedge clk) disable iff (!chk_en) !mem_o.wr_req_valid && !mem_o.wr_data_valid)
   else $error("wh_icache_chk: the I-cache used the write channel");
 
   a_beat_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.rd_resp_valid |-> (resp_id == 1'b0 ? rf_wait_q : pf_wait_q))
   else $error("wh_icache_chk: read beat for a buffer that does not wait for one");
 
   a_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.rd_resp_valid |-> (mem_o.rd_resp_last == ((resp_id == 1'b0 && rf_single_q) ||
                                                       beats_q[resp_id] == 2'd3)))
   else $error("wh_icache_chk: rd_resp_last not on the fourth beat or the single beat");
 
   a_single_one_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       mem_o.rd_resp_valid && resp_id == 1'b0 && rf_single_q |-> beats_q[0] == 2'd0)
   else $error("wh_icache_chk: a single read returned more than one beat");
 
   a_install_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) install_req |-> !fetch_go && !probe_issue)
+  assert property (@(posedge clk) disable iff (!chk_en) install_req |-> !fetch_go && !probe_issue)
   else $error("wh_icache_chk: line write in the cycle of an array read");
 
   a_probe_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(probe_issue && fetch_go))
+  assert property (@(posedge clk) disable iff (!chk_en) !(probe_issue && fetch_go))
   else $error("wh_icache_chk: probe and fetch read in one cycle");
 
   a_hit_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) (if1_valid_q || if1_probe_q) |-> $onehot0(
+  assert property (@(posedge clk) disable iff (!chk_en) (if1_valid_q || if1_probe_q) |-> $onehot0(
       hit_onehot
   ))
   else $error("wh_icache_chk: a line is present in two ways");
 
   a_io_no_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) if1_valid_q && io_fetch |-> hit_onehot == '0)
+  assert property (@(posedge clk) disable iff (!chk_en)
+      if1_valid_q && io_fetch |-> hit_onehot == '0)
   else $error("wh_icache_chk: a way hits for an I/O fetch (an I/O line was installed)");
 
   a_ready_low :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (install_req || inval_now) |-> !fetch_i.req_ready)
   else $error("wh_icache_chk: req_ready high in a write or invalidation cycle");
 
   a_inval_done :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_i.icache_inval_done == $past(
+  assert property (@(posedge clk) disable iff (!chk_en) flush_i.icache_inval_done == $past(
       flush_i.valid && flush_i.fence_i
   ))
   else $error("wh_icache_chk: icache_inval_done not in the cycle after fence.i");

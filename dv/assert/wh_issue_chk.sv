@@ -60,6 +60,15 @@ module wh_issue_chk #(
 
   import wh_core_pkg::*;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   localparam int unsigned P0 = 32'(PORT_ALU0);
   localparam int unsigned P1 = 32'(PORT_ALU1);
   localparam int unsigned P2 = 32'(PORT_BRU);
@@ -83,35 +92,35 @@ module wh_issue_chk #(
   // ---------------------------------------------------------------------------
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_grant_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant_port[p]))
+    assert property (@(posedge clk) disable iff (!chk_en) $onehot0(grant_port[p]))
     else $error("wh_issue_chk: port %0d grants more than one entry", p);
 
     for (genvar q = p + 1; q < NUM_PORTS; q++) begin : g_other
       a_grant_one_port :
-      assert property (@(posedge clk) disable iff (!rst_n) (grant_port[p] & grant_port[q]) == '0)
+      assert property (@(posedge clk) disable iff (!chk_en) (grant_port[p] & grant_port[q]) == '0)
       else $error("wh_issue_chk: an entry is granted on ports %0d and %0d", p, q);
     end
 
     a_no_issue_after_flush :
-    assert property (@(posedge clk) disable iff (!rst_n) flush |=> !iss_valid[p])
+    assert property (@(posedge clk) disable iff (!chk_en) flush |=> !iss_valid[p])
     else $error("wh_issue_chk: port %0d issues in the cycle after a flush", p);
 
     a_no_issue_of_killed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         kill.valid |=> !(iss_valid[p] && iss_uop[p].br_mask[$past(
         kill.br_tag
     )]))
     else $error("wh_issue_chk: port %0d issues an instruction killed in the SL cycle", p);
 
     a_resolved_slot_gone :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         ld_resolve.valid |=> !(iss_valid[p] && iss_ld_spec[p][$past(
         ld_resolve.slot
     )]))
     else $error("wh_issue_chk: port %0d carries a slot resolved in the SL cycle", p);
 
     a_csr_lane0_head :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         (iss_valid[p] && (iss_uop[p].fu == FU_CSR)) |->
         ((p == P0) && $past(
         head_valid, 2
@@ -122,7 +131,7 @@ module wh_issue_chk #(
   end
 
   a_grant_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant_entry & ~entry_valid) == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) (grant_entry & ~entry_valid) == '0)
   else $error("wh_issue_chk: grant of a free entry");
 
   // ---------------------------------------------------------------------------
@@ -130,26 +139,28 @@ module wh_issue_chk #(
   // ---------------------------------------------------------------------------
   for (genvar i = 1; i < W; i++) begin : g_slot
     a_disp_packed :
-    assert property (@(posedge clk) disable iff (!rst_n) disp_valid[i] |-> disp_valid[i-1])
+    assert property (@(posedge clk) disable iff (!chk_en) disp_valid[i] |-> disp_valid[i-1])
     else $error("wh_issue_chk: dispatch slot %0d valid without slot %0d", i, i - 1);
   end
 
   a_disp_within_free :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(disp_valid) <= int'(free_count))
+  assert property (@(posedge clk) disable iff (!chk_en) $countones(disp_valid) <= int'(free_count))
   else $error("wh_issue_chk: dispatch writes more entries than free_count");
 
   a_free_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) <= int'(N))
+  assert property (@(posedge clk) disable iff (!chk_en) int'(free_count) <= int'(N))
   else $error("wh_issue_chk: free_count above the number of entries");
 
   // The free count is conservative: entries freed by a kill or flush are counted a cycle
   // later, so it never exceeds the entries that are free.
   a_free_count_safe :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(free_count) <= $countones(~entry_valid))
+  assert property (@(posedge clk) disable iff (!chk_en) int'(free_count) <= $countones(
+      ~entry_valid
+  ))
   else $error("wh_issue_chk: free_count above the number of free entries");
 
   a_one_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(entry_pending))
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(entry_pending))
   else $error("wh_issue_chk: more than one pending entry");
 
   logic pending_written;
@@ -163,13 +174,13 @@ module wh_issue_chk #(
   end
 
   a_pending_resolved :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (pending_written && !flush && !kill.valid) |=>
       (pend_tail_valid || pend_release || flush || kill.valid))
   else $error("wh_issue_chk: pending entry neither completed nor released");
 
   a_pend_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pend_tail_valid && pend_release))
+  assert property (@(posedge clk) disable iff (!chk_en) !(pend_tail_valid && pend_release))
   else $error("wh_issue_chk: pend_tail_valid and pend_release together");
 
   // ---------------------------------------------------------------------------
@@ -177,46 +188,46 @@ module wh_issue_chk #(
   // ---------------------------------------------------------------------------
   for (genvar p = 0; p < 2; p++) begin : g_lane
     a_pair_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) iss_is_pair[p] |-> iss_valid[p])
+    assert property (@(posedge clk) disable iff (!chk_en) iss_is_pair[p] |-> iss_valid[p])
     else $error("wh_issue_chk: pair flag on idle lane %0d", p);
 
     a_pair_port_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) iss_is_pair[p] |=> !iss_valid[p])
+    assert property (@(posedge clk) disable iff (!chk_en) iss_is_pair[p] |=> !iss_valid[p])
     else $error("wh_issue_chk: lane %0d issues in the cycle after a pair", p);
   end
 
   a_branch_tail_lane0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       iss_is_pair[P1] |-> (iss_tail[P1].fu != FU_BRU))
   else $error("wh_issue_chk: branch tail on lane 1");
 
   a_store_tail_lane1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       iss_is_pair[P0] |-> (iss_tail[P0].fu != FU_STORE))
   else $error("wh_issue_chk: store tail on lane 0");
 
   a_branch_tail_p2 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (iss_is_pair[P0] && (iss_tail[P0].fu == FU_BRU)) |=> !iss_valid[P2])
   else $error("wh_issue_chk: P2 issues while a branch tail resolves");
 
   a_store_tail_p5 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (iss_is_pair[P1] && (iss_tail[P1].fu == FU_STORE)) |=> !iss_valid[P5])
   else $error("wh_issue_chk: P5 issues while a store tail uses the store pipeline");
 
   a_mdu_port_fu :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       iss_valid[P3] |-> (iss_uop[P3].fu inside {FU_MUL, FU_DIV}))
   else $error("wh_issue_chk: P3 issues an instruction that is not a multiply or divide");
 
   a_load_port_fu :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       iss_valid[P4] |-> (iss_uop[P4].fu == FU_LOAD))
   else $error("wh_issue_chk: P4 issues an instruction that is not a load");
 
   a_csr_lane0_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (iss_valid[P0] && (iss_uop[P0].fu == FU_CSR)) |=> !iss_valid[P0])
   else $error("wh_issue_chk: lane 0 issues in the cycle after a CSR access");
 
@@ -226,7 +237,7 @@ module wh_issue_chk #(
   end
 
   a_div_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) div_issue |-> ($past(
+  assert property (@(posedge clk) disable iff (!chk_en) div_issue |-> ($past(
       div_ready
   ) && !$past(
       div_issue
@@ -236,7 +247,7 @@ module wh_issue_chk #(
   else $error("wh_issue_chk: divide granted while the divider is busy");
 
   a_feedback_lane :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       feedback_valid |-> (iss_valid[P0] || iss_valid[P1] || iss_valid[P6] || iss_valid[P7]))
   else $error("wh_issue_chk: feedback without an issue on a pair port");
 
@@ -245,7 +256,7 @@ module wh_issue_chk #(
   // ---------------------------------------------------------------------------
   for (genvar p = 0; p < P6; p++) begin : g_int_port
     a_no_fp_op :
-    assert property (@(posedge clk) disable iff (!rst_n) iss_valid[p] |-> !is_fp_fu(iss_uop[p].fu))
+    assert property (@(posedge clk) disable iff (!chk_en) iss_valid[p] |-> !is_fp_fu(iss_uop[p].fu))
     else $error("wh_issue_chk: FP operation issued on integer port %0d", p);
   end
 
@@ -287,23 +298,23 @@ module wh_issue_chk #(
 
   for (genvar f = 0; f < 2; f++) begin : g_fp_port
     a_fp_port_fu :
-    assert property (@(posedge clk) disable iff (!rst_n) iss_valid[P6+f] |-> is_fp_fu(
+    assert property (@(posedge clk) disable iff (!chk_en) iss_valid[P6+f] |-> is_fp_fu(
         iss_uop[P6+f].fu
     ))
     else $error("wh_issue_chk: port %0d issues an instruction that is not an FP operation", P6 + f);
 
     a_fp_pair_valid :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         iss_fp_is_pair[f] |-> (iss_valid[P6+f] && (iss_uop[P6+f].fu == FU_FMA) &&
         (iss_fp_tail[f].fu == FU_FMA)))
     else $error("wh_issue_chk: FP pair flag on port %0d without an FMA head and tail", P6 + f);
 
     a_fp_one_result :
-    assert property (@(posedge clk) disable iff (!rst_n) !res_conflict[f])
+    assert property (@(posedge clk) disable iff (!chk_en) !res_conflict[f])
     else $error("wh_issue_chk: two results in one cycle on port %0d", P6 + f);
 
     a_fp_tail_pipe_free :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         (iss_valid[P6+f] && (iss_uop[P6+f].fu == FU_FMA)) |->
         !$past(
         iss_fp_is_pair[f], FMA_LATENCY
@@ -312,7 +323,7 @@ module wh_issue_chk #(
   end
 
   a_fdiv_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) fdiv_issue |-> ($past(
+  assert property (@(posedge clk) disable iff (!chk_en) fdiv_issue |-> ($past(
       fdiv_ready
   ) && !$past(
       fdiv_issue

@@ -97,6 +97,15 @@ module wh_lsu_chk #(
   import wh_core_pkg::*;
   import wh_lsu_pkg::*;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   logic [NLQ-1:0] lq_done_mask;
   always_comb begin : p_done_mask
     for (int unsigned e = 0; e < NLQ; e++) lq_done_mask[e] = (lq_state[e] == LQ_DONE);
@@ -139,7 +148,7 @@ module wh_lsu_chk #(
   end
 
   a_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> alloc_ok)
+  assert property (@(posedge clk) disable iff (!chk_en) alloc_go |-> alloc_ok)
   else $error("wh_lsu_chk: allocation not packed, not consecutive or beyond the free count");
 
   // FP accesses: FLW, FLD, FSW, FSD only (words and doublewords, never AMOs)
@@ -159,7 +168,7 @@ module wh_lsu_chk #(
   end
 
   a_fp_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_go |-> fp_alloc_ok)
+  assert property (@(posedge clk) disable iff (!chk_en) alloc_go |-> fp_alloc_ok)
   else $error("wh_lsu_chk: an FP access allocated as an AMO or with a size other than W or D");
 
   // Register class of each LQ entry as allocated, for the load's issue
@@ -179,12 +188,12 @@ module wh_lsu_chk #(
   assign ld_alloc_fp = lq_fp_q[ld_uop.lq_idx[$clog2(NLQ)-1:0]];
 
   a_fp_class :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       ld_valid && ld_uop.pdst_valid |-> ld_uop.pdst_fp == ld_alloc_fp)
   else $error("wh_lsu_chk: a load issued with a register class other than its allocation's");
 
   a_free_counts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (int'(lq_free_count) <= NLQ) && (int'(sq_free_count) <= NSQ))
   else $error("wh_lsu_chk: free count above the queue size");
 
@@ -219,18 +228,18 @@ module wh_lsu_chk #(
   end
 
   a_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_ok)
+  assert property (@(posedge clk) disable iff (!chk_en) commit_ok)
   else $error("wh_lsu_chk: commit not in queue order, or a load retires before it is done");
 
   a_sq_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) sq_empty |-> (sq_head == sq_commit))
+  assert property (@(posedge clk) disable iff (!chk_en) sq_empty |-> (sq_head == sq_commit))
   else $error("wh_lsu_chk: sq_empty with committed stores left");
 
   // ---------------------------------------------------------------------------
   // Drain and head handshakes
   // ---------------------------------------------------------------------------
   a_st_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       st_req_valid && !st_req_ready |=>
       st_req_valid && $stable(
       st_req_paddr
@@ -242,7 +251,7 @@ module wh_lsu_chk #(
   else $error("wh_lsu_chk: drain request changed before it was taken");
 
   a_hd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       hd_req_valid && !hd_req_ready && !flush |=>
       hd_req_valid && $stable(
       hd_req_op
@@ -269,15 +278,15 @@ module wh_lsu_chk #(
   end
 
   a_hd_one :
-  assert property (@(posedge clk) disable iff (!rst_n) hd_outstanding_q |-> !hd_req_valid)
+  assert property (@(posedge clk) disable iff (!chk_en) hd_outstanding_q |-> !hd_req_valid)
   else $error("wh_lsu_chk: second head request while one is outstanding");
 
   a_hd_resp :
-  assert property (@(posedge clk) disable iff (!rst_n) hd_resp_valid |-> hd_outstanding_q)
+  assert property (@(posedge clk) disable iff (!chk_en) hd_resp_valid |-> hd_outstanding_q)
   else $error("wh_lsu_chk: head response without a request");
 
   a_st_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       st_done |-> (st_outstanding_q > 0) || (st_req_valid && st_req_ready))
   else $error("wh_lsu_chk: drain done without an outstanding store");
 
@@ -285,7 +294,7 @@ module wh_lsu_chk #(
   // Issue rules
   // ---------------------------------------------------------------------------
   a_late_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       st_valid && !st_data_valid && !flush |=> st_data_valid && !st_valid)
   else $error("wh_lsu_chk: late store data not in the next cycle, or a store with it");
 
@@ -305,12 +314,12 @@ module wh_lsu_chk #(
   end
 
   a_replay_no_wb :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       ld_resolve.valid && ld_resolve.replay |-> !prev_wb_q || lsu_wakeup.valid)
   else $error("wh_lsu_chk: a replayed load writes its register");
 
   a_wakeup_wb :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       lsu_wakeup.valid |-> prev_wb_q && (prev_wb_pdst_q == lsu_wakeup.tag) &&
       (prev_wb_fp_q == lsu_wakeup.fp) && (lsu_wakeup.ld_spec == '0))
   else $error("wh_lsu_chk: lsu_wakeup without the previous cycle's write of its tag");
@@ -318,7 +327,7 @@ module wh_lsu_chk #(
   // Only loads write the FP file: a load of the pipeline, or an uncached load written back
   // by the head engine (head_pass marks it); SC, LR and AMOs write integer registers
   a_fp_wb_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       ld_wb.valid && ld_wb.fp |-> (wb_op.op.kind == OP_LOAD) ||
       (wb_op.op.kind == OP_HEADWB && wb_op.op.head_pass))
   else $error("wh_lsu_chk: an FP register write that is not a load's");
@@ -331,21 +340,21 @@ module wh_lsu_chk #(
        ((wb_op.op.kind == OP_HEADWB) && (head_cap.size == MEM_SIZE_W)));
 
   a_nan_box :
-  assert property (@(posedge clk) disable iff (!rst_n) flw_wb |-> (ld_wb.data[63:32] == '1))
+  assert property (@(posedge clk) disable iff (!chk_en) flw_wb |-> (ld_wb.data[63:32] == '1))
   else $error("wh_lsu_chk: FLW result not NaN-boxed");
 
   a_quiet_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       flush |=> !ld_wb.valid && !ld_resolve.valid && !lsu_wakeup.valid && !comp_load.valid &&
       !comp_store.valid && !comp_head.valid)
   else $error("wh_lsu_chk: a result, resolution or completion after a flush");
 
   a_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) capture.valid |-> can_capture)
+  assert property (@(posedge clk) disable iff (!chk_en) capture.valid |-> can_capture)
   else $error("wh_lsu_chk: head capture while the head engine is busy");
 
   a_capture_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       capture.valid && (capture.kind == HK_LR || capture.kind == HK_SC ||
       capture.kind == HK_AMO) |->
       head_valid && (head[ROB_IDX_BITS-1:0] == capture.rob_idx))
@@ -355,23 +364,23 @@ module wh_lsu_chk #(
   // One-hot selects
   // ---------------------------------------------------------------------------
   a_slot_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(slot_grant))
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(slot_grant))
   else $error("wh_lsu_chk: S+3 slot granted twice");
 
   a_fwd_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fwd_onehot))
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(fwd_onehot))
   else $error("wh_lsu_chk: forwarding select not one-hot");
 
   a_rx_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rx_onehot))
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(rx_onehot))
   else $error("wh_lsu_chk: re-execution select not one-hot");
 
   a_done_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(done_hit))
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(done_hit))
   else $error("wh_lsu_chk: drain done applied to more than one entry");
 
   a_ov_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ov_select))
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(ov_select))
   else $error("wh_lsu_chk: ordering-check select not one-hot");
 
   // ---------------------------------------------------------------------------
@@ -380,31 +389,31 @@ module wh_lsu_chk #(
   // The record uses complete.load in the cycle after the store's WB, when the WB stage
   // (which held the store) sends no load completion
   a_ov_port :
-  assert property (@(posedge clk) disable iff (!rst_n) ov_complete.valid |-> !comp_load_wb.valid)
+  assert property (@(posedge clk) disable iff (!chk_en) ov_complete.valid |-> !comp_load_wb.valid)
   else $error("wh_lsu_chk: ordering-violation record and a load completion in one cycle");
 
   a_ov_after_store :
-  assert property (@(posedge clk) disable iff (!rst_n) ov_complete.valid |-> $past(st_key_valid))
+  assert property (@(posedge clk) disable iff (!chk_en) ov_complete.valid |-> $past(st_key_valid))
   else $error("wh_lsu_chk: ordering-violation record without a store address write before");
 
   // Only a load that has produced its value is marked (its completion has been sent)
   a_ov_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       ov_complete.valid |-> ((ov_select & lq_done_mask) != '0))
   else $error("wh_lsu_chk: ordering-violation record for a load that is not done");
 
   a_ov_perf :
-  assert property (@(posedge clk) disable iff (!rst_n) perf_order_violation == ov_complete.valid)
+  assert property (@(posedge clk) disable iff (!chk_en) perf_order_violation == ov_complete.valid)
   else $error("wh_lsu_chk: order_violation event differs from the records sent");
 
   // With the predictor disabled no load waits on a prediction
   a_stset_off :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       lq_upd.valid && lq_upd.state == LQ_WAIT && lq_upd.cause == WAIT_STSET |-> store_set_en)
   else $error("wh_lsu_chk: a load waits on the store-set predictor while it is disabled");
 
   a_stset_perf :
-  assert property (@(posedge clk) disable iff (!rst_n) perf_load_wait_store |-> $past(
+  assert property (@(posedge clk) disable iff (!chk_en) perf_load_wait_store |-> $past(
       lq_upd.valid && lq_upd.state == LQ_WAIT && lq_upd.cause == WAIT_STSET
   ))
   else $error("wh_lsu_chk: load_wait_store event without a store-set wait");

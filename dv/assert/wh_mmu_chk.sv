@@ -36,6 +36,15 @@ module wh_mmu_chk #(
   input logic                       l2_wr_valid
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   // Watchdog on walk_done after a miss (cycles)
   localparam int unsigned WALK_DONE_LIMIT = 20000;
 
@@ -43,44 +52,44 @@ module wh_mmu_chk #(
   // Responses
   // ---------------------------------------------------------------------------
   a_itlb_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) itlb.req_valid |=> itlb.resp_valid)
+  assert property (@(posedge clk) disable iff (!chk_en) itlb.req_valid |=> itlb.resp_valid)
   else $error("wh_mmu_chk: ITLB request not answered in the next cycle");
 
   a_dtlb_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) dtlb.req_valid |=> dtlb.resp_valid)
+  assert property (@(posedge clk) disable iff (!chk_en) dtlb.req_valid |=> dtlb.resp_valid)
   else $error("wh_mmu_chk: DTLB request not answered in the next cycle");
 
   a_itlb_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       !itlb.req_valid |=> !itlb.resp_valid && !itlb.resp_miss && !itlb.resp_exc_valid)
   else $error("wh_mmu_chk: ITLB response without a request");
 
   a_dtlb_no_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       !dtlb.req_valid |=> !dtlb.resp_valid && !dtlb.resp_miss && !dtlb.resp_exc_valid)
   else $error("wh_mmu_chk: DTLB response without a request");
 
   a_itlb_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) !(itlb.resp_miss && itlb.resp_exc_valid))
+  assert property (@(posedge clk) disable iff (!chk_en) !(itlb.resp_miss && itlb.resp_exc_valid))
   else $error("wh_mmu_chk: ITLB miss and fault together");
 
   a_dtlb_one_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) !(dtlb.resp_miss && dtlb.resp_exc_valid))
+  assert property (@(posedge clk) disable iff (!chk_en) !(dtlb.resp_miss && dtlb.resp_exc_valid))
   else $error("wh_mmu_chk: DTLB miss and fault together");
 
   a_dirty_wait_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       dtlb.resp_dirty_wait |-> dtlb.resp_valid && !dtlb.resp_miss && !dtlb.resp_exc_valid)
   else $error("wh_mmu_chk: DTLB dirty wait with a miss or fault, or without a response");
 
   a_no_fetch_dirty_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) !itlb.resp_dirty_wait)
+  assert property (@(posedge clk) disable iff (!chk_en) !itlb.resp_dirty_wait)
   else $error("wh_mmu_chk: ITLB dirty wait");
 
   // D is set only by the compare-and-set of a non-speculative store walk: the new value
   // differs from the compare value only in A and D
   a_cas_sets_only_ad :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       ptw.req_valid && ptw.req_cas |-> ((ptw.req_new_data ^ ptw.req_cmp_data) &
                                         ~64'hC0) == '0)
   else $error("wh_mmu_chk: A/D compare-and-set changes bits other than A and D");
@@ -89,22 +98,22 @@ module wh_mmu_chk #(
   // At most one matching entry
   // ---------------------------------------------------------------------------
   a_itlb_hit_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) itlb.req_valid |-> $onehot0(itlb_hit_vec))
+  assert property (@(posedge clk) disable iff (!chk_en) itlb.req_valid |-> $onehot0(itlb_hit_vec))
   else $error("wh_mmu_chk: two ITLB entries match one address");
 
   a_dtlb_hit_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) dtlb.req_valid |-> $onehot0(dtlb_hit_vec))
+  assert property (@(posedge clk) disable iff (!chk_en) dtlb.req_valid |-> $onehot0(dtlb_hit_vec))
   else $error("wh_mmu_chk: two DTLB entries match one address");
 
   a_sp_hit_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sp_hit_vec))
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(sp_hit_vec))
   else $error("wh_mmu_chk: two superpage entries match one address");
 
   // ---------------------------------------------------------------------------
   // PTE port
   // ---------------------------------------------------------------------------
   a_ptw_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       ptw.req_valid && !ptw.req_ready |=> ptw.req_valid && $stable(
       ptw.req_paddr
   ) && $stable(
@@ -138,15 +147,15 @@ module wh_mmu_chk #(
   end
 
   a_ptw_one_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) (taken_vec & outstanding_q) == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) (taken_vec & outstanding_q) == '0)
   else $error("wh_mmu_chk: a walker sent a PTE request with one outstanding");
 
   a_ptw_resp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) (resp_vec & ~outstanding_q) == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) (resp_vec & ~outstanding_q) == '0)
   else $error("wh_mmu_chk: PTE response for a walker with no request outstanding");
 
   a_ptw_walker_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       ptw.req_valid |-> 32'(ptw.req_walker) < WALKERS)
   else $error("wh_mmu_chk: PTE request from a walker that does not exist");
 
@@ -154,34 +163,34 @@ module wh_mmu_chk #(
   // Walker start and fill-stage grant
   // ---------------------------------------------------------------------------
   a_start_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(
       wk_start
   ) && (wk_start & wk_busy) == '0)
   else $error("wh_mmu_chk: walker start not one-hot or to a busy walker");
 
   a_done_ack_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(
       wk_done_ack
   ) && (wk_done_ack & ~wk_done) == '0)
   else $error("wh_mmu_chk: fill-stage grant not one-hot or to an unfinished walker");
 
   a_start_no_sfence :
-  assert property (@(posedge clk) disable iff (!rst_n) sfence_go |-> wk_start == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) sfence_go |-> wk_start == '0)
   else $error("wh_mmu_chk: walker started in an sfence.vma cycle");
 
   // ---------------------------------------------------------------------------
   // L2 TLB and sfence.vma
   // ---------------------------------------------------------------------------
   a_no_lookup_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) m0_go |-> !l2_busy && !sfence_go)
+  assert property (@(posedge clk) disable iff (!chk_en) m0_go |-> !l2_busy && !sfence_go)
   else $error("wh_mmu_chk: L2 TLB lookup while it is invalidated");
 
   a_no_write_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) l2_wr_valid |-> !l2_busy && !m0_go)
+  assert property (@(posedge clk) disable iff (!chk_en) l2_wr_valid |-> !l2_busy && !m0_go)
   else $error("wh_mmu_chk: L2 TLB write while it is invalidated or read");
 
   a_sfence_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) sfence.valid |-> !sfence.busy)
+  assert property (@(posedge clk) disable iff (!chk_en) sfence.valid |-> !sfence.busy)
   else $error("wh_mmu_chk: sfence.vma while busy");
 
   // ---------------------------------------------------------------------------
@@ -215,11 +224,11 @@ module wh_mmu_chk #(
   end
 
   a_itlb_walk_done :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles_q[0] < WALK_DONE_LIMIT)
+  assert property (@(posedge clk) disable iff (!chk_en) wait_cycles_q[0] < WALK_DONE_LIMIT)
   else $error("wh_mmu_chk: ITLB miss without walk_done");
 
   a_dtlb_walk_done :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_cycles_q[1] < WALK_DONE_LIMIT)
+  assert property (@(posedge clk) disable iff (!chk_en) wait_cycles_q[1] < WALK_DONE_LIMIT)
   else $error("wh_mmu_chk: DTLB miss without walk_done");
 
 endmodule

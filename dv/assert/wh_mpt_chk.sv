@@ -29,34 +29,43 @@ module wh_mpt_chk #(
   input wh_core_pkg::mop_ptr_t  [ POS-1:0] rd_ptr
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   a_rd_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> $onehot0(rd_hit))
+  assert property (@(posedge clk) disable iff (!chk_en) rd_valid |-> $onehot0(rd_hit))
   else $error("wh_mpt_chk: a read hits more than one way");
 
   a_wr_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_hit))
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(wr_hit))
   else $error("wh_mpt_chk: a training write hits more than one way");
 
   a_fb_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fb_hit))
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(fb_hit))
   else $error("wh_mpt_chk: a harmful mark hits more than one way");
 
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ram_we))
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(ram_we))
   else $error("wh_mpt_chk: more than one way written in a cycle");
 
   a_no_write_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       !group_en || inval |-> (ram_we == '0) && !wr_alloc)
   else $error("wh_mpt_chk: written while disabled or invalidating");
 
   a_inval :
-  assert property (@(posedge clk) disable iff (!rst_n) inval |=> !any_valid)
+  assert property (@(posedge clk) disable iff (!chk_en) inval |=> !any_valid)
   else $error("wh_mpt_chk: valid entry left after an invalidation");
 
   for (genvar p = 0; p < POS; p++) begin : g_pos
     a_disabled_read :
-    assert property (@(posedge clk) disable iff (!rst_n) !group_en |-> !rd_ptr[p].valid)
+    assert property (@(posedge clk) disable iff (!chk_en) !group_en |-> !rd_ptr[p].valid)
     else $error("wh_mpt_chk: valid pointer read while grouping is disabled");
   end
 

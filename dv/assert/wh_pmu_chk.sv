@@ -21,6 +21,15 @@ module wh_pmu_chk
   input xlen_t     rd_data
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   function automatic logic is_pmu(csr_addr_t a);
     return a == 12'hB00 || (a >= 12'hB02 && a <= 12'hB1F) || a == 12'hC00 ||
         (a >= 12'hC02 && a <= 12'hC1F) || a == 12'h320 || (a >= 12'h323 && a <= 12'h33F) ||
@@ -41,11 +50,11 @@ module wh_pmu_chk
   endfunction
 
   a_rd_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_hit == is_pmu(rd_addr))
+  assert property (@(posedge clk) disable iff (!chk_en) rd_hit == is_pmu(rd_addr))
   else $error("wh_pmu_chk: rd_hit differs from the monitor's address map");
 
   a_write_readback :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_valid && is_pmu(
+  assert property (@(posedge clk) disable iff (!chk_en) (wr_valid && is_pmu(
       wr_addr
   ) && wr_addr[11:8] != 4'hC) ##1 (rd_addr == $past(
       wr_addr

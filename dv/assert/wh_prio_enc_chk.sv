@@ -22,6 +22,15 @@ module wh_prio_enc_chk #(
   input logic [         N-1:0] onehot
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   localparam logic [N-1:0] ONE = {{(N - 1) {1'b0}}, 1'b1};
 
   logic [N-1:0] below_onehot;  // positions below the marked one
@@ -29,24 +38,24 @@ module wh_prio_enc_chk #(
   assign below_onehot = onehot - 1'b1;
 
   a_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) valid == (in != '0))
+  assert property (@(posedge clk) disable iff (!chk_en) valid == (in != '0))
   else $error("wh_prio_enc_chk: valid does not match the input");
 
   a_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(onehot))
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(onehot))
   else $error("wh_prio_enc_chk: more than one bit in onehot");
 
   a_lowest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       valid |-> (onehot & in) != '0 && (in & below_onehot) == '0)
   else $error("wh_prio_enc_chk: onehot is not the lowest set bit");
 
   a_index :
-  assert property (@(posedge clk) disable iff (!rst_n) valid |-> onehot == (ONE << index))
+  assert property (@(posedge clk) disable iff (!chk_en) valid |-> onehot == (ONE << index))
   else $error("wh_prio_enc_chk: index does not match onehot");
 
   a_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !valid |-> onehot == '0 && index == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) !valid |-> onehot == '0 && index == '0)
   else $error("wh_prio_enc_chk: outputs not zero without valid");
 
 endmodule

@@ -24,6 +24,15 @@ module wh_prio_enc_multi_chk #(
   input logic [         N-1:0] onehot[K]
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   localparam logic [N-1:0] ONE = {{(N - 1) {1'b0}}, 1'b1};
 
   for (genvar k = 0; k < K; k++) begin : g_out
@@ -32,29 +41,29 @@ module wh_prio_enc_multi_chk #(
     assign below_onehot = onehot[k] - 1'b1;
 
     a_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) valid[k] == ($countones(in) > k))
+    assert property (@(posedge clk) disable iff (!chk_en) valid[k] == ($countones(in) > k))
     else $error("wh_prio_enc_multi_chk: valid[%0d] does not match the input", k);
 
     a_onehot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+    assert property (@(posedge clk) disable iff (!chk_en) $onehot0(
         onehot[k]
     ) && (valid[k] == (onehot[k] != '0)))
     else $error("wh_prio_enc_multi_chk: onehot[%0d] not one-hot with valid", k);
 
     a_rank :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         valid[k] |-> (onehot[k] & in) != '0 && $countones(
         in & below_onehot
     ) == k)
     else $error("wh_prio_enc_multi_chk: onehot[%0d] is not the set bit of rank %0d", k, k);
 
     a_index :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         valid[k] |-> onehot[k] == (ONE << index[k]))
     else $error("wh_prio_enc_multi_chk: index[%0d] does not match onehot", k);
 
     a_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) !valid[k] |-> index[k] == '0)
+    assert property (@(posedge clk) disable iff (!chk_en) !valid[k] |-> index[k] == '0)
     else $error("wh_prio_enc_multi_chk: index[%0d] not zero without valid", k);
   end
 

@@ -25,6 +25,15 @@ module wh_ram_1p_chk #(
   input logic [    WIDTH-1:0] rdata
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   logic [WIDTH-1:0] shadow_q     [DEPTH];  // last word written to each address
   logic [DEPTH-1:0] written_q;  // addresses written since reset
   logic             in_range;
@@ -56,11 +65,11 @@ module wh_ram_1p_chk #(
   end
 
   a_addr_range :
-  assert property (@(posedge clk) disable iff (!rst_n) req |-> 32'(addr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!chk_en) req |-> 32'(addr) < DEPTH)
   else $error("wh_ram_1p_chk: address %0d not below DEPTH", addr);
 
   a_ctrl_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!chk_en) !$isunknown(
       req
   ) && (req -> !$isunknown(
       {we, addr}
@@ -68,15 +77,15 @@ module wh_ram_1p_chk #(
   else $error("wh_ram_1p_chk: unknown access control");
 
   a_wdata_known :
-  assert property (@(posedge clk) disable iff (!rst_n) req && we |-> !$isunknown(wdata))
+  assert property (@(posedge clk) disable iff (!chk_en) req && we |-> !$isunknown(wdata))
   else $error("wh_ram_1p_chk: unknown write data");
 
   a_rdata_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !(req && !we) |=> $stable(rdata))
+  assert property (@(posedge clk) disable iff (!chk_en) !(req && !we) |=> $stable(rdata))
   else $error("wh_ram_1p_chk: rdata changed without a read");
 
   a_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n) expect_q |-> rdata == expect_data_q)
+  assert property (@(posedge clk) disable iff (!chk_en) expect_q |-> rdata == expect_data_q)
   else $error("wh_ram_1p_chk: read data is not the last word written");
 
 endmodule

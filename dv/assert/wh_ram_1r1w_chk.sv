@@ -28,6 +28,15 @@ module wh_ram_1r1w_chk #(
   input logic [    WIDTH-1:0] wr_data
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   logic [WIDTH-1:0] shadow_q     [DEPTH];  // last word written to each address
   logic [DEPTH-1:0] written_q;  // addresses written since reset
   logic             rd_in_range;
@@ -61,15 +70,15 @@ module wh_ram_1r1w_chk #(
   end
 
   a_rd_addr_range :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> 32'(rd_addr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!chk_en) rd_en |-> 32'(rd_addr) < DEPTH)
   else $error("wh_ram_1r1w_chk: read address %0d not below DEPTH", rd_addr);
 
   a_wr_addr_range :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> 32'(wr_addr) < DEPTH)
+  assert property (@(posedge clk) disable iff (!chk_en) wr_en |-> 32'(wr_addr) < DEPTH)
   else $error("wh_ram_1r1w_chk: write address %0d not below DEPTH", wr_addr);
 
   a_ctrl_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!chk_en) !$isunknown(
       {rd_en, wr_en}
   ) && (rd_en -> !$isunknown(
       rd_addr
@@ -79,15 +88,15 @@ module wh_ram_1r1w_chk #(
   else $error("wh_ram_1r1w_chk: unknown access control");
 
   a_wdata_known :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> !$isunknown(wr_data))
+  assert property (@(posedge clk) disable iff (!chk_en) wr_en |-> !$isunknown(wr_data))
   else $error("wh_ram_1r1w_chk: unknown write data");
 
   a_rd_data_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !rd_en |=> $stable(rd_data))
+  assert property (@(posedge clk) disable iff (!chk_en) !rd_en |=> $stable(rd_data))
   else $error("wh_ram_1r1w_chk: rd_data changed without a read");
 
   a_read_data :
-  assert property (@(posedge clk) disable iff (!rst_n) expect_q |-> rd_data == expect_data_q)
+  assert property (@(posedge clk) disable iff (!chk_en) expect_q |-> rd_data == expect_data_q)
   else $error("wh_ram_1r1w_chk: read data is not the last word written");
 
 endmodule

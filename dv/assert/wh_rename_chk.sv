@@ -57,9 +57,18 @@ module wh_rename_chk #(
 
   import wh_core_pkg::*;
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!chk_en);
 
   function automatic int unsigned popcount(logic [W-1:0] v);
     int unsigned n;

@@ -52,6 +52,15 @@ module wh_rob_chk
   input logic                fp_dirty
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   localparam rob_count_t NC = rob_count_t'(N);
 
   logic [W-1:0] slot_valid;
@@ -85,27 +94,27 @@ module wh_rob_chk
   // Dispatch and completion rules
   // ---------------------------------------------------------------------------
   a_alloc_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) packed_ok(alloc_valid))
+  assert property (@(posedge clk) disable iff (!chk_en) packed_ok(alloc_valid))
   else $error("wh_rob_chk: allocation slots not packed");
 
   // While the ROB is not running (an event is taken, the flush follows) it publishes no
   // free entries and drops what dispatch writes; only a group that completes a pending
   // pair is written then, and the flush removes it from the other queues.
   a_alloc_within_free :
-  assert property (@(posedge clk) disable iff (!rst_n) run |-> popcount(
+  assert property (@(posedge clk) disable iff (!chk_en) run |-> popcount(
       alloc_valid
   ) <= int'(alloc_free))
   else $error("wh_rob_chk: dispatch wrote more entries than free_count");
 
   a_kill_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) kill_valid |-> idx_dist(
+  assert property (@(posedge clk) disable iff (!chk_en) kill_valid |-> idx_dist(
       head_q[ROB_IDX_BITS-1:0], kill_idx, NC
   ) < count_q)
   else $error("wh_rob_chk: kill.rob_idx outside the ROB");
 
   for (genvar c = 0; c < 10; c++) begin : g_comp
     a_comp_inside :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         (comp[c].valid && state_q != ROB_FLUSH) |->
         idx_dist(
         head_q[ROB_IDX_BITS-1:0], comp[c].rob_idx, NC
@@ -115,7 +124,7 @@ module wh_rob_chk
 
   for (genvar c = 0; c < 4; c++) begin : g_exe_exc
     a_exe_exc_illegal :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         (comp[c].valid && comp[c].exc_valid) |-> comp[c].exc_code == EXC_ILLEGAL_INSN)
     else $error("wh_rob_chk: execute source %0d reported a code with a trap value", c);
   end
@@ -125,11 +134,11 @@ module wh_rob_chk
   for (genvar c = 0; c < 10; c++) begin : g_fp_src
     if (c >= 7) begin : g_fp
       a_fp_no_exc :
-      assert property (@(posedge clk) disable iff (!rst_n) comp[c].valid |-> !comp[c].exc_valid)
+      assert property (@(posedge clk) disable iff (!chk_en) comp[c].valid |-> !comp[c].exc_valid)
       else $error("wh_rob_chk: FP source %0d reported an exception", c);
     end else begin : g_int
       a_int_no_fflags :
-      assert property (@(posedge clk) disable iff (!rst_n) comp[c].valid |-> comp[c].fflags == '0)
+      assert property (@(posedge clk) disable iff (!chk_en) comp[c].valid |-> comp[c].fflags == '0)
       else $error("wh_rob_chk: source %0d reported FP flags", c);
     end
   end
@@ -138,33 +147,33 @@ module wh_rob_chk
   // Commit
   // ---------------------------------------------------------------------------
   a_commit_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) packed_ok(slot_valid))
+  assert property (@(posedge clk) disable iff (!chk_en) packed_ok(slot_valid))
   else $error("wh_rob_chk: commit slots not packed");
 
   a_commit_eq_retire :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_valid == retire)
+  assert property (@(posedge clk) disable iff (!chk_en) slot_valid == retire)
   else $error("wh_rob_chk: commit slots differ from the retire mask");
 
   a_retire_only_run :
-  assert property (@(posedge clk) disable iff (!rst_n) !run |-> retire == '0)
+  assert property (@(posedge clk) disable iff (!chk_en) !run |-> retire == '0)
   else $error("wh_rob_chk: retirement while an event is pending");
 
   for (genvar j = 0; j < W; j++) begin : g_slot
     a_retire_done :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         retire[j] |-> (occupied[j] && win_flags[j].done && !win_flags[j].exc &&
         !win_static[j].exc.valid && !win_flags[j].ov))
     else $error("wh_rob_chk: slot %0d retired without being done and exception-free", j);
 
     // The trace and the free lists take rd_fp as the class of a written rd
     a_rd_fp_valid :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!chk_en)
         (slots[j].valid && slots[j].rd_fp) |-> slots[j].rd_valid)
     else $error("wh_rob_chk: slot %0d retired an FP rd without rd_valid", j);
 
     if (j > 0) begin : g_ser
       a_ser_alone :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!chk_en)
           retire[j] |-> !(win_static[j].serialize || win_static[j].fu == FU_SYS ||
           win_static[j].fu == FU_CSR || win_static[0].serialize ||
           win_static[0].fu == FU_SYS || win_static[0].fu == FU_CSR))
@@ -173,7 +182,7 @@ module wh_rob_chk
   end
 
   a_fp_state_with_retire :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (fflags_accrue != '0 || fp_dirty) |-> retire != '0)
   else $error("wh_rob_chk: FP flags or FS dirty mark without a retirement");
 
@@ -181,29 +190,29 @@ module wh_rob_chk
   // Events and flush
   // ---------------------------------------------------------------------------
   a_one_event :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!chk_en) $onehot0(
       {trap_valid, xret_valid, debug_entry}
   ))
   else $error("wh_rob_chk: more than one trap-interface event in a cycle");
 
   a_event_in_x1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (trap_valid || xret_valid || debug_entry) |-> state_q == ROB_EVENT)
   else $error("wh_rob_chk: trap-interface event outside the trap stage");
 
   a_flush_after_event :
-  assert property (@(posedge clk) disable iff (!rst_n) (run && ev_valid) |-> ##2 flush_valid)
+  assert property (@(posedge clk) disable iff (!chk_en) (run && ev_valid) |-> ##2 flush_valid)
   else $error("wh_rob_chk: no flush two cycles after the commit event");
 
   a_flush_has_event :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_valid |-> $past(run && ev_valid, 2))
+  assert property (@(posedge clk) disable iff (!chk_en) flush_valid |-> $past(run && ev_valid, 2))
   else $error("wh_rob_chk: flush without a commit event two cycles earlier");
 
   // ---------------------------------------------------------------------------
   // Pointers, handshakes
   // ---------------------------------------------------------------------------
   a_count_ptrs :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!chk_en)
       (count_q == NC) ? (head_q[ROB_IDX_BITS-1:0] == tail_q[ROB_IDX_BITS-1:0] &&
       head_q[ROB_IDX_BITS] != tail_q[ROB_IDX_BITS]) :
       (idx_dist(
@@ -212,15 +221,16 @@ module wh_rob_chk
   else $error("wh_rob_chk: count differs from tail - head");
 
   a_count_free :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q + free_q == NC)
+  assert property (@(posedge clk) disable iff (!chk_en) count_q + free_q == NC)
   else $error("wh_rob_chk: count + free differs from the ROB size");
 
   a_clean_held :
-  assert property (@(posedge clk) disable iff (!rst_n) (clean_req_q && !clean_done) |=> clean_req_q)
+  assert property (@(posedge clk) disable iff (!chk_en)
+      (clean_req_q && !clean_done) |=> clean_req_q)
   else $error("wh_rob_chk: dcache_clean_req dropped before dcache_clean_done");
 
   a_ftq_release :
-  assert property (@(posedge clk) disable iff (!rst_n) ftq_release_q |-> $past(retire[0]))
+  assert property (@(posedge clk) disable iff (!chk_en) ftq_release_q |-> $past(retire[0]))
   else $error("wh_rob_chk: FTQ release without a retirement");
 
 endmodule

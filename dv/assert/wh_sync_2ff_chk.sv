@@ -21,6 +21,15 @@ module wh_sync_2ff_chk #(
   input logic [WIDTH-1:0] q
 );
 
+  // Reset guard: the properties start at the first reset seen on the clock
+  logic chk_en;
+
+  wh_chk_reset_guard u_reset_guard (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .chk_en(chk_en)
+  );
+
   localparam int unsigned CYCLE_BITS = $clog2(STAGES + 1);
 
   logic [CYCLE_BITS-1:0] cycles_q;  // clock edges since reset, saturated at STAGES
@@ -37,11 +46,11 @@ module wh_sync_2ff_chk #(
   assign settled = (cycles_q == CYCLE_BITS'(STAGES));
 
   a_reset_value :
-  assert property (@(posedge clk) disable iff (!rst_n) !settled |-> q == RESET_VALUE)
+  assert property (@(posedge clk) disable iff (!chk_en) !settled |-> q == RESET_VALUE)
   else $error("wh_sync_2ff_chk: q left its reset value too early");
 
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> q == $past(d, STAGES))
+  assert property (@(posedge clk) disable iff (!chk_en) settled |-> q == $past(d, STAGES))
   else $error("wh_sync_2ff_chk: q is not d delayed by STAGES cycles");
 
 endmodule

@@ -33,6 +33,22 @@ module wh_sync_handshake_chk #(
   input logic [WIDTH-1:0] dst_data
 );
 
+  // Reset guards: the properties start at the first reset seen on each clock
+  logic src_chk_en;
+  logic dst_chk_en;
+
+  wh_chk_reset_guard u_src_reset_guard (
+      .clk   (src_clk),
+      .rst_n (src_rst_n),
+      .chk_en(src_chk_en)
+  );
+
+  wh_chk_reset_guard u_dst_reset_guard (
+      .clk   (dst_clk),
+      .rst_n (dst_rst_n),
+      .chk_en(dst_chk_en)
+  );
+
   // src_ready stays low at least for a request and an acknowledge crossing
   localparam int unsigned BUSY_MIN_CYCLES = SYNC_STAGES;
 
@@ -70,7 +86,7 @@ module wh_sync_handshake_chk #(
   // ---------------------------------------------------------------------------
   if (SRC_HOLDS_DATA) begin : g_src_stable
     a_src_stable :
-    assert property (@(posedge src_clk) disable iff (!src_rst_n)
+    assert property (@(posedge src_clk) disable iff (!src_chk_en)
         src_valid && !src_ready |=> src_valid && $stable(
         src_data
     ))
@@ -78,13 +94,13 @@ module wh_sync_handshake_chk #(
   end
 
   a_src_busy :
-  assert property (@(posedge src_clk) disable iff (!src_rst_n)
+  assert property (@(posedge src_clk) disable iff (!src_chk_en)
       src_fire |=> !src_ready [* BUSY_MIN_CYCLES])
   else $error("wh_sync_handshake_chk: src_ready high while a transfer is in flight");
 
   // When the source may start a transfer, the previous one has been delivered
   a_src_delivered :
-  assert property (@(posedge src_clk) disable iff (!src_rst_n || !dst_rst_n)
+  assert property (@(posedge src_clk) disable iff (!src_chk_en || !dst_chk_en)
       src_ready |-> sent_toggle_q == recv_toggle_q)
   else $error("wh_sync_handshake_chk: source ready before the last value was delivered");
 
@@ -92,23 +108,23 @@ module wh_sync_handshake_chk #(
   // Destination domain
   // ---------------------------------------------------------------------------
   a_dst_pulse :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) dst_valid |=> !dst_valid)
+  assert property (@(posedge dst_clk) disable iff (!dst_chk_en) dst_valid |=> !dst_valid)
   else $error("wh_sync_handshake_chk: dst_valid longer than one cycle");
 
   a_dst_hold :
-  assert property (@(posedge dst_clk) disable iff (!dst_rst_n) !dst_valid |=> dst_valid || $stable(
+  assert property (@(posedge dst_clk) disable iff (!dst_chk_en) !dst_valid |=> dst_valid || $stable(
       dst_data
   ))
   else $error("wh_sync_handshake_chk: dst_data changed without dst_valid");
 
   a_dst_data :
-  assert property (@(posedge dst_clk) disable iff (!src_rst_n || !dst_rst_n)
+  assert property (@(posedge dst_clk) disable iff (!src_chk_en || !dst_chk_en)
       dst_valid |-> dst_data == sent_data_q)
   else $error("wh_sync_handshake_chk: delivered value differs from the accepted one");
 
   // A delivery answers an accepted value that has not been delivered yet
   a_dst_once :
-  assert property (@(posedge dst_clk) disable iff (!src_rst_n || !dst_rst_n)
+  assert property (@(posedge dst_clk) disable iff (!src_chk_en || !dst_chk_en)
       dst_valid |-> sent_toggle_q != recv_toggle_q)
   else $error("wh_sync_handshake_chk: delivery without an accepted value");
 

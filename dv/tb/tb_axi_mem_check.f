@@ -1,3 +1,4 @@
+-f dv/tb/wh_tb_common.f
 -f dv/model/wh_model_pkg.f
 +incdir+dv/tb
 dv/tb/wh_tb_axi_if.sv

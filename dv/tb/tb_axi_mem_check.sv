@@ -371,7 +371,7 @@ module tb_axi_mem_check;
       $display("TEST FAILED: %s", verdict);
       $fatal(1);
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 endmodule

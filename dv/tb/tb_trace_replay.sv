@@ -298,7 +298,7 @@ module tb_trace_replay #(
       $display("TEST FAILED: %s", verdict);
       $fatal(1);
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 endmodule

@@ -1,3 +1,4 @@
+-f dv/tb/wh_tb_common.f
 -f rtl/wh_core.f
 -f dv/model/wh_model_pkg.f
 // Bound checkers of the units (each file binds its checker into every instance)

@@ -4,7 +4,8 @@
 // of 500 ps, so no edges of the two clocks coincide). boot_addr 0x8000_0000, hart_id 0,
 // test_en 0. The test class is chosen by +test= (see wh_tb_cfg for every plusarg); the
 // test prints one final line, TEST PASSED or TEST FAILED: <reason>, and ends with
-// $finish or $fatal.
+// $finish or $fatal; TEST PASSED only when no assertion failed and no $error was
+// reported in the run (wh_tb_verdict_pkg), whatever the error limit.
 module tb_wh_core #(
   parameter int unsigned CONFIG = wh_cfg_pkg::CFG_VISION_HOST
 );
@@ -348,7 +349,7 @@ module tb_wh_core #(
       $display("TEST FAILED: %s", env.status.msg);
       $fatal(1);
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 endmodule

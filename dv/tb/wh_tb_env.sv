@@ -215,6 +215,9 @@ class wh_tb_env;
     wait_ps(rng.range(200, 1800));
     reset_vif.sys_rst_n = 1'b1;
     reset_vif.core_rst_n = 1'b1;
+    // The checkers of cells whose reset the RTL ties high (the scheduler payload's flop
+    // arrays) start now (wh_chk_pkg)
+    wh_chk_pkg::bench_reset_released();
   endtask
 
   // Resets the core and starts checking a run of the loaded program.

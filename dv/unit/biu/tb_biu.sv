@@ -1661,7 +1661,7 @@ module tb_biu;
     end
     if (rd_rate < TPUT_TARGET) tb_fail($sformatf("read throughput %0.3f", rd_rate));
     if (wr_rate < TPUT_TARGET) tb_fail($sformatf("write throughput %0.3f", wr_rate));
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

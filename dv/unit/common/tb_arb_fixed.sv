@@ -49,7 +49,7 @@ module tb_arb_fixed;
 
   initial begin : p_verdict
     wait (set_done === '1);
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -167,7 +167,7 @@ module tb_clock_gate;
       tb_fail($sformatf("%0d gclk rising edges, %0d pulses due", n_gclk_rise, n_due));
     end
     $display("%0d clock cycles, %0d gated pulses due and seen", n_cycles, n_due);
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -86,7 +86,7 @@ module tb_fifo_async;
 
   initial begin : p_verdict
     wait (set_done === '1);
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -57,7 +57,7 @@ module tb_prio_enc_multi;
 
   initial begin : p_verdict
     wait (set_done === '1);
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

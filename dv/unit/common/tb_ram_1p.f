@@ -1,3 +1,4 @@
+-f dv/tb/wh_tb_common.f
 -f rtl/common/wh_common.f
 dv/assert/wh_ram_1p_chk.sv
 dv/unit/common/tb_common_pkg.sv

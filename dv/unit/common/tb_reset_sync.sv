@@ -52,7 +52,7 @@ module tb_reset_sync;
 
   initial begin : p_verdict
     wait (set_done === '1);
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -66,7 +66,7 @@ module tb_sync_handshake_counter;
 
   initial begin : p_verdict
     wait (set_done === '1);
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -1498,7 +1498,7 @@ module tb_csr;
         n_priv_u_access == 0 || n_priv_s_access == 0 || n_dmode_access == 0) begin
       fail("a privilege path was never exercised");
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

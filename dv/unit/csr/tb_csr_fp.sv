@@ -714,7 +714,7 @@ module tb_csr_fp;
       fail("an FS or accrual case never happened");
     end
     foreach (n_fs_written[f]) if (n_fs_written[f] == 0) fail("an FS value was never written");
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -1477,7 +1477,7 @@ module tb_dcache;
     if (test == "stream") run_stream();
     else if (test == "resv") run_resv();
     else run_random();
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -1,3 +1,4 @@
+-f dv/tb/wh_tb_common.f
 -f dv/unit/decode/decode_rtl.f
 +incdir+dv/model
 dv/assert/wh_decode_chk.sv

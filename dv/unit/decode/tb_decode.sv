@@ -391,7 +391,7 @@ module tb_decode #(
     $display("  FP: %0d illegal with FS Off, %0d reserved rm, %0d DYN with reserved frm,",
              fs_off_illegal, rm_reserved_illegal, frm_reserved_illegal);
     $display("    %0d DYN resolved", dyn_resolved);
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

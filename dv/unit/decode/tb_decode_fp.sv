@@ -526,7 +526,7 @@ module tb_decode_fp #(
     $display("  %0d kills, %0d flushes, %0d stall cycles", kills, flushes, stalls);
     foreach (port_seen[p]) $display("  port class %s: %0d", p.name(), port_seen[p]);
     foreach (seen[s]) $display("  %-32s %0d", s, seen[s]);
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -831,7 +831,7 @@ module tb_decode_mop #(
       tb_fail("no harmful mark, eviction or read hit");
     end
     if (fences == 0 || disabled_cycles == 0) tb_fail("no fence.i or grouping-disabled period");
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -170,7 +170,7 @@ module tb_mpt #(
         no_alloc_writes == 0 || same_set_reads == 0 || invals == 0 || resets == 0) begin
       tb_fail("a table case was never exercised");
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -1529,7 +1529,7 @@ module tb_execute;
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -1,5 +1,6 @@
 // Unit bench of wh_execute's FP ports (tb_execute_fp) with the FPU benches' DPI-C
 // reference, which is compiled without contraction or constant folding of FP expressions.
+-f dv/tb/wh_tb_common.f
 -CFLAGS -ffp-contract=off
 -CFLAGS -frounding-math
 -CFLAGS -fno-fast-math

@@ -622,7 +622,7 @@ module tb_execute_fu;
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -495,7 +495,7 @@ wh_fpu_cvt u_dut (
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1);
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

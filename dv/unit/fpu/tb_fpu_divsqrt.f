@@ -1,5 +1,6 @@
 // Unit bench of the FP divide and square-root unit (tb_fpu_divsqrt) with the DPI-C
 // reference, which is compiled without contraction or constant folding of FP expressions.
+-f dv/tb/wh_tb_common.f
 -CFLAGS -ffp-contract=off
 -CFLAGS -frounding-math
 -CFLAGS -fno-fast-math

@@ -648,7 +648,7 @@ module tb_aligner;
         n_fault_second < 5 || n_kill < 50 || n_jump < 50 || n_ret < 20) begin
       tb_fail("not every event class was reached");
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -1116,7 +1116,7 @@ module tb_bpu;
         2 * n_miss_taken_cycles < n_miss_taken_model) begin
       tb_fail("taken-BTB-miss event cycles do not match the model's taken misses");
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

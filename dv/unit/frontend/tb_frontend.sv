@@ -811,7 +811,7 @@ module tb_frontend;
     rate = real'(n_insn - start_insn) / real'(cycle - start_cycle);
     $display("straight code: %0.2f instructions a cycle, decode width %0d", rate, W);
     if (rate < 0.9 * W) tb_fail($sformatf("straight-code fetch rate %0.2f", rate));
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -816,7 +816,7 @@ module tb_icache;
         n_dbg_fault - dbg_fault_phase3 < 5) begin
       tb_fail("random phase did not reach every event class");
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

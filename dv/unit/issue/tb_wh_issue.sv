@@ -59,10 +59,18 @@ module tb_wh_issue;
     $fatal(1);
   end
 
+  // The payload's flop arrays get no reset (the RTL ties their rst_n high): their checkers
+  // start once both harnesses have been reset (wh_chk_pkg)
+  initial begin : p_first_reset
+    wait (u_vision_host.rst_n === 1'b0 && u_bringup_min.rst_n === 1'b0);
+    wait (u_vision_host.rst_n === 1'b1 && u_bringup_min.rst_n === 1'b1);
+    wh_chk_pkg::bench_reset_released();
+  end
+
   initial begin : p_verdict
     wait (done === 2'b11);
     @(posedge clk);
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -46,7 +46,7 @@ module tb_lsu #(
   initial begin : p_verdict
     wait (done == 2'b11);
     @(posedge clk);
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

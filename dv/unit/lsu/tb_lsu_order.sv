@@ -37,7 +37,7 @@ module tb_lsu_order;
   initial begin : p_verdict
     wait (done == 2'b11);
     @(posedge clk);
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

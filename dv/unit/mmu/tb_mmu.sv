@@ -880,7 +880,7 @@ module tb_mmu;
       if (t > DRAIN_LIMIT) tb_fail("drain: lookups or PTE accesses still outstanding");
     end
     final_checks();
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -1,2 +1,3 @@
+-f dv/tb/wh_tb_common.f
 -f dv/model/wh_model_pkg.f
 dv/unit/model/tb_model_fp.sv

@@ -708,7 +708,7 @@ module tb_model_fp;
     seq_lockstep();
     $display("tb: %0d checks passed, %0d failed", n_pass, n_fail);
     if (n_fail == 0) begin
-      $display("TEST PASSED");
+      wh_tb_verdict_pkg::test_passed();
       $finish;
     end else begin
       $display("TEST FAILED: %0d checks failed", n_fail);

@@ -233,7 +233,7 @@ module tb_model_lockstep;
       if (run(bad[i]) == 0) fails = {fails, $sformatf(" corruption %0d not reported;", bad[i])};
     end
     if (fails == "") begin
-      $display("TEST PASSED");
+      wh_tb_verdict_pkg::test_passed();
       $finish;
     end else begin
       $display("TEST FAILED:%s", fails);

@@ -246,7 +246,7 @@ module tb_model_trig;
       $display("TEST FAILED: %s", fail_msg);
       $fatal(1);
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 endmodule

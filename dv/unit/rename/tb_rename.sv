@@ -68,7 +68,7 @@ module tb_rename;
                errors[0], errors[1]);
       $fatal(1, "errors");
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

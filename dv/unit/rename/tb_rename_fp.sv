@@ -1288,7 +1288,7 @@ module tb_rename_fp;
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "errors");
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -1,3 +1,4 @@
+-f dv/tb/wh_tb_common.f
 rtl/pkg/wh_cfg_pkg.sv
 rtl/pkg/wh_isa_pkg.sv
 rtl/pkg/wh_core_pkg.sv

@@ -1538,7 +1538,7 @@ module tb_rob;
     $display("  %0d F/D retired, %0d cycles with flags, %0d with flags removed, %0d FP rd",
              n_fp_retired, n_fp_accrue, n_fp_lost, n_fp_trace);
     check_coverage();
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 

@@ -939,7 +939,7 @@ module tb_rob_fp_retire;
       $display("TEST FAILED: %0d errors", errors);
       $fatal(1, "errors");
     end
-    $display("TEST PASSED");
+    wh_tb_verdict_pkg::test_passed();
     $finish;
   end
 
