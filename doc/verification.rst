@@ -479,6 +479,24 @@ with ``+verilator+error+limit+N`` the run goes on past the first N-1 reports
 whose log holds a ``%Error`` or ``%Fatal`` line. The gate-level bench
 (``dv/gl``, run by Icarus) has no checkers and keeps its own verdict.
 
+What was run (Verilator 5.052, ``dv/run_tests.sh`` and the same simulations
+with added plusargs): the 88 tests of ``dv/tests.list`` outside the top level
+pass with the runner's seed. The 80 of them with checkers were also run with
+``+verilator+seed+2`` and ``+verilator+seed+3`` (and
+``+verilator+error+limit+1000``, so that every report shows): no checker
+fired in the 160 runs; ``frontend_bringup_min`` (seed 2) and
+``bpu_bringup_min`` (seed 3) failed their own event-class minimum (Known
+issues). At the top level ``rv64i_alu``, ``traps``, ``priv_mstatus``,
+``random_s1``, ``random_reset`` and ``random_irq_debug`` of both configurations
+pass with the runner's seed and with seeds 2 and 3 and no checker fired,
+except that ``top_vision_host_random_reset`` hangs with seed 2 (Known issues).
+The other top-level tests were not run with the guard and this verdict. With a
+deliberate test bug applied to a copy of the tree (``wh_dcache_chk``
+``a_clean_done`` altered to fail at every clean) and
+``+verilator+error+limit+100``, ``dcache_vision_host`` (15 reports) and
+``top_vision_host_fencei`` (8 reports) end in ``TEST FAILED`` with exit status
+1; on the real tree both pass with and without the raised limit.
+
 Coverage
 --------
 
