@@ -222,13 +222,6 @@ Verification
 * **A livelock in a directed program's handlers ends at the wall-clock
   guard.** Reason: those handlers are not declared to the watchdog's livelock
   check.
-* **``top_vision_host_random_reset`` hangs with ``+verilator+seed+2``**
-  (the runner's seed is 1, with which it passes). Reason: not analysed; after
-  the reset under traffic the core stops retiring at 11,017 instructions (last
-  pc 0x8000_84f8; the watchdog: no instruction retired for 20,000 core cycles);
-  no bound checker fired before it (run with ``+verilator+error+limit+1000``).
-  A hang of the core or of the bench; the simulator seed changes the random
-  initial state and the system clock's phase.
 * **``frontend_bringup_min`` and ``bpu_bringup_min`` miss an event-class
   minimum with another simulator seed.** Reason: their stimulus comes from
   fixed seeds, but the design's random initial state follows
