@@ -10,17 +10,18 @@ Release conditions
 ------------------
 
 * **No release 1.0 tag.** Reason: the layout of every bringup-min unit
-  (``make pnr``), the gate-level check (``make gl``) and the synthesis of the
-  vision-host core (``make synth``) have not passed on the delivered RTL, that
-  of this tree (below); a release condition counts only what passed on it.
+  (``make pnr``) and the gate-level check (``make gl``) have not passed on the
+  delivered RTL, that of this tree (below); a release condition counts only
+  what passed on it. The vision-host core's synthesis and timing (``make
+  synth``) passed on it: +95.7 ps worst setup slack before placement
+  ("Synthesis and timing", section "Whole core on this RTL").
 * **Layout of bringup-min not complete** (``make pnr``). Reason: bringup-min
   is past 40,000 cells, so it is laid out unit by unit; with the current port
-  budgets the PMU, the CSR unit and the bus interface passed on the delivered
-  RTL of those units; the LSU and the AXI bridge have no sign-off report (their
-  layouts had not finished: "Synthesis and timing", section "Layout, unit by
-  unit"); the MMU, ROB, rename, scheduler and D-cache have not been laid out
-  with them, and execute, front end, decode and I-cache have no bringup-min
-  wrapper. Rename (52,641 cells after synthesis) and the scheduler (70,044)
+  budgets the PMU, the CSR unit, the bus interface, the LSU and the AXI bridge
+  passed on the delivered RTL ("Synthesis and timing", section "Layout, unit
+  by unit"); DCACHE_LAYOUT_STATE; the MMU, ROB, rename and scheduler have not
+  been laid out with them, and execute, front end, decode and I-cache have no
+  bringup-min wrapper. Rename (52,641 cells after synthesis) and the scheduler (70,044)
   need more memory in detailed routing than the 23 GB build machine leaves
   beside other work (about 18 GB for 60,000 cells).
 * **The gate-level check fails** (``make gl``). Reason: on the bringup-min
@@ -35,15 +36,6 @@ Release conditions
   Both need a change in ``rtl/frontend`` (a reset valid per counter row, or a
   default written after reset; the way's entry masked by its valid bit) and a
   new netlist (``dv/gl/README.rst``).
-* **The vision-host core has not been synthesized on the delivered RTL**
-  (``make synth``). Reason: its last run, +89.8 ps worst setup slack before
-  placement ("Synthesis and timing", section "Whole core with F and D"), is of
-  the tree of commit 9d6ddc1, which predates the delivered RTL: 16 RTL files
-  have changed since, among them ``rtl/issue/wh_issue_alloc.sv``, where its
-  worst path ends, and the RAM macro choice
-  (``rtl/common/wh_ram_macro_pkg.sv``). It has not been laid out; only
-  synthesis and timing before placement are required for it.
-
 Targets
 -------
 

@@ -3141,15 +3141,12 @@ Sign-off checks
      - vision-host synthesized and timed; failing paths fixed in the RTL;
        every timing exception with a reason
      - ``make synth`` (``syn/README.rst``)
-     - failing: not synthesized on the RTL of this tree (Known issues,
-       section Release conditions). The last run, ``make synth
-       SYN_TOPS=wh_core JOBS=1`` on the tree of commit 9d6ddc1 (synthesis
-       notes, section Whole core with F and D): 2,038,565 cells, worst setup
-       slack +89.8 ps at the slow corner at 2.5 ns before placement, so no
-       failing path there; the crossing check found none of the 2,268
-       endpoints reached from the other clock outside the crossing cells.
-       The RTL changed since includes the scheduler's allocation, where that
-       run's worst path ends, and the RAM macro choice
+     - passing: ``make synth SYN_TOPS="wh_core wh_icache" JOBS=2`` on the RTL
+       of this tree (5947dfb; synthesis notes, section Whole core on this
+       RTL): 1,912,895 cells, worst setup slack +95.7 ps at the slow corner
+       at 2.5 ns before placement, so no failing path; the crossing check
+       found none of the 2,268 endpoints reached from the other clock outside
+       the crossing cells
    * - S-14
      - A test that has passed keeps passing; a failing test stays in the
        suite and in the known-issues list with a reason
