@@ -19,11 +19,14 @@ Release conditions
   is past 40,000 cells, so it is laid out unit by unit; with the current port
   budgets the PMU, the CSR unit, the bus interface, the LSU and the AXI bridge
   passed on the delivered RTL ("Synthesis and timing", section "Layout, unit
-  by unit"); DCACHE_LAYOUT_STATE; the MMU, ROB, rename and scheduler have not
-  been laid out with them, and execute, front end, decode and I-cache have no
-  bringup-min wrapper. Rename (52,641 cells after synthesis) and the scheduler (70,044)
-  need more memory in detailed routing than the 23 GB build machine leaves
-  beside other work (about 18 GB for 60,000 cells).
+  by unit"); the D-cache's layout was stopped unfinished in detailed routing
+  (after global routing +7.7 ps worst setup slack; it needs about 14 GB and,
+  on two threads, about 4 h 30 min of routing alone); the MMU, ROB, rename and
+  scheduler have not been laid out with them, and execute, front end, decode
+  and I-cache have no bringup-min wrapper. Rename (52,641 cells after
+  synthesis) and the scheduler (70,044) need more memory in detailed routing
+  than the 23 GB build machine leaves beside other work (about 18 GB for
+  60,000 cells).
 * **The gate-level check fails** (``make gl``). Reason: on the bringup-min
   netlist of the RAM-macro tree (741,080 cells; a tree before commit 3e55b95,
   the bus interface's violation change, so it predates the delivered RTL) the
