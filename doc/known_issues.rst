@@ -164,6 +164,13 @@ Verification
   ``biu_async`` and ``biu_async_reset`` every injection was reported (bus
   interface chapter, section "Tests").
 
+* **``top_vision_host_axi_violations`` (seed 6) answers one write-back early
+  only, in its final ``fence.i``.** Reason: the flat random stream keeps at
+  most 4 cacheable lines a set in the 8-way vision-host D-cache, so without
+  fences in its mix (seeds 6 and 9) nothing is evicted and every line write
+  comes from the last ``fence.i``; ``top_vision_host_axi_violations_s7`` has
+  them while the program runs.
+
 * **The commit log of ``misaligned`` is not compared with QEMU's**
   (``top_*_misaligned`` run with ``+no_qemu=1``). Reason: QEMU performs the
   misaligned loads and stores that the core and the reference model trap on
