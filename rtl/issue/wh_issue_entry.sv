@@ -88,6 +88,9 @@ module wh_issue_entry #(
   logic valid_q;
   logic pending_q;
   logic issued_q;
+  // Load set of the entry's issue in its RF and EX cycles, where execute squashes it
+  ld_spec_t iss_rf_spec_q;
+  ld_spec_t iss_ex_spec_q;
   logic is_pair_q;
   wake_delay_t link_wait_q;  // cycles until the split tail's link operand is ready
   logic at_head_q;
@@ -119,6 +122,8 @@ module wh_issue_entry #(
   logic valid_n;
   logic pending_n;
   logic issued_n;
+  ld_spec_t iss_rf_spec_n;
+  ld_spec_t iss_ex_spec_n;
   logic is_pair_n;
   wake_delay_t link_wait_n;
   logic at_head_n;
@@ -211,6 +216,8 @@ module wh_issue_entry #(
   logic issued_set;
   logic issued_replay;
   logic issued_free;
+  ld_spec_t iss_watch;
+  logic iss_squashed;
   logic split_now;
 
   always_comb begin : p_grant
@@ -226,9 +233,16 @@ module wh_issue_entry #(
     free_by_grant = grant && free_ok;
     issued_set = normal_now && (spec_left != '0);
     // An issued entry returns to waiting on a replay of its set and is freed once every
-    // slot of its set has resolved as a hit.
-    issued_replay = issued_q && replay_hit;
-    issued_free = issued_q && !replay_hit && (spec_left == '0);
+    // slot of its set has resolved as a hit. The set is that of its sources and, in the RF
+    // and EX cycles of the issue, the set it was issued with: a pair's tail killed after
+    // the grant takes its source's slots out of the sources, but execute still holds the
+    // pair with them and squashes the head on their replay. A slot of a killed load is
+    // never resolved; it is no longer watched after the EX cycle.
+    iss_watch = iss_rf_spec_q | iss_ex_spec_q;
+    iss_squashed = (iss_watch & resolved & ~hits) != '0;
+    issued_replay = issued_q && (replay_hit || iss_squashed);
+    issued_free = issued_q && !replay_hit && !iss_squashed && (spec_left == '0) &&
+        ((iss_watch & ~resolved) == '0);
   end
 
   // ---------------------------------------------------------------------------
@@ -344,6 +358,8 @@ module wh_issue_entry #(
   always_comb begin : p_state_next
     pending_n = pending_q && !pend_cpl && !pend_rel;
     issued_n = (issued_q && !issued_replay) || issued_set;
+    iss_rf_spec_n = issued_set ? spec_left : '0;
+    iss_ex_spec_n = iss_rf_spec_q & ~resolved;
     is_pair_n = (is_pair_q || pend_cpl) && !split_now && !kill_tail;
     link_wait_n = (link_wait_q != '0) ? link_wait_q - wake_delay_t'(1) : '0;
     if (split_now) begin
@@ -352,6 +368,8 @@ module wh_issue_entry #(
     if (wr_sel) begin
       pending_n = wr.pending;
       issued_n = 1'b0;
+      iss_rf_spec_n = '0;
+      iss_ex_spec_n = '0;
       is_pair_n = wr.is_pair && !wr.pending;
       link_wait_n = '0;
     end
@@ -467,6 +485,8 @@ module wh_issue_entry #(
       valid_q <= 1'b0;
       pending_q <= 1'b0;
       issued_q <= 1'b0;
+      iss_rf_spec_q <= '0;
+      iss_ex_spec_q <= '0;
       is_pair_q <= 1'b0;
       link_wait_q <= '0;
       at_head_q <= 1'b0;
@@ -490,6 +510,8 @@ module wh_issue_entry #(
       valid_q <= valid_n;
       pending_q <= pending_n && valid_n;
       issued_q <= issued_n && valid_n;
+      iss_rf_spec_q <= (issued_n && valid_n) ? iss_rf_spec_n : '0;
+      iss_ex_spec_q <= (issued_n && valid_n) ? iss_ex_spec_n : '0;
       is_pair_q <= is_pair_n;
       link_wait_q <= link_wait_n;
       at_head_q <= at_head_n;
