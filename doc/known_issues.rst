@@ -59,15 +59,12 @@ Targets
 Design
 ------
 
-* **A hang that depends on the initial values of unreset state**
-  (``top_vision_host_random_xinit_s2``: the random stream of seed 4 with the
-  random initial values of Verilator seed 2). Reason: not found yet. No
-  instruction retires after 11,017 (last pc 0x800084f8); the ROB holds 116
-  entries, and the D-cache, page walker, I-cache refill and AXI channels are
-  idle. With all initial values zero (``+verilator+rand+reset+0``) seeds 2
-  and 4 pass, so unreset state reaches control; the same stop, at the same
-  count, ends ``top_vision_host_random_reset`` run with Verilator seeds 2
-  and 4 (the reset is not its cause).
+* **No directed scheduler test for a pair head whose tail is killed after a
+  speculative grant and whose issue is then replayed.** Reason: the case is
+  reached only by ``top_vision_host_random_xinit_s2`` (the random stream of
+  seed 4 with the random initial values of simulator seed 2), which deadlocked
+  before the scheduler's entry kept its issue's load set in RF and EX; the
+  scheduler bench ``wh_issue`` has no such sequence.
 * **Crossing macro-op pairs are formed.** Reason: the detector's cycle
   heuristic does not refuse them; such a couple is split at the ROB head and
   runs in commit order (correct, slow).

@@ -640,6 +640,19 @@ cleared by the wakeup rules); otherwise, when ``spec(e)`` without resolved(t)
 is empty, it is freed. Because a consumer of a load is granted no earlier than
 S+3 and the load resolves in S+5, an issued entry waits at most two cycles.
 
+The entry also keeps the set it was issued with, ``iss_spec``, for the RF and
+EX cycles of that issue (``iss_rf_spec_q``, then ``iss_ex_spec_q`` without the
+slots resolved in RF; both reset), and applies the two rules to ``spec(e)``
+together with it: a slot of ``iss_spec`` in replay_clr(t) returns the entry to
+waiting, and the entry is not freed while a slot of ``iss_spec`` is
+unresolved. This matters when a pair's tail is killed after the grant: the
+kill removes the tail's sources, and their load slots, from ``spec(e)``, while
+execute still holds the issued pair with the whole set and drops it on a
+replay of any of its slots (execute chapter, RF and EX). Without ``iss_spec``
+the head would be freed at the kill and lost at the replay. After EX nothing
+is dropped by execute, and a slot of a killed load is never resolved, so the
+set is not kept longer.
+
 Port blocks
 ~~~~~~~~~~~
 
