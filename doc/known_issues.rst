@@ -12,9 +12,14 @@ Release conditions
 * **No release 1.0 tag.** Reason: the layout of every bringup-min unit
   (``make pnr``) and the gate-level check (``make gl``) have not passed on the
   delivered RTL, that of this tree (below); a release condition counts only
-  what passed on it. The vision-host core's synthesis and timing (``make
-  synth``) passed on it: +95.7 ps worst setup slack before placement
-  ("Synthesis and timing", section "Whole core on this RTL").
+  what passed on it.
+* **The vision-host core is synthesized on the RTL before the scheduler
+  entry's change** (``make synth``). Reason: the whole core passed with
+  +95.7 ps worst setup slack before placement on the RTL of 5947dfb ("Synthesis
+  and timing", section "Whole core on this RTL"); the change of commit 5d7058d
+  (the deadlock mend of the scheduler entry) came after it, and only the
+  scheduler alone was synthesized with it (-77.7 ps with the port budgets, at
+  ``wakeup.div_wakeup``, which has no budget entry).
 * **Layout of bringup-min not complete** (``make pnr``). Reason: bringup-min
   is past 40,000 cells, so it is laid out unit by unit; with the current port
   budgets the PMU, the CSR unit, the bus interface, the LSU and the AXI bridge
@@ -131,10 +136,13 @@ Design
   and ``ftq_*.rd_block_pc`` leave it; moving them needs the readers' sides
   (the ROB, execute, rename) timed with the budgets, which they have not been
   ("Synthesis and timing", section "Units with the port budgets").
-* **Port budgets of decode, rename, the scheduler, execute and the ROB not
-  measured** (``make synth``). Reason: these units have not been synthesized
-  with the current constraints; their entries come from the RTL and earlier
-  runs ("Synthesis and timing", section "Port budgets").
+* **Port budgets of decode, rename, execute and the ROB not measured, and the
+  scheduler's incomplete** (``make synth``). Reason: these units have not been
+  synthesized with the current constraints; their entries come from the RTL
+  and earlier runs ("Synthesis and timing", section "Port budgets"); the
+  scheduler alone misses by -77.7 ps at ``wakeup.div_wakeup``, which has the
+  default 0.5 though execute drives it from a register (``make synth
+  SYN_TOPS=wh_syn_issue``).
 * **The redirect-to-ITLB path keeps 10 to 48 ps a segment** (``make synth
   SYN_TOPS="wh_icache wh_syn_mmu wh_syn_frontend"``: the redirect into
   ``icache_fetch.req_vaddr`` +48.1 ps, the I-cache's wires into
