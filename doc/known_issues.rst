@@ -48,11 +48,11 @@ Targets
 -------
 
 * **Misprediction restart over 14 cycles.** Reason: two hit restarts of the
-  kernels' measured regions (one in crc32, one in the linked list, of 753)
+  kernels' measured regions (one in crc32, one in the linked list, of 746)
   take longer; their cause has not been analysed, and the restart counters do
   not yet separate restarts held up by older work
   (``top_vision_host_kernels_ipc``).
-* **Integer kernels at 1.548, 3 % above the 1.5 target.** Reason: losses left
+* **Integer kernels at 1.555, 4 % above the 1.5 target.** Reason: losses left
   in the back end (the CRC loop's ALU port binding, the linked list's shared
   load port, the sort's branch port and bank conflicts; integration chapter
   figures from ``top_vision_host_kernels_ipc``).

@@ -2452,23 +2452,24 @@ to results.
        off
      - ``top_vision_host_add_chain`` (256 x 32 dependent adds; chain
        instructions, counted by the scoreboard, per cycle of the measured
-       region): 0.960. ``top_vision_host_add_chain_nogroup`` (``mwhctl`` bit 0
-       clear): 0.495. Both are checks: the first fails below 0.9, the second
+       region): 0.978. ``top_vision_host_add_chain_nogroup`` (``mwhctl`` bit 0
+       clear): 0.499. Both are checks: the first fails below 0.9, the second
        above 0.5.
      - passing
    * - T-02
      - An L1-hit load reaches its consumer in 3 cycles
      - ``top_vision_host_load_use`` (L1-resident pointer chase, a 1024-load
        and a 512-load run of the same walk code): the slope between the runs
-       is 3.000 cycles per dependent load, checked exactly (3.06 for the long
-       run with its setup). ``wh_issue`` (the consumer reads its registers
+       is 2.990 cycles per dependent load, checked against 3 with a margin
+       of 8 cycles over the 512 extra loads (3.062 for the long run with its
+       setup). ``wh_issue`` (the consumer reads its registers
        exactly 3 cycles after the load).
      - passing
    * - T-03
      - Streaming loads that miss the L1 sustain at least 4 bytes a cycle from
        AXI
      - ``top_vision_host_stream`` (the whole core, one load per new line over
-       128 KiB, 100-cycle memory): 4.189 bytes a core cycle, checked (fails
+       128 KiB, 100-cycle memory): 4.177 bytes a core cycle, checked (fails
        below 4); ``dcache_stream_vision_host`` (D-cache, bus interface and
        bridge alone): 4.26 bytes a core cycle
      - passing (both)
@@ -2476,21 +2477,22 @@ to results.
      - A mispredicted branch restarts correct-path fetch the cycle after it
        resolves, with at most 14 cycles from resolution to correct-path issue
      - The restart counters (events 88 to 90, read by the kernels around
-       their measured regions, ``top_vision_host_kernels_ipc``): 1,158 hit
-       restarts, mean 9.00 to 11.78 cycles per kernel, 1 over 14 (crc32). The
+       their measured regions, ``top_vision_host_kernels_ipc``): 746 hit
+       restarts, mean 9.00 to 11.22 cycles per kernel, 2 over 14 (one in
+       crc32, one in the linked list). The
        bench's own measurement (``wh_tb_events``, resolution to the select
        of the first instruction dispatched after the kill) agrees with the
        counters in every top-level test. ``frontend_vision_host`` (kill to
        first decode slot: 4 cycles). No checker asserts the bound
        (``wh_core_timing_chk`` is planned).
-     - failing: one hit restart of crc32's region takes longer than 14
-       cycles; no test (the checker)
+     - failing: one hit restart of crc32's region and one of the linked
+       list's take longer than 14 cycles; no test (the checker)
    * - T-05
      - Geometric-mean IPC of at least 1.5 on sort, CRC, linked-list walk and
        integer matrix multiply, L1-resident data
      - ``top_vision_host_kernels_ipc`` (all four in one run and their
-       geometric mean: sort 1.776, crc32 0.927, linked list 1.483, matrix
-       multiply 2.360; geometric mean 1.549, checked: the test fails below
+       geometric mean: sort 1.779, crc32 0.924, linked list 1.483, matrix
+       multiply 2.399; geometric mean 1.555, checked: the test fails below
        1.5); also each alone (``top_vision_host_sort`` and the others).
        ``top_bringup_min_kernels_ipc`` prints the bringup-min figures.
      - passing

@@ -94,8 +94,9 @@ One top-level parameter, `CONFIG`, selects a record of `rtl/pkg/wh_cfg_pkg.sv`:
 Vision-host, 100-cycle test memory, from the core's own counters as read by the programs
 (the bench prints them as `tb: PERF` lines). Each figure names what measured it; `make
 test TESTS=<test>` runs one test. A met target is a check: its test fails when the figure
-misses it. The figures are from the runs of these tests in the two-processor `.ci/run` of
-this tree (CI time, below), which change no cycle for being built with coverage. The test
+misses it. The figures are from the runs of these tests in the `.ci/run` of this tree's final
+commit before its last documentation changes (verification chapter, "What was run"), which
+change no cycle for being built with coverage. The test
 plan chapter gives every other measured figure (F and D, bringup-min, the divider).
 
 | target (requirements) | figure | measured by |
