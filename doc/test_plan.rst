@@ -10,9 +10,8 @@ from an independent implementation, never from the design.
 **Last update.** The checks of this tree: ``make lint`` has 13 (Verilator and
 slang on each of the two shipped configurations and on each of the four FP
 execution units alone, and the Verible format check); ``make test`` the
-program build with its QEMU check and the 255 tests of ``dv/tests.list``, one
-of which is listed in ``dv/known_failures.list``
-(``top_vision_host_axi_violations``); ``make elab`` 2 (one for each shipped
+program build with its QEMU check and the 256 tests of ``dv/tests.list``, none
+of which is listed in ``dv/known_failures.list``; ``make elab`` 2 (one for each shipped
 configuration); ``make coverage`` 60 (the line and the branch figure and the
 58 cover points of ``dv/coverage/cover_points.list``); ``make formal`` 9 (the
 8 proofs of ``dv/formal`` and the check of their assertion twins); ``make
@@ -20,23 +19,20 @@ mutants`` the 30 mutants of ``dv/mutants/mutants.list``, m21 waived with its
 reason, so 29 checks. ``make ci`` runs these six targets; ``make
 formal-faults`` (21 planted faults), ``make gl``, ``make synth`` and ``make
 pnr`` are outside it. The last full run is ``.ci/run`` (``make ci``) on a
-clean clone of commit 4e271be with ``JOBS=5`` on the eight-processor machine,
-which ended with "368 passed, 0 failed" after 78 minutes: lint 13 passed, 0
-failed; test 255 passed, 0 failed, and the one known failure run and reported
-without failing the target; elab 2 passed, 0 failed; coverage 60 passed, 0
-failed (line 96.3 %, branch 98.8 %); formal 9 passed, 0 failed; mutants 29
-passed, 0 failed. The commits after 4e271be change the synthesis and layout
-files, the Makefile's ``make pnr`` unit list and the documentation; the RTL
-and ``dv/`` are those of 4e271be (chapter Verification environment, section
+clean clone of commit ce2d365 with ``JOBS=5`` on the eight-processor machine,
+which ended with "370 passed, 0 failed" after 97 minutes: lint 13 passed, 0
+failed; test 257 passed, 0 failed; elab 2 passed, 0 failed; coverage 60
+passed, 0 failed (line 96.3 %, branch 98.9 %); formal 9 passed, 0 failed;
+mutants 29 passed, 0 failed. The commits after ce2d365 change only the
+documentation (chapter Verification environment, section
 What was run). The states below come from that run unless a row names
 another. Measured figures come from the runs their rows name: the figures of
-T-01 to T-05 are of earlier runs of their tests (in the run of 4e271be the
-tests of T-01, T-02, T-03 and T-05 passed, and each fails when its figure
-misses the target); the counts of the cover points in C-01 and C-03 and of
+T-01 to T-05 are of that run (the tests of T-01, T-02, T-03 and T-05
+passed, and each fails when its figure misses the target); the counts of the cover points in C-01 and C-03 and of
 the coverage points in S-07 are of an earlier sign-off run (``make test
 COVERAGE=1`` and ``dv/coverage/coverage.sh`` on the tree before the merge of
 the D-cache, bus-interface and I-cache changes at ``f382771``; in the run of
-4e271be every point of ``dv/coverage/cover_points.list`` was hit, and its
+ce2d365 every point of ``dv/coverage/cover_points.list`` was hit, and its
 counts are not recorded here); the synthesis, layout and gate-level states
 (S-11 to S-13) come from the runs those rows name. Other cover points that the
 benches print are not recorded, so no other state here depends on a cover
@@ -351,7 +347,7 @@ Front end and branch prediction
        from its entry through the commit and execute read ports),
        ``wh_frontend_ftq_chk`` (occupancy within the queue size, BP1 writes
        only with room, a release does not pass the tail)
-     - passing (both configurations; ``.ci/run`` of commit 4e271be)
+     - passing (both configurations; ``.ci/run`` of commit ce2d365)
    * - FE-02
      - 512-entry BTB (64 in bringup-min): hit, miss, replacement, false hit
        corrected at IF2
@@ -3035,9 +3031,8 @@ Sign-off checks
        state and assertions on; throughput and latency measured in cycles
      - ``make test``
      - passing: the program build with its QEMU check, and every test of
-       ``dv/tests.list`` in the ``.ci/run`` of commit 4e271be but the one of
-       ``dv/known_failures.list``, ``top_vision_host_axi_violations``
-       (Known issues, section Verification)
+       ``dv/tests.list`` in the ``.ci/run`` of commit ce2d365
+       (``dv/known_failures.list`` lists none)
    * - S-05
      - Yosys reads the whole design: no unintended latch, combinational loop,
        undriven or multiply driven net
@@ -3046,9 +3041,9 @@ Sign-off checks
    * - S-06
      - CI of lint, test and elab within ten minutes on 2 cores
      - ``.ci/run``
-     - passing (lint, test and elab, ``.ci/run`` of commit 4e271be); failing
-       (time: that run of all six targets took 78 minutes at ``JOBS=5`` on
-       eight processors, lint, test and elab not timed apart here; on two
+     - passing (lint, test and elab, ``.ci/run`` of commit ce2d365); failing
+       (time: in that run lint took 124 s, test 4,333 s and elab 175 s at
+       ``JOBS=5`` on eight processors beside other work; on two
        processors the ``.ci/run`` of an earlier tree was stopped by its
        time-out in the test phase, which needs about 110 minutes there:
        chapter Verification environment, section CI time)
@@ -3057,8 +3052,8 @@ Sign-off checks
        reason, and the cover points of this plan
      - ``make coverage`` (chapter Verification environment, section
        Sign-off checks)
-     - passing: in the ``.ci/run`` of commit 4e271be ``make coverage``
-       passed 60 checks, 0 failed: line 96.3 %, branch 98.8 %, and the 58
+     - passing: in the ``.ci/run`` of commit ce2d365 ``make coverage``
+       passed 60 checks, 0 failed: line 96.3 %, branch 98.9 %, and the 58
        cover points of the list hit by their tests; the exclusions list
        names only whole files, each with its reason, and
        ``dv/coverage/plain_builds.list`` names no test. Verilator's line
@@ -3079,7 +3074,7 @@ Sign-off checks
        proved property has a checker assertion of the same name in a
        checker that a test builds). The AXI ID pool has no proof.
      - passing (common cells: ``make formal`` in the ``.ci/run`` of commit
-       4e271be, 9 passed, 0 failed: the 8 proofs and ``formal-sva-twins``;
+       ce2d365, 9 passed, 0 failed: the 8 proofs and ``formal-sva-twins``;
        ``make formal-faults``, outside ``make ci``, in the last run that
        ``dv/formal/README.rst`` gives: 21 passed, 0 failed); no test (AXI ID
        pool)
@@ -3090,7 +3085,7 @@ Sign-off checks
        that has the line; survivors get a new test or an ``eqy``/``mcy``
        equivalence proof; at most two waived with a reason
      - ``make mutants`` (``dv/mutants/mutants.list``)
-     - passing: in the ``.ci/run`` of commit 4e271be ``make mutants`` passed
+     - passing: in the ``.ci/run`` of commit ce2d365 ``make mutants`` passed
        29 checks, 0 failed, m21 waived (the physical register looked up for
        x0, which no output uses; reason in the table). By kind, in the
        earlier run of the verification chapter (``make mutants JOBS=1``,
@@ -3105,8 +3100,9 @@ Sign-off checks
      - CI with coverage, formal and mutants within half an hour once every
        unit runs at the top level
      - ``.ci/run``
-     - failing (time): the ``.ci/run`` of commit 4e271be, all six targets,
-       took 78 minutes at ``JOBS=5`` on the eight-processor machine, above
+     - failing (time): the ``.ci/run`` of commit ce2d365, all six targets,
+       took 97 minutes at ``JOBS=5`` on the eight-processor machine beside
+       other work, above
        the half-hour aim; not run to its end on two processors (S-06)
    * - S-11
      - Layout of bringup-min with the OpenROAD flow (whole, or unit by unit
@@ -3154,11 +3150,10 @@ Sign-off checks
      - A test that has passed keeps passing; a failing test stays in the
        suite and in the known-issues list with a reason
      - ``dv/known_failures.list``, review
-     - passing in the ``.ci/run`` of commit 4e271be (``make test``: 255
-       passed, 0 failed, 1 known failure): the one failing test is the one
-       of ``dv/known_failures.list``, ``top_vision_host_axi_violations``;
-       it stays in the suite, and the list and Known issues (section
-       Verification) give its reason; no test of the list passed. test
+     - passing in the ``.ci/run`` of commit ce2d365 (``make test``: 257
+       passed, 0 failed, no known failure): the two tests listed before
+       (``top_vision_host_axi_violations`` and
+       ``top_vision_host_random_xinit_s2``) pass and left the list. test
        written (review not recorded; no run compares the results with those
        of earlier runs)
    * - S-15

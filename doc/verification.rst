@@ -1427,25 +1427,25 @@ What was run
 ------------
 
 The last full run of the checks: ``.ci/run`` (``make ci``) on a clean clone of
-commit 4e271be, with ``JOBS=5`` on the eight-processor machine, which ended
-with "368 passed, 0 failed" after 78 minutes:
+commit ce2d365, with ``JOBS=5`` on the eight-processor machine beside other work (load
+average 5 to 15), which ended with "370 passed, 0 failed" after 97 minutes (lint 124 s,
+test 4,333 s, elab 175 s, coverage 36 s, formal 662 s, mutants 494 s):
 
 * ``make lint``: 13 passed, 0 failed;
-* ``make test``: 255 passed, 0 failed, and the one known failure of
-  ``dv/known_failures.list`` (``top_vision_host_axi_violations``), run and
-  reported without failing the target;
+* ``make test``: 257 passed, 0 failed (the program build and the 256 tests of
+  ``dv/tests.list``; ``dv/known_failures.list`` lists none);
 * ``make elab``: 2 passed, 0 failed;
 * ``make coverage``: 60 passed, 0 failed: line coverage of ``rtl/`` 96.3 %,
-  branch coverage 98.8 %, and the 58 cover points of
+  branch coverage 98.9 %, and the 58 cover points of
   ``dv/coverage/cover_points.list``;
 * ``make formal``: 9 passed, 0 failed (the 8 proofs and the check of their
   assertion twins);
 * ``make mutants``: 29 passed, 0 failed (m21 waived with its reason in the
   table).
 
-The commits after 4e271be change the synthesis and layout files (``syn/``),
-the Makefile's ``make pnr`` unit list, the README and the specification; the
-RTL and the benches, tests and checks of ``dv/`` are those of 4e271be.
+The commits after ce2d365 change only the README, the specification and the
+synthesis notes; the RTL, ``syn/`` and the benches, tests and checks of ``dv/``
+are those of ce2d365.
 ``make gl``, ``make synth`` and ``make pnr`` are not part of ``make ci``: see
 `Gate-level check`_ and the synthesis notes. The other run figures of this
 chapter come from the runs described with them, not from this one.
@@ -1491,8 +1491,8 @@ coverage, 675 s with it; run of ``sort`` 15.7 s against 27.2 s, of
 ``rv64i_alu`` 5.2 s against 5.4 s. Building the tests once with coverage
 costs less than building them twice, so CI builds them once, with coverage.
 
-Result in the ``.ci/run`` of commit 4e271be (`What was run`_): line coverage
-of ``rtl/`` 96.3 %, branch coverage 98.8 %, every cover point of
+Result in the ``.ci/run`` of commit ce2d365 (`What was run`_): line coverage
+of ``rtl/`` 96.3 %, branch coverage 98.9 %, every cover point of
 ``dv/coverage/cover_points.list`` hit by its test. The point counts and the
 rest of this paragraph are of an earlier sign-off run, on the tree before the
 merge of ``f382771``, which changed the D-cache, bus interface and I-cache
@@ -1652,7 +1652,7 @@ cycle watchdog is one. A survivor gets a new test, or an equivalence proof with
 not kill it. The catching tests are unit benches where one has the line, in
 the smallest configuration whose build has it.
 
-In the ``.ci/run`` of commit 4e271be (`What was run`_) ``make mutants``
+In the ``.ci/run`` of commit ce2d365 (`What was run`_) ``make mutants``
 passed 29 checks, 0 failed, with m21 waived. The figures of the rest of this
 paragraph are of an earlier run: ``make mutants JOBS=1`` (25.8 minutes, before
 the merge of ``f382771``; after it and after the merge of ``cfffde5`` every old text was
