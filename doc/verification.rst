@@ -1580,7 +1580,7 @@ the point's count above zero.
      - The bins of ``cg_irq_pair``, ``cg_pair`` and ``cg_retire``
      - ``cg_irq_pair_alu_tail``: ``top_<config>_corner_irq_between_pair``
 
-Counts in the earlier sign-off run (`Code coverage`_; in the run of 4e271be
+Counts in the earlier sign-off run (`Code coverage`_; in the run of ce2d365
 every point was above zero, and its counts are not given here):
 ``c01_pair_head_replay`` 1,023 in each
 configuration's ``pair_corners``; ``c06_pair_tail_replay`` 1 in
