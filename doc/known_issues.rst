@@ -56,10 +56,14 @@ Targets
   in the back end (the CRC loop's ALU port binding, the linked list's shared
   load port, the sort's branch port and bank conflicts; integration chapter
   figures from ``top_vision_host_kernels_ipc``).
-* **CI time on two processors over the 90-minute aim.** Reason: the test
-  phase alone needs about 110 minutes there (12,650 CPU-seconds: builds 7,380,
-  runs 5,272; ``.ci/run`` with ``taskset -c 0,1`` stopped by its own time-out
-  after 226 of 228 runs); "Verification environment", section "CI time".
+* **CI time on two processors over the 90-minute aim.** Reason: ``make ci``
+  takes about 13,500 CPU-seconds, about 118 minutes on two processors (test
+  phase 10,605: builds 5,365, runs 5,096, measured by ``make test COVERAGE=1
+  JOBS=2 BUILD_JOBS=2`` with an empty compiler cache on the eight-processor
+  machine for the tree before the scheduler entry's change and the bench's
+  verdict; mutants 2,018, formal 589, elab 185, lint 74); an earlier tree's
+  ``.ci/run`` under ``taskset -c 0,1`` was stopped by its own time-out in the
+  test phase; "Verification environment", section "CI time".
 
 Design
 ------
