@@ -880,13 +880,19 @@ Counting rules:
   cycle of that event until the refetched instructions arrive, so a
   retirement is always counted in the mode its instruction executed in.
 * A CSR write to a counter sets its value; the write has priority over the
-  increment of that cycle. The instruction that writes a counter of
-  retirements (``minstret``, or an ``mhpmcounter`` selecting event 2 or 81) is
-  not counted by that counter, so the next instruction reads the value written
-  (*The RISC-V Instruction Set Manual, Volume I: Unprivileged ISA*, chapter
-  "Zicsr", section "CSR Instructions": for a CSR modified as a side effect of
-  instruction execution, the write is done instead of the increment); the
-  other counters count it.
+  increment of that cycle. A counter written by a CSR instruction does not
+  count that instruction's own events (its retirement, and its flush at
+  commit), so the next instruction reads the value written (*The RISC-V
+  Instruction Set Manual, Volume I: Unprivileged ISA*, chapter "Zicsr",
+  section "CSR Instructions": for a CSR modified as a side effect of
+  instruction execution, the write is done instead of the increment): the
+  writer retires alone after its write and is flushed after it, so its
+  retirement is not counted by ``minstret`` or by an ``mhpmcounter`` selecting
+  event 2 or 81, and its flush not by an ``mhpmcounter`` selecting event 67.
+  The other counters count both. What follows from the flush (the
+  instructions it removes and the empty slots of its recovery cycles in
+  event 82, the refetch's events, the cycles) is counted like the events of
+  any other cycle.
 * A counter read returns a value that includes the events of every
   instruction retired before the reading instruction.
 
@@ -1282,7 +1288,8 @@ bringup-min) and N the number of ROB entries.
      - Flushes at commit (every kind)
      - 1
      - rob
-     -
+     - The flush of the instruction that writes this counter is not counted
+       by it (the flush of the writer of another counter is)
    * - 68
      - Loads retired: every instruction that takes a load-queue entry (the
        LOAD and LOAD-FP opcodes and the compressed loads, FLW, FLD, C.FLD

@@ -1907,19 +1907,19 @@ Performance monitor and trace
      - passing (``make test`` of the sw/ branch, both configurations); no
        recorded bus error is decoded by a test
    * - PM-09
-     - Counters of retirements written by CSR instructions (the Unprivileged
-       ISA, "Zicsr", section "CSR Instructions"): ``minstret`` and
-       ``mhpmcounter3..10`` of events 2 and 81 read back the value the
-       instruction before wrote (zero and non-zero, by ``csrrw``, ``csrrs``,
-       ``csrrc`` and ``csrrwi``) and then count only what retires after the
-       writer; the writer is counted by the other counters
+     - Counters written by CSR instructions (the Unprivileged ISA, "Zicsr",
+       section "CSR Instructions"): ``minstret`` and ``mhpmcounter3..10`` of
+       events 2 and 81 read back the value the instruction before wrote (zero
+       and non-zero, by ``csrrw``, ``csrrs``, ``csrrc`` and ``csrrwi``) and
+       then count only what retires after the writer; ``mhpmcounter3..10`` of
+       event 67 (flushes at commit) the same, without the writer's flush (the
+       values 0 to 7,000 written and read back with 0 to 7 ``addi`` between
+       rounds); the writer is counted by the other counters
      - ``top_vision_host_pmu_counter_write``,
        ``top_bringup_min_pmu_counter_write`` (bench only: QEMU counts the
-       writer); ``csr`` (the writer of a counter of event 2 or 81 not counted
-       by it)
-     - passing (``top_*_pmu_counter_write``: both configurations); ``csr``
-       fails before its counter checks end, at its ``mwhbuserr`` rule (a
-       clearing write keeps LINE), which is not that of the registers chapter
+       writer); ``csr`` (the writer of a counter of event 2, 81 or 67 not
+       counted by it; half of its ``mhpmevent`` writes select one of these)
+     - passing (``top_*_pmu_counter_write``: both configurations; ``csr``)
    * - PM-10
      - Counting around debug mode with ``dcsr.stopcount`` = 1: ``minstret``
        and counters of events 2 and 81 count exactly the instructions retired

@@ -945,7 +945,10 @@ over the increment of that cycle. After a write to ``minstret``, or to an
 slots), that counter's next nonzero retire count is reduced by one: the
 writing instruction is serializing and retires alone after the write, so that
 count is its own retirement, which the registers chapter says is not
-counted. Each counter adds a 16-bit count to a
+counted. After a write to an ``mhpmcounter`` selecting event 67 (flushes at
+commit), that counter does not count the next flush record, which is the
+writer's own flush after its retirement (a flag per counter, set by the
+write, cleared by the next flush record). Each counter adds a 16-bit count to a
 64-bit value: the low 16 bits are added, and the carry selects between the
 upper 48 bits and the upper bits plus one, which is formed from the register
 in parallel. The counter flags an overflow when that carry leaves bit 63

@@ -1,19 +1,18 @@
 // wh_pmu: performance monitor of the wh_core (mcycle, minstret, mhpmcounter3..10).
 //
 // Function: registers every wh_perf_if record, the counting privilege, the branch kill, the
-//   issue ports' ROB indices, the ROB head and the flush each cycle, and counts from the registered
-//   copies: mcycle 1 a cycle, minstret the retired instructions, mhpmcounterN the event its
-//   mhpmeventN selects (numbers in wh_pmu_pkg; top-down slots from wh_pmu_topdown,
-//   misprediction restarts from wh_pmu_restart). A counter does not count while its
-//   mcountinhibit bit is set, while stop_count is high (debug mode with dcsr.stopcount), or
-//   (mhpmcounterN) in a mode whose MINH, SINH or UINH bit is set; stop_count and the mode
-//   are registered with the records, so a retirement is filtered by the state it retired
-//   in. A CSR write sets a counter and wins over that cycle's increment. After a write to
-//   minstret or mhpmcounterN the next nonzero retire count of that counter's retirement
-//   events (minstret, events 2 and 81) is reduced by one: the writing instruction is
-//   serializing and retires alone after its write, and it is not counted. An increment of
-//   mhpmcounterN that carries out of bit 63 sets mhpmeventN.OF and, if OF was clear,
-//   raises ovf_irq.
+//   issue ports' ROB indices, the ROB head and the flush each cycle, and counts from the
+//   registered copies: mcycle 1 a cycle, minstret the retired instructions, mhpmcounterN the
+//   event its mhpmeventN selects (numbers in wh_pmu_pkg; top-down slots from wh_pmu_topdown,
+//   misprediction restarts from wh_pmu_restart). No count while the mcountinhibit bit is
+//   set, while stop_count is high (debug mode with dcsr.stopcount), or (mhpmcounterN) in a
+//   mode whose MINH, SINH or UINH bit is set; stop_count and the mode are registered with
+//   the records. A CSR write sets a counter and wins over that cycle's increment; the
+//   writer (serializing: it retires alone after its write, then is flushed) is not counted
+//   by the counter it writes: the next nonzero retire count of minstret and of events 2 and
+//   81 is reduced by one, and the next flush record is not counted by event 67. An
+//   increment of mhpmcounterN that carries out of bit 63 sets mhpmeventN.OF and, if OF was
+//   clear, raises ovf_irq.
 // Latency: events of cycle e are in the counters at the end of e+1 (e+2 for the units that
 //   register their records); a write of cycle w is read back from w+1; ovf_irq one cycle
 //   after the overflowing increment. CSR reads (wh_pmu_csr_if) are combinational.
@@ -256,6 +255,7 @@ module wh_pmu
   hpm_event_t event_q[NUM_HPM];
   logic skip_q;                 // minstret was written: its writer's retirement is not counted
   logic [NUM_HPM-1:0] hpm_skip_q;  // the same for each mhpmcounterN
+  logic [NUM_HPM-1:0] hpm_flush_skip_q;  // mhpmcounterN was written: its writer's flush
 
   logic wr_inhibit;
   logic [NUM_HPM-1:0] wr_event;
@@ -279,6 +279,7 @@ module wh_pmu
       inhibit_q <= '0;
       skip_q <= 1'b0;
       hpm_skip_q <= '0;
+      hpm_flush_skip_q <= '0;
       for (int unsigned k = 0; k < NUM_HPM; k++) begin
         event_q[k] <= '{of: 1'b0, minh: 1'b0, sinh: 1'b0, uinh: 1'b0, num: EV_NONE};
       end
@@ -312,6 +313,12 @@ module wh_pmu
           hpm_skip_q[k] <= 1'b1;
         end else if (rb_q.insn_committed != '0) begin
           hpm_skip_q[k] <= 1'b0;
+        end
+        // Its flush at commit follows its retirement: the next flush record
+        if (wr_hpm[k]) begin
+          hpm_flush_skip_q[k] <= 1'b1;
+        end else if (rb_q.flush) begin
+          hpm_flush_skip_q[k] <= 1'b0;
         end
       end
     end
@@ -361,12 +368,23 @@ module wh_pmu
     event_count_t inc;
     logic retire_event;
     logic skip_writer;
+    logic skip_flush;
     // Events 2 and 81 count retirements (td.retiring is the retire count): after a write
-    // of this counter, its writer's retirement is the next nonzero count
+    // of this counter, its writer's retirement is the next nonzero count. Event 67 counts
+    // flush records: its writer's flush is the next one.
     assign retire_event = (event_q[k].num == EV_INSN_RETIRED) ||
         (event_q[k].num == EV_TD_RETIRING);
     assign skip_writer = hpm_skip_q[k] && retire_event && (rb_q.insn_committed != '0);
-    assign inc = skip_writer ? event_count_t'(retired_less_one) : ev_cnt[event_q[k].num];
+    assign skip_flush = hpm_flush_skip_q[k] && (event_q[k].num == EV_FLUSH);
+    always_comb begin
+      if (skip_writer) begin
+        inc = event_count_t'(retired_less_one);
+      end else if (skip_flush) begin
+        inc = '0;
+      end else begin
+        inc = ev_cnt[event_q[k].num];
+      end
+    end
     // Mode filter (Sscofpmf) by the privilege registered with the events
     assign mode_inhibit[k] = (priv_q == PRIV_M && event_q[k].minh) ||
         (priv_q == PRIV_S && event_q[k].sinh) || (priv_q == PRIV_U && event_q[k].uinh);

@@ -17,14 +17,21 @@
  *     which is the last written one).
  * Then three counters written back to back read 2 each: each counts the two
  * writes or reads of other counters between its own write and its read.
+ * The same for mhpmcounter3..10 selecting event 67 (flushes at commit): every
+ * CSR instruction is serializing and flushed after it retires, and the writer's
+ * flush is not counted by the counter it writes, so the next instruction reads
+ * the value written (the three nops add nothing there); then for k = 0 to 7
+ * the value 1000 k written and read back with k addi after each read; then
+ * three counters written back to back read 2 each: each counts the flushes of
+ * the two CSR instructions between its own write and its read.
  * No mcountinhibit bit is set and nothing runs in debug mode.
  */
 #include "wh_test.h"
 
 #define VALUE 0x123456789
 
-/* The write cases of one counter (uses x5, x6, x7). */
-.macro CHECK_WRITE csr
+/* The write cases of one counter (uses x5, x6, x7); step: what three nops add. */
+.macro CHECK_WRITE csr, step=3
   li x5, 0
   csrw \csr, x5
   csrr x6, \csr
@@ -40,7 +47,7 @@
   nop
   nop
   csrr x6, \csr
-  WH_EXPECT x6, VALUE + 3
+  WH_EXPECT x6, VALUE + \step
 
   li x5, 0x42
   csrrw x7, \csr, x5
@@ -92,6 +99,35 @@ main:
   csrr a1, mhpmcounter3
   csrr a2, mhpmcounter4
   csrr a3, minstret
+  WH_EXPECT a1, 2
+  WH_EXPECT a2, 2
+  WH_EXPECT a3, 2
+
+  # Event 67: the writer's flush at commit is not counted by the counter it writes.
+  li t0, WH_EVENT_COMMIT_FLUSHES
+  .irp n, 3, 4, 5, 6, 7, 8, 9, 10
+  csrw mhpmevent\n, t0
+  .endr
+  .irp n, 3, 4, 5, 6, 7, 8, 9, 10
+  CHECK_WRITE mhpmcounter\n, 0
+  .endr
+
+  .irp k, 0, 1, 2, 3, 4, 5, 6, 7
+  li x5, 1000 * \k
+  csrw mhpmcounter3, x5
+  csrr x6, mhpmcounter3
+  WH_EXPECT x6, 1000 * \k
+  .rept \k
+  addi x7, x7, 1
+  .endr
+  .endr
+
+  csrw mhpmcounter3, zero
+  csrw mhpmcounter4, zero
+  csrw mhpmcounter5, zero
+  csrr a1, mhpmcounter3
+  csrr a2, mhpmcounter4
+  csrr a3, mhpmcounter5
   WH_EXPECT a1, 2
   WH_EXPECT a2, 2
   WH_EXPECT a3, 2

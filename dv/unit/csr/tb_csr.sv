@@ -8,7 +8,7 @@
 // and priority, wfi wake-up, the bus-error record, the FP state (fflags, frm, fcsr, FS with
 // its accrual at commit and the FS-Off access rule), and the counters (mcycle, minstret with
 // its writer not counted, mhpmcounter3..10 with the event table and their writer not
-// counted by events 2 and 81, mcountinhibit, stopcount: for mcycle by the cycle's debug
+// counted by events 2, 81 and 67, mcountinhibit, stopcount: for mcycle by the cycle's debug
 // mode, for the event counts by the one registered with them). The bench drives random
 // CSR accesses in every privilege mode and in debug mode (privilege changes through traps
 // and xRETs), SFENCE.VMA with a busy MMU, trap events, interrupt inputs, halt requests,
@@ -157,6 +157,7 @@ module tb_csr;
   logic [10:0] m_inhibit;
   bit m_skip;
   bit m_hpm_skip[8];             // mhpmcounterN written: its writer's retirement not counted
+  bit m_hpm_fskip[8];            // mhpmcounterN written: its writer's flush not counted
   bit m_stop_q;                  // debug mode with stopcount, registered with the events
   bit m_lcofip;                  // mip.LCOFIP
   bit m_lcof_pend;               // an overflow of the last cycle: LCOFIP set at this one's end
@@ -779,6 +780,10 @@ module tb_csr;
             perf_rob_q.insn_committed != 0) begin
           n--;
         end
+        // Nor by event 67: its flush at commit is the first flush record after the write
+        if (m_hpm_fskip[k] && m_event_pre[k][7:0] == 8'd67) begin
+          n = 0;
+        end
         sum = {1'b0, m_hpm[k]} + 65'(n);
         m_hpm[k] = sum[63:0];
         if (sum[64]) begin
@@ -792,6 +797,8 @@ module tb_csr;
     for (int k = 0; k < 8; k++) begin
       if (cnt_wr && cnt_wr_addr == 12'hB03 + 12'(k)) m_hpm_skip[k] = 1'b1;
       else if (perf_rob_q.insn_committed != 0) m_hpm_skip[k] = 1'b0;
+      if (cnt_wr && cnt_wr_addr == 12'hB03 + 12'(k)) m_hpm_fskip[k] = 1'b1;
+      else if (perf_rob_q.flush) m_hpm_fskip[k] = 1'b0;
     end
     cnt_wr = 1'b0;
     m_cpriv_q = dmode_pre ? 3 : priv_pre;
@@ -1061,6 +1068,10 @@ module tb_csr;
     wd = pick_data();
     // tdata1: mostly mcontrol6 values, so that the fields are exercised
     if (a == 12'h7A1 && chance(70)) wd = {4'd6, 60'(rng_next(rng))};
+    // mhpmevent3..10: often an event with a writer rule (2, 81: retirements; 67: flushes)
+    if (a >= 12'h323 && a <= 12'h32A && chance(50)) begin
+      wd[7:0] = chance(50) ? 8'd67 : (chance(50) ? 8'd2 : 8'd81);
+    end
     write = (op == CSR_OP_RW) || chance(75);
     if (!write) wd = '0;
     // Cycle t: request
@@ -1430,6 +1441,7 @@ module tb_csr;
     m_skip = 1'b0;
     m_stop_q = 1'b0;
     foreach (m_hpm_skip[k]) m_hpm_skip[k] = 1'b0;
+    foreach (m_hpm_fskip[k]) m_hpm_fskip[k] = 1'b0;
     perf_rob_q = '0;
     perf_issue_q = '0;
     perf_rename_q = '0;
