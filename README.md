@@ -135,12 +135,12 @@ run and are reported but do not fail it. `.ci/run` installs the packages it need
 tools installed outside the package manager, and runs `make ci` with one job per
 processor (at most 8).
 
-CI time: not within the 90-minute aim on two processors. `.ci/run` of this tree with two
-processors (`taskset -c 0,1`, `JOBS=2`) was stopped by its own 110-minute time-out in the
-test phase after 226 of 228 test runs, with no failure; the test phase used 12,650
-CPU-seconds (builds 7,380, runs 5,272). On eight processors the landing CI of the tree
-before this one passed in 46 min. Figures and what was done: verification chapter, section
-"CI time".
+CI time: not within the 90-minute aim on two processors: `make ci` takes about 13,500
+CPU-seconds, about 118 minutes on two processors (the test phase's 10,605 measured by `make
+test COVERAGE=1 JOBS=2 BUILD_JOBS=2` on the tree before the scheduler entry's change and the
+bench's verdict; `make mutants`, `make formal`, `make elab` and `make lint` the rest), as
+the known-issues chapter says under "CI time on two processors over the 90-minute aim";
+what was done for it: verification chapter, section "CI time".
 
 Outside `make ci`: `make regress SEEDS=N` (more random seeds), `make gl` (gate-level check
 of bringup-min's netlist in Icarus), `make formal-faults`, `make synth` and `make pnr`.
