@@ -22,12 +22,11 @@ Release conditions
   ``wakeup.div_wakeup``, which has no budget entry).
 * **Layout of bringup-min not complete** (``make pnr``). Reason: bringup-min
   is past 40,000 cells, so it is laid out unit by unit; with the current port
-  budgets the PMU, the CSR unit, the bus interface, the LSU and the AXI bridge
-  passed on the delivered RTL ("Synthesis and timing", section "Layout, unit
-  by unit"); the D-cache's layout was stopped unfinished in detailed routing
-  (after global routing +7.7 ps worst setup slack; it needs about 14 GB and,
-  on two threads, about 4 h 30 min of routing alone); the MMU, ROB, rename and
-  scheduler have not been laid out with them, and execute, front end, decode
+  budgets the PMU, the CSR unit, the bus interface, the D-cache, the LSU and
+  the AXI bridge passed on the delivered RTL ("Synthesis and timing", section
+  "Layout, unit by unit"; the D-cache with +48.5 ps worst setup slack at WC,
+  peak 16.9 GB in detailed routing); the MMU, ROB, rename and scheduler have
+  not been laid out with them, and execute, front end, decode
   and I-cache have no bringup-min wrapper. Rename (52,641 cells after
   synthesis) and the scheduler (70,044) need more memory in detailed routing
   than the 23 GB build machine leaves beside other work (about 18 GB for

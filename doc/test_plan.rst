@@ -3113,15 +3113,16 @@ Sign-off checks
      - failing (not complete; Known issues, section Release conditions):
        bringup-min ``wh_core`` had 741,080 cells after synthesis on the tree
        with the RAM macros (synthesis notes, section Storage in macros), so
-       the layout runs unit by unit. passing: ``wh_syn_pmu``, ``wh_syn_csr``
-       and ``wh_syn_biu`` (``make pnr PNR_TOPS=<unit> JOBS=2`` with the port
-       budgets on the trees of commits 1802efb and 5ca72fb, whose RTL of
-       these units is that of this tree; synthesis notes, section Layout,
-       unit by unit). Not finished, no sign-off report: ``wh_syn_lsu`` and
-       ``wh_axi_async_bridge``. Not laid out with the port budgets: the MMU,
-       the ROB, rename, the scheduler and the D-cache. No bringup-min
-       wrapper: execute, the front end, decode and the I-cache. ``make pnr``
-       with its default unit list has not run as one target
+       the layout runs unit by unit. passing: ``wh_syn_pmu``, ``wh_syn_csr``,
+       ``wh_syn_biu``, ``wh_syn_dcache``, ``wh_syn_lsu`` and
+       ``wh_axi_async_bridge`` (``make pnr PNR_TOPS=<unit> JOBS=2``, the
+       D-cache ``JOBS=6``, with the port budgets on the trees of commits
+       17cc5dd, 1802efb, 5ca72fb, 13e9441 and c7a4591, whose RTL of these
+       units is that of this tree; synthesis notes, section Layout, unit by
+       unit). Not laid out with the port budgets: the MMU, the ROB, rename and
+       the scheduler. No bringup-min wrapper: execute, the front end, decode
+       and the I-cache. ``make pnr`` with its default unit list has not run as
+       one target
    * - S-12
      - bringup-min's synthesized netlist passes one top-level test and,
        started from X in Icarus, leaves reset with every control output known

@@ -113,8 +113,8 @@ The synthesis notes (`syn/README.rst`) give the unit figures, the layouts of bri
 units (`make pnr`) and the macro choice of every RAM wrapper instance. A unit's ports have
 one arrival budget per boundary signal, so the unit-by-unit figures add up to one period
 in the assembled core, and minimum delays for hold (synthesis notes, "Port budgets"); with
-them the PMU, the CSR unit, the bus interface, the LSU and the AXI bridge pass `make pnr` at
-bringup-min.
+them the PMU, the CSR unit, the bus interface, the D-cache, the LSU and the AXI bridge pass
+`make pnr` at bringup-min.
 
 ## Test command
 
