@@ -1155,7 +1155,8 @@ Every run of these benches is short: at most 8.8 CPU seconds with coverage at
 ``-Os``; at ``-O0`` up to 21.1, and 88.6 for ``prio_enc_multi``. ``-O0`` is
 set for ``rob_fp_retire``, ``csr``, ``csr_fp``, ``bpu_bringup_min`` and
 ``age_matrix``; ``bpu_vision_host``, ``aligner`` and ``prio_enc_multi`` keep
-``-Os``, their runs at ``-O0`` costing more than the build saves. Each changed
+the runner's level (then ``-Os``, now ``-O1``, not measured at ``-O1``), their
+runs at ``-O0`` costing more than the build saves. Each changed
 test was also built and run without coverage (``dv/run_tests.sh``,
 ``JOBS=2``) at the setting of ``dv/tests.list``, and ``bpu_vision_host`` and
 ``aligner`` also at ``-O0``; all pass and print the same lines as before.
@@ -1202,11 +1203,14 @@ evaluated in the active region as well.
 Optimization of the bench's C++
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Verilator compiles the evaluation code at ``-Os`` (``OPT_FAST``) and the code
+Verilator compiles the evaluation code at ``OPT_FAST`` (its default ``-Os``;
+``dv/run_tests.sh`` passes ``-O1``, see "Compile level" below) and the code
 run once without optimization. A unit bench runs for seconds to a few minutes,
 so for the largest ones the compile costs more than the optimization saves. A
-line of ``dv/tests.list`` may carry ``-MAKEFLAGS OPT_FAST=-O0``; it is set
-where build and run together took less CPU time at ``-O0``:
+line of ``dv/tests.list`` may carry ``-MAKEFLAGS OPT_FAST=-O0``, which comes
+after the runner's and wins; it is set where build and run together took less
+CPU time at ``-O0`` than at ``-Os`` (the measurements below, made when ``-Os``
+was the runner's level):
 
 Measured with ``dv/run_tests.sh`` as ``make test COVERAGE=1`` runs it
 (``COVERAGE=1``, ``JOBS=2``, on processors 2 to 7 of the eight-processor build
@@ -1285,8 +1289,9 @@ The builds without coverage (``make test``) take the same setting; measured
 with ``make test TESTS="flop_array wh_issue decode_vision_host"`` at ``-O0``:
 builds 56.3, 151.3 and 55.4 CPU seconds, runs 18.4, 146.4 and 68.4 (all
 pass; the target's program check failed on that run, a QEMU time-out of the
-loaded machine, outside these tests). Every other test keeps
-``-Os``: its figures at ``-O0`` were not measured. The top-level tests were not
+loaded machine, outside these tests). Every other test takes the runner's
+level (``-O1``; ``-Os`` when these figures were taken): its figures at ``-O0``
+were not measured. The top-level tests were not
 tried at ``-O0``: their runs (up to 650 CPU seconds each, many tests per
 build) are long against their build.
 
@@ -1296,6 +1301,39 @@ bench. The mutants of ``rename``, ``decode_bringup_min`` and
 ``decode_mop_bringup_min`` were not run after the changes, nor the builds
 without coverage of ``decode_bringup_min``, ``decode_mop_*``, ``rename`` and
 ``rename_fp_*`` (their coverage builds pass).
+
+Compile level
+~~~~~~~~~~~~~
+
+``dv/run_tests.sh`` passes ``-MAKEFLAGS OPT_FAST=-O1`` to every build, before
+the test's own arguments. The vision-host top-level coverage build at ``-O1``
+took 749.6 CPU seconds (732.3 user, 17.3 system; ``dv/run_tests.sh`` with
+``COVERAGE=1``, ``JOBS=2``, ``BUILD_JOBS=2`` and the compiler cache off, beside
+two layouts on the eight-processor machine); the same build at ``-Os`` was
+started in the same run and stopped unfinished to free memory, so this tree has
+no ``-Os`` figure for it. Without coverage, both levels built and run in one
+``dv/run_tests.sh`` call (``JOBS=2``, ``BUILD_JOBS=2``, the compiler cache on;
+a list of ``top_vision_host_random_s1`` and ``top_vision_host_pmu_events``,
+each also with ``-MAKEFLAGS OPT_FAST=-Os``), CPU seconds:
+
+.. list-table:: Top-level bench at vision-host without coverage, ``-Os`` against ``-O1``
+   :header-rows: 1
+
+   * - level
+     - build
+     - run ``random_s1``
+     - run ``pmu_events``
+   * - ``-Os``
+     - 850.2
+     - 41.3
+     - 63.4
+   * - ``-O1``
+     - 562.2
+     - 37.7
+     - 68.7
+
+The build takes a third less at ``-O1``; the runs are within 10 % either way
+(one faster, one slower), and every one passes.
 
 Coverage figures unchanged
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

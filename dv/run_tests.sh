@@ -52,7 +52,12 @@ verilator=${VERILATOR:-verilator}
 build_jobs=${BUILD_JOBS:-$(((jobs + 1) / 2))}
 [ "$build_jobs" -gt "$jobs" ] && build_jobs=$jobs
 large_files=${LARGE_FILES:-100}
-vflags=(--binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique)
+# The generated C++ is compiled at -O1 (Verilator's default -Os takes about 1.5 times the
+# CPU time to build the top-level bench, and its runs are no faster: verification chapter,
+# "Compile level"); a test's own -MAKEFLAGS OPT_FAST=... in dv/tests.list comes later and
+# wins.
+vflags=(--binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique
+  -MAKEFLAGS OPT_FAST=-O1)
 plusargs=(+verilator+seed+1 +verilator+rand+reset+2)
 coverage=${COVERAGE:-0}
 plain_list=dv/coverage/plain_builds.list
