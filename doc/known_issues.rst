@@ -55,14 +55,16 @@ Targets
   in the back end (the CRC loop's ALU port binding, the linked list's shared
   load port, the sort's branch port and bank conflicts; integration chapter
   figures from ``top_vision_host_kernels_ipc``).
-* **CI time on two processors over the 90-minute aim.** Reason: ``make ci``
-  takes about 13,500 CPU-seconds, about 118 minutes on two processors (test
-  phase 10,605: builds 5,365, runs 5,096, measured by ``make test COVERAGE=1
-  JOBS=2 BUILD_JOBS=2`` with an empty compiler cache on the eight-processor
-  machine for the tree before the scheduler entry's change and the bench's
-  verdict; mutants 2,018, formal 589, elab 185, lint 74); an earlier tree's
-  ``.ci/run`` under ``taskset -c 0,1`` was stopped by its own time-out in the
-  test phase; "Verification environment", section "CI time".
+* **CI time on two processors over the 90-minute aim.** Reason: ``.ci/run``
+  of commit 43c8a6f under ``taskset -c 0,1`` with ``JOBS=2`` (and
+  ``CI_TIMEOUT=9000``, so that it ran to its end) passed, 370 passed and 0
+  failed, in 128 min (``make test`` 6,012 s: builds 5,194 CPU-seconds, of which
+  the two top-level builds 1,154, top-level runs 5,880, unit runs 631;
+  ``make mutants`` 826 s, ``make formal`` 591 s, ``make elab`` 171 s,
+  ``make lint`` 52 s, ``make coverage`` 35 s); its own 110-minute time-out
+  would have ended it in ``make formal``. The vision-host core's synthesis ran
+  on the other processors meanwhile. "Verification environment", section
+  "CI time".
 
 Design
 ------

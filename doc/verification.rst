@@ -893,6 +893,18 @@ build's and each run's wall, user and system seconds are kept in
 ``build/tests/build-<key>/time`` and ``build/tests/<name>/time``; the figures
 below are CPU seconds (user plus system) from those files.
 
+The aim is not met. ``.ci/run`` of commit 43c8a6f on a clean clone, under
+``taskset -c 0,1`` with ``JOBS=2`` and ``CI_TIMEOUT=9000`` (so that it ran to
+its end; its own limit is 6,600 s), with the vision-host core's synthesis
+running on the other six processors: 370 passed, 0 failed, 7,694 s (128 min)
+in all. Per target (wall seconds of ``make ci``'s headers): lint 52, test
+6,012, elab 171, coverage 35, formal 591, mutants 826. The test phase took
+11,706 CPU seconds: 74 builds 5,194 (the vision-host and bringup-min top-level
+builds 700 and 454, the 72 unit bench builds 4,040), the 168 top-level runs
+5,880 (vision-host 3,457, bringup-min 2,423), the unit runs 631. A cut to 90
+minutes needs about 30 % of the whole off; the unit bench builds and the
+bringup-min top-level runs are the largest parts not yet worked on.
+
 Where the C++ of a unit bench goes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

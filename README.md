@@ -135,12 +135,11 @@ run and are reported but do not fail it. `.ci/run` installs the packages it need
 tools installed outside the package manager, and runs `make ci` with one job per
 processor (at most 8).
 
-CI time: not within the 90-minute aim on two processors: `make ci` takes about 13,500
-CPU-seconds, about 118 minutes on two processors (the test phase's 10,605 measured by `make
-test COVERAGE=1 JOBS=2 BUILD_JOBS=2` on the tree before the scheduler entry's change and the
-bench's verdict; `make mutants`, `make formal`, `make elab` and `make lint` the rest), as
-the known-issues chapter says under "CI time on two processors over the 90-minute aim";
-what was done for it: verification chapter, section "CI time".
+CI time: not within the 90-minute aim on two processors: `.ci/run` of commit 43c8a6f under
+`taskset -c 0,1` with `JOBS=2` (its time-out raised so that it ran to its end) passed in
+128 min, `make test` alone 100 min, as the known-issues chapter says under "CI time on two
+processors over the 90-minute aim", with the figure of each target; what was done for it:
+verification chapter, section "CI time".
 
 Outside `make ci`: `make regress SEEDS=N` (more random seeds), `make gl` (gate-level check
 of bringup-min's netlist in Icarus), `make formal-faults`, `make synth` and `make pnr`.
