@@ -19,11 +19,11 @@ mutants`` the 30 mutants of ``dv/mutants/mutants.list``, m21 waived with its
 reason, so 29 checks. ``make ci`` runs these six targets; ``make
 formal-faults`` (21 planted faults), ``make gl``, ``make synth`` and ``make
 pnr`` are outside it. The last full run is ``.ci/run`` (``make ci``) on a
-clean clone of commit ce2d365 with ``JOBS=5`` on the eight-processor machine,
-which ended with "370 passed, 0 failed" after 97 minutes: lint 13 passed, 0
+clean clone of commit 43c8a6f under ``taskset -c 0,1`` with ``JOBS=2``,
+which ended with "370 passed, 0 failed" after 128 minutes: lint 13 passed, 0
 failed; test 257 passed, 0 failed; elab 2 passed, 0 failed; coverage 60
 passed, 0 failed (line 96.3 %, branch 98.9 %); formal 9 passed, 0 failed;
-mutants 29 passed, 0 failed. The commits after ce2d365 change only the
+mutants 29 passed, 0 failed. The commits after 43c8a6f change only the
 documentation (chapter Verification environment, section
 What was run). The states below come from that run unless a row names
 another. Measured figures come from the runs their rows name: the figures of
@@ -32,7 +32,7 @@ passed, and each fails when its figure misses the target); the counts of the cov
 the coverage points in S-07 are of an earlier sign-off run (``make test
 COVERAGE=1`` and ``dv/coverage/coverage.sh`` on the tree before the merge of
 the D-cache, bus-interface and I-cache changes at ``f382771``; in the run of
-ce2d365 every point of ``dv/coverage/cover_points.list`` was hit, and its
+43c8a6f every point of ``dv/coverage/cover_points.list`` was hit, and its
 counts are not recorded here); the synthesis, layout and gate-level states
 (S-11 to S-13) come from the runs those rows name. Other cover points that the
 benches print are not recorded, so no other state here depends on a cover
@@ -347,7 +347,7 @@ Front end and branch prediction
        from its entry through the commit and execute read ports),
        ``wh_frontend_ftq_chk`` (occupancy within the queue size, BP1 writes
        only with room, a release does not pass the tail)
-     - passing (both configurations; ``.ci/run`` of commit ce2d365)
+     - passing (both configurations; ``.ci/run`` of commit 43c8a6f)
    * - FE-02
      - 512-entry BTB (64 in bringup-min): hit, miss, replacement, false hit
        corrected at IF2
@@ -3031,7 +3031,7 @@ Sign-off checks
        state and assertions on; throughput and latency measured in cycles
      - ``make test``
      - passing: the program build with its QEMU check, and every test of
-       ``dv/tests.list`` in the ``.ci/run`` of commit ce2d365
+       ``dv/tests.list`` in the ``.ci/run`` of commit 43c8a6f
        (``dv/known_failures.list`` lists none)
    * - S-05
      - Yosys reads the whole design: no unintended latch, combinational loop,
@@ -3041,18 +3041,16 @@ Sign-off checks
    * - S-06
      - CI of lint, test and elab within ten minutes on 2 cores
      - ``.ci/run``
-     - passing (lint, test and elab, ``.ci/run`` of commit ce2d365); failing
-       (time: in that run lint took 124 s, test 4,333 s and elab 175 s at
-       ``JOBS=5`` on eight processors beside other work; on two
-       processors the ``.ci/run`` of an earlier tree was stopped by its
-       time-out in the test phase, which needs about 110 minutes there:
-       chapter Verification environment, section CI time)
+     - passing (lint, test and elab, ``.ci/run`` of commit 43c8a6f); failing
+       (time: in that run, under ``taskset -c 0,1`` with ``JOBS=2``, lint
+       took 52 s, test 6,012 s and elab 171 s: chapter Verification
+       environment, section CI time)
    * - S-07
      - Coverage: 90 % of RTL lines and branches, every exclusion with a
        reason, and the cover points of this plan
      - ``make coverage`` (chapter Verification environment, section
        Sign-off checks)
-     - passing: in the ``.ci/run`` of commit ce2d365 ``make coverage``
+     - passing: in the ``.ci/run`` of commit 43c8a6f ``make coverage``
        passed 60 checks, 0 failed: line 96.3 %, branch 98.9 %, and the 58
        cover points of the list hit by their tests; the exclusions list
        names only whole files, each with its reason, and
@@ -3074,7 +3072,7 @@ Sign-off checks
        proved property has a checker assertion of the same name in a
        checker that a test builds). The AXI ID pool has no proof.
      - passing (common cells: ``make formal`` in the ``.ci/run`` of commit
-       ce2d365, 9 passed, 0 failed: the 8 proofs and ``formal-sva-twins``;
+       43c8a6f, 9 passed, 0 failed: the 8 proofs and ``formal-sva-twins``;
        ``make formal-faults``, outside ``make ci``, in the last run that
        ``dv/formal/README.rst`` gives: 21 passed, 0 failed); no test (AXI ID
        pool)
@@ -3085,7 +3083,7 @@ Sign-off checks
        that has the line; survivors get a new test or an ``eqy``/``mcy``
        equivalence proof; at most two waived with a reason
      - ``make mutants`` (``dv/mutants/mutants.list``)
-     - passing: in the ``.ci/run`` of commit ce2d365 ``make mutants`` passed
+     - passing: in the ``.ci/run`` of commit 43c8a6f ``make mutants`` passed
        29 checks, 0 failed, m21 waived (the physical register looked up for
        x0, which no output uses; reason in the table). By kind, in the
        earlier run of the verification chapter (``make mutants JOBS=1``,
@@ -3100,10 +3098,10 @@ Sign-off checks
      - CI with coverage, formal and mutants within half an hour once every
        unit runs at the top level
      - ``.ci/run``
-     - failing (time): the ``.ci/run`` of commit ce2d365, all six targets,
-       took 97 minutes at ``JOBS=5`` on the eight-processor machine beside
-       other work, above
-       the half-hour aim; not run to its end on two processors (S-06)
+     - failing (time): the ``.ci/run`` of commit 43c8a6f, all six targets,
+       took 128 minutes under ``taskset -c 0,1`` with ``JOBS=2`` (its time-out
+       raised to 9,000 s so that it ran to its end), above the half-hour aim
+       and the 90-minute limit on two processors (S-06)
    * - S-11
      - Layout of bringup-min with the OpenROAD flow (whole, or unit by unit
        past 40,000 cells from one configuration and SDC): every net routed,
@@ -3151,7 +3149,7 @@ Sign-off checks
      - A test that has passed keeps passing; a failing test stays in the
        suite and in the known-issues list with a reason
      - ``dv/known_failures.list``, review
-     - passing in the ``.ci/run`` of commit ce2d365 (``make test``: 257
+     - passing in the ``.ci/run`` of commit 43c8a6f (``make test``: 257
        passed, 0 failed, no known failure): the two tests listed before
        (``top_vision_host_axi_violations`` and
        ``top_vision_host_random_xinit_s2``) pass and left the list. test

@@ -300,7 +300,7 @@ causes 2 to 6; no later counts are recorded here. At the top level
 ``top_<cfg>_axi_violations`` (seed 6) and ``top_vision_host_axi_violations_s7``
 (seed 7) fail when a kind or one of the two silent forms was never injected,
 or was never reported through ``mwhbuserr``, or when a report names a kind or
-ID not injected; in the ``.ci/run`` of commit ce2d365 all three passed. The AXI agent's attribute check runs in every
+ID not injected; in the ``.ci/run`` of commit 43c8a6f all three passed. The AXI agent's attribute check runs in every
 top-level test. A hand-made copy of this unit with ``ARPROT`` bit 0 always
 set (a deliberate test fault, not in the product) failed
 ``top_vision_host_smode_kernel`` at the attribute check (a user-mode data line

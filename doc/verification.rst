@@ -1477,9 +1477,10 @@ What was run
 ------------
 
 The last full run of the checks: ``.ci/run`` (``make ci``) on a clean clone of
-commit ce2d365, with ``JOBS=5`` on the eight-processor machine beside other work (load
-average 5 to 15), which ended with "370 passed, 0 failed" after 97 minutes (lint 124 s,
-test 4,333 s, elab 175 s, coverage 36 s, formal 662 s, mutants 494 s):
+commit 43c8a6f, under ``taskset -c 0,1`` with ``JOBS=2`` and ``CI_TIMEOUT=9000``
+(the vision-host core's synthesis on the other processors), which ended with "370
+passed, 0 failed" after 128 minutes (lint 52 s, test 6,012 s, elab 171 s, coverage 35 s,
+formal 591 s, mutants 826 s):
 
 * ``make lint``: 13 passed, 0 failed;
 * ``make test``: 257 passed, 0 failed (the program build and the 256 tests of
@@ -1493,9 +1494,9 @@ test 4,333 s, elab 175 s, coverage 36 s, formal 662 s, mutants 494 s):
 * ``make mutants``: 29 passed, 0 failed (m21 waived with its reason in the
   table).
 
-The commits after ce2d365 change only the README, the specification and the
+The commits after 43c8a6f change only the README, the specification and the
 synthesis notes; the RTL, ``syn/`` and the benches, tests and checks of ``dv/``
-are those of ce2d365.
+are those of 43c8a6f.
 ``make gl``, ``make synth`` and ``make pnr`` are not part of ``make ci``: see
 `Gate-level check`_ and the synthesis notes. The other run figures of this
 chapter come from the runs described with them, not from this one.
@@ -1541,7 +1542,7 @@ coverage, 675 s with it; run of ``sort`` 15.7 s against 27.2 s, of
 ``rv64i_alu`` 5.2 s against 5.4 s. Building the tests once with coverage
 costs less than building them twice, so CI builds them once, with coverage.
 
-Result in the ``.ci/run`` of commit ce2d365 (`What was run`_): line coverage
+Result in the ``.ci/run`` of commit 43c8a6f (`What was run`_): line coverage
 of ``rtl/`` 96.3 %, branch coverage 98.9 %, every cover point of
 ``dv/coverage/cover_points.list`` hit by its test. The point counts and the
 rest of this paragraph are of an earlier sign-off run, on the tree before the
@@ -1630,7 +1631,7 @@ the point's count above zero.
      - The bins of ``cg_irq_pair``, ``cg_pair`` and ``cg_retire``
      - ``cg_irq_pair_alu_tail``: ``top_<config>_corner_irq_between_pair``
 
-Counts in the earlier sign-off run (`Code coverage`_; in the run of ce2d365
+Counts in the earlier sign-off run (`Code coverage`_; in the run of 43c8a6f
 every point was above zero, and its counts are not given here):
 ``c01_pair_head_replay`` 1,023 in each
 configuration's ``pair_corners``; ``c06_pair_tail_replay`` 1 in
@@ -1702,7 +1703,7 @@ cycle watchdog is one. A survivor gets a new test, or an equivalence proof with
 not kill it. The catching tests are unit benches where one has the line, in
 the smallest configuration whose build has it.
 
-In the ``.ci/run`` of commit ce2d365 (`What was run`_) ``make mutants``
+In the ``.ci/run`` of commit 43c8a6f (`What was run`_) ``make mutants``
 passed 29 checks, 0 failed, with m21 waived. The figures of the rest of this
 paragraph are of an earlier run: ``make mutants JOBS=1`` (25.8 minutes, before
 the merge of ``f382771``; after it and after the merge of ``cfffde5`` every old text was
