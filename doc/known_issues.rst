@@ -13,13 +13,6 @@ Release conditions
   (``make pnr``) and the gate-level check (``make gl``) have not passed on the
   delivered RTL, that of this tree (below); a release condition counts only
   what passed on it.
-* **The vision-host core is synthesized on the RTL before the scheduler
-  entry's change** (``make synth``). Reason: the whole core passed with
-  +95.7 ps worst setup slack before placement on the RTL of 5947dfb ("Synthesis
-  and timing", section "Whole core on this RTL"); the change of commit 5d7058d
-  (the deadlock mend of the scheduler entry) came after it, and only the
-  scheduler alone was synthesized with it (-77.7 ps with the port budgets, at
-  ``wakeup.div_wakeup``, which has no budget entry).
 * **Layout of bringup-min not complete** (``make pnr``). Reason: bringup-min
   is past 40,000 cells, so it is laid out unit by unit; with the current port
   budgets the PMU, the CSR unit, the bus interface, the D-cache, the LSU and

@@ -3138,13 +3138,13 @@ Sign-off checks
      - vision-host synthesized and timed; failing paths fixed in the RTL;
        every timing exception with a reason
      - ``make synth`` (``syn/README.rst``)
-     - failing: not synthesized on the RTL of this tree. ``make synth
-       SYN_TOPS="wh_core wh_icache" JOBS=2`` on the RTL of 5947dfb, before the
-       scheduler entry's change of 5d7058d (synthesis notes, section Whole
-       core on this RTL): 1,912,895 cells, worst setup slack +95.7 ps at the
-       slow corner at 2.5 ns before placement, so no failing path; the
-       crossing check found none of the 2,268 endpoints reached from the
-       other clock outside the crossing cells
+     - passing: ``make synth SYN_TOPS=wh_core JOBS=1`` on the RTL of this
+       tree (that of 17cc5dd; synthesis notes, section Whole core on this
+       RTL): 1,913,468 cells, worst setup slack +146.7 ps at the slow corner
+       at 2.5 ns before placement, so no failing path; the crossing check
+       found none of the 2,268 endpoints reached from the other clock outside
+       the crossing cells; ``syn/wh_core.sdc`` names no timing exception
+       without its reason
    * - S-14
      - A test that has passed keeps passing; a failing test stays in the
        suite and in the known-issues list with a reason

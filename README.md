@@ -107,7 +107,7 @@ plan chapter gives every other measured figure (F and D, bringup-min, the divide
 | streaming loads missing the L1: at least 4 bytes per cycle from AXI | 4.177 (checked) | `top_vision_host_stream` |
 | mispredict: redirect the cycle after resolution, at most 14 cycles to correct-path issue | 746 hit restarts over the kernels' measured regions, mean 9.00 (sort), 11.22 (crc32), 9.36 (linked list), 9.03 (matrix multiply) cycles; 2 over 14 (one in crc32, one in the linked list): not met | `top_vision_host_kernels_ipc` |
 | integer kernels, geometric-mean IPC at least 1.5 | 1.555 (sort 1.779, crc32 0.924, linked list 1.483, matrix multiply 2.399) (checked) | `top_vision_host_kernels_ipc` |
-| 400 MHz core clock on ASAP7 | +95.7 ps worst setup slack after synthesis, before placement, of the whole vision-host core on this tree's RTL but for the scheduler entry's deadlock mend (commit 5d7058d), which was synthesized only in the scheduler alone (synthesis notes, "Whole core on this RTL"); not laid out | `make synth` |
+| 400 MHz core clock on ASAP7 | +146.7 ps worst setup slack after synthesis, before placement, of the whole vision-host core on this tree's RTL (synthesis notes, "Whole core on this RTL"); not laid out | `make synth` |
 
 The synthesis notes (`syn/README.rst`) give the unit figures, the layouts of bringup-min
 units (`make pnr`) and the macro choice of every RAM wrapper instance. A unit's ports have
