@@ -1495,8 +1495,8 @@ formal 591 s, mutants 826 s):
   table).
 
 The commits after 43c8a6f change only the README, the specification and the
-synthesis notes; the RTL, ``syn/`` and the benches, tests and checks of ``dv/``
-are those of 43c8a6f.
+synthesis notes; the RTL, the flow settings and constraints of ``syn/`` and the
+benches, tests and checks of ``dv/`` are those of 43c8a6f.
 ``make gl``, ``make synth`` and ``make pnr`` are not part of ``make ci``: see
 `Gate-level check`_ and the synthesis notes. The other run figures of this
 chapter come from the runs described with them, not from this one.
