@@ -903,7 +903,10 @@ in all. Per target (wall seconds of ``make ci``'s headers): lint 52, test
 builds 700 and 454, the 72 unit bench builds 4,040), the 168 top-level runs
 5,880 (vision-host 3,457, bringup-min 2,423), the unit runs 631. A cut to 90
 minutes needs about 30 % of the whole off; the unit bench builds and the
-bringup-min top-level runs are the largest parts not yet worked on.
+bringup-min top-level runs are the largest parts not yet worked on. On eight
+processors (``JOBS=8``, nothing else running), ``.ci/run`` of commit f0eb281
+(the same RTL, benches and checks) passed in 2,613 s (44 min): lint 39, test
+1,581, elab 134, coverage 32, formal 551, mutants 271.
 
 Where the C++ of a unit bench goes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
